@@ -1,0 +1,176 @@
+Unit interfaces
+===============
+
+This section is the contract between the units of ``ut_dma_top``. Types and widths are those
+of ``ut_pkg``; signal names follow ``source_destination_meaning``. "Registered" means the
+signal comes straight from a flop of the sending unit; "from flops" means it is a function of
+the sending unit's flops only (no combinational path from the receiving unit). Cycle numbers
+count the cycles in which a register value is visible.
+
+Configuration and control
+-------------------------
+
+``regs_all_cfg``, ``regs_all_glb``
+   Registered. QoS fields and the direction are shadows, loaded while the channel is
+   STOPPED; the other fields follow software writes.
+
+``regs_fetch_db_valid``, ``regs_fetch_db``
+   Registered one-cycle pulse: the core-domain write strobe of a DOORBELL write, with the
+   cumulative producer count (``PIDX_W`` bits, modulo ``2**PIDX_W``). The doorbell latency
+   budget starts in the cycle this pulse is visible.
+
+``regs_ctl_req[c]``
+   ``run`` is the level of CTRL.RUN; ``run_set``, ``drain_set`` and ``abort_set`` are
+   registered one-cycle pulses of the corresponding CTRL writes.
+
+``ctl_all_cmd[c]``
+   Registered. ``accept`` is high only in RUNNING; ``halt`` in HALTING and ERROR; ``drain``
+   in DRAINING and ABORTING; ``ring_reset`` is a one-cycle pulse at the end of an abort,
+   after which the channel is STOPPED. On ``ring_reset`` the fetcher clears the channel's
+   fetch and producer counts, expected phase, prefetch store and timers, and the completion
+   writer clears its completion count and coalescing state.
+
+``*_ctl_busy[c]``
+   From flops. A unit's busy bit of channel ``c`` is high while any of its registers, queues
+   or held state belongs to ``c``, including an outgoing handoff register until the next
+   unit has taken it. The receiving unit's bit rises in the cycle it takes the item, so work
+   in transit between two units is never unseen. The controller reports STOPPED only when
+   all bits of the channel are clear.
+
+``fetch_all_err_valid``, ``cpl_all_err_valid``
+   Registered one-cycle pulses with ``err_event_t``: a descriptor read error (fetcher) or a
+   record with a code other than ERR_OK (completion writer). They feed the error log of the
+   register bank and the error-halt of the controller.
+
+Fetcher to sequencer
+--------------------
+
+``fetch_seq_valid``, ``fetch_seq_desc``
+   From flops of the fetcher (its output register, or the bypass of the descriptor
+   assembly register when the channel's prefetch store is empty). A descriptor is accepted
+   in a cycle in which ``fetch_seq_valid`` and ``seq_fetch_ready[fetch_seq_desc.chan]`` are
+   both high. The fetcher may withdraw an offer that was not accepted.
+
+``seq_fetch_ready[c]``
+   From flops (sequencer context, ``ctl_all_cmd`` and ``cpl_seq_room``): channel ``c`` has a
+   free context, ``accept`` is high and its transfer queue has room. It does not depend on
+   ``fetch_seq_valid``, so the fetcher uses it to choose what to offer.
+
+Order and holding rules of the fetcher: descriptors of one channel are offered in ring
+order. For an MM2S channel a descriptor is offered only when the EOP descriptor of its chain
+is in the prefetch store, or when the chain is broken (CHAIN_TIMEOUT, CHAIN_LENGTH), in which
+case every descriptor of the broken chain up to and including its EOP descriptor is offered
+with that code. ``desc_t.err`` carries the first failing early check in this order:
+DESC_FORMAT, INTERNAL (zero count), RD_DECODE (source extent), WR_DECODE (destination
+extent); a descriptor with an early code gets no bus access. ``desc_t.bytes`` is
+X_LEN x Y_COUNT x Z_COUNT.
+
+Sequencer, scheduler, completion entries
+----------------------------------------
+
+``seq_cpl_xfer_valid``, ``seq_cpl_xfer``
+   Registered: one entry per accepted descriptor, visible the cycle after acceptance.
+   ``bytes`` is ``desc_t.bytes``, or 0 when ``early_err`` is not ERR_OK.
+
+``cpl_seq_room[c]``
+   Channel ``c``'s transfer queue can take one more entry, counting an entry that is in
+   ``seq_cpl_xfer`` in this cycle.
+
+``sched_seq_grant``
+   Registered. Stage 1 of the sequencer computes the granted channel's next burst in the
+   cycle the grant is visible (cycle G); stage 2 works from the stage-1 registers in cycle
+   G+1: it updates the context (visible in G+2) and drives ``seq_rd_cmd``.
+
+``seq_sched_pending[c]``
+   Channel ``c`` has a burst to issue: its context holds a descriptor with bytes left, or
+   a null burst (below) is due, or a descriptor of ``c`` that needs bursts is being accepted
+   in this cycle (the bypass of the latency budget).
+
+``seq_sched_busy[c]``
+   Channel ``c`` is in the stage-1 registers. The scheduler masks a channel that is in its
+   grant register or busy here, so a re-granted channel never reads a stale context.
+
+``seq_rd_valid``, ``seq_rd_cmd``
+   From the stage-1 registers (cycle G+1). No ready: the scheduler has counted room in the
+   read engine and the landing buffer. The read engine allocates the landing slot in this
+   same cycle and loads its AR register, which is visible in G+2.
+
+A null burst (``rd_cmd_t.bytes = 0``, ``desc_last = 0``, ``pkt_last = 1``) is issued when an
+MM2S descriptor with EOP and an early code arrives while the channel's packet is open (a
+burst was issued since the last ``pkt_last``). It takes a slot, causes no AR and is ready at
+once, so the packer closes the packet. ``pkt_first`` marks the first burst issued after the
+previous ``pkt_last`` of the channel.
+
+Scheduler inputs
+----------------
+
+``lbuf_sched_slots``, ``lbuf_sched_held``, ``rd_sched_room``
+   Registered; they include every allocation up to the previous cycle. The scheduler
+   subtracts the grants in its grant register and in the sequencer's stage 1 (allocation in
+   progress), so it never grants more bursts than there are slots or read-engine entries.
+   ``free_bulk`` is what a bulk burst may take (free slots less the latency reserve not held
+   by latency-class bursts); ``free_lat`` is every free slot. A bulk burst may take one of
+   the last HEAD_RESERVE bulk slots only if ``lbuf_sched_head`` marks its channel.
+
+``lbuf_sched_head[c]``
+   From flops, at most one bit set: the next burst of channel ``c`` belongs to the packet at
+   the head of the egress packet order (the head entry is ``c``'s only entry in the order and
+   ``c`` is in the middle of issuing it). Zero when the order is empty.
+
+Read engine and landing buffer
+------------------------------
+
+``rd_lbuf_alloc_valid``, ``rd_lbuf_alloc``, ``lbuf_rd_alloc_slot``
+   ``rd_lbuf_alloc_valid`` is ``seq_rd_valid`` of the same cycle, with the slot metadata
+   derived from the command. ``lbuf_rd_alloc_slot`` is the free-list head (from flops); the
+   landing buffer links that slot at the tail of the channel's list in that cycle.
+
+``rd_lbuf_land_valid``, ``rd_lbuf_land``
+   Registered R beat, one cycle after the R handshake. Each channel's bursts return in issue
+   order (ARID = channel) and the landing buffer writes each beat at its channel's landing
+   slot and beat counter. Null bursts are never landing slots.
+
+Landing buffer to egress packer
+-------------------------------
+
+``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt``
+   Registered heads of the bulk and the latency-class egress packet orders: one entry per
+   packet, pushed when its ``pkt_first`` burst is allocated. ``pack_lbuf_pkt_pop`` and
+   ``pack_lbuf_lat_pkt_pop`` remove the head entry. The packer also pops the entries of a
+   draining channel without reading anything.
+
+``pack_lbuf_chan``, ``lbuf_pack_head``
+   Combinational look-up, from flops of both units: the head slot of the named channel's
+   list, whether it is present and ready, and its metadata. After a pop in cycle X the head
+   shown in X+1 is the next slot.
+
+``pack_lbuf_rd_valid``, ``pack_lbuf_rd``, ``lbuf_pack_rdata_valid``, ``lbuf_pack_rdata``
+   One beat read per cycle, of a ready slot; the data returns ``LBUF_RD_LAT`` cycles later,
+   in request order. A consumer read never waits.
+
+``pack_lbuf_pop_valid``, ``pack_lbuf_pop_chan``
+   Frees the head slot of the channel. It may come in the same cycle as the last beat read
+   of that slot; that read still returns the old data. While ``drain`` is high for a
+   channel the landing buffer ignores its pops and frees its slots itself: ready slots at
+   once, slots still landing when their last beat arrives.
+
+Packer to egress port to completion writer
+------------------------------------------
+
+``pack_egr_valid``, ``pack_egr_beat``, ``egr_pack_ready``
+   Valid/ready; ``egr_pack_ready`` is registered. ``count`` is the number of valid bytes,
+   lanes 0 to count-1; it is DATA_BYTES on every beat but the packet's last. ``desc_ends``
+   is the number of descriptors of ``chan`` whose last byte is in the beat and
+   ``desc_errs`` their codes (the first failing burst code of each), oldest first.
+
+``egr_cpl_rsp_valid``, ``egr_cpl_rsp``
+   Registered one-cycle pulse, the cycle after the sink accepted a beat with
+   ``desc_ends > 0``. No ready: every response matches the oldest entries of the channel
+   that wait for one, so the response queue cannot overflow.
+
+Descriptor port
+---------------
+
+The fetcher owns AR and R (ARID = channel), the completion writer owns AW, W and B. Every
+AXI output comes from flops. RREADY of both manager ports is high whenever the receiving
+side has reserved room, which the engines guarantee before they issue a burst.

@@ -1,0 +1,1 @@
+-f rtl/ut_dma.f

@@ -1,0 +1,10 @@
+rtl/common/ut_byte_rotator.sv
+rtl/common/ut_cdc_handshake.sv
+rtl/common/ut_clock_gate.sv
+rtl/common/ut_fifo.sv
+rtl/common/ut_ram_1p.sv
+rtl/common/ut_ram_1r1w.sv
+rtl/common/ut_reg_slice.sv
+rtl/common/ut_reset_sync.sv
+rtl/common/ut_rr_arb.sv
+rtl/common/ut_sync_bit.sv

@@ -1,0 +1,1 @@
+rtl/cpl/ut_cpl.sv

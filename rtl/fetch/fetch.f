@@ -1,0 +1,1 @@
+rtl/fetch/ut_desc_fetch.sv

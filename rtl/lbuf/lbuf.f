@@ -1,0 +1,1 @@
+rtl/lbuf/ut_lbuf.sv

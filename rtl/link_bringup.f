@@ -1,0 +1,2 @@
++define+UT_CFG_LINK_BRINGUP
+-f rtl/ut_dma.f

@@ -1,0 +1,1 @@
+rtl/pack/ut_pack.sv

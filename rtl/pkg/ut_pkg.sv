@@ -1,0 +1,386 @@
+// ut_pkg: shared widths, encodings and the packed structs passed between units.
+// Every width derives from the configuration set in ut_cfg_pkg. Field layouts of the
+// descriptor and the completion record follow the specification (doc/formats.rst).
+// No logic.
+package ut_pkg;
+  import ut_cfg_pkg::*;
+
+  // ---------------------------------------------------------------- widths
+  localparam int CH_W        = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam int AXI_ID_W    = 6;
+  localparam int DATA_BYTES  = DATA_W / 8;
+  localparam int LANE_W      = $clog2(DATA_BYTES);           // byte lane index
+  localparam int CNT_W       = $clog2(DATA_BYTES + 1);       // byte count of one beat
+  localparam int BURST_BYTES = BURST_BEATS * DATA_BYTES;
+  localparam int BEAT_W      = (BURST_BEATS > 1) ? $clog2(BURST_BEATS) : 1;
+  localparam int BBYTES_W    = $clog2(BURST_BYTES + 1);      // byte count of one burst
+  localparam int LBUF_SLOTS  = LBUF_BYTES / BURST_BYTES;
+  localparam int SLOT_W      = $clog2(LBUF_SLOTS);
+  localparam int LBUF_WORDS  = LBUF_SLOTS * BURST_BEATS;
+  localparam int WBUF_SLOTS  = WBUF_BYTES / BURST_BYTES;
+  localparam int WSLOT_W     = $clog2(WBUF_SLOTS);
+  localparam int IDX_W       = 16;                           // descriptor ring index
+  localparam int PIDX_W      = IDX_W + 1;                    // cumulative ring count
+  localparam int RING_LOG_W  = 5;                            // log2 of ring entries, 0..16
+  localparam int BYTES_W     = 48;                           // bytes of one descriptor
+  localparam int ERR_W       = 4;
+  localparam int DEND_W      = $clog2(PREFETCH + 1);         // descriptors ending in a beat
+  localparam int DESC_BYTES  = 64;
+  localparam int DESC_BEATS  = DESC_BYTES * 8 / DESC_PORT_W; // descriptor port beats
+  localparam int CPL_REC_BYTES = 16;
+  localparam int CPL_REC_BEATS = CPL_REC_BYTES * 8 / DESC_PORT_W;
+  localparam int DESC_STRB_W = DESC_PORT_W / 8;
+  localparam int APB_ADDR_W  = 16;
+  localparam int BURST_LOG_W = 2;                            // log2 of a burst length limit
+  localparam int TIMER_W     = 16;
+  localparam int CREDIT_W    = SLOT_W + 1;
+
+  // ---------------------------------------------------------------- AXI encodings
+  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
+  localparam logic [1:0] AXI_BURST_INCR  = 2'b01;
+  localparam logic [2:0] AXI_SIZE_DATA   = 3'($clog2(DATA_BYTES));
+  localparam logic [2:0] AXI_SIZE_DESC   = 3'($clog2(DESC_STRB_W));
+
+  // ---------------------------------------------------------------- enums
+  typedef enum logic [ERR_W-1:0] {
+    ERR_OK            = 4'd0,
+    ERR_RD_SLAVE      = 4'd1,  // first failing read beat SLVERR or EXOKAY
+    ERR_RD_DECODE     = 4'd2,  // read DECERR, or source extent beyond the address space
+    ERR_INTERNAL      = 4'd3,  // zero length
+    ERR_WR_SLAVE      = 4'd4,
+    ERR_WR_DECODE     = 4'd5,
+    ERR_DESC_FORMAT   = 4'd6,  // reserved opcode, SOP/EOP out of sequence, byte count
+    ERR_CHAIN_TIMEOUT = 4'd7,
+    ERR_CHAIN_LENGTH  = 4'd8
+  } err_e;
+
+  typedef enum logic [1:0] {
+    DIR_MM2S  = 2'd0,  // memory to egress stream
+    DIR_S2MM  = 2'd1,  // ingress stream to memory
+    DIR_MM2MM = 2'd2   // memory to memory
+  } dir_e;
+
+  typedef enum logic [2:0] {
+    ST_STOPPED  = 3'd0,
+    ST_RUNNING  = 3'd1,
+    ST_HALTING  = 3'd2,
+    ST_DRAINING = 3'd3,
+    ST_ERROR    = 3'd4,
+    ST_ABORTING = 3'd5   // draining, then the ring state of the channel is reset
+  } chan_state_e;
+
+  // ---------------------------------------------------------------- AXI payloads
+  // Address channel (AR or AW) of either manager port.
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [ADDR_W-1:0]   addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+    logic                lock;
+    logic [3:0]          cache;
+    logic [2:0]          prot;
+    logic [3:0]          qos;
+  } axi_ax_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [DATA_W-1:0]   data;
+    logic [1:0]          resp;
+    logic                last;
+  } axi_r_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0]   data;
+    logic [DATA_BYTES-1:0] strb;
+    logic                last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } axi_b_t;
+
+  // Descriptor port read data and write data.
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]    id;
+    logic [DESC_PORT_W-1:0] data;
+    logic [1:0]             resp;
+    logic                   last;
+  } axi_dr_t;
+
+  typedef struct packed {
+    logic [DESC_PORT_W-1:0] data;
+    logic [DESC_STRB_W-1:0] strb;
+    logic                   last;
+  } axi_dw_t;
+
+  // AXI attributes of one channel (AxCACHE, AxPROT, AxQOS).
+  typedef struct packed {
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [3:0] qos;
+  } axi_attr_t;
+
+  // ---------------------------------------------------------------- memory formats
+  // Descriptor as it lies in memory: 64 bytes, little-endian, word 0 in bits 127:0.
+  typedef struct packed {
+    logic [127:0] rsvd_w3;          // word 3: reserved for the next release, written zero
+    logic [31:0]  dst_z_stride;     // word 2
+    logic [31:0]  dst_y_stride;
+    logic [15:0]  rsvd_w2;
+    logic [47:0]  dst_addr;
+    logic [31:0]  src_z_stride;     // word 1
+    logic [31:0]  src_y_stride;
+    logic [15:0]  rsvd_w1;
+    logic [47:0]  src_addr;
+    logic [31:0]  user_tag;         // word 0
+    logic [15:0]  z_count;
+    logic [15:0]  y_count;
+    logic [31:0]  x_len;
+    logic [19:0]  rsvd_w0b;
+    logic [3:0]   opcode;
+    logic [1:0]   rsvd_w0a;
+    logic         dst_keyhole;
+    logic         src_keyhole;
+    logic         irq;
+    logic         eop;
+    logic         sop;
+    logic         phase;
+  } desc_raw_t;
+
+  localparam logic [3:0] OPCODE_MOVE = 4'd0;
+
+  // Completion record as it lies in memory: 16 bytes.
+  typedef struct packed {
+    logic [31:0]      user_tag;
+    logic [15:0]      rsvd_b;
+    logic [IDX_W-1:0] desc_index;
+    logic [9:0]       rsvd_a;
+    logic [ERR_W-1:0] err;
+    logic             eop;
+    logic             phase;
+    logic [BYTES_W-1:0] bytes;
+  } cpl_rec_raw_t;
+
+  // ---------------------------------------------------------------- configuration
+  // Per-channel configuration from the register bank. QoS fields and the direction are
+  // the shadows loaded while the channel is stopped.
+  typedef struct packed {
+    logic [ADDR_W-1:0]     ring_base;       // 64-byte aligned
+    logic [RING_LOG_W-1:0] ring_size_log2;  // ring entries = 2**ring_size_log2
+    logic [ADDR_W-1:0]     cpl_base;        // 16-byte aligned
+    dir_e                  dir;
+    logic                  cont_on_err;
+    logic                  drop_mode;
+    logic                  poll_en;
+    logic [1:0]            prio;            // 3 = highest
+    logic [3:0]            weight;          // WRR weight, bursts per turn (0 acts as 1)
+    logic                  lat_class;
+    logic [CREDIT_W-1:0]   rd_credits;      // landing slots the channel may hold
+    logic [CREDIT_W-1:0]   wr_credits;      // write-buffer slots the channel may hold
+    axi_attr_t             attr;
+    logic                  irq_en;
+    logic [7:0]            coal_count;      // IRQ-flagged completions per interrupt
+    logic [TIMER_W-1:0]    coal_timer;      // cycles; 0 = timer off
+    logic                  msi_en;
+    logic [ADDR_W-1:0]     msi_addr;        // 4-byte aligned
+    logic [31:0]           msi_data;
+  } chan_cfg_t;
+
+  // Global configuration from the register bank.
+  typedef struct packed {
+    logic [TIMER_W-1:0]     poll_interval;   // cycles x 16; 0 = poll timer off
+    logic [TIMER_W-1:0]     chain_timeout;   // cycles x 16; 0 = timeout off
+    logic [3:0]             batch_size;      // records per batch, 1..8; 0 and 1 = off
+    logic [TIMER_W-1:0]     batch_timeout;   // cycles
+    logic [BURST_LOG_W-1:0] max_rd_burst_log2; // read burst limit 2**n beats (clamped)
+    logic [BURST_LOG_W-1:0] max_wr_burst_log2; // write burst limit 2**n beats (clamped)
+  } glb_cfg_t;
+
+  // Doorbell: the cumulative producer index written by software, in the core domain.
+  typedef struct packed {
+    logic [CH_W-1:0]   chan;
+    logic [PIDX_W-1:0] prod_idx;
+  } doorbell_t;
+
+  // Channel control requests from the register bank to the channel controller.
+  typedef struct packed {
+    logic run;        // level: CTRL.RUN
+    logic run_set;    // pulse: a write of CTRL with RUN = 1 (start or resume)
+    logic drain_set;  // pulse: CTRL.DRAIN written 1
+    logic abort_set;  // pulse: CTRL.ABORT written 1
+  } chan_req_t;
+
+  // Per-channel commands from the channel controller to every unit.
+  typedef struct packed {
+    logic accept;     // new descriptors may be accepted (RUNNING)
+    logic halt;       // HALTING or ERROR: finish accepted work, close an open packet
+    logic drain;      // DRAINING or ABORTING: discard, no records
+    logic ring_reset; // pulse at the end of an abort: reset the channel's ring state
+  } chan_cmd_t;
+
+  // Error event (first failing descriptor log, error-halt).
+  typedef struct packed {
+    logic [CH_W-1:0]  chan;
+    err_e             code;
+    logic [IDX_W-1:0] index;
+  } err_event_t;
+
+  // ---------------------------------------------------------------- fetcher to sequencer
+  // One decoded descriptor. err carries the early code of the checks that need no bus
+  // access (zero length, range, format, chain timeout or length); ERR_OK otherwise.
+  typedef struct packed {
+    logic [CH_W-1:0]    chan;
+    logic [IDX_W-1:0]   index;        // ring index
+    logic               phase;        // lap parity, echoed in the completion record
+    logic               sop;
+    logic               eop;
+    logic               irq;
+    logic               src_keyhole;
+    logic               dst_keyhole;
+    logic [31:0]        x_len;
+    logic [15:0]        y_count;
+    logic [15:0]        z_count;
+    logic [31:0]        user_tag;
+    logic [ADDR_W-1:0]  src_addr;
+    logic [31:0]        src_y_stride; // signed
+    logic [31:0]        src_z_stride; // signed
+    logic [ADDR_W-1:0]  dst_addr;
+    logic [31:0]        dst_y_stride; // signed
+    logic [31:0]        dst_z_stride; // signed
+    logic [BYTES_W-1:0] bytes;        // x_len * y_count * z_count
+    err_e               err;
+  } desc_t;
+
+  // ---------------------------------------------------------------- scheduler
+  typedef struct packed {
+    logic            valid;
+    logic [CH_W-1:0] chan;
+  } grant_t;
+
+  // Landing-slot status for the scheduler, registered in the landing buffer.
+  typedef struct packed {
+    logic [SLOT_W:0] free_bulk;   // free slots a bulk burst may take
+    logic [SLOT_W:0] free_lat;    // free slots a latency-class burst may take
+  } slot_status_t;
+
+  // ---------------------------------------------------------------- read side
+  // One read burst from the sequencer. bytes = 0 is a null burst: no AR, a slot entry that
+  // is ready at once and only carries the packet end of an early-error EOP descriptor.
+  typedef struct packed {
+    logic [CH_W-1:0]     chan;
+    logic [ADDR_W-1:0]   addr;        // address of the first byte
+    logic [BBYTES_W-1:0] bytes;       // bytes of the burst, 0..BURST_BYTES
+    logic                fixed;       // keyhole: FIXED at the word address, lane-0 packing
+    logic                lat;         // latency class
+    logic                pkt_first;   // first burst of a packet (SOP descriptor)
+    logic                pkt_last;    // last burst of a packet (EOP descriptor)
+    logic                desc_last;   // last burst of its descriptor
+    axi_attr_t           attr;
+  } rd_cmd_t;
+
+  // Landing-slot metadata, written at issue; err is filled as the beats land.
+  typedef struct packed {
+    logic [CH_W-1:0]     chan;
+    logic [LANE_W-1:0]   first_lane;  // lane of the first byte (0 for FIXED)
+    logic [BBYTES_W-1:0] bytes;
+    logic                fixed;
+    logic                lat;
+    logic                pkt_first;
+    logic                pkt_last;
+    logic                desc_last;
+    err_e                err;         // first failing response of the burst
+  } slot_meta_t;
+
+  // Head slot of one channel's in-order list, as a consumer sees it.
+  typedef struct packed {
+    logic              present;       // the list holds at least one slot
+    logic              ready;         // the head slot's last beat is in the array
+    logic [SLOT_W-1:0] slot;
+    slot_meta_t        meta;
+  } slot_head_t;
+
+  // Consumer read of one landing-buffer beat; data returns LBUF_RD_LAT cycles later.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [BEAT_W-1:0] beat;
+  } lbuf_rd_t;
+
+  localparam int LBUF_RD_LAT = 2;
+
+  // One R beat passed from the read engine to the landing buffer.
+  typedef struct packed {
+    logic [CH_W-1:0]   chan;          // from RID
+    logic [DATA_W-1:0] data;
+    logic [1:0]        resp;
+    logic              last;
+  } land_t;
+
+  // Packet order entry of the egress consumer.
+  typedef struct packed {
+    logic            valid;
+    logic [CH_W-1:0] chan;
+  } pkt_head_t;
+
+  // ---------------------------------------------------------------- packed stream
+  // Lane-0 packed beat between the packers and the egress port or the write side.
+  typedef struct packed {
+    logic [DATA_W-1:0]                data;
+    logic [CNT_W-1:0]                 count;     // valid bytes in lanes 0..count-1
+    logic                             last;      // end of packet (TLAST)
+    logic [CH_W-1:0]                  chan;
+    logic [DEND_W-1:0]                desc_ends; // descriptors of chan that end here
+    logic [PREFETCH-1:0][ERR_W-1:0]   desc_errs; // their codes, oldest in index 0
+  } pkt_beat_t;
+
+  // ---------------------------------------------------------------- write side
+  // One write burst plan from the write-side address generator.
+  typedef struct packed {
+    logic [CH_W-1:0]     chan;
+    logic [ADDR_W-1:0]   addr;
+    logic [BBYTES_W-1:0] bytes;
+    logic                fixed;
+    logic                desc_last;
+    axi_attr_t           attr;
+  } wr_cmd_t;
+
+  // ---------------------------------------------------------------- completions
+  // Transfer entry, written at acceptance. early_err /= ERR_OK takes no response.
+  typedef struct packed {
+    logic [CH_W-1:0]    chan;
+    logic [IDX_W-1:0]   index;
+    logic               phase;
+    logic [31:0]        user_tag;
+    logic [BYTES_W-1:0] bytes;
+    logic               eop;
+    logic               irq;
+    err_e               early_err;
+  } cpl_xfer_t;
+
+  // Egress response: the sink accepted the beat in which count descriptors of chan ended.
+  typedef struct packed {
+    logic [CH_W-1:0]              chan;
+    logic [DEND_W-1:0]            count;
+    logic [PREFETCH-1:0][ERR_W-1:0] errs;
+  } egr_rsp_t;
+
+  // Write-side response: the last B of one descriptor (S2MM and MM2MM).
+  typedef struct packed {
+    logic [CH_W-1:0]    chan;
+    logic [BYTES_W-1:0] bytes;
+    logic               eop;
+    err_e               err;
+  } wr_rsp_t;
+
+  // Record event for the register bank counters.
+  typedef struct packed {
+    logic [CH_W-1:0]    chan;
+    logic [BYTES_W-1:0] bytes;
+  } cpl_event_t;
+
+endpackage

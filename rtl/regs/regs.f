@@ -1,0 +1,1 @@
+rtl/regs/ut_regs.sv

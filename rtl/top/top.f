@@ -1,0 +1,1 @@
+rtl/top/ut_dma_top.sv
