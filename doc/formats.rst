@@ -1,0 +1,139 @@
+Formats
+=======
+
+All memory structures are little-endian. Byte ``k`` of a structure is at address
+``base + k`` and in bits ``8k+7:8k`` of the packed types of ``ut_pkg``.
+
+Descriptor
+----------
+
+64 bytes, four 128-bit words, at ``ring base + 64 x slot``. The ring holds
+``2**RING_SIZE`` descriptors; the ring base is 64-byte aligned. Type ``desc_raw_t``.
+
+========  ========  ======================================================================
+Word      Bits      Field
+========  ========  ======================================================================
+0         0         PHASE: ownership; equals the lap parity the engine expects (1 on the
+                    first lap of the ring, flipping at every wrap)
+0         1         SOP: first descriptor of a packet (egress) or chain
+0         2         EOP: last descriptor of a packet or chain
+0         3         IRQ: count this completion for interrupt coalescing
+0         4         SRC_KEYHOLE: the source is a keyhole (FIFO window)
+0         5         DST_KEYHOLE: the destination is a keyhole
+0         7:6       reserved, written zero
+0         11:8      OPCODE: 0 = move; every other value is reserved and completes with
+                    DESC_FORMAT
+0         31:12     reserved, written zero
+0         63:32     X_LEN: bytes per row
+0         79:64     Y_COUNT: rows per plane
+0         95:80     Z_COUNT: planes
+0         127:96    USER_TAG: echoed in the completion record
+1         47:0      SRC_ADDR: byte address of the first source byte
+1         63:48     reserved, written zero
+1         95:64     SRC_Y_STRIDE: signed byte distance between rows
+1         127:96    SRC_Z_STRIDE: signed byte distance between planes
+2         47:0      DST_ADDR
+2         63:48     reserved, written zero
+2         95:64     DST_Y_STRIDE: signed
+2         127:96    DST_Z_STRIDE: signed
+3         127:0     reserved for the next release (fill pattern, CRC control), written zero
+========  ========  ======================================================================
+
+Byte ``k`` of a descriptor's block (``0 <= k < X_LEN x Y_COUNT x Z_COUNT``) lies in row
+``r = (k div X_LEN) mod Y_COUNT`` of plane ``p = k div (X_LEN x Y_COUNT)`` at offset
+``o = k mod X_LEN``, at address ``ADDR + p x Z_STRIDE + r x Y_STRIDE + o`` of each side. A
+keyhole side ignores its strides: every beat of that side uses the word address (ADDR with
+the low bits of the data width cleared) in FIXED bursts, and the bytes are packed from lane
+0. The unused side (the source of an S2MM channel, the destination of an MM2S channel) is
+ignored. The engine computes these addresses with adders and counters only.
+
+Completion record
+-----------------
+
+16 bytes at ``completion base + 16 x slot``, one per descriptor, in descriptor order per
+channel. The completion ring is parallel to the descriptor ring (same size); its base is
+16-byte aligned. Type ``cpl_rec_raw_t``.
+
+=========  ================================================================================
+Bits       Field
+=========  ================================================================================
+47:0       BYTES: bytes moved (0 for a descriptor that completed with an early code)
+48         PHASE: the lap parity of the descriptor, so that software can poll the ring
+49         EOP: the descriptor ended a packet (for S2MM: the ingress packet ended in it)
+53:50      ERR: error code (below)
+63:54      reserved, zero
+79:64      DESC_INDEX: ring slot of the descriptor
+95:80      reserved, zero
+127:96     USER_TAG: the descriptor's USER_TAG
+=========  ================================================================================
+
+A record is written only when its descriptor is complete: after the sink accepted the last
+egress beat of the descriptor (MM2S) or after the last write response (S2MM, MM2MM), never
+when the descriptor is fetched.
+
+MSI write
+---------
+
+A 4-byte write of the channel's MSI_DATA to the channel's MSI_ADDR (4-byte aligned) over
+the descriptor port, with the byte strobes of those four bytes. It is sent only after the
+write responses of the records it covers have returned.
+
+Error codes
+-----------
+
+====  ==============  ==================================================  ==================
+ERR   Name            Meaning                                             Bus access
+====  ==============  ==================================================  ==================
+0     OK
+1     RD_SLAVE        the first failing read beat was SLVERR or EXOKAY    data delivered as
+                                                                          read
+2     RD_DECODE       the first failing read beat was DECERR, or the      none for the range
+                      source extent is beyond the address space           case
+3     INTERNAL        X_LEN, Y_COUNT or Z_COUNT is 0                      none
+4     WR_SLAVE        the first failing write response was SLVERR or
+                      EXOKAY
+5     WR_DECODE       write DECERR, or the destination extent is beyond   none for the range
+                      the address space                                   case
+6     DESC_FORMAT     reserved OPCODE, SOP/EOP out of sequence, or a      none
+                      byte count above 2**48 - 1
+7     CHAIN_TIMEOUT   an egress chain's EOP descriptor did not arrive     none
+                      within the partial-chain timeout
+8     CHAIN_LENGTH    an egress chain is longer than the prefetch depth   none
+====  ==============  ==================================================  ==================
+
+The range check covers the whole 3-D extent with signed strides: lowest byte
+``ADDR + min(0,(Z_COUNT-1) x Z_STRIDE) + min(0,(Y_COUNT-1) x Y_STRIDE)``, highest byte
+``ADDR + max(0,(Z_COUNT-1) x Z_STRIDE) + max(0,(Y_COUNT-1) x Y_STRIDE) + X_LEN - 1``; the
+extent is beyond the address space when the lowest byte is below 0 or the highest above
+``2**ADDR_W - 1`` (in link-bringup, an address with bits above bit 31 set is beyond it). A
+keyhole side checks its one word. When several early checks fail, the first in the order
+DESC_FORMAT, INTERNAL, RD_DECODE, WR_DECODE is the code. Within a transfer the first failing
+beat decides the code.
+
+Descriptor read errors on the descriptor port and completion or MSI write errors write no
+record: a descriptor read error sets the channel's error log (RD_SLAVE or RD_DECODE and the
+ring slot); a completion or MSI write error sets the global error register. Any error puts
+the channel into ERROR unless its CONT_ON_ERR bit is set; the failing descriptor still gets
+its record; the first failing descriptor's slot and code are kept in the channel's error log.
+
+Channel states
+--------------
+
+================  ======================================================================
+State             Behaviour
+================  ======================================================================
+STOPPED           nothing of the channel is outstanding; a CTRL write with RUN = 1 starts
+RUNNING           descriptors are fetched and accepted
+HALTING           RUN = 0: no new acceptance; accepted work finishes, an open egress
+                  packet is closed with TLAST on its last byte, records are written;
+                  STOPPED follows when nothing is outstanding
+DRAINING          DRAIN: no new acceptance, no further egress beat (a beat already offered
+                  is still held until accepted), outstanding bursts complete on the bus and
+                  their data is discarded, prefetched descriptors and queued entries are
+                  dropped without records; STOPPED follows when nothing is outstanding
+ABORTING          ABORT: as DRAINING, then the channel's ring state (indexes, phase,
+                  prefetch, coalescing) is reset; other channels are untouched
+ERROR             entered on an error without CONT_ON_ERR; behaves as HALTING, then holds
+                  (STATUS.STOPPED reads 1 once nothing is outstanding) until software
+                  writes CTRL with RUN = 1 (resume at the next descriptor) or ABORT
+================  ======================================================================

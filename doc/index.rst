@@ -1,0 +1,23 @@
+Utica-DMA
+=========
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   interfaces
+   formats
+   registers
+   integration
+   testplan
+   units/common
+   units/regs
+   units/ctl
+   units/fetch
+   units/sched
+   units/seq
+   units/rd
+   units/lbuf
+   units/pack
+   units/stream
+   units/cpl
