@@ -8,6 +8,13 @@ VERILATOR ?= verilator
 SLANG    ?= slang
 YOSYS    ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
+FLOW_HOME ?= /opt/orfs/flow
+# Liberty views of the asap7 macros and cells that the RAM and clock-gate wrappers
+# instance when SYNTHESIS is defined (read_slang defines it): black boxes for elab.
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ELAB_LIBS := $(ASAP7_LIB)/fakeram7_64x256.lib $(ASAP7_LIB)/fakeregfile_64x64.lib \
+             $(ASAP7_LIB)/fakeregfile_128x64.lib $(ASAP7_LIB)/fakeregfile_32x46.lib \
+             $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
 flist     = rtl/$(subst -,_,$(1)).f
 defines   = $(if $(filter link-bringup,$(1)),-DUT_CFG_LINK_BRINGUP,)
@@ -48,7 +55,8 @@ elab:
 	@set -e; for c in $(CONFIGS); do \
 	  echo "elab: yosys read_slang $$c"; \
 	  mkdir -p $(BUILD)/elab; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$c.log -p "read_slang $(call defines,$$c) \
+	  for l in $(ELAB_LIBS); do test -f $$l || { echo "elab: missing $$l"; exit 1; }; done; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$c.log -p "$(foreach l,$(ELAB_LIBS),read_liberty -lib $(l);) read_slang $(call defines,$$c) \
 	    -f rtl/ut_dma.f --top ut_dma_top; hierarchy -check -top ut_dma_top; proc; \
 	    flatten; opt_clean; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
 	    check -assert"; \

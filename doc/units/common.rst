@@ -1,0 +1,266 @@
+Common cells (common)
+=====================
+
+Function
+--------
+
+The common cells are the building blocks that every unit of the engine instantiates, and the
+technology wrappers behind which the design keeps its RAMs, clock gates and synchronizers.
+Each cell is parameterized, checks its parameters at elaboration (``$fatal``), and states its
+contract in its header comment.
+
+==================  =========================================================================
+Cell                Function
+==================  =========================================================================
+ut_fifo             synchronous flop FIFO, any depth of at least 1, full throughput, flush
+ut_reg_slice        two-entry register slice (skid buffer), all outputs from flops
+ut_rr_arb           round-robin arbiter, 1 to 16 requesters, combinational one-hot grant
+ut_sync_bit         level synchronizer of one bit, STAGES flops (at least 2)
+ut_reset_sync       reset synchronizer, asynchronous assert, synchronous deassert
+ut_cdc_handshake    pulse-and-acknowledge handshake synchronizer with request and response data
+ut_ram_1p           one-port synchronous RAM wrapper, asap7 fakeram macros in synthesis
+ut_ram_1r1w         one-read one-write synchronous RAM wrapper, asap7 fakeregfile macros
+ut_clock_gate       clock-gate wrapper, asap7 integrated clock gate cell in synthesis
+ut_byte_rotator     pipelined rotator of up to 64 byte lanes with a sideband
+==================  =========================================================================
+
+The cells belong to no channel: they have no busy vector, no drain, halt or abort input and
+no error reporting. The unit that instantiates a cell counts the cell's contents in its own
+busy vector and uses ``flush`` (ut_fifo) to discard them.
+
+Interfaces
+----------
+
+The cells follow the handshake conventions of :doc:`../interfaces`: a transfer takes place in
+a cycle in which valid and ready are both high, and "from flops" means a function of the
+cell's flops only. All cells run on one clock except ``ut_cdc_handshake`` (two clocks) and
+``ut_clock_gate``. Resets are active low and asynchronous; the RAM wrappers and the clock
+gate have no reset.
+
+ut_fifo
+-------
+
+Parameters ``WIDTH`` (at least 1) and ``DEPTH`` (at least 1, not necessarily a power of two).
+
+* Storage: a circular buffer of ``DEPTH`` separate registers of ``WIDTH`` bits (never an
+  inferred memory, so the synthesis memory limit does not apply), a write pointer, a read
+  pointer and an occupancy count (``level``). No data moves between entries.
+* Latency: an entry written in cycle N is readable in cycle N+1 (no fall-through).
+* ``rd_valid`` (level not zero), ``rd_data`` (the head entry, a multiplexer of the entry
+  registers by the read pointer) and ``level`` are from flops.
+* ``wr_ready`` is "not full, or a read in this cycle": one write and one read per cycle are
+  sustained, also when the FIFO is full. This is the only combinational path through the
+  cell (``rd_ready`` to ``wr_ready``); a writer must not make ``rd_ready`` depend on
+  ``wr_ready`` of the same FIFO.
+* ``flush`` clears the pointers and the count: the FIFO is empty in the next cycle, and a
+  write accepted in the flush cycle is discarded. A read in the flush cycle still takes the
+  head entry shown in that cycle.
+
+ut_reg_slice
+------------
+
+Parameter ``WIDTH``. An output register and a skid register. ``in_ready`` is high while the
+skid register is empty; a beat that arrives while the output register is held (``out_valid``
+high, ``out_ready`` low) is kept in the skid register, which refills the output register
+before any new input. Latency 1 cycle, one transfer per cycle sustained, at most two beats
+inside. ``out_valid``, ``out_data`` and ``in_ready`` come straight from flops, so the slice
+cuts both the forward and the backward timing path.
+
+ut_rr_arb
+---------
+
+Parameter ``N``, 1 to 16. A register holds the index of the last advanced grant (reset value
+``N-1``, so requester 0 has the highest priority after reset). The grant is the first request
+after that index in cyclic order: a mask of the positions above the index selects the upper
+requests, and if there are none, all requests; a priority encoder takes the lowest set bit.
+``grant``, ``grant_idx`` and ``grant_valid`` (= any request) are combinational from ``req``
+and the register; ``advance`` does not enter the grant path. With ``advance`` high (and a
+grant) the index register takes the granted index, so the next grant starts after it. A
+requester that holds its request is granted with ``advance`` within ``N`` advanced grants.
+For 16 requesters the path is a 16-bit compare mask, a 16-bit priority chain and a 4-bit
+encoder.
+
+ut_sync_bit and ut_reset_sync
+-----------------------------
+
+``ut_sync_bit``: ``STAGES`` flops (at least 2) in the destination domain, asynchronous reset
+to ``RESET_VAL``, latency ``STAGES`` destination cycles. The asap7 library has no dedicated
+synchronizer cell, so the behavioral flops are the synthesized form; the chain has no logic
+between its stages.
+
+``ut_reset_sync``: a ``ut_sync_bit`` with reset value 0 and constant input 1, reset by the
+incoming reset. The output falls with the input at once and rises ``STAGES`` clock edges
+after the input rises (2 by default).
+
+ut_cdc_handshake
+----------------
+
+Parameters ``REQ_W`` and ``RSP_W``. One transfer at a time between two unrelated clocks.
+
+* Source: ``src_start`` while ``src_busy`` is low captures ``src_req_data`` in a register and
+  flips the request toggle; ``src_busy`` rises the next cycle and falls the cycle after
+  ``src_done``. A ``src_start`` while busy is ignored (and flagged by the checker).
+* The request toggle crosses through a two-stage ``ut_sync_bit``; the destination compares
+  the synchronized toggle with its previous value and shows a one-cycle ``dst_req``. The
+  request data register is read directly by the destination: it has been stable for at least
+  the two synchronizer cycles and stays stable until the acknowledge has returned.
+* Destination: ``dst_ack`` (in the ``dst_req`` cycle or later) captures ``dst_rsp_data`` in
+  a destination register and flips the acknowledge toggle, which crosses back through a
+  second ``ut_sync_bit``; the source shows one ``src_done`` pulse with ``src_rsp_data`` (the
+  destination's response register, stable since the acknowledge and until the next one). A
+  ``dst_ack`` without a pending request is ignored.
+* Latency: ``dst_req`` is high after the second ``dst_clk`` edge following the ``src_clk``
+  edge that takes ``src_start`` (one edge more if the first synchronizer flop resolves
+  late); ``src_done`` likewise on ``src_clk`` after ``dst_ack``. A full transfer with an
+  immediate acknowledge therefore takes about two destination and three source cycles.
+* Both domains must be reset together: a reset of one side alone leaves the toggles out of
+  step.
+
+ut_ram_1p and ut_ram_1r1w
+-------------------------
+
+Parameters ``WIDTH`` and ``DEPTH``. Synchronous RAMs with registered read data and no reset.
+
+* ``ut_ram_1p``: one access per cycle; ``en`` and ``we`` write, ``en`` without ``we`` reads;
+  ``rdata`` is valid the cycle after the read and holds until the next read.
+* ``ut_ram_1r1w``: one write and one read per cycle; ``rd_data`` is valid the cycle after
+  ``rd_en`` and holds until the next read. A read of the address written in the same cycle
+  returns the old data.
+* No write mask in either wrapper.
+
+In simulation, and in synthesis for arrays of at most 4,096 bits, the wrapper is a behavioral
+model (an array written in ``always_ff``, the read data in a register); synthesis turns such an
+array into flops. With ``SYNTHESIS`` defined, an array over 4,096 bits is built from the asap7
+macros, instantiated by name (the flow provides them from its LEF and LIB files; they are not
+part of the project). The macro is chosen by depth, tiled in width (the unused data bits of
+the last column are written zero and not read) and, where ``DEPTH`` exceeds the macro depth,
+tiled in depth (the high address bits select a row of macros; a registered row select picks
+the read data).
+
+============  ===============  =====================================================
+Wrapper       Depth            Macro (pins)
+============  ===============  =====================================================
+ut_ram_1p     up to 64         fakeram7_64x256 (clk, ce_in, we_in, addr_in, wd_in, rd_out)
+ut_ram_1p     65 to 128        fakeram7_128x64
+ut_ram_1p     129 to 256       fakeram7_256x256
+ut_ram_1p     over 256         fakeram7_2048x39
+ut_ram_1r1w   up to 32         fakeregfile_32x46 (wclk, wen_in, waddr_in, wdata_in, wmask_in,
+                               rclk, ren_in, raddr_in, rdata_out)
+ut_ram_1r1w   33 to 64         fakeregfile_64x64
+ut_ram_1r1w   over 64          fakeregfile_128x64
+============  ===============  =====================================================
+
+The fakeregfile write mask is tied to all ones and both its clocks to ``clk``. The macros
+have no functional model in the platform, and their output is not defined in a cycle
+without a read, so around the macros the wrapper keeps a one-bit "read last cycle" flag and a
+``WIDTH``-bit hold register: ``rdata`` is the macro output in the cycle after a read and the
+hold register afterwards. This adds ``WIDTH`` flops and a 2:1 multiplexer after the macro
+output to every macro-mapped wrapper. The old-data rule of ``ut_ram_1r1w`` relies on the
+fakeregfile macro reading before it writes at the same edge, which its timing model (both
+ports on the rising edge) does not contradict but cannot confirm.
+
+Mapping of the stores of this release (widths as elaborated from the current units):
+
+==========================  ==========  =============================  ===============
+Store (wrapper)             chiplet-io  Macros in chiplet-io           link-bringup
+==========================  ==========  =============================  ===============
+landing buffer bank (1p)    64 x 512    2 fakeram7_64x256 per bank     16 x 64, flops
+descriptor prefetch (1r1w)  64 x 398    7 fakeregfile_64x64            4 x 363, flops
+completion queue (1r1w)     128 x 103   2 fakeregfile_128x64           8 x 103, flops
+write buffer (1r1w)         128 x 512   8 fakeregfile_128x64           32 x 64, flops
+==========================  ==========  =============================  ===============
+
+The landing buffer has 4 banks, so 8 fakeram7_64x256 in all.
+The write buffer is not yet instantiated in this release; its row gives the mapping the rule
+produces for its specified size.
+
+ut_clock_gate
+-------------
+
+Behavioral form: a latch transparent while ``clk`` is low holds ``en | test_en``, and
+``gclk = clk & latch``. A change of the enables while ``clk`` is high cannot cut or extend a
+``gclk`` pulse; ``gclk`` has no added latency. With ``SYNTHESIS`` defined the wrapper is the
+asap7 integrated clock gate ``ICGx1_ASAP7_75t_R`` (CLK, ENA, SE, GCLK), with ``test_en`` on
+its scan enable.
+
+ut_byte_rotator
+---------------
+
+Parameters ``LANES`` (a power of two, 2 to 64), ``SIDE_W`` and ``STAGES`` (1 to 3, at most
+log2(``LANES``)). Output lane (i + rot) mod ``LANES`` is input lane i.
+
+* Pipeline: ``STAGES`` register stages, latency exactly ``STAGES`` cycles with ``en`` high.
+  Stage s applies the bits ``[rot_lo(s)-1 : rot_lo(s+1)]`` of the rotate amount, with
+  rot_lo(s) = log2(LANES) x (STAGES - s) / STAGES, most significant bits first: for 64 lanes
+  one stage rot[5:0], two stages rot[5:3] then rot[2:0], three stages rot[5:4], rot[3:2],
+  rot[1:0]. Each rotate bit is one 2:1 level that rotates by a constant number of lanes, so a
+  stage of three bits is three 2:1 levels (one 8:1 selection per output bit), and the
+  single-stage form of 64 lanes is six 2:1 levels (three 4:1 levels).
+* The rotate bits that later stages still need, the sideband and the valid bit travel with
+  the data. ``en`` low holds every stage; inputs are taken only in cycles with ``en`` high.
+* Storage: per stage one valid flop (reset), ``LANES`` x 8 data flops, ``SIDE_W`` sideband
+  flops and the remaining rotate bits; the data, sideband and rotate flops load only with
+  ``en`` and a valid beat and have no reset.
+
+Assertions
+----------
+
+Checker modules, bound to every instance by a ``bind`` statement in the same file, listed in
+``rtl/common/common_chk.f``:
+
+``ut_fifo_chk``
+   No write into a full FIFO except together with a read; no read from an empty FIFO;
+   ``rd_valid``, ``wr_ready`` and the level consistent with each other and within
+   ``DEPTH``; the level equal to the number of entries written and not read; every read
+   returns the oldest such entry (a queue model kept from the handshakes, cleared by flush).
+``ut_reg_slice_chk``
+   Output valid held until ready, output data stable while valid and not ready;
+   ``in_ready`` low only while the output is held; output order and capacity (two beats)
+   against a queue model.
+``ut_rr_arb_chk``
+   Grant one-hot or zero, only to a requester, valid exactly when a request is high,
+   ``grant_idx`` naming the granted bit; fairness: a requester held high that has seen
+   ``N-1`` advanced grants to others gets the next one (a counter per requester, no
+   ``[->N]``).
+``ut_cdc_handshake_chk``
+   In the source domain: no ``src_start`` while busy, ``src_busy`` from ``src_start`` until
+   ``src_done``, request data stable while crossing, exactly one ``src_done`` per
+   ``dst_ack`` with the response captured at that acknowledge. In the destination domain:
+   exactly one ``dst_req`` per ``src_start`` with that start's data, ``dst_ack`` only for a
+   pending request, request data stable until the acknowledge. Each direction arrives within
+   four cycles of the receiving clock.
+``ut_ram_1p_chk``, ``ut_ram_1r1w_chk``
+   No unknown control or address in an enabled access, the address within ``DEPTH``, no
+   unknown write data.
+``ut_byte_rotator_chk``
+   A reference pipeline advanced with ``en`` rotates each input lane by lane; the output
+   valid, data and sideband equal it ``STAGES`` enabled cycles later.
+
+The properties use ``disable iff (!rst_n)`` (the RAM checkers have no reset) and none of the
+sequence operators ``or``, ``within`` or ``[->N]``.
+
+What was run
+------------
+
+* Verilator 5.052 ``--lint-only -Wall`` and slang, both configurations, on the top level with
+  all checkers: no message from the common cells. Each cell also alone, and with its checker.
+  ``ut_sync_bit`` carries one waiver (SYNCASYNCNET on the chain: as a reset synchronizer its
+  last stage is both an asynchronous reset and the disable condition of assertions).
+* Yosys (``read_slang``, ``hierarchy -check``, ``proc``, ``check -assert``) on each cell with
+  default and several other parameter sets: no problem, no latch except the behavioral
+  ``ut_clock_gate``. The macro-mapped RAM wrappers and the whole design in both
+  configurations elaborate without problems when the macro and standard-cell libraries are
+  read as blackboxes first (``read_slang`` defines ``SYNTHESIS``).
+* Verilator simulation of every cell with random traffic against an independent reference
+  (queue models, an arbiter pointer model, delayed-input comparison, array models, a
+  lane-by-lane rotation), random initial state, three seeds, with the checkers bound; the
+  RAM wrappers also in their macro-mapped form against functional models of the macros
+  written for the test. These tests are not part of the project's test suite.
+
+Not in this release
+-------------------
+
+* A library synchronizer cell: asap7 has none, the synchronizers are plain flops.
+* Write masks in the RAM wrappers (the macros have none, or it is tied off).
+* Depth-efficient macro choice for narrow arrays (one macro type per depth range).
+* Formal proofs of the FIFO and the arbiter.
