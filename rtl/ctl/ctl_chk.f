@@ -1,0 +1,1 @@
+rtl/ctl/ut_chan_ctl_chk.sv

@@ -4,82 +4,193 @@
 // from 0x4000 up are kept free for the per-group pages of a later release. No logic.
 package ut_reg_pkg;
 
-  localparam logic [31:0] ID_VALUE      = 32'h5554_444D;  // "UTDM"
+  localparam logic [31:0] ID_VALUE = 32'h5554_444D;  // "UTDM"
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;  // 1.0
 
   // ---------------------------------------------------------------- global page
-  localparam logic [15:0] REG_ID            = 16'h0000;  // RO
-  localparam logic [15:0] REG_VERSION       = 16'h0004;  // RO
-  localparam logic [15:0] REG_CAP0          = 16'h0008;  // RO channels, widths
-  localparam logic [15:0] REG_CAP1          = 16'h000C;  // RO bursts, prefetch
-  localparam logic [15:0] REG_CAP2          = 16'h0010;  // RO buffer sizes
-  localparam logic [15:0] REG_GCTRL         = 16'h0020;  // RW
+  localparam logic [15:0] REG_ID = 16'h0000;  // RO
+  localparam logic [15:0] REG_VERSION = 16'h0004;  // RO
+  localparam logic [15:0] REG_CAP0 = 16'h0008;  // RO channels, widths
+  localparam logic [15:0] REG_CAP1 = 16'h000C;  // RO bursts, prefetch
+  localparam logic [15:0] REG_CAP2 = 16'h0010;  // RO buffer sizes
+  localparam logic [15:0] REG_GCTRL = 16'h0020;  // RW
   localparam logic [15:0] REG_POLL_INTERVAL = 16'h0024;  // RW
   localparam logic [15:0] REG_CHAIN_TIMEOUT = 16'h0028;  // RW
-  localparam logic [15:0] REG_BATCH         = 16'h002C;  // RW
-  localparam logic [15:0] REG_BURST         = 16'h0030;  // RW
-  localparam logic [15:0] REG_GERR          = 16'h0040;  // RW1C
-  localparam logic [15:0] REG_IRQ_SUMMARY   = 16'h0044;  // RO
+  localparam logic [15:0] REG_BATCH = 16'h002C;  // RW
+  localparam logic [15:0] REG_BURST = 16'h0030;  // RW
+  localparam logic [15:0] REG_GERR = 16'h0040;  // RW1C
+  localparam logic [15:0] REG_IRQ_SUMMARY = 16'h0044;  // RO
 
   // ---------------------------------------------------------------- channel pages
-  localparam logic [15:0] CH_PAGE_BASE      = 16'h1000;
-  localparam logic [15:0] CH_PAGE_SIZE      = 16'h0100;
+  localparam logic [15:0] CH_PAGE_BASE = 16'h1000;
+  localparam logic [15:0] CH_PAGE_SIZE = 16'h0100;
 
-  localparam logic [7:0] CH_CTRL          = 8'h00;  // RW (DRAIN, ABORT write-one pulses)
-  localparam logic [7:0] CH_STATUS        = 8'h04;  // RO
-  localparam logic [7:0] CH_QOS           = 8'h08;  // RW, shadowed while stopped
-  localparam logic [7:0] CH_AXI_ATTR      = 8'h0C;  // RW
-  localparam logic [7:0] CH_RING_BASE_LO  = 8'h10;  // RW
-  localparam logic [7:0] CH_RING_BASE_HI  = 8'h14;  // RW
-  localparam logic [7:0] CH_RING_SIZE     = 8'h18;  // RW
-  localparam logic [7:0] CH_CPL_BASE_LO   = 8'h1C;  // RW
-  localparam logic [7:0] CH_CPL_BASE_HI   = 8'h20;  // RW
-  localparam logic [7:0] CH_DOORBELL      = 8'h24;  // RW, a write rings the doorbell
-  localparam logic [7:0] CH_FETCH_IDX     = 8'h28;  // RO
-  localparam logic [7:0] CH_CPL_IDX       = 8'h2C;  // RO
-  localparam logic [7:0] CH_ERR_LOG       = 8'h30;  // RO, VALID bit RW1C
-  localparam logic [7:0] CH_IRQ_CTRL      = 8'h34;  // RW
-  localparam logic [7:0] CH_MSI_ADDR_LO   = 8'h38;  // RW
-  localparam logic [7:0] CH_MSI_ADDR_HI   = 8'h3C;  // RW
-  localparam logic [7:0] CH_MSI_DATA      = 8'h40;  // RW
-  localparam logic [7:0] CH_IRQ_STATUS    = 8'h44;  // RW1C
-  localparam logic [7:0] CH_CNT_DESC      = 8'h50;  // RO
-  localparam logic [7:0] CH_CNT_BYTES_LO  = 8'h54;  // RO
-  localparam logic [7:0] CH_CNT_BYTES_HI  = 8'h58;  // RO
-  localparam logic [7:0] CH_CNT_DROPS     = 8'h5C;  // RO
-  localparam logic [7:0] CH_CNT_OWN_MISS  = 8'h60;  // RO
-  localparam logic [7:0] CH_CNT_CHAIN_STALL = 8'h64; // RO
+  localparam logic [7:0] CH_CTRL = 8'h00;  // RW (DRAIN, ABORT write-one pulses)
+  localparam logic [7:0] CH_STATUS = 8'h04;  // RO
+  localparam logic [7:0] CH_QOS = 8'h08;  // RW, shadowed while stopped
+  localparam logic [7:0] CH_AXI_ATTR = 8'h0C;  // RW
+  localparam logic [7:0] CH_RING_BASE_LO = 8'h10;  // RW
+  localparam logic [7:0] CH_RING_BASE_HI = 8'h14;  // RW
+  localparam logic [7:0] CH_RING_SIZE = 8'h18;  // RW
+  localparam logic [7:0] CH_CPL_BASE_LO = 8'h1C;  // RW
+  localparam logic [7:0] CH_CPL_BASE_HI = 8'h20;  // RW
+  localparam logic [7:0] CH_DOORBELL = 8'h24;  // RW, a write rings the doorbell
+  localparam logic [7:0] CH_FETCH_IDX = 8'h28;  // RO
+  localparam logic [7:0] CH_CPL_IDX = 8'h2C;  // RO
+  localparam logic [7:0] CH_ERR_LOG = 8'h30;  // RO, VALID bit RW1C
+  localparam logic [7:0] CH_IRQ_CTRL = 8'h34;  // RW
+  localparam logic [7:0] CH_MSI_ADDR_LO = 8'h38;  // RW
+  localparam logic [7:0] CH_MSI_ADDR_HI = 8'h3C;  // RW
+  localparam logic [7:0] CH_MSI_DATA = 8'h40;  // RW
+  localparam logic [7:0] CH_IRQ_STATUS = 8'h44;  // RW1C
+  localparam logic [7:0] CH_CNT_DESC = 8'h50;  // RO
+  localparam logic [7:0] CH_CNT_BYTES_LO = 8'h54;  // RO
+  localparam logic [7:0] CH_CNT_BYTES_HI = 8'h58;  // RO
+  localparam logic [7:0] CH_CNT_DROPS = 8'h5C;  // RO
+  localparam logic [7:0] CH_CNT_OWN_MISS = 8'h60;  // RO
+  localparam logic [7:0] CH_CNT_CHAIN_STALL = 8'h64;  // RO
 
   // ---------------------------------------------------------------- field positions
   // GCTRL
-  localparam int GCTRL_LEVEL_IRQ_EN = 0;   // reset 1
-  localparam int GCTRL_CNT_CLEAR    = 1;   // write-one pulse, reads 0
+  localparam int GCTRL_LEVEL_IRQ_EN = 0;  // reset 1
+  localparam int GCTRL_CNT_CLEAR = 1;  // write-one pulse, reads 0
   // BATCH: SIZE [3:0], TIMEOUT [31:16]
   // BURST: MAX_RD_LOG2 [1:0], MAX_WR_LOG2 [9:8]
   // GERR (RW1C)
-  localparam int GERR_CPL_WRITE = 0;       // completion record write response error
-  localparam int GERR_MSI_WRITE = 1;       // MSI write response error
+  localparam int GERR_CPL_WRITE = 0;  // completion record write response error
+  localparam int GERR_MSI_WRITE = 1;  // MSI write response error
   // CTRL
-  localparam int CTRL_RUN         = 0;
-  localparam int CTRL_DIR_LSB     = 2;     // [3:2] direction, dir_e
+  localparam int CTRL_RUN = 0;
+  localparam int CTRL_DIR_LSB = 2;  // [3:2] direction, dir_e
   localparam int CTRL_CONT_ON_ERR = 4;
-  localparam int CTRL_DROP_MODE   = 5;
-  localparam int CTRL_POLL_EN     = 6;
-  localparam int CTRL_DRAIN       = 8;     // write-one pulse, reads 0
-  localparam int CTRL_ABORT       = 9;     // write-one pulse, reads 0
+  localparam int CTRL_DROP_MODE = 5;
+  localparam int CTRL_POLL_EN = 6;
+  localparam int CTRL_DRAIN = 8;  // write-one pulse, reads 0
+  localparam int CTRL_ABORT = 9;  // write-one pulse, reads 0
   // STATUS: STATE [2:0] (chan_state_e), STOPPED [3], BUSY [4]
-  localparam int STATUS_STOPPED   = 3;
-  localparam int STATUS_BUSY      = 4;
+  localparam int STATUS_STOPPED = 3;
+  localparam int STATUS_BUSY = 4;
   // QOS: PRIO [1:0], WEIGHT [7:4], LAT_CLASS [8], RD_CREDITS [21:16], WR_CREDITS [29:24]
-  localparam int QOS_LAT_CLASS    = 8;
+  localparam int QOS_LAT_CLASS = 8;
   // AXI_ATTR: CACHE [3:0] (reset 4'b0011), PROT [6:4], QOS [11:8]
   // ERR_LOG: CODE [3:0], VALID [8] (RW1C), INDEX [31:16]
-  localparam int ERR_LOG_VALID    = 8;
+  localparam int ERR_LOG_VALID = 8;
   // IRQ_CTRL: IRQ_EN [0], MSI_EN [1], COAL_COUNT [15:8] (reset 1), COAL_TIMER [31:16]
-  localparam int IRQ_CTRL_IRQ_EN  = 0;
-  localparam int IRQ_CTRL_MSI_EN  = 1;
+  localparam int IRQ_CTRL_IRQ_EN = 0;
+  localparam int IRQ_CTRL_MSI_EN = 1;
   // IRQ_STATUS (RW1C): CPL [0] coalesced completion interrupt, ERR [1] error-halt
-  localparam int IRQ_STATUS_CPL   = 0;
-  localparam int IRQ_STATUS_ERR   = 1;
+  localparam int IRQ_STATUS_CPL = 0;
+  localparam int IRQ_STATUS_ERR = 1;
+
+  // ---------------------------------------------------------------- map layout
+  localparam logic [15:0] GLB_PAGE_BASE = 16'h0000;
+  localparam logic [15:0] GLB_PAGE_SIZE = 16'h1000;
+  localparam int MAP_MAX_CH = 16;  // channel pages kept in the map
+  localparam logic [15:0] GROUP_PAGE_BASE = 16'h4000;  // later release, unmapped now
+
+  // Words decoded in a page (offsets 0x00 to 0xFC); a set bit marks a register.
+  localparam int PAGE_WORDS = 64;
+  localparam logic [63:0] GLB_WORD_MAP =
+      (64'd1 << (REG_ID >> 2))            | (64'd1 << (REG_VERSION >> 2))       |
+      (64'd1 << (REG_CAP0 >> 2))          | (64'd1 << (REG_CAP1 >> 2))          |
+      (64'd1 << (REG_CAP2 >> 2))          | (64'd1 << (REG_GCTRL >> 2))         |
+      (64'd1 << (REG_POLL_INTERVAL >> 2)) | (64'd1 << (REG_CHAIN_TIMEOUT >> 2)) |
+      (64'd1 << (REG_BATCH >> 2))         | (64'd1 << (REG_BURST >> 2))         |
+      (64'd1 << (REG_GERR >> 2))          | (64'd1 << (REG_IRQ_SUMMARY >> 2));
+  localparam logic [63:0] CH_WORD_MAP =
+      (64'd1 << (CH_CTRL >> 2))           | (64'd1 << (CH_STATUS >> 2))         |
+      (64'd1 << (CH_QOS >> 2))            | (64'd1 << (CH_AXI_ATTR >> 2))       |
+      (64'd1 << (CH_RING_BASE_LO >> 2))   | (64'd1 << (CH_RING_BASE_HI >> 2))   |
+      (64'd1 << (CH_RING_SIZE >> 2))      | (64'd1 << (CH_CPL_BASE_LO >> 2))    |
+      (64'd1 << (CH_CPL_BASE_HI >> 2))    | (64'd1 << (CH_DOORBELL >> 2))       |
+      (64'd1 << (CH_FETCH_IDX >> 2))      | (64'd1 << (CH_CPL_IDX >> 2))        |
+      (64'd1 << (CH_ERR_LOG >> 2))        | (64'd1 << (CH_IRQ_CTRL >> 2))       |
+      (64'd1 << (CH_MSI_ADDR_LO >> 2))    | (64'd1 << (CH_MSI_ADDR_HI >> 2))    |
+      (64'd1 << (CH_MSI_DATA >> 2))       | (64'd1 << (CH_IRQ_STATUS >> 2))     |
+      (64'd1 << (CH_CNT_DESC >> 2))       | (64'd1 << (CH_CNT_BYTES_LO >> 2))   |
+      (64'd1 << (CH_CNT_BYTES_HI >> 2))   | (64'd1 << (CH_CNT_DROPS >> 2))      |
+      (64'd1 << (CH_CNT_OWN_MISS >> 2))   | (64'd1 << (CH_CNT_CHAIN_STALL >> 2));
+
+  // Mask of a field of w bits at bit lsb of a 32-bit register (constant use only).
+  function automatic logic [31:0] field_mask(int lsb, int w);
+    return 32'(((64'd1 << w) - 64'd1) << lsb);
+  endfunction
+
+  // ---------------------------------------------------------------- field positions, more
+  // CAP0: NUM_CH [7:0], DATA_W/8 [15:8], ADDR_W [23:16], DESC_PORT_W/8 [31:24]
+  localparam int CAP0_NUM_CH_LSB = 0;
+  localparam int CAP0_DATA_BYTES_LSB = 8;
+  localparam int CAP0_ADDR_W_LSB = 16;
+  localparam int CAP0_DESC_BYTES_LSB = 24;
+  // CAP1: RD_BURSTS [7:0], WR_BURSTS [15:8], BURST_BEATS [23:16], PREFETCH [27:24],
+  // LAT_SLOTS [31:28]
+  localparam int CAP1_RD_BURSTS_LSB = 0;
+  localparam int CAP1_WR_BURSTS_LSB = 8;
+  localparam int CAP1_BURST_BEATS_LSB = 16;
+  localparam int CAP1_PREFETCH_LSB = 24;
+  localparam int CAP1_LAT_SLOTS_LSB = 28;
+  // CAP2: LBUF_SLOTS [7:0], WBUF_SLOTS [15:8], CPL_DEPTH [23:16], FETCH_INFLIGHT [31:24]
+  localparam int CAP2_LBUF_SLOTS_LSB = 0;
+  localparam int CAP2_WBUF_SLOTS_LSB = 8;
+  localparam int CAP2_CPL_DEPTH_LSB = 16;
+  localparam int CAP2_FETCH_INFL_LSB = 24;
+  // GCTRL reset
+  localparam logic GCTRL_LEVEL_IRQ_EN_RESET = 1'b1;
+  // POLL_INTERVAL [15:0] (x16 cycles, 0 = off), CHAIN_TIMEOUT [15:0] (x16 cycles)
+  localparam logic [15:0] POLL_INTERVAL_RESET = 16'h0000;
+  localparam logic [15:0] CHAIN_TIMEOUT_RESET = 16'h0100;
+  // BATCH
+  localparam int BATCH_SIZE_LSB = 0;
+  localparam int BATCH_SIZE_W = 4;
+  localparam logic [3:0] BATCH_SIZE_RESET = 4'd1;
+  localparam logic [3:0] BATCH_SIZE_MAX = 4'd8;  // larger writes store 8
+  localparam int BATCH_TIMEOUT_LSB = 16;
+  localparam logic [15:0] BATCH_TIMEOUT_RESET = 16'd64;
+  // BURST
+  localparam int BURST_MAX_RD_LSB = 0;
+  localparam int BURST_MAX_WR_LSB = 8;
+  // GERR
+  localparam int GERR_W = 2;
+  // CTRL
+  localparam int CTRL_DIR_W = 2;
+  // STATUS
+  localparam int STATUS_STATE_LSB = 0;
+  localparam int STATUS_STATE_W = 3;
+  // QOS
+  localparam int QOS_PRIO_LSB = 0;
+  localparam int QOS_PRIO_W = 2;
+  localparam int QOS_WEIGHT_LSB = 4;
+  localparam int QOS_WEIGHT_W = 4;
+  localparam logic [3:0] QOS_WEIGHT_RESET = 4'd1;
+  localparam int QOS_RD_CREDITS_LSB = 16;
+  localparam int QOS_WR_CREDITS_LSB = 24;
+  localparam int QOS_CREDITS_W = 6;  // field width; implemented CREDIT_W
+  // AXI_ATTR
+  localparam int AXI_ATTR_CACHE_LSB = 0;
+  localparam int AXI_ATTR_PROT_LSB = 4;
+  localparam int AXI_ATTR_QOS_LSB = 8;
+  localparam logic [3:0] AXI_ATTR_CACHE_RESET = 4'b0011;
+  // RING_SIZE [4:0]: log2 of the ring entries, 0 to 16 (larger writes store 16)
+  localparam int RING_SIZE_W = 5;
+  localparam logic [4:0] RING_SIZE_MAX = 5'd16;
+  // Address alignment: bits below these read 0 and ignore writes
+  localparam int RING_BASE_ALIGN_BITS = 6;  // 64-byte descriptors
+  localparam int CPL_BASE_ALIGN_BITS = 4;  // 16-byte records
+  localparam int MSI_ADDR_ALIGN_BITS = 2;  // 4-byte MSI word
+  // DOORBELL [16:0]: cumulative producer count
+  localparam int DOORBELL_W = 17;
+  // FETCH_IDX, CPL_IDX [16:0]: cumulative counts
+  localparam int IDX_FIELD_W = 17;
+  // ERR_LOG
+  localparam int ERR_LOG_CODE_LSB = 0;
+  localparam int ERR_LOG_CODE_W = 4;
+  localparam int ERR_LOG_INDEX_LSB = 16;
+  localparam int ERR_LOG_INDEX_W = 16;
+  // IRQ_CTRL
+  localparam int IRQ_CTRL_COAL_COUNT_LSB = 8;
+  localparam int IRQ_CTRL_COAL_COUNT_W = 8;
+  localparam logic [7:0] IRQ_CTRL_COAL_COUNT_RESET = 8'd1;
+  localparam int IRQ_CTRL_COAL_TIMER_LSB = 16;
+  localparam int IRQ_CTRL_COAL_TIMER_W = 16;
 
 endpackage

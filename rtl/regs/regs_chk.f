@@ -1,0 +1,2 @@
+rtl/regs/ut_apb_front_chk.sv
+rtl/regs/ut_reg_bank_chk.sv

@@ -1,0 +1,326 @@
+Registers
+=========
+
+The register map is reached over the APB4 port (``pclk``). ``rtl/pkg/ut_reg_pkg.sv`` holds
+the offsets and field positions; ``sw/ut_dma_regs.h`` mirrors them for software. Every
+register is 32 bits wide at a 4-byte aligned offset.
+
+Address map
+-----------
+
+=================  ==========================================================================
+Offsets            Content
+=================  ==========================================================================
+0x0000 - 0x0FFF    Global page. Registers at 0x000 - 0x044 (below); every other offset of
+                   the page is unmapped.
+0x1000 - 0x1FFF    Channel pages: channel ``c`` at ``0x1000 + c x 0x100``, for the 16
+                   channels of the map. Pages of channels the configuration does not have
+                   (``c >= NUM_CH``, channels 2 to 15 in link-bringup) are unmapped.
+0x2000 - 0x3FFF    Unmapped.
+0x4000 - 0xFFFF    Kept for the per-group register pages of a later release (channel groups
+                   for virtual functions). Unmapped in this release.
+=================  ==========================================================================
+
+Access rules
+------------
+
+- **PSLVERR.** An access to an unmapped offset, to the page of a channel the configuration
+  does not have, or to an address with ``PADDR[1:0] != 0`` completes with PSLVERR = 1; a
+  write has no effect and a read returns 0.
+- **RO** registers and fields ignore writes, without an error.
+- **RW** fields are written byte by byte: a byte whose PSTRB bit is 0 keeps its value. Bits
+  that the table does not list read 0 and ignore writes.
+- **RW1C** bits are cleared by writing 1 with the byte strobe of that bit set. When the
+  hardware sets a bit in the cycle of the clearing write, the bit stays set, so no event is
+  lost.
+- **W1P** (write-one pulse) bits act when written 1 with their byte strobe set and always
+  read 0.
+- Read data of a write access is 0. PPROT is accepted and ignored.
+- Accesses are served one at a time. PREADY stays low while the access crosses to the core
+  clock and back (see :doc:`units/regs` for the cycle counts).
+
+Reset values are those after ``presetn`` and ``rst_n``; the register bank is in the core
+domain and is reset by ``rst_n``.
+
+Global page
+-----------
+
+============  ===============  ======  ==============================================
+Offset        Register         Access  Reset
+============  ===============  ======  ==============================================
+0x000         ID               RO      0x5554_444D ("UTDM")
+0x004         VERSION          RO      0x0001_0000 (1.0)
+0x008         CAP0             RO      configuration (below)
+0x00C         CAP1             RO      configuration
+0x010         CAP2             RO      configuration
+0x020         GCTRL            RW      0x0000_0001
+0x024         POLL_INTERVAL    RW      0x0000_0000
+0x028         CHAIN_TIMEOUT    RW      0x0000_0100
+0x02C         BATCH            RW      0x0040_0001
+0x030         BURST            RW      0x0000_0303 (chiplet-io), 0x0000_0202 (link-bringup)
+0x040         GERR             RW1C    0x0000_0000
+0x044         IRQ_SUMMARY      RO      0x0000_0000
+============  ===============  ======  ==============================================
+
+**VERSION**: [31:16] major version, [15:0] minor version.
+
+**CAP0** (RO)
+
+=======  ============  ==================================================================
+Bits     Field         Value
+=======  ============  ==================================================================
+7:0      NUM_CH        channels (16 in chiplet-io, 2 in link-bringup)
+15:8     DATA_BYTES    data port and stream width in bytes (64, 8)
+23:16    ADDR_W        memory address width in bits (48, 32)
+31:24    DESC_BYTES    descriptor port width in bytes (16, 8)
+=======  ============  ==================================================================
+
+**CAP1** (RO)
+
+=======  ============  ==================================================================
+Bits     Field         Value
+=======  ============  ==================================================================
+7:0      RD_BURSTS     read bursts in flight (32, 4)
+15:8     WR_BURSTS     write bursts in flight (16, 2)
+23:16    BURST_BEATS   beats per burst, the landing slot size (8, 4)
+27:24    PREFETCH      descriptor prefetch entries per channel (4, 2)
+31:28    LAT_SLOTS     landing slots reserved for the latency class (2, 1)
+=======  ============  ==================================================================
+
+**CAP2** (RO)
+
+=======  ==============  ================================================================
+Bits     Field           Value
+=======  ==============  ================================================================
+7:0      LBUF_SLOTS      landing-buffer slots (32, 16)
+15:8     WBUF_SLOTS      write-buffer slots (16, 8)
+23:16    CPL_DEPTH       completion queue depth per channel (8, 4)
+31:24    FETCH_INFLIGHT  descriptor fetches in flight (8, 2)
+=======  ==============  ================================================================
+
+CAP0, CAP1 and CAP2 read 0x1030_4010, 0x2408_1020 and 0x0808_1020 in chiplet-io and
+0x0820_0802, 0x1204_0204 and 0x0204_0810 in link-bringup.
+
+**GCTRL** (RW)
+
+=====  ==============  ======  =====  =========================================================
+Bit    Field           Access  Reset  Meaning
+=====  ==============  ======  =====  =========================================================
+0      LEVEL_IRQ_EN    RW      1      enables the level line ``irq``
+1      CNT_CLEAR       W1P     0      clears every counter of every channel (CNT_DESC,
+                                      CNT_BYTES, CNT_DROPS, CNT_OWN_MISS, CNT_CHAIN_STALL);
+                                      an event that arrives in the clearing cycle is not
+                                      counted
+=====  ==============  ======  =====  =========================================================
+
+**POLL_INTERVAL** (RW): [15:0] INTERVAL, in units of 16 core cycles; 0 turns the poll timer
+off. Channels with CTRL.POLL_EN fetch when the timer expires, as a backstop for a lost or
+early doorbell.
+
+**CHAIN_TIMEOUT** (RW): [15:0] TIMEOUT, in units of 16 core cycles, reset 0x0100; 0 turns
+the partial-chain timeout off. An egress chain whose EOP descriptor has not arrived within
+the timeout completes with CHAIN_TIMEOUT.
+
+**BATCH** (RW)
+
+=======  ========  =====  =================================================================
+Bits     Field     Reset  Meaning
+=======  ========  =====  =================================================================
+3:0      SIZE      1      completion records per batch, 1 to 8; 0 and 1 turn batching off.
+                          A write of 9 to 15 stores 8.
+31:16    TIMEOUT   64     batch timeout in core cycles
+=======  ========  =====  =================================================================
+
+**BURST** (RW)
+
+=======  ============  =====================================================================
+Bits     Field         Meaning
+=======  ============  =====================================================================
+1:0      MAX_RD_LOG2   read bursts are at most ``2**MAX_RD_LOG2`` beats
+9:8      MAX_WR_LOG2   write bursts are at most ``2**MAX_WR_LOG2`` beats
+=======  ============  =====================================================================
+
+Both reset to log2(BURST_BEATS) (3 in chiplet-io, 2 in link-bringup); a write of a larger
+value stores log2(BURST_BEATS).
+
+**GERR** (RW1C): [0] CPL_WRITE, a completion record write received an error response;
+[1] MSI_WRITE, an MSI write received an error response. Set by the completion writer.
+
+**IRQ_SUMMARY** (RO): bit ``c`` (``c < NUM_CH``) is 1 when channel ``c``'s IRQ_STATUS is not
+zero and its IRQ_CTRL.IRQ_EN is 1.
+
+**Level interrupt.** ``irq`` is registered: GCTRL.LEVEL_IRQ_EN and (any IRQ_SUMMARY bit or
+any GERR bit). It rises two core cycles after the event that sets a cause and falls two
+core cycles after the write strobe that clears the last cause.
+
+Channel page
+------------
+
+Offsets within the page of channel ``c`` (``0x1000 + c x 0x100``). Offsets 0x48, 0x4C and
+0x68 to 0xFC are unmapped.
+
+======  ==================  ======  ===========================================================
+Offset  Register            Access  Reset
+======  ==================  ======  ===========================================================
+0x00    CTRL                RW      0x0000_0000
+0x04    STATUS              RO      0x0000_0008 (STOPPED)
+0x08    QOS                 RW      0x1020_0010 (chiplet-io), 0x0810_0010 (link-bringup)
+0x0C    AXI_ATTR            RW      0x0000_0003
+0x10    RING_BASE_LO        RW      0x0000_0000
+0x14    RING_BASE_HI        RW      0x0000_0000
+0x18    RING_SIZE           RW      0x0000_0000
+0x1C    CPL_BASE_LO         RW      0x0000_0000
+0x20    CPL_BASE_HI         RW      0x0000_0000
+0x24    DOORBELL            RW      0x0000_0000
+0x28    FETCH_IDX           RO      from the descriptor fetcher
+0x2C    CPL_IDX             RO      from the completion writer
+0x30    ERR_LOG             RO,     0x0000_0000
+                            RW1C
+0x34    IRQ_CTRL            RW      0x0000_0100
+0x38    MSI_ADDR_LO         RW      0x0000_0000
+0x3C    MSI_ADDR_HI         RW      0x0000_0000
+0x40    MSI_DATA            RW      0x0000_0000
+0x44    IRQ_STATUS          RW1C    0x0000_0000
+0x50    CNT_DESC            RO      0x0000_0000
+0x54    CNT_BYTES_LO        RO      0x0000_0000
+0x58    CNT_BYTES_HI        RO      0x0000_0000
+0x5C    CNT_DROPS           RO      0x0000_0000
+0x60    CNT_OWN_MISS        RO      0x0000_0000
+0x64    CNT_CHAIN_STALL     RO      0x0000_0000
+======  ==================  ======  ===========================================================
+
+**CTRL** (RW)
+
+=====  ===========  ======  ==================================================================
+Bit    Field        Access  Meaning
+=====  ===========  ======  ==================================================================
+0      RUN          RW      1: run. A write with RUN = 1 (byte 0 strobe set) is a start
+                            request: it starts a STOPPED channel, resumes a HALTING channel,
+                            and resumes a channel in ERROR once STATUS.STOPPED reads 1 (a
+                            start request while the channel in ERROR is still busy is
+                            ignored). RUN = 0 halts a RUNNING channel. Hardware never
+                            changes RUN: after a drain, an abort or an error the channel
+                            stays stopped until the next write with RUN = 1.
+3:2    DIR          RW      direction: 0 MM2S (memory to egress), 1 S2MM (ingress to memory),
+                            2 MM2MM (memory to memory). 3 is reserved: a write of 3 leaves
+                            DIR unchanged. Shadowed (below).
+4      CONT_ON_ERR  RW      1: an error does not stop the channel (it is still logged)
+5      DROP_MODE    RW      1: ingress beats that find no descriptor are dropped and counted
+6      POLL_EN      RW      1: the poll timer (POLL_INTERVAL) also starts fetches
+8      DRAIN        W1P     drain the channel: no new acceptance, outstanding bursts complete,
+                            their data and the queued work are discarded without records
+9      ABORT        W1P     abort the channel: drain, then reset its ring state (fetch and
+                            producer counts, expected phase, prefetch store, completion count,
+                            coalescing); the other channels are untouched
+=====  ===========  ======  ==================================================================
+
+When one write sets several of RUN, DRAIN and ABORT, ABORT wins over DRAIN and DRAIN over
+RUN. A DRAIN request while the channel is ABORTING is ignored (the abort completes). The
+channel states and their transitions are specified in :doc:`units/ctl`.
+
+**STATUS** (RO)
+
+======  =======  ============================================================================
+Bits    Field    Meaning
+======  =======  ============================================================================
+2:0     STATE    0 STOPPED, 1 RUNNING, 2 HALTING, 3 DRAINING, 4 ERROR, 5 ABORTING
+3       STOPPED  1 in STOPPED, and in ERROR once nothing of the channel is outstanding
+4       BUSY     some unit holds work of the channel (OR of the units' busy bits)
+======  =======  ============================================================================
+
+**QOS** (RW, shadowed)
+
+=======  ==========  ============================================================================
+Bits     Field       Meaning
+=======  ==========  ============================================================================
+1:0      PRIO        priority level, 3 is the highest; reset 0
+7:4      WEIGHT      weighted round-robin weight, bursts per turn (0 acts as 1); reset 1
+8        LAT_CLASS   1: the channel is in the latency class; reset 0
+21:16    RD_CREDITS  landing slots the channel may hold; reset LBUF_SLOTS (32, 16)
+29:24    WR_CREDITS  write-buffer slots the channel may hold; reset WBUF_SLOTS (16, 8)
+=======  ==========  ============================================================================
+
+The credit fields implement CREDIT_W bits (6 in chiplet-io; 5 in link-bringup, where bits
+21 and 29 read 0).
+
+**Shadowing.** The units see QOS and CTRL.DIR only through copies that the bank loads in
+every cycle in which the channel is STOPPED and holds in every other state. A write while
+the channel is not STOPPED reads back at once and reaches the units when the channel is
+next STOPPED. A write of CTRL with RUN = 1 and a new DIR from STOPPED takes effect in the
+same start: the copy is loaded in the last STOPPED cycle. All other channel fields reach
+the units directly, so software changes them only while the channel is stopped.
+
+**AXI_ATTR** (RW): [3:0] CACHE (AxCACHE, reset 0b0011), [6:4] PROT (AxPROT), [11:8] QOS
+(AxQOS) of the channel's data-port bursts.
+
+**RING_BASE_LO / RING_BASE_HI** (RW): the descriptor ring base, bits [31:6] in LO (bits 5:0
+read 0: the base is 64-byte aligned) and bits [ADDR_W-1:32] in HI (HI bits 15:0 in
+chiplet-io; in link-bringup HI has no bits and reads 0).
+
+**RING_SIZE** (RW): [4:0] SIZE_LOG2, the ring has ``2**SIZE_LOG2`` descriptors, 0 to 16. A
+write of 17 to 31 stores 16. The completion ring has the same size.
+
+**CPL_BASE_LO / CPL_BASE_HI** (RW): the completion ring base, bits [31:4] in LO (16-byte
+aligned) and [ADDR_W-1:32] in HI.
+
+**DOORBELL** (RW): [16:0] PROD_COUNT, the cumulative count of descriptors software has
+posted, modulo ``2**17`` (a count, never a number of new descriptors). Every write is a
+doorbell: the descriptor fetcher receives the register value after the write (merged by
+the byte strobes) in the core cycle after the write strobe. Reading returns the last value
+written.
+
+**FETCH_IDX** (RO): [16:0] the fetcher's cumulative count of descriptors fetched, modulo
+``2**17``. **CPL_IDX** (RO): [16:0] the completion writer's cumulative count of records
+written. Both return to 0 at the end of an abort.
+
+**ERR_LOG** (RO, VALID RW1C)
+
+=======  ======  ======  ===================================================================
+Bits     Field   Access  Meaning
+=======  ======  ======  ===================================================================
+3:0      CODE    RO      error code of the logged event (see :doc:`formats`)
+8        VALID   RW1C    an event is logged
+31:16    INDEX   RO      ring slot of the descriptor of the logged event
+=======  ======  ======  ===================================================================
+
+The first error event of the channel (a descriptor read error from the fetcher, or a
+record with a code other than OK from the completion writer) is logged with VALID = 1.
+Later events do not overwrite it until software clears VALID; CODE and INDEX keep their
+values after the clear. An event in the cycle of the clearing write is logged. When both
+sources report the channel in the same cycle, the completion writer's event is logged.
+The log is kept across halts, drains and aborts.
+
+**IRQ_CTRL** (RW)
+
+=======  ==========  =====  ==================================================================
+Bits     Field       Reset  Meaning
+=======  ==========  =====  ==================================================================
+0        IRQ_EN      0      the channel's IRQ_STATUS contributes to IRQ_SUMMARY and ``irq``
+1        MSI_EN      0      coalesced interrupts also send the MSI write
+15:8     COAL_COUNT  1      IRQ-flagged completions per interrupt
+31:16    COAL_TIMER  0      coalescing timer in core cycles, started by the first pending
+                            completion; 0 turns the timer off
+=======  ==========  =====  ==================================================================
+
+**MSI_ADDR_LO / MSI_ADDR_HI** (RW): the MSI write address, bits [31:2] in LO (4-byte
+aligned) and [ADDR_W-1:32] in HI. **MSI_DATA** (RW): [31:0] the MSI data word.
+
+**IRQ_STATUS** (RW1C): [0] CPL, set by the completion writer's coalesced interrupt of the
+channel; [1] ERR, set when the channel enters ERROR.
+
+**Counters** (RO)
+
+=================  =======================================================================
+Register           Counts
+=================  =======================================================================
+CNT_DESC           completion records written for the channel
+CNT_BYTES_LO/HI    the BYTES of those records, a 64-bit count (LO bits 31:0, HI 63:32)
+CNT_DROPS          ingress beats the channel dropped in drop mode
+CNT_OWN_MISS       fetched descriptors whose PHASE showed them not yet published
+CNT_CHAIN_STALL    partial-chain stalls (an egress chain waiting for its EOP descriptor)
+=================  =======================================================================
+
+Counters wrap at ``2**32`` (CNT_BYTES at ``2**64``) and are cleared by GCTRL.CNT_CLEAR. An
+event is counted two core cycles after it arrives; the upper half of CNT_BYTES follows its
+lower half one cycle later. Software reads the 64-bit count as HI, LO, HI and repeats when
+the two HI values differ.

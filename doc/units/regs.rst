@@ -1,0 +1,191 @@
+Register port and register bank (regs)
+======================================
+
+Function
+--------
+
+``ut_regs`` is the APB4 register port of the engine. An APB front end in the APB clock
+domain takes one access at a time and carries it to the core clock through the common
+pulse-and-acknowledge handshake synchronizer; the register bank in the core domain performs
+the access and answers with read data and PSLVERR. The bank holds the register map of
+:doc:`../registers`, drives the configuration of every unit, sends doorbells to the fetcher
+and control requests to the channel controller, keeps the error logs, interrupt status and
+counters, and drives the level interrupt.
+
+================  =========================================================================
+Module            Content
+================  =========================================================================
+ut_regs           the three parts below and the packing of the crossing's payloads
+ut_apb_front      APB4 slave state machine on ``pclk``
+ut_cdc_handshake  the common crossing cell (request {address, write, write data, strobes},
+                  53 bits; response {read data, PSLVERR}, 33 bits)
+ut_reg_bank       decode, access pipeline, global page, doorbell, level interrupt, record
+                  event register; one ``ut_reg_chan`` per channel
+ut_reg_chan       one channel page: RW registers, QoS and direction shadows, control
+                  request pulses, error log, interrupt status, counters, first read-mux
+                  level
+================  =========================================================================
+
+Interfaces
+----------
+
+The APB4 slave ports are those of ``ut_dma_top`` (:doc:`../integration`). Towards the
+units the bank drives ``regs_all_cfg``, ``regs_all_glb``, ``regs_fetch_db_valid`` /
+``regs_fetch_db`` and ``regs_ctl_req``, and takes the status and event inputs listed in
+:doc:`../interfaces` (configuration and control). All outputs come straight from flops.
+
+APB front end
+-------------
+
+States IDLE, WAIT and RESP (``apb_state_e``). In IDLE, an access phase (PSEL and PENABLE
+high) with the crossing not busy starts the crossing with the APB inputs, which the APB4
+master holds stable until PREADY; the cell registers them at the start. In WAIT, PREADY is
+low until the cell's ``src_done``; the response then loads PRDATA and PSLVERR, and PREADY
+is high for the one RESP cycle. PREADY, PSLVERR and PRDATA come from flops; PSLVERR is 0
+outside the PREADY cycle. PPROT is not used. The next access starts with its own setup
+phase, so a completed access is never started twice.
+
+Access pipeline (core domain)
+-----------------------------
+
+``dst_req`` of the crossing is a one-cycle pulse; the request data stays stable until the
+acknowledge. The bank answers every request exactly three cycles later (cycle 0 is the
+``dst_req`` cycle):
+
+=====  ===================================================================================
+Cycle  Work
+=====  ===================================================================================
+0      Decode from the crossing's request register: region (global page, channel pages,
+       other), channel number and one-hot, word one-hot of the 64 words of a page,
+       alignment, and "mapped" (``GLB_WORD_MAP`` / ``CH_WORD_MAP`` of ``ut_reg_pkg``,
+       channel below NUM_CH). Registered into the s1 registers with the write data and
+       strobes.
+1      Write strobe: the addressed register takes the byte-merged value at the end of the
+       cycle (visible in cycle 2). Read: the first mux level, a one-hot AND-OR over the
+       words of the global page and, in parallel, of each channel page, into the s2
+       registers (only the addressed page's register is enabled).
+2      Page select: one-hot AND-OR over the channel pages, or the global word; 0 for
+       writes and unmapped accesses; into the s3 response registers with PSLVERR =
+       not mapped.
+3      ``dst_ack`` high with the response registers.
+=====  ===================================================================================
+
+Each stage holds at most one AND-OR of up to 24 inputs (about three 4:1 levels) or one
+32-bit compare and mux, within the 500 MHz budget. Measured in the smoke runs: with pclk at
+100 MHz and clk at 500 MHz the APB access phase lasted 5 pclk cycles including the PREADY
+cycle (4 wait states); with other pclk periods and phases, 4 to 5 cycles.
+
+Doorbell
+--------
+
+A write to a channel's DOORBELL (strobe of cycle 1) loads ``regs_fetch_db`` with the
+channel and the register value after the byte merge, and raises ``regs_fetch_db_valid`` for
+one cycle, visible in cycle 2: the cycle after the core-domain write strobe, where the
+doorbell latency budget starts. Doorbells are at least four core cycles apart (one access at
+a time).
+
+Control requests and shadows
+----------------------------
+
+``regs_ctl_req[c].run`` is CTRL.RUN. ``run_set``, ``drain_set`` and ``abort_set`` are
+registered one-cycle pulses of a CTRL write with RUN, DRAIN or ABORT written 1 (byte strobe
+set), visible in cycle 2 together with the new RUN level. The QoS fields and the direction
+in ``regs_all_cfg`` come from shadow registers that load from QOS and CTRL.DIR in every cycle
+in which ``ctl_regs_state[c]`` is ST_STOPPED and hold otherwise. A CTRL write with RUN = 1
+seen in cycle 2 moves the controller to RUNNING in cycle 3; the shadows load in cycle 2 (the
+last STOPPED cycle) and are visible in cycle 3, together with ``accept``. The other fields of
+``regs_all_cfg`` and ``regs_all_glb`` are the register flops themselves.
+
+Status and events
+-----------------
+
+- STATUS, FETCH_IDX and CPL_IDX are read from the controller's and units' inputs in cycle 1
+  of the read.
+- Error log: an ``fetch_all_err`` or ``cpl_all_err`` event of the channel is taken when the
+  log is free (VALID = 0, or being cleared in that cycle); the completion writer's event
+  wins a same-cycle tie.
+- IRQ_STATUS.CPL is set by ``cpl_regs_irq_set[c]``, IRQ_STATUS.ERR by
+  ``ctl_regs_err_entry[c]``; GERR by ``cpl_regs_gerr_set``. Sets win over a same-cycle
+  clear.
+- Counters: the event pulses (own miss, chain stall, drop) are registered once in the page;
+  the record event (``cpl_regs_rec``) is registered once in the bank and handed to its
+  channel. Each counter has its own incrementer. The 64-bit byte counter adds its lower 32
+  bits in one cycle and its upper 32 bits with the registered carry in the next, so no
+  stage has an add wider than 33 bits.
+- ``irq`` is registered from GCTRL.LEVEL_IRQ_EN, the channels' pending bits
+  (IRQ_STATUS non-zero and IRQ_EN) and GERR.
+
+State and storage
+-----------------
+
+No RAM; everything is flops. Synthesized with Yosys (``synth -noabc``, generic cells):
+``ut_regs`` has 9,096 flops in chiplet-io and 1,379 in link-bringup, most of them the
+channel pages (RW registers with their unimplemented bits removed as constants, six 32-bit
+counters per channel, 21 shadow bits per channel). Control state (FSM, valid bits, RW
+registers, shadows, counters, logs) has the asynchronous reset ``rst_n`` (``presetn`` on the
+APB side); the pipeline data registers (decode, write data, read data, response, doorbell
+value, record event) have load enables and no reset.
+
+Flow control and ordering
+-------------------------
+
+One access at a time: the front end starts the crossing only in IDLE with ``src_busy`` low,
+and the bank sees a new request only after it acknowledged the previous one. Writes take
+effect in issue order. Reads return the value at cycle 1 of the access; a read of a
+register written by the previous access sees the new value.
+
+Error handling
+--------------
+
+PSLVERR for an unaligned address, an unmapped offset, the page of a channel the
+configuration does not have, and the offsets kept for the per-group pages; such a write
+changes nothing and such a read returns 0. Writes to RO registers are ignored without
+PSLVERR. RING_SIZE saturates at 16, BATCH.SIZE at 8 and the BURST limits at
+log2(BURST_BEATS); the reserved CTRL.DIR value 3 leaves DIR unchanged.
+
+Drain, halt and abort
+---------------------
+
+The bank does not change its registers on a halt, drain or abort: RUN, the configuration,
+the error log, the interrupt status and the counters keep their values. The ring state that
+an abort resets lives in the fetcher and the completion writer; FETCH_IDX and CPL_IDX
+follow them. The shadows reload whenever the channel is STOPPED.
+
+Busy vector
+-----------
+
+The register bank holds no work of a channel and has no busy output.
+
+Assertions
+----------
+
+``ut_apb_front_chk`` (bound to ``ut_apb_front``): PREADY only in an access phase, one cycle
+long and only after the crossing returned; PSLVERR only with PREADY; the APB master's setup
+and access phases and stable address and data; the crossing started only when not busy and
+with no access outstanding, ``src_done`` only for an outstanding access.
+``ut_reg_bank_chk`` (bound to ``ut_reg_bank``): one access at a time, request data stable
+until the acknowledge, the acknowledge exactly three cycles after the request; one-hot word,
+channel and page strobes; the doorbell pulse one cycle long, registered from a DOORBELL
+write strobe, for an existing channel; the control request pulses one cycle long and
+``run_set`` only with RUN.
+
+What was run
+------------
+
+A private smoke test (not part of the project's test suite) of ``ut_regs`` with
+``ut_chan_ctl``, in both configurations, with pclk at 100 MHz and clk at 500 MHz and with
+four other pclk periods, from random initial state, assertions on: reset values of every
+global register and of the registers of the first and last channel; PSLVERR for unmapped,
+unaligned, missing-channel and group-page addresses; RO writes ignored; RW masks and byte
+strobes; saturation of RING_SIZE, BATCH.SIZE and BURST; the doorbell pulse in the cycle
+after the write strobe, with strobe merge; shadows loading while stopped and holding while
+running; error log, IRQ_STATUS, IRQ_SUMMARY, GERR and the level line; the counters with a
+carry into CNT_BYTES_HI and CNT_CLEAR. Two deliberate faults (an APB master changing PADDR
+in the access phase, an illegal controller state) were caught by the bound assertions.
+
+Not in this release
+-------------------
+
+- Per-group register pages (0x4000 - 0xFFFF) for channel groups of virtual functions.
+- An atomic snapshot of the 64-bit byte counter (software uses the HI, LO, HI read).
+- Registers of the next release's features (ECC, CRC, rate regulators).

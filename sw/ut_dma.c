@@ -1,0 +1,295 @@
+/*
+ * ut_dma.c - small driver for one Utica-DMA engine (C99). See ut_dma.h.
+ */
+#include "ut_dma.h"
+
+#include <stddef.h>
+
+#define UT_DMA_RING_MAX_LOG2 UT_DMA_RING_SIZE_MAX
+
+static uint32_t rd(const ut_dma_chan_t *ch, uint32_t off)
+{
+  return ut_dma_reg_read(ch->dev, UT_DMA_CH_REG(ch->chan, off));
+}
+
+static void wr(const ut_dma_chan_t *ch, uint32_t off, uint32_t v)
+{
+  ut_dma_reg_write(ch->dev, UT_DMA_CH_REG(ch->chan, off), v);
+}
+
+/* Lap parity of a cumulative count: 1 on the first lap, flipping at each wrap. */
+static uint32_t lap_phase(const ut_dma_chan_t *ch, uint32_t count)
+{
+  return ((count >> ch->size_log2) & 1u) ^ 1u;
+}
+
+static uint32_t slot_of(const ut_dma_chan_t *ch, uint32_t count)
+{
+  return count & ((1u << ch->size_log2) - 1u);
+}
+
+static void clear_rings(ut_dma_chan_t *ch)
+{
+  uint32_t n = 1u << ch->size_log2;
+  uint32_t i;
+  unsigned k;
+
+  for (i = 0; i < n; i++) {
+    for (k = 0; k < 16u; k++) {
+      ch->ring[i].w[k] = 0u;
+    }
+    for (k = 0; k < 4u; k++) {
+      ch->cpl[i].w[k] = 0u;
+    }
+  }
+  ch->prod = 0u;
+  ch->cons = 0u;
+  UT_DMA_BARRIER();
+}
+
+static int wait_stopped(ut_dma_chan_t *ch, unsigned max_polls)
+{
+  unsigned i;
+
+  for (i = 0; i < max_polls; i++) {
+    uint32_t st = rd(ch, UT_DMA_CH_STATUS);
+    uint32_t state = (st & UT_DMA_STATUS_STATE_MASK) >> UT_DMA_STATUS_STATE_SHIFT;
+    if ((st & UT_DMA_STATUS_STOPPED) != 0u &&
+        (state == UT_DMA_STATE_STOPPED || state == UT_DMA_STATE_ERROR)) {
+      return UT_DMA_OK;
+    }
+  }
+  return UT_DMA_E_TIMEOUT;
+}
+
+int ut_dma_probe(void *dev)
+{
+  uint32_t cap0;
+
+  if (ut_dma_reg_read(dev, UT_DMA_REG_ID) != UT_DMA_ID_VALUE) {
+    return UT_DMA_E_ARG;
+  }
+  if ((ut_dma_reg_read(dev, UT_DMA_REG_VERSION) >> 16) != (UT_DMA_VERSION_VALUE >> 16)) {
+    return UT_DMA_E_ARG;
+  }
+  cap0 = ut_dma_reg_read(dev, UT_DMA_REG_CAP0);
+  return (int)((cap0 & UT_DMA_CAP0_NUM_CH_MASK) >> UT_DMA_CAP0_NUM_CH_SHIFT);
+}
+
+int ut_dma_chan_init(ut_dma_chan_t *ch, void *dev, unsigned chan,
+                     volatile ut_dma_desc_t *ring, uint64_t ring_bus,
+                     volatile ut_dma_cpl_t *cpl, uint64_t cpl_bus,
+                     unsigned size_log2, unsigned dir, uint32_t options)
+{
+  const uint32_t opt_mask = UT_DMA_CTRL_CONT_ON_ERR | UT_DMA_CTRL_DROP_MODE |
+                            UT_DMA_CTRL_POLL_EN;
+
+  if (ch == NULL || ring == NULL || cpl == NULL || chan >= UT_DMA_MAP_MAX_CH ||
+      size_log2 > UT_DMA_RING_MAX_LOG2 || dir > UT_DMA_DIR_MM2MM ||
+      (ring_bus & (UT_DMA_DESC_BYTES - 1u)) != 0u ||
+      (cpl_bus & (UT_DMA_CPL_BYTES - 1u)) != 0u || (options & ~opt_mask) != 0u) {
+    return UT_DMA_E_ARG;
+  }
+  ch->dev = dev;
+  ch->chan = chan;
+  ch->ring = ring;
+  ch->cpl = cpl;
+  ch->size_log2 = size_log2;
+  ch->ctrl = (dir << UT_DMA_CTRL_DIR_SHIFT) | options;
+
+  if ((rd(ch, UT_DMA_CH_STATUS) & UT_DMA_STATUS_STATE_MASK) != UT_DMA_STATE_STOPPED) {
+    return UT_DMA_E_BUSY;
+  }
+  clear_rings(ch);
+  wr(ch, UT_DMA_CH_RING_BASE_LO, (uint32_t)ring_bus);
+  wr(ch, UT_DMA_CH_RING_BASE_HI, (uint32_t)(ring_bus >> 32));
+  wr(ch, UT_DMA_CH_CPL_BASE_LO, (uint32_t)cpl_bus);
+  wr(ch, UT_DMA_CH_CPL_BASE_HI, (uint32_t)(cpl_bus >> 32));
+  wr(ch, UT_DMA_CH_RING_SIZE, size_log2);
+  wr(ch, UT_DMA_CH_CTRL, ch->ctrl);
+  return UT_DMA_OK;
+}
+
+void ut_dma_set_qos(ut_dma_chan_t *ch, unsigned prio, unsigned weight, int lat_class,
+                    unsigned rd_credits, unsigned wr_credits)
+{
+  uint32_t v = 0u;
+
+  v |= ((uint32_t)prio << UT_DMA_QOS_PRIO_SHIFT) & UT_DMA_QOS_PRIO_MASK;
+  v |= ((uint32_t)weight << UT_DMA_QOS_WEIGHT_SHIFT) & UT_DMA_QOS_WEIGHT_MASK;
+  v |= lat_class ? UT_DMA_QOS_LAT_CLASS : 0u;
+  v |= ((uint32_t)rd_credits << UT_DMA_QOS_RD_CREDITS_SHIFT) & UT_DMA_QOS_RD_CREDITS_MASK;
+  v |= ((uint32_t)wr_credits << UT_DMA_QOS_WR_CREDITS_SHIFT) & UT_DMA_QOS_WR_CREDITS_MASK;
+  wr(ch, UT_DMA_CH_QOS, v);
+}
+
+void ut_dma_set_irq(ut_dma_chan_t *ch, int irq_en, int msi_en, unsigned coal_count,
+                    unsigned coal_timer, uint64_t msi_addr, uint32_t msi_data)
+{
+  uint32_t v = 0u;
+
+  v |= irq_en ? UT_DMA_IRQ_CTRL_IRQ_EN : 0u;
+  v |= msi_en ? UT_DMA_IRQ_CTRL_MSI_EN : 0u;
+  v |= ((uint32_t)coal_count << UT_DMA_IRQ_CTRL_COAL_COUNT_SHIFT) &
+       UT_DMA_IRQ_CTRL_COAL_COUNT_MASK;
+  v |= ((uint32_t)coal_timer << UT_DMA_IRQ_CTRL_COAL_TIMER_SHIFT) &
+       UT_DMA_IRQ_CTRL_COAL_TIMER_MASK;
+  wr(ch, UT_DMA_CH_MSI_ADDR_LO, (uint32_t)msi_addr);
+  wr(ch, UT_DMA_CH_MSI_ADDR_HI, (uint32_t)(msi_addr >> 32));
+  wr(ch, UT_DMA_CH_MSI_DATA, msi_data);
+  wr(ch, UT_DMA_CH_IRQ_CTRL, v);
+}
+
+void ut_dma_start(ut_dma_chan_t *ch)
+{
+  wr(ch, UT_DMA_CH_CTRL, ch->ctrl | UT_DMA_CTRL_RUN);
+}
+
+int ut_dma_post(ut_dma_chan_t *ch, const ut_dma_xfer_t *x)
+{
+  volatile ut_dma_desc_t *d;
+  uint32_t in_use = (ch->prod - ch->cons) & UT_DMA_IDX_MASK;
+  const uint32_t flag_mask = UT_DMA_DESC_SOP | UT_DMA_DESC_EOP | UT_DMA_DESC_IRQ |
+                             UT_DMA_DESC_SRC_KEYHOLE | UT_DMA_DESC_DST_KEYHOLE;
+  unsigned k;
+
+  if (x == NULL) {
+    return UT_DMA_E_ARG;
+  }
+  if (in_use >= (1u << ch->size_log2)) {
+    return UT_DMA_E_FULL;
+  }
+  d = &ch->ring[slot_of(ch, ch->prod)];
+  /* Every word but word 0 first: the engine may read the slot at any time (poll). */
+  d->w[1]  = UT_DMA_CPU_TO_LE32(x->x_len);
+  d->w[2]  = UT_DMA_CPU_TO_LE32((uint32_t)x->y_count | ((uint32_t)x->z_count << 16));
+  d->w[3]  = UT_DMA_CPU_TO_LE32(x->user_tag);
+  d->w[4]  = UT_DMA_CPU_TO_LE32((uint32_t)x->src_addr);
+  d->w[5]  = UT_DMA_CPU_TO_LE32((uint32_t)(x->src_addr >> 32) & 0xFFFFu);
+  d->w[6]  = UT_DMA_CPU_TO_LE32((uint32_t)x->src_y_stride);
+  d->w[7]  = UT_DMA_CPU_TO_LE32((uint32_t)x->src_z_stride);
+  d->w[8]  = UT_DMA_CPU_TO_LE32((uint32_t)x->dst_addr);
+  d->w[9]  = UT_DMA_CPU_TO_LE32((uint32_t)(x->dst_addr >> 32) & 0xFFFFu);
+  d->w[10] = UT_DMA_CPU_TO_LE32((uint32_t)x->dst_y_stride);
+  d->w[11] = UT_DMA_CPU_TO_LE32((uint32_t)x->dst_z_stride);
+  for (k = 12; k < 16u; k++) {
+    d->w[k] = 0u;
+  }
+  UT_DMA_BARRIER();
+  /* Word 0 carries PHASE: this store hands the descriptor to the engine. */
+  d->w[0] = UT_DMA_CPU_TO_LE32((x->flags & flag_mask) |
+                               (UT_DMA_DESC_OPCODE_MOVE << UT_DMA_DESC_OPCODE_SHIFT) |
+                               lap_phase(ch, ch->prod));
+  ch->prod = (ch->prod + 1u) & UT_DMA_IDX_MASK;
+  return UT_DMA_OK;
+}
+
+void ut_dma_doorbell(ut_dma_chan_t *ch)
+{
+  /* The descriptors must be visible before the engine is told to fetch them. */
+  UT_DMA_BARRIER();
+  wr(ch, UT_DMA_CH_DOORBELL, ch->prod);
+}
+
+int ut_dma_poll(ut_dma_chan_t *ch, ut_dma_result_t *res)
+{
+  volatile ut_dma_cpl_t *c;
+  uint32_t w0;
+  uint32_t w1;
+  uint32_t w2;
+  uint32_t w3;
+
+  if (ch->cons == ch->prod) {
+    return 0;
+  }
+  c = &ch->cpl[slot_of(ch, ch->cons)];
+  w1 = UT_DMA_LE32_TO_CPU(c->w[1]);
+  if (((w1 & UT_DMA_CPL_W1_PHASE) != 0u) != (lap_phase(ch, ch->cons) != 0u)) {
+    return 0;
+  }
+  /* Read the rest of the record only after its PHASE was seen. */
+  UT_DMA_BARRIER();
+  w0 = UT_DMA_LE32_TO_CPU(c->w[0]);
+  w1 = UT_DMA_LE32_TO_CPU(c->w[1]);
+  w2 = UT_DMA_LE32_TO_CPU(c->w[2]);
+  w3 = UT_DMA_LE32_TO_CPU(c->w[3]);
+  if (res != NULL) {
+    res->bytes = (uint64_t)w0 | ((uint64_t)(w1 & UT_DMA_CPL_W1_BYTES_HI_MASK) << 32);
+    res->eop = (uint8_t)((w1 & UT_DMA_CPL_W1_EOP) != 0u);
+    res->err = (uint8_t)((w1 & UT_DMA_CPL_W1_ERR_MASK) >> UT_DMA_CPL_W1_ERR_SHIFT);
+    res->desc_index = (uint16_t)(w2 & UT_DMA_CPL_W2_INDEX_MASK);
+    res->user_tag = w3;
+  }
+  ch->cons = (ch->cons + 1u) & UT_DMA_IDX_MASK;
+  return 1;
+}
+
+int ut_dma_halt(ut_dma_chan_t *ch, unsigned max_polls)
+{
+  wr(ch, UT_DMA_CH_CTRL, ch->ctrl);
+  return wait_stopped(ch, max_polls);
+}
+
+int ut_dma_drain(ut_dma_chan_t *ch, unsigned max_polls)
+{
+  wr(ch, UT_DMA_CH_CTRL, ch->ctrl | UT_DMA_CTRL_DRAIN);
+  return wait_stopped(ch, max_polls);
+}
+
+int ut_dma_abort(ut_dma_chan_t *ch, unsigned max_polls)
+{
+  int rc;
+
+  wr(ch, UT_DMA_CH_CTRL, ch->ctrl | UT_DMA_CTRL_ABORT);
+  rc = wait_stopped(ch, max_polls);
+  if (rc != UT_DMA_OK) {
+    return rc;
+  }
+  /* The engine restarts at slot 0 with phase 1: stale descriptors must not look owned. */
+  clear_rings(ch);
+  return UT_DMA_OK;
+}
+
+uint32_t ut_dma_irq_ack(ut_dma_chan_t *ch)
+{
+  uint32_t v = rd(ch, UT_DMA_CH_IRQ_STATUS) &
+               (UT_DMA_IRQ_STATUS_CPL | UT_DMA_IRQ_STATUS_ERR);
+
+  if (v != 0u) {
+    wr(ch, UT_DMA_CH_IRQ_STATUS, v);
+  }
+  return v;
+}
+
+uint32_t ut_dma_gerr_ack(void *dev)
+{
+  uint32_t v = ut_dma_reg_read(dev, UT_DMA_REG_GERR) &
+               (UT_DMA_GERR_CPL_WRITE | UT_DMA_GERR_MSI_WRITE);
+
+  if (v != 0u) {
+    ut_dma_reg_write(dev, UT_DMA_REG_GERR, v);
+  }
+  return v;
+}
+
+int ut_dma_err_log(ut_dma_chan_t *ch, unsigned *code, unsigned *index)
+{
+  uint32_t v = rd(ch, UT_DMA_CH_ERR_LOG);
+
+  if ((v & UT_DMA_ERR_LOG_VALID) == 0u) {
+    return 0;
+  }
+  if (code != NULL) {
+    *code = (v & UT_DMA_ERR_LOG_CODE_MASK) >> UT_DMA_ERR_LOG_CODE_SHIFT;
+  }
+  if (index != NULL) {
+    *index = (v & UT_DMA_ERR_LOG_INDEX_MASK) >> UT_DMA_ERR_LOG_INDEX_SHIFT;
+  }
+  wr(ch, UT_DMA_CH_ERR_LOG, UT_DMA_ERR_LOG_VALID);
+  return 1;
+}
+
+uint32_t ut_dma_status(ut_dma_chan_t *ch)
+{
+  return rd(ch, UT_DMA_CH_STATUS);
+}

@@ -1,0 +1,173 @@
+/*
+ * ut_dma.h - small driver for one Utica-DMA engine (C99).
+ *
+ * The integrator supplies the two register access functions below. Rings live in memory
+ * the caller provides (CPU pointer and bus address). Descriptors and completion records
+ * are little-endian (doc/formats.rst); the driver stores them as 32-bit words, so on a
+ * big-endian CPU UT_DMA_CPU_TO_LE32 and UT_DMA_LE32_TO_CPU must be defined to swap.
+ *
+ * Ownership: a descriptor belongs to the engine when its PHASE bit equals the lap parity
+ * of its ring slot (1 on the first lap, flipping at each wrap). The driver writes every
+ * other word of a descriptor first, then word 0 with PHASE, then rings the doorbell with
+ * the cumulative count of posted descriptors; a barrier separates each step ("The Transmit
+ * DMA Path", section 4). Completions are polled the same way on the completion ring.
+ */
+#ifndef UT_DMA_H
+#define UT_DMA_H
+
+#include <stdint.h>
+
+#include "ut_dma_regs.h"
+
+/* ------------------------------------------------------------------ integration */
+/* Register access, supplied by the integrator. offset is the APB byte offset. */
+uint32_t ut_dma_reg_read(void *dev, uint32_t offset);
+void     ut_dma_reg_write(void *dev, uint32_t offset, uint32_t value);
+
+/* Full memory barrier between ring stores or loads and register accesses. */
+#ifndef UT_DMA_BARRIER
+#if defined(__GNUC__)
+#define UT_DMA_BARRIER() __sync_synchronize()
+#else
+#error "define UT_DMA_BARRIER() for this compiler"
+#endif
+#endif
+
+#ifndef UT_DMA_CPU_TO_LE32
+#define UT_DMA_CPU_TO_LE32(x) (x)
+#endif
+#ifndef UT_DMA_LE32_TO_CPU
+#define UT_DMA_LE32_TO_CPU(x) (x)
+#endif
+
+/* ------------------------------------------------------------------ memory formats */
+#define UT_DMA_DESC_BYTES      64u
+#define UT_DMA_CPL_BYTES       16u
+
+/* Descriptor word 0 flags (bits of 32-bit word 0). */
+#define UT_DMA_DESC_PHASE       (1u << 0)
+#define UT_DMA_DESC_SOP         (1u << 1)
+#define UT_DMA_DESC_EOP         (1u << 2)
+#define UT_DMA_DESC_IRQ         (1u << 3)
+#define UT_DMA_DESC_SRC_KEYHOLE (1u << 4)
+#define UT_DMA_DESC_DST_KEYHOLE (1u << 5)
+#define UT_DMA_DESC_OPCODE_SHIFT 8u
+#define UT_DMA_DESC_OPCODE_MOVE 0u
+
+/* A descriptor as 16 little-endian 32-bit words (64 bytes, 64-byte aligned). */
+typedef struct {
+  uint32_t w[16];
+} ut_dma_desc_t;
+
+/* A completion record as 4 little-endian 32-bit words (16 bytes). */
+typedef struct {
+  uint32_t w[4];
+} ut_dma_cpl_t;
+
+/* Completion record fields in 32-bit word 1 (bits 63:32 of the record). */
+#define UT_DMA_CPL_W1_BYTES_HI_MASK 0x0000FFFFu
+#define UT_DMA_CPL_W1_PHASE         (1u << 16)
+#define UT_DMA_CPL_W1_EOP           (1u << 17)
+#define UT_DMA_CPL_W1_ERR_SHIFT     18u
+#define UT_DMA_CPL_W1_ERR_MASK      0x003C0000u
+#define UT_DMA_CPL_W2_INDEX_MASK    0x0000FFFFu
+
+/* One transfer: a 3-D block (x_len bytes per row, y_count rows, z_count planes). */
+typedef struct {
+  uint64_t src_addr;
+  uint64_t dst_addr;
+  uint32_t x_len;
+  uint16_t y_count;        /* 1 for a 1-D transfer */
+  uint16_t z_count;        /* 1 for a 1-D or 2-D transfer */
+  int32_t  src_y_stride;
+  int32_t  src_z_stride;
+  int32_t  dst_y_stride;
+  int32_t  dst_z_stride;
+  uint32_t flags;          /* UT_DMA_DESC_SOP, _EOP, _IRQ, _SRC_KEYHOLE, _DST_KEYHOLE */
+  uint32_t user_tag;
+} ut_dma_xfer_t;
+
+/* One polled completion. */
+typedef struct {
+  uint64_t bytes;
+  uint32_t user_tag;
+  uint16_t desc_index;
+  uint8_t  err;            /* UT_DMA_ERR_* */
+  uint8_t  eop;
+} ut_dma_result_t;
+
+/* Software state of one channel. */
+typedef struct {
+  void                  *dev;        /* passed to the register access functions */
+  unsigned               chan;
+  volatile ut_dma_desc_t *ring;      /* CPU view of the descriptor ring */
+  volatile ut_dma_cpl_t  *cpl;       /* CPU view of the completion ring */
+  unsigned               size_log2;  /* ring entries = 2**size_log2 */
+  uint32_t               prod;       /* descriptors posted, modulo 2**17 */
+  uint32_t               cons;       /* completions consumed, modulo 2**17 */
+  uint32_t               ctrl;       /* CTRL value without RUN and the pulse bits */
+} ut_dma_chan_t;
+
+/* Return codes */
+#define UT_DMA_OK         0
+#define UT_DMA_E_ARG     (-1)   /* bad argument */
+#define UT_DMA_E_BUSY    (-2)   /* channel not stopped */
+#define UT_DMA_E_FULL    (-3)   /* ring full */
+#define UT_DMA_E_TIMEOUT (-4)   /* the channel did not stop within max_polls reads */
+
+/* Checks ID and VERSION; returns the number of channels, or UT_DMA_E_ARG. */
+int ut_dma_probe(void *dev);
+
+/* Sets up a stopped channel: zeroes both rings, writes the ring and completion bases and
+ * the size, and CTRL with the direction and options (UT_DMA_CTRL_CONT_ON_ERR, _DROP_MODE,
+ * _POLL_EN) and RUN = 0. ring must be 64-byte aligned, cpl 16-byte aligned, both with
+ * 2**size_log2 entries. */
+int ut_dma_chan_init(ut_dma_chan_t *ch, void *dev, unsigned chan,
+                     volatile ut_dma_desc_t *ring, uint64_t ring_bus,
+                     volatile ut_dma_cpl_t *cpl, uint64_t cpl_bus,
+                     unsigned size_log2, unsigned dir, uint32_t options);
+
+/* QoS (loaded by the engine while the channel is stopped) and interrupt settings. */
+void ut_dma_set_qos(ut_dma_chan_t *ch, unsigned prio, unsigned weight, int lat_class,
+                    unsigned rd_credits, unsigned wr_credits);
+void ut_dma_set_irq(ut_dma_chan_t *ch, int irq_en, int msi_en, unsigned coal_count,
+                    unsigned coal_timer, uint64_t msi_addr, uint32_t msi_data);
+
+/* Starts (or resumes after a halt or an error) the channel: CTRL with RUN = 1. */
+void ut_dma_start(ut_dma_chan_t *ch);
+
+/* Writes one descriptor with the phase bit of its slot; no doorbell. UT_DMA_E_FULL when
+ * every slot holds a descriptor whose completion has not been polled. */
+int ut_dma_post(ut_dma_chan_t *ch, const ut_dma_xfer_t *x);
+
+/* Rings the doorbell with the cumulative count of posted descriptors. */
+void ut_dma_doorbell(ut_dma_chan_t *ch);
+
+/* Polls the next completion: 1 and *res filled when one was written, 0 when none. */
+int ut_dma_poll(ut_dma_chan_t *ch, ut_dma_result_t *res);
+
+/* RUN = 0: accepted work finishes and is completed; waits for STATUS.STOPPED. */
+int ut_dma_halt(ut_dma_chan_t *ch, unsigned max_polls);
+
+/* DRAIN: outstanding work is discarded without records; waits for STATUS.STOPPED. The
+ * descriptors it discards get no completion, so before the ring is used again the
+ * channel is reset with ut_dma_abort. */
+int ut_dma_drain(ut_dma_chan_t *ch, unsigned max_polls);
+
+/* ABORT: drain plus a reset of the channel's ring state in the engine; waits for
+ * STATUS.STOPPED, then zeroes both rings and resets the software counts. */
+int ut_dma_abort(ut_dma_chan_t *ch, unsigned max_polls);
+
+/* Reads and acknowledges the channel's IRQ_STATUS; returns the bits that were set. */
+uint32_t ut_dma_irq_ack(ut_dma_chan_t *ch);
+
+/* Reads and acknowledges GERR; returns the bits that were set. */
+uint32_t ut_dma_gerr_ack(void *dev);
+
+/* Reads the channel's error log. Returns 1 and clears VALID when an error was logged. */
+int ut_dma_err_log(ut_dma_chan_t *ch, unsigned *code, unsigned *index);
+
+/* STATUS of the channel. */
+uint32_t ut_dma_status(ut_dma_chan_t *ch);
+
+#endif /* UT_DMA_H */
