@@ -109,8 +109,12 @@ Scheduler inputs
    subtracts the grants in its grant register and in the sequencer's stage 1 (allocation in
    progress), so it never grants more bursts than there are slots or read-engine entries.
    ``free_bulk`` is what a bulk burst may take (free slots less the latency reserve not held
-   by latency-class bursts); ``free_lat`` is every free slot. A bulk burst may take one of
-   the last HEAD_RESERVE bulk slots only if ``lbuf_sched_head`` marks its channel.
+   by latency-class bursts); ``free_lat`` is the free part of that latency reserve. A bulk
+   burst may take one of the last HEAD_RESERVE bulk slots only if ``lbuf_sched_head`` marks
+   its channel. A latency-class burst takes a reserve slot (``free_lat`` less grants in
+   flight above 0), or else a bulk slot only while more than HEAD_RESERVE bulk slots remain:
+   it never takes the last bulk slots, since the packer turns to the latency order only at a
+   packet boundary and the bulk head packet must be able to finish.
 
 ``lbuf_sched_head[c]``
    From flops, at most one bit set: the next burst of channel ``c`` belongs to the packet at

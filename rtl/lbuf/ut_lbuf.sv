@@ -2,37 +2,175 @@
 // slot lists, per-burst ready tracking, egress packet order.
 // R beats never wait: a write that meets a consumer read in its bank waits in a per-bank
 // queue. Consumer reads return data LBUF_RD_LAT cycles after the request.
+// Allocation: lbuf_rd_alloc_slot is the free-list head (from flops); the slot is linked
+// at the channel's tails in the cycle of rd_lbuf_alloc_valid, and a pkt_first burst
+// pushes its packet into the bulk or latency order. Landing: each registered R beat is
+// written at its channel's landing slot and beat; a slot is ready the cycle after its
+// last beat is in the array. Consumer: lbuf_pack_head is a combinational look-up of
+// pack_lbuf_chan's head slot; a pop frees it (the head after a pop in X is shown in
+// X+1). Drain: pops of a draining channel are ignored and its ready head slots are freed
+// here. Scheduler status and the head vector are registered; lbuf_ctl_busy is from flops.
+// Submodules: ut_lbuf_slots (slot table), ut_lbuf_banks (bank array and write queues),
+// ut_lbuf_pkt (packet order).
 module ut_lbuf
   import ut_cfg_pkg::*;
   import ut_pkg::*;
+  import ut_lbuf_pkg::*;
 (
-  input  logic                            clk,
-  input  logic                            rst_n,
-  input  chan_cmd_t [NUM_CH-1:0]          ctl_all_cmd,
-  // read engine
-  input  logic                            rd_lbuf_alloc_valid,
-  input  slot_meta_t                      rd_lbuf_alloc,
-  output logic [SLOT_W-1:0]               lbuf_rd_alloc_slot,
-  input  logic                            rd_lbuf_land_valid,
-  input  land_t                           rd_lbuf_land,
-  // scheduler
-  output slot_status_t                    lbuf_sched_slots,
-  output logic [NUM_CH-1:0]               lbuf_sched_head,
-  output logic [NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held,
-  // egress consumer
-  output pkt_head_t                       lbuf_pack_pkt,      // bulk packet order head
-  output pkt_head_t                       lbuf_pack_lat_pkt,  // latency-class order head
-  input  logic                            pack_lbuf_pkt_pop,
-  input  logic                            pack_lbuf_lat_pkt_pop,
-  input  logic [CH_W-1:0]                 pack_lbuf_chan,     // channel to look at
-  output slot_head_t                      lbuf_pack_head,     // its head slot
-  input  logic                            pack_lbuf_rd_valid,
-  input  lbuf_rd_t                        pack_lbuf_rd,
-  output logic                            lbuf_pack_rdata_valid,
-  output logic [DATA_W-1:0]               lbuf_pack_rdata,
-  input  logic                            pack_lbuf_pop_valid, // free the head slot
-  input  logic [CH_W-1:0]                 pack_lbuf_pop_chan,
-  // status
-  output logic [NUM_CH-1:0]               lbuf_ctl_busy
+    input logic clk,
+    input logic rst_n,
+    input chan_cmd_t [NUM_CH-1:0] ctl_all_cmd,
+    // read engine
+    input logic rd_lbuf_alloc_valid,
+    input slot_meta_t rd_lbuf_alloc,
+    output logic [SLOT_W-1:0] lbuf_rd_alloc_slot,
+    input logic rd_lbuf_land_valid,
+    input land_t rd_lbuf_land,
+    // scheduler
+    output slot_status_t lbuf_sched_slots,
+    output logic [NUM_CH-1:0] lbuf_sched_head,
+    output logic [NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held,
+    // egress consumer
+    output pkt_head_t lbuf_pack_pkt,  // bulk packet order head
+    output pkt_head_t lbuf_pack_lat_pkt,  // latency-class order head
+    input logic pack_lbuf_pkt_pop,
+    input logic pack_lbuf_lat_pkt_pop,
+    input logic [CH_W-1:0] pack_lbuf_chan,  // channel to look at
+    output slot_head_t lbuf_pack_head,  // its head slot
+    input logic pack_lbuf_rd_valid,
+    input lbuf_rd_t pack_lbuf_rd,
+    output logic lbuf_pack_rdata_valid,
+    output logic [DATA_W-1:0] lbuf_pack_rdata,
+    input logic pack_lbuf_pop_valid,  // free the head slot
+    input logic [CH_W-1:0] pack_lbuf_pop_chan,
+    // status
+    output logic [NUM_CH-1:0] lbuf_ctl_busy
 );
+
+  // ---------------------------------------------------------------- channel commands
+  // Only drain changes the landing buffer; accept, halt and ring_reset do not.
+  logic [NUM_CH-1:0] chan_drain;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      chan_drain[c] = ctl_all_cmd[c].drain;
+    end
+  end
+
+  // ---------------------------------------------------------------- slot table
+  logic [    BANK_W-1:0]             land_bank;
+  logic [    WORD_W-1:0]             land_word;
+  logic [LBUF_BANKS-1:0]             wr_done;
+  logic [LBUF_BANKS-1:0][WORD_W-1:0] wr_done_word;
+  logic [    BANK_W-1:0]             rd_bank;
+  logic [    WORD_W-1:0]             rd_word;
+  logic [    NUM_CH-1:0]             list_busy;
+
+  ut_lbuf_slots u_slots (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .chan_drain  (chan_drain),
+      .alloc_valid (rd_lbuf_alloc_valid),
+      .alloc_meta  (rd_lbuf_alloc),
+      .alloc_slot  (lbuf_rd_alloc_slot),
+      .land_valid  (rd_lbuf_land_valid),
+      .land_chan   (rd_lbuf_land.chan),
+      .land_resp   (rd_lbuf_land.resp),
+      .land_bank   (land_bank),
+      .land_word   (land_word),
+      .wr_done     (wr_done),
+      .wr_done_word(wr_done_word),
+      .head_chan   (pack_lbuf_chan),
+      .head        (lbuf_pack_head),
+      .rd_valid    (pack_lbuf_rd_valid),
+      .rd          (pack_lbuf_rd),
+      .rd_bank     (rd_bank),
+      .rd_word     (rd_word),
+      .pop_valid   (pack_lbuf_pop_valid),
+      .pop_chan    (pack_lbuf_pop_chan),
+      .sched_slots (lbuf_sched_slots),
+      .sched_held  (lbuf_sched_held),
+      .list_busy   (list_busy)
+  );
+
+  // ---------------------------------------------------------------- bank array
+  // The landing list tracks beats by count; RLAST is checked against it in the read
+  // engine's checker.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                  unused_land_last;
+  // verilator lint_on UNUSEDSIGNAL
+  // Pending writes: observed by verification only (bound asserted in the bank checker).
+  // verilator lint_off UNUSEDSIGNAL
+  logic [POOL_CNT_W-1:0] pool_used;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_land_last = rd_lbuf_land.last;
+
+  ut_lbuf_banks u_banks (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_valid    (pack_lbuf_rd_valid),
+      .rd_bank     (rd_bank),
+      .rd_word     (rd_word),
+      .rdata_valid (lbuf_pack_rdata_valid),
+      .rdata       (lbuf_pack_rdata),
+      .wr_valid    (rd_lbuf_land_valid),
+      .wr_bank     (land_bank),
+      .wr_word     (land_word),
+      .wr_data     (rd_lbuf_land.data),
+      .wr_done     (wr_done),
+      .wr_done_word(wr_done_word),
+      .pool_used   (pool_used)
+  );
+
+  // ---------------------------------------------------------------- packet order
+  logic [NUM_CH-1:0] pkt_busy;
+
+  ut_lbuf_pkt u_pkt (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_valid    (rd_lbuf_alloc_valid),
+      .alloc_chan     (rd_lbuf_alloc.chan),
+      .alloc_lat      (rd_lbuf_alloc.lat),
+      .alloc_pkt_first(rd_lbuf_alloc.pkt_first),
+      .alloc_pkt_last (rd_lbuf_alloc.pkt_last),
+      .head_bulk      (lbuf_pack_pkt),
+      .head_lat       (lbuf_pack_lat_pkt),
+      .pop_bulk       (pack_lbuf_pkt_pop),
+      .pop_lat        (pack_lbuf_lat_pkt_pop),
+      .sched_head     (lbuf_sched_head),
+      .pkt_busy       (pkt_busy)
+  );
+
+  // ---------------------------------------------------------------- reads in flight
+  // The channel of each read in the two-cycle read pipeline, for the busy vector.
+  logic            rd_s1_valid_q;
+  logic [CH_W-1:0] rd_s1_chan_q;
+  logic            rd_s2_valid_q;
+  logic [CH_W-1:0] rd_s2_chan_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_s1_valid_q <= 1'b0;
+      rd_s1_chan_q  <= '0;
+      rd_s2_valid_q <= 1'b0;
+      rd_s2_chan_q  <= '0;
+    end else begin
+      rd_s1_valid_q <= pack_lbuf_rd_valid;
+      rd_s2_valid_q <= rd_s1_valid_q;
+      if (pack_lbuf_rd_valid) rd_s1_chan_q <= pack_lbuf_chan;
+      if (rd_s1_valid_q) rd_s2_chan_q <= rd_s1_chan_q;
+    end
+  end
+
+  // ---------------------------------------------------------------- busy
+  // A slot with writes still queued is not ready, so it is in its channel's consume
+  // list: list_busy covers the write queues.
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      lbuf_ctl_busy[c] = list_busy[c] || pkt_busy[c] ||
+                         (rd_s1_valid_q && (rd_s1_chan_q == CH_W'(c))) ||
+                         (rd_s2_valid_q && (rd_s2_chan_q == CH_W'(c)));
+    end
+  end
+
 endmodule

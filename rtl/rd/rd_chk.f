@@ -1,0 +1,1 @@
+rtl/rd/ut_rd_eng_chk.sv

@@ -1,32 +1,322 @@
 // ut_rd_eng: read engine: AR issue, outstanding-burst bookkeeping, R path to the buffer.
-// Takes one burst command per cycle (room reported on rd_sched_room), allocates its
-// landing slot at once, issues AR from flops with ARID = channel; RREADY is high out of
-// reset and every R beat goes to the landing buffer one cycle later.
+// Takes one burst command per cycle (no ready; rd_sched_room, registered, is the minimum
+// of free AR queue entries and RD_BURSTS less the bursts queued or outstanding). In the
+// command's cycle it allocates the landing slot (rd_lbuf_alloc_valid); a command of
+// 0 bytes (null burst) takes a slot and issues no AR. A non-null command enters the AR
+// output register (ARVALID the next cycle) or, while that is held, a FIFO behind it.
+// AR comes from flops with ARID = channel; ARVALID and the payload hold until ARREADY.
+// RREADY is a flop set after reset; every R beat is registered and passed to the landing
+// buffer one cycle after its handshake. Drain cancels nothing: issued bursts complete.
 module ut_rd_eng
   import ut_cfg_pkg::*;
   import ut_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  chan_cmd_t [NUM_CH-1:0] ctl_all_cmd,
-  // burst commands
-  input  logic                   seq_rd_valid,
-  input  rd_cmd_t                seq_rd_cmd,
-  output logic [CREDIT_W-1:0]    rd_sched_room,
-  // data port read channels
-  output logic                   rd_mar_valid,
-  input  logic                   mar_ready,
-  output axi_ax_t                rd_mar,
-  input  logic                   mr_valid,
-  output logic                   rd_mr_ready,
-  input  axi_r_t                 mr,
-  // landing buffer
-  output logic                   rd_lbuf_alloc_valid,
-  output slot_meta_t             rd_lbuf_alloc,
-  input  logic [SLOT_W-1:0]      lbuf_rd_alloc_slot,
-  output logic                   rd_lbuf_land_valid,
-  output land_t                  rd_lbuf_land,
-  // status
-  output logic [NUM_CH-1:0]      rd_ctl_busy
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  chan_cmd_t  [  NUM_CH-1:0] ctl_all_cmd,
+    // burst commands
+    input  logic                      seq_rd_valid,
+    input  rd_cmd_t                   seq_rd_cmd,
+    output logic       [CREDIT_W-1:0] rd_sched_room,
+    // data port read channels
+    output logic                      rd_mar_valid,
+    input  logic                      mar_ready,
+    output axi_ax_t                   rd_mar,
+    input  logic                      mr_valid,
+    output logic                      rd_mr_ready,
+    input  axi_r_t                    mr,
+    // landing buffer
+    output logic                      rd_lbuf_alloc_valid,
+    output slot_meta_t                rd_lbuf_alloc,
+    input  logic       [  SLOT_W-1:0] lbuf_rd_alloc_slot,
+    output logic                      rd_lbuf_land_valid,
+    output land_t                     rd_lbuf_land,
+    // status
+    output logic       [  NUM_CH-1:0] rd_ctl_busy
 );
+
+  // ---------------------------------------------------------------- sizes
+  localparam int AR_FIFO_DEPTH = 3;  // entries behind the AR register
+  localparam int AR_QUEUE = AR_FIFO_DEPTH + 1;  // AR register and FIFO
+  localparam int AR_LVL_W = $clog2(AR_FIFO_DEPTH + 1);
+  localparam int QCNT_W = $clog2(AR_QUEUE + 1);  // commands queued
+  localparam int OUT_W = $clog2(RD_BURSTS + 1);  // bursts outstanding
+  localparam int SPAN_W = BBYTES_W;  // first_lane + bytes - 1
+  localparam int AX_W = $bits(axi_ax_t);
+
+  localparam logic [OUT_W-1:0] BURSTS_MAX = OUT_W'(RD_BURSTS);
+  localparam logic [CREDIT_W-1:0] ROOM_QUEUE = CREDIT_W'(AR_QUEUE);
+
+  // ---------------------------------------------------------------- parameter checks
+  if (NUM_CH > (1 << AXI_ID_W)) begin : g_chk_id
+    $fatal(1, "ut_rd_eng: the channels do not fit the AXI ID");
+  end
+  if (SPAN_W - LANE_W > 8 || BURST_BEATS > 256) begin : g_chk_len
+    $fatal(1, "ut_rd_eng: a burst does not fit ARLEN");
+  end
+  if (RD_BURSTS < 1 || RD_BURSTS >= (1 << CREDIT_W)) begin : g_chk_bursts
+    $fatal(1, "ut_rd_eng: RD_BURSTS must be at least 1 and fit the room count");
+  end
+  if (AR_QUEUE >= (1 << CREDIT_W)) begin : g_chk_queue
+    $fatal(1, "ut_rd_eng: the AR queue does not fit the room count");
+  end
+
+  // Drain and halt do not change the read engine: bursts already taken are issued and
+  // complete on the bus; the landing buffer discards the data of a draining channel.
+  // verilator lint_off UNUSEDSIGNAL
+  chan_cmd_t [NUM_CH-1:0] unused_cmd;
+  // Landing follows each channel's list order (ARID = channel): the slot index is not
+  // needed here.
+  logic      [SLOT_W-1:0] unused_slot;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_cmd  = ctl_all_cmd;
+  assign unused_slot = lbuf_rd_alloc_slot;
+
+  // ---------------------------------------------------------------- command decode
+  logic                 cmd_null;  // bytes = 0: slot only, no AR
+  logic                 cmd_issue;  // a command that needs an AR
+  logic    [LANE_W-1:0] cmd_first_lane;
+  logic    [SPAN_W-1:0] cmd_span_m1;  // offset of the last byte from the first word
+  axi_ax_t              cmd_ar;
+
+  always_comb begin
+    cmd_null       = (seq_rd_cmd.bytes == '0);
+    cmd_issue      = seq_rd_valid && !cmd_null;
+    cmd_first_lane = seq_rd_cmd.fixed ? '0 : seq_rd_cmd.addr[LANE_W-1:0];
+    cmd_span_m1    = SPAN_W'(cmd_first_lane) + SPAN_W'(seq_rd_cmd.bytes) - SPAN_W'(1);
+  end
+
+  // ARLEN = beats - 1 = (first_lane + bytes - 1) / DATA_BYTES, a shift (lane 0 for FIXED).
+  always_comb begin
+    cmd_ar      = '0;
+    cmd_ar.id   = AXI_ID_W'(seq_rd_cmd.chan);
+    cmd_ar.addr = seq_rd_cmd.addr;
+    if (seq_rd_cmd.fixed) cmd_ar.addr[LANE_W-1:0] = '0;
+    cmd_ar.len   = 8'(cmd_span_m1 >> LANE_W);
+    cmd_ar.size  = AXI_SIZE_DATA;
+    cmd_ar.burst = seq_rd_cmd.fixed ? AXI_BURST_FIXED : AXI_BURST_INCR;
+    cmd_ar.lock  = 1'b0;
+    cmd_ar.cache = seq_rd_cmd.attr.cache;
+    cmd_ar.prot  = seq_rd_cmd.attr.prot;
+    cmd_ar.qos   = seq_rd_cmd.attr.qos;
+  end
+
+  // ---------------------------------------------------------------- slot allocation
+  always_comb begin
+    rd_lbuf_alloc_valid      = seq_rd_valid;
+    rd_lbuf_alloc.chan       = seq_rd_cmd.chan;
+    rd_lbuf_alloc.first_lane = cmd_first_lane;
+    rd_lbuf_alloc.bytes      = seq_rd_cmd.bytes;
+    rd_lbuf_alloc.fixed      = seq_rd_cmd.fixed;
+    rd_lbuf_alloc.lat        = seq_rd_cmd.lat;
+    rd_lbuf_alloc.pkt_first  = seq_rd_cmd.pkt_first;
+    rd_lbuf_alloc.pkt_last   = seq_rd_cmd.pkt_last;
+    rd_lbuf_alloc.desc_last  = seq_rd_cmd.desc_last;
+    rd_lbuf_alloc.err        = ERR_OK;
+  end
+
+  // ---------------------------------------------------------------- AR queue
+  // The AR register loads when it is empty or its burst is taken in this cycle: first
+  // from the FIFO (older commands), else straight from the command. A command that
+  // cannot enter the register goes to the FIFO, so the order is kept. The scheduler's
+  // room count guarantees the FIFO has space.
+  logic                   ar_valid_q;
+  axi_ax_t                ar_q;
+  logic                   ar_fire;
+  logic                   ar_free;
+  logic                   ar_load;
+  logic                   ar_valid_d;
+  axi_ax_t                ar_d;
+  logic                   fifo_wr_valid;
+  logic                   fifo_wr_ready;
+  logic                   fifo_rd_valid;
+  logic                   fifo_rd_ready;
+  logic    [    AX_W-1:0] fifo_rd_data;
+  logic    [AR_LVL_W-1:0] fifo_level;
+
+  assign ar_fire       = ar_valid_q && mar_ready;
+  assign ar_free       = !ar_valid_q || ar_fire;
+  assign fifo_rd_ready = ar_free;
+  assign fifo_wr_valid = cmd_issue && !(ar_free && !fifo_rd_valid);
+  assign ar_load       = ar_free && (fifo_rd_valid || cmd_issue);
+
+  always_comb begin
+    ar_valid_d = ar_valid_q;
+    if (ar_load) begin
+      ar_valid_d = 1'b1;
+    end else if (ar_fire) begin
+      ar_valid_d = 1'b0;
+    end
+  end
+
+  assign ar_d = fifo_rd_valid ? axi_ax_t'(fifo_rd_data) : cmd_ar;
+
+  ut_fifo #(
+      .WIDTH(AX_W),
+      .DEPTH(AR_FIFO_DEPTH)
+  ) u_ar_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (1'b0),
+      .wr_valid(fifo_wr_valid),
+      .wr_ready(fifo_wr_ready),
+      .wr_data (AX_W'(cmd_ar)),
+      .rd_valid(fifo_rd_valid),
+      .rd_ready(fifo_rd_ready),
+      .rd_data (fifo_rd_data),
+      .level   (fifo_level)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else begin
+      ar_valid_q <= ar_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) ar_q <= ar_d;
+  end
+
+  assign rd_mar_valid = ar_valid_q;
+  assign rd_mar       = ar_q;
+
+  // ---------------------------------------------------------------- R path
+  logic             rready_q;
+  logic             r_fire;
+  logic             rlast_fire;
+  logic  [CH_W-1:0] r_chan;
+  logic             land_valid_q;
+  land_t            land_q;
+
+  assign r_fire     = mr_valid && rready_q;
+  assign rlast_fire = r_fire && mr.last;
+  assign r_chan     = mr.id[CH_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rready_q     <= 1'b0;
+      land_valid_q <= 1'b0;
+    end else begin
+      rready_q     <= 1'b1;
+      land_valid_q <= r_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      land_q.chan <= r_chan;
+      land_q.data <= mr.data;
+      land_q.resp <= mr.resp;
+      land_q.last <= mr.last;
+    end
+  end
+
+  assign rd_mr_ready        = rready_q;
+  assign rd_lbuf_land_valid = land_valid_q;
+  assign rd_lbuf_land       = land_q;
+
+  // ---------------------------------------------------------------- totals
+  // Commands queued (AR register and FIFO) and bursts outstanding (AR taken, RLAST not
+  // yet received). The room counts both, so queued bursts never exceed RD_BURSTS once
+  // they are issued.
+  logic [  QCNT_W-1:0] queued_q;
+  logic [  QCNT_W-1:0] queued_d;
+  logic [   OUT_W-1:0] outst_q;
+  logic [   OUT_W-1:0] outst_d;
+  logic [     OUT_W:0] flight_d;  // queued and outstanding
+  logic [CREDIT_W-1:0] room_queue_d;
+  logic [CREDIT_W-1:0] room_burst_d;
+  logic [CREDIT_W-1:0] room_q;
+
+  always_comb begin
+    queued_d = queued_q;
+    if (cmd_issue && !ar_fire) begin
+      queued_d = queued_q + 1'b1;
+    end else if (!cmd_issue && ar_fire) begin
+      queued_d = queued_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    outst_d = outst_q;
+    if (ar_fire && !rlast_fire) begin
+      outst_d = outst_q + 1'b1;
+    end else if (!ar_fire && rlast_fire) begin
+      outst_d = outst_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    flight_d     = (OUT_W + 1)'(queued_d) + (OUT_W + 1)'(outst_d);
+    room_queue_d = ROOM_QUEUE - CREDIT_W'(queued_d);
+    room_burst_d = CREDIT_W'((OUT_W + 1)'(BURSTS_MAX) - flight_d);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+      outst_q  <= '0;
+      room_q   <= '0;
+    end else begin
+      queued_q <= queued_d;
+      outst_q  <= outst_d;
+      room_q   <= (room_queue_d < room_burst_d) ? room_queue_d : room_burst_d;
+    end
+  end
+
+  assign rd_sched_room = room_q;
+
+  // ---------------------------------------------------------------- per-channel counts
+  // Per channel: commands queued and bursts outstanding; they make the busy vector.
+  logic [NUM_CH-1:0][QCNT_W-1:0] ch_queued_q;
+  logic [NUM_CH-1:0][ OUT_W-1:0] ch_outst_q;
+  logic [  CH_W-1:0]             ar_chan;
+
+  assign ar_chan = ar_q.id[CH_W-1:0];
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
+    logic              cmd_c;
+    logic              ar_c;
+    logic              rlast_c;
+    logic [QCNT_W-1:0] ch_queued_d;
+    logic [ OUT_W-1:0] ch_outst_d;
+
+    assign cmd_c   = cmd_issue && (seq_rd_cmd.chan == CH_W'(c));
+    assign ar_c    = ar_fire && (ar_chan == CH_W'(c));
+    assign rlast_c = rlast_fire && (r_chan == CH_W'(c));
+
+    always_comb begin
+      ch_queued_d = ch_queued_q[c];
+      if (cmd_c && !ar_c) begin
+        ch_queued_d = ch_queued_q[c] + 1'b1;
+      end else if (!cmd_c && ar_c) begin
+        ch_queued_d = ch_queued_q[c] - 1'b1;
+      end
+    end
+
+    always_comb begin
+      ch_outst_d = ch_outst_q[c];
+      if (ar_c && !rlast_c) begin
+        ch_outst_d = ch_outst_q[c] + 1'b1;
+      end else if (!ar_c && rlast_c) begin
+        ch_outst_d = ch_outst_q[c] - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ch_queued_q[c] <= '0;
+        ch_outst_q[c]  <= '0;
+      end else begin
+        ch_queued_q[c] <= ch_queued_d;
+        ch_outst_q[c]  <= ch_outst_d;
+      end
+    end
+
+    assign rd_ctl_busy[c] = (ch_queued_q[c] != '0) || (ch_outst_q[c] != '0) ||
+                            (land_valid_q && (land_q.chan == CH_W'(c)));
+  end
+
 endmodule

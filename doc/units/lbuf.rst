@@ -1,0 +1,284 @@
+Landing buffer (lbuf)
+=====================
+
+Function
+--------
+
+``ut_lbuf`` holds the data of every read burst from its issue until its consumer has read
+it. It has ``LBUF_SLOTS`` slots of ``BURST_BEATS`` beats in ``LBUF_BANKS`` one-port banks, a
+free list of slots, per-slot metadata with the burst's first failing response, per-burst
+ready tracking, per channel two in-order slot lists, the egress packet order (bulk and
+latency class), and the slot status the scheduler needs. R writes never wait, so RREADY of
+the data port never drops; consumer reads never wait and return data ``LBUF_RD_LAT`` = 2
+cycles after the request.
+
+Submodules:
+
+=================  ======================================================================
+Module             Content
+=================  ======================================================================
+ut_lbuf            wiring, channel of the reads in flight, busy vector
+ut_lbuf_slots      slot table: free list, per-slot state, consume and landing lists,
+                   drain frees, head look-up, read address, scheduler status
+ut_lbuf_free       free list: FIFO of slot indices, one allocation and two frees per cycle
+ut_lbuf_banks      bank array: ``ut_ram_1p`` banks, write queues, read pipeline
+ut_lbuf_pkt        packet order: two orders with registered heads, per-channel entry
+                   counts, head vector
+ut_lbuf_pkg        sizes, slot metadata type, address functions
+=================  ======================================================================
+
+Interfaces
+----------
+
+See :doc:`../interfaces` (scheduler inputs; read engine and landing buffer; landing buffer to
+egress packer): allocation (``rd_lbuf_alloc_valid``, ``rd_lbuf_alloc``,
+``lbuf_rd_alloc_slot``), landing (``rd_lbuf_land_valid``, ``rd_lbuf_land``), scheduler status
+(``lbuf_sched_slots``, ``lbuf_sched_held``, ``lbuf_sched_head``), the consumer interface
+(``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt`` and their pops, ``pack_lbuf_chan`` and
+``lbuf_pack_head``, reads, pops) and ``lbuf_ctl_busy``. Of ``ctl_all_cmd`` only ``drain`` is
+used.
+
+Array organization
+------------------
+
+Beat ``b`` of slot ``s`` lies in bank ``(b + rot(s)) mod LBUF_BANKS`` at word
+``s * (BURST_BEATS / LBUF_BANKS) + b / LBUF_BANKS`` of that bank (the word is
+``{s, b} >> log2(LBUF_BANKS)``: a concatenation and a shift). ``rot(s)`` is the slot's bank
+rotation, set at allocation to the channel's bank phase: the number of beats of all earlier
+slots of the channel, modulo ``LBUF_BANKS``. So the beats of a channel, counted across its
+slots in allocation order, visit the banks in strict rotation whatever the burst lengths;
+without the rotation a run of one-beat bursts would put every beat of every slot in bank 0.
+Within one slot every bank holds ``BURST_BEATS / LBUF_BANKS`` of its beats at distinct words,
+so the rotation never makes two beats share a word. ``BURST_BEATS`` must be at least
+``LBUF_BANKS`` (checked at elaboration).
+
+========================  ==========================  ====================================
+Configuration             Banks                       Total
+========================  ==========================  ====================================
+chiplet-io                4 x ``ut_ram_1p`` 64 x 512  16 KiB (macros in synthesis)
+link-bringup              4 x ``ut_ram_1p`` 16 x 64   512 B (flops: 1,024 bits per bank)
+========================  ==========================  ====================================
+
+Bank access and write queues
+----------------------------
+
+In every cycle each bank does at most one access: a consumer read of that bank; otherwise
+the oldest queued write of that bank; otherwise the arriving R write if it is for that
+bank. An arriving write that meets a read in its bank, or finds older writes of its bank
+queued, is queued: its data and word go to a shared pool of ``WQ_BOUND + 1`` flop entries
+(the lowest free entry) and the entry index to the bank's in-order queue (``ut_fifo`` of
+``WQ_BOUND`` indices). A queued write leaves the pool in the cycle it is written to its bank;
+the entry can be taken again from the next cycle. Writes of one bank are written in arrival
+order, so two writes of one word (never the case for a correct burst, but harmless) keep
+their order. The array reports each write performed (bank, word) to the slot table.
+
+Write-queue storage (flops): chiplet-io 17 pool entries x (512 + 6) bits and 4 bank queues
+of 16 x 5 bits; link-bringup 3 x (64 + 4) bits and 4 queues of 2 x 2 bits. Read pipeline: the
+bank index of the read (2 bits), the output register (``DATA_W`` bits) and two valid flops.
+
+Write-queue bound
+-----------------
+
+``WQ_BOUND = NUM_CH`` (16 in chiplet-io, 2 in link-bringup). The bound holds under these
+conditions, which the units around the buffer meet: at most one R beat arrives per cycle
+(the read engine's landing register); each channel's beats arrive in the channel's
+allocation order (ARID = channel); at most one consumer read per cycle; the consumer reads
+each slot's beats in order from beat 0, each beat once, and a channel's slots in its consume
+order (the egress packer does this).
+
+*Rotation.* Count the beats of channel ``c`` in allocation order. By the bank rotation the
+j-th beat is in bank ``(j + const) mod LBUF_BANKS``. Landing follows this order, and so do the
+consumer reads of ``c``. Hence among ``x`` consecutive landed beats of ``c`` at most
+``ceil(x / LBUF_BANKS)`` are in a given bank, and likewise for ``y`` consecutive reads.
+
+*One bank.* Let ``Q(t)`` be the writes of bank ``k`` still pending at the end of cycle ``t``.
+Bank ``k`` writes one pending write in every cycle it is not read, so for the window
+``[s, t]`` of ``L`` cycles that starts when ``Q`` was last zero,
+``Q(t) = A - (L - R)``, with ``A`` the writes for ``k`` arriving and ``R`` the reads of ``k`` in
+the window. With ``N = NUM_CH`` channels, ``x_c`` beats of channel ``c`` landing and ``y_c``
+reads of ``c`` in the window (sums at most ``L`` each), and ``B = LBUF_BANKS``::
+
+   A <= sum_c ceil(x_c / B) <= min(L, N) + (L - min(L, N)) / B
+
+and the same bound for ``R``. For ``L <= N`` this gives ``Q <= A + R - L <= L <= N``; for
+``L > N`` it gives ``Q <= N - (L - N)(1 - 2/B) <= N`` (``B >= 2``). So ``Q <= N`` in every
+bank and every cycle.
+
+*All banks.* The total of pending writes grows in a cycle only if the arriving write is for
+the read bank and no other bank has a pending write (each other bank with a pending write
+performs one). Then all pending writes are in that one bank, so the total equals that bank's
+``Q <= N``; between such cycles it does not grow. So the pool never holds more than ``N``
+pending writes; at the allocation of an entry at most ``N`` entries are held from earlier
+cycles, and ``N + 1`` entries always have a free one. A bank queue of ``N`` indices pushed
+while full is popped in the same cycle (``ut_fifo`` accepts it).
+
+*Drain.* A drained channel's unread slots are never read, so its read order restarts at
+another bank after the drain: each restart adds at most one term ``(B - 1) / B`` to the sum
+for ``R`` of a long window (``L > N``), whose margin is ``(L - N)(1 - 2/B)``. A restart needs
+the channel to stop, restart and land a new burst (many cycles), so the margin covers it.
+
+The checker asserts the bound (pending writes at most ``WQ_BOUND``), a free pool entry and
+room in the bank queue at every queued write. The bound is a worst case: it needs all
+channels to land one-beat bursts in one bank while the consumer reads one-beat packets of all
+channels in the same bank.
+
+Slot table
+----------
+
+Per slot (flops): static metadata (``chan``, ``first_lane``, ``bytes``, ``fixed``, ``lat``,
+``pkt_first``, ``pkt_last``, ``desc_last``), bank rotation, beat count
+``ceil((first_lane + bytes) / DATA_BYTES)`` (0 for a null burst), consume-list and
+landing-list successor, first failing code, written-beat count and ready bit.
+
+Per channel (flops): consume list head, tail and count (every slot of the channel in
+allocation order, null slots included); landing list head (the slot landing next), tail,
+count, beat counter, its bank and beat count (non-null slots only); bank phase.
+
+- Allocation (cycle of ``rd_lbuf_alloc_valid``): the free-list head ``lbuf_rd_alloc_slot``
+  (from flops) is linked at the tail of the channel's consume list and, if not null, of its
+  landing list; metadata, rotation and beat count are written; code ERR_OK, written count 0;
+  a null slot's ready bit is set (visible the next cycle).
+- Landing (cycle of ``rd_lbuf_land_valid``): the beat goes to the channel's landing slot and
+  beat counter (``land_bank`` and ``land_word`` are a per-channel look-up of flops); after the
+  slot's last beat the landing list advances to the next slot (or to a slot allocated in the
+  same cycle). No search: every step follows a pointer.
+- Ready: the written-beat count counts the writes performed in the array (up to one per bank
+  per cycle); the slot is ready in the cycle after its last beat is in the array, not when it
+  is queued. A slot with a queued write is therefore never ready, never read and never freed.
+- First failing code: the first landing beat of the slot with a response other than OKAY
+  sets the code (DECERR: ERR_RD_DECODE; SLVERR or EXOKAY: ERR_RD_SLAVE); later beats do not
+  change it. The code is complete before the slot is ready.
+- Head look-up: ``lbuf_pack_head`` for ``pack_lbuf_chan`` (present = consume count not zero,
+  ready, slot, metadata with the code) is combinational from flops; a pop in cycle X shows the
+  next slot in X+1.
+- Read address: the consumer read's bank is ``(beat + rot(slot)) mod LBUF_BANKS``.
+- Pop: frees the consume-list head of ``pack_lbuf_pop_chan`` unless the channel drains.
+
+Free list: a flop FIFO of slot indices (``LBUF_SLOTS`` entries, full after reset with slots
+0 to ``LBUF_SLOTS - 1``), one allocation and two frees per cycle (a pop and a drain free), a
+freed slot allocatable from the next cycle.
+
+Storage (flops): chiplet-io 32 slots x 50 bits, 16 channels x 43 bits, free list 32 x 5 bits;
+link-bringup 16 slots x 36 bits, 2 channels x 35 bits, free list 16 x 4 bits.
+
+Pipeline and latency
+--------------------
+
+=====================================================  =======================================
+Event                                                  Cycle
+=====================================================  =======================================
+allocation (``rd_lbuf_alloc_valid``)                   A; a null slot is ready in A+1
+R handshake of a burst's last beat (read engine)       T
+landing of that beat (``rd_lbuf_land_valid``)          T+1; written in T+1 unless it waits
+slot ready (``lbuf_pack_head.ready``)                  T+2 when the write did not wait
+consumer read (``pack_lbuf_rd_valid``)                 R: the bank is read in R
+read data (``lbuf_pack_rdata_valid``)                  R+2 (bank output registered in R+1)
+pop (``pack_lbuf_pop_valid``)                          X; head shows the next slot in X+1,
+                                                       the slot is allocatable from X+1
+=====================================================  =======================================
+
+A read in the cycle of the pop of its slot still returns the slot's data: the bank is read in
+that cycle and the slot cannot be allocated, let alone written, before X+1.
+
+Packet order
+------------
+
+Two orders, bulk and latency class, each a head register with a ``ut_fifo`` of
+``LBUF_SLOTS`` entries behind it (``LBUF_SLOTS + 1`` entries in all: every entry but the head
+holds at least its first slot). An allocation with ``pkt_first`` pushes ``{chan}`` into the
+order ``meta.lat`` selects; a push into an empty order is the head in the next cycle. The
+heads ``lbuf_pack_pkt`` and ``lbuf_pack_lat_pkt`` are registered; a pop removes the head and
+the next entry is the head in the next cycle. Per channel: the number of entries in each
+order, and whether the channel is between a ``pkt_first`` and its ``pkt_last`` allocation.
+The packer pops the entries of a draining channel; the buffer does not remove entries
+itself.
+
+Scheduler status
+----------------
+
+Registered, from the next-state values, so each includes every allocation, pop and drain
+free up to the previous cycle:
+
+- ``free_lat`` = free slots;
+- ``free_bulk`` = free slots minus the latency reserve not in use, that is
+  ``max(0, LAT_SLOTS - slots held by latency-class bursts)``, not below 0 (a slot counts as
+  held by a latency-class burst from its allocation to its free);
+- ``lbuf_sched_held[c]`` = slots in ``c``'s consume list (the count flops);
+- ``lbuf_sched_head``: at most one bit, the bulk head channel ``h`` when ``h`` has exactly one
+  bulk entry and is between a ``pkt_first`` and its ``pkt_last`` allocation.
+
+Flow control
+------------
+
+The buffer has no backpressure on any input: the scheduler only grants a burst when a slot
+is free (``free_lat``, ``free_bulk``), R beats are always written or queued, and consumer
+reads are always served. Allocation without a free slot, a read of a slot that is not a
+ready head and a pop of an absent head are errors of the neighbouring units and asserted.
+
+Drain, halt, abort
+------------------
+
+While ``ctl_all_cmd[c].drain`` is high, pops of ``c`` are ignored and the buffer frees
+``c``'s consume-list slots itself, head first, each once it is ready: a ready slot at once, a
+slot still landing in the cycle after its last beat is written. R beats of ``c`` are still
+written (they never wait). Among draining channels with a ready head a round-robin arbiter
+(``ut_rr_arb``) picks one free per cycle, in the same cycle as a consumer pop of another
+channel (the free list takes both). Halt and ``ring_reset`` change nothing here; abort acts
+through its drain.
+
+Busy vector
+-----------
+
+``lbuf_ctl_busy[c]``: ``c``'s consume list is not empty, or ``c`` has entries in a packet
+order, or a consumer read of ``c`` is in the two-cycle read pipeline. Queued writes of ``c``
+belong to a slot that is not ready, which is in ``c``'s consume list, so they are covered.
+All terms are flops.
+
+Assertions
+----------
+
+- ``ut_lbuf_free_chk``: allocation only with a free slot (count and a shadow set of free
+  slots); occupancy at most ``LBUF_SLOTS``; no double free (a freed slot must not be free,
+  the two frees of a cycle differ); count equal to the shadow set.
+- ``ut_lbuf_slots_chk``: a read names a ready slot at the head of its channel's consume list
+  and a beat of the burst; a pop of a channel not draining names a present, ready head; a
+  landing beat finds a landing slot; a burst has at most ``BURST_BEATS`` beats; slots in the
+  consume lists plus free slots equal ``LBUF_SLOTS``; the drain grant is one-hot or zero and
+  never frees the slot a pop frees; ``free_bulk <= free_lat <= LBUF_SLOTS``.
+- ``ut_lbuf_banks_chk``: at most one write arrives per cycle; every queued write finds a free
+  pool entry and room in its bank queue; pending writes at most ``WQ_BOUND``; at most one
+  access per bank and cycle; read data exactly ``LBUF_RD_LAT`` cycles after each read.
+- ``ut_lbuf_pkt_chk``: head vector one-hot or zero and only the bulk head's channel; pops only
+  with a head entry; order FIFOs never written when full; entry counts within range.
+
+What was run
+------------
+
+Lint (Verilator ``-Wall`` and slang) of the whole design with the checkers, both
+configurations: no warning in this unit. Yosys elaboration (``read_slang``, ``proc``,
+``check -assert``, latch count) of the whole design in both configurations, chiplet-io with
+the RAM macros read as blackboxes: no problem. Private simulations (not part of the
+project's suite), both configurations, assertions on, random initial state, many seeds:
+
+- the read engine and the buffer with an AXI read slave model (random latency, out-of-order
+  and beat-interleaved return across IDs, random error responses) and an in-order consumer
+  that follows the packet orders like the egress packer, with random read gaps; bursts of
+  random address and length (many of one beat), FIXED and null bursts, a latency-class
+  channel; random drains. Checked against models written in the test: every beat read, the
+  metadata and first failing code of every slot, the packet-order heads, the head vector,
+  ``free_lat``, ``free_bulk`` and ``lbuf_sched_held``, all slots free and all queues empty
+  at the end, RREADY never low with RVALID high. Writes did queue behind reads (hundreds of
+  times per run), and pops coincided with drain frees;
+- the bank array alone, hammering one bank with a read and a write in every cycle until
+  ``WQ_BOUND`` writes were pending (16 and 2), including repeated writes of one word, mixed
+  with random traffic; every read compared with a model of the array. With one write more
+  than the bound, the queue assertion fired as intended.
+
+Not in this release
+-------------------
+
+- A second consumer (the copy packer and its copy descriptor order): the buffer serves the
+  egress consumer only.
+- ECC on the banks and queues (next release).
+- The write-queue bound assumes the consumer reads each slot's beats in order, once each; no
+  assertion checks the read order itself (the bound is asserted).

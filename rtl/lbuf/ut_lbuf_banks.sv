@@ -1,0 +1,225 @@
+// ut_lbuf_banks: bank array of the landing buffer with its write queues.
+// LBUF_BANKS one-port banks (ut_ram_1p, BANK_WORDS x DATA_W). Per bank and cycle: a
+// consumer read has priority; else the oldest queued write of the bank; else the
+// arriving R write. An arriving write that meets a read in its bank, or finds older
+// writes of its bank queued, waits: its data and word go to a shared pool of flops and
+// the pool index to the bank's in-order queue (ut_fifo). R writes never wait at the
+// input; pending writes stay at or below WQ_BOUND (proof in doc/units/lbuf.rst).
+// wr_done reports each write performed in the cycle (at most one per bank).
+// Read latency LBUF_RD_LAT = 2: the bank is read in the request cycle, the selected bank
+// output is registered in the next, rdata_valid and rdata are visible in the one after.
+module ut_lbuf_banks
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_lbuf_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    // consumer read
+    input  logic                              rd_valid,
+    input  logic [    BANK_W-1:0]             rd_bank,
+    input  logic [    WORD_W-1:0]             rd_word,
+    output logic                              rdata_valid,
+    output logic [    DATA_W-1:0]             rdata,
+    // R write
+    input  logic                              wr_valid,
+    input  logic [    BANK_W-1:0]             wr_bank,
+    input  logic [    WORD_W-1:0]             wr_word,
+    input  logic [    DATA_W-1:0]             wr_data,
+    // writes performed
+    output logic [LBUF_BANKS-1:0]             wr_done,
+    output logic [LBUF_BANKS-1:0][WORD_W-1:0] wr_done_word,
+    // status
+    output logic [POOL_CNT_W-1:0]             pool_used
+);
+
+  localparam int RD_PIPE = 2;
+
+  // ---------------------------------------------------------------- parameter checks
+  if (LBUF_BANKS < 2 || (LBUF_BANKS & (LBUF_BANKS - 1)) != 0) begin : g_chk_banks
+    $fatal(1, "ut_lbuf_banks: LBUF_BANKS must be a power of two of at least 2");
+  end
+  if (BURST_BEATS < LBUF_BANKS) begin : g_chk_beats
+    $fatal(1, "ut_lbuf_banks: a slot must have at least one beat in every bank");
+  end
+  if (LBUF_WORDS != BANK_WORDS * LBUF_BANKS) begin : g_chk_words
+    $fatal(1, "ut_lbuf_banks: the words do not divide into the banks");
+  end
+  if (LBUF_RD_LAT != RD_PIPE) begin : g_chk_lat
+    $fatal(1, "ut_lbuf_banks: the read pipeline must match LBUF_RD_LAT");
+  end
+
+  // ---------------------------------------------------------------- write pool
+  logic [POOL_N-1:0]             pool_busy_q;
+  logic [POOL_N-1:0][DATA_W-1:0] pool_data_q;
+  logic [POOL_N-1:0][WORD_W-1:0] pool_word_q;
+  logic [POOL_W-1:0]             pool_free_idx;  // lowest free entry
+  logic                          pool_enq;  // the arriving write is queued
+  logic [POOL_N-1:0]             pool_release;  // entries written to a bank
+
+  always_comb begin
+    logic found;
+    found         = 1'b0;
+    pool_free_idx = '0;
+    for (int i = 0; i < POOL_N; i++) begin
+      if (!pool_busy_q[i] && !found) begin
+        pool_free_idx = POOL_W'(i);
+        found         = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- banks
+  logic [LBUF_BANKS-1:0]             rd_k;
+  logic [LBUF_BANKS-1:0]             arr_k;
+  logic [LBUF_BANKS-1:0]             serve_k;  // queued write goes to the bank
+  logic [LBUF_BANKS-1:0]             direct_k;  // arriving write goes to the bank
+  logic [LBUF_BANKS-1:0]             enq_k;  // arriving write is queued
+  logic [LBUF_BANKS-1:0][DATA_W-1:0] ram_rdata;
+  logic [LBUF_BANKS-1:0][POOL_N-1:0] rel_k;  // pool entry each bank releases
+  logic [LBUF_BANKS-1:0]             wq_ready;  // the bank's queue has room
+
+  for (genvar k = 0; k < LBUF_BANKS; k++) begin : g_bank
+    logic                            q_valid;
+    logic [              POOL_W-1:0] q_idx;
+    logic                            ram_en;
+    logic                            ram_we;
+    logic [              WORD_W-1:0] ram_addr;
+    logic [              DATA_W-1:0] ram_wdata;
+    logic [              WORD_W-1:0] q_word;
+    // The queue level is not needed: the pool counts the pending writes.
+    // verilator lint_off UNUSEDSIGNAL
+    logic [$clog2(WQ_BOUND + 1)-1:0] q_level;
+    // verilator lint_on UNUSEDSIGNAL
+
+    always_comb begin
+      rd_k[k]     = rd_valid && (rd_bank == BANK_W'(k));
+      arr_k[k]    = wr_valid && (wr_bank == BANK_W'(k));
+      serve_k[k]  = !rd_k[k] && q_valid;
+      direct_k[k] = arr_k[k] && !rd_k[k] && !q_valid;
+      enq_k[k]    = arr_k[k] && !direct_k[k];
+      q_word      = pool_word_q[q_idx];
+    end
+
+    ut_fifo #(
+        .WIDTH(POOL_W),
+        .DEPTH(WQ_BOUND)
+    ) u_wq (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .flush   (1'b0),
+        .wr_valid(enq_k[k]),
+        .wr_ready(wq_ready[k]),
+        .wr_data (pool_free_idx),
+        .rd_valid(q_valid),
+        .rd_ready(serve_k[k]),
+        .rd_data (q_idx),
+        .level   (q_level)
+    );
+
+    always_comb begin
+      ram_en    = rd_k[k] || serve_k[k] || direct_k[k];
+      ram_we    = !rd_k[k];
+      ram_addr  = rd_k[k] ? rd_word : (serve_k[k] ? q_word : wr_word);
+      ram_wdata = serve_k[k] ? pool_data_q[q_idx] : wr_data;
+    end
+
+    ut_ram_1p #(
+        .WIDTH(DATA_W),
+        .DEPTH(BANK_WORDS)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wdata(ram_wdata),
+        .rdata(ram_rdata[k])
+    );
+
+    always_comb begin
+      wr_done[k]      = serve_k[k] || direct_k[k];
+      wr_done_word[k] = serve_k[k] ? q_word : wr_word;
+    end
+
+    // Pool entry released by this bank in this cycle.
+    always_comb begin
+      rel_k[k] = '0;
+      if (serve_k[k]) rel_k[k][q_idx] = 1'b1;
+    end
+  end
+
+  // The queue bound guarantees room in every bank queue (asserted in the checker).
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LBUF_BANKS-1:0] unused_wq_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_wq_ready = wq_ready;
+
+  always_comb begin
+    pool_enq     = |enq_k;
+    pool_release = '0;
+    for (int k = 0; k < LBUF_BANKS; k++) begin
+      pool_release = pool_release | rel_k[k];
+    end
+  end
+
+  // ---------------------------------------------------------------- pool registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_busy_q <= '0;
+    end else begin
+      for (int i = 0; i < POOL_N; i++) begin
+        if (pool_enq && (pool_free_idx == POOL_W'(i))) begin
+          pool_busy_q[i] <= 1'b1;
+        end else if (pool_release[i]) begin
+          pool_busy_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < POOL_N; i++) begin : g_pool
+    logic load;
+    assign load = pool_enq && (pool_free_idx == POOL_W'(i));
+    always_ff @(posedge clk) begin
+      if (load) begin
+        pool_data_q[i] <= wr_data;
+        pool_word_q[i] <= wr_word;
+      end
+    end
+  end
+
+  always_comb begin
+    pool_used = '0;
+    for (int i = 0; i < POOL_N; i++) begin
+      pool_used = pool_used + POOL_CNT_W'(pool_busy_q[i]);
+    end
+  end
+
+  // ---------------------------------------------------------------- read pipeline
+  logic              rd_s1_valid_q;
+  logic [BANK_W-1:0] rd_s1_bank_q;
+  logic              rd_s2_valid_q;
+  logic [DATA_W-1:0] rd_s2_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_s1_valid_q <= 1'b0;
+      rd_s2_valid_q <= 1'b0;
+    end else begin
+      rd_s1_valid_q <= rd_valid;
+      rd_s2_valid_q <= rd_s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) rd_s1_bank_q <= rd_bank;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_s1_valid_q) rd_s2_data_q <= ram_rdata[rd_s1_bank_q];
+  end
+
+  assign rdata_valid = rd_s2_valid_q;
+  assign rdata       = rd_s2_data_q;
+
+endmodule

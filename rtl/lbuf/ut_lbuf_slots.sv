@@ -1,0 +1,444 @@
+// ut_lbuf_slots: slot table of the landing buffer.
+// Free list (ut_lbuf_free), per-slot metadata, first failing code, bank rotation, beat
+// count, written-beat count and ready bit, and per channel two in-order lists over
+// next-pointer arrays: the consume list (every slot, allocation order) and the landing
+// list (non-null slots, with the beat counter). Pointers only, no search.
+// Allocation: the free-list head is linked at the channel's tails in the cycle of
+// alloc_valid. Landing: land_bank and land_word (from flops, per channel) address the
+// arriving beat. Ready: the cycle after the last beat is written to the array (a null
+// slot the cycle after allocation). Head look-up and read address: combinational from
+// flops. Pops of a draining channel are ignored; a draining channel's ready head slots
+// are freed here, one per cycle (round robin among draining channels), in the same cycle
+// as a consumer pop of another channel. Scheduler status is registered.
+module ut_lbuf_slots
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_lbuf_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic         [    NUM_CH-1:0]               chan_drain,
+    // allocation
+    input  logic                                        alloc_valid,
+    input  slot_meta_t                                  alloc_meta,
+    output logic         [    SLOT_W-1:0]               alloc_slot,
+    // landing beat
+    input  logic                                        land_valid,
+    input  logic         [      CH_W-1:0]               land_chan,
+    input  logic         [           1:0]               land_resp,
+    output logic         [    BANK_W-1:0]               land_bank,
+    output logic         [    WORD_W-1:0]               land_word,
+    // writes performed in the bank array in this cycle
+    input  logic         [LBUF_BANKS-1:0]               wr_done,
+    input  logic         [LBUF_BANKS-1:0][  WORD_W-1:0] wr_done_word,
+    // consumer
+    input  logic         [      CH_W-1:0]               head_chan,
+    output slot_head_t                                  head,
+    input  logic                                        rd_valid,
+    input  lbuf_rd_t                                    rd,
+    output logic         [    BANK_W-1:0]               rd_bank,
+    output logic         [    WORD_W-1:0]               rd_word,
+    input  logic                                        pop_valid,
+    input  logic         [      CH_W-1:0]               pop_chan,
+    // status
+    output slot_status_t                                sched_slots,
+    output logic         [    NUM_CH-1:0][CREDIT_W-1:0] sched_held,
+    output logic         [    NUM_CH-1:0]               list_busy
+);
+
+  localparam int LAT_W = SLOT_W + 1;
+  localparam logic [LAT_W-1:0] LAT_RESERVE = LAT_W'(LAT_SLOTS);
+  localparam logic [CREDIT_W-1:0] ONE_SLOT = CREDIT_W'(1);
+
+  // ---------------------------------------------------------------- per-slot state
+  slot_info_t [LBUF_SLOTS-1:0]               info_q;  // metadata without the code
+  logic       [LBUF_SLOTS-1:0][  BANK_W-1:0] rot_q;  // bank of beat 0
+  logic       [LBUF_SLOTS-1:0][NBEATS_W-1:0] nb_q;  // beats of the burst
+  logic       [LBUF_SLOTS-1:0][  SLOT_W-1:0] cnext_q;  // consume-list successor
+  logic       [LBUF_SLOTS-1:0][  SLOT_W-1:0] lnext_q;  // landing-list successor
+  err_e       [LBUF_SLOTS-1:0]               err_q;  // first failing response
+  logic       [LBUF_SLOTS-1:0][NBEATS_W-1:0] wcnt_q;  // beats written to the array
+  logic       [LBUF_SLOTS-1:0]               rdy_q;  // every beat is in the array
+
+  // ---------------------------------------------------------------- per-channel state
+  logic       [    NUM_CH-1:0][  SLOT_W-1:0] chead_q;  // consume list: head (next to consume)
+  logic       [    NUM_CH-1:0][  SLOT_W-1:0] ctail_q;
+  logic       [    NUM_CH-1:0][CREDIT_W-1:0] ccnt_q;  // slots in the consume list
+  logic       [    NUM_CH-1:0][  SLOT_W-1:0] lhead_q;  // landing list: the slot landing next
+  logic       [    NUM_CH-1:0][  SLOT_W-1:0] ltail_q;
+  logic       [    NUM_CH-1:0][CREDIT_W-1:0] lcnt_q;  // slots in the landing list
+  logic       [    NUM_CH-1:0][  BEAT_W-1:0] lbeat_q;  // beat of the landing slot that lands next
+  logic       [    NUM_CH-1:0][  BANK_W-1:0] lbank_q;  // its bank
+  logic       [    NUM_CH-1:0][NBEATS_W-1:0] lnb_q;  // beats of the landing slot
+  logic       [    NUM_CH-1:0][  BANK_W-1:0] phase_q;  // bank after the last allocated beat
+
+  // ---------------------------------------------------------------- free list
+  logic                                      pop_do;
+  logic       [    SLOT_W-1:0]               pop_slot;
+  logic                                      drain_do;
+  logic       [    SLOT_W-1:0]               drain_slot;
+  logic       [FREE_CNT_W-1:0]               free_cnt;
+  logic       [FREE_CNT_W-1:0]               free_cnt_d;
+
+  ut_lbuf_free u_free (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc       (alloc_valid),
+      .head        (alloc_slot),
+      .free_a_valid(pop_do),
+      .free_a_slot (pop_slot),
+      .free_b_valid(drain_do),
+      .free_b_slot (drain_slot),
+      .count       (free_cnt),
+      .count_next  (free_cnt_d)
+  );
+
+  // ---------------------------------------------------------------- allocation
+  logic       [    CH_W-1:0] a_chan;
+  logic       [NBEATS_W-1:0] a_nb;
+  logic       [  BANK_W-1:0] a_rot;
+  slot_info_t                a_info;
+
+  always_comb begin
+    a_chan            = alloc_meta.chan;
+    a_nb              = slot_beats(alloc_meta.first_lane, alloc_meta.bytes);
+    a_rot             = phase_q[a_chan];
+    a_info.chan       = alloc_meta.chan;
+    a_info.first_lane = alloc_meta.first_lane;
+    a_info.bytes      = alloc_meta.bytes;
+    a_info.fixed      = alloc_meta.fixed;
+    a_info.lat        = alloc_meta.lat;
+    a_info.pkt_first  = alloc_meta.pkt_first;
+    a_info.pkt_last   = alloc_meta.pkt_last;
+    a_info.desc_last  = alloc_meta.desc_last;
+  end
+
+  // The code is filled in as the beats land; the read engine allocates with ERR_OK.
+  // verilator lint_off UNUSEDSIGNAL
+  err_e unused_alloc_err;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_alloc_err = alloc_meta.err;
+
+  // ---------------------------------------------------------------- landing beat
+  logic [SLOT_W-1:0] l_slot;
+  logic [BEAT_W-1:0] l_beat;
+  logic              l_last;  // the last beat of the landing slot
+  logic [SLOT_W-1:0] l_next;
+  err_e              l_err;
+
+  always_comb begin
+    l_slot    = lhead_q[land_chan];
+    l_beat    = lbeat_q[land_chan];
+    l_last    = ((NBEATS_W'(l_beat) + NBEATS_W'(1)) == lnb_q[land_chan]);
+    l_next    = lnext_q[l_slot];
+    l_err     = resp_err(land_resp);
+    land_bank = lbank_q[land_chan];
+    land_word = slot_word(l_slot, l_beat);
+  end
+
+  // ---------------------------------------------------------------- consumer pop
+  logic [SLOT_W-1:0] pop_next;
+
+  always_comb begin
+    pop_slot = chead_q[pop_chan];
+    pop_next = cnext_q[pop_slot];
+    pop_do   = pop_valid && !chan_drain[pop_chan] && (ccnt_q[pop_chan] != '0);
+  end
+
+  // ---------------------------------------------------------------- drain free
+  // A draining channel's head slot is freed once it is ready (for a slot still landing:
+  // in the cycle after its last beat is written).
+  logic [NUM_CH-1:0] drain_req;
+  logic [NUM_CH-1:0] drain_grant;
+  logic [  CH_W-1:0] drain_chan;
+  logic [SLOT_W-1:0] drain_next;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      drain_req[c] = chan_drain[c] && (ccnt_q[c] != '0) && rdy_q[chead_q[c]];
+    end
+  end
+
+  ut_rr_arb #(
+      .N(NUM_CH)
+  ) u_drain_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (drain_req),
+      .advance    (drain_do),
+      .grant_valid(drain_do),
+      .grant      (drain_grant),
+      .grant_idx  (drain_chan)
+  );
+
+  always_comb begin
+    drain_slot = chead_q[drain_chan];
+    drain_next = cnext_q[drain_slot];
+  end
+
+  // ---------------------------------------------------------------- per-channel lists
+  // Consume list: one append (allocation) and one removal (pop or drain free) per cycle
+  // and channel; a pop and a drain free never name the same channel. Landing list: one
+  // append and one advance (last beat landed). When a list of one slot loses it in the
+  // cycle a slot is appended, the appended slot becomes the head.
+  logic              cn_we;  // write the consume-list successor of the tail
+  logic [SLOT_W-1:0] cn_addr;
+  logic              ln_we;  // write the landing-list successor of the tail
+  logic [SLOT_W-1:0] ln_addr;
+  logic [NUM_CH-1:0] c_keep;  // the channel's consume list keeps a slot this cycle
+  logic [NUM_CH-1:0] l_keep;  // the channel's landing list keeps a slot this cycle
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
+    logic                add;
+    logic                rm_pop;
+    logic                rm_drain;
+    logic                rm;
+    logic [  SLOT_W-1:0] rm_next;
+    logic                ladd;
+    logic                lput;
+    logic                ladv;
+    logic [CREDIT_W-1:0] ccnt_d;
+    logic [  SLOT_W-1:0] chead_d;
+    logic [CREDIT_W-1:0] lcnt_d;
+    logic [  SLOT_W-1:0] lhead_d;
+    logic [  BEAT_W-1:0] lbeat_d;
+    logic [  BANK_W-1:0] lbank_d;
+    logic [NBEATS_W-1:0] lnb_d;
+
+    always_comb begin
+      add       = alloc_valid && (a_chan == CH_W'(c));
+      rm_pop    = pop_do && (pop_chan == CH_W'(c));
+      rm_drain  = drain_grant[c];
+      rm        = rm_pop || rm_drain;
+      rm_next   = rm_pop ? pop_next : drain_next;
+      ladd      = add && (a_nb != '0);
+      lput      = land_valid && (land_chan == CH_W'(c));
+      ladv      = lput && l_last;
+      c_keep[c] = !(rm && (ccnt_q[c] == ONE_SLOT)) && (ccnt_q[c] != '0);
+      l_keep[c] = !(ladv && (lcnt_q[c] == ONE_SLOT)) && (lcnt_q[c] != '0);
+    end
+
+    // consume list
+    always_comb begin
+      ccnt_d  = ccnt_q[c] + CREDIT_W'(add) - CREDIT_W'(rm);
+      chead_d = chead_q[c];
+      if (rm) begin
+        chead_d = (ccnt_q[c] == ONE_SLOT) ? alloc_slot : rm_next;
+      end else if (ccnt_q[c] == '0) begin
+        chead_d = alloc_slot;
+      end
+    end
+
+    // landing list
+    always_comb begin
+      lcnt_d  = lcnt_q[c] + CREDIT_W'(ladd) - CREDIT_W'(ladv);
+      lhead_d = lhead_q[c];
+      lbeat_d = lbeat_q[c];
+      lbank_d = lbank_q[c];
+      lnb_d   = lnb_q[c];
+      if (ladv) begin
+        lbeat_d = '0;
+        if (lcnt_q[c] == ONE_SLOT) begin
+          lhead_d = alloc_slot;
+          lbank_d = a_rot;
+          lnb_d   = a_nb;
+        end else begin
+          lhead_d = l_next;
+          lbank_d = rot_q[l_next];
+          lnb_d   = nb_q[l_next];
+        end
+      end else if (lput) begin
+        lbeat_d = lbeat_q[c] + 1'b1;
+        lbank_d = lbank_q[c] + 1'b1;
+      end else if (lcnt_q[c] == '0) begin
+        lhead_d = alloc_slot;
+        lbank_d = a_rot;
+        lnb_d   = a_nb;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chead_q[c] <= '0;
+        ctail_q[c] <= '0;
+        ccnt_q[c]  <= '0;
+        lhead_q[c] <= '0;
+        ltail_q[c] <= '0;
+        lcnt_q[c]  <= '0;
+        lbeat_q[c] <= '0;
+        lbank_q[c] <= '0;
+        lnb_q[c]   <= '0;
+        phase_q[c] <= '0;
+      end else begin
+        chead_q[c] <= chead_d;
+        ccnt_q[c]  <= ccnt_d;
+        lhead_q[c] <= lhead_d;
+        lcnt_q[c]  <= lcnt_d;
+        lbeat_q[c] <= lbeat_d;
+        lbank_q[c] <= lbank_d;
+        lnb_q[c]   <= lnb_d;
+        if (add) begin
+          ctail_q[c] <= alloc_slot;
+          phase_q[c] <= phase_q[c] + a_nb[BANK_W-1:0];
+        end
+        if (ladd) ltail_q[c] <= alloc_slot;
+      end
+    end
+  end
+
+  // Successor writes: only the allocating channel appends, to a list that keeps a slot.
+  always_comb begin
+    cn_we   = alloc_valid && c_keep[a_chan];
+    cn_addr = ctail_q[a_chan];
+    ln_we   = alloc_valid && (a_nb != '0) && l_keep[a_chan];
+    ln_addr = ltail_q[a_chan];
+  end
+
+  // ---------------------------------------------------------------- per-slot updates
+  for (genvar s = 0; s < LBUF_SLOTS; s++) begin : g_slot
+    logic                alloc_s;
+    logic                land_s;
+    logic [NBEATS_W-1:0] inc;
+    logic [NBEATS_W-1:0] wcnt_d;
+    logic                rdy_d;
+    err_e                err_d;
+
+    assign alloc_s = alloc_valid && (alloc_slot == SLOT_W'(s));
+    assign land_s  = land_valid && (l_slot == SLOT_W'(s));
+
+    // Writes of this slot performed in this cycle, one per bank at most.
+    always_comb begin
+      inc = '0;
+      for (int k = 0; k < LBUF_BANKS; k++) begin
+        if (wr_done[k] && (word_slot(wr_done_word[k]) == SLOT_W'(s))) inc = inc + 1'b1;
+      end
+    end
+
+    always_comb begin
+      wcnt_d = alloc_s ? '0 : wcnt_q[s] + inc;
+      rdy_d  = rdy_q[s];
+      if (alloc_s) begin
+        rdy_d = (a_nb == '0);
+      end else if ((inc != '0) && (wcnt_d == nb_q[s])) begin
+        rdy_d = 1'b1;
+      end
+    end
+
+    // The first beat with a response other than OKAY decides the code.
+    always_comb begin
+      err_d = err_q[s];
+      if (alloc_s) begin
+        err_d = ERR_OK;
+      end else if (land_s && (err_q[s] == ERR_OK)) begin
+        err_d = l_err;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wcnt_q[s] <= '0;
+        rdy_q[s]  <= 1'b0;
+        err_q[s]  <= ERR_OK;
+      end else begin
+        wcnt_q[s] <= wcnt_d;
+        rdy_q[s]  <= rdy_d;
+        err_q[s]  <= err_d;
+      end
+    end
+
+    // Datapath fields: written at allocation or at the append of a successor.
+    always_ff @(posedge clk) begin
+      if (alloc_s) begin
+        info_q[s] <= a_info;
+        rot_q[s]  <= a_rot;
+        nb_q[s]   <= a_nb;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (cn_we && (cn_addr == SLOT_W'(s))) cnext_q[s] <= alloc_slot;
+    end
+
+    always_ff @(posedge clk) begin
+      if (ln_we && (ln_addr == SLOT_W'(s))) lnext_q[s] <= alloc_slot;
+    end
+  end
+
+  // ---------------------------------------------------------------- consumer look-up
+  logic [SLOT_W-1:0] h_slot;
+
+  always_comb begin
+    h_slot               = chead_q[head_chan];
+    head.present         = (ccnt_q[head_chan] != '0);
+    head.ready           = rdy_q[h_slot];
+    head.slot            = h_slot;
+    head.meta.chan       = info_q[h_slot].chan;
+    head.meta.first_lane = info_q[h_slot].first_lane;
+    head.meta.bytes      = info_q[h_slot].bytes;
+    head.meta.fixed      = info_q[h_slot].fixed;
+    head.meta.lat        = info_q[h_slot].lat;
+    head.meta.pkt_first  = info_q[h_slot].pkt_first;
+    head.meta.pkt_last   = info_q[h_slot].pkt_last;
+    head.meta.desc_last  = info_q[h_slot].desc_last;
+    head.meta.err        = err_q[h_slot];
+  end
+
+  // Read address of a consumer read (the slot's rotation offsets the bank).
+  // rd_valid only qualifies the read in the bank array.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_rd_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_rd_valid = rd_valid;
+
+  always_comb begin
+    rd_bank = BANK_W'(rd.beat) + rot_q[rd.slot];
+    rd_word = slot_word(rd.slot, rd.beat);
+  end
+
+  // ---------------------------------------------------------------- scheduler status
+  // Slots held by latency-class bursts, and the latency reserve not in use.
+  logic         [LAT_W-1:0] lat_held_q;
+  logic         [LAT_W-1:0] lat_held_d;
+  logic         [LAT_W-1:0] lat_unused_d;
+  slot_status_t             status_d;
+  slot_status_t             status_q;
+
+  always_comb begin
+    lat_held_d = lat_held_q + LAT_W'(alloc_valid && alloc_meta.lat)
+                 - LAT_W'(pop_do && info_q[pop_slot].lat)
+                 - LAT_W'(drain_do && info_q[drain_slot].lat);
+    lat_unused_d = (lat_held_d < LAT_RESERVE) ? LAT_RESERVE - lat_held_d : '0;
+    // Latency-class bursts take the unused reserve first; beyond it they compete for bulk
+    // slots under the head-reserve rule (never the last bulk slots of the head packet).
+    status_d.free_lat = ((SLOT_W + 1)'(free_cnt_d) < (SLOT_W + 1)'(lat_unused_d)) ?
+                        (SLOT_W + 1)'(free_cnt_d) : (SLOT_W + 1)'(lat_unused_d);
+    status_d.free_bulk = ((SLOT_W + 1)'(free_cnt_d) > (SLOT_W + 1)'(lat_unused_d)) ?
+                         (SLOT_W + 1)'(free_cnt_d) - (SLOT_W + 1)'(lat_unused_d) : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lat_held_q <= '0;
+      status_q   <= '0;
+    end else begin
+      lat_held_q <= lat_held_d;
+      status_q   <= status_d;
+    end
+  end
+
+  assign sched_slots = status_q;
+  assign sched_held  = ccnt_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      list_busy[c] = (ccnt_q[c] != '0);
+    end
+  end
+
+  // free_cnt is read by the checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [FREE_CNT_W-1:0] unused_free_cnt;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_free_cnt = free_cnt;
+
+endmodule

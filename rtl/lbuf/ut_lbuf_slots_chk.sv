@@ -1,0 +1,117 @@
+// ut_lbuf_slots_chk: assertions of the landing-buffer slot table (ut_lbuf_slots), bound
+// below. A consumer read names a ready slot at the head of its channel's consume list and
+// a beat of the burst; a pop (of a channel not draining) names a present, ready head;
+// a landing beat finds a landing slot; a burst has at most BURST_BEATS beats; slots are
+// conserved (consume lists plus free list = LBUF_SLOTS); the drain grant is one-hot or
+// zero and never frees the slot a pop frees; the scheduler status is consistent.
+module ut_lbuf_slots_chk
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_lbuf_pkg::*;
+(
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic         [    NUM_CH-1:0]               chan_drain,
+    input logic                                        alloc_valid,
+    input logic         [  NBEATS_W-1:0]               a_nb,
+    input logic                                        land_valid,
+    input logic         [      CH_W-1:0]               land_chan,
+    input logic                                        rd_valid,
+    input lbuf_rd_t                                    rd,
+    input logic                                        pop_valid,
+    input logic         [      CH_W-1:0]               pop_chan,
+    input logic                                        pop_do,
+    input logic         [    SLOT_W-1:0]               pop_slot,
+    input logic                                        drain_do,
+    input logic         [    SLOT_W-1:0]               drain_slot,
+    input logic         [    NUM_CH-1:0]               drain_grant,
+    input slot_info_t   [LBUF_SLOTS-1:0]               info_q,
+    input logic         [LBUF_SLOTS-1:0][NBEATS_W-1:0] nb_q,
+    input logic         [LBUF_SLOTS-1:0]               rdy_q,
+    input logic         [    NUM_CH-1:0][  SLOT_W-1:0] chead_q,
+    input logic         [    NUM_CH-1:0][CREDIT_W-1:0] ccnt_q,
+    input logic         [    NUM_CH-1:0][CREDIT_W-1:0] lcnt_q,
+    input logic         [FREE_CNT_W-1:0]               free_cnt,
+    input slot_status_t                                sched_slots
+);
+
+  logic [CH_W-1:0] rd_chan;
+  int              held_sum;
+
+  assign rd_chan = info_q[rd.slot].chan;
+
+  always_comb begin
+    held_sum = 0;
+    for (int c = 0; c < NUM_CH; c++) held_sum += int'(ccnt_q[c]);
+  end
+
+  a_read_ready_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_valid |-> (rdy_q[rd.slot] && (ccnt_q[rd_chan] != '0) &&
+                  (chead_q[rd_chan] == rd.slot) &&
+                  (NBEATS_W'(rd.beat) < nb_q[rd.slot])))
+  else $error("ut_lbuf: read of a slot that is not a ready list head, or beat out of range");
+
+  a_pop_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pop_valid && !chan_drain[pop_chan]) |->
+      ((ccnt_q[pop_chan] != '0) && rdy_q[chead_q[pop_chan]]))
+  else $error("ut_lbuf: pop of a channel with no present, ready head slot");
+
+  a_land_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) land_valid |-> (lcnt_q[land_chan] != '0))
+  else $error("ut_lbuf: R beat of a channel with no landing slot");
+
+  a_alloc_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> (int'(a_nb) <= BURST_BEATS))
+  else $error("ut_lbuf: allocated burst longer than a slot");
+
+  a_slots_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) held_sum + int'(free_cnt) == LBUF_SLOTS)
+  else $error("ut_lbuf: slots in lists and free list do not add up");
+
+  a_drain_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      drain_grant
+  ) && (drain_do == (drain_grant != '0)))
+  else $error("ut_lbuf: drain grant not one-hot");
+
+  a_drain_pop_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pop_do && drain_do) |-> (pop_slot != drain_slot))
+  else $error("ut_lbuf: pop and drain free the same slot");
+
+  a_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(sched_slots.free_lat) <= LAT_SLOTS) &&
+    (int'(sched_slots.free_bulk) + int'(sched_slots.free_lat) <= LBUF_SLOTS))
+  else $error("ut_lbuf: scheduler status out of range");
+
+endmodule
+
+bind ut_lbuf_slots ut_lbuf_slots_chk u_lbuf_slots_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .chan_drain (chan_drain),
+    .alloc_valid(alloc_valid),
+    .a_nb       (a_nb),
+    .land_valid (land_valid),
+    .land_chan  (land_chan),
+    .rd_valid   (rd_valid),
+    .rd         (rd),
+    .pop_valid  (pop_valid),
+    .pop_chan   (pop_chan),
+    .pop_do     (pop_do),
+    .pop_slot   (pop_slot),
+    .drain_do   (drain_do),
+    .drain_slot (drain_slot),
+    .drain_grant(drain_grant),
+    .info_q     (info_q),
+    .nb_q       (nb_q),
+    .rdy_q      (rdy_q),
+    .chead_q    (chead_q),
+    .ccnt_q     (ccnt_q),
+    .lcnt_q     (lcnt_q),
+    .free_cnt   (free_cnt),
+    .sched_slots(sched_slots)
+);
