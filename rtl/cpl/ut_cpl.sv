@@ -1,44 +1,267 @@
 // ut_cpl: completion writer, interrupt coalescing, MSI write and interrupt events.
-// Per channel a transfer queue (entry at acceptance) and a response queue of equal depth.
-// A record is written over the descriptor port write channels in descriptor order per
-// channel once its response is present or it carries an early code; with batching off
-// the completion AWVALID follows the response within the latency budget.
+// Per channel a transfer queue (entry at acceptance; queue RAM plus two head entries in
+// flops) and a response queue of equal depth (flops). A record is written over the
+// descriptor port write channels in descriptor order per channel once its response is
+// present or it carries an early code. Latency with batching off: a response visible in
+// cycle 1 is merged into the head in cycle 1, the record select register is visible in
+// cycle 2 and AWVALID/WVALID in cycle 3. With batching, up to BATCH.SIZE records of one
+// channel go in one burst. B responses (BREADY high out of reset) retire the writes in
+// order: completion counts, record events, coalescing and MSI after the B of the records
+// it covers. Submodules: ut_cpl_chan (per channel), ut_cpl_writer, ut_cpl_coal.
 module ut_cpl
   import ut_cfg_pkg::*;
   import ut_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  chan_cfg_t [NUM_CH-1:0]        regs_all_cfg,
-  input  glb_cfg_t                      regs_all_glb,
-  input  chan_cmd_t [NUM_CH-1:0]        ctl_all_cmd,
-  // transfer entries from the sequencer
-  input  logic                          seq_cpl_xfer_valid,
-  input  cpl_xfer_t                     seq_cpl_xfer,
-  output logic [NUM_CH-1:0]             cpl_seq_room,
-  // responses
-  input  logic                          egr_cpl_rsp_valid,
-  input  egr_rsp_t                      egr_cpl_rsp,
-  input  logic                          wr_cpl_rsp_valid,
-  input  wr_rsp_t                       wr_cpl_rsp,
-  // descriptor port write channels
-  output logic                          cpl_daw_valid,
-  input  logic                          daw_ready,
-  output axi_ax_t                       cpl_daw,
-  output logic                          cpl_dw_valid,
-  input  logic                          dw_ready,
-  output axi_dw_t                       cpl_dw,
-  input  logic                          db_valid,
-  output logic                          cpl_db_ready,
-  input  axi_b_t                        db,
-  // status and events
-  output logic [NUM_CH-1:0][PIDX_W-1:0] cpl_regs_cpl_idx,
-  output logic                          cpl_all_err_valid,
-  output err_event_t                    cpl_all_err,
-  output logic                          cpl_regs_rec_valid,
-  output cpl_event_t                    cpl_regs_rec,
-  output logic [NUM_CH-1:0]             cpl_regs_irq_set,
-  output logic [1:0]                    cpl_regs_gerr_set,
-  output logic [NUM_CH-1:0]             cpl_ctl_busy
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  chan_cfg_t  [NUM_CH-1:0]             regs_all_cfg,
+    // Only the batch fields of the global configuration are used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  glb_cfg_t                            regs_all_glb,
+    // verilator lint_on UNUSEDSIGNAL
+    input  chan_cmd_t  [NUM_CH-1:0]             ctl_all_cmd,
+    // transfer entries from the sequencer
+    input  logic                                seq_cpl_xfer_valid,
+    input  cpl_xfer_t                           seq_cpl_xfer,
+    output logic       [NUM_CH-1:0]             cpl_seq_room,
+    // responses
+    input  logic                                egr_cpl_rsp_valid,
+    input  egr_rsp_t                            egr_cpl_rsp,
+    input  logic                                wr_cpl_rsp_valid,
+    input  wr_rsp_t                             wr_cpl_rsp,
+    // descriptor port write channels
+    output logic                                cpl_daw_valid,
+    input  logic                                daw_ready,
+    output axi_ax_t                             cpl_daw,
+    output logic                                cpl_dw_valid,
+    input  logic                                dw_ready,
+    output axi_dw_t                             cpl_dw,
+    input  logic                                db_valid,
+    output logic                                cpl_db_ready,
+    input  axi_b_t                              db,
+    // status and events
+    output logic       [NUM_CH-1:0][PIDX_W-1:0] cpl_regs_cpl_idx,
+    output logic                                cpl_all_err_valid,
+    output err_event_t                          cpl_all_err,
+    output logic                                cpl_regs_rec_valid,
+    output cpl_event_t                          cpl_regs_rec,
+    output logic       [NUM_CH-1:0]             cpl_regs_irq_set,
+    output logic       [       1:0]             cpl_regs_gerr_set,
+    output logic       [NUM_CH-1:0]             cpl_ctl_busy
 );
+
+  import ut_cpl_pkg::*;
+
+  // ---------------------------------------------------------------- parameter checks
+  if (NUM_CH < 2) begin : g_chk_ch
+    $fatal(1, "ut_cpl: the queue RAM address needs at least two channels");
+  end
+  if (CPL_DEPTH < 2 || (CPL_DEPTH & (CPL_DEPTH - 1)) != 0) begin : g_chk_depth
+    $fatal(1, "ut_cpl: CPL_DEPTH must be a power of two of at least 2");
+  end
+
+  // ---------------------------------------------------------------- constants
+  localparam int BW = CPL_BATCH_W;
+  localparam int ENTRY_W = $bits(cpl_entry_t);
+  localparam int TLW = CPL_TRK_LVL_W;
+
+  localparam logic [BW-1:0] BATCH_ONE = BW'(1);
+  localparam logic [BW-1:0] BATCH_CAP = BW'(CPL_MAX_BATCH);
+
+  // ---------------------------------------------------------------- batch size
+  // 0 and 1 are batching off; larger values are capped at the queue depth.
+  logic [BW-1:0] batch_max;
+
+  always_comb begin
+    batch_max = BATCH_ONE;
+    if (regs_all_glb.batch_size > 4'd1) begin
+      batch_max = (BW'(regs_all_glb.batch_size) > BATCH_CAP) ? BATCH_CAP
+                                                            : BW'(regs_all_glb.batch_size);
+    end
+  end
+
+  // ---------------------------------------------------------------- inter-module signals
+  logic         [NUM_CH-1:0]                 drain;
+  logic         [NUM_CH-1:0]                 ring_reset;
+  logic         [NUM_CH-1:0]                 chan_wrt_req;
+  logic         [NUM_CH-1:0][        BW-1:0] chan_wrt_n;
+  cpl_rec_raw_t [NUM_CH-1:0]                 chan_wrt_rec;
+  logic         [NUM_CH-1:0]                 chan_wrt_irq;
+  logic         [NUM_CH-1:0]                 wrt_chan_pop;
+  logic                                      wrt_chan_first;
+  logic         [NUM_CH-1:0]                 wrt_chan_collect;
+  logic         [  CH_W-1:0]                 wrt_pop_chan;
+  logic                                      wrt_pop_valid;
+  logic         [NUM_CH-1:0][CPL_SLOT_W-1:0] chan_ram_wr_slot;
+  logic         [NUM_CH-1:0]                 chan_ram_rd_req;
+  logic         [NUM_CH-1:0][CPL_SLOT_W-1:0] chan_ram_rd_slot;
+  logic         [NUM_CH-1:0]                 ram_chan_land;
+  logic         [NUM_CH-1:0]                 chan_busy;
+  logic         [NUM_CH-1:0]                 coal_wrt_msi_req;
+  logic         [NUM_CH-1:0]                 wrt_coal_msi_take;
+  logic         [   TLW-1:0]                 coal_wrt_trk_level;
+  logic                                      wrt_coal_trk_valid;
+  cpl_trk_t                                  wrt_coal_trk;
+  logic                                      wrt_s1_valid;
+  logic                                      wrt_s1_msi;
+  logic         [  CH_W-1:0]                 wrt_s1_chan;
+  logic         [ IDX_W-1:0]                 wrt_s1_index;
+  logic         [NUM_CH-1:0]                 wrt_busy;
+  logic         [NUM_CH-1:0]                 coal_busy;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_cmd
+    assign drain[c]      = ctl_all_cmd[c].drain;
+    assign ring_reset[c] = ctl_all_cmd[c].ring_reset;
+  end
+
+  // ---------------------------------------------------------------- queue RAM
+  // NUM_CH x CPL_DEPTH transfer entries at {channel, slot}. Every accepted entry is
+  // written; the one read per cycle refills the head flops of the channel popped in that
+  // cycle, so its data lands in the next cycle.
+  logic                        ram_wr_en;
+  logic       [CPL_RAM_AW-1:0] ram_wr_addr;
+  cpl_entry_t                  ram_wr_data;
+  logic                        ram_rd_en;
+  logic       [CPL_RAM_AW-1:0] ram_rd_addr;
+  logic       [   ENTRY_W-1:0] ram_rd_data;
+  logic                        land_valid_q;
+  logic       [      CH_W-1:0] land_chan_q;
+
+  assign ram_wr_en   = seq_cpl_xfer_valid && !drain[seq_cpl_xfer.chan];
+  assign ram_wr_addr = {seq_cpl_xfer.chan, chan_ram_wr_slot[seq_cpl_xfer.chan]};
+  assign ram_rd_en   = (chan_ram_rd_req != '0);
+  assign ram_rd_addr = {wrt_pop_chan, chan_ram_rd_slot[wrt_pop_chan]};
+
+  always_comb begin
+    ram_wr_data.index     = seq_cpl_xfer.index;
+    ram_wr_data.phase     = seq_cpl_xfer.phase;
+    ram_wr_data.user_tag  = seq_cpl_xfer.user_tag;
+    ram_wr_data.bytes     = seq_cpl_xfer.bytes;
+    ram_wr_data.eop       = seq_cpl_xfer.eop;
+    ram_wr_data.irq       = seq_cpl_xfer.irq;
+    ram_wr_data.early_err = seq_cpl_xfer.early_err;
+  end
+
+  ut_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(NUM_CH * CPL_DEPTH)
+  ) u_xfer_ram (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_valid_q <= 1'b0;
+    end else begin
+      land_valid_q <= ram_rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_rd_en) land_chan_q <= wrt_pop_chan;
+  end
+
+  // ---------------------------------------------------------------- channel queues
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
+    assign ram_chan_land[c] = land_valid_q && (land_chan_q == CH_W'(c));
+
+    ut_cpl_chan #(
+        .CH(c)
+    ) u_chan (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .cfg_ring_log2     (regs_all_cfg[c].ring_size_log2),
+        .cfg_page_slot     (regs_all_cfg[c].cpl_base[CPL_REC_SHIFT+:CPL_PAGE_RECS_W]),
+        .cfg_dir           (regs_all_cfg[c].dir),
+        .batch_max         (batch_max),
+        .batch_timeout     (regs_all_glb.batch_timeout),
+        .drain             (drain[c]),
+        .seq_cpl_xfer_valid(seq_cpl_xfer_valid),
+        .seq_cpl_xfer      (seq_cpl_xfer),
+        .chan_seq_room     (cpl_seq_room[c]),
+        .egr_cpl_rsp_valid (egr_cpl_rsp_valid),
+        .egr_cpl_rsp       (egr_cpl_rsp),
+        .wr_cpl_rsp_valid  (wr_cpl_rsp_valid),
+        .wr_cpl_rsp        (wr_cpl_rsp),
+        .chan_wrt_req      (chan_wrt_req[c]),
+        .chan_wrt_n        (chan_wrt_n[c]),
+        .chan_wrt_rec      (chan_wrt_rec[c]),
+        .chan_wrt_irq      (chan_wrt_irq[c]),
+        .wrt_chan_pop      (wrt_chan_pop[c]),
+        .wrt_chan_first    (wrt_chan_first),
+        .wrt_chan_collect  (wrt_chan_collect[c]),
+        .chan_ram_wr_slot  (chan_ram_wr_slot[c]),
+        .chan_ram_rd_req   (chan_ram_rd_req[c]),
+        .chan_ram_rd_slot  (chan_ram_rd_slot[c]),
+        .ram_chan_land     (ram_chan_land[c]),
+        .ram_chan_data     (cpl_entry_t'(ram_rd_data)),
+        .chan_busy         (chan_busy[c])
+    );
+  end
+
+  // ---------------------------------------------------------------- record writer
+  ut_cpl_writer u_writer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs_all_cfg      (regs_all_cfg),
+      .chan_wrt_req      (chan_wrt_req),
+      .chan_wrt_n        (chan_wrt_n),
+      .chan_wrt_rec      (chan_wrt_rec),
+      .chan_wrt_irq      (chan_wrt_irq),
+      .wrt_chan_pop      (wrt_chan_pop),
+      .wrt_chan_first    (wrt_chan_first),
+      .wrt_chan_collect  (wrt_chan_collect),
+      .wrt_pop_chan      (wrt_pop_chan),
+      .wrt_pop_valid     (wrt_pop_valid),
+      .coal_wrt_msi_req  (coal_wrt_msi_req),
+      .wrt_coal_msi_take (wrt_coal_msi_take),
+      .coal_wrt_trk_level(coal_wrt_trk_level),
+      .wrt_coal_trk_valid(wrt_coal_trk_valid),
+      .wrt_coal_trk      (wrt_coal_trk),
+      .cpl_daw_valid     (cpl_daw_valid),
+      .daw_ready         (daw_ready),
+      .cpl_daw           (cpl_daw),
+      .cpl_dw_valid      (cpl_dw_valid),
+      .dw_ready          (dw_ready),
+      .cpl_dw            (cpl_dw),
+      .cpl_all_err_valid (cpl_all_err_valid),
+      .cpl_all_err       (cpl_all_err),
+      .wrt_s1_valid      (wrt_s1_valid),
+      .wrt_s1_msi        (wrt_s1_msi),
+      .wrt_s1_chan       (wrt_s1_chan),
+      .wrt_s1_index      (wrt_s1_index),
+      .wrt_busy          (wrt_busy)
+  );
+
+  // ---------------------------------------------------------------- B tracking, coalescing
+  ut_cpl_coal u_coal (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs_all_cfg      (regs_all_cfg),
+      .ring_reset        (ring_reset),
+      .wrt_coal_trk_valid(wrt_coal_trk_valid),
+      .wrt_coal_trk      (wrt_coal_trk),
+      .coal_wrt_trk_level(coal_wrt_trk_level),
+      .coal_wrt_msi_req  (coal_wrt_msi_req),
+      .wrt_coal_msi_take (wrt_coal_msi_take),
+      .db_valid          (db_valid),
+      .cpl_db_ready      (cpl_db_ready),
+      .db                (db),
+      .cpl_regs_cpl_idx  (cpl_regs_cpl_idx),
+      .cpl_regs_rec_valid(cpl_regs_rec_valid),
+      .cpl_regs_rec      (cpl_regs_rec),
+      .cpl_regs_irq_set  (cpl_regs_irq_set),
+      .cpl_regs_gerr_set (cpl_regs_gerr_set),
+      .coal_busy         (coal_busy)
+  );
+
+  // ---------------------------------------------------------------- busy
+  assign cpl_ctl_busy = chan_busy | wrt_busy | coal_busy;
+
 endmodule

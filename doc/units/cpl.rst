@@ -1,0 +1,248 @@
+Completion writer (cpl)
+=======================
+
+Function
+--------
+
+``ut_cpl`` writes one 16-byte completion record per accepted descriptor over the write
+channels of the descriptor port, in descriptor order per channel, only after the
+descriptor is complete: after the stream sink accepted its last egress beat (MM2S), after
+its last write response (S2MM, MM2MM), or at once for a descriptor with an early code (no
+bus access). It batches consecutive records of a channel into one burst when batching is
+on, counts the records whose write response has returned, coalesces interrupts per channel
+by count and timer, and writes the MSI after the write responses of the records it covers.
+The completion timing follows "The Transmit DMA Path", sections 12 and 13 (a completion is
+reported when the transfer is done, never when the descriptor is fetched); the pairing of
+a transfer queue with a response queue of equal depth follows "odma_mm2s: Architecture and
+Design Description", sections 4 and 5.
+
+Submodules (all in ``rtl/cpl``):
+
+==================  =======================================================================
+Module              Function
+==================  =======================================================================
+ut_cpl              unit top: queue RAM, RAM read return, busy vector, instances
+ut_cpl_chan         one per channel: transfer queue head flops and pointers, response queue,
+                    head record, complete count, batch limits and timer
+ut_cpl_writer       record selection, issue stage, AW and W queues, error events
+ut_cpl_coal         B tracking, completion counts, record events, coalescing, MSI requests
+ut_cpl_pkg          sizes and internal structs of the unit
+==================  =======================================================================
+
+Interfaces
+----------
+
+See :doc:`../interfaces`: ``seq_cpl_xfer`` and ``cpl_seq_room`` (sequencer, completion
+entries), ``egr_cpl_rsp`` (egress port), ``wr_cpl_rsp`` (write side), the descriptor port
+AW, W and B channels (the fetcher owns AR and R), ``ctl_all_cmd`` (``drain``,
+``ring_reset``; ``accept`` and ``halt`` are not used here), ``cpl_ctl_busy``,
+``cpl_all_err`` and the register bank outputs ``cpl_regs_cpl_idx``, ``cpl_regs_rec``,
+``cpl_regs_irq_set`` and ``cpl_regs_gerr_set``. The record and MSI formats are those of
+:doc:`../formats`.
+
+* ``cpl_seq_room[c]``: the occupancy of channel c's transfer queue plus the entry shown in
+  ``seq_cpl_xfer`` in this cycle is below ``CPL_DEPTH``; from the unit's flops and the
+  sequencer's register.
+* Every AW, W and B output comes from flops: ``cpl_daw`` is the head of the AW queue,
+  ``cpl_dw`` the head of the W queue (with the beat select of a two-beat record), BREADY a
+  flop that is high from the first cycle after reset.
+* Record writes: AWID 0 for every write (B returns in issue order), INCR, AWSIZE of the port
+  (16 bytes in chiplet-io, 8 bytes in link-bringup), AWLEN = records x ``CPL_REC_BEATS`` - 1,
+  address = completion base + 16 x DESC_INDEX of the first record, all strobes set, AxCACHE,
+  AxPROT and AxQOS from the channel's AXI attributes.
+* MSI: AWSIZE 4 bytes, AWLEN 0, address MSI_ADDR with bits 1:0 cleared; the data word is
+  repeated in every 32-bit lane and only the strobes of the four addressed bytes are set.
+* ``cpl_all_err``: registered one-cycle pulse per record whose code is not ERR_OK, in the
+  cycle after its selection (the same cycle as the issue stage), with channel, code and ring
+  index.
+* ``cpl_regs_rec``: registered one-cycle pulse per record, with channel and BYTES, one
+  cycle after the record is retired (its burst's B returned). ``cpl_regs_cpl_idx[c]``
+  counts the same records (``PIDX_W`` bits, wrapping) and is updated on the same edge.
+* ``cpl_regs_gerr_set``: bit 0 for a record burst, bit 1 for an MSI whose B is not OKAY;
+  one pulse per B, when the burst's last tracked entry is retired.
+* ``cpl_regs_irq_set[c]``: registered one-cycle pulse per coalesced interrupt when IRQ_EN.
+
+Record fields
+-------------
+
+BYTES is the entry's byte count (0 for an early code), or the write response's byte count
+when the response came from the write side; PHASE, DESC_INDEX and USER_TAG are the entry's;
+EOP is the entry's, or the write response's for an S2MM channel; ERR is the early code, else
+the response code. Reserved bits are zero.
+
+Pipeline and latency
+--------------------
+
+Cycle numbers count the cycles in which a register value is visible; the response register
+of the egress port (or the write side) is visible in cycle 1.
+
+=========  ==================================================================================
+Cycle      Work
+=========  ==================================================================================
+1          The response is merged into the channel's head state (bypass into the head
+           record when the response queue is empty). Every channel whose head record is
+           complete requests; a round-robin arbiter (``ut_rr_arb``) picks one, its record,
+           completion base and attributes are multiplexed into the select register. The
+           head is popped: the next entry moves up from the second head register and the
+           queue RAM is read for the entry after it.
+2          Issue: the record address (base + 16 x index, one 48-bit add) is computed; the
+           record enters the W queue and the B tracking queue; with the last record of its
+           burst the AW entry is written and the burst's W entries are released.
+3          ``cpl_daw_valid`` and ``cpl_dw_valid`` are visible (queue heads, from flops).
+=========  ==================================================================================
+
+With batching off the last egress beat accepted in cycle 0 (or the last B of the write side)
+leads to AWVALID in cycle 3, the budget of the specification. One record per cycle can be
+selected, also back to back from the same channel: records of early-coded entries that wait
+behind an entry without its response go out in the cycles right after it. The queues ahead
+of the port (W queue ``CPL_MAX_BATCH`` records, AW queue 3 bursts, B tracking
+``2 x CPL_DEPTH`` writes) are counted at selection including the write of the issue stage,
+so the issue stage never stalls.
+
+Batching (BATCH.SIZE 2 to 8; 0 and 1 are off) takes up to ``min(BATCH.SIZE, CPL_MAX_BATCH)``
+consecutive records of one channel, ``CPL_MAX_BATCH = min(8, CPL_DEPTH)`` (records wait in
+the transfer queue until their burst goes, so a batch cannot exceed it). A channel requests
+a burst when that many records are complete, when the records left before the end of the
+completion ring or before the next 4 KB boundary of the completion ring are all complete,
+or when its head record has been complete for BATCH.TIMEOUT cycles (the timer restarts with
+each burst). The burst is taken one record per cycle from that channel only; its AW is
+written with the last record, so all its W beats are in flops before the first is offered
+and WVALID never drops inside a burst. The complete count that decides a burst is computed
+from the channel's flops and registered, so it is one cycle old; the pop of that cycle is
+subtracted, and since entries and responses only add complete records the count never
+exceeds the truth. A batch therefore leaves one or two cycles after its last record became
+complete.
+
+State and storage
+-----------------
+
+=============================  =============================================================
+Store                          Size and implementation
+=============================  =============================================================
+transfer queue RAM             ``NUM_CH x CPL_DEPTH`` entries of 103 bits (index, phase,
+                               user tag, bytes, EOP, IRQ, early code) at {channel, slot},
+                               ``ut_ram_1r1w``: 128 x 103 in chiplet-io (two
+                               fakeregfile_128x64 in synthesis), 8 x 103 in link-bringup
+                               (flops). Every accepted entry is written; one read per cycle.
+head flops, per channel        two entries (the oldest and the next) and their count; pointers
+                               (write, read, load) with wrap bit
+response queue, per channel    ``CPL_DEPTH`` entries in flops: code, write-side flag, and
+                               BYTES and EOP of write-side responses; up to ``PREFETCH``
+                               codes are written per cycle
+complete count, per channel    needs-response flag of each queued entry (head first), the
+                               registered complete count and the registered ring-end and
+                               4 KB limits, the batch timer (16 bits)
+select and issue registers     one record, its base, burst bookkeeping, the AW of a burst
+                               being issued
+W queue                        ``CPL_MAX_BATCH`` entries (record data, strobes, one-beat flag,
+                               last flag), ``ut_fifo``
+AW queue                       3 entries, ``ut_fifo``
+B tracking                     ``2 x CPL_DEPTH`` entries (channel, BYTES, IRQ, MSI, last of
+                               burst) and a B response queue of the same depth, ``ut_fifo``
+per channel counters           completion count (17 bits), coalescing count (8 bits) and
+                               timer (16 bits), tracked writes, MSI pending
+=============================  =============================================================
+
+Yosys (read_slang, proc, flatten) counts 1,752 reset flops and 12,992 datapath flops in
+chiplet-io; the write-side byte counts of the response queues take 16 x 8 x 48 = 6,144 of
+them. In link-bringup it counts 239 and 2,470, and the 8 x 103 queue RAM as an inferred memory.
+
+Flow control
+------------
+
+The sequencer accepts a descriptor of channel c only with ``cpl_seq_room[c]``, so the
+transfer queue never overflows. Every response pairs with the oldest entries of its channel
+that wait for one (entries with an early code take none), so the response queue of equal
+depth never overflows and has no ready. The head registers are refilled from the queue RAM
+with the pop of the channel (a read in the pop cycle, data in the next), or loaded directly
+from the arriving entry when every older entry is already in the head registers; so the RAM
+read port only ever serves the channel popped in that cycle. BREADY is always high: the B
+queue cannot overflow because there are never more bursts outstanding than tracked writes.
+
+Ordering
+--------
+
+Records of a channel leave in queue order, which is acceptance order and so ring order.
+Records of different channels and MSIs are interleaved by the selection; when records and
+MSIs both wait they alternate. B responses return in issue order (one AXI ID) and retire
+the tracked writes in order, one per cycle.
+
+Interrupt coalescing and MSI
+----------------------------
+
+Per channel, retiring a record with the descriptor's IRQ flag adds one to the coalescing
+count. The interrupt fires when the count reaches COAL_COUNT (0 acts as 1), or when
+COAL_TIMER (non-zero) cycles have passed since the first record of the count was retired;
+the count and timer restart, the record retired in the firing cycle being covered. The
+interrupt pulses ``cpl_regs_irq_set[c]`` when IRQ_EN and, when MSI_EN, requests an MSI.
+Because the interrupt is decided only when records retire, the MSI is issued after the B of
+every record it covers. One MSI request is kept per channel: an interrupt that fires while
+the channel's MSI is still waiting is covered by that MSI.
+
+Error handling
+--------------
+
+A record with an early or response code other than ERR_OK is written normally and gives a
+``cpl_all_err`` event at its selection (error log and error-halt are the register bank's
+and the controller's). A B response other than OKAY sets GERR bit 0 (record) or 1 (MSI);
+the write is not repeated and still counts as retired.
+
+Drain, halt and abort
+---------------------
+
+Halt has no effect here: accepted entries complete and their records are written.
+While ``drain`` is high for a channel, its queued entries and responses are discarded and
+entries and responses that arrive are dropped, without records. Records already selected
+(in the issue stage, the AW and W queues or waiting for their B) complete, as does a burst
+of that channel that was already being taken when the drain rose (its records were complete;
+the queue is cleared after its last record). ``ring_reset`` clears the channel's completion
+count, coalescing count and timer and its MSI request.
+
+Busy vector
+-----------
+
+``cpl_ctl_busy[c]`` is high while channel c has entries or responses queued, a record or
+MSI in the select or issue stage, a burst being taken, writes in the AW or W queues or
+waiting for their B (counted from the issue stage until retirement), or an MSI request
+pending. Each part rises on the edge where the previous part falls. A coalescing count
+below COAL_COUNT does not make the channel busy, even with the timer running.
+
+Checkers
+--------
+
+Bound checker modules (``rtl/cpl/cpl_chk.f``): ``ut_cpl_chan_chk`` (room honoured, response
+queue never above the waiting entries and never taking a response with no waiting entry,
+head registers filled and never overflowing, load pointer consistent, pops only of complete
+records, batch records complete from flops), ``ut_cpl_writer_chk`` (AW and W valid held
+with a stable payload, W never dropping inside a burst, W beats per AWLEN, queue writes
+only with room, one-hot pops and MSI takes), ``ut_cpl_coal_chk`` (tracking and B queues
+never overflowing, B only with an issued ID, BREADY high after reset, MSI taken only when
+pending) and ``ut_cpl_chk`` (records of each channel in ring index order, B only with a
+write outstanding, RAM reads only for the popped channel).
+
+Verification status
+-------------------
+
+Lint (Verilator ``-Wall``, slang) and the Yosys elaboration check (no latch, ``check
+-assert``) were run on both configurations. Before integration the unit was simulated alone
+(Verilator 5.052 with assertions, random initial state) on both configurations and ten
+seeds each, with a driver of entries and responses, an AXI write slave with random
+AWREADY, WREADY and B latency, and an independent model of the expected records: record
+contents and addresses, per-channel order, error events, record events and completion
+counts, the latency (AWVALID visible in cycle 3 for egress and write-side responses),
+early-coded records going out in consecutive cycles behind a held one, one record per cycle
+from one channel in chiplet-io (one per two cycles in link-bringup, where a record is two
+beats), coalescing by count and by timer with the MSI after the B of its records, drain and
+abort (also during a batch), and batching with the 4 KB and ring-end limits and the
+timeout. That bench is not part of the repository; the unit's tests in dv/ are written from
+the specification. The write-side response input is exercised only by that bench, as the
+write engine is not built.
+
+Not in this release
+-------------------
+
+* ECC on the queues (next release).
+* More than one MSI waiting per channel: an interrupt that fires while the MSI is waiting is
+  covered by it (one MSI for both).
+* Records outstanding on the descriptor port are limited to ``2 x CPL_DEPTH`` (16 in
+  chiplet-io), so with a B latency of L cycles at most 16 / L records per cycle are written.

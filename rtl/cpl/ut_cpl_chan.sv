@@ -1,0 +1,458 @@
+// ut_cpl_chan: transfer queue and response queue of one channel of the completion writer.
+// Transfer entries are written to the shared queue RAM (ut_cpl); the two oldest are held in
+// head flops, refilled from the RAM (one-cycle read) or loaded directly from an arriving
+// entry, so one record per cycle can leave. Responses go to a flop queue of equal depth and
+// pair with the waiting entries in order. The head record is formed from flops and from
+// the response arriving in this cycle (bypass): a response visible in cycle 1 makes the
+// head complete in cycle 1. With batching on, the request is raised when enough records
+// are complete (a registered, conservative count), at a ring-end or 4 KB limit, or after
+// the batch timeout. Handshakes: pop (the writer takes the head record) has no ready;
+// room and the RAM ports follow the interfaces specification.
+module ut_cpl_chan
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_cpl_pkg::*;
+#(
+    parameter int CH = 0
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // configuration and control (ring entries = 2**cfg_ring_log2; cfg_page_slot is the
+    // record slot of the completion base in its 4 KB page; batch_max 1 = batching off)
+    input  logic         [     RING_LOG_W-1:0] cfg_ring_log2,
+    input  logic         [CPL_PAGE_RECS_W-1:0] cfg_page_slot,
+    input  dir_e                               cfg_dir,
+    input  logic         [    CPL_BATCH_W-1:0] batch_max,
+    input  logic         [        TIMER_W-1:0] batch_timeout,
+    input  logic                               drain,
+    // transfer entries from the sequencer (every channel's)
+    input  logic                               seq_cpl_xfer_valid,
+    input  cpl_xfer_t                          seq_cpl_xfer,
+    output logic                               chan_seq_room,
+    // responses (every channel's)
+    input  logic                               egr_cpl_rsp_valid,
+    input  egr_rsp_t                           egr_cpl_rsp,
+    input  logic                               wr_cpl_rsp_valid,
+    input  wr_rsp_t                            wr_cpl_rsp,
+    // head record toward the record writer: a burst of chan_wrt_n records may start with
+    // it; the writer pops it (wrt_chan_first: the pop starts a burst; wrt_chan_collect: a
+    // burst of this channel is being taken)
+    output logic                               chan_wrt_req,
+    output logic         [    CPL_BATCH_W-1:0] chan_wrt_n,
+    output cpl_rec_raw_t                       chan_wrt_rec,
+    output logic                               chan_wrt_irq,
+    input  logic                               wrt_chan_pop,
+    input  logic                               wrt_chan_first,
+    input  logic                               wrt_chan_collect,
+    // queue RAM: write slot of the next entry, read of the next entry with a pop, and its
+    // data in the next cycle
+    output logic         [     CPL_SLOT_W-1:0] chan_ram_wr_slot,
+    output logic                               chan_ram_rd_req,
+    output logic         [     CPL_SLOT_W-1:0] chan_ram_rd_slot,
+    input  logic                               ram_chan_land,
+    input  cpl_entry_t                         ram_chan_data,
+    // status: entries or responses queued
+    output logic                               chan_busy
+);
+
+  // ---------------------------------------------------------------- constants
+  localparam int DEPTH = CPL_DEPTH;
+  localparam int SW = CPL_SLOT_W;
+  localparam int PW = CPL_PTR_W;
+  localparam int CW = CPL_CNT_W;
+  localparam int HW = CPL_HCNT_W;
+  localparam int BW = CPL_BATCH_W;
+  localparam int RW = CPL_PAGE_RECS_W;
+
+  localparam logic [CH_W-1:0] CH_ID = CH_W'(CH);
+  localparam logic [CW-1:0] DEPTH_CNT = CW'(DEPTH);
+  localparam logic [HW-1:0] HEAD_FULL = HW'(CPL_HEAD_N);
+  localparam logic [BW-1:0] BATCH_CAP = BW'(CPL_MAX_BATCH);
+  localparam logic [BW-1:0] BATCH_ONE = BW'(1);
+  localparam int RING_W = IDX_W + 1;
+
+  if (PREFETCH > DEPTH) begin : g_chk_prefetch
+    $fatal(1, "ut_cpl_chan: one egress response may not end more descriptors than the queue");
+  end
+  if (CPL_HEAD_N != 2) begin : g_chk_head
+    $fatal(1, "ut_cpl_chan: the head logic is written for two head entries");
+  end
+
+  // ---------------------------------------------------------------- state
+  logic       [     PW-1:0]              wr_ptr_q;  // next entry written
+  logic       [     PW-1:0]              rd_ptr_q;  // head entry
+  logic       [     PW-1:0]              ld_ptr_q;  // next entry not yet in flops or in flight
+  logic       [     HW-1:0]              hcnt_q;  // entries in the head flops
+  cpl_entry_t                            h0_q;  // head entry
+  cpl_entry_t                            h1_q;  // entry after the head
+  logic       [  DEPTH-1:0]              need_q;  // entry waits for a response, head first
+  logic       [     SW-1:0]              rq_wr_q;
+  logic       [     SW-1:0]              rq_rd_q;
+  logic       [     CW-1:0]              rq_cnt_q;
+  logic       [  DEPTH-1:0][  ERR_W-1:0] rq_code_q;
+  logic       [  DEPTH-1:0]              rq_wr_rsp_q;  // write-side response: bytes and eop below
+  logic       [  DEPTH-1:0][BYTES_W-1:0] rq_bytes_q;
+  logic       [  DEPTH-1:0]              rq_eop_q;
+  logic       [     CW-1:0]              cmpl_cnt_q;  // complete head records, one cycle old
+  logic       [     BW-1:0]              limit_q;  // records to the ring end or 4 KB, one cycle old
+  logic                                  pop_q;
+  logic       [TIMER_W-1:0]              btmr_q;  // cycles the head has been complete
+
+  // ---------------------------------------------------------------- decode
+  logic                                  flush;
+  logic                                  push;
+  logic                                  push_need;
+  cpl_entry_t                            push_entry;
+  logic                                  egr_hit;
+  logic                                  wr_hit;
+  logic       [ DEND_W-1:0]              in_cnt;
+  logic       [     CW-1:0]              occ;
+  logic                                  ram_left;  // entries only in the RAM
+
+  // Drain discards everything of the channel, also what arrives; a burst already being
+  // taken by the writer finishes first (its records were counted complete).
+  assign flush     = drain && !wrt_chan_collect;
+  assign push      = seq_cpl_xfer_valid && (seq_cpl_xfer.chan == CH_ID) && !drain;
+  assign push_need = (seq_cpl_xfer.early_err == ERR_OK);
+  assign egr_hit   = egr_cpl_rsp_valid && (egr_cpl_rsp.chan == CH_ID) && !drain;
+  assign wr_hit    = wr_cpl_rsp_valid && (wr_cpl_rsp.chan == CH_ID) && !drain;
+
+  always_comb begin
+    push_entry.index     = seq_cpl_xfer.index;
+    push_entry.phase     = seq_cpl_xfer.phase;
+    push_entry.user_tag  = seq_cpl_xfer.user_tag;
+    push_entry.bytes     = seq_cpl_xfer.bytes;
+    push_entry.eop       = seq_cpl_xfer.eop;
+    push_entry.irq       = seq_cpl_xfer.irq;
+    push_entry.early_err = seq_cpl_xfer.early_err;
+  end
+
+  always_comb begin
+    in_cnt = '0;
+    if (egr_hit) begin
+      in_cnt = egr_cpl_rsp.count;
+    end else if (wr_hit) begin
+      in_cnt = DEND_W'(1);
+    end
+  end
+
+  assign occ = CW'(wr_ptr_q - rd_ptr_q);
+  assign ram_left = (wr_ptr_q != ld_ptr_q);
+
+  // Room counts the entry that the sequencer presents in this cycle.
+  assign chan_seq_room = (occ + CW'(seq_cpl_xfer_valid && (seq_cpl_xfer.chan == CH_ID)))
+                         < DEPTH_CNT;
+
+  // ---------------------------------------------------------------- head record
+  logic               h0_valid;
+  logic               h0_need;
+  logic               rq_any;
+  logic [  ERR_W-1:0] rsp_code;
+  logic               rsp_wr;
+  logic [BYTES_W-1:0] rsp_bytes;
+  logic               rsp_eop;
+  logic               head_cmpl;
+  logic               head_ready;  // head complete from flops alone
+
+  assign h0_valid = (hcnt_q != '0);
+  assign h0_need  = (h0_q.early_err == ERR_OK);
+  assign rq_any   = (rq_cnt_q != '0);
+
+  // Response of the head: the oldest queued one, else the one arriving now.
+  always_comb begin
+    if (rq_any) begin
+      rsp_code  = rq_code_q[rq_rd_q];
+      rsp_wr    = rq_wr_rsp_q[rq_rd_q];
+      rsp_bytes = rq_bytes_q[rq_rd_q];
+      rsp_eop   = rq_eop_q[rq_rd_q];
+    end else begin
+      rsp_code  = egr_hit ? egr_cpl_rsp.errs[0] : wr_cpl_rsp.err;
+      rsp_wr    = wr_hit;
+      rsp_bytes = wr_cpl_rsp.bytes;
+      rsp_eop   = wr_cpl_rsp.eop;
+    end
+  end
+
+  assign head_cmpl    = h0_valid && (!h0_need || rq_any || (in_cnt != '0));
+  assign head_ready   = h0_valid && (!h0_need || rq_any);
+  assign chan_wrt_irq = h0_q.irq;
+
+  always_comb begin
+    chan_wrt_rec            = '0;
+    chan_wrt_rec.user_tag   = h0_q.user_tag;
+    chan_wrt_rec.desc_index = h0_q.index;
+    chan_wrt_rec.phase      = h0_q.phase;
+    chan_wrt_rec.err        = h0_need ? rsp_code : h0_q.early_err;
+    chan_wrt_rec.bytes      = (h0_need && rsp_wr) ? rsp_bytes : h0_q.bytes;
+    chan_wrt_rec.eop        = (h0_need && rsp_wr && (cfg_dir == DIR_S2MM)) ? rsp_eop : h0_q.eop;
+  end
+
+  // ---------------------------------------------------------------- head flops
+  logic                pop;
+  logic                land;
+  logic       [HW-1:0] keep_cnt;  // head entries left after the pop
+  logic                bypass;  // the arriving entry goes straight to the flops
+  cpl_entry_t          first_new;  // first entry appended to the flops
+  logic                h0_en;
+  logic                h1_en;
+  cpl_entry_t          h0_d;
+  cpl_entry_t          h1_d;
+  logic       [HW-1:0] hcnt_d;
+
+  assign pop              = wrt_chan_pop && h0_valid;
+  assign land             = ram_chan_land && !flush;
+  assign keep_cnt         = hcnt_q - HW'(pop);
+  // Only when every older entry is in the flops or in flight, and there is room.
+  assign bypass           = push && !ram_left && ((keep_cnt + HW'(land)) < HEAD_FULL);
+  assign first_new        = land ? ram_chan_data : push_entry;
+
+  assign chan_ram_rd_req  = pop && ram_left;
+  assign chan_ram_rd_slot = ld_ptr_q[SW-1:0];
+  assign chan_ram_wr_slot = wr_ptr_q[SW-1:0];
+
+  always_comb begin
+    h0_en = 1'b0;
+    h0_d  = h1_q;
+    if (keep_cnt == '0) begin
+      h0_en = land || bypass;
+      h0_d  = first_new;
+    end else if (pop) begin
+      h0_en = 1'b1;
+      h0_d  = h1_q;
+    end
+  end
+
+  always_comb begin
+    h1_en = 1'b0;
+    h1_d  = push_entry;
+    if (keep_cnt == '0) begin
+      h1_en = land && bypass;
+      h1_d  = push_entry;
+    end else if (keep_cnt == HW'(1)) begin
+      h1_en = land || bypass;
+      h1_d  = first_new;
+    end
+  end
+
+  assign hcnt_d = keep_cnt + HW'(land) + HW'(bypass);
+
+  always_ff @(posedge clk) begin
+    if (h0_en) h0_q <= h0_d;
+  end
+
+  always_ff @(posedge clk) begin
+    if (h1_en) h1_q <= h1_d;
+  end
+
+  // ---------------------------------------------------------------- queue pointers
+  logic [PW-1:0] wr_ptr_d;
+  logic [PW-1:0] rd_ptr_d;
+  logic [PW-1:0] ld_ptr_d;
+
+  assign wr_ptr_d = wr_ptr_q + PW'(push);
+  assign rd_ptr_d = rd_ptr_q + PW'(pop);
+  assign ld_ptr_d = ld_ptr_q + PW'(chan_ram_rd_req) + PW'(bypass);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      ld_ptr_q <= '0;
+      hcnt_q   <= '0;
+    end else if (flush) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      ld_ptr_q <= '0;
+      hcnt_q   <= '0;
+    end else begin
+      wr_ptr_q <= wr_ptr_d;
+      rd_ptr_q <= rd_ptr_d;
+      ld_ptr_q <= ld_ptr_d;
+      hcnt_q   <= hcnt_d;
+    end
+  end
+
+  // Needs-response flags in queue order (head in bit 0), for the complete count.
+  logic [DEPTH-1:0] need_d;
+  logic [   CW-1:0] push_pos;
+
+  assign push_pos = occ - CW'(pop);
+
+  always_comb begin
+    need_d = pop ? (need_q >> 1) : need_q;
+    for (int j = 0; j < DEPTH; j++) begin
+      if (push && (push_pos == CW'(j))) need_d[j] = push_need;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      need_q <= '0;
+    end else if (flush) begin
+      need_q <= '0;
+    end else begin
+      need_q <= need_d;
+    end
+  end
+
+  // ---------------------------------------------------------------- response queue
+  // Every response pairs with the oldest waiting entries, so it never overflows. When the
+  // head takes the response arriving in the same cycle, that slot is written and popped
+  // at once.
+  logic                        rsp_pop;
+  logic [DEPTH-1:0]            code_en;
+  logic [DEPTH-1:0]            wbytes_en;
+  logic [DEPTH-1:0][ERR_W-1:0] code_d;
+
+  assign rsp_pop = pop && h0_need;
+
+  always_comb begin
+    code_en   = '0;
+    wbytes_en = '0;
+    code_d    = rq_code_q;
+    for (int i = 0; i < PREFETCH; i++) begin
+      for (int s = 0; s < DEPTH; s++) begin
+        if ((DEND_W'(i) < in_cnt) && (SW'(rq_wr_q + SW'(i)) == SW'(s))) begin
+          code_en[s]   = 1'b1;
+          code_d[s]    = egr_hit ? egr_cpl_rsp.errs[i] : wr_cpl_rsp.err;
+          wbytes_en[s] = wr_hit;
+        end
+      end
+    end
+  end
+
+  logic [SW-1:0] rq_wr_d;
+  logic [SW-1:0] rq_rd_d;
+  logic [CW-1:0] rq_cnt_d;
+
+  assign rq_wr_d  = rq_wr_q + SW'(in_cnt);
+  assign rq_rd_d  = rq_rd_q + SW'(rsp_pop);
+  assign rq_cnt_d = rq_cnt_q + CW'(in_cnt) - CW'(rsp_pop);
+
+  for (genvar s = 0; s < DEPTH; s++) begin : g_rq
+    always_ff @(posedge clk) begin
+      if (code_en[s]) begin
+        rq_code_q[s]   <= code_d[s];
+        rq_wr_rsp_q[s] <= wr_hit;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (wbytes_en[s]) begin
+        rq_bytes_q[s] <= wr_cpl_rsp.bytes;
+        rq_eop_q[s]   <= wr_cpl_rsp.eop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_wr_q  <= '0;
+      rq_rd_q  <= '0;
+      rq_cnt_q <= '0;
+    end else if (flush) begin
+      rq_wr_q  <= '0;
+      rq_rd_q  <= '0;
+      rq_cnt_q <= '0;
+    end else begin
+      rq_wr_q  <= rq_wr_d;
+      rq_rd_q  <= rq_rd_d;
+      rq_cnt_q <= rq_cnt_d;
+    end
+  end
+
+  // ---------------------------------------------------------------- complete count
+  // Entry j of the queue is complete, with all before it, when the entries up to j that
+  // wait for a response are no more than the queued responses. Registered: the count is
+  // one cycle old; with the pop of that cycle subtracted it never exceeds the truth
+  // (pushes and responses only add complete records).
+  logic [DEPTH-1:0] cmpl_vec;
+  logic [   CW-1:0] cmpl_cnt_d;
+
+  always_comb begin
+    logic [CW-1:0] waiting;
+    waiting    = '0;
+    cmpl_cnt_d = '0;
+    for (int j = 0; j < DEPTH; j++) begin
+      waiting     = waiting + CW'(need_q[j]);
+      cmpl_vec[j] = (CW'(j) < occ) && (waiting <= rq_cnt_q);
+      cmpl_cnt_d  = cmpl_cnt_d + CW'(cmpl_vec[j]);
+    end
+  end
+
+  // Records from the head to the ring end and to the next 4 KB boundary of the completion
+  // ring, capped at the largest batch.
+  logic [RING_W-1:0] ring_mask;
+  logic [RING_W-1:0] ring_rest;  // records after the head before the ring end
+  logic [    RW-1:0] page_slot;
+  logic [    RW-1:0] page_rest;  // records after the head in its 4 KB page
+  logic [    BW-1:0] limit_d;
+
+  assign ring_mask = ~(RING_W'({RING_W{1'b1}}) << cfg_ring_log2);
+  assign ring_rest = ring_mask & ~RING_W'(h0_q.index);
+  assign page_slot = cfg_page_slot + h0_q.index[RW-1:0];
+  assign page_rest = ~page_slot;
+
+  always_comb begin
+    limit_d = BATCH_CAP;
+    if (ring_rest < RING_W'(CPL_MAX_BATCH - 1)) begin
+      limit_d = BW'(ring_rest) + BATCH_ONE;
+    end
+    if ((page_rest < RW'(CPL_MAX_BATCH - 1)) && ((BW'(page_rest) + BATCH_ONE) < limit_d)) begin
+      limit_d = BW'(page_rest) + BATCH_ONE;
+    end
+    if (!h0_valid) limit_d = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmpl_cnt_q <= '0;
+      limit_q    <= '0;
+      pop_q      <= 1'b0;
+    end else begin
+      cmpl_cnt_q <= flush ? '0 : cmpl_cnt_d;
+      limit_q    <= flush ? '0 : limit_d;
+      pop_q      <= pop;
+    end
+  end
+
+  // ---------------------------------------------------------------- batch request
+  logic [BW-1:0] cmpl_est;
+  logic [BW-1:0] limit_est;
+  logic [BW-1:0] want;  // records that make a full batch here
+  logic [BW-1:0] batch_n;
+  logic          batch_on;
+  logic          expired;
+  logic          batch_req;
+
+  assign cmpl_est  = (cmpl_cnt_q > CW'(pop_q)) ? BW'(cmpl_cnt_q - CW'(pop_q)) : '0;
+  assign limit_est = (limit_q > BW'(pop_q)) ? (limit_q - BW'(pop_q)) : '0;
+  assign want      = (batch_max < limit_est) ? batch_max : limit_est;
+  assign batch_n   = (cmpl_est < want) ? cmpl_est : want;
+  assign batch_on  = (batch_max > BATCH_ONE);
+  assign expired   = (btmr_q >= batch_timeout);
+  assign batch_req = (batch_n != '0) && ((cmpl_est >= want) || expired);
+
+  // Batch timer: cycles the head record has been complete, restarted with each burst.
+  logic [TIMER_W-1:0] btmr_d;
+
+  always_comb begin
+    btmr_d = btmr_q;
+    if (!wrt_chan_collect && (btmr_q != '1)) btmr_d = btmr_q + 1'b1;
+    if (flush || (pop && wrt_chan_first) || !head_ready) btmr_d = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      btmr_q <= '0;
+    end else begin
+      btmr_q <= btmr_d;
+    end
+  end
+
+  assign chan_wrt_req = !drain && (batch_on ? batch_req : head_cmpl);
+  assign chan_wrt_n   = batch_on ? batch_n : BATCH_ONE;
+
+  assign chan_busy    = (occ != '0) || rq_any;
+
+endmodule

@@ -1,0 +1,102 @@
+// ut_cpl_chan_chk: assertions of one channel queue of the completion writer (ut_cpl_chan).
+// Room is honoured; the response queue never overflows and never takes a response with no
+// waiting entry; the head flops hold the oldest entries and never overflow; a pop takes a
+// complete head (from flops during a batch). Bound to every ut_cpl_chan instance.
+module ut_cpl_chan_chk
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_cpl_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  push,
+    input logic                  flush,
+    input logic [ CPL_CNT_W-1:0] occ,
+    input logic [ CPL_CNT_W-1:0] rq_cnt_q,
+    input logic [    DEND_W-1:0] in_cnt,
+    input logic [ CPL_DEPTH-1:0] need_q,
+    input logic [CPL_HCNT_W-1:0] hcnt_q,
+    input logic [CPL_HCNT_W-1:0] keep_cnt,
+    input logic [ CPL_PTR_W-1:0] rd_ptr_q,
+    input logic [ CPL_PTR_W-1:0] ld_ptr_q,
+    input logic                  ram_chan_land,
+    input logic                  wrt_chan_pop,
+    input logic                  wrt_chan_collect,
+    input logic                  head_cmpl,
+    input logic                  head_ready
+);
+
+  localparam int CW = CPL_CNT_W;
+
+  // Entries of the queue that wait for a response (matched or not).
+  logic [CW-1:0] waiting;
+
+  always_comb begin
+    waiting = '0;
+    for (int j = 0; j < CPL_DEPTH; j++) begin
+      if (CW'(j) < occ) waiting = waiting + CW'(need_q[j]);
+    end
+  end
+
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> (occ < CW'(CPL_DEPTH)))
+  else $error("ut_cpl_chan: entry pushed into a full transfer queue");
+
+  a_rsp_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_cnt_q <= waiting)
+  else $error("ut_cpl_chan: more queued responses than waiting entries");
+
+  a_rsp_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (in_cnt != '0) |-> ((rq_cnt_q + CW'(in_cnt)) <= waiting))
+  else $error("ut_cpl_chan: response with no waiting entry");
+
+  a_head_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) (occ != '0) |-> (hcnt_q != '0))
+  else $error("ut_cpl_chan: queue not empty but no head entry in flops");
+
+  a_head_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (hcnt_q <= CPL_HCNT_W'(CPL_HEAD_N)) && (CW'(hcnt_q) <= occ))
+  else $error("ut_cpl_chan: head flop count out of range");
+
+  a_land_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ram_chan_land && !flush) |-> (keep_cnt < CPL_HCNT_W'(CPL_HEAD_N)))
+  else $error("ut_cpl_chan: RAM data lands with the head flops full");
+
+  a_load_ptr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ld_ptr_q == (rd_ptr_q + CPL_PTR_W'(hcnt_q) + CPL_PTR_W'(ram_chan_land)))
+  else $error("ut_cpl_chan: load pointer does not follow the head flops");
+
+  a_pop_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) wrt_chan_pop |-> head_cmpl)
+  else $error("ut_cpl_chan: pop of a head record that is not complete");
+
+  a_batch_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wrt_chan_pop && wrt_chan_collect) |-> head_ready)
+  else $error("ut_cpl_chan: batch record not complete in the queue");
+
+endmodule
+
+bind ut_cpl_chan ut_cpl_chan_chk u_chan_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .push            (push),
+    .flush           (flush),
+    .occ             (occ),
+    .rq_cnt_q        (rq_cnt_q),
+    .in_cnt          (in_cnt),
+    .need_q          (need_q),
+    .hcnt_q          (hcnt_q),
+    .keep_cnt        (keep_cnt),
+    .rd_ptr_q        (rd_ptr_q),
+    .ld_ptr_q        (ld_ptr_q),
+    .ram_chan_land   (ram_chan_land),
+    .wrt_chan_pop    (wrt_chan_pop),
+    .wrt_chan_collect(wrt_chan_collect),
+    .head_cmpl       (head_cmpl),
+    .head_ready      (head_ready)
+);
