@@ -1,0 +1,1 @@
+rtl/stream/ut_egress_chk.sv

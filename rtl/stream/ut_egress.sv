@@ -1,30 +1,175 @@
 // ut_egress: egress AXI4-Stream port.
-// TVALID, TDATA, TKEEP, TLAST and TID come from flops; TREADY enters one register stage
-// (two-entry output buffer), so one beat per cycle is sustained. A beat once offered is
-// held until accepted. On acceptance of a beat that ends descriptors, one response goes
-// to the completion writer in the next cycle.
+// Two-entry output buffer (output register and skid register): TVALID, TDATA, TKEEP,
+// TLAST and TID come from the output register, egr_pack_ready is high while the skid
+// register is empty (registered), so TREADY enters one register stage and one beat per
+// cycle is sustained. TKEEP is lanes 0 to count-1 (expanded before the flops), TID is the
+// channel. A beat once offered is held with stable payload until accepted, also during a
+// drain; a beat of a draining channel in the skid register is discarded unoffered.
+// Latency: packed beat accepted to TVALID one cycle. On acceptance of a beat that ends
+// descriptors, one registered response pulse to the completion writer in the next cycle
+// (none while the channel drains).
 module ut_egress
   import ut_cfg_pkg::*;
   import ut_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  chan_cmd_t [NUM_CH-1:0] ctl_all_cmd,
-  // packed beats from the packer
-  input  logic                   pack_egr_valid,
-  output logic                   egr_pack_ready,
-  input  pkt_beat_t              pack_egr_beat,
-  // egress AXI4-Stream
-  output logic                   m_axis_tvalid,
-  input  logic                   m_axis_tready,
-  output logic [STREAM_W-1:0]    m_axis_tdata,
-  output logic [STREAM_W/8-1:0]  m_axis_tkeep,
-  output logic                   m_axis_tlast,
-  output logic [CH_W-1:0]        m_axis_tid,
-  // responses to the completion writer
-  output logic                   egr_cpl_rsp_valid,
-  output egr_rsp_t               egr_cpl_rsp,
-  // status
-  output logic [NUM_CH-1:0]      egr_ctl_busy
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  chan_cmd_t [    NUM_CH-1:0] ctl_all_cmd,
+    // packed beats from the packer
+    input  logic                       pack_egr_valid,
+    output logic                       egr_pack_ready,
+    input  pkt_beat_t                  pack_egr_beat,
+    // egress AXI4-Stream
+    output logic                       m_axis_tvalid,
+    input  logic                       m_axis_tready,
+    output logic      [  STREAM_W-1:0] m_axis_tdata,
+    output logic      [STREAM_W/8-1:0] m_axis_tkeep,
+    output logic                       m_axis_tlast,
+    output logic      [      CH_W-1:0] m_axis_tid,
+    // responses to the completion writer
+    output logic                       egr_cpl_rsp_valid,
+    output egr_rsp_t                   egr_cpl_rsp,
+    // status
+    output logic      [    NUM_CH-1:0] egr_ctl_busy
 );
+
+  // One buffered beat, AXI4-Stream fields and the descriptor ends.
+  typedef struct packed {
+    logic [STREAM_W-1:0]            data;
+    logic [STREAM_W/8-1:0]          keep;
+    logic                           last;
+    logic [CH_W-1:0]                chan;
+    logic [DEND_W-1:0]              desc_ends;
+    logic [PREFETCH-1:0][ERR_W-1:0] desc_errs;
+  } egr_beat_t;
+
+  if (STREAM_W != DATA_W) begin : g_chk_width
+    $fatal(1, "ut_egress: STREAM_W must equal DATA_W");
+  end
+
+  // ---------------------------------------------------------------- state
+  logic      out_valid_q;  // output register holds the offered beat
+  egr_beat_t out_q;
+  logic      skid_valid_q;  // skid register holds a beat
+  egr_beat_t skid_q;
+  logic      rsp_valid_q;
+  egr_rsp_t  rsp_q;
+
+  // ---------------------------------------------------------------- input beat
+  egr_beat_t in_beat;
+
+  always_comb begin
+    in_beat.data = pack_egr_beat.data;
+    for (int i = 0; i < DATA_BYTES; i++) begin
+      in_beat.keep[i] = (CNT_W'(i) < pack_egr_beat.count);
+    end
+    in_beat.last      = pack_egr_beat.last;
+    in_beat.chan      = pack_egr_beat.chan;
+    in_beat.desc_ends = pack_egr_beat.desc_ends;
+    in_beat.desc_errs = pack_egr_beat.desc_errs;
+  end
+
+  // ---------------------------------------------------------------- handshakes
+  logic in_fire;  // a packed beat is taken
+  logic out_fire;  // the sink accepts the offered beat
+  logic out_load;  // the output register is empty or emptied in this cycle
+  logic skid_drop;  // the skid beat's channel drains: discard it
+
+  assign egr_pack_ready = !skid_valid_q;
+  assign in_fire        = pack_egr_valid && !skid_valid_q;
+  assign out_fire       = out_valid_q && m_axis_tready;
+  assign out_load       = !out_valid_q || m_axis_tready;
+  assign skid_drop      = skid_valid_q && ctl_all_cmd[skid_q.chan].drain;
+
+  // ---------------------------------------------------------------- output register
+  // Refilled from the skid register when it holds a beat to send, otherwise from the input.
+  logic out_valid_d;
+  logic out_en;
+  logic out_from_skid;
+
+  always_comb begin
+    out_valid_d   = out_valid_q;
+    out_en        = 1'b0;
+    out_from_skid = 1'b0;
+    if (out_load) begin
+      if (skid_valid_q && !skid_drop) begin
+        out_valid_d   = 1'b1;
+        out_en        = 1'b1;
+        out_from_skid = 1'b1;
+      end else begin
+        out_valid_d = in_fire;
+        out_en      = in_fire;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- skid register
+  // Takes an accepted beat while the output register is held; empties on a refill or
+  // when its channel drains.
+  logic skid_valid_d;
+  logic skid_en;
+
+  always_comb begin
+    skid_valid_d = skid_valid_q;
+    skid_en      = 1'b0;
+    if (out_load || skid_drop) begin
+      skid_valid_d = 1'b0;
+    end else if (in_fire) begin
+      skid_valid_d = 1'b1;
+      skid_en      = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------- response
+  // The sink accepted a beat that ends descriptors; a draining channel gets no result.
+  logic rsp_fire;
+
+  assign rsp_fire = out_fire && (out_q.desc_ends != '0) && !ctl_all_cmd[out_q.chan].drain;
+
+  // ---------------------------------------------------------------- registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+      rsp_valid_q  <= 1'b0;
+    end else begin
+      out_valid_q  <= out_valid_d;
+      skid_valid_q <= skid_valid_d;
+      rsp_valid_q  <= rsp_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_en) out_q <= out_from_skid ? skid_q : in_beat;
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_en) skid_q <= in_beat;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_fire) begin
+      rsp_q.chan  <= out_q.chan;
+      rsp_q.count <= out_q.desc_ends;
+      rsp_q.errs  <= out_q.desc_errs;
+    end
+  end
+
+  // ---------------------------------------------------------------- outputs
+  assign m_axis_tvalid     = out_valid_q;
+  assign m_axis_tdata      = out_q.data;
+  assign m_axis_tkeep      = out_q.keep;
+  assign m_axis_tlast      = out_q.last;
+  assign m_axis_tid        = out_q.chan;
+  assign egr_cpl_rsp_valid = rsp_valid_q;
+  assign egr_cpl_rsp       = rsp_q;
+
+  // ---------------------------------------------------------------- status
+  always_comb begin
+    egr_ctl_busy = '0;
+    if (out_valid_q) egr_ctl_busy[out_q.chan] = 1'b1;
+    if (skid_valid_q) egr_ctl_busy[skid_q.chan] = 1'b1;
+    if (rsp_valid_q) egr_ctl_busy[rsp_q.chan] = 1'b1;
+  end
+
 endmodule

@@ -1,0 +1,104 @@
+Stream ports (stream)
+=====================
+
+Function
+--------
+
+``ut_egress`` is the egress AXI4-Stream port. It takes the packer's lane-0 packed beats and
+offers them on ``eg_t*`` with TVALID, TDATA, TKEEP, TLAST and TID (= channel) from flops,
+holding every offered beat with stable payload until the sink accepts it. It tells the
+completion writer when the sink has accepted a beat in which descriptors end.
+
+The ingress port is not in this release (see below).
+
+=================  ========================================================================
+Module             Content
+=================  ========================================================================
+ut_egress          two-entry output buffer, TKEEP expansion, response register, busy vector
+ut_egress_chk      assertions, bound to ``ut_egress``
+=================  ========================================================================
+
+Interfaces
+----------
+
+See :doc:`../interfaces` (packer to egress port to completion writer). Inputs:
+``ctl_all_cmd`` (``drain``), ``pack_egr_valid`` / ``pack_egr_beat``, ``m_axis_tready``.
+Outputs: ``egr_pack_ready``, ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tkeep``,
+``m_axis_tlast``, ``m_axis_tid``, ``egr_cpl_rsp_valid`` / ``egr_cpl_rsp``, ``egr_ctl_busy``.
+
+Output buffer
+-------------
+
+Two entries: the output register, which drives the stream, and a skid register.
+``egr_pack_ready`` is high while the skid register is empty (a flop). A packed beat taken
+while the output register is empty or being accepted goes to the output register, otherwise
+to the skid register; the skid register refills the output register first. TREADY thus only
+enters the next-state logic of the two registers (one register stage) and one beat per cycle
+is sustained with TREADY high. TKEEP is expanded from ``count`` (lanes 0 to ``count - 1``)
+before the flops; TLAST is ``last``, TID is ``chan``. One packet at a time is the packer's
+order already.
+
+==================================================  =========================================
+Event                                               Cycle
+==================================================  =========================================
+packed beat taken (``pack_egr_valid`` and ready)    P
+TVALID with that beat (output register empty)       P+1
+sink accepts a beat with ``desc_ends`` > 0          A
+``egr_cpl_rsp_valid`` (one-cycle pulse)             A+1
+==================================================  =========================================
+
+Responses
+---------
+
+On acceptance of a beat with ``desc_ends`` > 0, the response register carries ``chan``,
+``count`` = ``desc_ends`` and ``errs`` = ``desc_errs`` for one cycle. There is no ready: the
+completion writer matches every response with its oldest entries waiting for one.
+
+Drain, halt, abort
+------------------
+
+A beat in the output register (offered) is held until accepted, also while its channel
+drains. A beat in the skid register whose channel has ``drain`` is discarded without being
+offered. A beat accepted while its channel drains gives no response (drain returns no
+results). Halt changes nothing here; abort acts through its drain.
+
+Busy vector
+-----------
+
+``egr_ctl_busy[c]``: the output register or the skid register holds a beat of ``c``, or the
+response register holds ``c``. All terms are flops.
+
+State and storage
+-----------------
+
+No RAM. Flops (Yosys count after techmap): chiplet-io 1,226 (two entries of 512 data, 64
+keep, last, 4 channel, 3 descriptor-end and 16 code bits; response 23 bits; three valid
+flops), link-bringup 182.
+
+Assertions
+----------
+
+``ut_egress_chk``: TVALID held until TREADY with stable TDATA, TKEEP, TLAST and TID; TKEEP not
+empty, contiguous from lane 0 and all ones unless TLAST; TID constant inside a packet unless
+the packet's channel drains; the offered beat's channel busy; packed beats in with count 1 to
+``DATA_BYTES`` and full unless last; a response only in the cycle after an accepted beat,
+with 1 to ``PREFETCH`` descriptors.
+
+What was run
+------------
+
+Lint (Verilator ``-Wall`` and slang) of the whole design with the checkers, both
+configurations: no warning in this unit. Verible format check: clean. Yosys elaboration of
+``ut_egress`` in both configurations: no problem. Private simulations (not part of the
+project's suite) together with the packer, as described in :doc:`pack`: random and
+long-stalled TREADY, drains with beats in both registers, responses compared after every
+beat; one beat per cycle with TREADY high (64 KiB in 1,024 cycles in chiplet-io). Injected
+faults (no skid discard on drain, output register reloaded under a stalled TREADY) were
+detected.
+
+Not in this release
+-------------------
+
+- The ingress port (``ut_ingress``: register stage, TDEST routing, drop mode, per-channel
+  backpressure): the write side is not in this release; the top level holds ingress TREADY
+  low.

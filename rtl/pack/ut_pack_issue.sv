@@ -1,0 +1,395 @@
+// ut_pack_issue: issue stage of the egress packer.
+// Takes packets in the egress packet order (latency class first at a packet boundary),
+// reads the current channel's ready head slot one beat per cycle, pops the slot with its
+// last read and goes on with the next slot without a bubble. From the slot metadata alone
+// it decides per beat the rotation, the fill position and every output beat (count, last,
+// descriptor ends and codes), keeping the accumulator fill as it will be once all issued
+// operations are merged. A beat holding a descriptor's last byte stays in the accumulator
+// until the next slot of the packet is ready (more bytes follow), the slot ends the packet,
+// a null slot closes it, or a halt closes it (closing beat with last). A draining channel's
+// packet is dropped; its queued packet entries are popped unread.
+// Latency: a read and its operation leave in the same cycle. One cycle between packets.
+// Flow control: an operation that sends a beat reserves an output-queue entry; any
+// operation waits while all entries are reserved and none leaves in this cycle.
+module ut_pack_issue
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_pack_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  chan_cmd_t  [NUM_CH-1:0] ctl_all_cmd,
+    input  logic       [NUM_CH-1:0] seq_pack_idle,
+    // egress packet order
+    input  pkt_head_t               lbuf_pack_pkt,
+    input  pkt_head_t               lbuf_pack_lat_pkt,
+    output logic                    pack_lbuf_pkt_pop,
+    output logic                    pack_lbuf_lat_pkt_pop,
+    // head slot of the current channel, reads and pops
+    output logic       [  CH_W-1:0] pack_lbuf_chan,
+    input  slot_head_t              lbuf_pack_head,
+    output logic                    pack_lbuf_rd_valid,
+    output lbuf_rd_t                pack_lbuf_rd,
+    output logic                    pack_lbuf_pop_valid,
+    output logic       [  CH_W-1:0] pack_lbuf_pop_chan,
+    // operations to the merge pipeline
+    output logic                    issue_merge_valid,
+    output pack_op_t                issue_merge_op,
+    output logic       [LANE_W-1:0] issue_merge_rot,
+    // output queue: an entry left in this cycle
+    input  logic                    outq_issue_pop,
+    // status: the current packet's channel
+    output logic       [NUM_CH-1:0] issue_busy
+);
+
+  localparam logic [CNT_W-1:0] BEAT_FULL = CNT_W'(DATA_BYTES);
+  localparam logic [CNT_W:0] SUM_FULL = (CNT_W + 1)'(DATA_BYTES);
+  localparam logic [OUTQ_CNT_W-1:0] CREDIT_MAX = OUTQ_CNT_W'(OUTQ_DEPTH);
+  // first_lane + bytes - 1 of a slot fits in BBYTES_W bits (bytes <= BURST_BYTES).
+  localparam int SPAN_W = BBYTES_W;
+
+  typedef logic [PREFETCH-1:0][ERR_W-1:0] err_list_t;
+
+  if (SPAN_W - LANE_W != BEAT_W + 1) begin : g_chk_span
+    $fatal(1, "ut_pack_issue: BURST_BYTES must be a power of two times DATA_BYTES");
+  end
+  if ((DATA_BYTES & (DATA_BYTES - 1)) != 0) begin : g_chk_lanes
+    $fatal(1, "ut_pack_issue: DATA_BYTES must be a power of two");
+  end
+
+  // ---------------------------------------------------------------- state
+  logic                        pkt_active_q;  // a packet is current
+  logic       [      CH_W-1:0] pkt_chan_q;  // its channel
+  logic                        pkt_lat_q;  // it came from the latency-class order
+  logic       [    BEAT_W-1:0] beat_q;  // beats of the head slot read so far
+  err_e                        desc_err_q;  // first failing code of the descriptor's slots
+  logic       [     CNT_W-1:0] fill_q;  // accumulator bytes once issued operations merge
+  logic       [    DEND_W-1:0] ends_q;  // descriptors that end in the accumulator
+  err_list_t                   errs_q;  // their codes, oldest first
+  logic                        flush_q;  // the packet's last bytes still wait to be sent
+  logic       [OUTQ_CNT_W-1:0] credit_q;  // output-queue entries reserved
+
+  // ---------------------------------------------------------------- current channel
+  logic                        cur_drain;
+  logic                        cur_halt;
+  logic                        cur_seq_idle;
+  // Packing needs no chan, fixed, lat or pkt_first of the slot (FIXED slots have lane 0):
+  // verilator lint_off UNUSEDSIGNAL
+  slot_meta_t                  head_meta;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign cur_drain    = ctl_all_cmd[pkt_chan_q].drain;
+  assign cur_halt     = ctl_all_cmd[pkt_chan_q].halt;
+  assign cur_seq_idle = seq_pack_idle[pkt_chan_q];
+  assign head_meta    = lbuf_pack_head.meta;
+
+  // ---------------------------------------------------------------- packet selection
+  // At a packet boundary: the latency-class head first, else the bulk head. An entry of
+  // a draining channel is popped without starting a packet.
+  logic            sel_lat;
+  logic            sel_valid;
+  logic [CH_W-1:0] sel_chan;
+  logic            pkt_start;
+  logic            pkt_skip;
+
+  always_comb begin
+    sel_lat   = lbuf_pack_lat_pkt.valid;
+    sel_chan  = sel_lat ? lbuf_pack_lat_pkt.chan : lbuf_pack_pkt.chan;
+    sel_valid = !pkt_active_q && (lbuf_pack_lat_pkt.valid || lbuf_pack_pkt.valid);
+    pkt_start = sel_valid && !ctl_all_cmd[sel_chan].drain;
+    pkt_skip  = sel_valid && ctl_all_cmd[sel_chan].drain;
+  end
+
+  // ---------------------------------------------------------------- beat of the head slot
+  // Both INCR and FIXED slots (first_lane 0) span lanes first_lane .. first_lane+bytes-1
+  // of consecutive beats: the first beat starts at first_lane, the last ends at the span
+  // end, the beats between are full.
+  logic [SPAN_W-1:0] span_m1;  // lane offset of the slot's last byte
+  logic              slot_null;  // bytes = 0: no read, only the packet end
+  logic              first_beat;
+  logic              last_beat;
+  logic [LANE_W-1:0] beat_lo;  // first valid lane of the beat
+  logic [LANE_W-1:0] beat_hi;  // last valid lane of the beat
+  logic [ CNT_W-1:0] beat_cnt;  // valid bytes of the beat
+  logic              desc_end;  // the beat holds its descriptor's last byte
+  logic              pkt_end;  // the beat holds the packet's last byte
+  err_e              desc_code;  // the descriptor's code if it ends in this beat
+
+  always_comb begin
+    span_m1    = SPAN_W'(head_meta.first_lane) + head_meta.bytes - 1'b1;
+    slot_null  = (head_meta.bytes == '0);
+    first_beat = (beat_q == '0);
+    last_beat  = ({1'b0, beat_q} == span_m1[SPAN_W-1:LANE_W]);
+    beat_lo    = first_beat ? head_meta.first_lane : '0;
+    beat_hi    = last_beat ? span_m1[LANE_W-1:0] : '1;
+    beat_cnt   = CNT_W'(beat_hi) - CNT_W'(beat_lo) + 1'b1;
+    desc_end   = last_beat && head_meta.desc_last;
+    pkt_end    = last_beat && head_meta.pkt_last;
+    desc_code  = (desc_err_q != ERR_OK) ? desc_err_q : head_meta.err;
+  end
+
+  // ---------------------------------------------------------------- operation select
+  logic credit_ok;
+  logic op_drop;  // drain of the current channel: drop the packet
+  logic op_go;  // the current packet may issue an operation in this cycle
+  logic op_flush;  // send the packet's last bytes (they did not fit the last read)
+  logic slot_go;
+  logic op_read;  // read one beat of the head slot and merge it
+  logic op_null;  // pop a null slot; with pkt_last it closes the packet
+  logic op_close;  // halt, sequencer idle, no slot left: close the packet
+  logic op_spill;  // send a full accumulator that ends no descriptor (idle cycle)
+  logic op_send_acc;
+  logic acc_full;
+  logic acc_empty;
+
+  assign credit_ok = (credit_q != CREDIT_MAX) || outq_issue_pop;
+  assign acc_full  = (fill_q == BEAT_FULL);
+  assign acc_empty = (fill_q == '0);
+
+  always_comb begin
+    op_drop  = pkt_active_q && cur_drain;
+    op_go    = pkt_active_q && !cur_drain && credit_ok;
+    op_flush = op_go && flush_q;
+    slot_go  = op_go && !flush_q && lbuf_pack_head.present && lbuf_pack_head.ready;
+    op_read  = slot_go && !slot_null;
+    op_null  = slot_go && slot_null;
+    op_close = op_go && !flush_q && !lbuf_pack_head.present && cur_halt && cur_seq_idle;
+    op_spill = op_go && !flush_q && !slot_go && !op_close && acc_full && (ends_q == '0);
+  end
+
+  // Operations that send the accumulator as it is (no read).
+  assign op_send_acc = op_flush || (op_null && head_meta.pkt_last) || op_close || op_spill;
+
+  // ---------------------------------------------------------------- descriptor ends
+  // The list of descriptor ends with this beat's end appended, and a new list that holds
+  // only this beat's end.
+  logic      [DEND_W-1:0] ends_app;
+  err_list_t              errs_app;
+  logic      [DEND_W-1:0] ends_new;
+  err_list_t              errs_new;
+
+  always_comb begin
+    ends_app = ends_q + DEND_W'(desc_end);
+    errs_app = errs_q;
+    for (int k = 0; k < PREFETCH; k++) begin
+      if (desc_end && (ends_q == DEND_W'(k))) errs_app[k] = desc_code;
+    end
+  end
+
+  always_comb begin
+    ends_new = DEND_W'(desc_end);
+    errs_new = '0;
+    if (desc_end) errs_new[0] = desc_code;
+  end
+
+  // ---------------------------------------------------------------- read merge decision
+  // The read beat's bytes go to lanes fill .. fill+cnt-1 (wrapping). With a full
+  // accumulator, the accumulator is sent and the beat starts a new one at lane 0. If the
+  // bytes pass the beat end, the completed beat is sent and the rest starts the next. A
+  // beat that ends exactly with a descriptor's last byte stays (held) unless the packet
+  // ends there. If the packet's last bytes do not fit this operation, flush follows.
+  logic      [   CNT_W:0] read_sum;
+  logic                   read_keep;
+  logic                   read_send;
+  logic      [ CNT_W-1:0] read_count;
+  logic                   read_last;
+  logic      [DEND_W-1:0] read_out_ends;
+  err_list_t              read_out_errs;
+  logic      [ CNT_W-1:0] read_fill;
+  logic      [DEND_W-1:0] read_ends;
+  err_list_t              read_errs;
+  logic                   read_flush;
+  logic                   read_done;
+
+  assign read_sum = {1'b0, fill_q} + {1'b0, beat_cnt};
+
+  always_comb begin
+    read_keep     = 1'b0;
+    read_send     = 1'b0;
+    read_count    = BEAT_FULL;
+    read_last     = 1'b0;
+    read_out_ends = ends_q;
+    read_out_errs = errs_q;
+    read_fill     = fill_q;
+    read_ends     = ends_q;
+    read_errs     = errs_q;
+    read_flush    = 1'b0;
+    read_done     = 1'b0;
+    if (acc_full || (read_sum > SUM_FULL)) begin
+      read_send  = 1'b1;
+      read_fill  = acc_full ? beat_cnt : read_sum[CNT_W-1:0] - BEAT_FULL;
+      read_ends  = ends_new;
+      read_errs  = errs_new;
+      read_flush = pkt_end;
+    end else begin
+      read_keep = 1'b1;
+      if (pkt_end) begin
+        read_send     = 1'b1;
+        read_count    = read_sum[CNT_W-1:0];
+        read_last     = 1'b1;
+        read_out_ends = ends_app;
+        read_out_errs = errs_app;
+        read_fill     = '0;
+        read_ends     = '0;
+        read_errs     = '0;
+        read_done     = 1'b1;
+      end else if ((read_sum == SUM_FULL) && !desc_end) begin
+        read_send = 1'b1;
+        read_fill = '0;
+        read_ends = '0;
+        read_errs = '0;
+      end else begin
+        read_fill = read_sum[CNT_W-1:0];
+        read_ends = ends_app;
+        read_errs = errs_app;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- operation out
+  logic op_send;  // the operation sends a beat (takes an output-queue entry)
+  logic pkt_stop;  // the current packet ends or is dropped in this cycle
+
+  assign op_send = (op_read && read_send) || (op_send_acc && !acc_empty);
+  assign pkt_stop = op_drop || op_flush || op_close || (op_null && head_meta.pkt_last) ||
+                    (op_read && read_done);
+
+  always_comb begin
+    issue_merge_valid        = op_read || (op_send_acc && !acc_empty);
+    issue_merge_rot          = '0;
+    issue_merge_op           = '0;
+    issue_merge_op.side.chan = pkt_chan_q;
+    if (op_read) begin
+      issue_merge_rot               = fill_q[LANE_W-1:0] - beat_lo;
+      issue_merge_op.acc_lanes      = fill_q[LANE_W-1:0];
+      issue_merge_op.acc_all        = acc_full;
+      issue_merge_op.acc_keep       = read_keep;
+      issue_merge_op.send           = read_send;
+      issue_merge_op.side.count     = read_count;
+      issue_merge_op.side.last      = read_last;
+      issue_merge_op.side.desc_ends = read_out_ends;
+      issue_merge_op.side.desc_errs = read_out_errs;
+    end else begin
+      issue_merge_op.acc_all        = 1'b1;
+      issue_merge_op.send           = 1'b1;
+      issue_merge_op.side.count     = fill_q;
+      issue_merge_op.side.last      = !op_spill;
+      issue_merge_op.side.desc_ends = ends_q;
+      issue_merge_op.side.desc_errs = errs_q;
+    end
+  end
+
+  // ---------------------------------------------------------------- landing buffer
+  assign pack_lbuf_chan        = pkt_chan_q;
+  assign pack_lbuf_rd_valid    = op_read;
+  assign pack_lbuf_rd.slot     = lbuf_pack_head.slot;
+  assign pack_lbuf_rd.beat     = beat_q;
+  assign pack_lbuf_pop_valid   = (op_read && last_beat) || op_null;
+  assign pack_lbuf_pop_chan    = pkt_chan_q;
+  assign pack_lbuf_pkt_pop     = (pkt_skip && !sel_lat) || (pkt_stop && !pkt_lat_q);
+  assign pack_lbuf_lat_pkt_pop = (pkt_skip && sel_lat) || (pkt_stop && pkt_lat_q);
+
+  // ---------------------------------------------------------------- next state: packet
+  logic            pkt_active_d;
+  logic [CH_W-1:0] pkt_chan_d;
+  logic            pkt_lat_d;
+
+  always_comb begin
+    pkt_active_d = pkt_active_q;
+    pkt_chan_d   = pkt_chan_q;
+    pkt_lat_d    = pkt_lat_q;
+    if (pkt_start) begin
+      pkt_active_d = 1'b1;
+      pkt_chan_d   = sel_chan;
+      pkt_lat_d    = sel_lat;
+    end else if (pkt_stop) begin
+      pkt_active_d = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------- next state: slot
+  logic [BEAT_W-1:0] beat_d;
+  err_e              desc_err_d;
+
+  always_comb begin
+    beat_d     = beat_q;
+    desc_err_d = desc_err_q;
+    if (pkt_stop) begin
+      beat_d     = '0;
+      desc_err_d = ERR_OK;
+    end else if (op_read) begin
+      beat_d = last_beat ? '0 : beat_q + 1'b1;
+      if (last_beat) desc_err_d = head_meta.desc_last ? ERR_OK : desc_code;
+    end
+  end
+
+  // ---------------------------------------------------------------- next state: fill
+  logic      [ CNT_W-1:0] fill_d;
+  logic      [DEND_W-1:0] ends_d;
+  err_list_t              errs_d;
+  logic                   flush_d;
+
+  always_comb begin
+    fill_d  = fill_q;
+    ends_d  = ends_q;
+    errs_d  = errs_q;
+    flush_d = flush_q;
+    if (op_drop || op_send_acc) begin
+      fill_d  = '0;
+      ends_d  = '0;
+      errs_d  = '0;
+      flush_d = 1'b0;
+    end else if (op_read) begin
+      fill_d  = read_fill;
+      ends_d  = read_ends;
+      errs_d  = read_errs;
+      flush_d = read_flush;
+    end
+  end
+
+  // ---------------------------------------------------------------- next state: credits
+  logic [OUTQ_CNT_W-1:0] credit_d;
+
+  always_comb begin
+    credit_d = credit_q;
+    if (op_send && !outq_issue_pop) begin
+      credit_d = credit_q + 1'b1;
+    end else if (!op_send && outq_issue_pop) begin
+      credit_d = credit_q - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------- registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_active_q <= 1'b0;
+      pkt_chan_q   <= '0;
+      pkt_lat_q    <= 1'b0;
+      beat_q       <= '0;
+      desc_err_q   <= ERR_OK;
+      fill_q       <= '0;
+      ends_q       <= '0;
+      errs_q       <= '0;
+      flush_q      <= 1'b0;
+      credit_q     <= '0;
+    end else begin
+      pkt_active_q <= pkt_active_d;
+      pkt_chan_q   <= pkt_chan_d;
+      pkt_lat_q    <= pkt_lat_d;
+      beat_q       <= beat_d;
+      desc_err_q   <= desc_err_d;
+      fill_q       <= fill_d;
+      ends_q       <= ends_d;
+      errs_q       <= errs_d;
+      flush_q      <= flush_d;
+      credit_q     <= credit_d;
+    end
+  end
+
+  // ---------------------------------------------------------------- status
+  always_comb begin
+    issue_busy             = '0;
+    issue_busy[pkt_chan_q] = pkt_active_q;
+  end
+
+endmodule

@@ -1,0 +1,110 @@
+// ut_pack_issue_chk: assertions on the issue stage of the egress packer.
+// At most one operation per cycle (one-hot select); accumulator fill at most one beat,
+// descriptor ends at most PREFETCH and only with bytes held; reserved output-queue entries
+// at most the queue depth; no operation while all entries are reserved and none leaves;
+// a packet starts only at a boundary, never with a draining channel, and from the
+// latency-class order whenever it has an entry; its first slot carries pkt_first and no
+// later slot does.
+module ut_pack_issue_chk
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_pack_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input chan_cmd_t  [    NUM_CH-1:0] ctl_all_cmd,
+    input logic                        op_drop,
+    input logic                        op_flush,
+    input logic                        op_read,
+    input logic                        first_beat,
+    input logic                        op_null,
+    input logic                        op_close,
+    input logic                        op_spill,
+    input logic                        op_send,
+    input logic                        credit_ok,
+    input logic                        pkt_start,
+    input logic                        pkt_active_q,
+    input logic       [      CH_W-1:0] sel_chan,
+    input logic                        sel_lat,
+    // Only some fields of this struct are checked.
+    // verilator lint_off UNUSEDSIGNAL
+    input pkt_head_t                   lbuf_pack_lat_pkt,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic       [     CNT_W-1:0] fill_q,
+    input logic       [    DEND_W-1:0] ends_q,
+    input logic                        desc_end,
+    input logic       [OUTQ_CNT_W-1:0] credit_q,
+    input logic                        pack_lbuf_pop_valid,
+    // Only some fields of this struct are checked.
+    // verilator lint_off UNUSEDSIGNAL
+    input slot_head_t                  lbuf_pack_head
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  // ---------------------------------------------------------------- one operation
+  a_op_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {op_drop, op_flush, op_read, op_null, op_close, op_spill}
+  ))
+  else $error("ut_pack_issue: more than one operation in a cycle");
+
+  a_op_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) op_send |-> credit_ok)
+  else $error("ut_pack_issue: beat sent without an output-queue entry");
+
+  a_credit_max :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_q <= OUTQ_CNT_W'(OUTQ_DEPTH))
+  else $error("ut_pack_issue: credit count beyond the output queue depth");
+
+  // ---------------------------------------------------------------- accumulator state
+  a_fill_max :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_q <= CNT_W'(DATA_BYTES))
+  else $error("ut_pack_issue: accumulator fill beyond one beat");
+
+  a_ends_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ends_q != '0) |-> (fill_q != '0) && (ends_q <= DEND_W'(PREFETCH)))
+  else $error("ut_pack_issue: descriptor ends without held bytes, or beyond PREFETCH");
+
+  a_ends_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_read && desc_end |-> (ends_q < DEND_W'(PREFETCH)) || (fill_q == CNT_W'(DATA_BYTES)))
+  else $error("ut_pack_issue: more than PREFETCH descriptors end in one beat");
+
+  // ---------------------------------------------------------------- packet start
+  a_start_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pkt_start |-> !pkt_active_q && !ctl_all_cmd[sel_chan].drain)
+  else $error("ut_pack_issue: packet started inside a packet or for a draining channel");
+
+  a_lat_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pkt_start && lbuf_pack_lat_pkt.valid |-> sel_lat)
+  else $error("ut_pack_issue: bulk packet taken while a latency-class packet waits");
+
+  // The first slot taken after a packet start has pkt_first; later slots do not (checked at
+  // the first beat of each slot).
+  logic fresh_q;  // the current packet has taken no slot yet
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= 1'b0;
+    end else if (pkt_start) begin
+      fresh_q <= 1'b1;
+    end else if (op_read || op_null) begin
+      fresh_q <= 1'b0;
+    end
+  end
+
+  a_pkt_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (op_read && first_beat) || op_null |-> (lbuf_pack_head.meta.pkt_first == fresh_q))
+  else $error("ut_pack_issue: pkt_first does not mark the packet's first slot");
+
+  a_pop_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_lbuf_pop_valid |-> op_read || op_null)
+  else $error("ut_pack_issue: slot pop without a read or a null slot");
+
+endmodule
+
+bind ut_pack_issue ut_pack_issue_chk u_pack_issue_chk (.*);
