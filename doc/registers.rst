@@ -195,8 +195,8 @@ Offset  Register            Access  Reset
 Bit    Field        Access  Meaning
 =====  ===========  ======  ==================================================================
 0      RUN          RW      1: run. A write with RUN = 1 (byte 0 strobe set) is a start
-                            request: it starts a STOPPED channel, resumes a HALTING channel,
-                            and resumes a channel in ERROR once STATUS.STOPPED reads 1 (a
+                            request: it starts a STOPPED channel (it is ignored while
+                            HALTING: wait for STATUS.STOPPED), and resumes a channel in ERROR once STATUS.STOPPED reads 1 (a
                             start request while the channel in ERROR is still busy is
                             ignored). RUN = 0 halts a RUNNING channel. Hardware never
                             changes RUN: after a drain, an abort or an error the channel

@@ -30,7 +30,8 @@ any but ABORTING   DRAINING on ``drain_set``
 RUNNING, HALTING   ERROR on an error event of the channel while CONT_ON_ERR is 0
 STOPPED            RUNNING on ``run_set``
 RUNNING            HALTING when ``run`` is 0
-HALTING            RUNNING on ``run_set``; otherwise STOPPED when idle
+HALTING            STOPPED when idle (``run_set`` is ignored: the packer may still
+                   have to close the channel's open packet)
 ERROR              RUNNING on ``run_set`` when idle (resume at the next descriptor); stays
                    ERROR when idle otherwise
 DRAINING           STOPPED when idle
@@ -122,7 +123,8 @@ What was run
 
 Private tests (not part of the project's suite), both configurations, assertions on, from
 random initial state: the register-port smoke test drove run, halt (with one-cycle idle
-gaps between two units' busy bits, which did not stop the channel), resume from HALTING,
+gaps between two units' busy bits, which did not stop the channel), resume from HALTING
+(since removed: a start request while halting is now ignored),
 drain, abort (one ``ring_reset``, the other channel untouched, a drain during the abort
 ignored), error-halt with logging and interrupt, resume from ERROR, continue-on-error and
 abort from STOPPED. A random test of the controller alone ran 200,000 cycles per seed

@@ -105,9 +105,10 @@ module ut_chan_ctl
           ST_RUNNING: begin
             if (!regs_ctl_req[c].run) state_d[c] = ST_HALTING;
           end
+          // A start request while halting is ignored: the packer may still have to close
+          // the open packet, and a new packet of the channel must not start before that.
           ST_HALTING: begin
-            if (regs_ctl_req[c].run_set) state_d[c] = ST_RUNNING;
-            else if (chan_idle[c]) state_d[c] = ST_STOPPED;
+            if (chan_idle[c]) state_d[c] = ST_STOPPED;
           end
           ST_ERROR: begin
             if (regs_ctl_req[c].run_set && chan_idle[c]) state_d[c] = ST_RUNNING;

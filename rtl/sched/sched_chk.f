@@ -1,0 +1,1 @@
+rtl/sched/ut_sched_chk.sv

@@ -1,1 +1,2 @@
+rtl/seq/ut_seq_rd_agen.sv
 rtl/seq/ut_xfer_seq.sv

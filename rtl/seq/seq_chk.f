@@ -1,0 +1,1 @@
+rtl/seq/ut_xfer_seq_chk.sv

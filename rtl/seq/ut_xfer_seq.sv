@@ -1,33 +1,166 @@
 // ut_xfer_seq: transfer sequencer: descriptor acceptance and the read-side two-stage
 // 3-D address generator with one context per channel.
-// Grant to burst command: stage 1 (length) and stage 2 (context update, command), two
-// cycles. Acceptance writes the completion transfer entry in the same cycle.
+// Acceptance: a descriptor is taken when fetch_seq_valid and seq_fetch_ready[chan] are high
+// (ready from flops: free context, accept, completion room, MM2S direction). The completion
+// transfer entry is registered and visible the next cycle; the context loads in the same
+// edge. seq_sched_pending has a combinational bypass from the offer being accepted.
+// Grant to burst command: stage 1 (length, cycle G) and stage 2 (context update, command,
+// cycle G+1). S2MM and MM2MM channels are not accepted in this release.
 module ut_xfer_seq
   import ut_cfg_pkg::*;
   import ut_pkg::*;
 (
-  input  logic                     clk,
-  input  logic                     rst_n,
-  input  chan_cfg_t [NUM_CH-1:0]   regs_all_cfg,
-  input  glb_cfg_t                 regs_all_glb,
-  input  chan_cmd_t [NUM_CH-1:0]   ctl_all_cmd,
-  // descriptors from the fetcher
-  input  logic                     fetch_seq_valid,
-  input  desc_t                    fetch_seq_desc,
-  output logic [NUM_CH-1:0]        seq_fetch_ready,
-  // completion transfer entries
-  input  logic [NUM_CH-1:0]        cpl_seq_room,
-  output logic                     seq_cpl_xfer_valid,
-  output cpl_xfer_t                seq_cpl_xfer,
-  // scheduler
-  input  grant_t                   sched_seq_grant,
-  output logic [NUM_CH-1:0]        seq_sched_pending,
-  output logic [NUM_CH-1:0]        seq_sched_busy,
-  // read burst commands
-  output logic                     seq_rd_valid,
-  output rd_cmd_t                  seq_rd_cmd,
-  // status
-  output logic [NUM_CH-1:0]        seq_pack_idle,
-  output logic [NUM_CH-1:0]        seq_ctl_busy
+    input  logic                   clk,
+    input  logic                   rst_n,
+    // Only dir, lat_class and attr of the channel configuration are read.
+    // verilator lint_off UNUSEDSIGNAL
+    input  chan_cfg_t [NUM_CH-1:0] regs_all_cfg,
+    // Only the read burst limit of the global configuration is read.
+    input  glb_cfg_t               regs_all_glb,
+    // verilator lint_on UNUSEDSIGNAL
+    input  chan_cmd_t [NUM_CH-1:0] ctl_all_cmd,
+    // descriptors from the fetcher
+    input  logic                   fetch_seq_valid,
+    input  desc_t                  fetch_seq_desc,
+    output logic      [NUM_CH-1:0] seq_fetch_ready,
+    // completion transfer entries
+    input  logic      [NUM_CH-1:0] cpl_seq_room,
+    output logic                   seq_cpl_xfer_valid,
+    output cpl_xfer_t              seq_cpl_xfer,
+    // scheduler
+    input  grant_t                 sched_seq_grant,
+    output logic      [NUM_CH-1:0] seq_sched_pending,
+    output logic      [NUM_CH-1:0] seq_sched_busy,
+    // read burst commands
+    output logic                   seq_rd_valid,
+    output rd_cmd_t                seq_rd_cmd,
+    // status
+    output logic      [NUM_CH-1:0] seq_pack_idle,
+    output logic      [NUM_CH-1:0] seq_ctl_busy
 );
+
+  // ---------------------------------------------------------------- configuration fields
+  logic      [NUM_CH-1:0] cfg_mm2s;
+  logic      [NUM_CH-1:0] regs_agen_lat_class;
+  axi_attr_t [NUM_CH-1:0] regs_agen_attr;
+  logic      [NUM_CH-1:0] ctl_agen_drain;
+  logic      [NUM_CH-1:0] ctl_agen_halt;
+  logic      [NUM_CH-1:0] ctl_agen_ring_reset;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      cfg_mm2s[c]            = (regs_all_cfg[c].dir == DIR_MM2S);
+      regs_agen_lat_class[c] = regs_all_cfg[c].lat_class;
+      regs_agen_attr[c]      = regs_all_cfg[c].attr;
+      ctl_agen_drain[c]      = ctl_all_cmd[c].drain;
+      ctl_agen_halt[c]       = ctl_all_cmd[c].halt;
+      ctl_agen_ring_reset[c] = ctl_all_cmd[c].ring_reset;
+    end
+  end
+
+  // ---------------------------------------------------------------- acceptance
+  logic [NUM_CH-1:0] agen_acc_ctx_valid;
+  logic [NUM_CH-1:0] agen_acc_pkt_open;
+  logic [NUM_CH-1:0] agen_seq_s1_hold;
+  logic [NUM_CH-1:0] acc_offer;  // the offer is for channel c
+  logic [NUM_CH-1:0] acc_take_ch;  // the offer of channel c is accepted
+  logic [NUM_CH-1:0] acc_agen_load;  // and loads the context of c
+  logic              acc_take;  // the offered descriptor is accepted
+  logic              acc_early;  // it carries an early code (no bus access)
+  logic              acc_agen_load_null;  // the loaded context only carries a null burst
+
+  // Ready from flops only: it never depends on fetch_seq_valid.
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      seq_fetch_ready[c] = !agen_acc_ctx_valid[c] && ctl_all_cmd[c].accept
+                        && cpl_seq_room[c] && cfg_mm2s[c];
+    end
+  end
+
+  // Evaluated per channel (decoded channel AND the channel's own flags), so the pending
+  // bypass to the scheduler has no channel multiplexer. An early-coded descriptor loads no
+  // context, except an EOP one that arrives while the channel's packet is open: it loads a
+  // null burst that closes the packet.
+  always_comb begin
+    acc_early = (fetch_seq_desc.err != ERR_OK);
+    for (int c = 0; c < NUM_CH; c++) begin
+      acc_offer[c] = fetch_seq_valid && (fetch_seq_desc.chan == CH_W'(c));
+      acc_take_ch[c] = acc_offer[c] && seq_fetch_ready[c];
+      acc_agen_load[c] = acc_take_ch[c]
+                      && (!acc_early || (fetch_seq_desc.eop && agen_acc_pkt_open[c]));
+    end
+    acc_take           = (acc_take_ch != '0);
+    acc_agen_load_null = acc_early;
+  end
+
+  // ---------------------------------------------------------------- completion entry
+  logic      xfer_valid_q;
+  cpl_xfer_t xfer_d;
+  cpl_xfer_t xfer_q;
+
+  always_comb begin
+    xfer_d.chan      = fetch_seq_desc.chan;
+    xfer_d.index     = fetch_seq_desc.index;
+    xfer_d.phase     = fetch_seq_desc.phase;
+    xfer_d.user_tag  = fetch_seq_desc.user_tag;
+    xfer_d.bytes     = acc_early ? '0 : fetch_seq_desc.bytes;
+    xfer_d.eop       = fetch_seq_desc.eop;
+    xfer_d.irq       = fetch_seq_desc.irq;
+    xfer_d.early_err = fetch_seq_desc.err;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xfer_valid_q <= 1'b0;
+    end else begin
+      xfer_valid_q <= acc_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_take) begin
+      xfer_q <= xfer_d;
+    end
+  end
+
+  assign seq_cpl_xfer_valid = xfer_valid_q;
+  assign seq_cpl_xfer       = xfer_q;
+
+  // ---------------------------------------------------------------- read address generator
+  ut_seq_rd_agen u_rd_agen (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_agen_lat_class (regs_agen_lat_class),
+      .regs_agen_attr      (regs_agen_attr),
+      .regs_agen_burst_log2(regs_all_glb.max_rd_burst_log2),
+      .ctl_agen_drain      (ctl_agen_drain),
+      .ctl_agen_halt       (ctl_agen_halt),
+      .ctl_agen_ring_reset (ctl_agen_ring_reset),
+      .acc_agen_load       (acc_agen_load),
+      .acc_agen_load_null  (acc_agen_load_null),
+      .acc_agen_load_desc  (fetch_seq_desc),
+      .agen_acc_ctx_valid  (agen_acc_ctx_valid),
+      .agen_acc_pkt_open   (agen_acc_pkt_open),
+      .sched_seq_grant     (sched_seq_grant),
+      .agen_seq_s1_hold    (agen_seq_s1_hold),
+      .seq_rd_valid        (seq_rd_valid),
+      .seq_rd_cmd          (seq_rd_cmd)
+  );
+
+  // ---------------------------------------------------------------- scheduler and status
+  // Pending: a context with work (not draining), or the bypass of a descriptor that needs
+  // bursts and is accepted in this cycle (the latency budget of the specification).
+  logic [NUM_CH-1:0] xfer_hold;  // the completion entry register holds c
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      seq_sched_pending[c] = (agen_acc_ctx_valid[c] && !ctl_all_cmd[c].drain) || acc_agen_load[c];
+      xfer_hold[c]         = xfer_valid_q && (xfer_q.chan == CH_W'(c));
+    end
+  end
+
+  assign seq_sched_busy = agen_seq_s1_hold;
+  assign seq_pack_idle  = ~agen_acc_ctx_valid & ~agen_seq_s1_hold;
+  assign seq_ctl_busy   = agen_acc_ctx_valid | agen_seq_s1_hold | xfer_hold;
+
 endmodule

@@ -1,0 +1,172 @@
+// ut_sched_chk: assertions of the channel scheduler, bound to ut_sched.
+// Recomputes eligibility from the ports and the rules of the specification (pending, not
+// in the grant register, not busy, read credit, read-engine room, landing slot with the
+// reservation rules, grants in flight) and checks that every grant went to a channel
+// eligible in the cycle before; the one-hot select; that the slot, room and credit
+// accounting never goes negative; and a fairness bound: a channel that stays eligible while
+// no channel of a higher class or level is eligible is granted within FAIR_BOUND cycles.
+// No design state is used except the one-hot select and the next grant.
+module ut_sched_chk
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+(
+    input logic                                      clk,
+    input logic                                      rst_n,
+    // Only prio, weight, lat_class and rd_credits of the configuration are read.
+    // verilator lint_off UNUSEDSIGNAL
+    input chan_cfg_t    [  NUM_CH-1:0]               regs_all_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic         [  NUM_CH-1:0]               seq_sched_pending,
+    input logic         [  NUM_CH-1:0]               seq_sched_busy,
+    input grant_t                                    sched_seq_grant,
+    input slot_status_t                              lbuf_sched_slots,
+    input logic         [  NUM_CH-1:0]               lbuf_sched_head,
+    input logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held,
+    input logic         [CREDIT_W-1:0]               rd_sched_room,
+    // design internals
+    input grant_t                                    grant_d,
+    input logic         [  NUM_CH-1:0]               win_1h
+);
+
+  localparam int WEIGHT_MAX = (1 << $bits(regs_all_cfg[0].weight)) - 1;
+  localparam int WAIT_W = 16;
+  // Each holder of a turn ahead in the round-robin order takes at most WEIGHT_MAX grants,
+  // each followed by at most two masked cycles.
+  localparam int FAIR_BOUND = NUM_CH * (WEIGHT_MAX + 1) * 3;
+
+  // ---------------------------------------------------------------- reference eligibility
+  grant_t              prev_grant_q;  // grant visible in the previous cycle
+  int                  n_flight;
+  int                  n_bulk_flight;
+  logic   [NUM_CH-1:0] elig_ref;
+  logic   [NUM_CH-1:0] elig_ref_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_grant_q <= '0;
+      elig_ref_q   <= '0;
+    end else begin
+      prev_grant_q <= sched_seq_grant;
+      elig_ref_q   <= elig_ref;
+    end
+  end
+
+  always_comb begin
+    n_flight = int'(sched_seq_grant.valid) + int'(prev_grant_q.valid);
+    n_bulk_flight = int'(sched_seq_grant.valid
+                         && !regs_all_cfg[sched_seq_grant.chan].lat_class)
+                  + int'(prev_grant_q.valid && !regs_all_cfg[prev_grant_q.chan].lat_class);
+    for (int c = 0; c < NUM_CH; c++) begin
+      int   fl_c;
+      logic slot;
+      fl_c = int'(sched_seq_grant.valid && sched_seq_grant.chan == CH_W'(c))
+           + int'(prev_grant_q.valid && prev_grant_q.chan == CH_W'(c));
+      if (regs_all_cfg[c].lat_class) begin
+        slot = int'(lbuf_sched_slots.free_lat) - n_flight > 0;
+      end else if (lbuf_sched_head[c]) begin
+        slot = int'(lbuf_sched_slots.free_bulk) - n_flight > 0;
+      end else begin
+        slot = int'(lbuf_sched_slots.free_bulk) - n_flight > HEAD_RESERVE;
+      end
+      elig_ref[c] = seq_sched_pending[c] && !seq_sched_busy[c]
+                 && !(sched_seq_grant.valid && sched_seq_grant.chan == CH_W'(c))
+                 && (int'(lbuf_sched_held[c]) + fl_c < int'(regs_all_cfg[c].rd_credits))
+                 && (int'(rd_sched_room) - n_flight > 0)
+                 && slot;
+    end
+  end
+
+  // ---------------------------------------------------------------- grant rules
+  a_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_seq_grant.valid |-> elig_ref_q[sched_seq_grant.chan])
+  else $error("ut_sched: grant to a channel that was not eligible");
+
+  a_grant_not_masked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_d.valid |-> !(sched_seq_grant.valid && sched_seq_grant.chan == grant_d.chan)
+                      && !seq_sched_busy[grant_d.chan])
+  else $error("ut_sched: grant to a channel in the grant register or in stage 1");
+
+  a_win_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      win_1h
+  ) && (grant_d.valid == (win_1h != '0)) && (!grant_d.valid || win_1h[grant_d.chan]))
+  else $error("ut_sched: grant select not one-hot or not matching the grant");
+
+  a_grant_chan_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_seq_grant.valid |-> (int'(sched_seq_grant.chan) < NUM_CH))
+  else $error("ut_sched: granted channel out of range");
+
+  // ---------------------------------------------------------------- accounting
+  a_slots_lat_nonneg :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(lbuf_sched_slots.free_lat) >= n_flight)
+  else $error("ut_sched: more grants in flight than free landing slots");
+
+  a_slots_bulk_nonneg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(lbuf_sched_slots.free_bulk) >= n_bulk_flight)
+  else $error("ut_sched: more bulk grants in flight than free bulk slots");
+
+  a_room_nonneg :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(rd_sched_room) >= n_flight)
+  else $error("ut_sched: more grants in flight than read-engine room");
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
+    int fl_c;
+    assign fl_c = int'(sched_seq_grant.valid && sched_seq_grant.chan == CH_W'(c))
+                + int'(prev_grant_q.valid && prev_grant_q.chan == CH_W'(c));
+
+    a_credit_nonneg :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(lbuf_sched_held[c]) + fl_c <= int'(regs_all_cfg[c].rd_credits))
+    else $error("ut_sched: channel %0d holds more slots than its read credits", c);
+
+    // ---------------------------------------------------------------- fairness
+    logic              higher_elig;  // a channel of a higher class or level is eligible
+    logic [WAIT_W-1:0] wait_q;
+
+    always_comb begin
+      higher_elig = 1'b0;
+      if (!regs_all_cfg[c].lat_class) begin
+        for (int o = 0; o < NUM_CH; o++) begin
+          if (elig_ref[o] && (regs_all_cfg[o].lat_class
+                              || regs_all_cfg[o].prio > regs_all_cfg[c].prio)) begin
+            higher_elig = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q <= '0;
+      end else if (!elig_ref[c] || (grant_d.valid && grant_d.chan == CH_W'(c))) begin
+        wait_q <= '0;
+      end else if (!higher_elig && wait_q != '1) begin
+        wait_q <= wait_q + WAIT_W'(1);
+      end
+    end
+
+    a_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(wait_q) <= FAIR_BOUND)
+    else $error("ut_sched: channel %0d eligible for %0d cycles without a grant", c, wait_q);
+  end
+
+endmodule
+
+bind ut_sched ut_sched_chk u_sched_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .regs_all_cfg     (regs_all_cfg),
+    .seq_sched_pending(seq_sched_pending),
+    .seq_sched_busy   (seq_sched_busy),
+    .sched_seq_grant  (sched_seq_grant),
+    .lbuf_sched_slots (lbuf_sched_slots),
+    .lbuf_sched_head  (lbuf_sched_head),
+    .lbuf_sched_held  (lbuf_sched_held),
+    .rd_sched_room    (rd_sched_room),
+    .grant_d          (grant_d),
+    .win_1h           (win_1h)
+);

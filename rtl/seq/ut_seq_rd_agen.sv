@@ -1,0 +1,398 @@
+// ut_seq_rd_agen: read-side 3-D address generator of the transfer sequencer.
+// One context per channel in flops. Stage 1 (cycle G, the grant visible) reads the granted
+// channel's context and computes one burst: bytes = minimum of the bytes to the next 4 KB
+// boundary, to the next burst-limit boundary and to the row end; a keyhole (FIXED) burst
+// takes the word address and the minimum of the burst limit and the bytes left. Stage 2
+// (cycle G+1) drives seq_rd_valid/seq_rd_cmd from the stage-1 registers and updates the
+// context (visible in G+2). Grant to command: one cycle; no ready (the scheduler counted
+// the room). A grant that finds no context, or a draining channel, is dropped.
+module ut_seq_rd_agen
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // configuration and control
+    input logic [NUM_CH-1:0] regs_agen_lat_class,  // channel is latency class
+    input axi_attr_t [NUM_CH-1:0] regs_agen_attr,  // AXI attributes
+    input logic [BURST_LOG_W-1:0] regs_agen_burst_log2,  // read burst limit, log2 beats
+    input logic [NUM_CH-1:0] ctl_agen_drain,
+    input logic [NUM_CH-1:0] ctl_agen_halt,
+    input logic [NUM_CH-1:0] ctl_agen_ring_reset,
+    // context load from the acceptance logic
+    input logic [NUM_CH-1:0] acc_agen_load,  // accepted descriptor of c needs bursts
+    input logic acc_agen_load_null,  // it only carries a null burst
+    // Destination, tag and completion fields of the descriptor are not used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input desc_t acc_agen_load_desc,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [NUM_CH-1:0] agen_acc_ctx_valid,  // context of the channel in use
+    output logic [NUM_CH-1:0] agen_acc_pkt_open,  // a burst issued since pkt_last
+    // scheduler
+    input grant_t sched_seq_grant,
+    output logic [NUM_CH-1:0] agen_seq_s1_hold,  // the stage-1 registers hold c
+    // read burst commands
+    output logic seq_rd_valid,
+    output rd_cmd_t seq_rd_cmd
+);
+
+  // ---------------------------------------------------------------- constants
+  localparam int PAGE_W = 12;  // 4 KB boundary
+  localparam int PAGE_CNT_W = PAGE_W + 1;  // 1..4096 bytes to the boundary
+  localparam int BOFF_W = $clog2(BURST_BYTES);  // byte offset inside a burst
+  localparam int BEATS_LOG2 = $clog2(BURST_BEATS);
+  localparam int COUNT_W = 16;  // Y_COUNT, Z_COUNT
+  localparam int XLEN_W = 32;
+  localparam int STRIDE_W = 32;
+
+  localparam logic [PAGE_CNT_W-1:0] PAGE_BYTES = PAGE_CNT_W'(1) << PAGE_W;
+  localparam logic [ADDR_W-1:0] WORD_MASK = ~ADDR_W'(DATA_BYTES - 1);
+  localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
+
+  if (BURST_BYTES > (1 << PAGE_W) || (BURST_BYTES & (BURST_BYTES - 1)) != 0)
+  begin : g_chk_burst_bytes
+    $fatal(1, "ut_seq_rd_agen: a burst must be a power of two of at most 4 KB");
+  end
+  if (ADDR_W < STRIDE_W) begin : g_chk_addr_w
+    $fatal(1, "ut_seq_rd_agen: strides are sign-extended to ADDR_W, which must be >= 32");
+  end
+  if (BBYTES_W > PAGE_CNT_W) begin : g_chk_bbytes_w
+    $fatal(1, "ut_seq_rd_agen: burst byte count wider than the 4 KB distance");
+  end
+
+  // ---------------------------------------------------------------- types
+  // Context fields fixed for the whole descriptor (loaded at acceptance).
+  typedef struct packed {
+    logic                null_burst;  // only a null burst is due
+    logic                fixed;       // keyhole source: FIXED bursts, strides ignored
+    logic                eop;
+    logic [STRIDE_W-1:0] y_stride;    // signed
+    logic [STRIDE_W-1:0] z_stride;    // signed
+    logic [XLEN_W-1:0]   x_len;
+    logic [COUNT_W-1:0]  y_count;
+  } ctx_desc_t;
+
+  // Context fields the bursts walk (loaded at acceptance, updated in stage 2).
+  typedef struct packed {
+    logic [ADDR_W-1:0]  addr;         // next byte; the word address for a keyhole
+    logic [ADDR_W-1:0]  row_base;     // first byte of the current row
+    logic [ADDR_W-1:0]  plane_next;   // first byte of the next plane
+    logic [BYTES_W-1:0] row_left;     // bytes left in the row (keyhole: in the descriptor)
+    logic [COUNT_W-1:0] rows_left;    // rows of the plane from the current one on
+    logic [COUNT_W-1:0] planes_left;  // planes from the current one on
+  } ctx_walk_t;
+
+  // Stage-1 registers: the burst and the context operands of stage 2.
+  typedef struct packed {
+    logic [CH_W-1:0]     chan;
+    logic [ADDR_W-1:0]   addr;
+    logic [BBYTES_W-1:0] bytes;
+    logic                fixed;
+    logic                lat;
+    logic                pkt_first;
+    logic                pkt_last;
+    logic                desc_last;
+    logic                ctx_end;    // last burst of the context (or its null burst)
+    logic                row_end;    // the burst ends the row
+    logic                last_row;   // the row is the last of its plane
+    axi_attr_t           attr;
+    logic [STRIDE_W-1:0] y_stride;
+    logic [STRIDE_W-1:0] z_stride;
+    logic [XLEN_W-1:0]   x_len;
+    logic [COUNT_W-1:0]  y_count;
+    ctx_walk_t           walk;
+  } s1_t;
+
+  // ---------------------------------------------------------------- burst limit
+  // 2**min(max_rd_burst_log2, log2 BURST_BEATS) beats; registered from the configuration.
+  logic [BURST_LOG_W-1:0] lim_beats_log2;
+  logic [   BBYTES_W-1:0] lim_bytes_d;
+  logic [   BBYTES_W-1:0] lim_bytes_q;
+  logic [     BOFF_W-1:0] lim_mask_q;
+
+  always_comb begin
+    if (32'(regs_agen_burst_log2) > BEATS_LOG2) begin
+      lim_beats_log2 = BURST_LOG_W'(BEATS_LOG2);
+    end else begin
+      lim_beats_log2 = regs_agen_burst_log2;
+    end
+    lim_bytes_d = BBYTES_W'(DATA_BYTES) << lim_beats_log2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lim_bytes_q <= BBYTES_W'(BURST_BYTES);
+      lim_mask_q  <= BOFF_W'(BURST_BYTES - 1);
+    end else begin
+      lim_bytes_q <= lim_bytes_d;
+      lim_mask_q  <= BOFF_W'(lim_bytes_d - BBYTES_W'(1));
+    end
+  end
+
+  // ---------------------------------------------------------------- contexts
+  logic      [NUM_CH-1:0] ctx_valid_q;
+  logic      [NUM_CH-1:0] pkt_open_q;
+  ctx_desc_t [NUM_CH-1:0] ctx_desc_q;
+  ctx_walk_t [NUM_CH-1:0] ctx_walk_q;
+
+  ctx_desc_t              load_desc;
+  ctx_walk_t              load_walk;
+  logic      [NUM_CH-1:0] load_en;
+
+  logic                   s1_valid_q;
+  s1_t                    s1_q;
+  ctx_walk_t              s2_walk;
+  logic      [NUM_CH-1:0] s2_hit;  // stage 2 works on channel c
+  logic      [NUM_CH-1:0] s2_upd_en;  // update the walk fields of channel c
+  logic      [NUM_CH-1:0] s2_end;  // the context of c ends with this burst
+
+  // Load values. Non-keyhole: the first row starts at SRC_ADDR and the next plane at
+  // SRC_ADDR + SRC_Z_STRIDE (one add, from the fetcher's output flops). Keyhole: the word
+  // address, the whole descriptor as one row.
+  always_comb begin
+    load_desc.null_burst = acc_agen_load_null;
+    load_desc.fixed      = acc_agen_load_desc.src_keyhole;
+    load_desc.eop        = acc_agen_load_desc.eop;
+    load_desc.y_stride   = acc_agen_load_desc.src_y_stride;
+    load_desc.z_stride   = acc_agen_load_desc.src_z_stride;
+    load_desc.x_len      = acc_agen_load_desc.x_len;
+    load_desc.y_count    = acc_agen_load_desc.y_count;
+  end
+
+  always_comb begin
+    load_walk.row_base = acc_agen_load_desc.src_addr;
+    load_walk.plane_next = acc_agen_load_desc.src_addr +
+        ADDR_W'($signed(acc_agen_load_desc.src_z_stride));
+    if (acc_agen_load_desc.src_keyhole) begin
+      load_walk.addr        = acc_agen_load_desc.src_addr & WORD_MASK;
+      load_walk.row_left    = acc_agen_load_desc.bytes;
+      load_walk.rows_left   = COUNT_ONE;
+      load_walk.planes_left = COUNT_ONE;
+    end else begin
+      load_walk.addr        = acc_agen_load_desc.src_addr;
+      load_walk.row_left    = BYTES_W'(acc_agen_load_desc.x_len);
+      load_walk.rows_left   = acc_agen_load_desc.y_count;
+      load_walk.planes_left = acc_agen_load_desc.z_count;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      load_en[c]   = acc_agen_load[c];
+      s2_hit[c]    = s1_valid_q && (s1_q.chan == CH_W'(c));
+      s2_end[c]    = s2_hit[c] && s1_q.ctx_end;
+      s2_upd_en[c] = s2_hit[c] && !s1_q.ctx_end && !ctl_agen_drain[c];
+    end
+  end
+
+  // Valid and packet-open flags. A drain drops the context; the burst in stage 2 still
+  // goes out. The packet-open flag clears on a drain, at a ring reset, and in a halt once
+  // the channel is idle (the packer then closes the open packet).
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_ctx
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctx_valid_q[c] <= 1'b0;
+      end else if (ctl_agen_drain[c]) begin
+        ctx_valid_q[c] <= 1'b0;
+      end else if (load_en[c]) begin
+        ctx_valid_q[c] <= 1'b1;
+      end else if (s2_end[c]) begin
+        ctx_valid_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pkt_open_q[c] <= 1'b0;
+      end else if (ctl_agen_drain[c] || ctl_agen_ring_reset[c]) begin
+        pkt_open_q[c] <= 1'b0;
+      end else if (ctl_agen_halt[c] && !ctx_valid_q[c] && !s2_hit[c]) begin
+        pkt_open_q[c] <= 1'b0;
+      end else if (s2_hit[c]) begin
+        pkt_open_q[c] <= !s1_q.pkt_last;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load_en[c]) begin
+        ctx_desc_q[c] <= load_desc;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load_en[c]) begin
+        ctx_walk_q[c] <= load_walk;
+      end else if (s2_upd_en[c]) begin
+        ctx_walk_q[c] <= s2_walk;
+      end
+    end
+  end
+
+  assign agen_acc_ctx_valid = ctx_valid_q;
+  assign agen_acc_pkt_open  = pkt_open_q;
+
+  // ---------------------------------------------------------------- stage 1: burst length
+  ctx_desc_t                  g_desc;  // context of the granted channel
+  ctx_walk_t                  g_walk;
+  logic                       s1_take;
+  logic      [    BOFF_W-1:0] s1_off_burst;  // offset of addr inside the burst limit
+  logic      [  BBYTES_W-1:0] s1_to_burst;  // bytes to the next burst-limit boundary
+  logic      [PAGE_CNT_W-1:0] s1_to_page;  // bytes to the next 4 KB boundary
+  logic                       s1_page_first;  // the 4 KB boundary comes first
+  logic                       s1_row_in_page;  // the row ends at or before the 4 KB boundary
+  logic                       s1_row_in_bur;  // the row ends at or before the burst boundary
+  logic                       s1_row_fits;  // the row ends at or before both boundaries
+  logic                       s1_fix_fits;  // keyhole: the descriptor ends within a burst
+  logic      [  BBYTES_W-1:0] s1_incr_bytes;
+  logic      [  BBYTES_W-1:0] s1_fix_bytes;
+  logic                       s1_row_end;
+  logic                       s1_last_row;
+  logic                       s1_last_plane;
+  logic                       s1_desc_end;
+  s1_t                        s1_d;
+
+  assign g_desc = ctx_desc_q[sched_seq_grant.chan];
+  assign g_walk = ctx_walk_q[sched_seq_grant.chan];
+  assign s1_take = sched_seq_grant.valid && ctx_valid_q[sched_seq_grant.chan]
+                && !ctl_agen_drain[sched_seq_grant.chan];
+
+  // Distances to the boundaries, then the minimum of the three terms with the compares in
+  // parallel. The burst limit divides 4 KB, so the 4 KB term never wins for INCR bursts
+  // whose limit is set; it is kept as the specification states the rule.
+  always_comb begin
+    s1_off_burst = g_walk.addr[BOFF_W-1:0] & lim_mask_q;
+    s1_to_burst  = lim_bytes_q - BBYTES_W'(s1_off_burst);
+    s1_to_page   = PAGE_BYTES - PAGE_CNT_W'(g_walk.addr[PAGE_W-1:0]);
+  end
+
+  always_comb begin
+    s1_page_first  = (s1_to_page < PAGE_CNT_W'(s1_to_burst));
+    s1_row_in_page = (g_walk.row_left <= BYTES_W'(s1_to_page));
+    s1_row_in_bur  = (g_walk.row_left <= BYTES_W'(s1_to_burst));
+    s1_row_fits    = s1_row_in_page && s1_row_in_bur;
+    s1_fix_fits    = (g_walk.row_left <= BYTES_W'(lim_bytes_q));
+    if (s1_row_fits) begin
+      s1_incr_bytes = BBYTES_W'(g_walk.row_left);
+    end else if (s1_page_first) begin
+      s1_incr_bytes = BBYTES_W'(s1_to_page);
+    end else begin
+      s1_incr_bytes = s1_to_burst;
+    end
+    if (s1_fix_fits) begin
+      s1_fix_bytes = BBYTES_W'(g_walk.row_left);
+    end else begin
+      s1_fix_bytes = lim_bytes_q;
+    end
+  end
+
+  always_comb begin
+    s1_row_end    = g_desc.fixed ? s1_fix_fits : s1_row_fits;
+    s1_last_row   = (g_walk.rows_left == COUNT_ONE);
+    s1_last_plane = (g_walk.planes_left == COUNT_ONE);
+    s1_desc_end   = s1_row_end && s1_last_row && s1_last_plane;
+  end
+
+  // Stage-1 register contents. A null burst: 0 bytes, pkt_last, not desc_last.
+  always_comb begin
+    s1_d.chan      = sched_seq_grant.chan;
+    s1_d.addr      = g_walk.addr;
+    s1_d.fixed     = g_desc.fixed && !g_desc.null_burst;
+    s1_d.lat       = regs_agen_lat_class[sched_seq_grant.chan];
+    s1_d.attr      = regs_agen_attr[sched_seq_grant.chan];
+    s1_d.pkt_first = !pkt_open_q[sched_seq_grant.chan];
+    s1_d.row_end   = s1_row_end;
+    s1_d.last_row  = s1_last_row;
+    s1_d.y_stride  = g_desc.y_stride;
+    s1_d.z_stride  = g_desc.z_stride;
+    s1_d.x_len     = g_desc.x_len;
+    s1_d.y_count   = g_desc.y_count;
+    s1_d.walk      = g_walk;
+    if (g_desc.null_burst) begin
+      s1_d.bytes     = '0;
+      s1_d.pkt_last  = 1'b1;
+      s1_d.desc_last = 1'b0;
+      s1_d.ctx_end   = 1'b1;
+    end else begin
+      s1_d.bytes     = g_desc.fixed ? s1_fix_bytes : s1_incr_bytes;
+      s1_d.pkt_last  = g_desc.eop && s1_desc_end;
+      s1_d.desc_last = s1_desc_end;
+      s1_d.ctx_end   = s1_desc_end;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s1_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_take) begin
+      s1_q <= s1_d;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      agen_seq_s1_hold[c] = s2_hit[c];
+    end
+  end
+
+  // ---------------------------------------------------------------- stage 2: command
+  always_comb begin
+    seq_rd_valid         = s1_valid_q;
+    seq_rd_cmd.chan      = s1_q.chan;
+    seq_rd_cmd.addr      = s1_q.addr;
+    seq_rd_cmd.bytes     = s1_q.bytes;
+    seq_rd_cmd.fixed     = s1_q.fixed;
+    seq_rd_cmd.lat       = s1_q.lat;
+    seq_rd_cmd.pkt_first = s1_q.pkt_first;
+    seq_rd_cmd.pkt_last  = s1_q.pkt_last;
+    seq_rd_cmd.desc_last = s1_q.desc_last;
+    seq_rd_cmd.attr      = s1_q.attr;
+  end
+
+  // ---------------------------------------------------------------- stage 2: context update
+  // Three 48-bit adds in parallel (next byte, next row base, plane after next), then a mux.
+  logic [ ADDR_W-1:0] s2_addr_inc;
+  logic [ ADDR_W-1:0] s2_row_next;
+  logic [ ADDR_W-1:0] s2_plane_after;
+  logic [BYTES_W-1:0] s2_row_left_dec;
+  logic [COUNT_W-1:0] s2_rows_dec;
+  logic [COUNT_W-1:0] s2_planes_dec;
+
+  always_comb begin
+    s2_addr_inc     = s1_q.walk.addr + ADDR_W'(s1_q.bytes);
+    s2_row_next     = s1_q.walk.row_base + ADDR_W'($signed(s1_q.y_stride));
+    s2_plane_after  = s1_q.walk.plane_next + ADDR_W'($signed(s1_q.z_stride));
+    s2_row_left_dec = s1_q.walk.row_left - BYTES_W'(s1_q.bytes);
+    s2_rows_dec     = s1_q.walk.rows_left - COUNT_ONE;
+    s2_planes_dec   = s1_q.walk.planes_left - COUNT_ONE;
+  end
+
+  always_comb begin
+    s2_walk = s1_q.walk;
+    if (!s1_q.row_end) begin
+      // inside a row; a keyhole keeps its word address
+      s2_walk.addr     = s1_q.fixed ? s1_q.walk.addr : s2_addr_inc;
+      s2_walk.row_left = s2_row_left_dec;
+    end else if (!s1_q.last_row) begin
+      // next row of the plane
+      s2_walk.addr      = s2_row_next;
+      s2_walk.row_base  = s2_row_next;
+      s2_walk.row_left  = BYTES_W'(s1_q.x_len);
+      s2_walk.rows_left = s2_rows_dec;
+    end else begin
+      // first row of the next plane
+      s2_walk.addr        = s1_q.walk.plane_next;
+      s2_walk.row_base    = s1_q.walk.plane_next;
+      s2_walk.plane_next  = s2_plane_after;
+      s2_walk.row_left    = BYTES_W'(s1_q.x_len);
+      s2_walk.rows_left   = s1_q.y_count;
+      s2_walk.planes_left = s2_planes_dec;
+    end
+  end
+
+endmodule
