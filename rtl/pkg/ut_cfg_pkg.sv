@@ -6,43 +6,43 @@
 package ut_cfg_pkg;
 
 `ifdef UT_CFG_LINK_BRINGUP
-  localparam string CFG_NAME         = "link-bringup";
-  localparam int    NUM_CH           = 2;    // channels
-  localparam int    DATA_W           = 64;   // data port width, bits
-  localparam int    STREAM_W         = 64;   // egress and ingress stream width, bits
-  localparam int    ADDR_W           = 32;   // memory address width, bits
-  localparam int    DESC_PORT_W      = 64;   // descriptor port data width, bits
-  localparam int    RD_BURSTS        = 4;    // read bursts in flight
-  localparam int    WR_BURSTS        = 2;    // write bursts in flight
-  localparam int    BURST_BEATS      = 4;    // beats per burst = landing slot size
-  localparam int    LBUF_BYTES       = 512;  // landing buffer size
-  localparam int    WBUF_BYTES       = 256;  // write buffer size
-  localparam int    PREFETCH         = 2;    // descriptor prefetch entries per channel
-  localparam int    FETCH_INFLIGHT   = 2;    // descriptor fetches in flight
-  localparam int    CPL_DEPTH        = 4;    // completion queue depth per channel
-  localparam int    LAT_SLOTS        = 1;    // landing slots reserved for the latency class
+  localparam string CFG_NAME = "link-bringup";
+  localparam int NUM_CH = 2;  // channels
+  localparam int DATA_W = 64;  // data port width, bits
+  localparam int STREAM_W = 64;  // egress and ingress stream width, bits
+  localparam int ADDR_W = 32;  // memory address width, bits
+  localparam int DESC_PORT_W = 64;  // descriptor port data width, bits
+  localparam int RD_BURSTS = 4;  // read bursts in flight
+  localparam int WR_BURSTS = 2;  // write bursts in flight
+  localparam int BURST_BEATS = 4;  // beats per burst = landing slot size
+  localparam int LBUF_BYTES = 512;  // landing buffer size
+  localparam int WBUF_BYTES = 256;  // write buffer size
+  localparam int PREFETCH = 2;  // descriptor prefetch entries per channel
+  localparam int FETCH_INFLIGHT = 2;  // descriptor fetches in flight
+  localparam int CPL_DEPTH = 4;  // completion queue depth per channel
+  localparam int LAT_SLOTS = 1;  // landing slots reserved for the latency class
 `else
-  localparam string CFG_NAME         = "chiplet-io";
-  localparam int    NUM_CH           = 16;
-  localparam int    DATA_W           = 512;
-  localparam int    STREAM_W         = 512;
-  localparam int    ADDR_W           = 48;
-  localparam int    DESC_PORT_W      = 128;
-  localparam int    RD_BURSTS        = 32;
-  localparam int    WR_BURSTS        = 16;
-  localparam int    BURST_BEATS      = 8;
-  localparam int    LBUF_BYTES       = 16384;
-  localparam int    WBUF_BYTES       = 8192;
-  localparam int    PREFETCH         = 4;
-  localparam int    FETCH_INFLIGHT   = 8;
-  localparam int    CPL_DEPTH        = 8;
-  localparam int    LAT_SLOTS        = 2;
+  localparam string CFG_NAME = "chiplet-io";
+  localparam int NUM_CH = 16;
+  localparam int DATA_W = 512;
+  localparam int STREAM_W = 512;
+  localparam int ADDR_W = 48;
+  localparam int DESC_PORT_W = 128;
+  localparam int RD_BURSTS = 32;
+  localparam int WR_BURSTS = 16;
+  localparam int BURST_BEATS = 8;
+  localparam int LBUF_BYTES = 16384;
+  localparam int WBUF_BYTES = 8192;
+  localparam int PREFETCH = 4;
+  localparam int FETCH_INFLIGHT = 8;
+  localparam int CPL_DEPTH = 8;
+  localparam int LAT_SLOTS = 2;
 `endif
 
   // Bulk slots the egress and copy consumers keep for the head of their order
   // (deadlock freedom, specification: landing-slot reservation).
-  localparam int    HEAD_RESERVE     = 1;
+  localparam int HEAD_RESERVE = 1;
   // Landing buffer SRAM banks (beats interleaved across banks).
-  localparam int    LBUF_BANKS       = 4;
+  localparam int LBUF_BANKS = 4;
 
 endpackage

@@ -6,44 +6,44 @@ package ut_pkg;
   import ut_cfg_pkg::*;
 
   // ---------------------------------------------------------------- widths
-  localparam int CH_W        = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-  localparam int AXI_ID_W    = 6;
-  localparam int DATA_BYTES  = DATA_W / 8;
-  localparam int LANE_W      = $clog2(DATA_BYTES);           // byte lane index
-  localparam int CNT_W       = $clog2(DATA_BYTES + 1);       // byte count of one beat
+  localparam int CH_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam int AXI_ID_W = 6;
+  localparam int DATA_BYTES = DATA_W / 8;
+  localparam int LANE_W = $clog2(DATA_BYTES);  // byte lane index
+  localparam int CNT_W = $clog2(DATA_BYTES + 1);  // byte count of one beat
   localparam int BURST_BYTES = BURST_BEATS * DATA_BYTES;
-  localparam int BEAT_W      = (BURST_BEATS > 1) ? $clog2(BURST_BEATS) : 1;
-  localparam int BBYTES_W    = $clog2(BURST_BYTES + 1);      // byte count of one burst
-  localparam int LBUF_SLOTS  = LBUF_BYTES / BURST_BYTES;
-  localparam int SLOT_W      = $clog2(LBUF_SLOTS);
-  localparam int LBUF_WORDS  = LBUF_SLOTS * BURST_BEATS;
-  localparam int WBUF_SLOTS  = WBUF_BYTES / BURST_BYTES;
-  localparam int WSLOT_W     = $clog2(WBUF_SLOTS);
-  localparam int IDX_W       = 16;                           // descriptor ring index
-  localparam int PIDX_W      = IDX_W + 1;                    // cumulative ring count
-  localparam int RING_LOG_W  = 5;                            // log2 of ring entries, 0..16
-  localparam int BYTES_W     = 48;                           // bytes of one descriptor
-  localparam int ERR_W       = 4;
-  localparam int DEND_W      = $clog2(PREFETCH + 1);         // descriptors ending in a beat
-  localparam int DESC_BYTES  = 64;
-  localparam int DESC_BEATS  = DESC_BYTES * 8 / DESC_PORT_W; // descriptor port beats
+  localparam int BEAT_W = (BURST_BEATS > 1) ? $clog2(BURST_BEATS) : 1;
+  localparam int BBYTES_W = $clog2(BURST_BYTES + 1);  // byte count of one burst
+  localparam int LBUF_SLOTS = LBUF_BYTES / BURST_BYTES;
+  localparam int SLOT_W = $clog2(LBUF_SLOTS);
+  localparam int LBUF_WORDS = LBUF_SLOTS * BURST_BEATS;
+  localparam int WBUF_SLOTS = WBUF_BYTES / BURST_BYTES;
+  localparam int WSLOT_W = $clog2(WBUF_SLOTS);
+  localparam int IDX_W = 16;  // descriptor ring index
+  localparam int PIDX_W = IDX_W + 1;  // cumulative ring count
+  localparam int RING_LOG_W = 5;  // log2 of ring entries, 0..16
+  localparam int BYTES_W = 48;  // bytes of one descriptor
+  localparam int ERR_W = 4;
+  localparam int DEND_W = $clog2(PREFETCH + 1);  // descriptors ending in a beat
+  localparam int DESC_BYTES = 64;
+  localparam int DESC_BEATS = DESC_BYTES * 8 / DESC_PORT_W;  // descriptor port beats
   localparam int CPL_REC_BYTES = 16;
   localparam int CPL_REC_BEATS = CPL_REC_BYTES * 8 / DESC_PORT_W;
   localparam int DESC_STRB_W = DESC_PORT_W / 8;
-  localparam int APB_ADDR_W  = 16;
-  localparam int BURST_LOG_W = 2;                            // log2 of a burst length limit
-  localparam int TIMER_W     = 16;
-  localparam int CREDIT_W    = SLOT_W + 1;
+  localparam int APB_ADDR_W = 16;
+  localparam int BURST_LOG_W = 2;  // log2 of a burst length limit
+  localparam int TIMER_W = 16;
+  localparam int CREDIT_W = SLOT_W + 1;
 
   // ---------------------------------------------------------------- AXI encodings
-  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
   localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
-  localparam logic [1:0] AXI_BURST_INCR  = 2'b01;
-  localparam logic [2:0] AXI_SIZE_DATA   = 3'($clog2(DATA_BYTES));
-  localparam logic [2:0] AXI_SIZE_DESC   = 3'($clog2(DESC_STRB_W));
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [2:0] AXI_SIZE_DATA = 3'($clog2(DATA_BYTES));
+  localparam logic [2:0] AXI_SIZE_DESC = 3'($clog2(DESC_STRB_W));
 
   // ---------------------------------------------------------------- enums
   typedef enum logic [ERR_W-1:0] {
@@ -95,9 +95,9 @@ package ut_pkg;
   } axi_r_t;
 
   typedef struct packed {
-    logic [DATA_W-1:0]   data;
+    logic [DATA_W-1:0]     data;
     logic [DATA_BYTES-1:0] strb;
-    logic                last;
+    logic                  last;
   } axi_w_t;
 
   typedef struct packed {
@@ -129,16 +129,16 @@ package ut_pkg;
   // ---------------------------------------------------------------- memory formats
   // Descriptor as it lies in memory: 64 bytes, little-endian, word 0 in bits 127:0.
   typedef struct packed {
-    logic [127:0] rsvd_w3;          // word 3: reserved for the next release, written zero
-    logic [31:0]  dst_z_stride;     // word 2
+    logic [127:0] rsvd_w3;       // word 3: reserved for the next release, written zero
+    logic [31:0]  dst_z_stride;  // word 2
     logic [31:0]  dst_y_stride;
     logic [15:0]  rsvd_w2;
     logic [47:0]  dst_addr;
-    logic [31:0]  src_z_stride;     // word 1
+    logic [31:0]  src_z_stride;  // word 1
     logic [31:0]  src_y_stride;
     logic [15:0]  rsvd_w1;
     logic [47:0]  src_addr;
-    logic [31:0]  user_tag;         // word 0
+    logic [31:0]  user_tag;      // word 0
     logic [15:0]  z_count;
     logic [15:0]  y_count;
     logic [31:0]  x_len;
@@ -157,13 +157,13 @@ package ut_pkg;
 
   // Completion record as it lies in memory: 16 bytes.
   typedef struct packed {
-    logic [31:0]      user_tag;
-    logic [15:0]      rsvd_b;
-    logic [IDX_W-1:0] desc_index;
-    logic [9:0]       rsvd_a;
-    logic [ERR_W-1:0] err;
-    logic             eop;
-    logic             phase;
+    logic [31:0]        user_tag;
+    logic [15:0]        rsvd_b;
+    logic [IDX_W-1:0]   desc_index;
+    logic [9:0]         rsvd_a;
+    logic [ERR_W-1:0]   err;
+    logic               eop;
+    logic               phase;
     logic [BYTES_W-1:0] bytes;
   } cpl_rec_raw_t;
 
@@ -194,12 +194,12 @@ package ut_pkg;
 
   // Global configuration from the register bank.
   typedef struct packed {
-    logic [TIMER_W-1:0]     poll_interval;   // cycles x 16; 0 = poll timer off
-    logic [TIMER_W-1:0]     chain_timeout;   // cycles x 16; 0 = timeout off
-    logic [3:0]             batch_size;      // records per batch, 1..8; 0 and 1 = off
-    logic [TIMER_W-1:0]     batch_timeout;   // cycles
-    logic [BURST_LOG_W-1:0] max_rd_burst_log2; // read burst limit 2**n beats (clamped)
-    logic [BURST_LOG_W-1:0] max_wr_burst_log2; // write burst limit 2**n beats (clamped)
+    logic [TIMER_W-1:0]     poll_interval;      // cycles x 16; 0 = poll timer off
+    logic [TIMER_W-1:0]     chain_timeout;      // cycles x 16; 0 = timeout off
+    logic [3:0]             batch_size;         // records per batch, 1..8; 0 and 1 = off
+    logic [TIMER_W-1:0]     batch_timeout;      // cycles
+    logic [BURST_LOG_W-1:0] max_rd_burst_log2;  // read burst limit 2**n beats (clamped)
+    logic [BURST_LOG_W-1:0] max_wr_burst_log2;  // write burst limit 2**n beats (clamped)
   } glb_cfg_t;
 
   // Doorbell: the cumulative producer index written by software, in the core domain.
@@ -218,10 +218,10 @@ package ut_pkg;
 
   // Per-channel commands from the channel controller to every unit.
   typedef struct packed {
-    logic accept;     // new descriptors may be accepted (RUNNING)
-    logic halt;       // HALTING or ERROR: finish accepted work, close an open packet
-    logic drain;      // DRAINING or ABORTING: discard, no records
-    logic ring_reset; // pulse at the end of an abort: reset the channel's ring state
+    logic accept;      // new descriptors may be accepted (RUNNING)
+    logic halt;        // HALTING or ERROR: finish accepted work, close an open packet
+    logic drain;       // DRAINING or ABORTING: discard, no records
+    logic ring_reset;  // pulse at the end of an abort: reset the channel's ring state
   } chan_cmd_t;
 
   // Error event (first failing descriptor log, error-halt).
@@ -236,8 +236,8 @@ package ut_pkg;
   // access (zero length, range, format, chain timeout or length); ERR_OK otherwise.
   typedef struct packed {
     logic [CH_W-1:0]    chan;
-    logic [IDX_W-1:0]   index;        // ring index
-    logic               phase;        // lap parity, echoed in the completion record
+    logic [IDX_W-1:0]   index;         // ring index
+    logic               phase;         // lap parity, echoed in the completion record
     logic               sop;
     logic               eop;
     logic               irq;
@@ -248,12 +248,12 @@ package ut_pkg;
     logic [15:0]        z_count;
     logic [31:0]        user_tag;
     logic [ADDR_W-1:0]  src_addr;
-    logic [31:0]        src_y_stride; // signed
-    logic [31:0]        src_z_stride; // signed
+    logic [31:0]        src_y_stride;  // signed
+    logic [31:0]        src_z_stride;  // signed
     logic [ADDR_W-1:0]  dst_addr;
-    logic [31:0]        dst_y_stride; // signed
-    logic [31:0]        dst_z_stride; // signed
-    logic [BYTES_W-1:0] bytes;        // x_len * y_count * z_count
+    logic [31:0]        dst_y_stride;  // signed
+    logic [31:0]        dst_z_stride;  // signed
+    logic [BYTES_W-1:0] bytes;         // x_len * y_count * z_count
     err_e               err;
   } desc_t;
 
@@ -265,8 +265,8 @@ package ut_pkg;
 
   // Landing-slot status for the scheduler, registered in the landing buffer.
   typedef struct packed {
-    logic [SLOT_W:0] free_bulk;   // free slots a bulk burst may take
-    logic [SLOT_W:0] free_lat;    // free slots a latency-class burst may take
+    logic [SLOT_W:0] free_bulk;  // free slots a bulk burst may take
+    logic [SLOT_W:0] free_lat;   // free slots a latency-class burst may take
   } slot_status_t;
 
   // ---------------------------------------------------------------- read side
@@ -274,13 +274,13 @@ package ut_pkg;
   // is ready at once and only carries the packet end of an early-error EOP descriptor.
   typedef struct packed {
     logic [CH_W-1:0]     chan;
-    logic [ADDR_W-1:0]   addr;        // address of the first byte
-    logic [BBYTES_W-1:0] bytes;       // bytes of the burst, 0..BURST_BYTES
-    logic                fixed;       // keyhole: FIXED at the word address, lane-0 packing
-    logic                lat;         // latency class
-    logic                pkt_first;   // first burst of a packet (SOP descriptor)
-    logic                pkt_last;    // last burst of a packet (EOP descriptor)
-    logic                desc_last;   // last burst of its descriptor
+    logic [ADDR_W-1:0]   addr;       // address of the first byte
+    logic [BBYTES_W-1:0] bytes;      // bytes of the burst, 0..BURST_BYTES
+    logic                fixed;      // keyhole: FIXED at the word address, lane-0 packing
+    logic                lat;        // latency class
+    logic                pkt_first;  // first burst of a packet (SOP descriptor)
+    logic                pkt_last;   // last burst of a packet (EOP descriptor)
+    logic                desc_last;  // last burst of its descriptor
     axi_attr_t           attr;
   } rd_cmd_t;
 
@@ -299,8 +299,8 @@ package ut_pkg;
 
   // Head slot of one channel's in-order list, as a consumer sees it.
   typedef struct packed {
-    logic              present;       // the list holds at least one slot
-    logic              ready;         // the head slot's last beat is in the array
+    logic              present;  // the list holds at least one slot
+    logic              ready;    // the head slot's last beat is in the array
     logic [SLOT_W-1:0] slot;
     slot_meta_t        meta;
   } slot_head_t;
@@ -315,7 +315,7 @@ package ut_pkg;
 
   // One R beat passed from the read engine to the landing buffer.
   typedef struct packed {
-    logic [CH_W-1:0]   chan;          // from RID
+    logic [CH_W-1:0]   chan;  // from RID
     logic [DATA_W-1:0] data;
     logic [1:0]        resp;
     logic              last;
@@ -330,12 +330,12 @@ package ut_pkg;
   // ---------------------------------------------------------------- packed stream
   // Lane-0 packed beat between the packers and the egress port or the write side.
   typedef struct packed {
-    logic [DATA_W-1:0]                data;
-    logic [CNT_W-1:0]                 count;     // valid bytes in lanes 0..count-1
-    logic                             last;      // end of packet (TLAST)
-    logic [CH_W-1:0]                  chan;
-    logic [DEND_W-1:0]                desc_ends; // descriptors of chan that end here
-    logic [PREFETCH-1:0][ERR_W-1:0]   desc_errs; // their codes, oldest in index 0
+    logic [DATA_W-1:0]              data;
+    logic [CNT_W-1:0]               count;      // valid bytes in lanes 0..count-1
+    logic                           last;       // end of packet (TLAST)
+    logic [CH_W-1:0]                chan;
+    logic [DEND_W-1:0]              desc_ends;  // descriptors of chan that end here
+    logic [PREFETCH-1:0][ERR_W-1:0] desc_errs;  // their codes, oldest in index 0
   } pkt_beat_t;
 
   // ---------------------------------------------------------------- write side
@@ -364,8 +364,8 @@ package ut_pkg;
 
   // Egress response: the sink accepted the beat in which count descriptors of chan ended.
   typedef struct packed {
-    logic [CH_W-1:0]              chan;
-    logic [DEND_W-1:0]            count;
+    logic [CH_W-1:0]                chan;
+    logic [DEND_W-1:0]              count;
     logic [PREFETCH-1:0][ERR_W-1:0] errs;
   } egr_rsp_t;
 

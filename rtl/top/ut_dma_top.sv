@@ -8,124 +8,124 @@ module ut_dma_top
   import ut_cfg_pkg::*;
   import ut_pkg::*;
 (
-  // ---------------------------------------------------------------- clocks and resets
-  input  logic                     clk,           // core clock
-  input  logic                     rst_n,         // core reset, active low, asynchronous
-  input  logic                     pclk,          // APB clock
-  input  logic                     presetn,       // APB reset, active low, asynchronous
-  // ---------------------------------------------------------------- APB4 slave
-  input  logic                     psel,
-  input  logic                     penable,
-  input  logic [APB_ADDR_W-1:0]    paddr,
-  input  logic                     pwrite,
-  input  logic [31:0]              pwdata,
-  input  logic [3:0]               pstrb,
-  input  logic [2:0]               pprot,
-  output logic [31:0]              prdata,
-  output logic                     pready,
-  output logic                     pslverr,
-  // ---------------------------------------------------------------- AXI4 descriptor port
-  // write address
-  output logic [AXI_ID_W-1:0]      d_awid,
-  output logic [ADDR_W-1:0]        d_awaddr,
-  output logic [7:0]               d_awlen,
-  output logic [2:0]               d_awsize,
-  output logic [1:0]               d_awburst,
-  output logic                     d_awlock,
-  output logic [3:0]               d_awcache,
-  output logic [2:0]               d_awprot,
-  output logic [3:0]               d_awqos,
-  output logic                     d_awvalid,
-  input  logic                     d_awready,
-  // write data
-  output logic [DESC_PORT_W-1:0]   d_wdata,
-  output logic [DESC_STRB_W-1:0]   d_wstrb,
-  output logic                     d_wlast,
-  output logic                     d_wvalid,
-  input  logic                     d_wready,
-  // write response
-  input  logic [AXI_ID_W-1:0]      d_bid,
-  input  logic [1:0]               d_bresp,
-  input  logic                     d_bvalid,
-  output logic                     d_bready,
-  // read address
-  output logic [AXI_ID_W-1:0]      d_arid,
-  output logic [ADDR_W-1:0]        d_araddr,
-  output logic [7:0]               d_arlen,
-  output logic [2:0]               d_arsize,
-  output logic [1:0]               d_arburst,
-  output logic                     d_arlock,
-  output logic [3:0]               d_arcache,
-  output logic [2:0]               d_arprot,
-  output logic [3:0]               d_arqos,
-  output logic                     d_arvalid,
-  input  logic                     d_arready,
-  // read data
-  input  logic [AXI_ID_W-1:0]      d_rid,
-  input  logic [DESC_PORT_W-1:0]   d_rdata,
-  input  logic [1:0]               d_rresp,
-  input  logic                     d_rlast,
-  input  logic                     d_rvalid,
-  output logic                     d_rready,
-  // ---------------------------------------------------------------- AXI4 data port
-  // write address
-  output logic [AXI_ID_W-1:0]      m_awid,
-  output logic [ADDR_W-1:0]        m_awaddr,
-  output logic [7:0]               m_awlen,
-  output logic [2:0]               m_awsize,
-  output logic [1:0]               m_awburst,
-  output logic                     m_awlock,
-  output logic [3:0]               m_awcache,
-  output logic [2:0]               m_awprot,
-  output logic [3:0]               m_awqos,
-  output logic                     m_awvalid,
-  input  logic                     m_awready,
-  // write data
-  output logic [DATA_W-1:0]        m_wdata,
-  output logic [DATA_BYTES-1:0]    m_wstrb,
-  output logic                     m_wlast,
-  output logic                     m_wvalid,
-  input  logic                     m_wready,
-  // write response
-  input  logic [AXI_ID_W-1:0]      m_bid,
-  input  logic [1:0]               m_bresp,
-  input  logic                     m_bvalid,
-  output logic                     m_bready,
-  // read address
-  output logic [AXI_ID_W-1:0]      m_arid,
-  output logic [ADDR_W-1:0]        m_araddr,
-  output logic [7:0]               m_arlen,
-  output logic [2:0]               m_arsize,
-  output logic [1:0]               m_arburst,
-  output logic                     m_arlock,
-  output logic [3:0]               m_arcache,
-  output logic [2:0]               m_arprot,
-  output logic [3:0]               m_arqos,
-  output logic                     m_arvalid,
-  input  logic                     m_arready,
-  // read data
-  input  logic [AXI_ID_W-1:0]      m_rid,
-  input  logic [DATA_W-1:0]        m_rdata,
-  input  logic [1:0]               m_rresp,
-  input  logic                     m_rlast,
-  input  logic                     m_rvalid,
-  output logic                     m_rready,
-  // ---------------------------------------------------------------- egress AXI4-Stream
-  output logic [STREAM_W-1:0]      eg_tdata,
-  output logic [STREAM_W/8-1:0]    eg_tkeep,
-  output logic                     eg_tlast,
-  output logic [CH_W-1:0]          eg_tid,        // channel
-  output logic                     eg_tvalid,
-  input  logic                     eg_tready,
-  // ---------------------------------------------------------------- ingress AXI4-Stream
-  input  logic [STREAM_W-1:0]      in_tdata,
-  input  logic [STREAM_W/8-1:0]    in_tkeep,
-  input  logic                     in_tlast,
-  input  logic [3:0]               in_tdest,      // channel
-  input  logic                     in_tvalid,
-  output logic                     in_tready,
-  // ---------------------------------------------------------------- interrupt
-  output logic                     irq            // level, OR of enabled status bits
+    // ---------------------------------------------------------------- clocks and resets
+    input  logic                   clk,        // core clock
+    input  logic                   rst_n,      // core reset, active low, asynchronous
+    input  logic                   pclk,       // APB clock
+    input  logic                   presetn,    // APB reset, active low, asynchronous
+    // ---------------------------------------------------------------- APB4 slave
+    input  logic                   psel,
+    input  logic                   penable,
+    input  logic [ APB_ADDR_W-1:0] paddr,
+    input  logic                   pwrite,
+    input  logic [           31:0] pwdata,
+    input  logic [            3:0] pstrb,
+    input  logic [            2:0] pprot,
+    output logic [           31:0] prdata,
+    output logic                   pready,
+    output logic                   pslverr,
+    // ---------------------------------------------------------------- AXI4 descriptor port
+    // write address
+    output logic [   AXI_ID_W-1:0] d_awid,
+    output logic [     ADDR_W-1:0] d_awaddr,
+    output logic [            7:0] d_awlen,
+    output logic [            2:0] d_awsize,
+    output logic [            1:0] d_awburst,
+    output logic                   d_awlock,
+    output logic [            3:0] d_awcache,
+    output logic [            2:0] d_awprot,
+    output logic [            3:0] d_awqos,
+    output logic                   d_awvalid,
+    input  logic                   d_awready,
+    // write data
+    output logic [DESC_PORT_W-1:0] d_wdata,
+    output logic [DESC_STRB_W-1:0] d_wstrb,
+    output logic                   d_wlast,
+    output logic                   d_wvalid,
+    input  logic                   d_wready,
+    // write response
+    input  logic [   AXI_ID_W-1:0] d_bid,
+    input  logic [            1:0] d_bresp,
+    input  logic                   d_bvalid,
+    output logic                   d_bready,
+    // read address
+    output logic [   AXI_ID_W-1:0] d_arid,
+    output logic [     ADDR_W-1:0] d_araddr,
+    output logic [            7:0] d_arlen,
+    output logic [            2:0] d_arsize,
+    output logic [            1:0] d_arburst,
+    output logic                   d_arlock,
+    output logic [            3:0] d_arcache,
+    output logic [            2:0] d_arprot,
+    output logic [            3:0] d_arqos,
+    output logic                   d_arvalid,
+    input  logic                   d_arready,
+    // read data
+    input  logic [   AXI_ID_W-1:0] d_rid,
+    input  logic [DESC_PORT_W-1:0] d_rdata,
+    input  logic [            1:0] d_rresp,
+    input  logic                   d_rlast,
+    input  logic                   d_rvalid,
+    output logic                   d_rready,
+    // ---------------------------------------------------------------- AXI4 data port
+    // write address
+    output logic [   AXI_ID_W-1:0] m_awid,
+    output logic [     ADDR_W-1:0] m_awaddr,
+    output logic [            7:0] m_awlen,
+    output logic [            2:0] m_awsize,
+    output logic [            1:0] m_awburst,
+    output logic                   m_awlock,
+    output logic [            3:0] m_awcache,
+    output logic [            2:0] m_awprot,
+    output logic [            3:0] m_awqos,
+    output logic                   m_awvalid,
+    input  logic                   m_awready,
+    // write data
+    output logic [     DATA_W-1:0] m_wdata,
+    output logic [ DATA_BYTES-1:0] m_wstrb,
+    output logic                   m_wlast,
+    output logic                   m_wvalid,
+    input  logic                   m_wready,
+    // write response
+    input  logic [   AXI_ID_W-1:0] m_bid,
+    input  logic [            1:0] m_bresp,
+    input  logic                   m_bvalid,
+    output logic                   m_bready,
+    // read address
+    output logic [   AXI_ID_W-1:0] m_arid,
+    output logic [     ADDR_W-1:0] m_araddr,
+    output logic [            7:0] m_arlen,
+    output logic [            2:0] m_arsize,
+    output logic [            1:0] m_arburst,
+    output logic                   m_arlock,
+    output logic [            3:0] m_arcache,
+    output logic [            2:0] m_arprot,
+    output logic [            3:0] m_arqos,
+    output logic                   m_arvalid,
+    input  logic                   m_arready,
+    // read data
+    input  logic [   AXI_ID_W-1:0] m_rid,
+    input  logic [     DATA_W-1:0] m_rdata,
+    input  logic [            1:0] m_rresp,
+    input  logic                   m_rlast,
+    input  logic                   m_rvalid,
+    output logic                   m_rready,
+    // ---------------------------------------------------------------- egress AXI4-Stream
+    output logic [   STREAM_W-1:0] eg_tdata,
+    output logic [ STREAM_W/8-1:0] eg_tkeep,
+    output logic                   eg_tlast,
+    output logic [       CH_W-1:0] eg_tid,     // channel
+    output logic                   eg_tvalid,
+    input  logic                   eg_tready,
+    // ---------------------------------------------------------------- ingress AXI4-Stream
+    input  logic [   STREAM_W-1:0] in_tdata,
+    input  logic [ STREAM_W/8-1:0] in_tkeep,
+    input  logic                   in_tlast,
+    input  logic [            3:0] in_tdest,   // channel
+    input  logic                   in_tvalid,
+    output logic                   in_tready,
+    // ---------------------------------------------------------------- interrupt
+    output logic                   irq         // level, OR of enabled status bits
 );
 
   // ---------------------------------------------------------------- elaboration checks
@@ -169,367 +169,367 @@ module ut_dma_top
   logic apb_rst_n;
 
   ut_reset_sync u_core_rst_sync (
-    .clk       (clk),
-    .rst_n_in  (rst_n),
-    .rst_n_out (core_rst_n)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(core_rst_n)
   );
 
   ut_reset_sync u_apb_rst_sync (
-    .clk       (pclk),
-    .rst_n_in  (presetn),
-    .rst_n_out (apb_rst_n)
+      .clk      (pclk),
+      .rst_n_in (presetn),
+      .rst_n_out(apb_rst_n)
   );
 
   // ---------------------------------------------------------------- inter-unit signals
   // configuration and control
-  chan_cfg_t [NUM_CH-1:0]          regs_all_cfg;
-  glb_cfg_t                        regs_all_glb;
-  logic                            regs_fetch_db_valid;
-  doorbell_t                       regs_fetch_db;
-  chan_req_t [NUM_CH-1:0]          regs_ctl_req;
-  chan_state_e [NUM_CH-1:0]        ctl_regs_state;
-  logic [NUM_CH-1:0]               ctl_regs_stopped;
-  logic [NUM_CH-1:0]               ctl_regs_busy;
-  logic [NUM_CH-1:0]               ctl_regs_err_entry;
-  chan_cmd_t [NUM_CH-1:0]          ctl_all_cmd;
+  chan_cfg_t    [  NUM_CH-1:0]               regs_all_cfg;
+  glb_cfg_t                                  regs_all_glb;
+  logic                                      regs_fetch_db_valid;
+  doorbell_t                                 regs_fetch_db;
+  chan_req_t    [  NUM_CH-1:0]               regs_ctl_req;
+  chan_state_e  [  NUM_CH-1:0]               ctl_regs_state;
+  logic         [  NUM_CH-1:0]               ctl_regs_stopped;
+  logic         [  NUM_CH-1:0]               ctl_regs_busy;
+  logic         [  NUM_CH-1:0]               ctl_regs_err_entry;
+  chan_cmd_t    [  NUM_CH-1:0]               ctl_all_cmd;
   // status and events
-  logic [NUM_CH-1:0][PIDX_W-1:0]   fetch_regs_fetch_idx;
-  logic [NUM_CH-1:0]               fetch_regs_own_miss;
-  logic [NUM_CH-1:0]               fetch_regs_chain_stall;
-  logic                            fetch_all_err_valid;
-  err_event_t                      fetch_all_err;
-  logic [NUM_CH-1:0][PIDX_W-1:0]   cpl_regs_cpl_idx;
-  logic                            cpl_all_err_valid;
-  err_event_t                      cpl_all_err;
-  logic                            cpl_regs_rec_valid;
-  cpl_event_t                      cpl_regs_rec;
-  logic [NUM_CH-1:0]               cpl_regs_irq_set;
-  logic [1:0]                      cpl_regs_gerr_set;
-  logic [NUM_CH-1:0]               ingr_regs_drop;
+  logic         [  NUM_CH-1:0][  PIDX_W-1:0] fetch_regs_fetch_idx;
+  logic         [  NUM_CH-1:0]               fetch_regs_own_miss;
+  logic         [  NUM_CH-1:0]               fetch_regs_chain_stall;
+  logic                                      fetch_all_err_valid;
+  err_event_t                                fetch_all_err;
+  logic         [  NUM_CH-1:0][  PIDX_W-1:0] cpl_regs_cpl_idx;
+  logic                                      cpl_all_err_valid;
+  err_event_t                                cpl_all_err;
+  logic                                      cpl_regs_rec_valid;
+  cpl_event_t                                cpl_regs_rec;
+  logic         [  NUM_CH-1:0]               cpl_regs_irq_set;
+  logic         [         1:0]               cpl_regs_gerr_set;
+  logic         [  NUM_CH-1:0]               ingr_regs_drop;
   // per-channel busy
-  logic [NUM_CH-1:0]               fetch_ctl_busy;
-  logic [NUM_CH-1:0]               seq_ctl_busy;
-  logic [NUM_CH-1:0]               rd_ctl_busy;
-  logic [NUM_CH-1:0]               lbuf_ctl_busy;
-  logic [NUM_CH-1:0]               pack_ctl_busy;
-  logic [NUM_CH-1:0]               egr_ctl_busy;
-  logic [NUM_CH-1:0]               wr_ctl_busy;
-  logic [NUM_CH-1:0]               ingr_ctl_busy;
-  logic [NUM_CH-1:0]               cpl_ctl_busy;
+  logic         [  NUM_CH-1:0]               fetch_ctl_busy;
+  logic         [  NUM_CH-1:0]               seq_ctl_busy;
+  logic         [  NUM_CH-1:0]               rd_ctl_busy;
+  logic         [  NUM_CH-1:0]               lbuf_ctl_busy;
+  logic         [  NUM_CH-1:0]               pack_ctl_busy;
+  logic         [  NUM_CH-1:0]               egr_ctl_busy;
+  logic         [  NUM_CH-1:0]               wr_ctl_busy;
+  logic         [  NUM_CH-1:0]               ingr_ctl_busy;
+  logic         [  NUM_CH-1:0]               cpl_ctl_busy;
   // fetcher to sequencer
-  logic                            fetch_seq_valid;
-  desc_t                           fetch_seq_desc;
-  logic [NUM_CH-1:0]               seq_fetch_ready;
+  logic                                      fetch_seq_valid;
+  desc_t                                     fetch_seq_desc;
+  logic         [  NUM_CH-1:0]               seq_fetch_ready;
   // sequencer, scheduler, completion entries
-  logic [NUM_CH-1:0]               cpl_seq_room;
-  logic                            seq_cpl_xfer_valid;
-  cpl_xfer_t                       seq_cpl_xfer;
-  grant_t                          sched_seq_grant;
-  logic [NUM_CH-1:0]               seq_sched_pending;
-  logic [NUM_CH-1:0]               seq_sched_busy;
-  logic                            seq_rd_valid;
-  rd_cmd_t                         seq_rd_cmd;
-  logic [NUM_CH-1:0]               seq_pack_idle;
+  logic         [  NUM_CH-1:0]               cpl_seq_room;
+  logic                                      seq_cpl_xfer_valid;
+  cpl_xfer_t                                 seq_cpl_xfer;
+  grant_t                                    sched_seq_grant;
+  logic         [  NUM_CH-1:0]               seq_sched_pending;
+  logic         [  NUM_CH-1:0]               seq_sched_busy;
+  logic                                      seq_rd_valid;
+  rd_cmd_t                                   seq_rd_cmd;
+  logic         [  NUM_CH-1:0]               seq_pack_idle;
   // read engine and landing buffer
-  logic [CREDIT_W-1:0]             rd_sched_room;
-  logic                            rd_lbuf_alloc_valid;
-  slot_meta_t                      rd_lbuf_alloc;
-  logic [SLOT_W-1:0]               lbuf_rd_alloc_slot;
-  logic                            rd_lbuf_land_valid;
-  land_t                           rd_lbuf_land;
-  slot_status_t                    lbuf_sched_slots;
-  logic [NUM_CH-1:0]               lbuf_sched_head;
-  logic [NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held;
+  logic         [CREDIT_W-1:0]               rd_sched_room;
+  logic                                      rd_lbuf_alloc_valid;
+  slot_meta_t                                rd_lbuf_alloc;
+  logic         [  SLOT_W-1:0]               lbuf_rd_alloc_slot;
+  logic                                      rd_lbuf_land_valid;
+  land_t                                     rd_lbuf_land;
+  slot_status_t                              lbuf_sched_slots;
+  logic         [  NUM_CH-1:0]               lbuf_sched_head;
+  logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held;
   // landing buffer to egress packer
-  pkt_head_t                       lbuf_pack_pkt;
-  pkt_head_t                       lbuf_pack_lat_pkt;
-  logic                            pack_lbuf_pkt_pop;
-  logic                            pack_lbuf_lat_pkt_pop;
-  logic [CH_W-1:0]                 pack_lbuf_chan;
-  slot_head_t                      lbuf_pack_head;
-  logic                            pack_lbuf_rd_valid;
-  lbuf_rd_t                        pack_lbuf_rd;
-  logic                            lbuf_pack_rdata_valid;
-  logic [DATA_W-1:0]               lbuf_pack_rdata;
-  logic                            pack_lbuf_pop_valid;
-  logic [CH_W-1:0]                 pack_lbuf_pop_chan;
+  pkt_head_t                                 lbuf_pack_pkt;
+  pkt_head_t                                 lbuf_pack_lat_pkt;
+  logic                                      pack_lbuf_pkt_pop;
+  logic                                      pack_lbuf_lat_pkt_pop;
+  logic         [    CH_W-1:0]               pack_lbuf_chan;
+  slot_head_t                                lbuf_pack_head;
+  logic                                      pack_lbuf_rd_valid;
+  lbuf_rd_t                                  pack_lbuf_rd;
+  logic                                      lbuf_pack_rdata_valid;
+  logic         [  DATA_W-1:0]               lbuf_pack_rdata;
+  logic                                      pack_lbuf_pop_valid;
+  logic         [    CH_W-1:0]               pack_lbuf_pop_chan;
   // packer to egress port, egress port to completion writer
-  logic                            pack_egr_valid;
-  logic                            egr_pack_ready;
-  pkt_beat_t                       pack_egr_beat;
-  logic                            egr_cpl_rsp_valid;
-  egr_rsp_t                        egr_cpl_rsp;
-  logic                            wr_cpl_rsp_valid;
-  wr_rsp_t                         wr_cpl_rsp;
+  logic                                      pack_egr_valid;
+  logic                                      egr_pack_ready;
+  pkt_beat_t                                 pack_egr_beat;
+  logic                                      egr_cpl_rsp_valid;
+  egr_rsp_t                                  egr_cpl_rsp;
+  logic                                      wr_cpl_rsp_valid;
+  wr_rsp_t                                   wr_cpl_rsp;
   // AXI channel payloads
-  logic                            fetch_dar_valid;
-  axi_ax_t                         fetch_dar;
-  logic                            fetch_dr_ready;
-  axi_dr_t                         dr;
-  logic                            cpl_daw_valid;
-  axi_ax_t                         cpl_daw;
-  logic                            cpl_dw_valid;
-  axi_dw_t                         cpl_dw;
-  logic                            cpl_db_ready;
-  axi_b_t                          db;
-  logic                            rd_mar_valid;
-  axi_ax_t                         rd_mar;
-  logic                            rd_mr_ready;
-  axi_r_t                          mr;
+  logic                                      fetch_dar_valid;
+  axi_ax_t                                   fetch_dar;
+  logic                                      fetch_dr_ready;
+  axi_dr_t                                   dr;
+  logic                                      cpl_daw_valid;
+  axi_ax_t                                   cpl_daw;
+  logic                                      cpl_dw_valid;
+  axi_dw_t                                   cpl_dw;
+  logic                                      cpl_db_ready;
+  axi_b_t                                    db;
+  logic                                      rd_mar_valid;
+  axi_ax_t                                   rd_mar;
+  logic                                      rd_mr_ready;
+  axi_r_t                                    mr;
 
   // ---------------------------------------------------------------- register port
   ut_regs u_regs (
-    .clk                    (clk),
-    .rst_n                  (core_rst_n),
-    .pclk                   (pclk),
-    .presetn                (apb_rst_n),
-    .psel                   (psel),
-    .penable                (penable),
-    .paddr                  (paddr),
-    .pwrite                 (pwrite),
-    .pwdata                 (pwdata),
-    .pstrb                  (pstrb),
-    .pprot                  (pprot),
-    .prdata                 (prdata),
-    .pready                 (pready),
-    .pslverr                (pslverr),
-    .regs_all_cfg           (regs_all_cfg),
-    .regs_all_glb           (regs_all_glb),
-    .regs_fetch_db_valid    (regs_fetch_db_valid),
-    .regs_fetch_db          (regs_fetch_db),
-    .regs_ctl_req           (regs_ctl_req),
-    .ctl_regs_state         (ctl_regs_state),
-    .ctl_regs_stopped       (ctl_regs_stopped),
-    .ctl_regs_busy          (ctl_regs_busy),
-    .ctl_regs_err_entry     (ctl_regs_err_entry),
-    .fetch_regs_fetch_idx   (fetch_regs_fetch_idx),
-    .fetch_regs_own_miss    (fetch_regs_own_miss),
-    .fetch_regs_chain_stall (fetch_regs_chain_stall),
-    .fetch_all_err_valid    (fetch_all_err_valid),
-    .fetch_all_err          (fetch_all_err),
-    .cpl_regs_cpl_idx       (cpl_regs_cpl_idx),
-    .cpl_all_err_valid      (cpl_all_err_valid),
-    .cpl_all_err            (cpl_all_err),
-    .cpl_regs_rec_valid     (cpl_regs_rec_valid),
-    .cpl_regs_rec           (cpl_regs_rec),
-    .cpl_regs_irq_set       (cpl_regs_irq_set),
-    .cpl_regs_gerr_set      (cpl_regs_gerr_set),
-    .ingr_regs_drop         (ingr_regs_drop),
-    .irq                    (irq)
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .pclk                  (pclk),
+      .presetn               (apb_rst_n),
+      .psel                  (psel),
+      .penable               (penable),
+      .paddr                 (paddr),
+      .pwrite                (pwrite),
+      .pwdata                (pwdata),
+      .pstrb                 (pstrb),
+      .pprot                 (pprot),
+      .prdata                (prdata),
+      .pready                (pready),
+      .pslverr               (pslverr),
+      .regs_all_cfg          (regs_all_cfg),
+      .regs_all_glb          (regs_all_glb),
+      .regs_fetch_db_valid   (regs_fetch_db_valid),
+      .regs_fetch_db         (regs_fetch_db),
+      .regs_ctl_req          (regs_ctl_req),
+      .ctl_regs_state        (ctl_regs_state),
+      .ctl_regs_stopped      (ctl_regs_stopped),
+      .ctl_regs_busy         (ctl_regs_busy),
+      .ctl_regs_err_entry    (ctl_regs_err_entry),
+      .fetch_regs_fetch_idx  (fetch_regs_fetch_idx),
+      .fetch_regs_own_miss   (fetch_regs_own_miss),
+      .fetch_regs_chain_stall(fetch_regs_chain_stall),
+      .fetch_all_err_valid   (fetch_all_err_valid),
+      .fetch_all_err         (fetch_all_err),
+      .cpl_regs_cpl_idx      (cpl_regs_cpl_idx),
+      .cpl_all_err_valid     (cpl_all_err_valid),
+      .cpl_all_err           (cpl_all_err),
+      .cpl_regs_rec_valid    (cpl_regs_rec_valid),
+      .cpl_regs_rec          (cpl_regs_rec),
+      .cpl_regs_irq_set      (cpl_regs_irq_set),
+      .cpl_regs_gerr_set     (cpl_regs_gerr_set),
+      .ingr_regs_drop        (ingr_regs_drop),
+      .irq                   (irq)
   );
 
   // ---------------------------------------------------------------- channel controller
   ut_chan_ctl u_ctl (
-    .clk                 (clk),
-    .rst_n               (core_rst_n),
-    .regs_ctl_req        (regs_ctl_req),
-    .regs_all_cfg        (regs_all_cfg),
-    .ctl_regs_state      (ctl_regs_state),
-    .ctl_regs_stopped    (ctl_regs_stopped),
-    .ctl_regs_busy       (ctl_regs_busy),
-    .ctl_regs_err_entry  (ctl_regs_err_entry),
-    .fetch_all_err_valid (fetch_all_err_valid),
-    .fetch_all_err       (fetch_all_err),
-    .cpl_all_err_valid   (cpl_all_err_valid),
-    .cpl_all_err         (cpl_all_err),
-    .fetch_ctl_busy      (fetch_ctl_busy),
-    .seq_ctl_busy        (seq_ctl_busy),
-    .rd_ctl_busy         (rd_ctl_busy),
-    .lbuf_ctl_busy       (lbuf_ctl_busy),
-    .pack_ctl_busy       (pack_ctl_busy),
-    .egr_ctl_busy        (egr_ctl_busy),
-    .wr_ctl_busy         (wr_ctl_busy),
-    .ingr_ctl_busy       (ingr_ctl_busy),
-    .cpl_ctl_busy        (cpl_ctl_busy),
-    .ctl_all_cmd         (ctl_all_cmd)
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .regs_ctl_req       (regs_ctl_req),
+      .regs_all_cfg       (regs_all_cfg),
+      .ctl_regs_state     (ctl_regs_state),
+      .ctl_regs_stopped   (ctl_regs_stopped),
+      .ctl_regs_busy      (ctl_regs_busy),
+      .ctl_regs_err_entry (ctl_regs_err_entry),
+      .fetch_all_err_valid(fetch_all_err_valid),
+      .fetch_all_err      (fetch_all_err),
+      .cpl_all_err_valid  (cpl_all_err_valid),
+      .cpl_all_err        (cpl_all_err),
+      .fetch_ctl_busy     (fetch_ctl_busy),
+      .seq_ctl_busy       (seq_ctl_busy),
+      .rd_ctl_busy        (rd_ctl_busy),
+      .lbuf_ctl_busy      (lbuf_ctl_busy),
+      .pack_ctl_busy      (pack_ctl_busy),
+      .egr_ctl_busy       (egr_ctl_busy),
+      .wr_ctl_busy        (wr_ctl_busy),
+      .ingr_ctl_busy      (ingr_ctl_busy),
+      .cpl_ctl_busy       (cpl_ctl_busy),
+      .ctl_all_cmd        (ctl_all_cmd)
   );
 
   // ---------------------------------------------------------------- descriptor fetcher
   ut_desc_fetch u_fetch (
-    .clk                    (clk),
-    .rst_n                  (core_rst_n),
-    .regs_all_cfg           (regs_all_cfg),
-    .regs_all_glb           (regs_all_glb),
-    .regs_fetch_db_valid    (regs_fetch_db_valid),
-    .regs_fetch_db          (regs_fetch_db),
-    .ctl_all_cmd            (ctl_all_cmd),
-    .fetch_dar_valid        (fetch_dar_valid),
-    .dar_ready              (d_arready),
-    .fetch_dar              (fetch_dar),
-    .dr_valid               (d_rvalid),
-    .fetch_dr_ready         (fetch_dr_ready),
-    .dr                     (dr),
-    .fetch_seq_valid        (fetch_seq_valid),
-    .fetch_seq_desc         (fetch_seq_desc),
-    .seq_fetch_ready        (seq_fetch_ready),
-    .fetch_regs_fetch_idx   (fetch_regs_fetch_idx),
-    .fetch_regs_own_miss    (fetch_regs_own_miss),
-    .fetch_regs_chain_stall (fetch_regs_chain_stall),
-    .fetch_all_err_valid    (fetch_all_err_valid),
-    .fetch_all_err          (fetch_all_err),
-    .fetch_ctl_busy         (fetch_ctl_busy)
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .regs_all_cfg          (regs_all_cfg),
+      .regs_all_glb          (regs_all_glb),
+      .regs_fetch_db_valid   (regs_fetch_db_valid),
+      .regs_fetch_db         (regs_fetch_db),
+      .ctl_all_cmd           (ctl_all_cmd),
+      .fetch_dar_valid       (fetch_dar_valid),
+      .dar_ready             (d_arready),
+      .fetch_dar             (fetch_dar),
+      .dr_valid              (d_rvalid),
+      .fetch_dr_ready        (fetch_dr_ready),
+      .dr                    (dr),
+      .fetch_seq_valid       (fetch_seq_valid),
+      .fetch_seq_desc        (fetch_seq_desc),
+      .seq_fetch_ready       (seq_fetch_ready),
+      .fetch_regs_fetch_idx  (fetch_regs_fetch_idx),
+      .fetch_regs_own_miss   (fetch_regs_own_miss),
+      .fetch_regs_chain_stall(fetch_regs_chain_stall),
+      .fetch_all_err_valid   (fetch_all_err_valid),
+      .fetch_all_err         (fetch_all_err),
+      .fetch_ctl_busy        (fetch_ctl_busy)
   );
 
   // ---------------------------------------------------------------- scheduler
   ut_sched u_sched (
-    .clk               (clk),
-    .rst_n             (core_rst_n),
-    .regs_all_cfg      (regs_all_cfg),
-    .seq_sched_pending (seq_sched_pending),
-    .seq_sched_busy    (seq_sched_busy),
-    .sched_seq_grant   (sched_seq_grant),
-    .lbuf_sched_slots  (lbuf_sched_slots),
-    .lbuf_sched_head   (lbuf_sched_head),
-    .lbuf_sched_held   (lbuf_sched_held),
-    .rd_sched_room     (rd_sched_room)
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .regs_all_cfg     (regs_all_cfg),
+      .seq_sched_pending(seq_sched_pending),
+      .seq_sched_busy   (seq_sched_busy),
+      .sched_seq_grant  (sched_seq_grant),
+      .lbuf_sched_slots (lbuf_sched_slots),
+      .lbuf_sched_head  (lbuf_sched_head),
+      .lbuf_sched_held  (lbuf_sched_held),
+      .rd_sched_room    (rd_sched_room)
   );
 
   // ---------------------------------------------------------------- transfer sequencer
   ut_xfer_seq u_seq (
-    .clk                (clk),
-    .rst_n              (core_rst_n),
-    .regs_all_cfg       (regs_all_cfg),
-    .regs_all_glb       (regs_all_glb),
-    .ctl_all_cmd        (ctl_all_cmd),
-    .fetch_seq_valid    (fetch_seq_valid),
-    .fetch_seq_desc     (fetch_seq_desc),
-    .seq_fetch_ready    (seq_fetch_ready),
-    .cpl_seq_room       (cpl_seq_room),
-    .seq_cpl_xfer_valid (seq_cpl_xfer_valid),
-    .seq_cpl_xfer       (seq_cpl_xfer),
-    .sched_seq_grant    (sched_seq_grant),
-    .seq_sched_pending  (seq_sched_pending),
-    .seq_sched_busy     (seq_sched_busy),
-    .seq_rd_valid       (seq_rd_valid),
-    .seq_rd_cmd         (seq_rd_cmd),
-    .seq_pack_idle      (seq_pack_idle),
-    .seq_ctl_busy       (seq_ctl_busy)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .regs_all_cfg      (regs_all_cfg),
+      .regs_all_glb      (regs_all_glb),
+      .ctl_all_cmd       (ctl_all_cmd),
+      .fetch_seq_valid   (fetch_seq_valid),
+      .fetch_seq_desc    (fetch_seq_desc),
+      .seq_fetch_ready   (seq_fetch_ready),
+      .cpl_seq_room      (cpl_seq_room),
+      .seq_cpl_xfer_valid(seq_cpl_xfer_valid),
+      .seq_cpl_xfer      (seq_cpl_xfer),
+      .sched_seq_grant   (sched_seq_grant),
+      .seq_sched_pending (seq_sched_pending),
+      .seq_sched_busy    (seq_sched_busy),
+      .seq_rd_valid      (seq_rd_valid),
+      .seq_rd_cmd        (seq_rd_cmd),
+      .seq_pack_idle     (seq_pack_idle),
+      .seq_ctl_busy      (seq_ctl_busy)
   );
 
   // ---------------------------------------------------------------- read engine
   ut_rd_eng u_rd (
-    .clk                 (clk),
-    .rst_n               (core_rst_n),
-    .ctl_all_cmd         (ctl_all_cmd),
-    .seq_rd_valid        (seq_rd_valid),
-    .seq_rd_cmd          (seq_rd_cmd),
-    .rd_sched_room       (rd_sched_room),
-    .rd_mar_valid        (rd_mar_valid),
-    .mar_ready           (m_arready),
-    .rd_mar              (rd_mar),
-    .mr_valid            (m_rvalid),
-    .rd_mr_ready         (rd_mr_ready),
-    .mr                  (mr),
-    .rd_lbuf_alloc_valid (rd_lbuf_alloc_valid),
-    .rd_lbuf_alloc       (rd_lbuf_alloc),
-    .lbuf_rd_alloc_slot  (lbuf_rd_alloc_slot),
-    .rd_lbuf_land_valid  (rd_lbuf_land_valid),
-    .rd_lbuf_land        (rd_lbuf_land),
-    .rd_ctl_busy         (rd_ctl_busy)
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .ctl_all_cmd        (ctl_all_cmd),
+      .seq_rd_valid       (seq_rd_valid),
+      .seq_rd_cmd         (seq_rd_cmd),
+      .rd_sched_room      (rd_sched_room),
+      .rd_mar_valid       (rd_mar_valid),
+      .mar_ready          (m_arready),
+      .rd_mar             (rd_mar),
+      .mr_valid           (m_rvalid),
+      .rd_mr_ready        (rd_mr_ready),
+      .mr                 (mr),
+      .rd_lbuf_alloc_valid(rd_lbuf_alloc_valid),
+      .rd_lbuf_alloc      (rd_lbuf_alloc),
+      .lbuf_rd_alloc_slot (lbuf_rd_alloc_slot),
+      .rd_lbuf_land_valid (rd_lbuf_land_valid),
+      .rd_lbuf_land       (rd_lbuf_land),
+      .rd_ctl_busy        (rd_ctl_busy)
   );
 
   // ---------------------------------------------------------------- landing buffer
   ut_lbuf u_lbuf (
-    .clk                   (clk),
-    .rst_n                 (core_rst_n),
-    .ctl_all_cmd           (ctl_all_cmd),
-    .rd_lbuf_alloc_valid   (rd_lbuf_alloc_valid),
-    .rd_lbuf_alloc         (rd_lbuf_alloc),
-    .lbuf_rd_alloc_slot    (lbuf_rd_alloc_slot),
-    .rd_lbuf_land_valid    (rd_lbuf_land_valid),
-    .rd_lbuf_land          (rd_lbuf_land),
-    .lbuf_sched_slots      (lbuf_sched_slots),
-    .lbuf_sched_head       (lbuf_sched_head),
-    .lbuf_sched_held       (lbuf_sched_held),
-    .lbuf_pack_pkt         (lbuf_pack_pkt),
-    .lbuf_pack_lat_pkt     (lbuf_pack_lat_pkt),
-    .pack_lbuf_pkt_pop     (pack_lbuf_pkt_pop),
-    .pack_lbuf_lat_pkt_pop (pack_lbuf_lat_pkt_pop),
-    .pack_lbuf_chan        (pack_lbuf_chan),
-    .lbuf_pack_head        (lbuf_pack_head),
-    .pack_lbuf_rd_valid    (pack_lbuf_rd_valid),
-    .pack_lbuf_rd          (pack_lbuf_rd),
-    .lbuf_pack_rdata_valid (lbuf_pack_rdata_valid),
-    .lbuf_pack_rdata       (lbuf_pack_rdata),
-    .pack_lbuf_pop_valid   (pack_lbuf_pop_valid),
-    .pack_lbuf_pop_chan    (pack_lbuf_pop_chan),
-    .lbuf_ctl_busy         (lbuf_ctl_busy)
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .ctl_all_cmd          (ctl_all_cmd),
+      .rd_lbuf_alloc_valid  (rd_lbuf_alloc_valid),
+      .rd_lbuf_alloc        (rd_lbuf_alloc),
+      .lbuf_rd_alloc_slot   (lbuf_rd_alloc_slot),
+      .rd_lbuf_land_valid   (rd_lbuf_land_valid),
+      .rd_lbuf_land         (rd_lbuf_land),
+      .lbuf_sched_slots     (lbuf_sched_slots),
+      .lbuf_sched_head      (lbuf_sched_head),
+      .lbuf_sched_held      (lbuf_sched_held),
+      .lbuf_pack_pkt        (lbuf_pack_pkt),
+      .lbuf_pack_lat_pkt    (lbuf_pack_lat_pkt),
+      .pack_lbuf_pkt_pop    (pack_lbuf_pkt_pop),
+      .pack_lbuf_lat_pkt_pop(pack_lbuf_lat_pkt_pop),
+      .pack_lbuf_chan       (pack_lbuf_chan),
+      .lbuf_pack_head       (lbuf_pack_head),
+      .pack_lbuf_rd_valid   (pack_lbuf_rd_valid),
+      .pack_lbuf_rd         (pack_lbuf_rd),
+      .lbuf_pack_rdata_valid(lbuf_pack_rdata_valid),
+      .lbuf_pack_rdata      (lbuf_pack_rdata),
+      .pack_lbuf_pop_valid  (pack_lbuf_pop_valid),
+      .pack_lbuf_pop_chan   (pack_lbuf_pop_chan),
+      .lbuf_ctl_busy        (lbuf_ctl_busy)
   );
 
   // ---------------------------------------------------------------- egress packer
   ut_pack u_pack_egr (
-    .clk                   (clk),
-    .rst_n                 (core_rst_n),
-    .ctl_all_cmd           (ctl_all_cmd),
-    .seq_pack_idle         (seq_pack_idle),
-    .lbuf_pack_pkt         (lbuf_pack_pkt),
-    .lbuf_pack_lat_pkt     (lbuf_pack_lat_pkt),
-    .pack_lbuf_pkt_pop     (pack_lbuf_pkt_pop),
-    .pack_lbuf_lat_pkt_pop (pack_lbuf_lat_pkt_pop),
-    .pack_lbuf_chan        (pack_lbuf_chan),
-    .lbuf_pack_head        (lbuf_pack_head),
-    .pack_lbuf_rd_valid    (pack_lbuf_rd_valid),
-    .pack_lbuf_rd          (pack_lbuf_rd),
-    .lbuf_pack_rdata_valid (lbuf_pack_rdata_valid),
-    .lbuf_pack_rdata       (lbuf_pack_rdata),
-    .pack_lbuf_pop_valid   (pack_lbuf_pop_valid),
-    .pack_lbuf_pop_chan    (pack_lbuf_pop_chan),
-    .pack_egr_valid        (pack_egr_valid),
-    .egr_pack_ready        (egr_pack_ready),
-    .pack_egr_beat         (pack_egr_beat),
-    .pack_ctl_busy         (pack_ctl_busy)
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .ctl_all_cmd          (ctl_all_cmd),
+      .seq_pack_idle        (seq_pack_idle),
+      .lbuf_pack_pkt        (lbuf_pack_pkt),
+      .lbuf_pack_lat_pkt    (lbuf_pack_lat_pkt),
+      .pack_lbuf_pkt_pop    (pack_lbuf_pkt_pop),
+      .pack_lbuf_lat_pkt_pop(pack_lbuf_lat_pkt_pop),
+      .pack_lbuf_chan       (pack_lbuf_chan),
+      .lbuf_pack_head       (lbuf_pack_head),
+      .pack_lbuf_rd_valid   (pack_lbuf_rd_valid),
+      .pack_lbuf_rd         (pack_lbuf_rd),
+      .lbuf_pack_rdata_valid(lbuf_pack_rdata_valid),
+      .lbuf_pack_rdata      (lbuf_pack_rdata),
+      .pack_lbuf_pop_valid  (pack_lbuf_pop_valid),
+      .pack_lbuf_pop_chan   (pack_lbuf_pop_chan),
+      .pack_egr_valid       (pack_egr_valid),
+      .egr_pack_ready       (egr_pack_ready),
+      .pack_egr_beat        (pack_egr_beat),
+      .pack_ctl_busy        (pack_ctl_busy)
   );
 
   // ---------------------------------------------------------------- egress stream port
   ut_egress u_egress (
-    .clk               (clk),
-    .rst_n             (core_rst_n),
-    .ctl_all_cmd       (ctl_all_cmd),
-    .pack_egr_valid    (pack_egr_valid),
-    .egr_pack_ready    (egr_pack_ready),
-    .pack_egr_beat     (pack_egr_beat),
-    .m_axis_tvalid     (eg_tvalid),
-    .m_axis_tready     (eg_tready),
-    .m_axis_tdata      (eg_tdata),
-    .m_axis_tkeep      (eg_tkeep),
-    .m_axis_tlast      (eg_tlast),
-    .m_axis_tid        (eg_tid),
-    .egr_cpl_rsp_valid (egr_cpl_rsp_valid),
-    .egr_cpl_rsp       (egr_cpl_rsp),
-    .egr_ctl_busy      (egr_ctl_busy)
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .ctl_all_cmd      (ctl_all_cmd),
+      .pack_egr_valid   (pack_egr_valid),
+      .egr_pack_ready   (egr_pack_ready),
+      .pack_egr_beat    (pack_egr_beat),
+      .m_axis_tvalid    (eg_tvalid),
+      .m_axis_tready    (eg_tready),
+      .m_axis_tdata     (eg_tdata),
+      .m_axis_tkeep     (eg_tkeep),
+      .m_axis_tlast     (eg_tlast),
+      .m_axis_tid       (eg_tid),
+      .egr_cpl_rsp_valid(egr_cpl_rsp_valid),
+      .egr_cpl_rsp      (egr_cpl_rsp),
+      .egr_ctl_busy     (egr_ctl_busy)
   );
 
   // ---------------------------------------------------------------- completion writer
   ut_cpl u_cpl (
-    .clk                (clk),
-    .rst_n              (core_rst_n),
-    .regs_all_cfg       (regs_all_cfg),
-    .regs_all_glb       (regs_all_glb),
-    .ctl_all_cmd        (ctl_all_cmd),
-    .seq_cpl_xfer_valid (seq_cpl_xfer_valid),
-    .seq_cpl_xfer       (seq_cpl_xfer),
-    .cpl_seq_room       (cpl_seq_room),
-    .egr_cpl_rsp_valid  (egr_cpl_rsp_valid),
-    .egr_cpl_rsp        (egr_cpl_rsp),
-    .wr_cpl_rsp_valid   (wr_cpl_rsp_valid),
-    .wr_cpl_rsp         (wr_cpl_rsp),
-    .cpl_daw_valid      (cpl_daw_valid),
-    .daw_ready          (d_awready),
-    .cpl_daw            (cpl_daw),
-    .cpl_dw_valid       (cpl_dw_valid),
-    .dw_ready           (d_wready),
-    .cpl_dw             (cpl_dw),
-    .db_valid           (d_bvalid),
-    .cpl_db_ready       (cpl_db_ready),
-    .db                 (db),
-    .cpl_regs_cpl_idx   (cpl_regs_cpl_idx),
-    .cpl_all_err_valid  (cpl_all_err_valid),
-    .cpl_all_err        (cpl_all_err),
-    .cpl_regs_rec_valid (cpl_regs_rec_valid),
-    .cpl_regs_rec       (cpl_regs_rec),
-    .cpl_regs_irq_set   (cpl_regs_irq_set),
-    .cpl_regs_gerr_set  (cpl_regs_gerr_set),
-    .cpl_ctl_busy       (cpl_ctl_busy)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .regs_all_cfg      (regs_all_cfg),
+      .regs_all_glb      (regs_all_glb),
+      .ctl_all_cmd       (ctl_all_cmd),
+      .seq_cpl_xfer_valid(seq_cpl_xfer_valid),
+      .seq_cpl_xfer      (seq_cpl_xfer),
+      .cpl_seq_room      (cpl_seq_room),
+      .egr_cpl_rsp_valid (egr_cpl_rsp_valid),
+      .egr_cpl_rsp       (egr_cpl_rsp),
+      .wr_cpl_rsp_valid  (wr_cpl_rsp_valid),
+      .wr_cpl_rsp        (wr_cpl_rsp),
+      .cpl_daw_valid     (cpl_daw_valid),
+      .daw_ready         (d_awready),
+      .cpl_daw           (cpl_daw),
+      .cpl_dw_valid      (cpl_dw_valid),
+      .dw_ready          (d_wready),
+      .cpl_dw            (cpl_dw),
+      .db_valid          (d_bvalid),
+      .cpl_db_ready      (cpl_db_ready),
+      .db                (db),
+      .cpl_regs_cpl_idx  (cpl_regs_cpl_idx),
+      .cpl_all_err_valid (cpl_all_err_valid),
+      .cpl_all_err       (cpl_all_err),
+      .cpl_regs_rec_valid(cpl_regs_rec_valid),
+      .cpl_regs_rec      (cpl_regs_rec),
+      .cpl_regs_irq_set  (cpl_regs_irq_set),
+      .cpl_regs_gerr_set (cpl_regs_gerr_set),
+      .cpl_ctl_busy      (cpl_ctl_busy)
   );
 
   // ---------------------------------------------------------------- write side
@@ -541,72 +541,80 @@ module ut_dma_top
   assign ingr_regs_drop   = '0;
   assign wr_cpl_rsp_valid = 1'b0;
   assign wr_cpl_rsp       = '0;
-  assign m_awid    = '0;
-  assign m_awaddr  = '0;
-  assign m_awlen   = '0;
-  assign m_awsize  = '0;
-  assign m_awburst = '0;
-  assign m_awlock  = 1'b0;
-  assign m_awcache = '0;
-  assign m_awprot  = '0;
-  assign m_awqos   = '0;
-  assign m_awvalid = 1'b0;
-  assign m_wdata   = '0;
-  assign m_wstrb   = '0;
-  assign m_wlast   = 1'b0;
-  assign m_wvalid  = 1'b0;
-  assign m_bready  = 1'b1;
-  assign in_tready = 1'b0;
+  assign m_awid           = '0;
+  assign m_awaddr         = '0;
+  assign m_awlen          = '0;
+  assign m_awsize         = '0;
+  assign m_awburst        = '0;
+  assign m_awlock         = 1'b0;
+  assign m_awcache        = '0;
+  assign m_awprot         = '0;
+  assign m_awqos          = '0;
+  assign m_awvalid        = 1'b0;
+  assign m_wdata          = '0;
+  assign m_wstrb          = '0;
+  assign m_wlast          = 1'b0;
+  assign m_wvalid         = 1'b0;
+  assign m_bready         = 1'b1;
+  assign in_tready        = 1'b0;
+
+  // The write-side inputs have no consumer until the write engine and the ingress port
+  // are built.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_write_side;
+  assign unused_write_side = ^{m_awready, m_wready, m_bid, m_bresp, m_bvalid, in_tdata,
+                               in_tkeep, in_tlast, in_tdest, in_tvalid};
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------- port flattening
-  assign d_arid    = fetch_dar.id;
-  assign d_araddr  = fetch_dar.addr;
-  assign d_arlen   = fetch_dar.len;
-  assign d_arsize  = fetch_dar.size;
+  assign d_arid = fetch_dar.id;
+  assign d_araddr = fetch_dar.addr;
+  assign d_arlen = fetch_dar.len;
+  assign d_arsize = fetch_dar.size;
   assign d_arburst = fetch_dar.burst;
-  assign d_arlock  = fetch_dar.lock;
+  assign d_arlock = fetch_dar.lock;
   assign d_arcache = fetch_dar.cache;
-  assign d_arprot  = fetch_dar.prot;
-  assign d_arqos   = fetch_dar.qos;
+  assign d_arprot = fetch_dar.prot;
+  assign d_arqos = fetch_dar.qos;
   assign d_arvalid = fetch_dar_valid;
-  assign d_rready  = fetch_dr_ready;
-  assign dr.id     = d_rid;
-  assign dr.data   = d_rdata;
-  assign dr.resp   = d_rresp;
-  assign dr.last   = d_rlast;
+  assign d_rready = fetch_dr_ready;
+  assign dr.id = d_rid;
+  assign dr.data = d_rdata;
+  assign dr.resp = d_rresp;
+  assign dr.last = d_rlast;
 
-  assign d_awid    = cpl_daw.id;
-  assign d_awaddr  = cpl_daw.addr;
-  assign d_awlen   = cpl_daw.len;
-  assign d_awsize  = cpl_daw.size;
+  assign d_awid = cpl_daw.id;
+  assign d_awaddr = cpl_daw.addr;
+  assign d_awlen = cpl_daw.len;
+  assign d_awsize = cpl_daw.size;
   assign d_awburst = cpl_daw.burst;
-  assign d_awlock  = cpl_daw.lock;
+  assign d_awlock = cpl_daw.lock;
   assign d_awcache = cpl_daw.cache;
-  assign d_awprot  = cpl_daw.prot;
-  assign d_awqos   = cpl_daw.qos;
+  assign d_awprot = cpl_daw.prot;
+  assign d_awqos = cpl_daw.qos;
   assign d_awvalid = cpl_daw_valid;
-  assign d_wdata   = cpl_dw.data;
-  assign d_wstrb   = cpl_dw.strb;
-  assign d_wlast   = cpl_dw.last;
-  assign d_wvalid  = cpl_dw_valid;
-  assign d_bready  = cpl_db_ready;
-  assign db.id     = d_bid;
-  assign db.resp   = d_bresp;
+  assign d_wdata = cpl_dw.data;
+  assign d_wstrb = cpl_dw.strb;
+  assign d_wlast = cpl_dw.last;
+  assign d_wvalid = cpl_dw_valid;
+  assign d_bready = cpl_db_ready;
+  assign db.id = d_bid;
+  assign db.resp = d_bresp;
 
-  assign m_arid    = rd_mar.id;
-  assign m_araddr  = rd_mar.addr;
-  assign m_arlen   = rd_mar.len;
-  assign m_arsize  = rd_mar.size;
+  assign m_arid = rd_mar.id;
+  assign m_araddr = rd_mar.addr;
+  assign m_arlen = rd_mar.len;
+  assign m_arsize = rd_mar.size;
   assign m_arburst = rd_mar.burst;
-  assign m_arlock  = rd_mar.lock;
+  assign m_arlock = rd_mar.lock;
   assign m_arcache = rd_mar.cache;
-  assign m_arprot  = rd_mar.prot;
-  assign m_arqos   = rd_mar.qos;
+  assign m_arprot = rd_mar.prot;
+  assign m_arqos = rd_mar.qos;
   assign m_arvalid = rd_mar_valid;
-  assign m_rready  = rd_mr_ready;
-  assign mr.id     = m_rid;
-  assign mr.data   = m_rdata;
-  assign mr.resp   = m_rresp;
-  assign mr.last   = m_rlast;
+  assign m_rready = rd_mr_ready;
+  assign mr.id = m_rid;
+  assign mr.data = m_rdata;
+  assign mr.resp = m_rresp;
+  assign mr.last = m_rlast;
 
 endmodule
