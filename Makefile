@@ -41,7 +41,10 @@ lint-slang:
 
 lint-format:
 	@echo "lint: verible format check"
-	@$(VERIBLE_FORMAT) --flagfile=lint/verible.flags --verify $(SV_FILES)
+	@bad=0; for f in $(SV_FILES); do \
+	  $(VERIBLE_FORMAT) --flagfile=lint/verible.flags --verify $$f >/dev/null 2>&1 || \
+	    { echo "lint: $$f is not in Verible format (make format)"; bad=1; }; \
+	done; test $$bad = 0
 
 format:
 	$(VERIBLE_FORMAT) --flagfile=lint/verible.flags --inplace $(SV_FILES)
