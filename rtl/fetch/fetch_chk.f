@@ -1,0 +1,3 @@
+rtl/fetch/ut_desc_fetch_walk_chk.sv
+rtl/fetch/ut_desc_fetch_store_chk.sv
+rtl/fetch/ut_desc_fetch_chk.sv

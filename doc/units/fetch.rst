@@ -1,0 +1,227 @@
+Descriptor fetcher
+==================
+
+``ut_desc_fetch`` (``rtl/fetch/``) walks the 16 descriptor rings, reads descriptors over
+the AR and R channels of the descriptor port, checks ownership and the early error
+conditions while the beats arrive, keeps up to ``PREFETCH`` descriptors per channel in a
+prefetch store and offers them to the transfer sequencer in ring order, holding an MM2S
+chain until its EOP descriptor is stored. The doorbell is a cumulative producer count and
+the poll timer is the backstop for a lost or early doorbell, as in "The Transmit DMA Path",
+sections "RTL 5 — The Doorbell" and "Doorbell Against Polling, Derived"; the hold until
+last-of-chain and the bounded wait for a partial chain follow its section "RTL 1 — The
+Transmit Ring Walker".
+
+Structure
+---------
+
+=========================  =================================================================
+Module                     Function
+=========================  =================================================================
+``ut_desc_fetch``          unit top: submodules, 16-cycle timer tick, registered timer
+                           settings, RREADY, busy vector
+``ut_desc_fetch_walk``     per-channel ring walkers, request stage, fetch arbitration, grant
+                           and AR registers, fetches in flight, rollback, retry wait, poll
+                           timer, read-error and ownership-miss events
+``ut_desc_fetch_asm``      R beats into the assembly register, chain sequence state,
+                           classification of each descriptor, early code
+``ut_desc_bytes``          X_LEN x Y_COUNT x Z_COUNT, three stages
+``ut_desc_extent``         range check of one side (two instances: source, destination), two
+                           stages
+``ut_desc_fetch_store``    prefetch store (``ut_ram_1r1w``), chain hold, chain breaks and the
+                           partial-chain timer, offer select, output register, bypass
+``ut_desc_fetch_arb``      latency class first, round-robin (two ``ut_rr_arb``); used for
+                           the fetch grant and for the offer select
+``ut_fetch_pkg``           internal widths, completion event and chain-break encodings,
+                           ring helpers
+=========================  =================================================================
+
+Checkers: ``ut_desc_fetch_chk`` (ports), ``ut_desc_fetch_walk_chk`` and
+``ut_desc_fetch_store_chk`` (internals), bound in the same files and listed in
+``rtl/fetch/fetch_chk.f``.
+
+Interfaces
+----------
+
+The ports and their timing are those of :doc:`../interfaces`. In particular:
+
+- ``regs_fetch_db_valid``/``regs_fetch_db``: the producer count of a channel is replaced by
+  the doorbell value; a doorbell with an unchanged value still re-arms a retry.
+- Descriptor port: ``fetch_dar_valid``/``fetch_dar`` come from the AR register;
+  ``fetch_dr_ready`` is a flop that is high from the first cycle after reset. ARID is the
+  channel, ARLEN = n x DESC_BEATS - 1, ARSIZE = ``AXI_SIZE_DESC``, INCR, ARLOCK 0, ARCACHE,
+  ARPROT and ARQOS from the channel's AXI attributes.
+- ``fetch_seq_valid``/``fetch_seq_desc`` come from flops: the output register, or the
+  assembly register on the bypass (selected by a flop). A descriptor is loaded into either
+  only for a channel whose ``seq_fetch_ready`` bit is high in the loading cycle, so an offer
+  is made only for a channel that was ready in the previous cycle. Every offer lasts one
+  cycle; an offer that is not accepted is withdrawn and the descriptor stays in the store.
+- ``fetch_regs_fetch_idx[c]`` is the consume count (descriptors taken into the store as
+  owned). ``fetch_regs_own_miss``, ``fetch_regs_chain_stall`` and ``fetch_all_err_valid``
+  are registered one-cycle pulses.
+
+Integration rule: the descriptor port must return the beats of each read burst
+contiguously (no read interleaving between bursts of different IDs). Bursts of different
+IDs may return in any order; ``ut_desc_fetch_chk`` flags an interleaved beat.
+
+Ring walkers
+------------
+
+Per channel, in flops: producer count, fetch count (next descriptor to request), consume
+count (``PIDX_W`` bits each, cumulative modulo ``2**PIDX_W``), descriptors reserved by
+fetches in flight, descriptors still to be discarded, the retry state, a flag that a
+doorbell arrived after the oldest fetch in flight was issued, and the poll timer. The
+expected PHASE of the descriptor at count ``k`` is the lap parity: bit ``RING_SIZE`` of
+``k`` inverted (1 on the first lap). The ring slot is ``k mod 2**RING_SIZE`` (a mask; a
+RING_SIZE above 16 is taken as 16).
+
+Work exists when 1 to ``2**RING_SIZE`` descriptors are pending (producer minus fetch
+count), or when the channel's poll is due. A pending difference outside that range means
+the fetch count is ahead of the producer count (a poll found descriptors before their
+doorbell) and counts as no work. One fetch reads n descriptors, n the smallest of: free
+prefetch entries (``PREFETCH`` minus stored minus reserved), the pending count (``PREFETCH``
+for a poll, which trusts the PHASE bit), descriptors to the ring end and descriptors to the
+4 KB boundary (from bits 11:6 of the ring base plus the slot).
+
+Issue pipeline
+--------------
+
+========  =====================================================================================
+Cycle     Stage
+========  =====================================================================================
+0         request stage: per channel, from its state and a doorbell visible in this cycle,
+          request and n are registered
+1         arbitration among requests of RUNNING channels (``ctl_all_cmd.accept``), latency
+          class first, round-robin; the grant reserves n entries and one fetch in flight and
+          advances the fetch count; channel, n, slot and ring base into the grant register
+2         ARADDR = ring base + 64 x slot (one 48-bit add) and the AR fields into the AR
+          register
+3         ARVALID; the handshake in this cycle when ARREADY is high
+========  =====================================================================================
+
+A doorbell visible in cycle 0 gives the AR handshake in cycle 3 when ARREADY is high (budget:
+cycle 4). The grant register takes a new grant only when empty, so fetches issue at most
+every second cycle (one fetch carries up to ``PREFETCH`` descriptors). A request is not used
+in the cycle after its channel was granted, rolled back, drained or reset, because it was
+computed from the state before that change. Up to ``FETCH_INFLIGHT`` fetches are in flight
+(grant to RLAST); a channel without the latency class may be granted only while fewer than
+``FETCH_INFLIGHT - 1`` are in flight.
+
+Assembly and early checks
+-------------------------
+
+The assembly register keeps words 0 to 2 of the descriptor (word 3 is reserved and only
+counted). A global beat counter follows the bursts (they do not interleave); the channel is
+the ID of the first beat. The checks run while the beats arrive (chiplet-io, 4 beats;
+link-bringup, 8):
+
+- ``ut_desc_bytes``: from the registered word 0, stage 1 Y x Z (16 x 16), stage 2 the four
+  16 x 16 products with X, stage 3 a carry-save reduction and one 48-bit add; the count is
+  above ``2**48 - 1`` when a carry-save bit at or above bit 48, or the carry out, is set.
+  ``desc_t.bytes`` saturates to all ones in that case (the descriptor has DESC_FORMAT).
+- ``ut_desc_extent`` (source and destination): stage 1 in the cycle of the beat that
+  completes the side's word, taking that beat from the port: radix-4 Booth partial products
+  of (Y_COUNT-1) x Y_STRIDE and (Z_COUNT-1) x Z_STRIDE (digits from the registered counts),
+  each reduced to a carry-save pair; stage 2: lowest and highest byte, the pairs selected by
+  the stride signs, three compressor levels and one 51-bit add each. In chiplet-io the
+  destination word ends with beat 2, so its result is registered with the last beat.
+- Format: OPCODE not 0; SOP not equal to "no chain open" (a chain is open after a consumed
+  descriptor with EOP = 0, closed after one with EOP = 1, and after reset or a ring reset);
+  the byte count above ``2**48 - 1``. Zero X_LEN, Y_COUNT or Z_COUNT gives INTERNAL.
+
+In the cycle of the last beat (cycle 0) the descriptor is classified: discarded (the channel
+has descriptors to discard, or is draining or reset), read error (the first beat answered
+other than OKAY: DECERR gives RD_DECODE, SLVERR and EXOKAY give RD_SLAVE), ownership miss
+(PHASE differs from the lap parity of the consume count), or kept. In cycle 1 the event
+updates the walker and the store, and ``desc_t.err`` is the first of DESC_FORMAT, INTERNAL,
+RD_DECODE (source extent, MM2S and MM2MM), WR_DECODE (destination extent, S2MM and MM2MM).
+
+Prefetch store and offers
+-------------------------
+
+One ``ut_ram_1r1w`` of ``NUM_CH x 2**ceil(log2 PREFETCH)`` words of ``desc_t``, addressed
+{channel, entry}: 64 x 398 bits in chiplet-io (seven ``fakeregfile_64x64`` in synthesis),
+4 x 363 bits in link-bringup (flops). Per channel in flops: head, tail, count, stored EOP
+descriptors, chain-break state and the partial-chain timer. A kept descriptor is written in
+cycle 1 unless the bypass offer of that cycle is accepted.
+
+- Bypass: decided in cycle 0 when the channel's store is empty, its chain may be released
+  and ``seq_fetch_ready`` of the channel is high; the descriptor is offered from the
+  assembly register in cycle 1 (budget: cycle 1). The bypass wins over the output register
+  in the same cycle; that descriptor stays stored and is selected again.
+- Otherwise: select (cycle S) a ready channel, not already in the offer pipeline, with a
+  stored head that may be released, latency class first, round-robin; read the RAM; load
+  the output register in S+1 if the channel is still ready; offer in S+2. Different channels
+  are offered back to back, one per cycle.
+- Hold until last-of-chain (MM2S): the head is released while an EOP descriptor is stored
+  (the head's chain ends at the first stored EOP) or the chain is broken. Other directions
+  are not held.
+- Chain breaks (MM2S): CHAIN_LENGTH when the store is full of one open chain; CHAIN_TIMEOUT
+  when an open chain has been held, with the channel RUNNING, for ``chain_timeout`` ticks of
+  16 cycles (0 = off; the first tick falls anywhere in the first 16 cycles), with one
+  ``fetch_regs_chain_stall`` pulse. Every descriptor of the broken chain, up to and
+  including its EOP descriptor, also when fetched later, is offered with that code in place
+  of its own; the break ends when that EOP descriptor is accepted.
+
+Rollback and retry
+------------------
+
+On an ownership miss or a read error in cycle 1: the fetch count returns to the consume
+count (the failing descriptor is fetched again later), every descriptor of the channel
+still in flight is counted for discarding (its data is dropped as it arrives and returns its
+reservation), and the channel waits. After a miss it waits for a doorbell or a due poll; if
+a doorbell arrived after the oldest fetch in flight was issued, it retries at once, so a
+doorbell that races the fetch it announces is not lost. After a read error it waits for the
+next doorbell (``fetch_all_err`` carries the channel, code and ring slot). The poll timer of
+a channel with ``poll_en`` counts ticks of 16 cycles from its last fetch while RUNNING and
+not waiting for a read-error doorbell; at ``poll_interval`` ticks (0 = off) a poll fetch is
+due.
+
+Ordering
+--------
+
+Descriptors of one channel are requested, returned (same ARID), consumed and offered in
+ring order; the bypass is used only when nothing of the channel is stored or in the offer
+pipeline. Channels are independent.
+
+Drain, halt, abort
+------------------
+
+- Halt and error-halt (``accept`` low): no new fetch; stored descriptors wait (ring state,
+  not busy); no offer because ``seq_fetch_ready`` is low.
+- Drain (``drain`` high): the channel's store is emptied (its descriptors count as
+  consumed, no records), the fetch count is set to the consume count, and every descriptor
+  still in flight is discarded as it arrives.
+- Ring reset (``ring_reset``, end of an abort): producer, fetch and consume counts to 0
+  (expected PHASE 1), the store, break state, chain sequence, timers and retry state
+  cleared; descriptors still in flight are discarded.
+
+Busy vector
+-----------
+
+``fetch_ctl_busy[c]`` is high while a fetch of ``c`` is in flight (reservations cover the
+grant and AR registers, the beats and the assembly register up to cycle 1), while ``c`` is
+in the RAM read stage or the output register, or offered on the bypass.
+
+Latency and throughput (chiplet-io)
+-----------------------------------
+
+==========================================================  ======  ======
+Path                                                        Cycles  Budget
+==========================================================  ======  ======
+doorbell visible to descriptor AR handshake (ARREADY high)  3       4
+last descriptor R beat to ``fetch_seq_valid`` (bypass)      1       1
+stored head to offer (select, RAM read, output register)    2
+==========================================================  ======  ======
+
+The first two figures were measured in a unit-level simulation of the fetcher alone, in both
+configurations; the third is the depth of the offer pipeline by design. None is measured at
+the top level yet.
+
+Not in this release
+-------------------
+
+- Read interleaving between bursts on the descriptor port is not supported (see
+  Interfaces).
+- Word 3 and the reserved fields of words 0 to 2 are not checked.
+- The timers count in ticks of 16 cycles shared by all channels, so a timeout starts up to
+  15 cycles early or late.

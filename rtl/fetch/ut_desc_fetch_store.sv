@@ -1,0 +1,298 @@
+// ut_desc_fetch_store: prefetch store, chain hold and offers of the descriptor fetcher.
+// The store is one ring of PREFETCH descriptors per channel in a ut_ram_1r1w (address
+// {channel, entry}); per channel head, tail, count and the number of stored EOP
+// descriptors are flops. Kept descriptors are written in cycle 1 unless the bypass offer
+// of that cycle is accepted. Offers: bypass when the channel's store is empty (decided in
+// cycle 0 with seq_fetch_ready, offered from the assembly register in cycle 1), otherwise
+// select (latency class first, round-robin) a ready channel whose head may be released,
+// read the RAM (cycle S), load the output register (S+1, if the channel is still ready)
+// and offer it (S+2); one offer per cycle across channels. Every offer lasts one cycle: an
+// offer not accepted is withdrawn and the descriptor stays in the store. Hold until
+// last-of-chain for MM2S: the head is released only while an EOP descriptor is stored or
+// the chain is broken (CHAIN_LENGTH: the store full of one open chain; CHAIN_TIMEOUT: the
+// partial-chain timer expired); a broken chain's descriptors up to and including its EOP
+// descriptor carry that code. fetch_seq_valid and fetch_seq_desc come from flops.
+module ut_desc_fetch_store
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_fetch_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // configuration and control: dir and lat_class of the configuration are read
+    // verilator lint_off UNUSEDSIGNAL
+    input  chan_cfg_t [ NUM_CH-1:0]            regs_all_cfg,
+    input  chan_cmd_t [ NUM_CH-1:0]            ctl_all_cmd,
+    input  cmp_t                               asm_store_cmp_d,   // completion, cycle 0
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                               chain_on,          // chain timeout not 0
+    input  logic      [TIMER_W-1:0]            chain_last,        // chain timeout - 1, in ticks
+    input  logic                               tick,              // one cycle in 16
+    // assembly: valid, kind and chan of the cycle-1 completion are read
+    // verilator lint_off UNUSEDSIGNAL
+    input  cmp_t                               asm_store_cmp_q,   // completion, cycle 1
+    // verilator lint_on UNUSEDSIGNAL
+    input  desc_t                              asm_store_desc,    // its descriptor, cycle 1
+    // descriptors to the sequencer
+    output logic                               fetch_seq_valid,
+    output desc_t                              fetch_seq_desc,
+    input  logic      [ NUM_CH-1:0]            seq_fetch_ready,
+    // status
+    output logic      [ NUM_CH-1:0][OCC_W-1:0] store_cnt,
+    output logic      [ NUM_CH-1:0]            store_busy,
+    output logic      [ NUM_CH-1:0]            store_chain_stall
+);
+
+  // ---------------------------------------------------------------- constants
+  localparam int DESC_W = $bits(desc_t);
+  localparam int RAM_AW = CH_W + PTR_W;
+  localparam int RAM_D = NUM_CH * PF_SLOTS;
+  localparam logic [OCC_W-1:0] PF_MAX = OCC_W'(PREFETCH);
+  localparam logic [PTR_W-1:0] PTR_TOP = PTR_W'(PREFETCH - 1);
+
+  if ($clog2(RAM_D) != RAM_AW) begin : g_chk_ram
+    $fatal(1, "ut_desc_fetch_store: store address is {channel, entry}");
+  end
+
+  function automatic logic [PTR_W-1:0] ptr_inc(logic [PTR_W-1:0] p);
+    return (p == PTR_TOP) ? '0 : p + PTR_W'(1);
+  endfunction
+
+  // The code of a broken chain replaces the descriptor's own code.
+  function automatic desc_t with_break(desc_t d, brk_e b);
+    desc_t r;
+    r = d;
+    if (b == BRK_TIMEOUT) r.err = ERR_CHAIN_TIMEOUT;
+    if (b == BRK_LENGTH) r.err = ERR_CHAIN_LENGTH;
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------- offer pipeline state
+  logic             rd_valid_q;  // RAM read of the selected head in flight
+  logic  [CH_W-1:0] rd_chan_q;
+  logic             out_valid_q;  // output register offered
+  desc_t            out_q;
+  logic             byp_valid_q;  // assembly register offered (bypass)
+  logic             out_acc;
+  logic             byp_acc;
+  logic             store_wr;
+  logic             byp_d;
+  logic  [CH_W-1:0] cmp_chan;
+  logic  [CH_W-1:0] byp_chan;
+
+  assign cmp_chan = asm_store_cmp_q.chan;
+  assign byp_chan = asm_store_cmp_d.chan;
+  assign out_acc = out_valid_q && seq_fetch_ready[out_q.chan];
+  assign byp_acc = byp_valid_q && seq_fetch_ready[cmp_chan];
+  assign store_wr = asm_store_cmp_q.valid && (asm_store_cmp_q.kind == CMP_KEEP) && !byp_acc
+                 && !ctl_all_cmd[cmp_chan].drain && !ctl_all_cmd[cmp_chan].ring_reset;
+
+  // ---------------------------------------------------------------- per channel
+  logic [NUM_CH-1:0][PTR_W-1:0] head_q;
+  logic [NUM_CH-1:0][PTR_W-1:0] tail_q;
+  brk_e [NUM_CH-1:0]            brk_q;
+  logic [NUM_CH-1:0]            release_ok;  // the head may be offered
+  logic [NUM_CH-1:0]            inpipe;  // a descriptor of c is in the offer pipeline
+  logic [NUM_CH-1:0]            sel_req;
+  logic [NUM_CH-1:0]            lat_member;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
+    logic [  PTR_W-1:0] head_cq;
+    logic [  PTR_W-1:0] tail_cq;
+    logic [  OCC_W-1:0] cnt_cq;
+    logic [  OCC_W-1:0] eop_cq;
+    brk_e               brk_cq;
+    logic [TIMER_W-1:0] ctimer_q;
+    logic               stall_q;
+
+    logic [  PTR_W-1:0] head_d;
+    logic [  PTR_W-1:0] tail_d;
+    logic [  OCC_W-1:0] cnt_d;
+    logic [  OCC_W-1:0] eop_d;
+    brk_e               brk_d;
+    logic [TIMER_W-1:0] ctimer_d;
+
+    logic               wr_c;
+    logic               pop_c;
+    logic               flush;
+    logic               reset_ring;
+    logic               mm2s;
+    logic               hold_open;  // an open MM2S chain is held, not broken
+    logic               len_full;  // the store is full of that chain
+    logic               timer_run;
+    logic               expire;
+    logic               eop_taken;  // the EOP descriptor of a broken chain is accepted
+
+    always_comb begin
+      wr_c = store_wr && (cmp_chan == CH_W'(c));
+      pop_c = out_acc && (out_q.chan == CH_W'(c));
+      reset_ring = ctl_all_cmd[c].ring_reset;
+      flush = ctl_all_cmd[c].drain || reset_ring;
+      mm2s = (regs_all_cfg[c].dir == DIR_MM2S);
+      hold_open = mm2s && (cnt_cq != '0) && (eop_cq == '0) && (brk_cq == BRK_NONE);
+      len_full = hold_open && (cnt_cq == PF_MAX);
+      timer_run = hold_open && chain_on && ctl_all_cmd[c].accept;
+      expire = timer_run && tick && (ctimer_q == chain_last);
+      eop_taken = (pop_c && out_q.eop) || (byp_acc && (cmp_chan == CH_W'(c)) && asm_store_desc.eop);
+    end
+
+    // ------------------------------------------------ store ring
+    always_comb begin
+      if (reset_ring) begin
+        head_d = '0;
+        tail_d = '0;
+      end else begin
+        tail_d = wr_c ? ptr_inc(tail_cq) : tail_cq;
+        head_d = flush ? tail_cq : (pop_c ? ptr_inc(head_cq) : head_cq);
+      end
+      if (flush) begin
+        cnt_d = '0;
+        eop_d = '0;
+      end else begin
+        cnt_d = cnt_cq + OCC_W'(wr_c) - OCC_W'(pop_c);
+        eop_d = eop_cq + OCC_W'(wr_c && asm_store_desc.eop) - OCC_W'(pop_c && out_q.eop);
+      end
+    end
+
+    // ------------------------------------------------ broken chain
+    always_comb begin
+      if (reset_ring) begin
+        brk_d = BRK_NONE;
+      end else if ((brk_cq != BRK_NONE) && eop_taken) begin
+        brk_d = BRK_NONE;
+      end else if (len_full) begin
+        brk_d = BRK_LENGTH;
+      end else if (expire) begin
+        brk_d = BRK_TIMEOUT;
+      end else begin
+        brk_d = brk_cq;
+      end
+      if (!timer_run || expire) begin
+        ctimer_d = '0;
+      end else if (tick) begin
+        ctimer_d = ctimer_q + TIMER_W'(1);
+      end else begin
+        ctimer_d = ctimer_q;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_cq  <= '0;
+        tail_cq  <= '0;
+        cnt_cq   <= '0;
+        eop_cq   <= '0;
+        brk_cq   <= BRK_NONE;
+        ctimer_q <= '0;
+        stall_q  <= 1'b0;
+      end else begin
+        head_cq  <= head_d;
+        tail_cq  <= tail_d;
+        cnt_cq   <= cnt_d;
+        eop_cq   <= eop_d;
+        brk_cq   <= brk_d;
+        ctimer_q <= ctimer_d;
+        stall_q  <= expire && !len_full && !reset_ring;
+      end
+    end
+
+    assign head_q[c]            = head_cq;
+    assign tail_q[c]            = tail_cq;
+    assign store_cnt[c]         = cnt_cq;
+    assign brk_q[c]             = brk_cq;
+    assign store_chain_stall[c] = stall_q;
+
+    // ------------------------------------------------ offer select request
+    always_comb begin
+      release_ok[c] = !mm2s || (eop_cq != '0) || (brk_cq != BRK_NONE);
+      inpipe[c]     = (rd_valid_q && (rd_chan_q == CH_W'(c)))
+                   || (out_valid_q && (out_q.chan == CH_W'(c)));
+      sel_req[c] = (cnt_cq != '0) && release_ok[c] && seq_fetch_ready[c] && !flush && !inpipe[c];
+      lat_member[c] = regs_all_cfg[c].lat_class;
+      store_busy[c] = inpipe[c] || (byp_valid_q && (cmp_chan == CH_W'(c)));
+    end
+  end
+
+  // ---------------------------------------------------------------- select and RAM read
+  logic               sel_valid;
+  logic  [NUM_CH-1:0] sel_grant;
+  logic  [  CH_W-1:0] sel_idx;
+  desc_t              ram_rd_data;
+
+  ut_desc_fetch_arb #(
+      .N(NUM_CH)
+  ) u_sel_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (sel_req),
+      .lat        (lat_member),
+      .advance    (sel_valid),
+      .grant_valid(sel_valid),
+      .grant      (sel_grant),
+      .grant_idx  (sel_idx)
+  );
+
+  ut_ram_1r1w #(
+      .WIDTH(DESC_W),
+      .DEPTH(RAM_D)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (store_wr),
+      .wr_addr(RAM_AW'({cmp_chan, tail_q[cmp_chan]})),
+      .wr_data(asm_store_desc),
+      .rd_en  (sel_valid),
+      .rd_addr(RAM_AW'({sel_idx, head_q[sel_idx]})),
+      .rd_data(ram_rd_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= sel_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sel_valid) rd_chan_q <= sel_idx;
+  end
+
+  // ---------------------------------------------------------------- bypass decision
+  // Cycle 0: the descriptor completing now is offered in cycle 1 from the assembly
+  // register when its channel's store is empty (so nothing of it is in the offer
+  // pipeline), its chain may be released and the channel is ready. The bypass wins over
+  // the output register of the same cycle, whose descriptor stays in the store.
+  always_comb begin
+    byp_d = asm_store_cmp_d.valid && (asm_store_cmp_d.kind == CMP_KEEP)
+         && (store_cnt[byp_chan] == '0)
+         && ((regs_all_cfg[byp_chan].dir != DIR_MM2S) || asm_store_cmp_d.eop
+             || (brk_q[byp_chan] != BRK_NONE))
+         && seq_fetch_ready[byp_chan]
+         && !ctl_all_cmd[byp_chan].drain && !ctl_all_cmd[byp_chan].ring_reset;
+  end
+
+  // ---------------------------------------------------------------- output register
+  logic out_load;
+
+  assign out_load = rd_valid_q && seq_fetch_ready[rd_chan_q] && !byp_d
+                 && !ctl_all_cmd[rd_chan_q].drain && !ctl_all_cmd[rd_chan_q].ring_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      byp_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= out_load;
+      byp_valid_q <= byp_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) out_q <= with_break(ram_rd_data, brk_q[rd_chan_q]);
+  end
+
+  // ---------------------------------------------------------------- offer
+  assign fetch_seq_valid = out_valid_q || byp_valid_q;
+  assign fetch_seq_desc  = byp_valid_q ? with_break(asm_store_desc, brk_q[cmp_chan]) : out_q;
+
+endmodule
