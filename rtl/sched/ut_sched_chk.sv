@@ -62,7 +62,8 @@ module ut_sched_chk
       fl_c = int'(sched_seq_grant.valid && sched_seq_grant.chan == CH_W'(c))
            + int'(prev_grant_q.valid && prev_grant_q.chan == CH_W'(c));
       if (regs_all_cfg[c].lat_class) begin
-        slot = int'(lbuf_sched_slots.free_lat) - n_flight > 0;
+        slot = (int'(lbuf_sched_slots.free_lat) - n_flight > 0)
+            || (int'(lbuf_sched_slots.free_bulk) - n_flight > HEAD_RESERVE);
       end else if (lbuf_sched_head[c]) begin
         slot = int'(lbuf_sched_slots.free_bulk) - n_flight > 0;
       end else begin
@@ -100,8 +101,11 @@ module ut_sched_chk
   else $error("ut_sched: granted channel out of range");
 
   // ---------------------------------------------------------------- accounting
-  a_slots_lat_nonneg :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(lbuf_sched_slots.free_lat) >= n_flight)
+  // Latency-class grants take a reserve slot or a bulk slot: every grant in flight is
+  // covered by the free slots of both kinds together.
+  a_slots_all_nonneg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(lbuf_sched_slots.free_lat) + int'(lbuf_sched_slots.free_bulk) >= n_flight)
   else $error("ut_sched: more grants in flight than free landing slots");
 
   a_slots_bulk_nonneg :
