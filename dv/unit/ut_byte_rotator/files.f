@@ -1,0 +1,1 @@
+dv/unit/ut_byte_rotator/tb_ut_byte_rotator_case.sv

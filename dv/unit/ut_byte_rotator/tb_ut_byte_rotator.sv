@@ -1,0 +1,142 @@
+// tb_ut_byte_rotator: self-checking unit test of ut_byte_rotator.
+// Runs tb_ut_byte_rotator_case on 8 and 64 lanes with 1, 2 and 3 stages, and on 2 and 16
+// lanes, with sidebands of 1 to 16 bits, each with its own seed (+UT_SEED), and ends with one
+// line "RESULT: PASS ut_byte_rotator" or "RESULT: FAIL ut_byte_rotator: <reason>". A cycle
+// watchdog fails the test if a case does not finish.
+module tb_ut_byte_rotator;
+
+  localparam int NCASE = 8;
+  localparam int WATCHDOG_CYC = 20000;
+  localparam time WD_HALF = 1ns;
+
+  logic        [NCASE-1:0] case_done;
+  int unsigned             case_err  [NCASE];
+  string                   case_msg  [NCASE];
+
+  tb_ut_byte_rotator_case #(
+      .LANES  (8),
+      .SIDE_W (1),
+      .STAGES (1),
+      .CASE_ID(0)
+  ) u_case0 (
+      .done  (case_done[0]),
+      .errors(case_err[0])
+  );
+  tb_ut_byte_rotator_case #(
+      .LANES  (8),
+      .SIDE_W (3),
+      .STAGES (2),
+      .CASE_ID(1)
+  ) u_case1 (
+      .done  (case_done[1]),
+      .errors(case_err[1])
+  );
+  tb_ut_byte_rotator_case #(
+      .LANES  (8),
+      .SIDE_W (2),
+      .STAGES (3),
+      .CASE_ID(2)
+  ) u_case2 (
+      .done  (case_done[2]),
+      .errors(case_err[2])
+  );
+  tb_ut_byte_rotator_case #(
+      .LANES  (64),
+      .SIDE_W (1),
+      .STAGES (1),
+      .CASE_ID(3)
+  ) u_case3 (
+      .done  (case_done[3]),
+      .errors(case_err[3])
+  );
+  tb_ut_byte_rotator_case #(
+      .LANES  (64),
+      .SIDE_W (8),
+      .STAGES (2),
+      .CASE_ID(4)
+  ) u_case4 (
+      .done  (case_done[4]),
+      .errors(case_err[4])
+  );
+  tb_ut_byte_rotator_case #(
+      .LANES  (64),
+      .SIDE_W (16),
+      .STAGES (3),
+      .CASE_ID(5)
+  ) u_case5 (
+      .done  (case_done[5]),
+      .errors(case_err[5])
+  );
+  tb_ut_byte_rotator_case #(
+      .LANES  (2),
+      .SIDE_W (1),
+      .STAGES (1),
+      .CASE_ID(6)
+  ) u_case6 (
+      .done  (case_done[6]),
+      .errors(case_err[6])
+  );
+  tb_ut_byte_rotator_case #(
+      .LANES  (16),
+      .SIDE_W (4),
+      .STAGES (3),
+      .CASE_ID(7)
+  ) u_case7 (
+      .done  (case_done[7]),
+      .errors(case_err[7])
+  );
+
+  always_comb begin
+    case_msg[0] = u_case0.first_err;
+    case_msg[1] = u_case1.first_err;
+    case_msg[2] = u_case2.first_err;
+    case_msg[3] = u_case3.first_err;
+    case_msg[4] = u_case4.first_err;
+    case_msg[5] = u_case5.first_err;
+    case_msg[6] = u_case6.first_err;
+    case_msg[7] = u_case7.first_err;
+  end
+
+  bit finished = 1'b0;
+
+  task automatic finish_test(input bit timed_out);
+    int unsigned total;
+    int          first;
+    string       why;
+    if (finished) return;
+    finished = 1'b1;
+    total    = 0;
+    first    = -1;
+    why      = "";
+    for (int i = 0; i < NCASE; i++) begin
+      total += case_err[i];
+      if (case_err[i] != 0 && first < 0) first = i;
+    end
+    if (timed_out) begin
+      why = $sformatf("watchdog after %0d cycles, cases done %b", WATCHDOG_CYC, case_done);
+    end
+    if (total != 0) begin
+      if (why != "") why = {why, "; "};
+      why = {why, $sformatf("%0d errors, first %s", total, case_msg[first])};
+    end
+    if (why != "") begin
+      $display("RESULT: FAIL ut_byte_rotator: %s", why);
+      $fatal(1, "ut_byte_rotator unit test failed");
+    end else begin
+      $display("RESULT: PASS ut_byte_rotator");
+      $finish;
+    end
+  endtask
+
+  initial begin : main
+    wait (&case_done);
+    #1ns;
+    finish_test(1'b0);
+  end
+
+  initial begin : watchdog
+    repeat (WATCHDOG_CYC) #(2 * WD_HALF);
+    finish_test(1'b1);
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+dv/unit/ut_fifo/tb_ut_fifo_case.sv
