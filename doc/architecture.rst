@@ -103,7 +103,9 @@ Ordering and flow control
   inside a burst.
 - No burst crosses a 4 KB boundary or exceeds the configured maximum burst length.
 - The egress port sends one packet at a time; gather descriptors of a packet leave with no
-  gaps: TKEEP is all ones except on the last beat, and TLAST is only there.
+  gaps: TKEEP is all ones except on the last beat, and TLAST is only there. A packet left
+  open on the stream by a drain of its channel is closed with one null beat (TKEEP zero,
+  TLAST) before any other packet starts; a complete packet never ends that way.
 - Every unit exports a per-channel busy vector that covers its pipeline and its outgoing
   handoff registers; STOPPED is reported only when all are clear.
 

@@ -127,10 +127,12 @@ RUNNING           descriptors are fetched and accepted
 HALTING           RUN = 0: no new acceptance; accepted work finishes, an open egress
                   packet is closed with TLAST on its last byte, records are written;
                   STOPPED follows when nothing is outstanding
-DRAINING          DRAIN: no new acceptance, no further egress beat (a beat already offered
-                  is still held until accepted), outstanding bursts complete on the bus and
-                  their data is discarded, prefetched descriptors and queued entries are
-                  dropped without records; STOPPED follows when nothing is outstanding
+DRAINING          DRAIN: no new acceptance, no further egress data beat (a beat already
+                  offered is still held until accepted; a packet of the channel left open
+                  on the stream is closed with one null beat: TKEEP zero, TLAST, its TID),
+                  outstanding bursts complete on the bus and their data is discarded,
+                  prefetched descriptors and queued entries are dropped without records;
+                  STOPPED follows when nothing is outstanding
 ABORTING          ABORT: as DRAINING, then the channel's ring state (indexes, phase,
                   prefetch, coalescing) is reset; other channels are untouched
 ERROR             entered on an error without CONT_ON_ERR; behaves as HALTING, then holds

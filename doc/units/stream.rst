@@ -60,13 +60,38 @@ Drain, halt, abort
 A beat in the output register (offered) is held until accepted, also while its channel
 drains. A beat in the skid register whose channel has ``drain`` is discarded without being
 offered. A beat accepted while its channel drains gives no response (drain returns no
-results). Halt changes nothing here; abort acts through its drain.
+results). Halt changes nothing here (the packer closes the open packet on its last byte);
+abort acts through its drain.
+
+**Packet left open by a drain.** The port follows the accepted beats: a beat without TLAST
+opens a packet (``open_q``, ``open_chan_q``), a beat with TLAST closes it. The egress stream
+is shared by all channels, so a drained channel's packet that has left in part must still
+be closed before another channel's packet starts, or the link adapter would join the two.
+While the open packet's channel has ``drain``, a close is owed: ``egr_pack_ready`` is low
+(the packer has moved on to the next packet, whose beats wait), and as soon as the output
+register is empty (after the held beat, if any, is accepted) it is loaded with one null beat:
+TKEEP all zero, TLAST high, TID the drained channel; TDATA keeps its previous value and is
+not meaningful. The AXI4-Stream protocol allows a transfer whose bytes are all null. A
+normal packet never ends in a beat without bytes (its last beat keeps 1 to ``DATA_BYTES``
+lanes from lane 0), so the receiver can tell a packet truncated by a drain from a complete
+one. No byte of the drained channel follows the close; the close gives no response. The owed
+close counts in the channel's busy bit, so the channel is not STOPPED before it is accepted.
+
+==================================================  =========================================
+Event                                               Cycle
+==================================================  =========================================
+``drain`` of the open channel, output register      D
+empty
+null closing beat offered (TVALID)                  D+1
+next packet's first beat offered, TREADY high       D+3 at the earliest
+==================================================  =========================================
 
 Busy vector
 -----------
 
-``egr_ctl_busy[c]``: the output register or the skid register holds a beat of ``c``, or the
-response register holds ``c``. All terms are flops.
+``egr_ctl_busy[c]``: the output register or the skid register holds a beat of ``c``, the
+response register holds ``c``, or a closing beat is owed for ``c``'s open packet (flops and
+``c``'s ``drain``).
 
 State and storage
 -----------------
@@ -78,10 +103,11 @@ flops), link-bringup 182.
 Assertions
 ----------
 
-``ut_egress_chk``: TVALID held until TREADY with stable TDATA, TKEEP, TLAST and TID; TKEEP not
-empty, contiguous from lane 0 and all ones unless TLAST; TID constant inside a packet unless
-the packet's channel drains; the offered beat's channel busy; packed beats in with count 1 to
-``DATA_BYTES`` and full unless last; a response only in the cycle after an accepted beat,
+``ut_egress_chk``: TVALID held until TREADY with stable TDATA, TKEEP, TLAST and TID; TKEEP
+contiguous from lane 0 and all ones unless TLAST; TKEEP empty only on a TLAST beat that
+closes the open packet of a draining channel; TID constant inside a packet (no exception);
+a draining channel with an open packet busy; the offered beat's channel busy; packed beats
+in with count 1 to ``DATA_BYTES`` and full unless last; a response only in the cycle after an accepted beat,
 with 1 to ``PREFETCH`` descriptors.
 
 What was run

@@ -4,7 +4,9 @@
 // register is empty (registered), so TREADY enters one register stage and one beat per
 // cycle is sustained. TKEEP is lanes 0 to count-1 (expanded before the flops), TID is the
 // channel. A beat once offered is held with stable payload until accepted, also during a
-// drain; a beat of a draining channel in the skid register is discarded unoffered.
+// drain; a beat of a draining channel in the skid register is discarded unoffered. A
+// packet left open on the stream by a drain is closed with one null beat (TKEEP zero,
+// TLAST, TID of the channel) before any other channel's beat is taken.
 // Latency: packed beat accepted to TVALID one cycle. On acceptance of a beat that ends
 // descriptors, one registered response pulse to the completion writer in the next cycle
 // (none while the channel drains).
@@ -48,12 +50,14 @@ module ut_egress
   end
 
   // ---------------------------------------------------------------- state
-  logic      out_valid_q;  // output register holds the offered beat
+  logic out_valid_q;  // output register holds the offered beat
   egr_beat_t out_q;
-  logic      skid_valid_q;  // skid register holds a beat
+  logic skid_valid_q;  // skid register holds a beat
   egr_beat_t skid_q;
-  logic      rsp_valid_q;
-  egr_rsp_t  rsp_q;
+  logic rsp_valid_q;
+  egr_rsp_t rsp_q;
+  logic open_q;  // a beat without TLAST was accepted: a packet is open on the stream
+  logic [CH_W-1:0] open_chan_q;  // the open packet's channel
 
   // ---------------------------------------------------------------- input beat
   egr_beat_t in_beat;
@@ -74,25 +78,40 @@ module ut_egress
   logic out_fire;  // the sink accepts the offered beat
   logic out_load;  // the output register is empty or emptied in this cycle
   logic skid_drop;  // the skid beat's channel drains: discard it
+  logic close_pend;  // the open packet's channel drains: a null closing beat is owed
+  logic close_load;  // the closing beat enters the empty output register
 
-  assign egr_pack_ready = !skid_valid_q;
-  assign in_fire        = pack_egr_valid && !skid_valid_q;
+  // While a close is owed no beat is taken: the packer has moved on to the next packet,
+  // whose beats must not enter the stream before the close.
+  assign close_pend     = open_q && ctl_all_cmd[open_chan_q].drain;
+  assign close_load     = close_pend && !out_valid_q;
+  assign egr_pack_ready = !skid_valid_q && !close_pend;
+  assign in_fire        = pack_egr_valid && egr_pack_ready;
   assign out_fire       = out_valid_q && m_axis_tready;
   assign out_load       = !out_valid_q || m_axis_tready;
   assign skid_drop      = skid_valid_q && ctl_all_cmd[skid_q.chan].drain;
 
   // ---------------------------------------------------------------- output register
-  // Refilled from the skid register when it holds a beat to send, otherwise from the input.
+  // Refilled with the closing beat when one is owed and the register is empty (left empty
+  // for a cycle when the open channel's held beat is accepted), otherwise from the skid
+  // register when it holds a beat to send, otherwise from the input.
   logic out_valid_d;
   logic out_en;
   logic out_from_skid;
+  logic out_close;  // load the null closing beat (side fields only; TDATA is kept)
 
   always_comb begin
     out_valid_d   = out_valid_q;
     out_en        = 1'b0;
     out_from_skid = 1'b0;
+    out_close     = 1'b0;
     if (out_load) begin
-      if (skid_valid_q && !skid_drop) begin
+      if (close_load) begin
+        out_valid_d = 1'b1;
+        out_close   = 1'b1;
+      end else if (close_pend) begin
+        out_valid_d = 1'b0;
+      end else if (skid_valid_q && !skid_drop) begin
         out_valid_d   = 1'b1;
         out_en        = 1'b1;
         out_from_skid = 1'b1;
@@ -120,6 +139,13 @@ module ut_egress
     end
   end
 
+  // ---------------------------------------------------------------- open packet
+  // Follows the accepted beats: opened by a beat without TLAST, closed by TLAST (also the
+  // null closing beat's).
+  logic open_en;
+
+  assign open_en = out_fire;
+
   // ---------------------------------------------------------------- response
   // The sink accepted a beat that ends descriptors; a draining channel gets no result.
   logic rsp_fire;
@@ -132,15 +158,28 @@ module ut_egress
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
       rsp_valid_q  <= 1'b0;
+      open_q       <= 1'b0;
+      open_chan_q  <= '0;
     end else begin
       out_valid_q  <= out_valid_d;
       skid_valid_q <= skid_valid_d;
       rsp_valid_q  <= rsp_fire;
+      if (open_en) begin
+        open_q      <= !out_q.last;
+        open_chan_q <= out_q.chan;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (out_en) out_q <= out_from_skid ? skid_q : in_beat;
+    else if (out_close) begin
+      out_q.keep      <= '0;
+      out_q.last      <= 1'b1;
+      out_q.chan      <= open_chan_q;
+      out_q.desc_ends <= '0;
+      out_q.desc_errs <= '0;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -170,6 +209,7 @@ module ut_egress
     if (out_valid_q) egr_ctl_busy[out_q.chan] = 1'b1;
     if (skid_valid_q) egr_ctl_busy[skid_q.chan] = 1'b1;
     if (rsp_valid_q) egr_ctl_busy[rsp_q.chan] = 1'b1;
+    if (close_pend) egr_ctl_busy[open_chan_q] = 1'b1;
   end
 
 endmodule

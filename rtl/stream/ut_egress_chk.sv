@@ -1,8 +1,9 @@
 // ut_egress_chk: assertions on the egress AXI4-Stream port.
 // Stream: TVALID held until TREADY with stable TDATA, TKEEP, TLAST and TID; TKEEP
-// contiguous from lane 0, never empty, all ones unless TLAST; one packet at a time (TID
-// constant inside a packet, except for a packet dropped by a drain); the channel of an
-// offered beat is busy. Packed beats in: count 1..DATA_BYTES, full unless last.
+// contiguous from lane 0, all ones unless TLAST, empty only on the null beat that closes a
+// packet of a draining channel; one packet at a time (TID constant inside a packet); the
+// channel of an offered beat is busy. Packed beats in: count 1..DATA_BYTES, full unless
+// last.
 // Responses: a one-cycle pulse after an accepted beat, with 1..PREFETCH descriptors.
 module ut_egress_chk
   import ut_cfg_pkg::*;
@@ -47,9 +48,11 @@ module ut_egress_chk
   ))
   else $error("ut_egress: TVALID dropped or payload changed before TREADY");
 
-  a_tkeep_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> (m_axis_tkeep != '0))
-  else $error("ut_egress: beat without bytes");
+  a_tkeep_null_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && (m_axis_tkeep == '0) |->
+      m_axis_tlast && open_q && (m_axis_tid == open_chan_q) && ctl_all_cmd[m_axis_tid].drain)
+  else $error("ut_egress: beat without bytes that does not close a draining channel's packet");
 
   a_tkeep_lane0 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -76,16 +79,18 @@ module ut_egress_chk
     end else if (m_axis_tvalid && m_axis_tready) begin
       open_q      <= !m_axis_tlast;
       open_chan_q <= m_axis_tid;
-    end else if (ctl_all_cmd[open_chan_q].drain) begin
-      open_q <= 1'b0;
     end
   end
 
   a_one_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tvalid && open_q && !ctl_all_cmd[open_chan_q].drain |->
-      (m_axis_tid == open_chan_q))
+    m_axis_tvalid && open_q |-> (m_axis_tid == open_chan_q))
   else $error("ut_egress: TID changed inside a packet");
+
+  a_open_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_q && ctl_all_cmd[open_chan_q].drain |-> egr_ctl_busy[open_chan_q])
+  else $error("ut_egress: draining channel with an open packet not busy");
 
   // ---------------------------------------------------------------- packed beats in
   a_in_count :
