@@ -1,0 +1,128 @@
+// ut_desc: one descriptor as software writes it (specification: descriptor format).
+// Fields in their natural types; to_raw() packs them into the 64-byte little-endian layout
+// of ut_pkg::desc_raw_t (word 3 and the reserved fields zero); from_raw() is the inverse.
+// nbytes() is X_LEN x Y_COUNT x Z_COUNT without truncation (the format check needs it).
+class ut_desc;
+  bit                     phase;
+  bit                     sop                                     = 1'b1;
+  bit                     eop                                     = 1'b1;
+  bit                     irq;
+  bit                     src_keyhole;
+  bit                     dst_keyhole;
+  bit              [ 3:0] opcode;  // 0 = move
+  bit              [31:0] x_len;
+  bit              [15:0] y_count                                 = 16'd1;
+  bit              [15:0] z_count                                 = 16'd1;
+  bit              [31:0] user_tag;
+  longint unsigned        src_addr;  // 48 bits in the descriptor
+  int                     src_y_stride;  // signed
+  int                     src_z_stride;
+  longint unsigned        dst_addr;
+  int                     dst_y_stride;
+  int                     dst_z_stride;
+
+  // A one-dimensional descriptor of len bytes at src.
+  static function ut_desc make(longint unsigned src, longint unsigned len, bit sop = 1'b1,
+                               bit eop = 1'b1, bit [31:0] tag = 32'h0);
+    ut_desc d;
+    d          = new();
+    d.src_addr = src;
+    d.x_len    = 32'(len);
+    d.sop      = sop;
+    d.eop      = eop;
+    d.user_tag = tag;
+    return d;
+  endfunction
+
+  function ut_desc copy();
+    ut_desc d;
+    d              = new();
+    d.phase        = phase;
+    d.sop          = sop;
+    d.eop          = eop;
+    d.irq          = irq;
+    d.src_keyhole  = src_keyhole;
+    d.dst_keyhole  = dst_keyhole;
+    d.opcode       = opcode;
+    d.x_len        = x_len;
+    d.y_count      = y_count;
+    d.z_count      = z_count;
+    d.user_tag     = user_tag;
+    d.src_addr     = src_addr;
+    d.src_y_stride = src_y_stride;
+    d.src_z_stride = src_z_stride;
+    d.dst_addr     = dst_addr;
+    d.dst_y_stride = dst_y_stride;
+    d.dst_z_stride = dst_z_stride;
+    return d;
+  endfunction
+
+  function longint unsigned nbytes();
+    return longint'(x_len) * longint'(y_count) * longint'(z_count);
+  endfunction
+
+  function desc_raw_t to_raw();
+    desc_raw_t r;
+    r              = '0;
+    r.phase        = phase;
+    r.sop          = sop;
+    r.eop          = eop;
+    r.irq          = irq;
+    r.src_keyhole  = src_keyhole;
+    r.dst_keyhole  = dst_keyhole;
+    r.opcode       = opcode;
+    r.x_len        = x_len;
+    r.y_count      = y_count;
+    r.z_count      = z_count;
+    r.user_tag     = user_tag;
+    r.src_addr     = src_addr[47:0];
+    r.src_y_stride = src_y_stride;
+    r.src_z_stride = src_z_stride;
+    r.dst_addr     = dst_addr[47:0];
+    r.dst_y_stride = dst_y_stride;
+    r.dst_z_stride = dst_z_stride;
+    return r;
+  endfunction
+
+  function void from_raw(desc_raw_t r);
+    phase        = r.phase;
+    sop          = r.sop;
+    eop          = r.eop;
+    irq          = r.irq;
+    src_keyhole  = r.src_keyhole;
+    dst_keyhole  = r.dst_keyhole;
+    opcode       = r.opcode;
+    x_len        = r.x_len;
+    y_count      = r.y_count;
+    z_count      = r.z_count;
+    user_tag     = r.user_tag;
+    src_addr     = longint'(r.src_addr);
+    src_y_stride = r.src_y_stride;
+    src_z_stride = r.src_z_stride;
+    dst_addr     = longint'(r.dst_addr);
+    dst_y_stride = r.dst_y_stride;
+    dst_z_stride = r.dst_z_stride;
+  endfunction
+
+  function string sprint();
+    return $sformatf(
+        {
+          "desc sop=%0d eop=%0d irq=%0d kh=%0d/%0d op=%0d x=%0d y=%0d z=%0d ",
+          "src=0x%0h ys=%0d zs=%0d tag=0x%0h"
+        },
+        sop,
+        eop,
+        irq,
+        src_keyhole,
+        dst_keyhole,
+        opcode,
+        x_len,
+        y_count,
+        z_count,
+        src_addr,
+        src_y_stride,
+        src_z_stride,
+        user_tag
+    );
+  endfunction
+endclass

@@ -1,0 +1,160 @@
+// ut_test_base: common frame of every test. run() names the test, starts the agents,
+// resets the engine, sets up the global registers (tests of the engine), calls body() and
+// ends with the one result line. Helpers for the tests of the egress path: buffer
+// addresses, one-call descriptor posting, waiting for the expectations and the checks.
+virtual class ut_test_base;
+  ut_env                  env;
+  string                  name;
+  static longint unsigned watchdog_cycles = 200000;  // core cycles before the test fails
+
+  function new(ut_env env, string name);
+    this.env  = env;
+    this.name = name;
+  endfunction
+
+  pure virtual task body();
+
+  // Tests of the engine set up its registers first; self-tests of the bench do not.
+  virtual function bit uses_engine();
+    return 1'b1;
+  endfunction
+
+  task run();
+    ut_dv_report::test_name = name;
+    ut_dv_report::info($sformatf("test %s, configuration %s, seed %0d", name, CFG_NAME, env.seed));
+    if (uses_engine()) begin
+      env.start();
+      env.reset();
+      env.sw.init_global();
+    end else begin
+      env.reset_loopback();
+    end
+    body();
+    ut_dv_report::finish();
+  endtask
+
+  // Base of the data buffers of channel c (upper address bits set in chiplet-io).
+  static function longint unsigned data_base(int c);
+    longint unsigned base;
+    base = (ADDR_W > 32) ? 64'h0000_7A5C_0000_0000 : 64'h4000_0000;
+    return base + longint'(c) * 64'h0100_0000;
+  endfunction
+
+  // Post a one-dimensional descriptor; returns the expectation.
+  task post1(input int c, input longint unsigned src, input longint unsigned len,
+             input bit sop = 1'b1, input bit eop = 1'b1, input bit irq = 1'b0);
+    ut_desc     d;
+    ut_exp_desc e;
+    d = ut_desc::make(src, len, sop, eop, 32'hA000_0000 | 32'(env.sw.posted[c]) | (32'(c) << 20));
+    d.irq = irq;
+    env.sw.post(c, d, e);
+  endtask
+
+  // Post a chain of one-dimensional descriptors (SOP on the first, EOP on the last).
+  task post_chain(int c, longint unsigned addrs[$], longint unsigned lens[$]);
+    foreach (addrs[i]) post1(c, addrs[i], lens[i], i == 0, i == addrs.size() - 1);
+  endtask
+
+  // A random buffer length: one byte, a beat, lengths ending on every lane, a few bursts.
+  static function longint unsigned rand_len(ut_rng rng, int max_bursts = 4);
+    case (rng.range(
+        0, 5
+    ))
+      0:       return 64'd1;
+      1:       return 64'(DATA_BYTES);
+      2:       return rng.range(1, 64'(DATA_BYTES));
+      3:       return rng.range(1, 64'(BURST_BYTES));
+      default: return rng.range(1, 64'(max_bursts * BURST_BYTES));
+    endcase
+  endfunction
+
+  // A random source address of channel c: any offset in a word, near 4 KB boundaries too.
+  static function longint unsigned rand_addr(ut_rng rng, int c);
+    longint unsigned a;
+    a = data_base(c) + rng.range(0, 64'h3F) * 64'h1_0000 + rng.range(0, 64'hFFFF);
+    if (rng.chance(20)) a = (a | 64'hFFF) - rng.range(0, 64'(2 * DATA_BYTES));
+    return a;
+  endfunction
+
+  // Random sink backpressure and memory stalls, latency and reordering on the data port.
+  function void stress(ut_rng rng, int ready_pct = 50, int stall_pct = 30, int latency = 20);
+    env.sink.set_pct(ready_pct);
+    env.mcfg.ar_stall_pct      = stall_pct;
+    env.mcfg.rd_latency        = latency;
+    env.mcfg.rd_latency_jitter = latency / 2;
+    env.mcfg.r_gap_pct         = stall_pct / 3;
+    env.mcfg.interleave_pct    = 20;
+    env.dcfg.ar_stall_pct      = stall_pct;
+    env.dcfg.aw_stall_pct      = stall_pct;
+    env.dcfg.w_stall_pct       = stall_pct / 2;
+    env.dcfg.rd_latency        = latency / 2;
+  endfunction
+
+  // Set up channel c with defaults and start it.
+  task open_chan(int c, int log2_entries = 5, bit cont_on_err = 1'b1);
+    env.sw.setup_chan(c, log2_entries, cont_on_err);
+    env.sw.start(c);
+  endtask
+
+  // Wait until channel c reports STOPPED; a timeout fails the test.
+  task expect_stopped(int c, int timeout = 40000);
+    bit ok;
+    env.sw.wait_stopped(c, timeout, ok);
+    void'(ut_dv_report::check(
+        ok, $sformatf("%s: ch%0d did not report STOPPED within %0d cycles", name, c, timeout)
+    ));
+  endtask
+
+  // Channel c has stopped after a halt, drain or abort: no packet of it is left open on
+  // egress (a drain closes an open one with its null beat).
+  function void expect_no_open_packet(int c);
+    void'(ut_dv_report::check(
+        !env.sink.pkt_open(
+            c
+        ) && env.eg_sb.open_bytes(
+            c
+        ) == 0,
+        $sformatf(
+            "%s: ch%0d STOPPED with its packet left open on egress after %0d bytes",
+            name,
+            c,
+            env.eg_sb.open_bytes(
+                c
+            ))
+    ));
+  endfunction
+
+  // Abort channel c, wait for STOPPED, check that no packet of it is left open, then
+  // restart it (restart_after_abort).
+  task abort_and_restart(int c);
+    env.sw.abort(c);
+    expect_stopped(c);
+    expect_no_open_packet(c);
+    restart_after_abort(c);
+  endtask
+
+  // Channel c has stopped after an abort: check that its ring counts returned to 0, forget
+  // its expectations and start it again on an empty ring.
+  task restart_after_abort(int c);
+    logic [31:0] v;
+    env.sw.rd(env.sw.ch_reg(c, CH_FETCH_IDX), v);
+    void'(ut_dv_report::check(
+        v == 0, $sformatf("%s: ch%0d FETCH_IDX %0d after the abort", name, c, v)
+    ));
+    env.sw.rd(env.sw.ch_reg(c, CH_CPL_IDX), v);
+    void'(ut_dv_report::check(
+        v == 0, $sformatf("%s: ch%0d CPL_IDX %0d after the abort", name, c, v)
+    ));
+    env.flush_chan(c);
+    env.sw.ring_restart(c);
+    env.sw.start(c);
+  endtask
+
+  // Wait for every expectation, then run the end-of-test checks.
+  task finish_and_check(int timeout = 100000);
+    bit ok;
+    env.wait_quiet(timeout, ok);
+    env.wait_cycles(50);
+    env.end_check();
+  endtask
+endclass
