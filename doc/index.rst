@@ -11,6 +11,7 @@ Utica-DMA
    integration
    testplan
    units/common
+   units/common_tests
    units/regs
    units/ctl
    units/fetch

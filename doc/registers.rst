@@ -196,8 +196,9 @@ Bit    Field        Access  Meaning
 =====  ===========  ======  ==================================================================
 0      RUN          RW      1: run. A write with RUN = 1 (byte 0 strobe set) is a start
                             request: it starts a STOPPED channel (it is ignored while
-                            HALTING: wait for STATUS.STOPPED), and resumes a channel in ERROR once STATUS.STOPPED reads 1 (a
-                            start request while the channel in ERROR is still busy is
+                            HALTING: wait for STATUS.STOPPED), and resumes a channel in
+                            ERROR once STATUS.STOPPED reads 1 (a start request while the
+                            channel in ERROR is still busy is
                             ignored). RUN = 0 halts a RUNNING channel. Hardware never
                             changes RUN: after a drain, an abort or an error the channel
                             stays stopped until the next write with RUN = 1.
@@ -324,3 +325,21 @@ Counters wrap at ``2**32`` (CNT_BYTES at ``2**64``) and are cleared by GCTRL.CNT
 event is counted two core cycles after it arrives; the upper half of CNT_BYTES follows its
 lower half one cycle later. Software reads the 64-bit count as HI, LO, HI and repeats when
 the two HI values differ.
+
+Fields of units not in this release
+-----------------------------------
+
+The write side (write engine, ingress port, S2MM and MM2MM) is not in this release. Its
+fields are in the map with their final offsets, access types and reset values, and are
+plain storage: they read back what was written and act on nothing.
+
+====================  ======================================================================
+Field                 In this release
+====================  ======================================================================
+CTRL.DIR = 1, 2       stored; the sequencer accepts no descriptor of a channel whose
+                      direction is not MM2S (the channel fetches, then waits)
+CTRL.DROP_MODE        stored; no ingress port
+QOS.WR_CREDITS        stored; no write bursts
+BURST.MAX_WR_LOG2     stored; no write bursts
+CNT_DROPS             reads 0; no ingress port
+====================  ======================================================================

@@ -1,0 +1,71 @@
+Integration
+===========
+
+Top level
+---------
+
+``ut_dma_top`` (``rtl/top/ut_dma_top.sv``) has no parameters: the configuration is a
+parameter set of ``ut_cfg_pkg`` chosen by the build. ``rtl/chiplet_io.f`` builds the main
+configuration; ``rtl/link_bringup.f`` defines ``UT_CFG_LINK_BRINGUP`` and builds the
+smallest. Both list the same sources (``rtl/ut_dma.f``). The top level checks the set at
+elaboration (stream width equal to data width, channel count, widths, burst length, slot
+counts, reservations).
+
+Ports
+-----
+
+=====================  =====================================================================
+Group                  Signals
+=====================  =====================================================================
+clocks and resets      ``clk``, ``rst_n`` (core); ``pclk``, ``presetn`` (APB). Resets are
+                       active low and asynchronous; each is synchronized inside
+                       (asynchronous assert, synchronous deassert, two flops).
+APB4 slave             ``psel penable paddr[15:0] pwrite pwdata[31:0] pstrb[3:0]
+                       pprot[2:0] prdata[31:0] pready pslverr`` on ``pclk``
+descriptor port        AXI4 manager ``d_*``: AW, W, B, AR, R; data DESC_PORT_W bits (128 in
+                       chiplet-io, 64 in link-bringup); 6-bit IDs; ADDR_W-bit addresses.
+                       AR/R carry descriptor fetches (ARID = channel), AW/W/B completion
+                       records and MSI writes.
+data port              AXI4 manager ``m_*``: AW, W, B, AR, R; DATA_W bits (512 / 64);
+                       6-bit IDs (= channel); INCR and FIXED bursts; LEN, SIZE, BURST,
+                       LOCK (always 0), CACHE, PROT, QOS from the channel's AXI_ATTR.
+egress stream          AXI4-Stream manager ``eg_tdata eg_tkeep eg_tlast eg_tid eg_tvalid
+                       eg_tready``; TID = channel
+ingress stream         AXI4-Stream subordinate ``in_tdata in_tkeep in_tlast in_tdest
+                       in_tvalid in_tready``; TDEST selects the channel
+interrupt              ``irq``: level, registered
+=====================  =====================================================================
+
+All AXI and AXI4-Stream outputs are driven from flops. Inputs of the AXI ready and valid
+signals enter logic of the owning unit; the egress TREADY enters one register stage.
+
+Clocks and the crossing
+-----------------------
+
+``clk`` and ``pclk`` are unrelated. The only crossing is the handshake synchronizer of the
+register port (``ut_cdc_handshake``), whose toggles pass ``ut_sync_bit`` two-flop
+synchronizers; its request and response buses are held stable while the toggles cross.
+``syn/ut_dma_top.sdc`` declares the clocks asynchronous. The synchronizer flops are behind
+``ut_sync_bit``, which an integrator replaces with the library's synchronizer cell.
+
+RAM macros
+----------
+
+RAMs are behind ``ut_ram_1p`` and ``ut_ram_1r1w``. With ``SYNTHESIS`` defined, arrays over
+4,096 bits are tiled from the asap7 fakeram (one-port) and fakeregfile (one-read one-write)
+macros; smaller arrays and simulation use the behavioral models of the wrappers. See
+:doc:`units/common` for the mapping of each array.
+
+Constraints
+-----------
+
+``syn/ut_dma_top.sdc``: ``clk`` 2,000 ps, ``pclk`` 10,000 ps, asynchronous clock groups,
+input and output delays of 30 % of the period on every port of each domain, reset inputs
+untimed (synchronized inside).
+
+Software
+--------
+
+``sw/ut_dma_regs.h`` is the register header; ``sw/ut_dma.h`` and ``sw/ut_dma.c`` are a small
+driver (ring setup, start, posting descriptors with the phase bit, doorbells, completion
+polling, halt, drain, abort, interrupt acknowledge).
