@@ -232,6 +232,36 @@ packet took 1,027 cycles for 1,024 beats. Injected faults (missing ``last``, a h
 early, a wrong descriptor code, a wrong rotation, a missing close, a missing drain filter, an
 early slot pop) were each detected.
 
+Unit bench
+----------
+
+``dv/unit/pack`` (``tb_pack``, runs in ``dv/unit/unit.list``, part of ``make test``) is
+written from this page and :doc:`../interfaces`, not from the RTL. It models the landing
+buffer and sequencer side (packet orders, head look-up, read data ``LBUF_RD_LAT`` cycles
+after a read, pops, drain frees, the sequencer idle signal) and drives the egress ready with
+random and long stalls; an independent byte-queue model per channel predicts every packed
+beat (data, count, last, channel, descriptor ends and codes), compared beat by beat. Cases:
+every first lane with six lengths each, gather of 1 to ``PREFETCH`` descriptors including
+1 to 3-byte descriptors, multi-row and FIXED slots, read error codes, null slots, a
+latency-class channel overtaking, halts that hold back the last burst of a cut packet (the
+close must wait for the sequencer's idle signal) and drains of the current packet. A run
+fails when one of these cases never occurred. Throughput with ready high and slots ready:
+the bench predicts the cycle count of each case from the per-beat rules above and compares
+(chiplet-io: 64 KiB in 1,024 cycles; four unaligned gather descriptors 1,024 beats in 1,027
+cycles). Two deliberate test bugs, each applied to a copy of ``ut_pack_issue.sv`` and never
+to the product, were caught:
+
+=====================================================  ============================================
+Old text / new text                                    Result
+=====================================================  ============================================
+``desc_code = (desc_err_q != ERR_OK) ? desc_err_q :    seeds 1 and 2 fail: desc_errs[0] 0,
+head_meta.err;`` / ``desc_code = head_meta.err;``      expected 2
+``op_close = ... && cur_halt && cur_seq_idle;`` /      seeds 1 to 4 fail: packet popped before its
+``op_close = ... && cur_halt;``                        end (halt 1 idle 0)
+=====================================================  ============================================
+
+Not covered by the bench: reset in the middle of traffic; the copy-path instance.
+
 Not in this release
 -------------------
 

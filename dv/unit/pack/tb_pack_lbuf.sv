@@ -1,0 +1,437 @@
+// tb_pack_lbuf: landing buffer and sequencer side of the egress packer unit bench.
+// Posts the accepted bursts (tb_pack_pkg pend_q) one per cycle into landing slots, linked
+// at the tail of the channel's list; a slot shows ready a random time later (in list
+// order; a null slot at once) and shows its first failing code only once ready. Keeps the
+// bulk and latency-class packet orders (registered heads, pushed with the pkt_first slot),
+// the head look-up of pack_lbuf_chan, read data LBUF_RD_LAT cycles after a read, pops, and
+// the drain frees. Drives seq_pack_idle: no burst of the channel left to post and none
+// being posted. Every posted slot extends the channel's expected byte stream.
+// Checks: reads only of the current packet's ready head slot, in beat order, never of a
+// draining channel; pops only after every beat was read (a null slot unread); packet
+// entries popped only when their packet ended (pkt_last slot popped, or a halted, idle
+// channel with no slot left) or drained; at a packet boundary the latency-class head is
+// taken first; pack_lbuf_chan stable between the look-up and the clock edge. A channel
+// holds at most k_credit slots, and only the current packet posts to the last free slot or
+// beyond its credit, so the traffic cannot deadlock.
+// Outputs are registered at the rising edge; the head look-up is driven at the falling edge.
+module tb_pack_lbuf
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import tb_pack_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  chan_cmd_t  [NUM_CH-1:0] ctl_all_cmd,
+    output logic       [NUM_CH-1:0] seq_pack_idle,
+    output pkt_head_t               lbuf_pack_pkt,
+    output pkt_head_t               lbuf_pack_lat_pkt,
+    input  logic                    pack_lbuf_pkt_pop,
+    input  logic                    pack_lbuf_lat_pkt_pop,
+    input  logic       [  CH_W-1:0] pack_lbuf_chan,
+    output slot_head_t              lbuf_pack_head,
+    input  logic                    pack_lbuf_rd_valid,
+    input  lbuf_rd_t                pack_lbuf_rd,
+    output logic                    lbuf_pack_rdata_valid,
+    output logic       [DATA_W-1:0] lbuf_pack_rdata,
+    input  logic                    pack_lbuf_pop_valid,
+    input  logic       [  CH_W-1:0] pack_lbuf_pop_chan
+);
+
+  bit                       boundary;  // no packet selected since the last entry pop
+  int                       sel;  // order selected at the boundary (0: none yet)
+  bit                       alloc_valid;  // a burst is being posted in this cycle
+  burst_t                   alloc_item;
+  int unsigned              alloc_slot;
+  int unsigned              alloc_chan;
+  logic        [  CH_W-1:0] shown_chan;
+  bit                       pipe_v                                                   [LBUF_RD_LAT];
+  logic        [DATA_W-1:0] pipe_d                                                   [LBUF_RD_LAT];
+  longint                   last_ready                                               [     NUM_CH];
+  bit                       drain_seen                                               [     NUM_CH];
+  logic        [NUM_CH-1:0] idle_now;
+
+  // Packet id of the current packet (selected, not yet popped), or -1.
+  function automatic int cur_pkt();
+    if (sel == SEL_LAT && lat_q.size() > 0) return int'(lat_q[0]);
+    if (sel == SEL_BULK && bulk_q.size() > 0) return int'(bulk_q[0]);
+    return -1;
+  endfunction
+
+  function automatic bit slot_ready(input int unsigned s);
+    return slots[s].ready_cyc <= cyc;
+  endfunction
+
+  // ---------------------------------------------------------------- consumer reads
+  task automatic do_read();
+    int unsigned ch;
+    int unsigned s;
+    int          cp;
+    ch        = int'(pack_lbuf_chan);
+    pipe_v[0] = 1'b0;
+    pipe_d[0] = rand_word();
+    if (!pack_lbuf_rd_valid) return;
+    if (ch >= NUM_CH) begin
+      fail($sformatf("read with pack_lbuf_chan %0d out of range", ch));
+      return;
+    end
+    if (ctl_all_cmd[ch].drain) fail($sformatf("read of draining channel %0d", ch));
+    if (list_q[ch].size() == 0) begin
+      fail($sformatf("read of channel %0d, which has no slot", ch));
+      return;
+    end
+    s  = list_q[ch][0];
+    cp = cur_pkt();
+    if (int'(pack_lbuf_rd.slot) != s) begin
+      fail($sformatf("read of slot %0d, head of channel %0d is slot %0d", pack_lbuf_rd.slot, ch, s
+           ));
+      return;
+    end
+    if (!slot_ready(s)) fail($sformatf("read of slot %0d before it is ready", s));
+    if (cp < 0 || slots[s].pkt_id != cp) begin
+      fail($sformatf("read of slot %0d of packet %0d, current packet %0d", s, slots[s].pkt_id, cp));
+    end
+    if (int'(pack_lbuf_rd.beat) != slots[s].beats_read || slots[s].beats_read >= slots[s].nbeats)
+    begin
+      fail($sformatf(
+           "read of beat %0d of slot %0d: %0d of its %0d beats read before",
+           pack_lbuf_rd.beat,
+           s,
+           slots[s].beats_read,
+           slots[s].nbeats
+           ));
+    end
+    pipe_v[0] = 1'b1;
+    pipe_d[0] = slots[s].data[pack_lbuf_rd.beat];
+    slots[s].beats_read++;
+    n_beats_read++;
+  endtask
+
+  // ---------------------------------------------------------------- slot pops
+  task automatic free_head(input int unsigned ch);
+    int unsigned s;
+    s             = list_q[ch].pop_front();
+    slots[s].busy = 1'b0;
+    free_q.push_back(s);
+  endtask
+
+  task automatic do_pop();
+    int unsigned ch;
+    int unsigned s;
+    if (!pack_lbuf_pop_valid) return;
+    ch = int'(pack_lbuf_pop_chan);
+    if (ch >= NUM_CH) begin
+      fail($sformatf("pop of channel %0d out of range", ch));
+      return;
+    end
+    if (ctl_all_cmd[ch].drain) begin
+      fail($sformatf("pop of draining channel %0d", ch));
+      return;
+    end
+    if (list_q[ch].size() == 0) begin
+      fail($sformatf("pop of channel %0d, which has no slot", ch));
+      return;
+    end
+    s = list_q[ch][0];
+    if (!slot_ready(s)) fail($sformatf("pop of slot %0d before it is ready", s));
+    if (slots[s].beats_read != slots[s].nbeats) begin
+      fail($sformatf(
+           "pop of slot %0d after %0d of its %0d beats were read",
+           s,
+           slots[s].beats_read,
+           slots[s].nbeats
+           ));
+    end
+    if (ents.exists(slots[s].pkt_id)) begin
+      ents[slots[s].pkt_id].n_popped++;
+      if (slots[s].meta.pkt_last) ents[slots[s].pkt_id].last_popped = 1'b1;
+    end
+    free_head(ch);
+  endtask
+
+  // ---------------------------------------------------------------- packet order
+  task automatic do_select();
+    if (!boundary || sel != 0) return;
+    if (lbuf_pack_lat_pkt.valid) begin
+      sel = SEL_LAT;
+      if (lbuf_pack_pkt.valid) n_overtakes++;
+    end else if (lbuf_pack_pkt.valid) begin
+      sel = SEL_BULK;
+    end
+  endtask
+
+  task automatic do_pkt_pop();
+    int          which;
+    int unsigned id;
+    int unsigned ch;
+    if (pack_lbuf_pkt_pop && pack_lbuf_lat_pkt_pop) begin
+      fail("both packet orders popped in one cycle");
+      return;
+    end
+    which = pack_lbuf_lat_pkt_pop ? SEL_LAT : pack_lbuf_pkt_pop ? SEL_BULK : 0;
+    if (which == 0) return;
+    if ((which == SEL_LAT) ? lat_q.size() == 0 : bulk_q.size() == 0) begin
+      fail($sformatf("pop of the empty %s packet order", which == SEL_LAT ? "latency" : "bulk"));
+      return;
+    end
+    id = (which == SEL_LAT) ? lat_q[0] : bulk_q[0];
+    ch = ents[id].chan;
+    if (sel != which) begin
+      fail($sformatf(
+           "%s entry of channel %0d popped, the order selected at the boundary is %0d",
+           which == SEL_LAT ? "latency" : "bulk",
+           ch,
+           sel
+           ));
+    end
+    if (ctl_all_cmd[ch].drain) begin
+      n_drop_pops++;
+    end else if (ents[id].n_popped != ents[id].n_linked) begin
+      fail($sformatf(
+           "packet %0d of channel %0d popped with %0d of its %0d slots popped",
+           id,
+           ch,
+           ents[id].n_popped,
+           ents[id].n_linked
+           ));
+    end else if (!ents[id].last_popped &&
+                 !(ctl_all_cmd[ch].halt && seq_pack_idle[ch] && list_q[ch].size() == 0)) begin
+      fail($sformatf(
+           "packet %0d of channel %0d popped before its end (halt %0b idle %0b)",
+           id,
+           ch,
+           ctl_all_cmd[ch].halt,
+           seq_pack_idle[ch]
+           ));
+    end
+    if (which == SEL_LAT) void'(lat_q.pop_front());
+    else void'(bulk_q.pop_front());
+    ents.delete(id);
+    boundary = 1'b1;
+    sel      = 0;
+  endtask
+
+  // ---------------------------------------------------------------- drain
+  task automatic do_drain();
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (!ctl_all_cmd[c].drain) begin
+        drain_seen[c] = 1'b0;
+        continue;
+      end
+      if (!drain_seen[c]) begin
+        // first cycle the packer sees the drain: nothing more of the channel is expected
+        drain_seen[c] = 1'b1;
+        exp_pkts[c].delete();
+        exp_bytes[c].delete();
+        dend_q[c].delete();
+        sent[c]      = posted[c];
+        desc_code[c] = ERR_OK;
+      end
+      while (list_q[c].size() > 0 && slot_ready(list_q[c][0])) free_head(c);
+    end
+  endtask
+
+  // ---------------------------------------------------------------- posting
+  task automatic link_alloc();
+    int unsigned ch;
+    int unsigned s;
+    int unsigned lo;
+    int unsigned hi;
+    int unsigned nb;
+    burst_t      b;
+    if (!alloc_valid) return;
+    alloc_valid = 1'b0;
+    b           = alloc_item;
+    ch          = alloc_chan;
+    s           = alloc_slot;
+    if (drain_flag[ch]) begin
+      free_q.push_back(s);
+      return;
+    end
+    nb                  = slot_beats(b.meta.first_lane, b.meta.bytes);
+    slots[s].busy       = 1'b1;
+    slots[s].chan       = ch;
+    slots[s].pkt_id     = b.pkt_id;
+    slots[s].meta       = b.meta;
+    slots[s].data       = b.data;
+    slots[s].nbeats     = nb;
+    slots[s].beats_read = 0;
+    if (b.meta.bytes == 0) slots[s].ready_cyc = cyc + 1;
+    else slots[s].ready_cyc = cyc + 1 + b.land_dly;
+    if (slots[s].ready_cyc < last_ready[ch]) slots[s].ready_cyc = last_ready[ch];
+    last_ready[ch] = slots[s].ready_cyc;
+    list_q[ch].push_back(s);
+    n_slots_posted++;
+    if (b.meta.fixed) n_fixed++;
+    // packet order entry and expected packet
+    if (b.meta.pkt_first) begin
+      exp_pkt_t p;
+      ent_t     e;
+      e              = '{chan: ch, lat: b.meta.lat, n_linked: 0, n_popped: 0, last_popped: 1'b0};
+      ents[b.pkt_id] = e;
+      if (b.meta.lat) lat_q.push_back(b.pkt_id);
+      else bulk_q.push_back(b.pkt_id);
+      p = '{
+          id: b.pkt_id,
+          lat: b.meta.lat,
+          start: posted[ch],
+          size: 0,
+          final_cyc: -1,
+          trunc: 1'b0,
+          null_end: 1'b0,
+          beats: 0,
+          first_cyc: -1,
+          last_cyc: -1
+      };
+      exp_pkts[ch].push_back(p);
+      lane_seen[b.meta.first_lane] = 1'b1;
+    end
+    if (ents.exists(b.pkt_id)) ents[b.pkt_id].n_linked++;
+    else fail($sformatf("bench: slot of packet %0d without its entry", b.pkt_id));
+    if (exp_pkts[ch].size() == 0 || exp_pkts[ch][$].id != b.pkt_id) begin
+      fail($sformatf("bench: slot of packet %0d without its expected packet", b.pkt_id));
+      return;
+    end
+    // bytes, descriptor end and code
+    for (int unsigned k = 0; k < nb; k++) begin
+      beat_lanes(b.meta.first_lane, b.meta.bytes, k, lo, hi);
+      for (int unsigned j = lo; j <= hi; j++) exp_bytes[ch].push_back(b.data[k][8*j+:8]);
+    end
+    posted[ch] += b.meta.bytes;
+    exp_pkts[ch][$].size += b.meta.bytes;
+    last_link_cyc[ch]   = cyc;
+    last_link_bytes[ch] = b.meta.bytes;
+    if (b.meta.bytes != 0 && desc_code[ch] == ERR_OK) desc_code[ch] = b.meta.err;
+    if (b.meta.desc_last) begin
+      dend_q[ch].push_back('{abs_idx: posted[ch] - 1, code: desc_code[ch]});
+      desc_code[ch] = ERR_OK;
+    end
+    if (b.meta.pkt_last) begin
+      exp_pkts[ch][$].final_cyc = cyc;
+      if (b.meta.bytes == 0) begin
+        exp_pkts[ch][$].null_end = 1'b1;
+        n_null++;
+      end
+    end
+  endtask
+
+  // A packet cut by a halt ends once its last accepted burst is posted.
+  task automatic finish_trunc();
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (trunc_pending[c] < 0 || pend_q[c].size() != 0) continue;
+      if (alloc_valid && alloc_chan == c) continue;
+      if (exp_pkts[c].size() > 0 && exp_pkts[c][$].id == trunc_pending[c]) begin
+        exp_pkts[c][$].final_cyc = cyc;
+        exp_pkts[c][$].trunc     = 1'b1;
+      end
+      trunc_pending[c] = -1;
+    end
+  endtask
+
+  // Is the burst at the head of pend_q[c] one of the current packet's?
+  function automatic bit for_current(input int c);
+    int cp;
+    cp = cur_pkt();
+    return cp >= 0 && pend_q[c][0].pkt_id == cp;
+  endfunction
+
+  task automatic decide_alloc();
+    int cand[$];
+    int c;
+    for (int i = 0; i < NUM_CH; i++) begin
+      if (drain_flag[i]) begin
+        pend_q[i].delete();
+        trunc_pending[i] = -1;
+      end
+    end
+    if (free_q.size() == 0 || $urandom_range(99) >= k_post_pct) return;
+    for (int i = 0; i < NUM_CH; i++) begin
+      if (hold_left[i] > 0 && pend_q[i].size() == 1) begin
+        if (list_q[i].size() == 0) hold_left[i]--;
+        continue;
+      end
+      if (pend_q[i].size() == 0) continue;
+      if (list_q[i].size() >= k_credit && !for_current(i)) continue;
+      if (free_q.size() > 1 || for_current(i)) cand.push_back(i);
+    end
+    if (cand.size() == 0) return;
+    c           = cand[$urandom_range(cand.size()-1)];
+    alloc_valid = 1'b1;
+    alloc_chan  = c;
+    alloc_item  = pend_q[c].pop_front();
+    alloc_slot  = free_q.pop_front();
+  endtask
+
+  // ---------------------------------------------------------------- clocked model
+  initial begin
+    boundary    = 1'b1;
+    sel         = 0;
+    alloc_valid = 1'b0;
+    for (int i = 0; i < LBUF_RD_LAT; i++) pipe_v[i] = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      last_ready[c] = 0;
+      drain_seen[c] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lbuf_pack_pkt         <= '0;
+      lbuf_pack_lat_pkt     <= '0;
+      seq_pack_idle         <= '1;
+      lbuf_pack_rdata_valid <= 1'b0;
+      lbuf_pack_rdata       <= '0;
+      for (int i = 0; i < LBUF_RD_LAT; i++) pipe_v[i] = 1'b0;
+    end else begin
+      if (pack_lbuf_chan != shown_chan) begin
+        fail($sformatf(
+             "pack_lbuf_chan changed from %0d to %0d after the head look-up",
+             shown_chan,
+             pack_lbuf_chan
+             ));
+      end
+      // read data pipe: the oldest stage goes out in the next cycle
+      for (int i = LBUF_RD_LAT - 1; i > 0; i--) begin
+        pipe_v[i] = pipe_v[i-1];
+        pipe_d[i] = pipe_d[i-1];
+      end
+      do_read();
+      do_pop();
+      do_select();
+      do_pkt_pop();
+      do_drain();
+      link_alloc();
+      finish_trunc();
+      decide_alloc();
+      for (int c = 0; c < NUM_CH; c++) begin
+        idle_now[c] = pend_q[c].size() == 0 && !(alloc_valid && alloc_chan == c);
+      end
+      seq_pack_idle           <= idle_now;
+      lbuf_pack_pkt.valid     <= bulk_q.size() > 0;
+      lbuf_pack_pkt.chan      <= (bulk_q.size() > 0) ? CH_W'(ents[bulk_q[0]].chan) : '0;
+      lbuf_pack_lat_pkt.valid <= lat_q.size() > 0;
+      lbuf_pack_lat_pkt.chan  <= (lat_q.size() > 0) ? CH_W'(ents[lat_q[0]].chan) : '0;
+      lbuf_pack_rdata_valid   <= pipe_v[LBUF_RD_LAT-1];
+      lbuf_pack_rdata         <= pipe_d[LBUF_RD_LAT-1];
+    end
+  end
+
+  // Head look-up of the channel the packer names (from its flops).
+  always @(negedge clk) begin
+    int unsigned ch;
+    int unsigned s;
+    slot_head_t  h;
+    ch         = int'(pack_lbuf_chan);
+    shown_chan = pack_lbuf_chan;
+    h          = '0;
+    if (ch < NUM_CH && list_q[ch].size() > 0) begin
+      s         = list_q[ch][0];
+      h.present = 1'b1;
+      h.ready   = slot_ready(s);
+      h.slot    = SLOT_W'(s);
+      h.meta    = slots[s].meta;
+      if (!h.ready) h.meta.err = ERR_OK;
+    end
+    lbuf_pack_head = h;
+  end
+
+endmodule
