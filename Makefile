@@ -20,24 +20,22 @@ flist     = rtl/$(subst -,_,$(1)).f
 defines   = $(if $(filter link-bringup,$(1)),-DUT_CFG_LINK_BRINGUP,)
 SV_FILES  = $(shell git ls-files '*.sv' '*.svh')
 
-.PHONY: all lint lint-verilator lint-slang lint-format format test elab clean
+.PHONY: all lint lint-verilator lint-slang lint-format format test elab formal clean
 all: lint test elab
 
 # ------------------------------------------------------------------ lint
 lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
-	@set -e; for c in $(CONFIGS); do \
-	  echo "lint: verilator -Wall $$c"; \
+	@set -e; $(foreach c,$(CONFIGS), \
+	  echo "lint: verilator -Wall $(c)"; \
 	  $(VERILATOR) --lint-only -Wall --top-module ut_dma_top lint/verilator.vlt \
-	    -f $(call flist,$$c) -f rtl/ut_dma_chk.f; \
-	done
+	    -f $(call flist,$(c)) -f rtl/ut_dma_chk.f;)
 
 lint-slang:
-	@set -e; for c in $(CONFIGS); do \
-	  echo "lint: slang $$c"; \
-	  $(SLANG) --quiet --top ut_dma_top -f $(call flist,$$c) -f rtl/ut_dma_chk.f; \
-	done
+	@set -e; $(foreach c,$(CONFIGS), \
+	  echo "lint: slang $(c)"; \
+	  $(SLANG) --quiet --top ut_dma_top -f $(call flist,$(c)) -f rtl/ut_dma_chk.f;)
 
 lint-format:
 	@echo "lint: verible format check"
@@ -53,17 +51,21 @@ format:
 test:
 	@python3 scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/test
 
+# ------------------------------------------------------------------ formal
+# SymbiYosys proofs of dv/formal/*/ (and each proof shown to fail on a broken copy).
+formal:
+	@python3 scripts/formal.py
+
 # ------------------------------------------------------------------ elab
 elab:
-	@set -e; for c in $(CONFIGS); do \
-	  echo "elab: yosys read_slang $$c"; \
-	  mkdir -p $(BUILD)/elab; \
-	  for l in $(ELAB_LIBS); do test -f $$l || { echo "elab: missing $$l"; exit 1; }; done; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$c.log -p "$(foreach l,$(ELAB_LIBS),read_liberty -lib $(l);) read_slang $(call defines,$$c) \
-	    -f rtl/ut_dma.f --top ut_dma_top; hierarchy -check -top ut_dma_top; proc; \
-	    flatten; opt_clean; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
-	    check -assert"; \
-	done
+	@set -e; mkdir -p $(BUILD)/elab; \
+	for l in $(ELAB_LIBS); do test -f $$l || { echo "elab: missing $$l"; exit 1; }; done; \
+	$(foreach c,$(CONFIGS), \
+	  echo "elab: yosys read_slang $(c)"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$(c).log -p "$(foreach l,$(ELAB_LIBS),read_liberty -lib $(l);) \
+	    read_slang $(call defines,$(c)) -f rtl/ut_dma.f --top ut_dma_top; \
+	    hierarchy -check -top ut_dma_top; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; check -assert";)
 
 clean:
 	rm -rf $(BUILD)

@@ -10,6 +10,7 @@ Utica-DMA
    registers
    integration
    testplan
+   formal
    units/common
    units/common_tests
    units/regs

@@ -1,0 +1,490 @@
+Formal proofs of the control blocks
+===================================
+
+Function
+--------
+
+SymbiYosys proves the contracts of five small control blocks: the FIFO, the register slice
+and the round-robin arbiter of the common cells (see :doc:`units/common`), the
+pulse-and-acknowledge crossing, and the channel scheduler (see :doc:`units/sched`). Every
+proof is unbounded: PDR (``abc pdr``) or k-induction (``smtbmc yices``). Cover tasks show
+that the boundary states the properties are about are reached from reset. Each property is
+also written as concurrent SVA in the checker bound to the block, which runs in the Verilator
+tests with assertions on; the tables below name that assertion, or say that the checker has
+none.
+
+Layout and conventions
+----------------------
+
+* ``dv/formal/<block>/<block>.sby``: the tasks of one block. ``pdr`` tasks prove the
+  properties with PDR; ``kind`` tasks prove them by k-induction, with ``UT_FV_INDUCTION``
+  defined, which adds the invariants (labels ``i_*``) that make the induction close; those
+  invariants are proved as well. ``cover`` tasks reach every ``c_*`` cover from reset by BMC.
+  A task prefix names the parameter set: ``d<DEPTH>`` for the FIFO, ``n<N>`` for the
+  arbiter, ``lb`` (link-bringup) and ``cio`` (chiplet-io) for the scheduler.
+* ``dv/formal/<block>/<block>_fv.sv``: the proof harness. The block's inputs are free
+  inputs of the harness; the first cycle is a reset cycle, and reset may come again at any
+  time. Reference state (counts of handshakes, a tracked entry, wait counters) is built from
+  the ports only. Each property is one clocked expression (``assert property`` of a Boolean
+  expression), the form that the formal front end accepts; labels start with ``a_``
+  (property), ``i_`` (induction invariant), ``c_`` (cover) and ``m_`` (assumption).
+* ``scripts/formal.py`` runs every task of every ``.sby`` file into ``build/formal/``, two
+  at a time, then the deliberate test bugs below, and prints one line per task and
+  ``formal: N passed, N failed``. A task passes only when sby exits 0 with status PASS; a
+  failed, undecided or timed-out proof, an unreached cover or a tool error fails it. Run it
+  from the repository root with ``python3 scripts/formal.py`` (``--no-bugs`` skips the
+  deliberate bugs, block names select blocks).
+
+Data order by a tracked entry
+-----------------------------
+
+For the FIFO and the register slice, no loss, no duplication and first-in first-out order
+are proved with one tracked entry: a free input ``track_pick`` chooses any one accepted
+write; the harness counts the entries written before it and not yet read. The properties
+say that the tracked entry stays inside until it is read, and that it is the head, with its
+own data, exactly when all entries written before it have been read. Since any write may be
+the tracked one, this covers every entry.
+
+ut_fifo
+-------
+
+Harness ``dv/formal/ut_fifo/ut_fifo_fv.sv`` (WIDTH 8); checker ``rtl/common/ut_fifo_chk.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 22
+
+   * - Property
+     - sby form
+     - Concurrent SVA in the checker
+   * - No overflow: a write into a full FIFO only with a read in the same cycle
+     - ``a_no_overflow``
+     - ``a_no_write_when_full``
+   * - ``wr_ready`` is not full, or full with ``rd_ready``
+     - ``a_wr_ready``
+     - ``a_wr_ready``
+   * - No underflow: no read while empty
+     - ``a_no_underflow``
+     - ``a_no_read_when_empty``
+   * - ``rd_valid`` is high exactly when the level is not zero
+     - ``a_rd_valid``
+     - ``a_rd_valid``
+   * - The level stays within 0 to DEPTH
+     - ``a_level_range``
+     - ``a_level_range``
+   * - The level equals the writes minus the reads since the last reset or flush
+     - ``a_level_ref``
+     - ``a_level_model``
+   * - Data order, no loss, no duplication (tracked entry, also across flush)
+     - ``a_track_inside``, ``a_track_head``
+     - ``a_data_order`` (queue model: every read returns the oldest unread write)
+
+Covers: ``c_full_rd_wr`` (a write and a read while full), ``c_track_enter_full`` (the
+tracked entry enters a full FIFO), ``c_track_leave_full`` (the tracked entry leaves a full
+FIFO). Induction invariants: pointer range, write pointer = read pointer + count on the ring,
+the tracked entry's register holds its data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 14 12 10
+
+   * - Task
+     - Engine
+     - Depth
+     - Time (s)
+     - Result
+   * - d1_pdr, d2_pdr, d3_pdr, d4_pdr, d8_pdr
+     - abc pdr
+     - unbounded
+     - 0.8, 1.0, 1.6, 2.4, 34.2
+     - PASS
+   * - d1_kind, d2_kind, d3_kind, d4_kind, d8_kind, d16_kind, d32_kind
+     - smtbmc yices, k-induction
+     - 8
+     - 0.8 to 1.6 each
+     - PASS
+   * - d1_cover to d8_cover
+     - smtbmc yices, BMC
+     - 24
+     - 0.9 to 1.0 each
+     - PASS
+
+The design instantiates the FIFO with DEPTH 3, the channel count (2 or 16), the landing
+buffer's slot count (16 or 32) and the completion queue depths (4 to 16). k-induction proves
+DEPTH 1 to 4, 8, 16 and 32, PDR DEPTH 1 to 4 and 8; other depths were not run.
+
+ut_reg_slice
+------------
+
+Harness ``dv/formal/ut_reg_slice/ut_reg_slice_fv.sv`` (WIDTH 8); checker
+``rtl/common/ut_reg_slice_chk.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 22
+
+   * - Property
+     - sby form
+     - Concurrent SVA in the checker
+   * - An offered output beat keeps ``out_valid`` until ``out_ready``
+     - ``a_out_valid_held``
+     - ``a_out_valid_held``
+   * - ... and keeps ``out_data``
+     - ``a_out_data_stable``
+     - ``a_out_data_stable``
+   * - ``in_ready`` is low only while the output register holds a beat
+     - ``a_in_ready_low_only_held``
+     - ``a_in_ready_low_only_held``
+   * - Full throughput: ``in_ready`` is high in every cycle after one with ``out_ready``
+     - ``a_in_ready_after_out_ready``
+     - none (proposed below)
+   * - At most two beats inside
+     - ``a_capacity``
+     - ``a_capacity``
+   * - ``out_valid`` is high exactly when an accepted beat is inside
+     - ``a_out_valid_ref``
+     - ``a_out_valid_model``
+   * - Data order, no loss, no duplication (tracked beat)
+     - ``a_track_inside``, ``a_track_head``
+     - ``a_data_order``
+
+Covers: ``c_full_stream`` (a beat leaves while two are inside), ``c_track_second`` (the
+tracked beat leaves from the skid register).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 14 12 10
+
+   * - Task
+     - Engine
+     - Depth
+     - Time (s)
+     - Result
+   * - pdr
+     - abc pdr
+     - unbounded
+     - 0.9
+     - PASS
+   * - kind
+     - smtbmc yices, k-induction
+     - 8
+     - 0.8
+     - PASS
+   * - cover
+     - smtbmc yices, BMC
+     - 12
+     - 0.7
+     - PASS
+
+ut_rr_arb
+---------
+
+Harness ``dv/formal/ut_rr_arb/ut_rr_arb_fv.sv``; checker ``rtl/common/ut_rr_arb_chk.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 22
+
+   * - Property
+     - sby form
+     - Concurrent SVA in the checker
+   * - The grant is one-hot or zero
+     - ``a_grant_onehot0``
+     - ``a_grant_onehot0``
+   * - Only requesters are granted
+     - ``a_grant_req``
+     - ``a_grant_req``
+   * - ``grant_valid`` is high exactly when a request is high, and then a grant is given
+     - ``a_grant_valid``
+     - ``a_grant_valid``
+   * - ``grant_idx`` names the granted requester
+     - ``a_grant_idx``
+     - ``a_grant_idx``
+   * - Fairness bound: a requester that holds its request sees at most N-1 advanced grants
+       to others; the next advanced grant is its own
+     - ``g_fair[i].a_fair``, ``g_fair[i].a_wait_bound``
+     - ``g_fair[i].a_fair`` (the count never reaching N follows from it)
+
+Cover: ``g_fair[i].c_wait_last`` (requester ``i`` has waited N-1 advanced grants and is
+granted), for every requester. Induction invariants: pointer range, and per requester the
+wait count plus its distance from the priority pointer is at most N.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 14 12 10
+
+   * - Task
+     - Engine
+     - Depth
+     - Time (s)
+     - Result
+   * - n2_pdr, n3_pdr, n4_pdr, n16_pdr
+     - abc pdr
+     - unbounded
+     - 0.7, 0.8, 0.7, 4.4
+     - PASS
+   * - n2_kind, n3_kind, n4_kind, n16_kind
+     - smtbmc yices, k-induction
+     - 8
+     - 0.9, 1.3, 1.3, 2.1
+     - PASS
+   * - n2_cover, n4_cover, n16_cover
+     - smtbmc yices, BMC
+     - 20
+     - 0.8, 1.0, 16.0
+     - PASS
+
+ut_cdc_handshake
+----------------
+
+Harness ``dv/formal/ut_cdc_handshake/ut_cdc_handshake_fv.sv`` (REQ_W 4, RSP_W 4), in the
+multiclock mode: both clocks are free, so every ratio and phase of the two clocks is
+covered; the synchronizer flops are ideal (no metastability model). ``src_start`` while busy
+and ``dst_ack`` without a pending request are allowed and must be ignored. The harness counts,
+modulo 4, accepted starts and ``src_done`` pulses (source clock), ``dst_req`` pulses and
+accepted acknowledges (destination clock). Checker ``rtl/common/ut_cdc_handshake_chk.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 22
+
+   * - Property
+     - sby form
+     - Concurrent SVA in the checker
+   * - ``src_busy`` rises after an accepted start
+     - ``a_busy_rise``
+     - ``a_busy_rise``
+   * - ``src_busy`` is high exactly from the start until ``src_done``
+     - ``a_busy_ref``
+     - ``a_busy_hold``, ``a_busy_fall``
+   * - ``src_busy`` is low after ``src_done``
+     - ``a_busy_fall``
+     - ``a_busy_fall``
+   * - ``src_done`` only during a transfer
+     - ``a_done_busy``
+     - ``a_done_busy``
+   * - Exactly one ``src_done`` per accepted acknowledge
+     - ``a_one_done_per_ack``
+     - ``a_one_done_per_ack``
+   * - The response data is the one captured at ``dst_ack``, from then until ``src_done``
+     - ``a_rsp_data``
+     - ``a_rsp_data`` (at ``src_done`` only)
+   * - Request data stable while the transfer is in flight
+     - ``a_req_data_stable``
+     - ``a_req_data_stable``, ``a_req_data_stable_dst``
+   * - Exactly one ``dst_req`` per accepted start
+     - ``a_one_req_per_start``
+     - ``a_one_req_per_start``
+   * - ``dst_req_data`` is the data of that start
+     - ``a_req_data``
+     - ``a_req_data``
+   * - Request and acknowledge each arrive within 2 receiving-clock edges
+     - ``a_req_bound``, ``a_done_bound``
+     - ``a_req_bound``, ``a_done_bound`` (bound 4 cycles: they allow one late resolution)
+   * - One transfer in flight at a time (seen from both clocks)
+     - ``a_in_flight``, ``a_in_flight_dst``
+     - none (proposed below)
+
+The checker's ``a_no_start_busy`` and ``a_ack_pending`` are rules for the users of the cell;
+the harness does not assume them, and the properties above show that the cell ignores a start
+while busy and an acknowledge with no pending request. Covers: ``c_two_transfers`` (a second
+transfer completes), ``c_ack_with_req`` (``dst_ack`` in the ``dst_req`` cycle). Induction
+invariant ``i_chains``: each toggle chain holds at most one change, and the counts and wait
+counters follow from its position.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 14 12 10
+
+   * - Task
+     - Engine
+     - Depth
+     - Time (s)
+     - Result
+   * - pdr
+     - abc pdr
+     - unbounded
+     - 4.1
+     - PASS
+   * - kind
+     - smtbmc yices, k-induction
+     - 12
+     - 2.3
+     - PASS
+   * - cover
+     - smtbmc yices, BMC
+     - 40
+     - 1.6
+     - PASS
+
+ut_sched
+--------
+
+Harness ``dv/formal/ut_sched/ut_sched_fv.sv``; checker ``rtl/sched/ut_sched_chk.sv``. The
+scheduler is closed by an abstract landing buffer and read engine that keep the interface
+contract of :doc:`units/sched`: the grant visible in cycle G allocates in G+1 unless the
+sequencer drops it (free input); the registered counts include every allocation up to the
+previous cycle; slots and read-engine entries are released at any time, several per cycle.
+The total of slots in use and the slots of latency-class channels are counters of their own,
+released by free counts, apart from the per-channel counts: this covers every release
+pattern of the landing buffer and keeps the sums over the channels out of the proof. Work,
+pipeline masks, head marks, drops and releases are free inputs; the configuration (``prio``,
+``weight``, ``lat_class``, ``rd_credits``) is a free constant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 22
+
+   * - Property
+     - sby form
+     - Concurrent SVA in the checker
+   * - Every grant went to a channel eligible in the decision cycle by the rules of
+       :doc:`units/sched` (work, not masked, read credit, read-engine room, landing slot with
+       the reservation rules, grants in flight), recomputed from the ports
+     - ``a_grant_eligible``
+     - ``a_grant_eligible``
+   * - ... with work, not busy, and not the previous grant
+     - ``a_grant_pending``, ``a_grant_not_busy``, ``a_grant_not_repeated``
+     - ``a_grant_not_masked``
+   * - One grant per cycle: the winner select is one-hot or zero and names the next grant
+     - ``a_win_onehot``
+     - ``a_win_onehot``
+   * - An eligible latency-class channel takes the grant (it or another latency-class
+       channel)
+     - ``a_lat_first``
+     - none (proposed below)
+   * - Latency-class slot rule at allocation: a free reserve slot, or a bulk slot with
+       HEAD_RESERVE more left
+     - ``a_alloc_lat``
+     - at the decision only, inside ``a_grant_eligible``
+   * - A bulk burst finds a bulk slot and leaves the head reserve unless its channel was the
+       head
+     - ``a_alloc_bulk``, ``a_alloc_head_reserve``
+     - ``a_slots_bulk_nonneg``; head reserve at the decision inside ``a_grant_eligible``
+   * - A free slot exists at every allocation; slots in use within the buffer
+     - ``a_alloc_slot``, ``a_slot_bound``
+     - ``a_slots_all_nonneg``
+   * - Credit counters within bounds: a channel allocates only below its read credits and
+       never holds more
+     - ``a_alloc_credit``, ``a_held_credit``
+     - ``g_chan[c].a_credit_nonneg``
+   * - Read-engine room at every allocation; entries in use at most RD_BURSTS
+     - ``a_alloc_room``, ``a_room_bound``
+     - ``a_room_nonneg``
+
+The checker's ``a_fair`` (a bound on the wait of an eligible channel) and
+``a_grant_chan_range`` have no formal counterpart here. Covers: ``c_lat_last_reserve`` (a
+latency-class burst takes the last reserve slot), ``c_credit_last`` (a channel allocates its
+last credit), ``c_lat_over_bulk`` (a latency-class grant while a bulk channel is eligible),
+and in link-bringup only ``c_head_last_bulk`` (the head channel takes the last bulk slot) and
+``c_room_last`` (the last read-engine entry): in chiplet-io these take about 30 allocations
+from reset, beyond the reach of the cover BMC. Induction invariants: the scheduler's copy of
+the previous grant equals the harness's, each level's turn holder agrees with its index, and
+the counts leave room for the two grants in flight, each with its slot class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 14 12 10
+
+   * - Task
+     - Engine
+     - Depth
+     - Time (s)
+     - Result
+   * - lb_pdr
+     - abc pdr
+     - unbounded
+     - 13.8
+     - PASS
+   * - lb_kind, cio_kind
+     - smtbmc yices, k-induction
+     - 3
+     - 2.1, 9.9
+     - PASS
+   * - lb_cover
+     - smtbmc yices, BMC
+     - 24
+     - 14.5
+     - PASS
+   * - cio_cover
+     - smtbmc yices, BMC
+     - 8
+     - 9.5
+     - PASS
+
+PDR was tried on chiplet-io and had not finished after about 100 s; it is not a task. With the
+slot totals as sums of the 16 per-channel counts, the chiplet-io induction did not finish in
+10 minutes either; the separate total counters above closed it.
+
+Proposed checker assertions
+---------------------------
+
+Three properties proved here have no concurrent SVA in the bound checkers yet:
+
+* ``ut_reg_slice_chk``: ``a_in_ready_after_out_ready``, ``out_ready |=> in_ready``.
+* ``ut_cdc_handshake_chk``: ``a_one_in_flight``, at the source clock,
+  ``(n_start_q - n_done_q) <= 1``.
+* ``ut_sched_chk``: ``a_lat_first``, ``(elig_ref & lat_mask) != '0 |-> grant_d.valid &&
+  regs_all_cfg[grant_d.chan].lat_class``, with ``lat_mask[c] = regs_all_cfg[c].lat_class``.
+
+Deliberate test bugs
+--------------------
+
+Each bug below is a deliberate test bug: ``scripts/formal.py`` applies it to a copy of the
+RTL file in ``build/formal/bugs/`` and runs every prove task of the block on the copy. Every
+PDR task must find a counterexample. A k-induction task must find one within its depth or
+fail to close the induction (status UNKNOWN). The last column is from the run below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 36 26
+
+   * - Bug
+     - Block
+     - Old text -> new text
+     - Failing property
+   * - 1
+     - ut_fifo
+     - ``assign entry_en = wr_en && (wr_ptr_q == PTR_W'(e));`` ->
+       ``assign entry_en = wr_valid && (wr_ptr_q == PTR_W'(e));`` (a refused write overwrites
+       the head)
+     - ``a_track_head`` in every PDR task and at DEPTH 1 to 4 under k-induction;
+       ``i_track_entry`` keeps DEPTH 8 and 16 from closing
+   * - 2
+     - ut_reg_slice
+     - ``if (out_data_en) out_data_q <= skid_valid_q ? skid_data_q : in_data;`` ->
+       ``if (out_data_en) out_data_q <= in_data;`` (the skid beat is lost)
+     - ``a_track_head`` (pdr and kind)
+   * - 3
+     - ut_rr_arb
+     - ``assign pick_req  = (req_upper != '0) ? req_upper : req;`` ->
+       ``assign pick_req  = req;`` (fixed priority)
+     - ``g_fair[i].a_fair`` (pdr, n2 and n3 kind), ``g_ind[i].i_wait_dist`` (n4 and n16
+       kind)
+   * - 4
+     - ut_cdc_handshake
+     - ``if (src_start_en) src_req_data_q <= src_req_data;`` ->
+       ``if (src_start) src_req_data_q <= src_req_data;`` (request data changes while busy)
+     - ``a_req_data`` (pdr), ``i_chains`` (kind)
+   * - 5
+     - ut_sched
+     - ``< CMP_W'(regs_all_cfg[c].rd_credits));`` ->
+       ``<= CMP_W'(regs_all_cfg[c].rd_credits));`` (one credit too many)
+     - ``a_grant_eligible`` (lb_pdr); lb_kind and cio_kind no longer close
+       (``a_grant_eligible``, ``i_credit``)
+   * - 6
+     - ut_sched
+     - ``slot_ok[c] = lat_slot_ok || bulk_slot_ok;`` ->
+       ``slot_ok[c] = lat_slot_ok || head_slot_ok;`` (latency class takes the head reserve)
+     - ``a_alloc_lat`` (lb_pdr); lb_kind and cio_kind no longer close (``a_grant_eligible``)
+
+What was run
+------------
+
+``python3 scripts/formal.py`` ran 39 tasks and 30 deliberate-bug tasks, two at a time:
+``formal: 69 passed, 0 failed``, 124 s wall time for the whole script. The times above are
+from this run; a second run of the same tasks passed in 79 s on a less loaded machine.
+Separately, the Verilator unit benches of ``ut_fifo``, ``ut_reg_slice``, ``ut_rr_arb`` and
+``ut_cdc_handshake`` (see :doc:`units/common_tests`), which carry the bound checkers named
+above, were run on seeds 1 and 2 and passed; ``ut_sched_chk`` runs in the top-level tests,
+which were not run for this page. The proposed checker assertions have not been run.

@@ -1,0 +1,428 @@
+// ut_sched_fv: formal wrapper of the channel scheduler (proof harness; it also builds in
+// the simulator). ut_sched is closed by an abstract landing buffer and read engine that
+// keep the interface contract: a grant allocates one burst in the cycle after it is visible (or
+// the sequencer drops it); the registered counts include every allocation up to the
+// previous cycle; slots and read-engine entries are released at any time, several per
+// cycle. free_bulk and free_lat follow from the slots in use and the latency reserve.
+// Work, pipeline masks, head marks, drops and releases are free inputs; the configuration
+// is a free constant. Proved: every grant went to a channel eligible by the
+// specification's rules in the decision cycle (recomputed here from the ports); an eligible
+// latency-class channel takes the grant; one winner per cycle; at every allocation a slot
+// of the right class exists (latency reserve, or a bulk slot that leaves the head reserve;
+// bulk bursts leave the head reserve unless their channel was the head), the channel is
+// within its read credits and the read engine has room; the slot, credit and room counts
+// stay within their bounds. Each property is one clocked expression, the form that the
+// formal front end accepts. Assumption: the first cycle is a reset cycle; reset may come
+// again at any time and then also resets the abstract landing buffer and read engine.
+// With UT_FV_INDUCTION defined, invariants over the two grants in flight are added (and
+// proved) so that k-induction closes; the PDR proof runs without them.
+module ut_sched_fv
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    // configuration, taken in the first cycle and constant afterwards
+    input chan_cfg_t [NUM_CH-1:0]         cfg_in,
+    // sequencer
+    input logic      [NUM_CH-1:0]         seq_sched_pending,
+    input logic      [NUM_CH-1:0]         seq_sched_busy,
+    input logic                           seq_drop,           // the grant allocating now is dropped
+    // landing buffer and read engine
+    input logic      [NUM_CH-1:0]         lbuf_sched_head,
+    input logic      [NUM_CH-1:0]         slot_release,       // channel c frees one slot
+    input logic      [CREDIT_W+CH_W:0]    rel_bulk_n,         // bulk-channel slots freed
+    input logic      [CREDIT_W+CH_W:0]    rel_lat_n,          // latency-class slots freed
+    input logic                           rd_release          // the read engine frees one entry
+);
+
+  localparam int SUM_W = CREDIT_W + CH_W + 1;  // sums of slot counts over the channels
+  localparam logic [SUM_W-1:0] SLOTS_ALL = SUM_W'(LBUF_SLOTS);
+  localparam logic [SUM_W-1:0] LAT_RESERVE = SUM_W'(LAT_SLOTS);
+  localparam logic [SUM_W-1:0] HEAD_RES = SUM_W'(HEAD_RESERVE);
+  localparam logic [CREDIT_W-1:0] RD_ENTRIES = CREDIT_W'(RD_BURSTS);
+  localparam logic [CREDIT_W-1:0] ONE = CREDIT_W'(1);
+
+  // ---------------------------------------------------------------- initial reset
+  // Formal initial state only: the first cycle of every trace is a reset cycle.
+  logic fv_first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    fv_first_q <= 1'b0;
+  end
+
+  m_first_reset :
+  assume property (@(posedge clk) !fv_first_q || !rst_n);
+
+  // ---------------------------------------------------------------- constant configuration
+  // The QoS fields are shadows loaded while the channel is stopped: constant here.
+  chan_cfg_t [NUM_CH-1:0] cfg_q;
+
+  always_ff @(posedge clk) begin
+    if (fv_first_q) cfg_q <= cfg_in;
+  end
+
+  // ---------------------------------------------------------------- design under proof
+  grant_t                                    sched_seq_grant;
+  slot_status_t                              lbuf_sched_slots;
+  logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held;
+  logic         [CREDIT_W-1:0]               rd_sched_room;
+
+  ut_sched u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_all_cfg     (cfg_q),
+      .seq_sched_pending(seq_sched_pending),
+      .seq_sched_busy   (seq_sched_busy),
+      .sched_seq_grant  (sched_seq_grant),
+      .lbuf_sched_slots (lbuf_sched_slots),
+      .lbuf_sched_head  (lbuf_sched_head),
+      .lbuf_sched_held  (lbuf_sched_held),
+      .rd_sched_room    (rd_sched_room)
+  );
+
+  // ---------------------------------------------------------------- grant pipeline
+  // The grant visible in cycle G allocates in G+1; the decision was taken in G-1.
+  grant_t              alloc_grant_q;  // grant visible in the previous cycle
+  logic   [NUM_CH-1:0] pending_q;  // inputs of the decision cycle of the visible grant
+  logic   [NUM_CH-1:0] busy_q;
+  logic   [NUM_CH-1:0] head_g_q;  // head marks of the decision cycle of the visible grant
+  logic   [NUM_CH-1:0] head_a_q;  // ... and of the grant allocating now
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_grant_q <= '0;
+      pending_q     <= '0;
+      busy_q        <= '0;
+      head_g_q      <= '0;
+      head_a_q      <= '0;
+    end else begin
+      alloc_grant_q <= sched_seq_grant;
+      pending_q     <= seq_sched_pending;
+      busy_q        <= seq_sched_busy;
+      head_g_q      <= lbuf_sched_head;
+      head_a_q      <= head_g_q;
+    end
+  end
+
+  logic            alloc_valid;  // a burst allocates a slot and a read-engine entry now
+  logic [CH_W-1:0] alloc_chan;
+  logic            alloc_lat;  // of a latency-class channel
+  logic            alloc_head;  // its channel was marked head when it was granted
+
+  assign alloc_valid = alloc_grant_q.valid && !seq_drop;
+  assign alloc_chan  = alloc_grant_q.chan;
+  assign alloc_lat   = cfg_q[alloc_chan].lat_class;
+  assign alloc_head  = head_a_q[alloc_chan];
+
+  // ---------------------------------------------------------------- abstract landing buffer
+  logic [NUM_CH-1:0][CREDIT_W-1:0] held_q;  // slots held per channel
+  logic [NUM_CH-1:0][CREDIT_W-1:0] held_d;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      held_d[c] = held_q[c];
+      if (alloc_valid && (alloc_chan == CH_W'(c))) begin
+        held_d[c] = held_d[c] + ONE;
+      end
+      if (slot_release[c] && (held_q[c] != '0)) begin
+        held_d[c] = held_d[c] - ONE;
+      end
+    end
+  end
+
+  // Slots in use, those of latency-class channels, and the status the landing buffer
+  // derives from them: the latency reserve not in use, free_lat and free_bulk.
+  function automatic slot_status_t slot_status(input logic [SUM_W-1:0] used,
+                                               input logic [SUM_W-1:0] lat_used);
+    logic [SUM_W-1:0] free;
+    logic [SUM_W-1:0] lat_unused;
+    slot_status_t     st;
+    free         = SLOTS_ALL - used;
+    lat_unused   = (lat_used < LAT_RESERVE) ? LAT_RESERVE - lat_used : '0;
+    st.free_lat  = (SLOT_W + 1)'((free < lat_unused) ? free : lat_unused);
+    st.free_bulk = (SLOT_W + 1)'((free > lat_unused) ? free - lat_unused : '0);
+    return st;
+  endfunction
+
+  // The totals of slots in use and of those held by latency-class channels are counters of
+  // their own: each allocation adds one, and rel_bulk_n and rel_lat_n free any number of
+  // slots in use per cycle. Kept apart from the per-channel counts, they take every value
+  // that the sums of those counts take, and more: the proof covers every release pattern.
+  logic         [SUM_W-1:0] used_q;
+  logic         [SUM_W-1:0] lat_used_q;
+  logic         [SUM_W-1:0] used_d;
+  logic         [SUM_W-1:0] lat_used_d;
+  slot_status_t             status_now;  // of the slots as they are in this cycle
+
+  always_comb begin
+    logic rel_bulk_ok;
+    logic rel_lat_ok;
+    rel_bulk_ok = (rel_bulk_n <= used_q - lat_used_q);
+    rel_lat_ok  = (rel_lat_n <= lat_used_q);
+    used_d      = used_q + SUM_W'(alloc_valid);
+    lat_used_d  = lat_used_q + SUM_W'(alloc_valid && alloc_lat);
+    if (rel_bulk_ok) used_d = used_d - rel_bulk_n;
+    if (rel_lat_ok) begin
+      used_d     = used_d - rel_lat_n;
+      lat_used_d = lat_used_d - rel_lat_n;
+    end
+    status_now = slot_status(used_q, lat_used_q);
+  end
+
+  // ---------------------------------------------------------------- abstract read engine
+  logic [CREDIT_W-1:0] rd_used_q;  // read-engine entries in use
+  logic [CREDIT_W-1:0] rd_used_d;
+
+  always_comb begin
+    rd_used_d = rd_used_q;
+    if (alloc_valid) begin
+      rd_used_d = rd_used_d + ONE;
+    end
+    if (rd_release && (rd_used_q != '0)) begin
+      rd_used_d = rd_used_d - ONE;
+    end
+  end
+
+  // ---------------------------------------------------------------- counts to the scheduler
+  // Functions of the count registers only, which include every allocation up to the
+  // previous cycle: the values that registers loaded from the next counts would hold.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q     <= '0;
+      used_q     <= '0;
+      lat_used_q <= '0;
+      rd_used_q  <= '0;
+    end else begin
+      held_q     <= held_d;
+      used_q     <= used_d;
+      lat_used_q <= lat_used_d;
+      rd_used_q  <= rd_used_d;
+    end
+  end
+
+  assign lbuf_sched_held  = held_q;
+  assign lbuf_sched_slots = status_now;
+  assign rd_sched_room    = RD_ENTRIES - rd_used_q;
+
+  // Counters within bounds: slots held per channel at most its read credits, slots in use
+  // at most the landing buffer, read-engine entries at most RD_BURSTS.
+  logic [NUM_CH-1:0] held_in_credit;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      held_in_credit[c] = (held_q[c] <= cfg_q[c].rd_credits);
+    end
+  end
+
+  // ---------------------------------------------------------------- slot accounting
+  a_alloc_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_valid || (used_q < SLOTS_ALL));
+
+  a_alloc_lat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(alloc_valid && alloc_lat)
+      || (status_now.free_lat != '0) || (SUM_W'(status_now.free_bulk) > HEAD_RES));
+
+  a_alloc_bulk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(alloc_valid && !alloc_lat) || (status_now.free_bulk != '0));
+
+  a_alloc_head_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(alloc_valid && !alloc_lat && !alloc_head) || (SUM_W'(status_now.free_bulk) > HEAD_RES));
+
+  a_slot_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (used_q <= SLOTS_ALL) && (lat_used_q <= used_q));
+
+  // ---------------------------------------------------------------- credit and room accounting
+  a_alloc_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !alloc_valid || (held_q[alloc_chan] < cfg_q[alloc_chan].rd_credits));
+
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_valid || (rd_used_q < RD_ENTRIES));
+
+  a_held_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) held_in_credit == '1);
+
+  a_room_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_used_q <= RD_ENTRIES);
+
+  // ---------------------------------------------------------------- reference eligibility
+  // The eligibility rules of the specification, from the scheduler's ports and the two
+  // grants in flight (the visible one and the one allocating now), computed here without
+  // the scheduler's internal terms; registered to compare with the grant it decides.
+  logic [NUM_CH-1:0] elig_ref;
+  logic [NUM_CH-1:0] elig_ref_q;
+  logic [NUM_CH-1:0] lat_mask;
+
+  always_comb begin
+    logic [SUM_W-1:0] n_fl;  // grants in flight
+    logic [SUM_W-1:0] f_c;  // grants in flight of channel c
+    logic [SUM_W-1:0] free_lat;
+    logic [SUM_W-1:0] free_bulk;
+    logic             slot;
+    n_fl      = SUM_W'(sched_seq_grant.valid) + SUM_W'(alloc_grant_q.valid);
+    free_lat  = SUM_W'(lbuf_sched_slots.free_lat);
+    free_bulk = SUM_W'(lbuf_sched_slots.free_bulk);
+    for (int c = 0; c < NUM_CH; c++) begin
+      lat_mask[c] = cfg_q[c].lat_class;
+      f_c = SUM_W'(sched_seq_grant.valid && (sched_seq_grant.chan == CH_W'(c)))
+          + SUM_W'(alloc_grant_q.valid && (alloc_grant_q.chan == CH_W'(c)));
+      if (cfg_q[c].lat_class) begin
+        slot = (free_lat > n_fl) || (free_bulk > n_fl + HEAD_RES);
+      end else if (lbuf_sched_head[c]) begin
+        slot = (free_bulk > n_fl);
+      end else begin
+        slot = (free_bulk > n_fl + HEAD_RES);
+      end
+      elig_ref[c] = seq_sched_pending[c] && !seq_sched_busy[c]
+                 && !(sched_seq_grant.valid && (sched_seq_grant.chan == CH_W'(c)))
+                 && (SUM_W'(lbuf_sched_held[c]) + f_c < SUM_W'(cfg_q[c].rd_credits))
+                 && (SUM_W'(rd_sched_room) > n_fl)
+                 && slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elig_ref_q <= '0;
+    end else begin
+      elig_ref_q <= elig_ref;
+    end
+  end
+
+  // ---------------------------------------------------------------- grant rules
+  a_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !sched_seq_grant.valid || elig_ref_q[sched_seq_grant.chan]);
+
+  // A latency-class channel eligible in the decision cycle takes the grant (or another
+  // latency-class channel does).
+  a_lat_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((elig_ref_q & lat_mask) == '0)
+      || (sched_seq_grant.valid && cfg_q[sched_seq_grant.chan].lat_class));
+
+  // One grant per cycle: the winner select is one-hot or zero and names the next grant.
+  a_win_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ($countones(u_dut.win_1h) <= 1) && (u_dut.grant_d.valid == (u_dut.win_1h != '0))
+      && (!u_dut.grant_d.valid || u_dut.win_1h[u_dut.grant_d.chan]));
+
+  a_grant_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !sched_seq_grant.valid || pending_q[sched_seq_grant.chan]);
+
+  a_grant_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !sched_seq_grant.valid || !busy_q[sched_seq_grant.chan]);
+
+  a_grant_not_repeated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(sched_seq_grant.valid && alloc_grant_q.valid
+      && (sched_seq_grant.chan == alloc_grant_q.chan)));
+
+  // ---------------------------------------------------------------- induction invariants
+`ifdef UT_FV_INDUCTION
+  // Two grants are in flight: the one allocating now (alloc_grant_q) and the visible one
+  // (sched_seq_grant), which allocates next cycle. The scheduler's copy of the first is the
+  // wrapper's; the counts leave room for both, and each finds its slot class with a margin
+  // of the allocations still before it.
+  grant_t              next_grant;
+  logic   [  SUM_W-1:0] n_pend;  // grants in flight
+  logic   [  SUM_W-1:0] margin;  // allocations before the visible grant
+  logic                 next_lat;
+  logic                 next_head;
+  logic   [NUM_CH-1:0] credit_inv;
+
+  assign next_grant = sched_seq_grant;
+  assign n_pend     = SUM_W'(alloc_grant_q.valid) + SUM_W'(next_grant.valid);
+  assign margin     = SUM_W'(alloc_grant_q.valid);
+  assign next_lat   = cfg_q[next_grant.chan].lat_class;
+  assign next_head  = head_g_q[next_grant.chan];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      credit_inv[c] = (SUM_W'(held_q[c])
+                       + SUM_W'(alloc_grant_q.valid && (alloc_grant_q.chan == CH_W'(c)))
+                       + SUM_W'(next_grant.valid && (next_grant.chan == CH_W'(c))))
+                      <= SUM_W'(cfg_q[c].rd_credits);
+    end
+  end
+
+  // The weighted round-robin turn of each level names its holder by a one-hot vector and
+  // by its index; the two agree.
+  localparam int NUM_LVL = 1 << $bits(cfg_in[0].prio);
+
+  for (genvar l = 0; l < NUM_LVL; l++) begin : g_lvl_inv
+    i_turn_holder :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !u_dut.g_lvl[l].u_wrr.turn_valid_q
+        || (u_dut.g_lvl[l].u_wrr.turn_holder_q
+            == (NUM_CH'(1) << u_dut.g_lvl[l].u_wrr.turn_idx_q)));
+  end
+
+  i_s1_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.grant_s1_q == alloc_grant_q);
+
+  i_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) used_q + n_pend <= SLOTS_ALL);
+
+  i_alloc_lat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(alloc_grant_q.valid && alloc_lat)
+      || (status_now.free_lat != '0) || (SUM_W'(status_now.free_bulk) > HEAD_RES));
+
+  i_alloc_bulk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(alloc_grant_q.valid && !alloc_lat)
+      || (SUM_W'(status_now.free_bulk) > (alloc_head ? '0 : HEAD_RES)));
+
+  i_next_lat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(next_grant.valid && next_lat) || (SUM_W'(status_now.free_lat) > margin)
+      || (SUM_W'(status_now.free_bulk) > margin + HEAD_RES));
+
+  i_next_bulk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(next_grant.valid && !next_lat)
+      || (SUM_W'(status_now.free_bulk) > margin + (next_head ? '0 : HEAD_RES)));
+
+  i_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    SUM_W'(rd_used_q) + n_pend <= SUM_W'(RD_ENTRIES));
+
+  i_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_inv == '1);
+`endif
+
+  // ---------------------------------------------------------------- reachability
+  c_lat_last_reserve :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && alloc_lat && (status_now.free_lat == (SLOT_W + 1)'(1)));
+
+  c_credit_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && (held_q[alloc_chan] + ONE == cfg_q[alloc_chan].rd_credits));
+
+  // The last bulk slot and the last read-engine entry take about LBUF_SLOTS and RD_BURSTS
+  // allocations from reset: left out with UT_FV_COVER_SHALLOW (the main configuration).
+`ifndef UT_FV_COVER_SHALLOW
+  c_head_last_bulk :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && !alloc_lat && alloc_head && (status_now.free_bulk == (SLOT_W + 1)'(1)));
+
+  c_room_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && (rd_used_q + ONE == RD_ENTRIES));
+`endif
+
+  c_lat_over_bulk :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sched_seq_grant.valid && cfg_q[sched_seq_grant.chan].lat_class
+      && ((elig_ref_q & ~lat_mask) != '0));
+
+endmodule

@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+"""Run the SymbiYosys tasks of dv/formal/<block>/<block>.sby into build/formal/.
+
+Every task that 'sby --dumptaskinfo' lists runs in build/formal/<block>/<task>. A task
+passes only when sby exits 0 and the task's status file says PASS: a failed, undecided
+(UNKNOWN) or timed-out proof, a cover that is not reached, a tool error or a missing status
+file is not a pass. Then each deliberate test bug of BUGS is applied to a copy of its RTL
+file in build/formal/bugs/<block>/ and every prove task of the block runs on the copy:
+there a pass is a counterexample (status FAIL), or for k-induction also an induction that
+no longer closes (status UNKNOWN), which shows that the proof can fail.
+Prints one line per task and 'formal: N passed, N failed' last; exits non-zero on any task
+that did not pass.
+"""
+import argparse
+import concurrent.futures as cf
+import json
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TASK_TIMEOUT_S = 1200
+
+# Deliberate test bugs: block, RTL file, old line text, new line text.
+BUGS = [
+    ("ut_fifo", "rtl/common/ut_fifo.sv",
+     "assign entry_en = wr_en && (wr_ptr_q == PTR_W'(e));",
+     "assign entry_en = wr_valid && (wr_ptr_q == PTR_W'(e));"),
+    ("ut_reg_slice", "rtl/common/ut_reg_slice.sv",
+     "if (out_data_en) out_data_q <= skid_valid_q ? skid_data_q : in_data;",
+     "if (out_data_en) out_data_q <= in_data;"),
+    ("ut_rr_arb", "rtl/common/ut_rr_arb.sv",
+     "assign pick_req  = (req_upper != '0) ? req_upper : req;",
+     "assign pick_req  = req;"),
+    ("ut_cdc_handshake", "rtl/common/ut_cdc_handshake.sv",
+     "if (src_start_en) src_req_data_q <= src_req_data;",
+     "if (src_start) src_req_data_q <= src_req_data;"),
+    ("ut_sched", "rtl/sched/ut_sched.sv",
+     "< CMP_W'(regs_all_cfg[c].rd_credits));",
+     "<= CMP_W'(regs_all_cfg[c].rd_credits));"),
+    ("ut_sched", "rtl/sched/ut_sched.sv",
+     "slot_ok[c] = lat_slot_ok || bulk_slot_ok;",
+     "slot_ok[c] = lat_slot_ok || head_slot_ok;"),
+]
+
+
+def task_info(sby_file):
+    out = subprocess.run(["sby", "--dumptaskinfo", str(sby_file)], cwd=ROOT,
+                         capture_output=True, text=True, check=False)
+    if out.returncode != 0:
+        return None
+    try:
+        tasks = json.loads(out.stdout).items()
+        return {name: (info["mode"], "abc" in json.dumps(info["engines"])) for name, info in tasks}
+    except (ValueError, KeyError, TypeError):
+        return None
+
+
+def run_task(label, sby_file, task, work, timeout, expect):
+    """Run one task. expect: PASS (a proof or cover), FAIL (a deliberate bug under PDR: a
+    counterexample) or NOT_PROVED (a deliberate bug under k-induction: a counterexample, or
+    an induction that no longer closes when the counterexample lies beyond the depth)."""
+    work.parent.mkdir(parents=True, exist_ok=True)
+    if work.exists():
+        shutil.rmtree(work)
+    cmd = ["sby", "-f", "-d", str(work), str(sby_file), task]
+    start = time.monotonic()
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout,
+                              check=False)
+    except subprocess.TimeoutExpired:
+        return label, "ERROR", f"time-out after {timeout} s", time.monotonic() - start
+    secs = time.monotonic() - start
+    log = proc.stdout + proc.stderr
+    work.with_suffix(".log").write_text(log)
+    status_file = work / "status"
+    status = status_file.read_text().split() if status_file.exists() else []
+    word = status[0] if status else "none"
+    failed = sorted(set(re.findall(r"failed assertion (\S+) at ", log)))
+    detail = f"status {word}, sby exit {proc.returncode}"
+    if failed:
+        detail += ", failed: " + " ".join(failed)
+    if expect == "PASS":
+        if proc.returncode == 0 and word == "PASS":
+            return label, "PASS", "", secs
+        verdict = "FAIL" if word in ("FAIL", "UNKNOWN", "TIMEOUT") else "ERROR"
+        return label, verdict, detail, secs
+    if word == "FAIL" and failed:
+        return label, "PASS", "counterexample, failed: " + " ".join(failed), secs
+    if expect == "NOT_PROVED" and word == "UNKNOWN":
+        return label, "PASS", "induction no longer closes, " + detail, secs
+    verdict = "FAIL" if word in ("PASS", "UNKNOWN", "TIMEOUT") else "ERROR"
+    return label, verdict, "deliberate bug not found, " + detail, secs
+
+
+def bug_sby(sby_file, rtl, old, new, bug_dir):
+    """Write the broken RTL copy and an .sby file that reads it; None if old is not found."""
+    text = (ROOT / rtl).read_text()
+    if text.count(old) != 1:
+        return None
+    bug_dir.mkdir(parents=True, exist_ok=True)
+    broken = bug_dir / pathlib.Path(rtl).name
+    broken.write_text(text.replace(old, new))
+    lines = []
+    for line in sby_file.read_text().splitlines():
+        entry = line.strip()
+        if entry == rtl:
+            line = str(broken)
+        elif entry.startswith(("rtl/", "dv/")):
+            line = str(ROOT / entry)
+        lines.append(line)
+    out = bug_dir / sby_file.name
+    out.write_text("\n".join(lines) + "\n")
+    return out
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("-j", "--jobs", type=int, default=2, help="tasks run at once")
+    parser.add_argument("--timeout", type=int, default=TASK_TIMEOUT_S, help="seconds a task")
+    parser.add_argument("--no-bugs", action="store_true", help="skip the deliberate bugs")
+    parser.add_argument("blocks", nargs="*", help="block names (default: all)")
+    args = parser.parse_args()
+
+    results = []
+    if shutil.which("sby") is None:
+        results.append(("sby", "ERROR", "sby not found on PATH", 0.0))
+    build_dir = ROOT / "build" / "formal"
+    sby_files = sorted(ROOT.glob("dv/formal/*/*.sby"))
+    if args.blocks:
+        sby_files = [f for f in sby_files if f.stem in args.blocks]
+        missing = set(args.blocks) - {f.stem for f in sby_files}
+        results += [(b, "ERROR", "no .sby file", 0.0) for b in sorted(missing)]
+    if not sby_files:
+        results.append(("dv/formal", "ERROR", "no .sby file found", 0.0))
+
+    jobs = []
+    modes = {}
+    for sby_file in sby_files if not results else []:
+        info = task_info(sby_file)
+        if not info:
+            results.append((sby_file.stem, "ERROR", "no tasks listed", 0.0))
+            continue
+        modes[sby_file.stem] = (sby_file, info)
+        for task in info:
+            work = build_dir / sby_file.stem / task
+            jobs.append((f"{sby_file.stem}/{task}", sby_file, task, work, "PASS"))
+    if not args.no_bugs:
+        for num, (block, rtl, old, new) in enumerate(BUGS, 1):
+            if block not in modes:
+                continue
+            sby_file, info = modes[block]
+            bug_dir = build_dir / "bugs" / f"{block}_{num}"
+            bug_file = bug_sby(sby_file, rtl, old, new, bug_dir)
+            if bug_file is None:
+                results.append((f"bug {num} {block}", "ERROR", f"old text not in {rtl}", 0.0))
+                continue
+            for task, (mode, pdr) in info.items():
+                if mode == "prove":
+                    jobs.append((f"bug {num} {block}/{task}", bug_file, task, bug_dir / task,
+                                 "FAIL" if pdr else "NOT_PROVED"))
+
+    for label, verdict, detail, _ in results:
+        print(f"{verdict:5} {label} ({detail})", flush=True)
+    start = time.monotonic()
+    with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_task, *job[:4], args.timeout, job[4]) for job in jobs]
+        for fut in futures:
+            label, verdict, detail, secs = fut.result()
+            results.append((label, verdict, detail, secs))
+            extra = f" ({detail})" if detail else ""
+            print(f"{verdict:5} {label} {secs:.1f} s{extra}", flush=True)
+    passed = sum(1 for r in results if r[1] == "PASS")
+    print(f"formal wall time {time.monotonic() - start:.1f} s")
+    print(f"formal: {passed} passed, {len(results) - passed} failed")
+    return 0 if passed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
