@@ -152,6 +152,11 @@ module ut_cdc_handshake_chk #(
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n) req_wait_q <= CROSS_MAX)
   else $error("ut_cdc_handshake_chk: src_start did not arrive as dst_req");
 
+  // One transfer at a time: a start is taken only after the previous one is done.
+  a_one_in_flight :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) (n_start_q - n_done_q) <= 1)
+  else $error("ut_cdc_handshake_chk: more than one transfer in flight");
+
 endmodule
 
 bind ut_cdc_handshake ut_cdc_handshake_chk #(

@@ -77,6 +77,11 @@ module ut_reg_slice_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_ready, out_valid}))
   else $error("ut_reg_slice_chk: unknown handshake");
 
+  // Full throughput: a beat taken at the output frees the input in the next cycle.
+  a_in_ready_after_out_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) out_ready |=> in_ready)
+  else $error("ut_reg_slice_chk: in_ready low in the cycle after out_ready");
+
 endmodule
 
 bind ut_reg_slice ut_reg_slice_chk #(

@@ -158,6 +158,19 @@ module ut_sched_chk
     else $error("ut_sched: channel %0d eligible for %0d cycles without a grant", c, wait_q);
   end
 
+  // The latency class wins at the next burst boundary: while a latency-class channel is
+  // eligible, the next grant goes to a latency-class channel.
+  logic [NUM_CH-1:0] lat_mask;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) lat_mask[c] = regs_all_cfg[c].lat_class;
+  end
+
+  a_lat_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((elig_ref & lat_mask) != '0) |-> grant_d.valid && regs_all_cfg[grant_d.chan].lat_class)
+  else $error("ut_sched: an eligible latency-class channel did not take the grant");
+
 endmodule
 
 bind ut_sched ut_sched_chk u_sched_chk (

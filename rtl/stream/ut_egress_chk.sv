@@ -48,12 +48,6 @@ module ut_egress_chk
   ))
   else $error("ut_egress: TVALID dropped or payload changed before TREADY");
 
-  a_tkeep_null_close :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tvalid && (m_axis_tkeep == '0) |->
-      m_axis_tlast && open_q && (m_axis_tid == open_chan_q) && ctl_all_cmd[m_axis_tid].drain)
-  else $error("ut_egress: beat without bytes that does not close a draining channel's packet");
-
   a_tkeep_lane0 :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid |-> ((m_axis_tkeep & (m_axis_tkeep + KEEP_W'(1))) == '0))
@@ -81,6 +75,12 @@ module ut_egress_chk
       open_chan_q <= m_axis_tid;
     end
   end
+
+  a_tkeep_null_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && (m_axis_tkeep == '0) |->
+      m_axis_tlast && open_q && (m_axis_tid == open_chan_q) && ctl_all_cmd[m_axis_tid].drain)
+  else $error("ut_egress: beat without bytes that does not close a draining channel's packet");
 
   a_one_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
