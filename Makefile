@@ -20,7 +20,7 @@ flist     = rtl/$(subst -,_,$(1)).f
 defines   = $(if $(filter link-bringup,$(1)),-DUT_CFG_LINK_BRINGUP,)
 SV_FILES  = $(shell git ls-files '*.sv' '*.svh')
 
-.PHONY: all lint lint-verilator lint-slang lint-format format test elab formal clean
+.PHONY: all lint lint-verilator lint-slang lint-format format test elab formal coverage clean
 all: lint test elab
 
 # ------------------------------------------------------------------ lint
@@ -50,6 +50,11 @@ format:
 # ------------------------------------------------------------------ test
 test:
 	@python3 scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/test
+
+# ------------------------------------------------------------------ coverage
+# Line, branch and covergroup coverage of the top-level tests against the 90 % target.
+coverage:
+	@python3 scripts/coverage.py
 
 # ------------------------------------------------------------------ formal
 # SymbiYosys proofs of dv/formal/*/ (and each proof shown to fail on a broken copy).

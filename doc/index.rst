@@ -11,6 +11,7 @@ Utica-DMA
    integration
    testplan
    formal
+   coverage
    units/common
    units/common_tests
    units/regs

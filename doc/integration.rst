@@ -48,6 +48,17 @@ synchronizers; its request and response buses are held stable while the toggles 
 ``syn/ut_dma_top.sdc`` declares the clocks asynchronous. The synchronizer flops are behind
 ``ut_sync_bit``, which an integrator replaces with the library's synchronizer cell.
 
+Resets
+------
+
+``rst_n`` resets the core domain, ``presetn`` the APB domain; each is synchronized inside
+(asynchronous assertion, deassertion after two flops of its own clock). The register
+crossing has state on both sides, so the two resets are asserted together (their
+deassertions may come in any order): resetting one domain alone while an access is in
+flight would leave the other side's toggle out of step. A core reset under traffic is
+supported (tested at the top level by ``mm2s_reset_traffic``); the memory system behind the
+AXI ports is reset with the core, as an AXI manager cannot abandon outstanding bursts.
+
 RAM macros
 ----------
 
