@@ -20,11 +20,11 @@ flist     = rtl/$(subst -,_,$(1)).f
 defines   = $(if $(filter link-bringup,$(1)),-DUT_CFG_LINK_BRINGUP,)
 SV_FILES  = $(shell git ls-files '*.sv' '*.svh')
 
-.PHONY: all lint lint-verilator lint-slang lint-format format test elab formal coverage clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw format test elab formal coverage clean
 all: lint test elab
 
 # ------------------------------------------------------------------ lint
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-sw
 
 lint-verilator:
 	@set -e; $(foreach c,$(CONFIGS), \
@@ -36,6 +36,11 @@ lint-slang:
 	@set -e; $(foreach c,$(CONFIGS), \
 	  echo "lint: slang $(c)"; \
 	  $(SLANG) --quiet --top ut_dma_top -f $(call flist,$(c)) -f rtl/ut_dma_chk.f;)
+
+# The software header and driver compile clean as C99.
+lint-sw:
+	@echo "lint: cc sw/"
+	@$(CC) -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -Isw sw/ut_dma.c
 
 lint-format:
 	@echo "lint: verible format check"
