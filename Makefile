@@ -79,3 +79,6 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# ------------------------------------------------------------------ synth, pnr
+include syn/syn.mk

@@ -12,6 +12,7 @@ Utica-DMA
    testplan
    formal
    coverage
+   synthesis
    units/common
    units/common_tests
    units/regs

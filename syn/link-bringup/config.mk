@@ -1,0 +1,44 @@
+# OpenROAD flow settings, link-bringup (the smallest configuration): synthesis and the
+# layout to routing (make pnr). Its arrays fit in flops, so it has no RAM macro.
+# Top: ut_dma_top, or a unit synthesized alone (SYN_TOP, with SYN_PARAMS as
+# "NAME VALUE ..." for a parameterized cell). Paths are relative to this file.
+SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+SYN_ROOT := $(abspath $(SYN_DIR)/../..)
+SYN_FLIST ?= rtl/link_bringup.f
+SYN_TOP  ?= ut_dma_top
+
+# Design files in file-list order (nested -f lists expanded in place, paths relative to
+# the repository root); +define+NAME entries become frontend defines.
+syn_words   = $(if $(1),$(filter-out -f,$(file <$(SYN_ROOT)/$(1))))
+syn_files   = $(foreach w,$(call syn_words,$(1)),$(if $(filter %.f,$(w)),$(call \
+              syn_files,$(w)),$(if $(filter +%,$(w)),,$(SYN_ROOT)/$(w))))
+syn_defines = $(foreach w,$(call syn_words,$(1)),$(if $(filter %.f,$(w)),$(call \
+              syn_defines,$(w)),$(patsubst +define+%,-D%,$(filter +define+%,$(w)))))
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(SYN_TOP)
+syn_empty :=
+syn_space := $(syn_empty) $(syn_empty)
+export DESIGN_NICKNAME    = $(SYN_TOP)$(subst $(syn_space),,$(addprefix _,$(SYN_PARAMS)))
+export VERILOG_FILES      = $(strip $(call syn_files,$(SYN_FLIST)))
+export VERILOG_DEFINES    = $(strip $(call syn_defines,$(SYN_FLIST)))
+export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
+export SDC_FILE           = $(SYN_ROOT)/syn/ut_dma_top.sdc
+
+# Synthesis: SystemVerilog through slang; no adder map and no abc pass inside synth, so
+# that adders keep the flow's parallel-prefix structure.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# Corners: setup at the slow corner, hold at both (single-corner macro views would be
+# added to both lists; this configuration has none).
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement.
+export CORE_UTILIZATION   = 40
+export PLACE_DENSITY      = 0.60
+export MACRO_PLACE_HALO   = 2 2
