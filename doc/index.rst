@@ -12,6 +12,7 @@ Utica-DMA
    testplan
    formal
    coverage
+   dv_faults
    synthesis
    units/common
    units/common_tests

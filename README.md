@@ -106,6 +106,20 @@ black boxes in `make elab`.
 Each performance test fails when its target is missed (chiplet-io); in link-bringup it
 logs the figure only.
 
+Other measurements (not part of CI, each run by its make target):
+
+| Figure                                     | chiplet-io         | link-bringup        | Target |
+|--------------------------------------------|--------------------|---------------------|--------|
+| `make synth`: setup WNS at the slow corner, 500 MHz, after synthesis | +85.3 ps | +322.1 ps | >= 0 |
+| `make synth`: cells (macros)               | 369,587 (16)       | 104,023 (0)         |        |
+| `make coverage`: RTL lines                 | 97.9 %             | 98.1 %              | 90 %   |
+| `make coverage`: RTL branches              | 89.9 %             | 96.2 %              | 90 %   |
+| `make coverage`: covergroup bins hit       | 361 of 388         | 206 of 228          | all    |
+| `make formal`: proofs and bug runs         | 69 passed, 0 failed (both configurations) | | all |
+
+Details: `doc/synthesis.rst`, `doc/coverage.rst`, `doc/formal.rst`. Synthesis timing has
+ideal clocks and no wires; no layout has been run.
+
 ## Known issues
 
 - Not built: the write engine, the ingress port, S2MM and MM2MM transfers, the copy packer.
@@ -123,5 +137,11 @@ logs the figure only.
 - The read engine issues a command of a draining channel that was already queued; its data
   is discarded by the landing buffer.
 - Per-group register pages for virtual functions are reserved in the map, not built.
-- Not yet run as CI targets: coverage, formal, mutants, synthesis (`make synth`) and
-  layout (`make pnr`).
+- Coverage misses its target: chiplet-io branches 89.9 % (target 90 %) and covergroup
+  bins in both configurations (`doc/coverage.rst` lists the holes). `make coverage` fails
+  for that reason; it is not part of CI yet.
+- Layout (`make pnr`) has not been run: link-bringup synthesizes to 104,023 cells, past the
+  40,000 cells up to which the top level is laid out whole, and the unit-by-unit layout is
+  not set up. There are no post-layout timing, hold, DRC or gate-level figures.
+- Not part of CI yet: `make coverage`, `make formal`, mutants (`make mutants` does not
+  exist), `make synth`.
