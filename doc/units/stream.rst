@@ -107,8 +107,9 @@ Assertions
 contiguous from lane 0 and all ones unless TLAST; TKEEP empty only on a TLAST beat that
 closes the open packet of a draining channel; TID constant inside a packet (no exception);
 a draining channel with an open packet busy; the offered beat's channel busy; packed beats
-in with count 1 to ``DATA_BYTES`` and full unless last; a response only in the cycle after an accepted beat,
-with 1 to ``PREFETCH`` descriptors.
+in with count 1 to ``DATA_BYTES`` and full unless last, none lost or doubled (beats taken
+equal beats sent, discarded for a drain and held); a response only in the cycle after an
+accepted beat, with 1 to ``PREFETCH`` descriptors.
 
 What was run
 ------------

@@ -74,17 +74,24 @@ module ut_egress
   end
 
   // ---------------------------------------------------------------- handshakes
-  logic in_fire;  // a packed beat is taken
-  logic out_fire;  // the sink accepts the offered beat
-  logic out_load;  // the output register is empty or emptied in this cycle
-  logic skid_drop;  // the skid beat's channel drains: discard it
-  logic close_pend;  // the open packet's channel drains: a null closing beat is owed
-  logic close_load;  // the closing beat enters the empty output register
+  logic            in_fire;  // a packed beat is taken
+  logic            out_fire;  // the sink accepts the offered beat
+  logic            out_load;  // the output register is empty or emptied in this cycle
+  logic            skid_drop;  // the skid beat's channel drains: discard it
+  logic            after_open;  // a packet is open once the offered beat (if any) is accepted
+  logic [CH_W-1:0] after_chan;  // and its channel
+  logic            close_pend;  // that channel drains: a null closing beat is owed
 
-  // While a close is owed no beat is taken: the packer has moved on to the next packet,
-  // whose beats must not enter the stream before the close.
-  assign close_pend     = open_q && ctl_all_cmd[open_chan_q].drain;
-  assign close_load     = close_pend && !out_valid_q;
+  // The owed close is judged on the stream state after the offered beat: an offered beat
+  // without TLAST of a draining channel is still sent (held until accepted) and leaves its
+  // packet open, an offered last beat closes it. While a close is owed no beat is taken:
+  // the packer has dropped the channel's beats and moved on to the next packet, whose beats
+  // must not enter the stream before the close. A beat of another channel cannot be in
+  // the skid register then (the packer sends one packet at a time, and that channel's last
+  // beat has not been taken).
+  assign after_open     = out_valid_q ? !out_q.last : open_q;
+  assign after_chan     = out_valid_q ? out_q.chan : open_chan_q;
+  assign close_pend     = after_open && ctl_all_cmd[after_chan].drain;
   assign egr_pack_ready = !skid_valid_q && !close_pend;
   assign in_fire        = pack_egr_valid && egr_pack_ready;
   assign out_fire       = out_valid_q && m_axis_tready;
@@ -92,9 +99,9 @@ module ut_egress
   assign skid_drop      = skid_valid_q && ctl_all_cmd[skid_q.chan].drain;
 
   // ---------------------------------------------------------------- output register
-  // Refilled with the closing beat when one is owed and the register is empty (left empty
-  // for a cycle when the open channel's held beat is accepted), otherwise from the skid
-  // register when it holds a beat to send, otherwise from the input.
+  // Refilled with the closing beat when one is owed (right behind the accepted beat),
+  // otherwise from the skid register when it holds a beat to send, otherwise from the
+  // input.
   logic out_valid_d;
   logic out_en;
   logic out_from_skid;
@@ -106,11 +113,9 @@ module ut_egress
     out_from_skid = 1'b0;
     out_close     = 1'b0;
     if (out_load) begin
-      if (close_load) begin
+      if (close_pend) begin
         out_valid_d = 1'b1;
         out_close   = 1'b1;
-      end else if (close_pend) begin
-        out_valid_d = 1'b0;
       end else if (skid_valid_q && !skid_drop) begin
         out_valid_d   = 1'b1;
         out_en        = 1'b1;
@@ -123,17 +128,18 @@ module ut_egress
   end
 
   // ---------------------------------------------------------------- skid register
-  // Takes an accepted beat while the output register is held; empties on a refill or
-  // when its channel drains.
+  // Takes an accepted beat while the output register is held; empties when its beat moves
+  // to the output register or when its channel drains (never otherwise: a beat is never
+  // lost).
   logic skid_valid_d;
   logic skid_en;
 
   always_comb begin
     skid_valid_d = skid_valid_q;
     skid_en      = 1'b0;
-    if (out_load || skid_drop) begin
+    if (out_from_skid || skid_drop) begin
       skid_valid_d = 1'b0;
-    end else if (in_fire) begin
+    end else if (in_fire && !out_load) begin
       skid_valid_d = 1'b1;
       skid_en      = 1'b1;
     end
@@ -209,7 +215,7 @@ module ut_egress
     if (out_valid_q) egr_ctl_busy[out_q.chan] = 1'b1;
     if (skid_valid_q) egr_ctl_busy[skid_q.chan] = 1'b1;
     if (rsp_valid_q) egr_ctl_busy[rsp_q.chan] = 1'b1;
-    if (close_pend) egr_ctl_busy[open_chan_q] = 1'b1;
+    if (close_pend) egr_ctl_busy[after_chan] = 1'b1;
   end
 
 endmodule

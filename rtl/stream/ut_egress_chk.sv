@@ -3,7 +3,7 @@
 // contiguous from lane 0, all ones unless TLAST, empty only on the null beat that closes a
 // packet of a draining channel; one packet at a time (TID constant inside a packet); the
 // channel of an offered beat is busy. Packed beats in: count 1..DATA_BYTES, full unless
-// last.
+// last; none lost or doubled (taken = sent + discarded for a drain + held).
 // Responses: a one-cycle pulse after an accepted beat, with 1..PREFETCH descriptors.
 module ut_egress_chk
   import ut_cfg_pkg::*;
@@ -13,6 +13,10 @@ module ut_egress_chk
     input logic                       rst_n,
     input chan_cmd_t [    NUM_CH-1:0] ctl_all_cmd,
     input logic                       pack_egr_valid,
+    input logic                       egr_pack_ready,
+    // internal state of the port (bound by name)
+    input logic                       skid_valid_q,
+    input logic                       skid_drop,
     // Only some fields of this struct are checked.
     // verilator lint_off UNUSEDSIGNAL
     input pkt_beat_t                  pack_egr_beat,
@@ -91,6 +95,28 @@ module ut_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     open_q && ctl_all_cmd[open_chan_q].drain |-> egr_ctl_busy[open_chan_q])
   else $error("ut_egress: draining channel with an open packet not busy");
+
+  // No beat lost or doubled: every packed beat taken is either sent (a data beat accepted by
+  // the sink) or discarded because its channel drains, and the beats in between are those
+  // held in the two registers.
+  int unsigned held_q;
+  logic        data_out;
+
+  assign data_out = m_axis_tvalid && (m_axis_tkeep != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 0;
+    end else begin
+      held_q <= held_q + int'(pack_egr_valid && egr_pack_ready)
+              - int'(data_out && m_axis_tready) - int'(skid_drop);
+    end
+  end
+
+  a_beats_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_q == int'(data_out) + int'(skid_valid_q))
+  else $error("ut_egress: a packed beat was lost or doubled");
 
   // ---------------------------------------------------------------- packed beats in
   a_in_count :
