@@ -162,10 +162,11 @@ Packer to egress port to completion writer
 ------------------------------------------
 
 ``pack_egr_valid``, ``pack_egr_beat``, ``egr_pack_ready``
-   Valid/ready; ``egr_pack_ready`` is registered. ``count`` is the number of valid bytes,
-   lanes 0 to count-1; it is DATA_BYTES on every beat but the packet's last. ``desc_ends``
-   is the number of descriptors of ``chan`` whose last byte is in the beat and
-   ``desc_errs`` their codes (the first failing burst code of each), oldest first.
+   Valid/ready; ``egr_pack_ready`` is a function of flops (and of ``ctl_all_cmd``).
+   ``count`` is the number of valid bytes, lanes 0 to count-1; it is DATA_BYTES on every
+   beat but the packet's last. ``desc_ends`` is the number of descriptors of ``chan`` whose
+   last byte is in the beat and ``desc_errs`` their codes (the first failing burst code of
+   each), oldest first.
 
 ``egr_cpl_rsp_valid``, ``egr_cpl_rsp``
    Registered one-cycle pulse, the cycle after the sink accepted a beat with

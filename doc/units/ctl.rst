@@ -122,15 +122,14 @@ What was run
 ------------
 
 Private tests (not part of the project's suite), both configurations, assertions on, from
-random initial state: the register-port smoke test drove run, halt (with one-cycle idle
-gaps between two units' busy bits, which did not stop the channel), resume from HALTING
-(since removed: a start request while halting is now ignored),
-drain, abort (one ``ring_reset``, the other channel untouched, a drain during the abort
-ignored), error-halt with logging and interrupt, resume from ERROR, continue-on-error and
-abort from STOPPED. A random test of the controller alone ran 200,000 cycles per seed
-(two seeds) with random requests, busy bits and error events on every channel and compared
-every channel's state in every cycle with a behavioral model written from the transitions
-above; all six states were visited and no difference or assertion failure occurred.
+random initial state: the register-port smoke test drove run, halt (with one-cycle idle gaps
+between two units' busy bits, which did not stop the channel), drain, abort (one
+``ring_reset``, the other channel untouched, a drain during the abort ignored), error-halt
+with logging and interrupt, resume from ERROR, continue-on-error and abort from STOPPED. A
+random test of the controller alone ran 200,000 cycles per seed (two seeds) with random
+requests, busy bits and error events on every channel and compared every channel's state in
+every cycle with a behavioral model written from the transitions above; all six states were
+visited and no difference or assertion failure occurred.
 
 Not in this release
 -------------------

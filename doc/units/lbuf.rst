@@ -199,7 +199,8 @@ Scheduler status
 Registered, from the next-state values, so each includes every allocation, pop and drain
 free up to the previous cycle:
 
-- ``free_lat`` = free slots;
+- ``free_lat`` = the free part of the latency reserve: ``min(free slots, LAT_SLOTS - slots
+  held by latency-class bursts)``;
 - ``free_bulk`` = free slots minus the latency reserve not in use, that is
   ``max(0, LAT_SLOTS - slots held by latency-class bursts)``, not below 0 (a slot counts as
   held by a latency-class burst from its allocation to its free);
@@ -244,7 +245,8 @@ Assertions
   and a beat of the burst; a pop of a channel not draining names a present, ready head; a
   landing beat finds a landing slot; a burst has at most ``BURST_BEATS`` beats; slots in the
   consume lists plus free slots equal ``LBUF_SLOTS``; the drain grant is one-hot or zero and
-  never frees the slot a pop frees; ``free_bulk <= free_lat <= LBUF_SLOTS``.
+  never frees the slot a pop frees; ``free_lat <= LAT_SLOTS`` and
+  ``free_bulk + free_lat <= LBUF_SLOTS``.
 - ``ut_lbuf_banks_chk``: at most one write arrives per cycle; every queued write finds a free
   pool entry and room in its bank queue; pending writes at most ``WQ_BOUND``; at most one
   access per bank and cycle; read data exactly ``LBUF_RD_LAT`` cycles after each read.

@@ -69,14 +69,28 @@ module ut_cpl
   localparam logic [BW-1:0] BATCH_CAP = BW'(CPL_MAX_BATCH);
 
   // ---------------------------------------------------------------- batch size
-  // 0 and 1 are batching off; larger values are capped at the queue depth.
+  // 0 and 1 are batching off; larger values are capped at the queue depth. Registered (one
+  // cycle after a BATCH write): it feeds the per-channel batch decisions and the record
+  // RAM read address.
+  logic [BW-1:0] batch_max_d;
   logic [BW-1:0] batch_max;
+  logic          batch_max_en;
 
   always_comb begin
-    batch_max = BATCH_ONE;
+    batch_max_d = BATCH_ONE;
     if (regs_all_glb.batch_size > 4'd1) begin
-      batch_max = (BW'(regs_all_glb.batch_size) > BATCH_CAP) ? BATCH_CAP
-                                                            : BW'(regs_all_glb.batch_size);
+      batch_max_d = (BW'(regs_all_glb.batch_size) > BATCH_CAP) ? BATCH_CAP
+                                                              : BW'(regs_all_glb.batch_size);
+    end
+  end
+
+  assign batch_max_en = (batch_max_d != batch_max);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_max <= BATCH_ONE;
+    end else if (batch_max_en) begin
+      batch_max <= batch_max_d;
     end
   end
 

@@ -4,7 +4,7 @@
 // arriving R write. An arriving write that meets a read in its bank, or finds older
 // writes of its bank queued, waits: its data and word go to a shared pool of flops and
 // the pool index to the bank's in-order queue (ut_fifo). R writes never wait at the
-// input; pending writes stay at or below WQ_BOUND (proof in doc/units/lbuf.rst).
+// input; pending writes stay at or below WQ_BOUND (proof in the landing buffer page).
 // wr_done reports each write performed in the cycle (at most one per bank).
 // Read latency LBUF_RD_LAT = 2: the bank is read in the request cycle, the selected bank
 // output is registered in the next, rdata_valid and rdata are visible in the one after.

@@ -1,7 +1,7 @@
 // ut_lbuf_pkg: sizes, types and address functions shared by the landing-buffer modules.
 // Beat b of slot s lies in bank (b + rot(s)) mod LBUF_BANKS at word
 // s * (BURST_BEATS / LBUF_BANKS) + b / LBUF_BANKS of that bank, where rot(s) is the
-// slot's bank rotation (see doc/units/lbuf.rst). No logic.
+// slot's bank rotation (landing buffer page, Bank access and write queues). No logic.
 package ut_lbuf_pkg;
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -16,7 +16,7 @@ package ut_lbuf_pkg;
 
   // ---------------------------------------------------------------- write queues
   // Pending R writes (bank busy with a consumer read, or older writes queued) never
-  // exceed WQ_BOUND in one bank nor in all banks together (proof in doc/units/lbuf.rst).
+  // exceed WQ_BOUND in one bank nor in all banks together (proof in the landing buffer page).
   // The shared data pool has one entry more, as an entry freed in a cycle is reused
   // from the next cycle on.
   localparam int WQ_BOUND = NUM_CH;

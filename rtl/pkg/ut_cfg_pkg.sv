@@ -2,7 +2,7 @@
 // The build selects one set with a define: UT_CFG_LINK_BRINGUP gives link-bringup (the
 // smallest configuration); without it the set is chiplet-io (the main configuration).
 // Every other width and type of the design derives from these values in ut_pkg.
-// No logic; checked at elaboration by ut_cfg_check in the top level.
+// No logic; checked at elaboration by the generate checks of the top level.
 package ut_cfg_pkg;
 
 `ifdef UT_CFG_LINK_BRINGUP

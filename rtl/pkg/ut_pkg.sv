@@ -1,6 +1,6 @@
 // ut_pkg: shared widths, encodings and the packed structs passed between units.
 // Every width derives from the configuration set in ut_cfg_pkg. Field layouts of the
-// descriptor and the completion record follow the specification (doc/formats.rst).
+// descriptor and the completion record follow the specification (specification, Formats).
 // No logic.
 package ut_pkg;
   import ut_cfg_pkg::*;

@@ -1,5 +1,5 @@
 // ut_reg_pkg: register map of the APB4 port (byte offsets and field positions).
-// The map is specified in doc/registers.rst; sw/ut_dma_regs.h mirrors it for software.
+// The map is the specification's (Registers); sw/ut_dma_regs.h mirrors it for software.
 // Global page at 0x0000; channel c's page at CH_PAGE_BASE + c * CH_PAGE_SIZE; offsets
 // from 0x4000 up are kept free for the per-group pages of a later release. No logic.
 package ut_reg_pkg;

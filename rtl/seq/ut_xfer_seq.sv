@@ -69,7 +69,8 @@ module ut_xfer_seq
   logic              acc_early;  // it carries an early code (no bus access)
   logic              acc_agen_load_null;  // the loaded context only carries a null burst
 
-  // Ready from flops only: it never depends on fetch_seq_valid.
+  // Ready never depends on fetch_seq_valid: it comes from flops and from the completion
+  // writer's room, which is an occupancy compare of that unit's pointers.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       seq_fetch_ready[c] = !agen_acc_ctx_valid[c] && ctl_all_cmd[c].accept
