@@ -160,7 +160,9 @@ cycle 1 unless the bypass offer of that cycle is accepted.
   16 cycles (0 = off; the first tick falls anywhere in the first 16 cycles), with one
   ``fetch_regs_chain_stall`` pulse. Every descriptor of the broken chain, up to and
   including its EOP descriptor, also when fetched later, is offered with that code in place
-  of its own; the break ends when that EOP descriptor is accepted.
+  of its own; the break ends when that EOP descriptor is accepted. A drain keeps the break
+  (the descriptors it drops are fetched again after the next start and still belong to the
+  broken chain); an abort ends it with the ring reset.
 
 Rollback and retry
 ------------------

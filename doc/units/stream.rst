@@ -123,6 +123,14 @@ beat; one beat per cycle with TREADY high (64 KiB in 1,024 cycles in chiplet-io)
 faults (no skid discard on drain, output register reloaded under a stalled TREADY) were
 detected.
 
+Top-level tests of the drain close (``make test``): ``mm2s_drain_open`` (a packet open on
+the stream is drained and aborted with another channel's packets queued) and
+``mm2s_drain_offered`` (the sink holds the first, then the last beat of the drained
+channel's packet while the next channel's first beat waits in the port). The second test
+fails on the port's earlier version, which judged the close on accepted beats only: its first
+round ends in "TID changed inside a packet", its second round (run alone on a copy) in a
+packet of the other channel that lost its first beat.
+
 Not in this release
 -------------------
 
