@@ -1,5 +1,6 @@
 // ut_rr_arb: round-robin arbiter.
-// Combinational grant: one-hot among req, starting after the last granted position.
+// Combinational grant (latency 0): one-hot among req, starting after the last granted
+// position; no handshake beyond req and advance.
 // The priority pointer moves past the granted requester when advance is high.
 // grant_valid = |req; grant and grant_idx depend on req and the pointer register only
 // (advance is not in the grant path). After reset requester 0 has the highest priority.

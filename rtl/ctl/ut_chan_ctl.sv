@@ -5,7 +5,8 @@
 // idle only after the command has been visible for one full cycle and then every unit's
 // busy bit of the channel has been clear in two consecutive cycles, so a leave is seen
 // at the earliest in the third cycle of the state (STOPPED visible in the fourth). The
-// end of an abort gives a one-cycle ring_reset in the first STOPPED cycle.
+// end of an abort gives a one-cycle ring_reset in the first STOPPED cycle. No handshakes:
+// requests are one-cycle pulses, commands and busy bits are levels.
 module ut_chan_ctl
   import ut_cfg_pkg::*;
   import ut_pkg::*;

@@ -1,3 +1,4 @@
 rtl/fetch/ut_desc_fetch_walk_chk.sv
 rtl/fetch/ut_desc_fetch_store_chk.sv
 rtl/fetch/ut_desc_fetch_chk.sv
+rtl/fetch/ut_desc_fetch_arb_chk.sv

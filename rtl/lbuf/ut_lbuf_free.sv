@@ -2,8 +2,9 @@
 // A FIFO of slot indices in flops, full after reset (slots 0 to LBUF_SLOTS-1). One
 // allocation (pop of the head) and up to two frees (a consumer pop and a drain free) per
 // cycle; a freed slot is at the earliest allocated in the next cycle. The head and the
-// count come from flops. The caller allocates only when the count is not zero (the
-// scheduler counts free slots; asserted in the checker).
+// count come from flops; no handshake (allocation and frees are strobes). The caller
+// allocates only when the count is not zero (the scheduler counts free slots; asserted in
+// the checker).
 module ut_lbuf_free
   import ut_cfg_pkg::*;
   import ut_pkg::*;

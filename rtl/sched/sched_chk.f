@@ -1,1 +1,2 @@
 rtl/sched/ut_sched_chk.sv
+rtl/sched/ut_sched_wrr_chk.sv

@@ -3,7 +3,10 @@
 // Clocks: clk (core) and pclk (APB); each reset is synchronized here (asynchronous
 // assert, synchronous deassert). The APB front end is the only logic on pclk; the one
 // crossing is the handshake synchronizer inside ut_regs.
-// All AXI and AXI4-Stream outputs come from flops of the owning unit.
+// All AXI and AXI4-Stream outputs come from flops of the owning unit. Handshakes: AXI4 and
+// AXI4-Stream valid/ready at the ports, APB4 PSEL/PENABLE/PREADY; latencies are the units'
+// (doorbell strobe to descriptor AR at most 4 cycles, last descriptor R beat to data AR at
+// most 4, last accepted egress beat to record AWVALID at most 3 with batching off).
 module ut_dma_top
   import ut_cfg_pkg::*;
   import ut_pkg::*;
