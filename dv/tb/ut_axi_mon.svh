@@ -1,19 +1,20 @@
 // ut_axi_mon: monitor of both AXI ports for measurements and coverage.
 // Keeps, per channel (ARID), the cycles of the descriptor-port AR handshakes and last R
 // beats and of the data-port AR handshakes with their bursts, and counts the data-port
-// bursts in flight per channel. Samples coverage of response codes and of channels and
-// bursts in flight.
+// bursts in flight per channel, and the descriptor-port write bursts (records and MSIs).
+// Samples coverage of response codes and of channels and bursts in flight.
 class ut_axi_mon extends ut_axi_observer;
-  ut_cov           cov;
-  string           desc_port                                 = "desc";
-  string           data_port                                 = "data";
-  longint unsigned desc_ar_cycle   [ut_cfg_pkg::NUM_CH] [$];
-  longint unsigned desc_rlast_cycle[ut_cfg_pkg::NUM_CH] [$];
-  longint unsigned data_ar_cycle   [ut_cfg_pkg::NUM_CH] [$];
-  ut_axi_burst     data_ar         [ut_cfg_pkg::NUM_CH] [$];
-  int              inflight        [ut_cfg_pkg::NUM_CH];
-  int              inflight_total;
-  int              resp_count      [                 4];
+  ut_cov cov;
+  string desc_port = "desc";
+  string data_port = "data";
+  longint unsigned desc_ar_cycle[ut_cfg_pkg::NUM_CH][$];
+  longint unsigned desc_rlast_cycle[ut_cfg_pkg::NUM_CH][$];
+  longint unsigned data_ar_cycle[ut_cfg_pkg::NUM_CH][$];
+  ut_axi_burst data_ar[ut_cfg_pkg::NUM_CH][$];
+  int inflight[ut_cfg_pkg::NUM_CH];
+  int inflight_total;
+  int resp_count[4];
+  ut_axi_burst desc_aw[$];  // descriptor-port AW handshakes, in order
 
   virtual function void ar_accepted(string port, ut_axi_burst b);
     int c;
@@ -31,6 +32,10 @@ class ut_axi_mon extends ut_axi_observer;
       foreach (inflight[i]) if (inflight[i] > 0) chans++;
       if (cov != null) cov.sample_inflight(chans, inflight_total);
     end
+  endfunction
+
+  virtual function void aw_accepted(string port, ut_axi_burst b);
+    if (port == desc_port) desc_aw.push_back(b);
   endfunction
 
   virtual function void r_beat(string port, ut_axi_burst b, int beat, logic [1:0] resp,
@@ -79,5 +84,6 @@ class ut_axi_mon extends ut_axi_observer;
       data_ar[c].delete();
     end
     foreach (resp_count[i]) resp_count[i] = 0;
+    desc_aw.delete();
   endfunction
 endclass

@@ -50,6 +50,69 @@ virtual class ut_test_base;
     env.sw.post(c, d, e);
   endtask
 
+  // Post a one-dimensional descriptor and return the model's expectation of it.
+  task post1e(input int c, input longint unsigned src, input longint unsigned len, input bit sop,
+              input bit eop, input bit irq, output ut_exp_desc e);
+    ut_desc d;
+    d = ut_desc::make(src, len, sop, eop, 32'hA000_0000 | 32'(env.sw.posted[c]) | (32'(c) << 20));
+    d.irq = irq;
+    env.sw.post(c, d, e);
+  endtask
+
+  // Channel c is STOPPED (or ERROR and idle) after a halt left the descriptors rest[] of
+  // its ring unaccepted: forget the relaxed expectations and predict rest[] again as what
+  // the channel does when RUN resumes it at the next descriptor. Those descriptors passed
+  // the SOP/EOP sequence check when they were fetched; the first burst after a resume
+  // starts a new packet (Transfer sequencer, "Drain, halt and abort"). Returns the
+  // new expectations in the same order.
+  function void expect_resume(int c, ut_exp_desc rest[$], ref ut_exp_desc now_exp[$]);
+    env.flush_chan(c);
+    now_exp.delete();
+    if (rest.size() == 0) return;
+    env.model.ch[c].chain_open = !rest[0].d.sop;
+    foreach (rest[i])
+    now_exp.push_back(env.model.predict(c, rest[i].index, rest[i].phase, rest[i].d));
+  endfunction
+
+  // Concatenated egress bytes that the model predicts for descriptors ex[lo..hi].
+  static function void exp_bytes(ut_exp_desc ex[$], int lo, int hi, ref byte unsigned b[$]);
+    b.delete();
+    for (int i = lo; i <= hi && i < ex.size(); i++)
+    foreach (ex[i].data[j]) b.push_back(ex[i].data[j]);
+  endfunction
+
+  // The packet got carries exactly the bytes b; reports the first difference.
+  function bit check_pkt(ut_axis_pkt got, byte unsigned b[$], string what);
+    if (got == null) return ut_dv_report::check(1'b0, $sformatf("%s: no packet", what));
+    if (got.data.size() != b.size()) begin
+      return ut_dv_report::check(
+          1'b0,
+          $sformatf(
+              "%s: %0d bytes before TLAST, expected %0d", what, got.data.size(), b.size())
+      );
+    end
+    foreach (b[i]) begin
+      if (got.data[i] != b[i]) begin
+        return ut_dv_report::check(
+            1'b0, $sformatf("%s: byte %0d is 0x%02h, expected 0x%02h", what, i, got.data[i], b[i]));
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Data-port AR bursts of channel c (since the monitor was last cleared) that read bytes of
+  // descriptor e (one-dimensional, not keyhole).
+  function int ars_of(int c, ut_exp_desc e);
+    int n;
+    n = 0;
+    foreach (env.mon.data_ar[c][i]) begin
+      if (env.mon.data_ar[c][i].addr >= e.d.src_addr &&
+          env.mon.data_ar[c][i].addr < e.d.src_addr + e.d.nbytes())
+        n++;
+    end
+    return n;
+  endfunction
+
   // Post a chain of one-dimensional descriptors (SOP on the first, EOP on the last).
   task post_chain(int c, longint unsigned addrs[$], longint unsigned lens[$]);
     foreach (addrs[i]) post1(c, addrs[i], lens[i], i == 0, i == addrs.size() - 1);
@@ -102,6 +165,34 @@ virtual class ut_test_base;
     env.sw.wait_stopped(c, timeout, ok);
     void'(ut_dv_report::check(
         ok, $sformatf("%s: ch%0d did not report STOPPED within %0d cycles", name, c, timeout)
+    ));
+  endtask
+
+  // Poll STATUS of channel c until STATE reads s; ok = 0 on timeout (core cycles).
+  task wait_chan_state(input int c, input chan_state_e s, input int timeout, output bit ok);
+    chan_state_e     st;
+    bit              stopped;
+    bit              busy;
+    longint unsigned t0;
+    t0 = env.now();
+    ok = 1'b0;
+    while (env.now() - t0 < longint'(timeout)) begin
+      env.sw.status(c, st, stopped, busy);
+      if (st == s) begin
+        ok = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  // Read a register and compare it with an expected value.
+  task expect_reg(logic [15:0] addr, logic [31:0] exp, string what, logic [31:0] mask = '1);
+    logic [31:0] v;
+    env.sw.rd(addr, v);
+    void'(ut_dv_report::check(
+        (v & mask) == (exp & mask),
+        $sformatf(
+            "%s: %s reads 0x%08h, expected 0x%08h (mask 0x%08h)", name, what, v, exp, mask)
     ));
   endtask
 

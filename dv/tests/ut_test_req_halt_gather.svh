@@ -1,51 +1,180 @@
 // req_halt_gather (requirement test case): a halt arrives between the acceptance of a
-// gather descriptor and its arrival at the packer. Read latency 300 cycles; a chain of
-// PREFETCH descriptors of two bursts each is fetched, and RUN falls 0 to 40 cycles after
-// the chain's last descriptor beat, while its data is still in flight. Accepted descriptors
-// finish; the packet ends with TLAST on the last byte of the last accepted descriptor (the
-// whole chain, or an earlier descriptor boundary with the closing beat); one record per
-// accepted descriptor and none for the others; STOPPED rises and no burst is outstanding.
-// The channel is then aborted and restarted, and the next packet is complete.
+// gather descriptor and its arrival at the packer. Read latency 400 cycles and one read
+// credit, so the sequencer holds one descriptor of at least two bursts for a whole read
+// round trip per burst and the next one is not accepted before it. In round r a chain of
+// PREFETCH descriptors is posted; the test waits for the data-port AR of descriptor
+// k = r mod (PREFETCH - 1) and writes RUN = 0 at once. It fails unless the halt hit the
+// window: when the write has completed, that burst has returned no data and no descriptor
+// after k has a read. Then: descriptors 0..k finish, one packet with exactly their bytes
+// ends with TLAST on the last byte, their records are written and none of the others,
+// nothing of the others is read, the channel is STOPPED with nothing outstanding. RUN
+// resumes the channel at descriptor k + 1: the rest of the chain leaves as a new packet
+// with its records. The round before the last ends with an abort and a restart.
 class ut_test_req_halt_gather extends ut_test_base;
   function new(ut_env env);
     super.new(env, "req_halt_gather");
-    watchdog_cycles = 300000;
+    watchdog_cycles = 400000;
   endfunction
 
   virtual task body();
-    longint unsigned addrs  [$];
-    longint unsigned lens   [$];
+    ut_axis_collect  col;
+    ut_exp_desc      ex      [$];
+    ut_exp_desc      rest    [$];
+    ut_exp_desc      resumed [$];
+    ut_axi_burst     ar;
+    byte unsigned    b       [$];
     longint unsigned t0;
-    int              beats0;
-    env.mcfg.rd_latency = 300;
-    open_chan(0, 4);
-    for (int k = 0; k < 3; k++) begin
-      addrs.delete();
-      lens.delete();
+    int              k;
+    int              npk;
+    bit              ok;
+    chan_state_e     st;
+    bit              stopped;
+    bit              busy;
+    ut_exp_desc      e;
+    col = new();
+    env.sink.add_observer(col);
+    env.mcfg.rd_latency = 400;
+    env.sw.setup_chan(0, 4, 1'b1, 0, 1, 1'b0, 1);
+    env.sw.start(0);
+    for (int r = 0; r < 3; r++) begin
+      k = r % (PREFETCH - 1);
+      ex.delete();
       for (int i = 0; i < PREFETCH; i++) begin
-        addrs.push_back(data_base(0) + 64'(k * 16 + i) * 64'h1000 + 64'(5 * i));
-        lens.push_back(64'(2 * BURST_BYTES - 3 * i));
+        post1e(0, data_base(0) + 64'(r * 16 + i) * 64'h1000 + 64'(5 * i + r),
+               64'(2 * BURST_BYTES - 3 * i), i == 0, i == PREFETCH - 1, 1'b0, e);
+        ex.push_back(e);
       end
       env.mon.clear();
-      beats0 = env.sink.beats;
-      post_chain(0, addrs, lens);
+      npk = col.got[0].size();
       env.sw.ring(0);
       t0 = env.now();
-      while (env.mon.desc_rlast_cycle[0].size() == 0 && env.now() - t0 < 5000) env.wait_cycles(1);
-      env.wait_cycles(k * 20);
+      ar = null;
+      while (ar == null && env.now() - t0 < 30000) begin
+        foreach (env.mon.data_ar[0][j]) begin
+          if (env.mon.data_ar[0][j].addr == ex[k].d.src_addr) ar = env.mon.data_ar[0][j];
+        end
+        if (ar == null) env.wait_cycles(1);
+      end
+      if (!ut_dv_report::check(
+              ar != null, $sformatf("%s: round %0d: no data AR of descriptor %0d", name, r, k)
+          )) begin
+        return;
+      end
       env.sw.halt(0);
+      ut_dv_report::info($sformatf(
+                         "%s: round %0d: AR of descriptor %0d in cycle %0d, halt written by %0d",
+                         name,
+                         r,
+                         k,
+                         ar.accept_cycle,
+                         env.now()
+                         ));
+      // the window: descriptor k accepted (its burst issued), its data not yet returned
       void'(ut_dv_report::check(
-          env.sink.beats == beats0,
+          ar.beats_done == 0,
           $sformatf(
-              "req_halt_gather: round %0d: egress began before the halt was written", k)
+              "%s: round %0d: halt missed the window, %0d beats of descriptor %0d back",
+              name,
+              r,
+              ar.beats_done,
+              k)
       ));
+      for (int i = k + 1; i < PREFETCH; i++) begin
+        void'(ut_dv_report::check(
+            ars_of(
+                0, ex[i]
+            ) == 0,
+            $sformatf(
+                "%s: round %0d: descriptor %0d read before the halt", name, r, i)
+        ));
+      end
       expect_stopped(0);
+      env.sw.status(0, st, stopped, busy);
       void'(ut_dv_report::check(
-          env.mport.outstanding() == 0, "req_halt_gather: STOPPED with read bursts outstanding"
+          st == ST_STOPPED && !busy,
+          $sformatf(
+              "%s: round %0d: state %s busy %0d after the halt", name, r, st.name(), busy)
       ));
+      void'(ut_dv_report::check(
+          env.mport.outstanding() == 0,
+          $sformatf(
+              "%s: round %0d: STOPPED with read bursts outstanding", name, r)
+      ));
+      // accepted work finished, nothing of the unaccepted descriptors happened
+      for (int i = 0; i < PREFETCH; i++) begin
+        void'(ut_dv_report::check(
+            ex[i].recorded == (i <= k),
+            $sformatf(
+                "%s: round %0d: descriptor %0d record %0s",
+                name,
+                r,
+                i,
+                (i <= k) ? "missing" : "written, it was not accepted")
+        ));
+        if (i > k) begin
+          void'(ut_dv_report::check(
+              ars_of(
+                  0, ex[i]
+              ) == 0,
+              $sformatf(
+                  "%s: round %0d: unaccepted descriptor %0d was read", name, r, i)
+          ));
+        end
+      end
+      void'(ut_dv_report::check(
+          col.got[0].size() == npk + 1 && !env.sink.pkt_open(
+              0
+          ),
+          $sformatf(
+              "%s: round %0d: %0d packets ended after the halt, expected 1 (open %0d)",
+              name,
+              r,
+              col.got[0].size() - npk,
+              env.sink.pkt_open(
+                  0
+              ))
+      ));
+      if (col.got[0].size() == npk + 1) begin
+        exp_bytes(ex, 0, k, b);
+        void'(check_pkt(
+            col.got[0][npk], b, $sformatf("%s: round %0d: packet closed by the halt", name, r)
+        ));
+      end
       env.wait_cycles(50);
       env.end_check();
-      abort_and_restart(0);
+      // resume by RUN: the channel continues at descriptor k + 1
+      rest.delete();
+      for (int i = k + 1; i < PREFETCH; i++) rest.push_back(ex[i]);
+      expect_resume(0, rest, resumed);
+      env.sw.start(0);
+      env.wait_quiet(60000, ok);
+      void'(ut_dv_report::check(
+          ok, $sformatf("%s: round %0d: resumed work did not finish", name, r)
+      ));
+      foreach (resumed[i]) begin
+        void'(ut_dv_report::check(
+            resumed[i].recorded,
+            $sformatf(
+                "%s: round %0d: no record of descriptor %0d after the resume", name, r, k + 1 + i)
+        ));
+      end
+      void'(ut_dv_report::check(
+          col.got[0].size() == npk + 2,
+          $sformatf(
+              "%s: round %0d: %0d packets after the resume, expected 2",
+              name,
+              r,
+              col.got[0].size() - npk)
+      ));
+      if (col.got[0].size() == npk + 2) begin
+        exp_bytes(ex, k + 1, PREFETCH - 1, b);
+        void'(check_pkt(
+            col.got[0][npk+1], b, $sformatf("%s: round %0d: packet after the resume", name, r)
+        ));
+      end
+      env.wait_cycles(50);
+      env.end_check();
+      if (r == 1) abort_and_restart(0);
     end
     // the channel works again
     post1(0, data_base(0) + 64'h80_0000, 64'(3 * BURST_BYTES + 1));

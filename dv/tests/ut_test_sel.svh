@@ -33,6 +33,20 @@ class ut_test_sel;
     ut_test_req_abort_lat       t_req_abort_lat;
     ut_test_req_sink_stall      t_req_sink_stall;
     ut_test_mm2s_drain_open     t_mm2s_drain_open;
+    ut_test_mm2s_drain_offered  t_mm2s_drain_offered;
+    ut_test_cov_rows            t_cov_rows;
+    ut_test_cov_keyhole         t_cov_keyhole;
+    ut_test_cov_resp_pos        t_cov_resp_pos;
+    ut_test_cov_inflight        t_cov_inflight;
+    ut_test_cov_sink_modes      t_cov_sink_modes;
+    ut_test_error_resume        t_error_resume;
+    ut_test_desc_read_error     t_desc_read_error;
+    ut_test_cpl_batching        t_cpl_batching;
+    ut_test_irq_coalesce        t_irq_coalesce;
+    ut_test_regs_access         t_regs_access;
+    ut_test_chain_timeout       t_chain_timeout;
+    ut_test_qos_share           t_qos_share;
+    ut_test_perf_lat_class      t_perf_lat_class;
     case (name)
       "selftest_apb": begin
         t_selftest_apb = new(env);
@@ -161,6 +175,62 @@ class ut_test_sel;
       "mm2s_drain_open": begin
         t_mm2s_drain_open = new(env);
         return t_mm2s_drain_open;
+      end
+      "mm2s_drain_offered": begin
+        t_mm2s_drain_offered = new(env);
+        return t_mm2s_drain_offered;
+      end
+      "error_resume": begin
+        t_error_resume = new(env);
+        return t_error_resume;
+      end
+      "desc_read_error": begin
+        t_desc_read_error = new(env);
+        return t_desc_read_error;
+      end
+      "cpl_batching": begin
+        t_cpl_batching = new(env);
+        return t_cpl_batching;
+      end
+      "irq_coalesce": begin
+        t_irq_coalesce = new(env);
+        return t_irq_coalesce;
+      end
+      "regs_access": begin
+        t_regs_access = new(env);
+        return t_regs_access;
+      end
+      "chain_timeout": begin
+        t_chain_timeout = new(env);
+        return t_chain_timeout;
+      end
+      "qos_share": begin
+        t_qos_share = new(env);
+        return t_qos_share;
+      end
+      "perf_lat_class": begin
+        t_perf_lat_class = new(env);
+        return t_perf_lat_class;
+      end
+      "cov_rows": begin
+        t_cov_rows = new(env);
+        return t_cov_rows;
+      end
+      "cov_keyhole": begin
+        t_cov_keyhole = new(env);
+        return t_cov_keyhole;
+      end
+      "cov_resp_pos": begin
+        t_cov_resp_pos = new(env);
+        return t_cov_resp_pos;
+      end
+      "cov_inflight": begin
+        t_cov_inflight = new(env);
+        return t_cov_inflight;
+      end
+      "cov_sink_modes": begin
+        t_cov_sink_modes = new(env);
+        return t_cov_sink_modes;
       end
       default: return null;
     endcase

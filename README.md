@@ -102,20 +102,21 @@ black boxes in `make elab`.
 | doorbell strobe to descriptor AR: at most 4 cycles    | 3 cycles                | perf_doorbell |
 | last desc. R beat to first data AR: at most 4      | 4 cycles             | perf_fetch_to_data |
 | last egress beat to record AWVALID, no batching: <= 3 | 3 cycles                | perf_cpl      |
+| latency class: last desc. R beat to data AR, reads saturated: <= 8 | 4 cycles | perf_lat_class |
 
 Each performance test fails when its target is missed (chiplet-io); in link-bringup it
 logs the figure only.
 
 Other measurements (not part of CI, each run by its make target):
 
-| Figure                                     | chiplet-io         | link-bringup        | Target |
-|--------------------------------------------|--------------------|---------------------|--------|
-| `make synth`: setup WNS at the slow corner, 500 MHz, after synthesis | +85.3 ps | +322.1 ps | >= 0 |
-| `make synth`: cells (macros)               | 369,587 (16)       | 104,023 (0)         |        |
-| `make coverage`: RTL lines                 | 97.9 %             | 98.1 %              | 90 %   |
-| `make coverage`: RTL branches              | 89.9 %             | 96.2 %              | 90 %   |
-| `make coverage`: covergroup bins hit       | 361 of 388         | 206 of 228          | all    |
-| `make formal`: proofs and bug runs         | 69 passed, 0 failed (both configurations) | | all |
+| Figure (make target)                    | chiplet-io     | link-bringup   | Target     |
+|-----------------------------------------|----------------|----------------|------------|
+| setup WNS, slow corner, 500 MHz (synth) | +85.3 ps       | +322.1 ps      | >= 0 ps    |
+| cells, macros (synth)                   | 369,587, 16    | 104,023, 0     |            |
+| RTL lines (coverage)                    | 97.9 %         | 98.1 %         | 90 %       |
+| RTL branches (coverage)                 | 89.9 %         | 96.2 %         | 90 %       |
+| covergroup bins hit (coverage)          | 361 of 388     | 206 of 228     | all        |
+| proofs and bug runs (formal)            | 69 passed, 0 failed, both configurations | | all |
 
 Details: `doc/synthesis.rst`, `doc/coverage.rst`, `doc/formal.rst`. Synthesis timing has
 ideal clocks and no wires; no layout has been run.
@@ -126,8 +127,8 @@ ideal clocks and no wires; no layout has been run.
   The top level ties the data port's AW and W channels low, holds BREADY high and ingress
   TREADY low. Channels with another direction than MM2S are not accepted by the sequencer.
 - Not measured, as the write side is not built: unaligned copy throughput (0.9 read and
-  0.9 write beats per cycle) and the latency-class first read under saturation of both
-  directions.
+  0.9 write beats per cycle); the latency-class figure is measured with the reads
+  saturated only (perf_lat_class), not both directions.
 - The descriptor port must not interleave the R beats of different bursts (the fetcher
   assembles one fetch at a time per the port's order).
 - The two resets (`rst_n`, `presetn`) must be asserted together: the register crossing
