@@ -87,7 +87,9 @@ CIO chiplet-io.
      - ``zero_len = (x_len == '0) || (y_count == '0) || (raw_q.z_count == '0);`` -> the
        ``z_count`` term removed
      - mm2s_early_errors, LB, 1
-     - **survived** (missing stimulus, see below)
+     - **survived** (missing stimulus, see below); after the test gained a Z_COUNT = 0
+       descriptor: killed, ``RESULT: FAIL`` egress: ch0 packet 7 byte 0 is 0xf6, expected
+       0x31
    * - lbuf-first-beat, C
      - ``rtl/lbuf/ut_lbuf_slots.sv`` (lbuf)
      - ``else if (land_s && (err_q[s] == ERR_OK))`` -> ``else if (land_s && (l_err !=
@@ -129,7 +131,9 @@ CIO chiplet-io.
      - ``for (int l = NUM_PRIO - 1; l >= 0; l--)`` -> ``for (int l = 0; l < NUM_PRIO; l++)``
        (lowest priority level wins)
      - mm2s_all_channels, LB, 1
-     - **survived** (missing stimulus and check, see below)
+     - **survived** (missing stimulus and check, see below); against qos_share (added
+       since): killed in LB and CIO, ``RESULT: FAIL`` priority 2 over 0 gave 0 and 64 ARs
+       (CIO: 5 and 80), expected at most a quarter low
    * - pack-gather-tlast, C
      - ``rtl/pack/ut_pack_issue.sv`` (pack)
      - ``pkt_end = last_beat && head_meta.pkt_last;`` ->
@@ -239,7 +243,10 @@ CIO chiplet-io.
        expects TLAST one byte early)
 
 Summary: 30 faults (26 in the RTL: 17 control, 9 datapath; 4 in the bench), 25 killed,
-5 survived (two of them equivalent). Seven RTL faults were stopped by an assertion of a
+5 survived (two of them equivalent) against the tests named first. Two survivors were
+killed later by tests added for them (fetch-zero-z by mm2s_early_errors with a Z_COUNT = 0
+descriptor, sched-prio by qos_share), which leaves the two equivalent faults and
+perf-db-pend (within its target). Seven RTL faults were stopped by an assertion of a
 checker bound to a unit; each of them was also run with those checkers left out of the build
 (``--no-rtl-chk``), to see whether the bench's own checks (scoreboards, port checkers, test
 checks) find the fault as well. Six did, as the outcome column says; ctl-abort-drain did not.
@@ -265,18 +272,15 @@ Faults that survived
   self-test checks the model's own code for Z_COUNT = 0 with the engine in reset. A design
   that ignores a zero plane count is not caught. Proposed fix (test owner): add a Z_COUNT = 0
   descriptor to mm2s_early_errors, expecting INTERNAL with 0 bytes and no bus access.
-* **sched-prio** (missing stimulus and check, a finding). Every test of the list opens its
-  channels at priority 0 with weight 1 (the defaults of the driver's channel setup); none
-  sets different priority levels or weights and no check looks at the grant order, so the
-  scheduler's four priority levels and its weighted round-robin are not verified at the top
-  level: reversing the priority order passes. A later version has a new test, qos_share (not
-  yet in the test list), that counts the ARs per channel under different priorities, weights
-  and credits. It fails on that unmodified version in both configurations (link-bringup:
-  weights 3 and 1 gave 449 and 455 ARs, priority 2 over 0 gave 70 and 23 ARs, the credit
-  check fails too; chiplet-io: 543 and 272 ARs, priority 76 and 80 ARs), so it cannot show a
-  kill yet. With sched-prio its priority figures change in link-bringup (24 and 73 ARs), not
-  in chiplet-io (76 and 80 again). Proposed fix (test owner): make qos_share pass and
-  discriminate the priority order in the configuration it runs in, then list it.
+  Done: the test now posts one, and the fault is killed (table above).
+* **sched-prio** (missing stimulus and check, a finding, since closed). Every test of the
+  list of that version opened its channels at priority 0 with weight 1, and no check looked
+  at the grant order, so reversing the priority order passed. An early draft of qos_share
+  (counting ARs per channel under different priorities, weights and credits) expected shares
+  that only hold while the scheduler is the limit and failed on the unmodified design. The
+  listed qos_share measures while the scheduler is the limit (one-beat bursts, latency 1,
+  the first 24 ARs after both channels start) and passes on the unmodified design in both
+  configurations; run against sched-prio it fails in both (table above).
 * **ctl-abort-drain without the unit checkers** (missing stimulus in the named test). An
   abort that does not drain lets the channel's in-flight work finish instead of discarding
   it. Every abort in mm2s_drain, req_drain_early_err, req_rderr_halt and req_halt_gather is

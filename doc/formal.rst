@@ -137,7 +137,7 @@ Harness ``dv/formal/ut_reg_slice/ut_reg_slice_fv.sv`` (WIDTH 8); checker
      - ``a_in_ready_low_only_held``
    * - Full throughput: ``in_ready`` is high in every cycle after one with ``out_ready``
      - ``a_in_ready_after_out_ready``
-     - none (proposed below)
+     - ``a_in_ready_after_out_ready``
    * - At most two beats inside
      - ``a_capacity``
      - ``a_capacity``
@@ -283,7 +283,7 @@ accepted acknowledges (destination clock). Checker ``rtl/common/ut_cdc_handshake
      - ``a_req_bound``, ``a_done_bound`` (bound 4 cycles: they allow one late resolution)
    * - One transfer in flight at a time (seen from both clocks)
      - ``a_in_flight``, ``a_in_flight_dst``
-     - none (proposed below)
+     - ``a_one_in_flight`` (source clock)
 
 The checker's ``a_no_start_busy`` and ``a_ack_pending`` are rules for the users of the cell;
 the harness does not assume them, and the properties above show that the cell ignores a start
@@ -352,7 +352,7 @@ pipeline masks, head marks, drops and releases are free inputs; the configuratio
    * - An eligible latency-class channel takes the grant (it or another latency-class
        channel)
      - ``a_lat_first``
-     - none (proposed below)
+     - ``a_lat_first``
    * - Latency-class slot rule at allocation: a free reserve slot, or a bulk slot with
        HEAD_RESERVE more left
      - ``a_alloc_lat``
@@ -416,16 +416,15 @@ PDR was tried on chiplet-io and had not finished after about 100 s; it is not a 
 slot totals as sums of the 16 per-channel counts, the chiplet-io induction did not finish in
 10 minutes either; the separate total counters above closed it.
 
-Proposed checker assertions
----------------------------
+Checker assertions added from the proofs
+----------------------------------------
 
-Three properties proved here have no concurrent SVA in the bound checkers yet:
-
-* ``ut_reg_slice_chk``: ``a_in_ready_after_out_ready``, ``out_ready |=> in_ready``.
-* ``ut_cdc_handshake_chk``: ``a_one_in_flight``, at the source clock,
-  ``(n_start_q - n_done_q) <= 1``.
-* ``ut_sched_chk``: ``a_lat_first``, ``(elig_ref & lat_mask) != '0 |-> grant_d.valid &&
-  regs_all_cfg[grant_d.chan].lat_class``, with ``lat_mask[c] = regs_all_cfg[c].lat_class``.
+Three properties proved here were added to the bound checkers as concurrent SVA after the
+proofs: ``ut_reg_slice_chk.a_in_ready_after_out_ready`` (``out_ready |=> in_ready``),
+``ut_cdc_handshake_chk.a_one_in_flight`` (at the source clock, ``(n_start_q - n_done_q) <=
+1``) and ``ut_sched_chk.a_lat_first`` (an eligible latency-class channel makes the next
+grant a latency-class grant). They run in the unit benches and the top-level tests of
+``make test``.
 
 Deliberate test bugs
 --------------------
@@ -487,4 +486,5 @@ from this run; a second run of the same tasks passed in 79 s on a less loaded ma
 Separately, the Verilator unit benches of ``ut_fifo``, ``ut_reg_slice``, ``ut_rr_arb`` and
 ``ut_cdc_handshake`` (see :doc:`units/common_tests`), which carry the bound checkers named
 above, were run on seeds 1 and 2 and passed; ``ut_sched_chk`` runs in the top-level tests,
-which were not run for this page. The proposed checker assertions have not been run.
+which were not run for this page. The three assertions added from the proofs run in
+``make test``.

@@ -36,6 +36,12 @@ ingress stream         AXI4-Stream subordinate ``in_tdata in_tkeep in_tlast in_t
 interrupt              ``irq``: level, registered
 =====================  =====================================================================
 
+Integration constraint of the descriptor port: the subordinate (or interconnect) must return
+the R beats of one read burst without interleaving beats of another burst between them
+(bursts of different IDs may return in any order, each whole). The fetcher follows the
+bursts with one beat counter; ``ut_desc_fetch_chk`` flags an interleaved beat in
+simulation. The data port has no such constraint.
+
 All AXI and AXI4-Stream outputs are driven from flops. Inputs of the AXI ready and valid
 signals enter logic of the owning unit; the egress TREADY enters one register stage.
 

@@ -103,7 +103,9 @@ Part                     Function
                          in this release every data-port write is an error
 ``ut_axi_mon``           cycles of descriptor AR handshakes, last descriptor R beats and
                          data AR handshakes per channel (latency figures), data bursts in
-                         flight per channel, response counts; samples coverage
+                         flight per channel, response counts, the descriptor-port AW
+                         handshakes in order (record bursts and MSI writes); samples
+                         coverage
 ``ut_cov``               covergroups (section Cover points)
 =======================  =====================================================================
 
@@ -161,6 +163,22 @@ line:
   outstanding and one drain, more traffic to the end (every slot back, busy low, status at its
   reset value), and one bulk packet longer than the buffer that must get the last bulk slot
   through the head reserve.
+- ``pack``: the egress packer ``ut_pack``, seeds 1 to 4 in both configurations, written from
+  the packer's specification (:doc:`units/pack`). A model of the landing buffer and the
+  sequencer side (packet orders, head look-up, read data, pops, drain frees, the sequencer's
+  idle signal) and an egress sink with random and long TREADY stalls; an independent
+  byte-queue model per channel predicts every packed beat (data, byte count, last, channel,
+  descriptor ends and their codes), compared beat by beat. Phases: every first lane with
+  lengths of 1 byte to several beats; gather packets of 1 to PREFETCH descriptors at every
+  lane, with 1 to 3-byte descriptors; random traffic on several channels with a
+  latency-class channel, multi-row and FIXED slots, read error codes and null slots (early
+  codes); 10 halts that cut a packet between descriptor acceptances (the closing beat must
+  wait for the sequencer's idle signal) and 8 drains, some of them of the packet in
+  progress; throughput with TREADY high and the data ready, against a cycle count the bench
+  predicts from the per-beat rules (chiplet-io: 64 KiB in 1,024 cycles); the end (nothing
+  missing, busy clear, orders empty). A run fails when one of these cases, among them a
+  closing beat after a halt, never occurred. Not covered by the bench: reset during traffic
+  and the copy-path instance (not built).
 
 Test catalogue
 --------------
@@ -212,6 +230,12 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              open on egress with another channel's packets
                                              queued: one null close, no beat of another
                                              channel before it, no byte after it, no record
+``mm2s_drain_offered``     1      300,000    DRAIN while the sink holds the first beat (round
+                                             1) or the TLAST beat (round 2) of a channel's
+                                             packet with another channel's packet queued in
+                                             the port: the offered beat is sent, then one
+                                             null close (round 1) or none (round 2); the
+                                             other channel's packets whole; no record
 ``mm2s_reset_traffic``     1-3    400,000    both resets under traffic on every channel, twice;
                                              new traffic afterwards
 ``mm2s_random``            1-3    600,000    random chains, 1-D, 3-D, keyhole, zero length,
@@ -228,15 +252,77 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
 ``perf_fetch_to_data``     1      100,000    ten descriptors, last descriptor R beat to data AR
 ``perf_cpl``               1      100,000    ten single descriptors and two chains, last egress
                                              beat to record AWVALID
-``req_halt_gather``        1      300,000    requirement test case TC-01
+``perf_lat_class``         1      600,000    latency-class channel, one-byte descriptor, ten
+                                             samples while the other channels keep the read
+                                             side saturated (checked per sample): last
+                                             descriptor R beat to data AR
+``req_halt_gather``        1      400,000    requirement test case TC-01
 ``req_drain_early_err``    1      300,000    requirement test case TC-02
-``req_rderr_halt``         1      300,000    requirement test case TC-03
+``req_rderr_halt``         1      400,000    requirement test case TC-03
 ``req_abort_lat``          1      300,000    requirement test case TC-04
 ``req_sink_stall``         1      200,000    requirement test case TC-05
+``cpl_batching``           1      200,000    BATCH.SIZE 8, timeout 600: 16 records in full
+                                             bursts of min(8, CPL_DEPTH) records, then a
+                                             partial batch of 3 flushed by the timeout
+                                             (600 to 640 cycles after its head record)
+``irq_coalesce``           1      200,000    coalescing by count (3 MSI writes for 9 flagged
+                                             records, 4 bytes, after the B of their records)
+                                             and by timer (one MSI 400 to 460 cycles after
+                                             the first record's B); IRQ_STATUS.CPL W1C and
+                                             a write of 0, IRQ_SUMMARY, the level line
+``error_resume``           1      200,000    error-halt on an early code (X_LEN = 0,
+                                             CONT_ON_ERR clear): ERROR, STOPPED, ERR_LOG,
+                                             IRQ_STATUS.ERR, the line; exactly two records;
+                                             RUN resumes at the next descriptor
+``desc_read_error``        1      200,000    SLVERR on a descriptor fetch (error-halt): no
+                                             record, ERR_LOG RD_SLAVE and ring slot, CPL_IDX,
+                                             no data read; RUN and a doorbell complete the
+                                             rest; DECERR with CONT_ON_ERR: RD_DECODE logged,
+                                             channel RUNNING, no record until fetched again
+``chain_timeout``          1      200,000    CHAIN_TIMEOUT 8 ticks; a chain's EOP descriptor
+                                             not owned: the SOP descriptor completes with
+                                             CHAIN_TIMEOUT and 0 bytes after the timeout, no
+                                             read or beat; CNT_CHAIN_STALL 1, ERR_LOG; the
+                                             late EOP descriptor also CHAIN_TIMEOUT; a
+                                             complete chain after it
+``qos_share``              1      600,000    data-port ARs of two channels counted: weights 3
+                                             and 1 in one level (18 and 6 within 2 of 24);
+                                             priority 2 over 0 (the lower at most a quarter);
+                                             read credit 2 (at most 2 bursts in flight, ARs
+                                             per round trip bounded)
+``regs_access``            1      200,000    ID, VERSION, CAP0 to CAP2 against the register
+                                             tables; writes to RO registers and fields
+                                             ignored; W1P reads 0; PSLVERR, read 0 and no
+                                             effect for unmapped offsets, absent channel
+                                             pages and PADDR[1:0] != 0; CNT_DESC, CNT_BYTES
+                                             after traffic, GCTRL.CNT_CLEAR
+``cov_resp_pos``           1      300,000    SLVERR, DECERR and EXOKAY on the first, a
+                                             middle and the last beat of a burst and on
+                                             single-beat bursts (inside a word, one-beat
+                                             head and tail), clean copies between; fails
+                                             unless every response type came at every
+                                             position
+``cov_keyhole``            1      400,000    keyhole sources of one burst and over 4 KB, two
+                                             windows (one before a 4 KB boundary), two
+                                             offsets, a 2-D keyhole; every read burst
+                                             against an independent split
+``cov_sink_modes``         1      300,000    beats that waited short, mid, long and
+                                             thousands of cycles under each sink mode;
+                                             fails unless each targeted pair occurred
+``cov_rows``               1-3    900,000    2-D and 3-D transfers with rows of one burst
+                                             and over 4 KB, negative and zero strides, sink
+                                             and memory stalls; every read burst against an
+                                             independent split (burst limit, 4 KB, row end)
+``cov_inflight``           1-3    400,000    every channel, long read latency, read credits
+                                             of 2 in chiplet-io, the last channel latency
+                                             class; the head packet's channel first:
+                                             fails unless all channels had reads in flight
+                                             at once and RD_BURSTS bursts were in flight
+                                             (never more), in each of two rounds
 =========================  =====  =========  ==================================================
 
 Unit benches: the ten common cells on seeds 1 and 2 (chiplet-io build), ``lbuf`` on seeds 1 to 3
-(both configurations).
+and ``pack`` on seeds 1 to 4 (both configurations).
 
 Requirement test cases
 ----------------------
@@ -245,22 +331,24 @@ The five cases that the requirements name.
 
 ``TC-01``
    :Item: A halt arrives between the acceptance of a gather descriptor and its arrival at the packer
-   :Tests: ``req_halt_gather`` (1). Read latency 300; a chain of PREFETCH descriptors of about
-      two bursts each; RUN falls 0, 20 and 40 cycles after the chain's last descriptor beat
-      (three rounds). Checks: no egress beat before the halt write; STOPPED; no read burst
-      outstanding; egress scoreboard (TLAST on the packet's last byte or on an earlier
-      descriptor boundary, nothing after it); completion scoreboard (records in order, none for
-      a descriptor whose bytes were not sent, every descriptor whose bytes were sent has one);
-      abort and restart after each round, then a complete packet.
+   :Tests: ``req_halt_gather`` (1). Read latency 400 and one read credit, so the sequencer holds
+      a descriptor of about two bursts for a read round trip per burst and does not accept the
+      next one before it. Three rounds, each a chain of PREFETCH descriptors; in round r the
+      test writes RUN = 0 as soon as the data-port AR of descriptor k = r mod (PREFETCH - 1)
+      is seen (chiplet-io: k = 0, 1, 2; link-bringup: k = 0 in every round). The run fails
+      unless the halt hit the window: when the halt write has completed, that burst has
+      returned no data and no descriptor after k has been read. Checks: STOPPED, not busy, no
+      read burst outstanding; records of descriptors 0 to k and of no other; nothing of the
+      others read; exactly one packet since the round began, ended by TLAST, with exactly the
+      bytes of descriptors 0 to k (so a packet cut short must be closed by the packer's
+      closing beat); then RUN resumes the channel at descriptor k + 1 and the rest of the
+      chain leaves as one new packet with its records. The second round ends with an abort
+      and a restart; a complete packet ends the test.
    :Assertions: ``ut_pack_chk.a_one_packet``, ``ut_pack_issue_chk.a_start_boundary``,
       ``ut_dv_axis_chk.a_keep_full`` and ``a_keep_last`` (egress), ``ut_chan_ctl_chk`` (all).
-   :Cover: none that tells whether the halt cut the chain (the egress scoreboard logs it).
-   :Status: top level. The test accepts either outcome (whole chain or closing beat after an
-      earlier descriptor): the bench cannot see which descriptors were accepted, so it checks
-      consistency of bytes and records, not that the accepted set finished. Which outcome each
-      round produced is only logged: in the run recorded below, round 0 in chiplet-io closed
-      the packet after the first descriptor; every other round, and every round in
-      link-bringup, sent the whole chain, so link-bringup does not reach the closing beat.
+   :Cover: none (the test checks that the window was hit).
+   :Status: top level. Which descriptor the halt follows is a position in the chain, not a
+      cycle offset: the cycles from the acceptance to the packer are not swept (MM-20).
 
 ``TC-02``
    :Item: A drain arrives while error entries with no bus access wait behind a held result
@@ -278,18 +366,28 @@ The five cases that the requirements name.
 
 ``TC-03``
    :Item: A read error hits the first descriptor of an open packet and is followed by a halt
-   :Tests: ``req_rderr_halt`` (1). SLVERR on the second word of the chain's first descriptor.
-      Case 1 (CONT_ON_ERR clear): the record carries RD_SLAVE, the packet ends with TLAST on
-      the last byte of the last accepted descriptor, state ERROR, STATUS.STOPPED, ERR_LOG =
-      RD_SLAVE at index 0, IRQ_STATUS.ERR, level line high, no burst outstanding. Case 2
-      (CONT_ON_ERR set): RUN falls once the failing beat has returned; the packet ends the same
-      way; state STOPPED. Each case ends with an abort and a clean packet.
+   :Tests: ``req_rderr_halt`` (1). Read latency 400 and one read credit; SLVERR on the second
+      word of the chain's first descriptor; a chain of PREFETCH descriptors (the second of
+      four bursts) and a one-descriptor packet after it. Case 1 (CONT_ON_ERR clear): the run
+      fails unless ERROR was entered while the second descriptor still had bursts to issue
+      and nothing after it had been read. Checks: the model predicts RD_SLAVE for the first
+      record; state ERROR with STATUS.STOPPED; ERR_LOG = RD_SLAVE at the first descriptor's
+      index; IRQ_STATUS.ERR and the level line; no read burst outstanding; records of the
+      first two descriptors only; one packet with exactly their bytes, ended by TLAST; the
+      line falls after ERR_LOG.VALID and IRQ_STATUS.ERR are cleared; RUN resumes at the next
+      descriptor (rest of the chain as a new packet, then the other packet, all records);
+      abort. Case 2 (CONT_ON_ERR set): RUN falls as soon as the failing beat has returned;
+      the run fails unless the first descriptor still had bursts to issue and the second had
+      not been read. Checks: STOPPED; ERR_LOG; only the first record (RD_SLAVE); one packet
+      with exactly the first descriptor's bytes; RUN resumes at the second descriptor. Each
+      case ends with an abort; a clean packet ends the test.
    :Assertions: ``ut_chan_ctl_chk.a_err_entry``, ``ut_chan_ctl_chk.a_stopped_state``,
       ``ut_pack_chk.a_beat_full``.
    :Cover: ``cg_resp.x_resp_pos`` (SLVERR on a middle beat), ``cg_chain.x_len_err``.
-   :Status: top level. In the run recorded below every descriptor of the chain had been
-      accepted before the error returned, in both cases and both configurations, so the packet
-      ended on its own last byte: the closing beat after an error-halt is not reached.
+   :Status: top level. Both cases cut the packet before the end of its chain, so the closing
+      beat after an error-halt (case 1) and after a halt (case 2) is required, except case 1
+      in link-bringup: with a PREFETCH of 2 the second descriptor ends the chain, and the
+      packet ends on its own last byte there.
 
 ``TC-04``
    :Item: One channel aborts while its bursts share the read return with the latency class
@@ -327,7 +425,8 @@ Invariants
 ``INV-01``
    :Item: No read burst without landing room for all its beats; RREADY never low while RVALID is
       high, however long the sink stalls
-   :Tests: ``req_sink_stall`` (1); in every top-level test the data-port memory model counts
+   :Tests: ``req_sink_stall`` (1); ``cov_inflight`` (1-3) (every landing slot of chiplet-io
+      holding a read in flight); in every top-level test the data-port memory model counts
       RVALID waiting for RREADY as a violation that fails the run; ``lbuf`` unit bench.
    :Assertions: ``ut_dv_axi_chk.a_rready`` (both ports), ``ut_rd_eng_chk.a_rready``,
       ``ut_desc_fetch_chk.a_rready``, ``ut_lbuf_free_chk.a_alloc_free_slot``,
@@ -337,7 +436,8 @@ Invariants
 
 ``INV-02``
    :Item: No write burst starts until all its data is buffered; WVALID never drops inside a burst
-   :Tests: none on the data port. On the descriptor port (completion records) every test.
+   :Tests: none on the data port. On the descriptor port (completion records) every test;
+      bursts of several records in ``cpl_batching`` (1).
    :Assertions: ``ut_dv_axi_chk.a_wvalid_in_burst`` (both ports),
       ``ut_cpl_writer_chk.a_w_no_gap``.
    :Cover: none.
@@ -347,20 +447,29 @@ Invariants
 ``INV-03``
    :Item: No burst crosses 4 KB or exceeds the configured length
    :Tests: ``mm2s_4k`` (1), ``mm2s_unaligned`` (1), ``mm2s_3d`` (1-3), ``mm2s_random`` (1-3);
-      the memory model checks every burst against 4 KB and its configured maximum.
+      the memory model checks every burst against 4 KB and BURST_BEATS. ``cov_rows`` (1-3)
+      and ``cov_keyhole`` (1) compare every read burst of the channel, in order, with an
+      independent split at the burst-limit boundary, at 4 KB and at the row end (keyhole:
+      FIXED bursts of at most the burst length), with rows of one burst and over 4 KB.
+      ``qos_share`` (1) runs its first phase with BURST.MAX_RD_LOG2 = 0 (one-beat bursts) on
+      descriptors of several bursts; there ``ut_xfer_seq_chk.a_beats_limit`` and
+      ``a_bytes_limit`` check every burst against the written limit.
    :Assertions: ``ut_dv_axi_chk.a_ar_4k``, ``a_ar_len``, ``a_aw_4k``, ``a_aw_len``;
       ``ut_rd_eng_chk.a_ar_4k``, ``a_ar_len``; ``ut_xfer_seq_chk.a_no_4k_cross``,
       ``a_bytes_limit``, ``a_beats_limit``; ``ut_desc_fetch_chk.a_ar_4k``.
    :Cover: ``cg_shape.cp_x`` bin ``over_4k``.
-   :Status: top level at the full burst length. A configured length below BURST_BEATS
-      (BURST.MAX_RD_LOG2) is not tested at top level: every test writes the maximum, and the
-      bench checkers are parameterized with BURST_BEATS; the ``lbuf`` unit bench issues shorter
-      burst limits to the read engine only (unit only).
+   :Status: top level at the full burst length and, through the sequencer's bound checker, at
+      a limit of one beat (``qos_share``). The limits of 2 and 4 beats are not run at top
+      level, and the bench's own checks (memory model, ``ut_dv_axi_chk``) compare with
+      BURST_BEATS only; the ``lbuf`` unit bench issues shorter burst limits to the read engine
+      (unit).
 
 ``INV-04``
    :Item: A keyhole burst is FIXED at the word address and packs from lane 0
-   :Tests: ``mm2s_keyhole`` (1), ``mm2s_random`` (1-3). The window returns the next word of its
-      backing range per beat, so an incrementing read or a shifted lane gives other bytes.
+   :Tests: ``mm2s_keyhole`` (1), ``cov_keyhole`` (1) (one-burst and over-4 KB keyhole
+      sources, a 2-D keyhole whose strides are ignored, every burst checked FIXED at the word
+      address), ``mm2s_random`` (1-3). The window returns the next word of its backing range
+      per beat, so an incrementing read or a shifted lane gives other bytes.
    :Assertions: ``ut_dv_axi_chk.a_ar_fixed`` (data), ``ut_rd_eng_chk.a_ar_fixed_aligned``,
       ``ut_xfer_seq_chk.a_fixed_keyhole``, ``a_fixed_word``.
    :Cover: ``cg_shape.cp_keyhole``, ``cg_shape.x_len_keyhole``.
@@ -370,12 +479,14 @@ Invariants
    :Item: Zero length gives INTERNAL, a buffer beyond the top gives RD_DECODE, both without bus
       access
    :Tests: ``mm2s_early_errors`` (1): records with the code and 0 bytes, data-port read beats
-      equal the good buffers' words; ``req_drain_early_err`` (1); ``mm2s_random`` (1-3).
+      equal the good buffers' words; ``req_drain_early_err`` (1); ``error_resume`` (1) (X_LEN
+      = 0 with error-halt, nothing read after it); ``regs_access`` (1) (a zero length counted
+      with 0 bytes); ``mm2s_random`` (1-3).
    :Assertions: ``ut_xfer_seq_chk.a_xfer_bytes`` (0 bytes for an early code),
       ``ut_xfer_seq_chk.a_bytes_nonzero`` (a burst without bytes only as a null burst).
    :Cover: ``cg_shape.cp_early``.
-   :Status: top level for X_LEN = 0, Y_COUNT = 0 and a 1-D source beyond the top. Not tested:
-      Z_COUNT = 0, a 3-D extent beyond the top or below zero through its strides (reference
+   :Status: top level for X_LEN = 0, Y_COUNT = 0, Z_COUNT = 0 and a 1-D source beyond the
+      top. Not tested: a 3-D extent beyond the top or below zero through its strides (reference
       model self-test only), a keyhole source beyond the top.
 
 ``INV-06``
@@ -384,7 +495,9 @@ Invariants
    :Tests: ``mm2s_read_errors`` (1): SLVERR on a middle beat, DECERR on the last beat, EXOKAY
       only, SLVERR before DECERR, DECERR before SLVERR, an error on the first beat of a
       multi-burst transfer; data delivered as read with TLAST; clean transfers after.
-      ``mm2s_random`` (1-3) with error ranges. ``lbuf`` unit bench (first code per burst).
+      ``mm2s_random`` (1-3) with error ranges. ``cov_resp_pos`` (1): each of SLVERR, DECERR and
+      EXOKAY on a first, middle and last beat and on single-beat bursts, each record's code
+      against the model. ``lbuf`` unit bench (first code per burst).
    :Assertions: none on the code itself.
    :Cover: ``cg_resp.cp_resp``, ``cg_resp.x_resp_pos``.
    :Status: top level.
@@ -425,20 +538,25 @@ Invariants
    :Item: An egress chain does not start until its last descriptor has been fetched
    :Tests: ``mm2s_doorbell_early`` (1): a chain whose EOP descriptor is in the ring but not
       owned; no beat and no record for 400 cycles, then the chain completes once published.
+      ``chain_timeout`` (1): a held chain is never read and sends no beat until the timeout
+      breaks it.
    :Assertions: none. No checker asserts that a released descriptor's chain has its EOP
       descriptor in the prefetch store (the property the reference transmit material lists for
       the ring walker).
    :Cover: none.
-   :Status: top level (one directed case).
+   :Status: top level (two directed cases).
 
 ``INV-11``
    :Item: Halt lets in-flight work finish and closes an open packet with TLAST on its last byte
-   :Tests: ``req_halt_gather`` (1), ``req_rderr_halt`` (1), ``mm2s_drain`` (1) (halt of an idle
-      channel).
+   :Tests: ``req_halt_gather`` (1) and ``req_rderr_halt`` (1) (case 2; case 1 for an
+      error-halt): the halt falls inside a chain, the accepted descriptors finish with their
+      records, and exactly their bytes leave as one packet ended by TLAST, which needs the
+      packer's closing beat; nothing unaccepted is read. ``mm2s_drain`` (1) (halt of an idle
+      channel); ``pack`` unit bench (10 halts, a closing beat required).
    :Assertions: ``ut_pack_chk.a_one_packet``, ``ut_chan_ctl_chk.a_cmd_state``.
    :Cover: none.
-   :Status: top level (see TC-01 for what the check can and cannot tell, and TC-01 and
-      TC-03 for how rarely the closing beat after a halt is reached).
+   :Status: top level. The closing beat is reached in every round of ``req_halt_gather`` and in
+      case 2 of ``req_rderr_halt`` in both configurations (TC-01, TC-03).
 
 ``INV-12``
    :Item: Drain stops beats, lets outstanding bursts complete, discards their data and
@@ -448,8 +566,12 @@ Invariants
       outstanding at STOPPED, no packet left open; ``mm2s_drain_open`` (1): DRAIN and ABORT
       with the packet open and another channel's packets queued, one null close, no byte of
       the channel after it, the bytes before it a prefix of the packet;
+      ``mm2s_drain_offered`` (1): DRAIN while the sink holds the first beat of the packet (the
+      beat is sent, then the null close, before the other channel's first beat) or its TLAST
+      beat (no null close; the other channel's packets whole, no beat lost);
       ``req_drain_early_err`` (1); ``req_abort_lat`` (1); ``lbuf`` unit bench (slots of a
-      draining channel freed as their last beat lands).
+      draining channel freed as their last beat lands); ``pack`` unit bench (drains of the
+      packet in progress).
    :Assertions: ``ut_lbuf_slots_chk.a_drain_onehot``, ``a_drain_pop_differ``,
       ``ut_pack_chk.a_rd_no_drain``, ``ut_egress_chk.a_tkeep_null_close``,
       ``ut_dv_axis_chk`` null-close check (egress).
@@ -461,7 +583,8 @@ Invariants
    :Tests: ``req_abort_lat`` (1) and ``mm2s_drain_open`` (1) (another channel's packets and
       records complete across the abort); every test that calls ``abort_and_restart`` checks
       FETCH_IDX and CPL_IDX 0 after the abort and a complete transfer on the reset ring
-      (``mm2s_drain``, ``req_halt_gather``, ``req_drain_early_err``, ``req_rderr_halt``).
+      (``mm2s_drain``, ``mm2s_drain_offered``, ``req_halt_gather``, ``req_drain_early_err``,
+      ``req_rderr_halt``, ``desc_read_error``).
    :Assertions: ``ut_chan_ctl_chk.a_ring_reset_one_cycle``, ``a_ring_reset_from_abort``,
       ``a_abort_end_resets``.
    :Cover: none.
@@ -470,9 +593,11 @@ Invariants
 
 ``INV-14``
    :Item: STOPPED rises only when nothing is outstanding
-   :Tests: ``mm2s_drain``, ``mm2s_drain_open``, ``req_halt_gather``, ``req_drain_early_err``,
-      ``req_rderr_halt``, ``req_abort_lat`` (1): no burst outstanding on the data port (and
-      on the descriptor port in ``req_drain_early_err``) when STATUS.STOPPED is read.
+   :Tests: ``mm2s_drain``, ``mm2s_drain_open``, ``mm2s_drain_offered``, ``req_halt_gather``,
+      ``req_drain_early_err``, ``req_rderr_halt``, ``req_abort_lat`` (1): no burst outstanding
+      on the data port (and on the descriptor port in ``req_drain_early_err``) when
+      STATUS.STOPPED is read; ``error_resume`` and ``desc_read_error`` (1) read ERROR with
+      STOPPED and nothing of the channel read afterwards.
    :Assertions: ``ut_chan_ctl_chk.a_stop_after_idle``, ``a_stopped_state``; the busy terms of
       ``ut_egress_chk.a_tvalid_busy``, ``a_open_busy`` and ``ut_pack_chk.a_beat_busy``.
    :Cover: none.
@@ -544,15 +669,23 @@ Descriptor fetcher
 
 ``FEA-07``
    :Item: Hold until last-of-chain (MM2S)
-   :Tests: ``mm2s_doorbell_early`` (1) (see INV-10).
+   :Tests: ``mm2s_doorbell_early``, ``chain_timeout`` (1) (see INV-10).
    :Assertions: none.
-   :Status: top level (one directed case).
+   :Status: top level (two directed cases).
 
 ``FEA-08``
    :Item: Partial-chain timeout: a chain without its EOP past CHAIN_TIMEOUT completes with
       CHAIN_TIMEOUT
-   :Tests: none. Every test writes CHAIN_TIMEOUT = 0 (timeout off) at setup.
-   :Status: not tested.
+   :Tests: ``chain_timeout`` (1): CHAIN_TIMEOUT = 8 ticks, CONT_ON_ERR set; the SOP descriptor
+      is published and the EOP descriptor written unowned; the SOP descriptor's record carries
+      CHAIN_TIMEOUT and 0 bytes between 7 ticks and 9 ticks plus 200 cycles after the
+      doorbell; no data read and no egress beat; CNT_CHAIN_STALL = 1 and ERR_LOG =
+      CHAIN_TIMEOUT at its index; the EOP descriptor, published later, completes with
+      CHAIN_TIMEOUT too; a complete chain after it is sent and the counter stays at 1. Every
+      other test writes CHAIN_TIMEOUT = 0 (timeout off). The expected records are the
+      model's with the code and the byte count replaced by the test.
+   :Status: top level for one held chain of two descriptors with CONT_ON_ERR set. Not tested:
+      error-halt on CHAIN_TIMEOUT, a timeout while other channels fetch.
 
 ``FEA-09``
    :Item: Chain longer than the prefetch depth completes with CHAIN_LENGTH
@@ -572,31 +705,56 @@ Scheduler and sequencer
 
 ``FEA-11``
    :Item: Four priority levels with weighted round-robin inside each
-   :Tests: none at top level: every channel runs at priority 0 with weight 1.
+   :Tests: ``qos_share`` (1), channels 0 and 1, data-port ARs counted in a window of the
+      steady state. Weights 3 and 1 at one level, with the scheduler as the limit (one-beat
+      bursts, read latency 1): 16 to 20 of the 24 ARs after both channels have started go to
+      the weight-3 channel (18 expected). Priority 2 over priority 0 at read latency 100, with
+      the landing slots and reads in flight as the limit: the lower channel gets at most a
+      quarter of the higher one's ARs (round-robin would give equal shares). Every other test
+      runs all channels at priority 0 with weight 1.
    :Assertions: ``ut_sched_chk.a_grant_eligible``, ``a_grant_not_masked``, ``a_win_onehot``,
-      ``a_fair``; formal harness ``dv/formal/ut_sched``.
-   :Status: assertion only.
+      ``a_fair``; ``ut_sched_wrr_chk`` (all: one candidate per level, a turn's grants
+      consecutive); formal harness ``dv/formal/ut_sched``.
+   :Status: top level for two channels, two weights and two of the four levels. Not tested:
+      three or four levels at once, several channels in one level with different weights,
+      the weights under a resource limit.
 
 ``FEA-12``
    :Item: Per-channel read credits (landing slots a channel may hold)
-   :Tests: ``req_abort_lat`` (1) gives the latency-class channel LAT_SLOTS + 2 credits; all other
-      tests use the default. No test checks that a channel holds at most its credits.
-   :Assertions: ``ut_sched_chk.a_credit_nonneg``, ``a_grant_eligible``.
-   :Status: assertion only.
+   :Tests: ``qos_share`` (1), third phase: channel 0 with a read credit of 2 and one-burst
+      packets at read latency 100 has at most 2 read bursts in flight (sampled every cycle)
+      and at most 2 ARs per read round trip plus 2 in the window, and channel 1 gets more ARs.
+      ``req_halt_gather`` and ``req_rderr_halt`` (1) run with a credit of 1 and rely on it to
+      hold the next descriptor back; ``req_abort_lat`` (1) gives the latency-class channel
+      LAT_SLOTS + 2 credits.
+   :Assertions: ``ut_sched_chk.a_credit_nonneg``, ``a_grant_eligible``; formal harness
+      ``dv/formal/ut_sched`` (``a_alloc_credit``, ``a_held_credit``).
+   :Status: top level.
 
 ``FEA-13``
    :Item: Latency class wins at the next burst boundary and owns reserved landing slots
-   :Tests: ``req_abort_lat`` (1): data and records of the latency-class channel only (no
-      latency measured); ``lbuf`` unit bench (latency-class bursts on the reserve, packet order).
-   :Assertions: ``ut_sched_chk.a_grant_eligible``, ``ut_pack_issue_chk.a_lat_first``,
-      ``ut_lbuf_pkt_chk.a_pop_lat``, ``ut_desc_fetch_chk.a_lat_reserve``.
-   :Status: assertion only for the grant priority; slot reservation unit only.
+   :Tests: ``perf_lat_class`` (1): the latency-class channel's single-byte descriptor reaches
+      its data AR within 8 cycles of its last descriptor beat while the other channels keep
+      the read side saturated (PERF-05); ``req_abort_lat`` (1): data and records of the
+      latency-class channel beside an aborted bulk channel; ``lbuf`` and ``pack`` unit benches
+      (latency-class bursts on the reserve, packet order, a latency-class packet overtaking a
+      bulk one).
+   :Assertions: ``ut_sched_chk.a_grant_eligible``, ``a_lat_first``,
+      ``ut_pack_issue_chk.a_lat_first``, ``ut_lbuf_pkt_chk.a_pop_lat``,
+      ``ut_desc_fetch_chk.a_lat_reserve``, ``ut_desc_fetch_arb_chk.a_lat_first``; formal
+      harness ``dv/formal/ut_sched`` (``a_lat_first``, ``a_alloc_lat``).
+   :Status: top level for the grant, through its latency in chiplet-io (link-bringup logs
+      it). That the latency-class burst took a reserved slot is not observed at top level:
+      unit only.
 
 ``FEA-14``
    :Item: Deadlock freedom of the landing-slot reservation (head reserve)
    :Tests: ``lbuf`` unit bench (one bulk packet longer than the buffer with the consumer
       stalled must get the last bulk slot); ``req_sink_stall`` (1) (64 bursts with the sink
-      stalled) and ``req_abort_lat`` (1) (48 bursts beside the latency class) at top level.
+      stalled) and ``req_abort_lat`` (1) (48 bursts beside the latency class) at top level;
+      ``cov_inflight`` (1-3) (chiplet-io: the bulk channels fill the bulk slots but the head
+      reserve, and only the head packet's channel takes it, so every slot is in use; the
+      test checks the count in flight, the reservation rule is the checkers').
    :Assertions: ``ut_lbuf_pkt_chk.a_head_onehot``, ``a_head_is_bulk_head``,
       ``ut_sched_chk.a_slots_bulk_nonneg``.
    :Status: top level for one channel; several competing bulk packets with a stalled sink:
@@ -604,7 +762,9 @@ Scheduler and sequencer
 
 ``FEA-15``
    :Item: Two-stage 3-D address generator: signed row and plane strides, unaligned heads and tails
-   :Tests: ``mm2s_3d`` (1-3), ``mm2s_unaligned`` (1), ``mm2s_random`` (1-3).
+   :Tests: ``mm2s_3d`` (1-3), ``cov_rows`` (1-3) (rows of one burst, rows over 4 KB,
+      negative and zero strides, the burst sequence checked), ``mm2s_unaligned`` (1),
+      ``mm2s_random`` (1-3).
    :Assertions: ``ut_xfer_seq_chk`` (all).
    :Cover: ``cg_shape.x_strides``, ``cg_shape.x_len_rows``, ``cg_offsets.cp_start``,
       ``cg_offsets.cp_end``.
@@ -617,8 +777,9 @@ Read engine, landing buffer, packer, egress
    :Item: RD_BURSTS outstanding read bursts; ARID = channel, channels return out of order, each in
       order
    :Tests: ``mm2s_backpressure``, ``mm2s_all_channels``, ``mm2s_random`` (1-3) (reordering and
-      interleaving); ``perf_egress`` (1) (its rate needs about 17 bursts in flight); ``lbuf``
-      unit bench.
+      interleaving); ``perf_egress`` (1) (its rate needs about 17 bursts in flight);
+      ``cov_inflight`` (1-3): every channel with reads in flight at once and RD_BURSTS bursts
+      in flight, never more (sampled every cycle); ``lbuf`` unit bench.
    :Assertions: ``ut_dv_axi_chk.a_rd_inflight``, ``a_ar_id``; ``ut_rd_eng_chk.a_outstanding``,
       ``a_rid_range``, ``a_rlast_beat``.
    :Cover: ``cg_inflight.cp_chans``, ``cg_inflight.cp_bursts``.
@@ -636,18 +797,21 @@ Read engine, landing buffer, packer, egress
    :Item: Realigner and packer: pipelined byte rotator joining rows, bursts and gather buffers;
       closing beat after a halt
    :Tests: ``mm2s_gather``, ``mm2s_3d`` (1-3), ``mm2s_unaligned`` (1), ``req_halt_gather``,
-      ``req_rderr_halt`` (1); ``ut_byte_rotator`` unit bench (1, 2).
+      ``req_rderr_halt`` (1); ``pack`` unit bench (1-4); ``ut_byte_rotator`` unit bench (1,
+      2).
    :Assertions: ``ut_pack_chk``, ``ut_pack_issue_chk``, ``ut_pack_merge_chk``,
       ``ut_pack_outq_chk``, ``ut_byte_rotator_chk`` (all).
-   :Status: top level. The closing beat after a halt is accepted by the scoreboard but not
-      required by any test; in the recorded run only one round of ``req_halt_gather`` in
-      chiplet-io reached it (TC-01).
+   :Status: top level, and unit (``pack`` unit bench, every packed beat against a byte-queue
+      model). The closing beat after a halt is required by ``req_halt_gather`` and
+      ``req_rderr_halt`` (TC-01, TC-03) and by the ``pack`` unit bench.
 
 ``FEA-19``
    :Item: Egress stream port: TVALID, TDATA, TKEEP, TLAST, TID from flops; a beat offered is held
       until accepted, also during a drain
    :Tests: every MM2S test (sink checks); ``mm2s_drain``, ``mm2s_drain_open`` (1) (a beat
-      offered while TREADY is held low stays offered through the drain).
+      offered while TREADY is held low stays offered through the drain);
+      ``mm2s_drain_offered`` (1) (the offered beat is the packet's first or its TLAST beat,
+      with the next channel's beat waiting in the port behind it).
    :Assertions: ``ut_dv_axis_chk.a_hold``, ``a_tid_range``; ``ut_egress_chk.a_tvalid_hold``.
    :Status: top level for the handshake. "From flops" is a design property that no test can
       observe: not tested (review of ``ut_egress``).
@@ -663,23 +827,37 @@ Completion writer and interrupts
 
 ``FEA-21``
    :Item: Batching of up to 8 records under a timeout
-   :Tests: none: every test writes BATCH.SIZE = 1 (batching off).
+   :Tests: ``cpl_batching`` (1): BATCH.SIZE 8 and a timeout of 600 cycles (read back). 16
+      one-descriptor packets: every record burst on the descriptor port carries exactly
+      min(8, CPL_DEPTH) records (8 in chiplet-io, 4 in link-bringup), 16 records in all,
+      each checked by ``ut_cpl_sb``. Then 3 packets: one burst of 3 records, its AWVALID 600
+      to 640 cycles after the sink accepted the head record's last byte and after all three.
+      Every other test writes BATCH.SIZE = 1.
    :Assertions: ``ut_cpl_chan_chk.a_batch_complete``, ``ut_cpl_writer_chk.a_w_count``.
-   :Status: not tested.
+   :Status: top level for full batches and the timeout flush on one channel. Not tested: a
+      batch cut at the completion ring's end or at a 4 KB boundary, BATCH.SIZE 2 to 7,
+      batches of several channels at once, an MSI between record bursts, a drain or abort
+      while records wait in a batch.
 
 ``FEA-22``
    :Item: Interrupt coalescing by count, MSI write after the B of the records it covers, level line
-   :Tests: ``mm2s_irq`` (1): count 3, 9 IRQ-flagged records give 3 MSI writes of the data word
-      each after the B of its third record; IRQ_STATUS.CPL, IRQ_SUMMARY, the level line set
-      and cleared; a channel with IRQ_EN and MSI off sends none. ``req_rderr_halt`` (1) (line
-      high in ERROR). ``mm2s_random`` (1-3) (IRQ flags with interrupts off: any MSI write fails).
+   :Tests: ``mm2s_irq`` (1) and ``irq_coalesce`` (1): count 3, 9 IRQ-flagged and 2 unflagged
+      records give 3 MSI writes of the data word (one 4-byte beat each), each after the B of
+      the records it covers (``ut_irq_sb``), and the model's count; IRQ_STATUS.CPL,
+      IRQ_SUMMARY, the level line set, a write of 0 leaves them, a W1C write clears them and
+      the line falls; a channel with IRQ_EN and MSI off sends none (``mm2s_irq``).
+      ``req_rderr_halt``, ``error_resume``, ``desc_read_error`` (1) (line high in ERROR).
+      ``mm2s_random`` (1-3) (IRQ flags with interrupts off: any MSI write fails).
    :Assertions: ``ut_cpl_coal_chk`` (all).
    :Status: top level.
 
 ``FEA-23``
    :Item: Interrupt coalescing by timer
-   :Tests: none (COAL_TIMER = 0 everywhere).
-   :Status: not tested.
+   :Tests: ``irq_coalesce`` (1): COAL_COUNT 16, COAL_TIMER 400, 3 flagged records: one MSI
+      with the new data word, 400 to 460 cycles after the B of the first record and after the
+      B of all three; IRQ_STATUS.CPL set.
+   :Status: top level for one timer value. Not tested: COAL_COUNT 0 (taken as 1), the timer
+      at its maximum, count and timer racing.
 
 Channel control
 ~~~~~~~~~~~~~~~
@@ -687,14 +865,22 @@ Channel control
 ``FEA-24``
    :Item: RUN, halt, drain, abort, error-halt per channel; failing descriptor logged
    :Tests: see INV-11 to INV-14 and TC-01 to TC-04; ERR_LOG in ``mm2s_early_errors``,
-      ``mm2s_read_errors``, ``req_rderr_halt`` (1).
+      ``mm2s_read_errors``, ``req_rderr_halt``, ``error_resume``, ``desc_read_error``,
+      ``chain_timeout`` (1).
    :Assertions: ``ut_chan_ctl_chk`` (all).
    :Status: top level.
 
 ``FEA-25``
    :Item: Recovery without a core reset: RUN resumes an ERROR channel at the next descriptor
-   :Tests: none: every test leaves ERROR by abort (``req_rderr_halt``).
-   :Status: recovery by abort top level; resume by RUN from ERROR not tested.
+   :Tests: ``error_resume`` (1) (after an early code), ``req_rderr_halt`` (1) (case 1, after a
+      read error inside a chain; the rest of the chain leaves as a new packet) and
+      ``desc_read_error`` (1) (after a descriptor read error, with a new doorbell): after
+      ERR_LOG.VALID and IRQ_STATUS.ERR are cleared, RUN resumes at the next descriptor, every
+      later descriptor completes with its record and bytes (``error_resume`` also reads the
+      state RUNNING and ERR_LOG.VALID clear afterwards). RUN also resumes a channel stopped by
+      a halt (``req_halt_gather``, ``req_rderr_halt`` case 2). Recovery by abort:
+      ``req_rderr_halt``, ``desc_read_error``.
+   :Status: top level.
 
 ``FEA-26``
    :Item: CTRL precedence (ABORT over DRAIN over RUN), DRAIN ignored while ABORTING, start request
@@ -762,14 +948,15 @@ Error codes
 
 ``ERR-01``
    :Item: RD_SLAVE: the first failing read beat was SLVERR or EXOKAY; data delivered as read
-   :Tests: ``mm2s_read_errors`` (1), ``req_rderr_halt`` (1), ``mm2s_random`` (1-3).
+   :Tests: ``mm2s_read_errors`` (1), ``req_rderr_halt`` (1), ``cov_resp_pos`` (1),
+      ``mm2s_random`` (1-3).
    :Cover: ``cg_resp.x_resp_pos``.
    :Status: top level.
 
 ``ERR-02``
    :Item: RD_DECODE: the first failing beat was DECERR, or the source extent is beyond the
       address space
-   :Tests: DECERR: ``mm2s_read_errors`` (1), ``mm2s_random`` (1-3). Range:
+   :Tests: DECERR: ``mm2s_read_errors``, ``cov_resp_pos`` (1), ``mm2s_random`` (1-3). Range:
       ``mm2s_early_errors`` (1), ``req_drain_early_err`` (1), ``mm2s_random`` (1-3) (1-D
       sources ending past the top).
    :Cover: ``cg_shape.cp_early`` bin ``rd_decode``, ``cg_resp.cp_resp`` bin ``decerr``.
@@ -778,10 +965,10 @@ Error codes
 
 ``ERR-03``
    :Item: INTERNAL: X_LEN, Y_COUNT or Z_COUNT is 0
-   :Tests: ``mm2s_early_errors`` (1) (X_LEN, Y_COUNT), ``req_drain_early_err`` (1),
+   :Tests: ``mm2s_early_errors`` (1) (X_LEN, Y_COUNT, Z_COUNT), ``req_drain_early_err`` (1),
       ``mm2s_random`` (1-3) (X_LEN).
    :Cover: ``cg_shape.cp_early`` bin ``internal``.
-   :Status: top level for X_LEN and Y_COUNT; Z_COUNT = 0 not tested.
+   :Status: top level.
 
 ``ERR-04``
    :Item: WR_SLAVE: the first failing write response was SLVERR or EXOKAY
@@ -801,7 +988,9 @@ Error codes
 
 ``ERR-07``
    :Item: CHAIN_TIMEOUT: an egress chain's EOP descriptor did not arrive within the timeout
-   :Status: not tested (FEA-08).
+   :Tests: ``chain_timeout`` (1) (FEA-08): both descriptors of the broken chain, 0 bytes, no
+      bus access.
+   :Status: top level.
 
 ``ERR-08``
    :Item: CHAIN_LENGTH: an egress chain longer than the prefetch depth
@@ -816,9 +1005,16 @@ Error codes
 ``ERR-10``
    :Item: A descriptor read error on the descriptor port writes no record and sets the
       channel's error log (RD_SLAVE or RD_DECODE and the ring slot)
-   :Tests: none: no test sets an error range on the descriptor port.
+   :Tests: ``desc_read_error`` (1). SLVERR on the first beat of ring slot 1 with CONT_ON_ERR
+      clear: no record for it or the descriptor after it, ERR_LOG = RD_SLAVE at slot 1,
+      ERROR then STOPPED, IRQ_STATUS.ERR and the level line, CPL_IDX = 1, no data-port read;
+      after the range is removed and the clears, RUN and a doorbell complete both. DECERR on
+      slot 0 with CONT_ON_ERR set: ERR_LOG = RD_DECODE at slot 0, the channel stays RUNNING,
+      no read and no record until a new doorbell fetches the descriptors again.
    :Assertions: ``ut_desc_fetch_chk.a_err_code`` (the code only).
-   :Status: not tested.
+   :Status: top level. Not tested: an error on a later beat of a multi-descriptor fetch, and
+      that the walker waits for the next doorbell (the test writes RUN and the doorbell
+      together).
 
 ``ERR-11``
    :Item: A completion or MSI write error writes no record and sets GERR.CPL_WRITE or
@@ -829,12 +1025,15 @@ Error codes
 ``ERR-12``
    :Item: Any error puts the channel into ERROR unless CONT_ON_ERR is set; the failing
       descriptor still gets its record; the first failure is kept in ERR_LOG
-   :Tests: ``req_rderr_halt`` (1) (error-halt, ERR_LOG, IRQ_STATUS.ERR); ``mm2s_early_errors``
-      and ``mm2s_read_errors`` (1) (CONT_ON_ERR, first failure kept); the model makes the
-      descriptors after an error-halt optional.
+   :Tests: ``req_rderr_halt`` (1) (error-halt on a read error, ERR_LOG, IRQ_STATUS.ERR);
+      ``error_resume`` (1) (error-halt on INTERNAL: the failing record, ERR_LOG, nothing
+      after it accepted); ``desc_read_error`` (1) (error-halt on a descriptor read error,
+      which has no record); ``mm2s_early_errors``, ``mm2s_read_errors``, ``chain_timeout``
+      and ``desc_read_error`` case 2 (1) (CONT_ON_ERR, first failure kept, the channel goes
+      on); the model makes the descriptors after an error-halt optional.
    :Assertions: ``ut_chan_ctl_chk.a_err_entry``.
-   :Status: top level. Error-halt on an early code (no bus access) is not tested: the early-code
-      tests run with CONT_ON_ERR set.
+   :Status: top level. Error-halt on RD_DECODE, DESC_FORMAT and CHAIN_TIMEOUT codes is not
+      run (each is run with CONT_ON_ERR set).
 
 Performance figures
 -------------------
@@ -867,8 +1066,20 @@ Performance figures
 ``PERF-05``
    :Item: A single-beat latency-class descriptor reaches its first data read within 8 cycles
       while the 15 other channels saturate both directions
-   :Status: not built as specified (the write direction). No test measures the latency class
-      under read-only saturation either: not tested.
+   :Tests: ``perf_lat_class`` (1): channel 0 in the latency class, every other channel keeps
+      up to 60 one-burst packets posted at read latency 100; ten one-byte descriptors on
+      channel 0, each measured from the last R beat of its fetch to its first data AR and
+      checked against 8 in chiplet-io (logged in link-bringup). Each sample also fails unless
+      the read side was saturated: half of the reads in flight (or of the bulk slots, if
+      fewer) held by the other channels, or R beats in at least 75 % of the cycles.
+   :Status: top level for the read direction. The write direction is not built (S2MM,
+      MM2MM), so "both directions" is not met by this test. In the run recorded below the
+      saturation check passed in chiplet-io through the R beats (85 to 89 % of the cycles)
+      with 12 of the 32 read bursts in flight held by the other channels, so the case where
+      every read-engine entry is taken is not reached there; worst latency 4 cycles. In
+      link-bringup (one other channel, RD_BURSTS 4, figure logged only) the samples where
+      the other channel held all 4 reads took 31 to 44 cycles, a read round trip: the read
+      engine keeps no entry for the latency class.
 
 ``PERF-06``
    :Item: With batching off, the last egress beat or the last write response leads to the
@@ -887,30 +1098,47 @@ Registers
 
 ``REG-02``
    :Item: CAP0, CAP1 and CAP2 read the configuration
-   :Status: not tested.
+   :Tests: ``regs_access`` (1): the values of the register tables for each configuration; a
+      write to them is ignored.
+   :Status: top level.
 
 ``REG-03``
    :Item: PSLVERR for an unmapped offset, the page of an absent channel or PADDR[1:0] != 0; the
       write has no effect, the read returns 0
-   :Tests: none: every access of the tests is to a mapped register and expects no PSLVERR.
+   :Tests: ``regs_access`` (1): unmapped global offsets, unmapped offsets of channel pages,
+      the range above the channel pages, and (link-bringup) the pages of channels 2 and 15:
+      each write and read completes with PSLVERR and the read returns 0; a write to BATCH
+      with PADDR[1:0] = 2 leaves BATCH.SIZE unchanged, a read of ID + 1 returns 0. The bench's
+      APB master fails any other access that gets PSLVERR.
    :Assertions: ``ut_apb_front_chk.a_pslverr_with_pready`` (protocol only).
-   :Status: not tested.
+   :Status: top level. That a write to an unmapped offset changes no register is checked for
+      the misaligned BATCH write only.
 
 ``REG-04``
    :Item: RW fields are written byte by byte (PSTRB); unlisted bits read 0; RO ignores writes
-   :Status: not tested (all writes use full strobes; nothing is read back).
+   :Tests: ``regs_access`` (1): writes to ID, VERSION, CAP0 to CAP2, IRQ_SUMMARY, STATUS,
+      FETCH_IDX, CPL_IDX, the counters and the RO fields of ERR_LOG leave them unchanged;
+      ERR_LOG reads 0 after a write of ones to its other bits.
+   :Status: top level for RO registers and fields. Not tested: PSTRB (every write of the
+      bench uses full strobes), unlisted bits of the other RW registers.
 
 ``REG-05``
    :Item: RW1C bits (IRQ_STATUS, ERR_LOG.VALID, GERR); a bit set by hardware in the clearing
       cycle stays set
-   :Tests: ``mm2s_irq`` (1) (IRQ_STATUS.CPL cleared, the line falls). ``req_rderr_halt`` writes
-      ERR_LOG.VALID and IRQ_STATUS.ERR to clear them but does not read them back.
-   :Status: top level for IRQ_STATUS.CPL; the rest not tested.
+   :Tests: ``irq_coalesce`` (1): IRQ_STATUS.CPL and IRQ_SUMMARY read back after a write of 0
+      (unchanged) and after a W1C write (cleared), the line falls; ``mm2s_irq`` (1).
+      ``error_resume`` (1): ERR_LOG.VALID reads 0 after its W1C write and the resume; the
+      line falls after IRQ_STATUS.ERR is cleared (also ``req_rderr_halt``).
+   :Status: top level for IRQ_STATUS.CPL, IRQ_STATUS.ERR (through the line) and ERR_LOG.VALID.
+      Not tested: GERR (no completion or MSI write error is injected), a bit set by hardware in
+      the clearing cycle.
 
 ``REG-06``
    :Item: W1P bits: CTRL.DRAIN, CTRL.ABORT, GCTRL.CNT_CLEAR
-   :Tests: DRAIN and ABORT in ``mm2s_drain`` (1) and the requirement test cases.
-   :Status: top level for DRAIN and ABORT; CNT_CLEAR not tested.
+   :Tests: DRAIN and ABORT in ``mm2s_drain`` (1) and the requirement test cases;
+      ``regs_access`` (1): GCTRL.CNT_CLEAR reads 0 and clears CNT_DESC, CNT_BYTES and
+      CNT_CHAIN_STALL, counting goes on after it.
+   :Status: top level. CNT_CLEAR under traffic and on channels other than 0 is not tested.
 
 ``REG-07``
    :Item: DOORBELL: the cumulative PROD_COUNT modulo ``2**17``; every write is a doorbell
@@ -919,42 +1147,53 @@ Registers
 
 ``REG-08``
    :Item: FETCH_IDX and CPL_IDX; both return to 0 at the end of an abort
-   :Tests: ``abort_and_restart`` in ``mm2s_drain`` and the ``req_*`` tests (1).
-   :Status: top level for the value after an abort; the running counts are never read.
+   :Tests: ``abort_and_restart`` in ``mm2s_drain``, ``mm2s_drain_offered``,
+      ``desc_read_error`` and the ``req_*`` tests (1); ``desc_read_error`` (1) reads CPL_IDX
+      = 1 after a descriptor read error; ``regs_access`` (1) (writes ignored).
+   :Status: top level for the value after an abort and one running CPL_IDX; running values
+      of FETCH_IDX are not read.
 
 ``REG-09``
    :Item: ERR_LOG keeps the first event until VALID is cleared; the completion writer wins a
       same-cycle tie; the log is kept across halts, drains and aborts
    :Tests: ``mm2s_early_errors``, ``mm2s_read_errors`` (1) (first event kept while later errors
-      occur).
+      occur); the code and ring index of each error kind in ``req_rderr_halt``,
+      ``error_resume``, ``desc_read_error`` and ``chain_timeout`` (1).
    :Status: top level for the first event; the tie and the keeping across an abort not tested.
 
 ``REG-10``
    :Item: IRQ_CTRL, MSI_ADDR, MSI_DATA, IRQ_STATUS, IRQ_SUMMARY and GCTRL.LEVEL_IRQ_EN; the
       level line two core cycles after its cause
-   :Tests: ``mm2s_irq`` (1).
+   :Tests: ``mm2s_irq``, ``irq_coalesce`` (1).
    :Status: top level; the line timing is not measured and LEVEL_IRQ_EN = 0 not tested.
 
 ``REG-11``
    :Item: Counters CNT_DESC, CNT_BYTES, CNT_DROPS, CNT_OWN_MISS, CNT_CHAIN_STALL
-   :Tests: ``mm2s_doorbell_early`` (1) reads CNT_OWN_MISS (at least 2).
-   :Status: CNT_OWN_MISS top level (a lower bound only); the others not tested (CNT_DROPS not
-      built).
+   :Tests: ``regs_access`` (1): CNT_DESC and CNT_BYTES_LO/HI of channel 0 equal the records and
+      the sum of their BYTES (the model's), channel 1 counts nothing, and they count again
+      after CNT_CLEAR; ``chain_timeout`` (1): CNT_CHAIN_STALL counts one stall and stays at 1;
+      ``mm2s_doorbell_early`` (1) reads CNT_OWN_MISS (at least 2).
+   :Status: top level for CNT_DESC, CNT_BYTES, CNT_CHAIN_STALL; CNT_OWN_MISS a lower bound
+      only; CNT_DROPS not built (ingress).
 
 ``REG-12``
    :Item: BURST (MAX_RD_LOG2, MAX_WR_LOG2), a larger value stores log2(BURST_BEATS)
-   :Status: not tested at top level (INV-03).
+   :Tests: ``qos_share`` (1) writes MAX_RD_LOG2 = 0 and then the maximum (INV-03).
+   :Status: top level for a limit of one beat (through the sequencer's checker); the
+      saturation of a larger value is not tested.
 
 ``REG-13``
    :Item: RING_SIZE stores at most 16; a CTRL.DIR write of 3 is ignored; BATCH.SIZE above 8
       stores 8
+   :Tests: none (``cpl_batching`` writes BATCH.SIZE 8 and reads it back).
    :Status: not tested.
 
 ``REG-14``
    :Item: POLL_INTERVAL and CHAIN_TIMEOUT in units of 16 core cycles, 0 turns them off
-   :Tests: ``mm2s_doorbell_early`` (1) (POLL_INTERVAL).
-   :Status: POLL_INTERVAL top level (functional, the interval is not measured); CHAIN_TIMEOUT
-      not tested.
+   :Tests: ``mm2s_doorbell_early`` (1) (POLL_INTERVAL); ``chain_timeout`` (1) (CHAIN_TIMEOUT 8:
+      the chain is broken between 7 ticks and 9 ticks plus 200 cycles after the doorbell).
+   :Status: top level; the poll interval is not measured, and the CHAIN_TIMEOUT bound is
+      loose at its upper end.
 
 Reference read-channel verification plan
 ----------------------------------------
@@ -1030,9 +1269,11 @@ byte is accepted, and the mapped check follows this engine's rule.
 ``MM-11``
    :Item: test_halt (TC-MM-11)
    :Tests: ``req_halt_gather``, ``req_rderr_halt`` (1): RUN falls during a transfer, accepted
-      work completes, STOPPED after the last record. A descriptor posted while the channel is
-      stopped is only tested after a drain (``mm2s_drain``).
-   :Status: top level, except that no acceptance after a plain halt is not tested.
+      work completes, STOPPED after the last record; the descriptors left in the prefetch
+      store are not read and get no record while the channel is stopped, and RUN resumes at
+      the next of them. ``mm2s_drain`` (1): a descriptor posted while the channel is
+      stopped after a drain.
+   :Status: top level.
 
 ``MM-12``
    :Item: test_drain (TC-MM-12)
@@ -1053,7 +1294,7 @@ byte is accepted, and the mapped check follows this engine's rule.
 ``MM-15``
    :Item: test_error_codes (TC-MM-15)
    :Tests: ``mm2s_read_errors`` (1): SLVERR only, DECERR only, EXOKAY only, SLVERR before
-      DECERR, DECERR before SLVERR.
+      DECERR, DECERR before SLVERR; ``cov_resp_pos`` (1): each code at every beat position.
    :Status: top level.
 
 ``MM-16``
@@ -1073,12 +1314,14 @@ byte is accepted, and the mapped check follows this engine's rule.
    :Item: test_join_halt (TC-MM-18)
    :Tests: halt with a packet open: ``req_halt_gather`` (1); a read error on the first
       descriptor, then a halt: ``req_rderr_halt`` (1); drain with a packet open:
-      ``mm2s_drain``, ``mm2s_drain_open`` (1), where this engine closes the packet with a
-      null beat instead of sending no further beat.
-   :Status: top level for these three cases. Not tested: lengths chosen to leave 1, B - 1 and B
-      bytes in the packer at the halt; a sink that takes the closing beat late, with STOPPED
-      after it; RUN rising again to continue (the tests abort instead); a drain while a closing
-      beat waits; RUN and DRAIN changing in the same cycle.
+      ``mm2s_drain``, ``mm2s_drain_open``, ``mm2s_drain_offered`` (1), where this engine
+      closes the packet with a null beat instead of sending no further beat. RUN rising again
+      continues at the next descriptor with a new packet (``req_halt_gather``,
+      ``req_rderr_halt``).
+   :Status: top level for these cases. Not tested: lengths chosen to leave 1, B - 1 and B
+      bytes in the packer at the halt (the ``pack`` unit bench draws random lengths at every
+      lane); a sink that takes the closing beat late, with STOPPED after it; a drain while a
+      halt's closing beat waits; RUN and DRAIN changing in the same cycle.
 
 ``MM-19``
    :Item: test_keyhole (TC-MM-19)
@@ -1087,9 +1330,11 @@ byte is accepted, and the mapped check follows this engine's rule.
 
 ``MM-20``
    :Item: test_join_halt_sweep (TC-MM-20)
-   :Tests: ``req_halt_gather`` (1) puts the halt 0, 20 and 40 cycles after the chain's last
-      descriptor beat: three points, not every cycle from 0 to 8 after the acceptance of the
-      second descriptor; a last descriptor without EOP is not run.
+   :Tests: ``req_halt_gather`` (1) puts the halt at the data AR of descriptor 0, 1 and 2 of a
+      chain (chiplet-io; descriptor 0 only in link-bringup) and fails unless each halt fell
+      between that descriptor's acceptance and its first data: three positions, not every
+      cycle from 0 to 8 after the acceptance of the second descriptor; a last descriptor
+      without EOP is not run.
    :Status: top level, coarse.
 
 Negative tests of its Section 5: read error responses (MM-09), each response code and the
@@ -1112,9 +1357,11 @@ Scenarios  Case in this engine                                   Tests, status
 =========  ====================================================  ===========================
 1, 2, 10   single and multi-descriptor chains, back to back      ``mm2s_smoke``,
                                                                  ``mm2s_gather``; top level
-3, 4       EOP descriptor withheld, published later              ``mm2s_doorbell_early``;
-                                                                 top level (CNT_CHAIN_STALL
-                                                                 not read)
+3, 4       EOP descriptor withheld, published later              ``mm2s_doorbell_early``
+                                                                 (within the timeout),
+                                                                 ``chain_timeout`` (past it,
+                                                                 CNT_CHAIN_STALL read); top
+                                                                 level
 5          descriptor not owned is not consumed                  ``mm2s_doorbell_early``;
                                                                  top level
 6          chain over the prefetch depth                         not tested (CHAIN_LENGTH)
@@ -1123,7 +1370,8 @@ Scenarios  Case in this engine                                   Tests, status
 8, 39      doorbell during a fetch is not lost (cumulative)      ``mm2s_ring_wrap``,
                                                                  ``mm2s_random``; top level
                                                                  (not timed on purpose)
-9          descriptor fetch with a bus error                     not tested (ERR-10)
+9          descriptor fetch with a bus error                     ``desc_read_error``; top
+                                                                 level (ERR-10)
 14, 15     read data out of order across channels                ``mm2s_backpressure``,
                                                                  ``mm2s_random``; top level
 16         read error inside a chain                             ``mm2s_random``,
@@ -1143,7 +1391,10 @@ Scenarios  Case in this engine                                   Tests, status
 40         doorbell count wrapping                               not tested (REG-07)
 41, 48     completion only after the data has left               every test (INV-08); top
                                                                  level
-43 to 46   batched write-back, flush at ring end and by timeout  not tested (FEA-21)
+43 to 46   batched write-back, flush at ring end and by timeout  ``cpl_batching``; top level
+                                                                 for full batches and the
+                                                                 timeout; ring end not
+                                                                 tested (FEA-21)
 47         a chain's descriptors completed together              differs by design: one
                                                                  record per descriptor, each
                                                                  after its last byte left
@@ -1179,12 +1430,24 @@ Covergroup         Cover points and crosses                                     
                    (1 to RD_BURSTS, over)
 =================  ===============================================================  ===========
 
-The test runner builds without ``--coverage-user``, so the suite does not measure these cover
-points; ``scripts/coverage.py`` does (see Sign-off flows), and no result of it is part of this
-plan. ``cp_early`` has no bins for CHAIN_TIMEOUT or CHAIN_LENGTH, bin ``over`` of
-``cg_chain.cp_len`` cannot be hit by any test (chains are at most PREFETCH long), and no
-covergroup samples the channel states, the control commands, the priorities, the latency class
-or the interrupt paths. The unit checkers have no cover properties.
+The test runner builds without ``--coverage-user``, so ``make test`` does not measure these
+cover points; ``make coverage`` does (:doc:`coverage`). Its recorded run covers the 44 runs of
+each configuration that the test list had before ``mm2s_drain_offered``, ``cpl_batching``,
+``irq_coalesce``, ``error_resume``, ``desc_read_error``, ``chain_timeout``, ``qos_share``,
+``perf_lat_class``, ``regs_access`` and the five ``cov_*`` tests were added: covergroup bins
+hit, chiplet-io 361 of 388, link-bringup 206 of 228 (one excluded bin each), so the plan's
+cover points are not all hit.
+The bins never hit there are listed on that page: ``cg_chain.cp_len.over`` and its crosses (no
+chain longer than PREFETCH is posted), single-beat error bursts of ``cg_resp.x_resp_pos``,
+one-burst and over-4 KB keyhole and multi-row shapes, several crosses of ``cg_sink.x_mode_wait``,
+and in chiplet-io 31 and 32 bursts and more than 11 channels in flight. ``cov_resp_pos``,
+``cov_keyhole``, ``cov_sink_modes``, ``cov_rows`` and ``cov_inflight`` were written for these
+bins, and each fails unless its stimulus occurred as seen on the ports; that the bins are hit
+has not been measured, as the coverage run has not been repeated with the tests added since.
+``cg_chain.cp_len.over`` still has no test. ``cp_early`` has no bins for CHAIN_TIMEOUT or
+CHAIN_LENGTH, and no covergroup samples the channel states, the control commands, the
+priorities, the latency class or the interrupt paths. The unit checkers have no cover
+properties.
 
 Sign-off flows
 --------------
@@ -1193,17 +1456,37 @@ Sign-off flows
 Flow                           Status in this release
 =============================  ===============================================================
 lint, test, elab               make targets, run by CI
-coverage (90 % of lines and    ``scripts/coverage.py`` (``--coverage-line --coverage-user``
-branches, the cover points)    builds, every run of ``tests.list``, exclusions with reasons in
-                               ``dv/coverage/exclusions.list``); no make target; no result is
-                               part of this plan
-formal                         harnesses in ``dv/formal`` for ``ut_cdc_handshake``,
-                               ``ut_fifo``, ``ut_reg_slice``, ``ut_rr_arb`` and ``ut_sched``,
-                               run by ``scripts/formal.py``; no make target; no result is part
-                               of this plan
-mutants (30 one-line faults)   no table; ``scripts/plant_fault.py`` applies one fault to a
-                               copy and runs one test; the common cells have one planted fault
-                               each (:doc:`units/common_tests`)
+coverage (90 % of lines and    ``make coverage`` (``scripts/coverage.py``: builds with
+branches, the cover points)    ``--coverage-line --coverage-user``, every run of
+                               ``tests.list``, exclusions with reasons in
+                               ``dv/coverage/exclusions.list``). Recorded run (:doc:`coverage`),
+                               44 runs per configuration, before the tests added since: lines
+                               97.9 % (chiplet-io) and 98.1 % (link-bringup), branches 89.9 %
+                               and 96.2 %, bins as above. The target is missed: branches in
+                               chiplet-io (2 arms short) and the cover points in both
+formal                         ``make formal`` (``scripts/formal.py``): harnesses in
+                               ``dv/formal`` for ``ut_cdc_handshake``, ``ut_fifo``,
+                               ``ut_reg_slice``, ``ut_rr_arb`` and ``ut_sched``, every proof
+                               unbounded, each block also run on deliberately broken copies.
+                               Recorded run (:doc:`formal`): 39 tasks and 30 bug tasks, 69
+                               passed, 0 failed. The bound checkers, which run in every
+                               top-level test, hold the properties as concurrent SVA where
+                               that page names one; the three it lists as proposed
+                               (``a_in_ready_after_out_ready``, ``a_one_in_flight``,
+                               ``a_lat_first``) are now in ``ut_reg_slice_chk``,
+                               ``ut_cdc_handshake_chk`` and ``ut_sched_chk``
+mutants (30 one-line faults)   not built as the requirements specify it (lines drawn with
+                               shuf, the smallest configuration that has the line, survivors
+                               closed by a new test or an equivalence proof); no make target.
+                               What exists: :doc:`dv_faults`, 30 deliberate one-line faults on
+                               copies (26 RTL, 17 control and 9 datapath, and 4 in the bench),
+                               chosen by hand, each run on one test and seed
+                               (``scripts/plant_fault.py``): 25 killed, 5 survived (two argued
+                               equivalent without a proof; ``fetch-zero-z`` and ``sched-prio``
+                               missing stimulus, ``sched-prio`` not run again against
+                               ``qos_share``; ``perf-db-pend`` within the target); the
+                               common cells have one planted fault each
+                               (:doc:`units/common_tests`)
 gate-level test from X         not built (part of the layout flow)
 =============================  ===============================================================
 
@@ -1212,41 +1495,60 @@ Gaps
 
 Items with no test, or a weaker one than the requirement asks, one line each:
 
-- No top-level test of priorities, weighted round-robin or read credits (assertion only).
-- No measurement of the latency class (PERF-05), not even under read-only saturation.
-- Partial-chain timeout (CHAIN_TIMEOUT) and over-long chains (CHAIN_LENGTH): not tested.
-- Descriptor-port read errors and completion or MSI write errors (ERR_LOG, GERR): not tested.
-- Batching of records (BATCH.SIZE above 1) and coalescing by timer: not tested.
-- Resume of an ERROR channel by RUN (recovery without abort): not tested.
-- Error-halt on an early code: not tested (early-code tests run with CONT_ON_ERR).
+- Priorities and weighted round-robin: two channels, two of the four levels, one weight pair.
+- PERF-05: read direction only (write side not built), never with every read entry taken.
+- Latency-class reserved landing slots and the head reserve under several bulk packets: unit only.
+- Over-long chains (CHAIN_LENGTH, bin ``cg_chain.cp_len.over``): not tested.
+- Completion or MSI write errors (GERR.CPL_WRITE, GERR.MSI_WRITE): not tested.
+- Batch cut at the completion ring's end or a 4 KB boundary, BATCH.SIZE 2 to 7: not tested.
+- Error-halt on RD_DECODE, DESC_FORMAT and CHAIN_TIMEOUT codes: not tested (CONT_ON_ERR set).
 - DESC_FORMAT for SOP/EOP out of sequence and for a byte count over ``2**48 - 1``: not tested.
-- INTERNAL for Z_COUNT = 0; RD_DECODE for a 3-D extent beyond the top or below zero: not tested.
+- RD_DECODE for a 3-D extent beyond the top or below zero: not tested.
 - Combined early failures (order of the early checks): not tested at top level.
-- A configured burst length below BURST_BEATS (BURST register): not tested at top level.
+- Burst limits of 2 and 4 beats (BURST register) and the saturation of a larger value: not tested.
 - QOS and DIR shadowing while running: not tested.
-- Register access rules (PSLVERR cases, byte strobes, RO, clamps, CTRL precedence), CAP0 to
-  CAP2, counters other than CNT_OWN_MISS, GCTRL.CNT_CLEAR: not tested.
+- Register rules: PSTRB, clamps of RING_SIZE, DIR, BATCH.SIZE, CTRL precedence: not tested.
+- LEVEL_IRQ_EN = 0, RW1C set in its clearing cycle, ERR_LOG tie and across abort: not tested.
 - PROD_COUNT wrap at ``2**17`` and a doorbell without new work: not tested.
+- Descriptor read error on a later beat of a multi-descriptor fetch: not tested.
 - AXI_ATTR on the data port: unit only; no top-level check of ARCACHE, ARPROT, ARQOS.
 - Long transfer (64 KiB) under random backpressure (reference TC-MM-14): not tested.
 - Throughput at read latencies other than 100 (reference TC-MM-05): not run.
-- Halt corner cases of the reference TC-MM-18 and TC-MM-20 (bytes left in the packer, late
-  closing beat, RUN rising after a halt, RUN and DRAIN in one cycle): not tested.
-- TC-01 cannot tell which descriptors were accepted; it accepts both outcomes.
+- Halt corners of TC-MM-18: 1, B - 1, B bytes held; late closing beat; RUN and DRAIN at once.
+- A drain while a halt's closing beat waits: not tested.
+- TC-MM-20: three halt positions in a chain, not a cycle sweep after the acceptance.
 - No assertion that a chain is released only with its EOP descriptor in the store.
-- Cover points are defined but not measured by the suite; no coverage, mutation or formal
-  result is part of this plan.
+- Coverage target missed in the recorded run (chiplet-io branches 89.9 %, cover points in
+  both); not measured again with the tests added since.
+- Mutation flow of the requirements (shuf-drawn lines, closed survivors): not built.
 
 What was read and what was run
 ------------------------------
 
 This plan was written from the test bodies of ``dv/tests``, the lists ``dv/tests/tests.list``
-(88 top-level runs) and ``dv/unit/unit.list`` (26 unit runs), the bench (``dv/tb``,
-``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the bench checkers of
-``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv`` and the unit benches of ``dv/unit``.
+(124 top-level runs, 62 per configuration) and ``dv/unit/unit.list`` (34 unit runs), the
+bench (``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the bench checkers
+of ``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
+and the pages :doc:`coverage`, :doc:`formal` and :doc:`dv_faults`, whose figures are quoted
+here as recorded there and were not run again for this plan.
 
-Run for this plan, with ``scripts/run_tests.py`` and the suite's options, in both
-configurations on seed 1: the five requirement test cases (``--only req_``: 10 passed, 0
-failed) and ``mm2s_drain`` and ``mm2s_drain_open`` (4 passed, 0 failed). The other tests of the
-suite were not run for this plan; their statuses rest on what their bodies check. Coverage,
-formal and fault runs were not made.
+Run for this plan, each test alone with the suite's build and run options (``tb_top`` built
+once per configuration from the current sources, ``+verilator+seed+1
++verilator+rand+reset+2 +UT_SEED=1``), in both configurations on seed 1:
+``mm2s_drain_open``, ``mm2s_drain_offered``, ``req_halt_gather``, ``req_rderr_halt``,
+``cpl_batching``, ``irq_coalesce``, ``error_resume``, ``desc_read_error``, ``chain_timeout``,
+``qos_share``, ``perf_lat_class`` and ``regs_access``: 24 passed, 0 failed. Figures of that
+run: ``perf_lat_class`` worst 4 cycles in chiplet-io (44 in link-bringup, logged);
+``qos_share`` 18 and 6 ARs for weights 3 and 1 in both configurations, 69 and 8 (chiplet-io)
+and 60 and 0 (link-bringup) ARs for priority 2 over 0, at most 2 bursts in flight with a
+credit of 2; the batch timeout flushed 606 cycles after the head record and the coalescing
+timer fired 404 cycles after the first B, in both configurations; the broken chain's record
+came 126 (chiplet-io) and 127 (link-bringup) cycles after the doorbell (8 ticks of 16
+cycles). After the five ``cov_*`` tests were added to the list, ``tb_top`` was built again
+and they were run in both configurations on their listed seeds (``cov_rows`` and
+``cov_inflight`` 1 to 3, the others 1): 18 passed, 0 failed; ``cov_inflight`` reached 16
+channels and 32 read bursts in flight in chiplet-io in every round. The ``pack`` unit bench,
+built the same way, on seeds 1 to 4 in both
+configurations: 8 passed, 0 failed (on seed 1, 4 and 5 of its 10 halts ended in a closing
+beat). The other tests of the suite were not run for this plan; their statuses rest on what
+their bodies check. Coverage, formal and fault runs were not made.

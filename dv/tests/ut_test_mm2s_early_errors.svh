@@ -1,7 +1,8 @@
 // mm2s_early_errors: descriptors that fail an early check between good ones: zero X_LEN,
-// zero Y_COUNT, a buffer one byte beyond the top of the address space, a reserved opcode;
-// they get records with their code and 0 bytes and cause no burst (data-port reads counted
-// against the good buffers' words), and the good transfers around them are unaffected.
+// zero Y_COUNT, zero Z_COUNT, a buffer one byte beyond the top of the address space, a
+// reserved opcode; they get records with their code and 0 bytes and cause no burst
+// (data-port reads counted against the good buffers' words), and the good transfers
+// around them are unaffected.
 // CONT_ON_ERR is set; the error log holds the first failing descriptor.
 class ut_test_mm2s_early_errors extends ut_test_base;
   function new(ut_env env);
@@ -28,6 +29,9 @@ class ut_test_mm2s_early_errors extends ut_test_base;
       words += int'(64 / DATA_BYTES);
       d         = ut_desc::make(a, 16);
       d.y_count = 0;
+      env.sw.post(0, d, e);
+      d         = ut_desc::make(a, 16);
+      d.z_count = 0;
       env.sw.post(0, d, e);
       post1(0, top - 64'd63, 65);
       d        = ut_desc::make(a, 16);
