@@ -45,6 +45,7 @@ class ut_test_sel;
     ut_test_irq_coalesce        t_irq_coalesce;
     ut_test_regs_access         t_regs_access;
     ut_test_chain_timeout       t_chain_timeout;
+    ut_test_chain_length        t_chain_length;
     ut_test_qos_share           t_qos_share;
     ut_test_perf_lat_class      t_perf_lat_class;
     case (name)
@@ -199,6 +200,10 @@ class ut_test_sel;
       "regs_access": begin
         t_regs_access = new(env);
         return t_regs_access;
+      end
+      "chain_length": begin
+        t_chain_length = new(env);
+        return t_chain_length;
       end
       "chain_timeout": begin
         t_chain_timeout = new(env);
