@@ -285,6 +285,10 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              read or beat; CNT_CHAIN_STALL 1, ERR_LOG; the
                                              late EOP descriptor also CHAIN_TIMEOUT; a
                                              complete chain after it
+``chain_length``           1      100,000    chains of PREFETCH + 1 and PREFETCH + 2
+                                             descriptors (one of zero length): all
+                                             CHAIN_LENGTH, 0 bytes, no read or beat; ERR_LOG;
+                                             a complete chain after them
 ``qos_share``              1      600,000    data-port ARs of two channels counted: weights 3
                                              and 1 in one level (18 and 6 within 2 of 24);
                                              priority 2 over 0 (the lower at most a quarter);
@@ -689,9 +693,13 @@ Descriptor fetcher
 
 ``FEA-09``
    :Item: Chain longer than the prefetch depth completes with CHAIN_LENGTH
-   :Tests: none at top level (chains are at most PREFETCH long); ``selftest_model`` checks the
-      model only.
-   :Status: not tested.
+   :Tests: ``chain_length`` (1): a clean chain of PREFETCH + 1 descriptors and one of PREFETCH
+      + 2 with a zero-length descriptor inside; every descriptor completes with CHAIN_LENGTH
+      and 0 bytes (model prediction), no data read, no egress beat, ERR_LOG CHAIN_LENGTH at
+      the first SOP index; a complete chain after them is sent. Fails when the break gives
+      another code (shown once on a copy).
+   :Cover: ``cg_chain.cp_len`` bin ``over``, ``cg_chain.x_len_err``.
+   :Status: top level.
 
 ``FEA-10``
    :Item: Poll timer as backstop for a lost or early doorbell
@@ -994,7 +1002,8 @@ Error codes
 
 ``ERR-08``
    :Item: CHAIN_LENGTH: an egress chain longer than the prefetch depth
-   :Status: not tested (FEA-09).
+   :Tests: ``chain_length`` (1) (FEA-09).
+   :Status: top level.
 
 ``ERR-09``
    :Item: When several early checks fail, the first in the order DESC_FORMAT, INTERNAL,
@@ -1364,7 +1373,7 @@ Scenarios  Case in this engine                                   Tests, status
                                                                  level
 5          descriptor not owned is not consumed                  ``mm2s_doorbell_early``;
                                                                  top level
-6          chain over the prefetch depth                         not tested (CHAIN_LENGTH)
+6          chain over the prefetch depth                         ``chain_length``; top level
 7          fetch at the ring end is shortened                    ``mm2s_ring_wrap``,
                                                                  ``a_ar_ring_end``; top level
 8, 39      doorbell during a fetch is not lost (cumulative)      ``mm2s_ring_wrap``,
@@ -1431,20 +1440,11 @@ Covergroup         Cover points and crosses                                     
 =================  ===============================================================  ===========
 
 The test runner builds without ``--coverage-user``, so ``make test`` does not measure these
-cover points; ``make coverage`` does (:doc:`coverage`). Its recorded run covers the 44 runs of
-each configuration that the test list had before ``mm2s_drain_offered``, ``cpl_batching``,
-``irq_coalesce``, ``error_resume``, ``desc_read_error``, ``chain_timeout``, ``qos_share``,
-``perf_lat_class``, ``regs_access`` and the five ``cov_*`` tests were added: covergroup bins
-hit, chiplet-io 361 of 388, link-bringup 206 of 228 (one excluded bin each), so the plan's
-cover points are not all hit.
-The bins never hit there are listed on that page: ``cg_chain.cp_len.over`` and its crosses (no
-chain longer than PREFETCH is posted), single-beat error bursts of ``cg_resp.x_resp_pos``,
-one-burst and over-4 KB keyhole and multi-row shapes, several crosses of ``cg_sink.x_mode_wait``,
-and in chiplet-io 31 and 32 bursts and more than 11 channels in flight. ``cov_resp_pos``,
-``cov_keyhole``, ``cov_sink_modes``, ``cov_rows`` and ``cov_inflight`` were written for these
-bins, and each fails unless its stimulus occurred as seen on the ports; that the bins are hit
-has not been measured, as the coverage run has not been repeated with the tests added since.
-``cg_chain.cp_len.over`` still has no test. ``cp_early`` has no bins for CHAIN_TIMEOUT or
+cover points; ``make coverage`` does (:doc:`coverage`). Its recorded run covers every run of
+the test list, ``chain_length`` included: covergroup bins hit, chiplet-io 388 of 388,
+link-bringup 228 of 228 (one excluded bin each, an illegal count of bursts in flight), so the
+plan's cover points are all hit; RTL lines 99.6 % and 99.7 %, branches 90.4 % and 97.3 %.
+``cp_early`` has no bins for CHAIN_TIMEOUT or
 CHAIN_LENGTH, and no covergroup samples the channel states, the control commands, the
 priorities, the latency class or the interrupt paths. The unit checkers have no cover
 properties.
@@ -1498,7 +1498,6 @@ Items with no test, or a weaker one than the requirement asks, one line each:
 - Priorities and weighted round-robin: two channels, two of the four levels, one weight pair.
 - PERF-05: read direction only (write side not built), never with every read entry taken.
 - Latency-class reserved landing slots and the head reserve under several bulk packets: unit only.
-- Over-long chains (CHAIN_LENGTH, bin ``cg_chain.cp_len.over``): not tested.
 - Completion or MSI write errors (GERR.CPL_WRITE, GERR.MSI_WRITE): not tested.
 - Batch cut at the completion ring's end or a 4 KB boundary, BATCH.SIZE 2 to 7: not tested.
 - Error-halt on RD_DECODE, DESC_FORMAT and CHAIN_TIMEOUT codes: not tested (CONT_ON_ERR set).
@@ -1526,7 +1525,7 @@ What was read and what was run
 ------------------------------
 
 This plan was written from the test bodies of ``dv/tests``, the lists ``dv/tests/tests.list``
-(124 top-level runs, 62 per configuration) and ``dv/unit/unit.list`` (34 unit runs), the
+(126 top-level runs, 63 per configuration) and ``dv/unit/unit.list`` (34 unit runs), the
 bench (``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the bench checkers
 of ``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
 and the pages :doc:`coverage`, :doc:`formal` and :doc:`dv_faults`, whose figures are quoted

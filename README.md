@@ -113,9 +113,9 @@ Other measurements (not part of CI, each run by its make target):
 |-----------------------------------------|----------------|----------------|------------|
 | setup WNS, slow corner, 500 MHz (synth) | +85.3 ps       | +322.1 ps      | >= 0 ps    |
 | cells, macros (synth)                   | 369,587, 16    | 104,023, 0     |            |
-| RTL lines (coverage)                    | 97.9 %         | 98.1 %         | 90 %       |
-| RTL branches (coverage)                 | 89.9 %         | 96.2 %         | 90 %       |
-| covergroup bins hit (coverage)          | 361 of 388     | 206 of 228     | all        |
+| RTL lines (coverage)                    | 99.6 %         | 99.7 %         | 90 %       |
+| RTL branches (coverage)                 | 90.4 %         | 97.3 %         | 90 %       |
+| covergroup bins hit (coverage)          | 388 of 388     | 228 of 228     | all        |
 | proofs and bug runs (formal)            | 69 passed, 0 failed, both configurations | | all |
 
 Details: `doc/synthesis.rst`, `doc/coverage.rst`, `doc/formal.rst`. Synthesis timing has
@@ -138,9 +138,9 @@ ideal clocks and no wires; no layout has been run.
 - The read engine issues a command of a draining channel that was already queued; its data
   is discarded by the landing buffer.
 - Per-group register pages for virtual functions are reserved in the map, not built.
-- Coverage misses its target: chiplet-io branches 89.9 % (target 90 %) and covergroup
-  bins in both configurations (`doc/coverage.rst` lists the holes). `make coverage` fails
-  for that reason; it is not part of CI yet.
+- Coverage meets its target with a small margin in chiplet-io branches (90.4 %); the arms
+  not taken are listed in `doc/coverage.rst` (write responses and ingress drops, which need
+  the write side; batching and counters on most channels).
 - Layout (`make pnr`) has not been run: link-bringup synthesizes to 104,023 cells, past the
   40,000 cells up to which the top level is laid out whole, and the unit-by-unit layout is
   not set up. There are no post-layout timing, hold, DRC or gate-level figures.
