@@ -135,6 +135,9 @@ ideal clocks and no wires; no layout has been run.
   (`ut_cdc_handshake`) is reset in both domains.
 - A latency-class packet of more bursts than the reserved latency slots may wait behind
   bulk traffic when the bulk slots are scarce.
+- In link-bringup (4 reads in flight) no read-engine entry is reserved for the latency
+  class: its first data read can wait for a bulk burst to return (perf_lat_class logs up
+  to 44 cycles there; the 8-cycle target is chiplet-io's, where it measures 4).
 - The read engine issues a command of a draining channel that was already queued; its data
   is discarded by the landing buffer.
 - Per-group register pages for virtual functions are reserved in the map, not built.
