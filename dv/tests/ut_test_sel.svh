@@ -44,6 +44,7 @@ class ut_test_sel;
     ut_test_cpl_batching        t_cpl_batching;
     ut_test_irq_coalesce        t_irq_coalesce;
     ut_test_regs_access         t_regs_access;
+    ut_test_regs_strobe         t_regs_strobe;
     ut_test_chain_timeout       t_chain_timeout;
     ut_test_chain_length        t_chain_length;
     ut_test_qos_share           t_qos_share;
@@ -196,6 +197,10 @@ class ut_test_sel;
       "irq_coalesce": begin
         t_irq_coalesce = new(env);
         return t_irq_coalesce;
+      end
+      "regs_strobe": begin
+        t_regs_strobe = new(env);
+        return t_regs_strobe;
       end
       "regs_access": begin
         t_regs_access = new(env);
