@@ -20,7 +20,7 @@ flist     = rtl/$(subst -,_,$(1)).f
 defines   = $(if $(filter link-bringup,$(1)),-DUT_CFG_LINK_BRINGUP,)
 SV_FILES  = $(shell git ls-files '*.sv' '*.svh')
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw format test elab formal coverage clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw format test elab formal coverage mutants clean
 all: lint test elab
 
 # ------------------------------------------------------------------ lint
@@ -60,6 +60,11 @@ test:
 # Line, branch and covergroup coverage of the top-level tests against the 90 % target.
 coverage:
 	@python3 scripts/coverage.py
+
+# ------------------------------------------------------------------ mutants
+# One-line RTL faults on copies (dv/mutants/mutants.list), each run against the tests.
+mutants:
+	@python3 scripts/mutants.py
 
 # ------------------------------------------------------------------ formal
 # SymbiYosys proofs of dv/formal/*/ (and each proof shown to fail on a broken copy).

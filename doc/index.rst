@@ -13,6 +13,7 @@ Utica-DMA
    formal
    coverage
    dv_faults
+   mutants
    synthesis
    units/common
    units/common_tests

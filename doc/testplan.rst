@@ -300,6 +300,10 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              effect for unmapped offsets, absent channel
                                              pages and PADDR[1:0] != 0; CNT_DESC, CNT_BYTES
                                              after traffic, GCTRL.CNT_CLEAR
+``regs_strobe``            1      100,000    APB byte strobes one at a time on BATCH and
+                                             RING_BASE_LO; BURST.MAX_RD_LOG2 clamp;
+                                             CNT_DESC and CNT_BYTES with MSI writes on the
+                                             descriptor port (records only)
 ``cov_resp_pos``           1      300,000    SLVERR, DECERR and EXOKAY on the first, a
                                              middle and the last beat of a burst and on
                                              single-beat bursts (inside a word, one-beat
@@ -1127,9 +1131,11 @@ Registers
    :Item: RW fields are written byte by byte (PSTRB); unlisted bits read 0; RO ignores writes
    :Tests: ``regs_access`` (1): writes to ID, VERSION, CAP0 to CAP2, IRQ_SUMMARY, STATUS,
       FETCH_IDX, CPL_IDX, the counters and the RO fields of ERR_LOG leave them unchanged;
-      ERR_LOG reads 0 after a write of ones to its other bits.
-   :Status: top level for RO registers and fields. Not tested: PSTRB (every write of the
-      bench uses full strobes), unlisted bits of the other RW registers.
+      ERR_LOG reads 0 after a write of ones to its other bits. ``regs_strobe`` (1): one PSTRB
+      bit at a time on BATCH and RING_BASE_LO, only the strobed byte changes, bytes without
+      a field read 0; BURST.MAX_RD_LOG2 clamp.
+   :Status: top level for RO registers and fields and for PSTRB on BATCH and RING_BASE_LO.
+      Not tested: PSTRB on the other RW registers, unlisted bits of the other RW registers.
 
 ``REG-05``
    :Item: RW1C bits (IRQ_STATUS, ERR_LOG.VALID, GERR); a bit set by hardware in the clearing
@@ -1474,18 +1480,13 @@ formal                         ``make formal`` (``scripts/formal.py``): harnesse
                                (``a_in_ready_after_out_ready``, ``a_one_in_flight``,
                                ``a_lat_first``) are now in ``ut_reg_slice_chk``,
                                ``ut_cdc_handshake_chk`` and ``ut_sched_chk``
-mutants (30 one-line faults)   not built as the requirements specify it (lines drawn with
-                               shuf, the smallest configuration that has the line, survivors
-                               closed by a new test or an equivalence proof); no make target.
-                               What exists: :doc:`dv_faults`, 30 deliberate one-line faults on
-                               copies (26 RTL, 17 control and 9 datapath, and 4 in the bench),
-                               chosen by hand, each run on one test and seed
-                               (``scripts/plant_fault.py``): 25 killed, 5 survived (two argued
-                               equivalent without a proof; ``fetch-zero-z`` and ``sched-prio``
-                               missing stimulus, ``sched-prio`` not run again against
-                               ``qos_share``; ``perf-db-pend`` within the target); the
-                               common cells have one planted fault each
-                               (:doc:`units/common_tests`)
+mutants (30 one-line faults)   ``make mutants`` (``scripts/mutants.py``, list
+                               ``dv/mutants/mutants.list``, :doc:`mutants`): 30 lines drawn
+                               once with shuf (15 control, 15 datapath), run in link-bringup:
+                               24 killed by the suite, 1 equivalent (proved with SymbiYosys,
+                               not with eqy or mcy), 5 test gaps closed by ``regs_strobe``,
+                               which kills all five; none waived. Not in CI. The hand-picked
+                               faults of :doc:`dv_faults` are a separate table.
 gate-level test from X         not built (part of the layout flow)
 =============================  ===============================================================
 
@@ -1505,7 +1506,8 @@ Items with no test, or a weaker one than the requirement asks, one line each:
 - Combined early failures (order of the early checks): not tested at top level.
 - Burst limits of 2 and 4 beats (BURST register) and the saturation of a larger value: not tested.
 - QOS and DIR shadowing while running: not tested.
-- Register rules: PSTRB, clamps of RING_SIZE, DIR, BATCH.SIZE, CTRL precedence: not tested.
+- Register rules: PSTRB beyond BATCH and RING_BASE_LO, clamps of RING_SIZE, DIR, BATCH.SIZE,
+  CTRL precedence: not tested.
 - LEVEL_IRQ_EN = 0, RW1C set in its clearing cycle, ERR_LOG tie and across abort: not tested.
 - PROD_COUNT wrap at ``2**17`` and a doorbell without new work: not tested.
 - Descriptor read error on a later beat of a multi-descriptor fetch: not tested.
@@ -1516,13 +1518,14 @@ Items with no test, or a weaker one than the requirement asks, one line each:
 - A drain while a halt's closing beat waits: not tested.
 - TC-MM-20: three halt positions in a chain, not a cycle sweep after the acceptance.
 - No assertion that a chain is released only with its EOP descriptor in the store.
-- Mutation flow of the requirements (shuf-drawn lines, closed survivors): not built.
+- Mutants: the equivalent survivor is proved with SymbiYosys, not with eqy or mcy as the
+  requirements name.
 
 What was read and what was run
 ------------------------------
 
 This plan was written from the test bodies of ``dv/tests``, the lists ``dv/tests/tests.list``
-(126 top-level runs, 63 per configuration) and ``dv/unit/unit.list`` (34 unit runs), the
+(128 top-level runs, 64 per configuration) and ``dv/unit/unit.list`` (34 unit runs), the
 bench (``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the bench checkers
 of ``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
 and the pages :doc:`coverage`, :doc:`formal` and :doc:`dv_faults`, whose figures are quoted

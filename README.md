@@ -147,5 +147,7 @@ ideal clocks and no wires; no layout has been run.
 - Layout (`make pnr`) has not been run: link-bringup synthesizes to 104,023 cells, past the
   40,000 cells up to which the top level is laid out whole, and the unit-by-unit layout is
   not set up. There are no post-layout timing, hold, DRC or gate-level figures.
-- Not part of CI yet: `make coverage`, `make formal`, mutants (`make mutants` does not
-  exist), `make synth`.
+- Not part of CI yet: `make coverage`, `make formal`, `make mutants`, `make synth`.
+- Mutants (`doc/mutants.rst`): of 30 drawn faults, 29 are killed (5 of them by the test
+  added for them), 1 is equivalent, proved with SymbiYosys rather than eqy or mcy; the
+  proof harness is not in the repository.
