@@ -148,6 +148,10 @@ ideal clocks and no wires; no layout has been run.
   40,000 cells up to which the top level is laid out whole, and the unit-by-unit layout is
   not set up. There are no post-layout timing, hold, DRC or gate-level figures.
 - Not part of CI yet: `make coverage`, `make formal`, `make mutants`, `make synth`.
+- No test fails (`dv/known_issues.list` does not exist). Cases the tests do not reach yet
+  (for example completion and MSI write errors, halt corner cases at 1, B-1 and B held
+  bytes, QOS shadowing while running, PSTRB on most registers) are listed one a line at the
+  end of `doc/testplan.rst`.
 - Mutants (`doc/mutants.rst`): of 30 drawn faults, 29 are killed (5 of them by the test
   added for them), 1 is equivalent, proved with SymbiYosys rather than eqy or mcy; the
   proof harness is not in the repository.
