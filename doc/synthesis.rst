@@ -156,13 +156,152 @@ paths are the same look-up chain as in chiplet-io, from ``chead_q`` (2 channels,
 so shorter); the ``ut_desc_bytes`` paths are its 16 x 16 product stage. All have more than
 300 ps of margin.
 
+Layout (make pnr)
+-----------------
+
+link-bringup, the smallest configuration, synthesizes to 104,023 cells as a whole, past the
+40,000 cells up to which the top level is laid out whole. It is therefore laid out unit by
+unit: each unit instanced in ``ut_dma_top`` is synthesized and laid out as its own top,
+all with the one link-bringup setting file (``syn/link-bringup/config.mk``) and the one
+SDC (``syn/ut_dma_top.sdc``). From the repository root:
+
+.. code-block:: sh
+
+   make synth CONFIG=link-bringup UNIT=<module>   # cells, area, setup after synthesis
+   make pnr UNIT=<module>                         # layout of one unit and its report
+   make -k pnr                                    # every unit of the list, one after another
+
+``make pnr`` runs the flow through floorplan, placement, clock tree, global and detailed
+routing, fill and the final extraction, then ``syn/report.tcl`` on the final layout: setup
+and hold at the slow (WC) and fast (BC) corners with the extracted parasitics and
+propagated clocks, recovery and removal checks on, the router's DRC count and whether every
+net is routed. It fails on a negative slack, a DRC violation, an unrouted net, or a missing
+DRC report. The report is
+``build/syn/link-bringup-<module>/reports/asap7/<module>/base/syn_route.rpt``.
+
+A unit as top: its clock port ``clk`` (and ``pclk`` for ``ut_regs``) gets the
+requirement's period, and every other port the SDC's port delay of 30 % of the period of
+its domain, so that a path from a port to a flop, or from a flop to a port, has 70 % of the
+period and a path from an input port straight to an output port 40 %. These budgets do not
+add up across a unit boundary: a path from a flop of one unit to a flop of the next may
+take 70 % of the period on each side, 140 % in all, so units that meet them do not prove
+the paths between units, nor a chain through several units (the egress issue to
+landing-buffer loop of the worst paths above runs from ``ut_lbuf`` through ``ut_pack`` and
+back). Budgets that add up would give each side of a boundary half of the period (port
+delays of 50 %) and split it further for a path through a unit from input to output; the
+figures below are at 30 %, and the assembled design was not timed.
+
+Unit list and split. The list (``SYN_UNITS`` in ``syn/syn.mk``) holds the units in order of
+size. ``ut_pack`` has one instance (the egress packer). The descriptor fetcher
+``ut_desc_fetch`` synthesizes alone to 40,802 cells, just past the 40,000-cell limit, so
+the list lays out its three blocks in its place, without any change to the RTL:
+``ut_desc_fetch_walk`` (ring walkers and fetch issue), ``ut_desc_fetch_store`` (prefetch
+store, chain hold and offers) and ``ut_desc_fetch_asm`` (descriptor assembly, the byte-count
+product and the two extent checks).
+
+Floorplan. The core utilization is 40 % and the placement density 0.60. Two small units
+have more ports than a die of that utilization has pin positions on its edge (about 9 pin
+positions per micron of perimeter on the M4 and M5 pin layers): ``ut_chan_ctl`` (476 ports
+on 25 um2 of cells; the flow's pin placer stopped with "Number of IO pins (476) exceeds
+maximum number of available positions (352)") gets 10 %, and ``ut_sched`` (419 ports on
+57 um2) 30 %. There is no macro in link-bringup.
+
+Corners and libraries. Setup and hold are reported at both corners after the final
+extraction: WC with the slow (SS) RVT libraries and BC with the fast (FF) ones, both with
+the parasitics of the final extraction. The timer warns, for XOR2 and XNOR2 (sizes xp5, x1
+and x2) and HAxp5, that the platform's fast-corner library has a timing group that its
+slow-corner library lacks. A delay calculation on an ``XOR2x2`` and an ``XNOR2x2`` of the
+``ut_chan_ctl`` layout showed the fast-corner tables in use at BC for the arcs both
+libraries have (one ``XOR2x2`` arc: 22.7 ps at BC, 51.7 ps at WC), so the BC figures of
+those cells are fast-corner delays; the other sizes were not checked one by one.
+
+Reset. A unit's ``rst_n`` is an input port and, as in the top level, a false path, so no
+recovery or removal check is timed inside a unit; in the top level the reset synchronizers
+of ``ut_dma_top`` drive these nets, and their recovery and removal paths are timed only by
+a layout of the top level.
+
+Results
+~~~~~~~
+
+Measured by ``make pnr UNIT=<module> NUM_CORES=2`` on the RTL of revision ``c5d0c79``, at
+most two layouts at a time, on a shared machine (load of 7 to 16 on 8 cores). *Cells
+(layout)* and *Area* are from the final layout (physical-only cells such as taps and fill
+excluded); *Cells (synth)* from ``make synth CONFIG=link-bringup UNIT=<module>``. *Run
+time* is the layout from floorplan to the report (synthesis excluded) and *Memory* the peak
+resident size of the flow's largest step.
+
+======================  =============  ==============  ==========  ===  ======  ========  ======
+Unit                    Cells (synth)  Cells (layout)  Area (um2)  DRC  Routed  Run time  Memory
+======================  =============  ==============  ==========  ===  ======  ========  ======
+``ut_chan_ctl``         208            272             29.1        0    yes     5 min     1.1 GB
+``ut_sched``            476            556             61.8        0    yes     6 min     1.1 GB
+``ut_egress``           908            958             140.6       0    yes     13 min    2.5 GB
+``ut_rd_eng``           1,376          1,586           227.0       0    yes     13 min    1.3 GB
+``ut_desc_fetch_walk``  2,299          2,663           336.0       0    yes     19 min    3.4 GB
+``ut_pack``             4,135          4,112           577.8       0    yes     31 min    3.2 GB
+``ut_xfer_seq``         6,222          6,369           901.1       0    yes     39 min    5.3 GB
+======================  =============  ==============  ==========  ===  ======  ========  ======
+
+Worst slack / total negative slack in ps, final layout, all paths of ``clk`` (and ``pclk``
+in ``ut_regs``), port delays included:
+
+======================  ============  ==============  ============  ===========
+Unit                    WC setup      BC setup        WC hold       BC hold
+======================  ============  ==============  ============  ===========
+``ut_chan_ctl``         +526.0 / 0.0  +677.5 / 0.0    +107.8 / 0.0  +46.2 / 0.0
+``ut_sched``            +692.1 / 0.0  +1,094.1 / 0.0  +87.1 / 0.0   +38.9 / 0.0
+``ut_egress``           +584.6 / 0.0  +699.0 / 0.0    +83.9 / 0.0   +38.5 / 0.0
+``ut_rd_eng``           +636.9 / 0.0  +729.1 / 0.0    +103.8 / 0.0  +49.8 / 0.0
+``ut_desc_fetch_walk``  +547.7 / 0.0  +1,016.0 / 0.0  +91.5 / 0.0   +41.9 / 0.0
+``ut_pack``             +47.0 / 0.0   +453.4 / 0.0    +83.1 / 0.0   +37.3 / 0.0
+``ut_xfer_seq``         +424.6 / 0.0  +636.8 / 0.0    +103.9 / 0.0  +51.5 / 0.0
+======================  ============  ==============  ============  ===========
+
+Every unit in the tables has every net routed, no router DRC violation and no negative
+slack, setup or hold, at either corner. The smallest margin is that of ``ut_pack`` at the
+slow corner, +47.0 ps (+70.1 ps after synthesis), on the path from the input
+``lbuf_pack_head`` (the landing buffer's head slot of the issue channel) through the issue
+decision to the outputs ``pack_lbuf_pkt_pop`` and ``pack_lbuf_lat_pkt_pop``: 15 cells in
+the 800 ps (40 % of the period) that the port delays leave to a path from an input to an
+output port. It is the same chain as the worst chiplet-io path above, and the fix given
+there (the head of the issue channel from flops) would widen this margin as well. The worst
+hold slacks, 37 to 52 ps at BC, are flops that feed themselves through one cell.
+
 What was not run
 ----------------
 
-- ``make pnr`` was not started. link-bringup synthesizes to 104,023 cells,
-  above the 40,000 cells up to which the whole top level is laid out; past that the
-  layout is done unit by unit (``UNIT=<module>`` with the same configuration and SDC),
-  which has not been run. So there is no figure after placement or routing, no hold
-  figure at either corner, no router DRC count and no unrouted-net count for any
-  configuration.
+- ``ut_lbuf`` (29,843 cells): started, did not finish in the time given to the layout
+  runs, and was stopped. It went through floorplan, placement, clock tree and global
+  routing (after global routing the flow's own estimate at WC: worst setup slack
+  +122.7 ps, no failing endpoint, no hold violation) and was stopped in detailed routing,
+  at 20 % of the router's second iteration, with 7,550 violations open after its first
+  (the router removes them in its later iterations), after 104 minutes of layout and with
+  a peak of 9.0 GB. It has no figure after routing: not finished.
+- ``ut_regs`` (7,540 cells), ``ut_desc_fetch_store`` (11,715), ``ut_cpl`` (17,992) and
+  ``ut_desc_fetch_asm`` (29,480): not run (no time was left for them after the runs
+  above, at two at a time on a shared machine).
+- ``ut_desc_fetch`` as one unit (40,802 cells): not laid out, as it is past the 40,000-cell
+  limit; its three blocks stand in its place in the list (``ut_desc_fetch_walk`` laid out,
+  the two others not run).
+- ``make -k pnr`` over the whole list was not run as one command: the units above were
+  run one by one with ``UNIT=<module>``.
+- ``ut_dma_top`` whole (104,023 cells) and chiplet-io: not laid out.
 - Hold, recovery and removal checks, and the fast corner, are not part of ``synth``.
+
+What a release layout still lacks:
+
+- The layouts of the units listed above as not run or not finished.
+- A timing of the assembled design. Each unit is timed against the SDC's port budgets
+  only, and at 30 % on each side these do not add up across a boundary (see above); the
+  paths between units, and the recovery and removal paths from the reset synchronizers of
+  ``ut_dma_top``, are not timed. Needed: port delays that add up for the unit layouts (half
+  of the period on each side of a boundary), and a timing of the top-level netlist with
+  each unit's extracted parasitics, or a top-level layout that places the unit layouts as
+  blocks.
+- The top-level test of the synthesized link-bringup netlist, and its start from X in
+  Icarus Verilog, leaving reset with every control output known. Neither exists yet: there
+  is no gate-level bench and no make target for it (the platform ships Verilog models of
+  its RVT cells, which such a run would read). Both are part of the layout sign-off of the
+  requirements; neither was run.
+- The write engine, the ingress port and the copy packer are not in the RTL yet, so they
+  are in no synthesis and no layout; the figures above are those of the design as it is.

@@ -49,7 +49,7 @@ foreach inst [$block getInsts] {
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
 }
 out "design $::env(DESIGN_NAME) ($::env(DESIGN_NICKNAME)), stage $stage"
-out [format "cells %d (standard cells %d, macros %d), area %.1f um2 (physical-only cells excluded)" \
+out [format "cells %d (standard cells %d, macros %d), area %.1f um2 (no physical-only cells)" \
   [expr {$cells + $macros}] $cells $macros $area]
 
 # ---------------------------------------------------------------- slack per corner
@@ -133,6 +133,8 @@ foreach check $checks {
 
 # ---------------------------------------------------------------- routing
 if {$stage eq "route"} {
+  # The detailed router writes this file at its end, empty when it leaves no violation: a
+  # missing file means the count is unknown, which fails.
   set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
   set drc 0
   if {[file exists $drc_file]} {
@@ -143,8 +145,11 @@ if {$stage eq "route"} {
       }
     }
     close $fd
+    out "router DRC violations: $drc"
+  } else {
+    out "router DRC violations: unknown (no $drc_file)"
+    set failed 1
   }
-  out "router DRC violations: $drc"
   set routed [design_is_routed -verbose]
   out "all nets routed: [expr {$routed ? "yes" : "no"}]"
   if {$drc > 0 || !$routed} {

@@ -38,7 +38,12 @@ export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement.
-export CORE_UTILIZATION   = 40
+# Floorplan and placement. A unit with many ports for its area gets a lower utilization, so
+# that the die edge has room for its pins (about 9 pin positions per micron of perimeter on
+# the M4 and M5 pin layers): ut_chan_ctl has 476 ports on 25 um2 of cells, ut_sched 419 on
+# 57 um2.
+syn_util_ut_chan_ctl      = 10
+syn_util_ut_sched         = 30
+export CORE_UTILIZATION   = $(or $(syn_util_$(SYN_TOP)),40)
 export PLACE_DENSITY      = 0.60
 export MACRO_PLACE_HALO   = 2 2

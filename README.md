@@ -119,7 +119,10 @@ Other measurements (not part of CI, each run by its make target):
 | proofs and bug runs (formal)            | 69 passed, 0 failed, both configurations | | all |
 
 Details: `doc/synthesis.rst`, `doc/coverage.rst`, `doc/formal.rst`. Synthesis timing has
-ideal clocks and no wires; no layout has been run.
+ideal clocks and no wires. Layout (`make pnr UNIT=<module>`, link-bringup, unit by unit):
+7 of 12 units routed with 0 DRC violations and no negative setup or hold slack at either
+corner (worst setup slack +47 ps in ut_pack); see the layout section of
+`doc/synthesis.rst`.
 
 ## Known issues
 
@@ -144,9 +147,11 @@ ideal clocks and no wires; no layout has been run.
 - Coverage meets its target with a small margin in chiplet-io branches (90.4 %); the arms
   not taken are listed in `doc/coverage.rst` (write responses and ingress drops, which need
   the write side; batching and counters on most channels).
-- Layout (`make pnr`) has not been run: link-bringup synthesizes to 104,023 cells, past the
-  40,000 cells up to which the top level is laid out whole, and the unit-by-unit layout is
-  not set up. There are no post-layout timing, hold, DRC or gate-level figures.
+- Layout is incomplete: link-bringup (104,023 cells) is laid out unit by unit; 7 of 12
+  units are clean, ut_lbuf did not finish routing, ut_regs, ut_cpl and the fetcher's store
+  and assembly blocks were not run. The per-unit port delays (30 % of the period on each
+  side) do not budget the paths between units, so the assembled design is not timed after
+  layout. There is no gate-level test of the netlist and no start from X in Icarus.
 - Not part of CI yet: `make coverage`, `make formal`, `make mutants`, `make synth`.
 - No test fails (`dv/known_issues.list` does not exist). Cases the tests do not reach yet
   (for example completion and MSI write errors, halt corner cases at 1, B-1 and B held
