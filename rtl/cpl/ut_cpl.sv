@@ -73,7 +73,7 @@ module ut_cpl
   // cycle after a BATCH write): it feeds the per-channel batch decisions and the record
   // RAM read address.
   logic [BW-1:0] batch_max_d;
-  logic [BW-1:0] batch_max;
+  logic [BW-1:0] batch_max_q;
   logic          batch_max_en;
 
   always_comb begin
@@ -84,13 +84,13 @@ module ut_cpl
     end
   end
 
-  assign batch_max_en = (batch_max_d != batch_max);
+  assign batch_max_en = (batch_max_d != batch_max_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      batch_max <= BATCH_ONE;
+      batch_max_q <= BATCH_ONE;
     end else if (batch_max_en) begin
-      batch_max <= batch_max_d;
+      batch_max_q <= batch_max_d;
     end
   end
 
@@ -193,7 +193,7 @@ module ut_cpl
         .cfg_ring_log2     (regs_all_cfg[c].ring_size_log2),
         .cfg_page_slot     (regs_all_cfg[c].cpl_base[CPL_REC_SHIFT+:CPL_PAGE_RECS_W]),
         .cfg_dir           (regs_all_cfg[c].dir),
-        .batch_max         (batch_max),
+        .batch_max         (batch_max_q),
         .batch_timeout     (regs_all_glb.batch_timeout),
         .drain             (drain[c]),
         .seq_cpl_xfer_valid(seq_cpl_xfer_valid),
