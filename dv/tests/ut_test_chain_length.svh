@@ -15,11 +15,13 @@ class ut_test_chain_length extends ut_test_base;
   // One chain of n descriptors on channel 0; a zero-length descriptor at position zero_at
   // (none when negative).
   local task chain(int n, int zero_at, longint unsigned a);
-    ut_exp_desc e;
+    longint unsigned addrs[$];
+    longint unsigned lens [$];
     for (int i = 0; i < n; i++) begin
-      post1e(0, a + 64'h1000 * 64'(i) + 64'(i), (i == zero_at) ? 64'd0 : 64'(BURST_BYTES + i),
-             i == 0, i == n - 1, 1'b0, e);
+      addrs.push_back(a + 64'h1000 * 64'(i) + 64'(i));
+      lens.push_back((i == zero_at) ? 64'd0 : 64'(BURST_BYTES + i));
     end
+    post_chain(0, addrs, lens);
   endtask
 
   virtual task body();
