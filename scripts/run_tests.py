@@ -2,7 +2,8 @@
 """Build and run the self-checking tests of dv/ with Verilator.
 
 Reads dv/unit/unit.list (unit benches dv/unit/<name>/tb_<name>.sv) and dv/tests/tests.list
-(top-level bench tb_top with +UT_TEST=<name>). Each line: <name> <cfg> <seed> [plusargs].
+with dv/tests/tests_*.list (top-level bench tb_top with +UT_TEST=<name>).
+Each line: <name> <cfg> <seed> [plusargs].
 A run passes only when it exits 0 and prints exactly one 'RESULT: PASS <name>' line.
 Runs listed in dv/known_issues.list (<name> <cfg> <seed> <reason>) are reported as known
 failures and do not fail the suite. Prints 'test: N passed, N failed' last.
@@ -89,7 +90,8 @@ def main():
     build_dir = (ROOT / opt.build).resolve()
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
     runs = [("unit",) + r for r in read_list(ROOT / "dv/unit/unit.list")]
-    runs += [("top",) + r for r in read_list(ROOT / "dv/tests/tests.list")]
+    for lst in ["tests.list"] + sorted(f.name for f in (ROOT / "dv/tests").glob("tests_*.list")):
+        runs += [("top",) + r for r in read_list(ROOT / "dv/tests" / lst)]
     runs = [r for r in runs if opt.only in r[1]]
     known = {}
     for name, cfg, seed, why in read_list(ROOT / "dv/known_issues.list"):

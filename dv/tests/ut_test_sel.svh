@@ -242,7 +242,13 @@ class ut_test_sel;
         t_cov_sink_modes = new(env);
         return t_cov_sink_modes;
       end
-      default: return null;
+      default: begin
+        // Tests of the write side and of the read-side review items have their own lists.
+        ut_test_base t;
+        t = ut_test_sel_wr::create(name, env);
+        if (t != null) return t;
+        return ut_test_sel_rv::create(name, env);
+      end
     endcase
   endfunction
 endclass
