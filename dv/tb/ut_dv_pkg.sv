@@ -97,8 +97,8 @@ package ut_dv_pkg;
   `include "ut_test_cov_inflight.svh"
   `include "ut_test_cov_sink_modes.svh"
   `include "ut_tests_wr.svh"
-  `include "ut_tests_rv.svh"
+  `include "ut_tests_rd.svh"
   `include "ut_test_sel_wr.svh"
-  `include "ut_test_sel_rv.svh"
+  `include "ut_test_sel_rd.svh"
   `include "ut_test_sel.svh"
 endpackage
