@@ -243,7 +243,8 @@ class ut_test_sel;
         return t_cov_sink_modes;
       end
       default: begin
-        // Tests of the write side and of the read-side control, error and reset cases have their own lists.
+        // Tests of the write side and of the read side's control, error and reset cases
+        // have their own lists.
         ut_test_base t;
         t = ut_test_sel_wr::create(name, env);
         if (t != null) return t;
