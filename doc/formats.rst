@@ -99,6 +99,8 @@ ERR   Name            Meaning                                             Bus ac
 7     CHAIN_TIMEOUT   an egress chain's EOP descriptor did not arrive     none
                       within the partial-chain timeout
 8     CHAIN_LENGTH    an egress chain is longer than the prefetch depth   none
+9     STREAM_FORMAT   an ingress beat of the descriptor had a TKEEP that  the beat's leading
+                      is not packed (S2MM)                                bytes are written
 ====  ==============  ==================================================  ==================
 
 The range check covers the whole 3-D extent with signed strides: lowest byte
@@ -108,7 +110,17 @@ extent is beyond the address space when the lowest byte is below 0 or the highes
 ``2**ADDR_W - 1`` (in link-bringup, an address with bits above bit 31 set is beyond it). A
 keyhole side checks its one word. When several early checks fail, the first in the order
 DESC_FORMAT, INTERNAL, RD_DECODE, WR_DECODE is the code. Within a transfer the first failing
-beat decides the code.
+beat decides the code; on the write side the unit is the write burst: the first burst of the
+descriptor, in address-walk order, whose write response failed (DECERR: WR_DECODE; SLVERR or
+EXOKAY: WR_SLAVE) or which holds bytes of an ingress beat with a TKEEP that is not packed
+(STREAM_FORMAT) decides.
+
+S2MM descriptors. The packet boundaries of an S2MM channel come from the ingress stream, not
+from the descriptors: SOP and EOP of an S2MM descriptor have no effect on the transfer, but
+the SOP/EOP sequence check applies to every direction, so software writes SOP = EOP = 1 on
+every S2MM descriptor. The record's BYTES is the number of bytes received into the buffer,
+its EOP is 1 when the ingress packet ended in the descriptor (its TLAST beat was written into
+it), 0 when the buffer filled first (the packet continues in the next descriptor).
 
 Descriptor read errors on the descriptor port and completion or MSI write errors write no
 record: a descriptor read error sets the channel's error log (RD_SLAVE or RD_DECODE and the

@@ -26,4 +26,5 @@ Utica-DMA
    units/lbuf
    units/pack
    units/stream
+   units/wr
    units/cpl

@@ -179,3 +179,53 @@ Descriptor port
 The fetcher owns AR and R (ARID = channel), the completion writer owns AW, W and B. Every
 AXI output comes from flops. RREADY of both manager ports is high whenever the receiving
 side has reserved room, which the engines guarantee before they issue a burst.
+
+Write side
+----------
+
+Sequencer to write engine (write burst plans):
+
+``seq_wr_plan_valid[c]``, ``seq_wr_plan[c]``
+   From flops: the head of channel ``c``'s plan queue (``WPLAN_DEPTH`` entries per channel),
+   ``wr_cmd_t``. Plans of a channel are in destination-walk order; ``desc_last`` marks the
+   last plan of a descriptor; ``tag`` is the descriptor's tag, which flips at each
+   descriptor the channel's write context loads.
+
+``wr_seq_plan_pop[c]``
+   Pops the head of ``c``'s queue in this cycle (only while it is shown); the next plan is
+   shown in the next cycle at the earliest. A vector, so that two writers can pop plans of
+   different channels in one cycle.
+
+``wr_seq_cut[c]``, ``wr_seq_cut_tag[c]``
+   Registered one-cycle pulse: the descriptor of ``c`` with that tag has ended before its
+   last plan (its ingress packet ended, or a halt ended it without bytes). The writer does
+   not pop ``c`` in the cycle the pulse is visible; from the next cycle the sequencer shows
+   no plan of that descriptor and its write context, if it held it, is free.
+
+``seq_wr_desc[c]``
+   From flops: the sequencer holds an accepted descriptor of ``c`` for the write side (the
+   write context is valid or the plan queue is not empty).
+
+Ingress port to write engine:
+
+``ingr_wr_valid``, ``ingr_wr_beat``, ``wr_ingr_ready``
+   Valid/ready, one ``in_beat_t`` per cycle. ``wr_ingr_ready`` is a function of the write
+   engine's flops and of ``ingr_wr_beat.chan`` from the ingress port's flops; it does not
+   depend on ``ingr_wr_valid``. A beat offered may be withdrawn when its channel's
+   ``drain`` rises (the ingress port then discards it).
+
+``wr_ingr_desc[c]``
+   From flops: a beat of ``c`` offered now will be taken once the write engine has room
+   (the channel has a descriptor for it, see :doc:`units/wr`). The ingress port decides
+   from it whether a beat waits or, in drop mode, is dropped.
+
+Write engine to completion writer: ``wr_cpl_rsp_valid``, ``wr_cpl_rsp`` (``wr_rsp_t``),
+registered one-cycle pulse in the cycle after the B handshake of the descriptor's last
+burst (or after its null slot reached the head of the channel's B order); no ready.
+
+Ingress port to register bank: ``ingr_regs_drop[c]`` one-cycle pulse per beat dropped in
+drop mode; ``ingr_regs_route_err`` one-cycle pulse per packet discarded because its TDEST
+named no channel or a channel that is not S2MM (GERR.IN_ROUTE).
+
+Busy: ``wr_ctl_busy[c]`` (write engine) and ``ingr_ctl_busy[c]`` (ingress port) as every
+unit's (configuration and control, above).

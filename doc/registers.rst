@@ -144,7 +144,10 @@ Both reset to log2(BURST_BEATS) (3 in chiplet-io, 2 in link-bringup); a write of
 value stores log2(BURST_BEATS).
 
 **GERR** (RW1C): [0] CPL_WRITE, a completion record write received an error response;
-[1] MSI_WRITE, an MSI write received an error response. Set by the completion writer.
+[1] MSI_WRITE, an MSI write received an error response (both set by the completion
+writer); [2] IN_ROUTE, an ingress packet was discarded because its TDEST named no channel
+(TDEST at or above the channel count) or a channel whose direction is not S2MM (set by the
+ingress port, once per packet, at its first beat).
 
 **IRQ_SUMMARY** (RO): bit ``c`` (``c < NUM_CH``) is 1 when channel ``c``'s IRQ_STATUS is not
 zero and its IRQ_CTRL.IRQ_EN is 1.

@@ -86,6 +86,7 @@
 /* GERR (RW1C) */
 #define UT_DMA_GERR_CPL_WRITE            (1u << 0)
 #define UT_DMA_GERR_MSI_WRITE            (1u << 1)
+#define UT_DMA_GERR_IN_ROUTE             (1u << 2)
 
 /* ------------------------------------------------------------------ channel page */
 #define UT_DMA_CH_CTRL               0x00u        /* RW (DRAIN, ABORT write-one pulses) */
@@ -189,5 +190,6 @@
 #define UT_DMA_ERR_DESC_FORMAT           6u
 #define UT_DMA_ERR_CHAIN_TIMEOUT         7u
 #define UT_DMA_ERR_CHAIN_LENGTH          8u
+#define UT_DMA_ERR_STREAM_FORMAT         9u
 
 #endif /* UT_DMA_REGS_H */

@@ -9,7 +9,7 @@ offers them on ``eg_t*`` with TVALID, TDATA, TKEEP, TLAST and TID (= channel) fr
 holding every offered beat with stable payload until the sink accepts it. It tells the
 completion writer when the sink has accepted a beat in which descriptors end.
 
-The ingress port is not in this release (see below).
+The ingress port ``ut_ingress`` routes ingress beats to the write engine (see below).
 
 =================  ========================================================================
 Module             Content
@@ -131,9 +131,51 @@ fails on the port's earlier version, which judged the close on accepted beats on
 round ends in "TID changed inside a packet", its second round (run alone on a copy) in a
 packet of the other channel that lost its first beat.
 
-Not in this release
--------------------
+Ingress port
+------------
 
-- The ingress port (``ut_ingress``: register stage, TDEST routing, drop mode, per-channel
-  backpressure): the write side is not in this release; the top level holds ingress TREADY
-  low.
+``ut_ingress`` is the ingress AXI4-Stream port (``in_t*``: TDATA, TKEEP, TLAST, a 4-bit
+TDEST that selects the channel, TVALID, TREADY). TREADY comes from a flop: the port takes
+beats into a register stage (a beat register and a skid register; TREADY is high while the
+skid register is empty), so the link sees one register stage and one beat per cycle is
+sustained while the write side takes one beat per cycle.
+
+Packets of different TDEST interleave only at TLAST boundaries (the link adapter's
+contract; ``ut_ingress_chk`` asserts it on the port). The port tracks the open packet (a
+beat without TLAST opens it, a TLAST beat closes it) and classifies the waiting beat, every
+cycle, from flops and the configuration:
+
+==========================================  =============================================
+Condition (first that holds)                Action
+==========================================  =============================================
+TDEST at or above NUM_CH, or the channel's  the whole packet is accepted and discarded;
+direction is not S2MM (decided at the       ``ingr_regs_route_err`` pulses once, at its
+packet's first beat)                        first beat (GERR.IN_ROUTE)
+the channel drains (``ctl_all_cmd.drain``)  accepted and discarded; a packet of the
+                                            channel open when the drain starts is
+                                            discarded up to its TLAST
+the packet is being dropped                 accepted, dropped and counted, to its TLAST
+``wr_ingr_desc[c]``                         offered to the write engine
+                                            (``ingr_wr_valid``), moves when
+                                            ``wr_ingr_ready``
+the channel is in drop mode (CTRL)          accepted, dropped and counted; the rest of
+                                            the packet is dropped too
+otherwise                                   waits (TREADY falls once the skid register
+                                            holds a beat)
+==========================================  =============================================
+
+So TREADY falls only when the waiting beat's channel has no descriptor for it (none
+accepted, or halted or stopped outside a packet) and is not in drop mode, or when the write
+engine's ingress share is full. Each dropped beat pulses ``ingr_regs_drop[c]`` (CNT_DROPS).
+
+TKEEP. A beat is packed when TKEEP is all ones, or, on a TLAST beat, ones in lanes 0 to
+n-1 and zeros above (n = 0 is an empty last beat). The beat goes to the write engine as
+``in_beat_t`` with ``count`` = the number of leading ones of TKEEP and ``keep_err`` = the
+beat is not packed (zeros below a one, or a beat without TLAST that is not full); the bytes
+above the leading ones of such a beat are not written and the descriptor completes with
+STREAM_FORMAT (:doc:`../formats`). An empty last beat ends the packet: the descriptor in
+progress completes with the bytes received and EOP = 1 (:doc:`wr`).
+
+Busy: ``ingr_ctl_busy[c]``: a register of the port holds a beat of ``c``, or the port is
+discarding the packet of a draining channel ``c``. Dropping in drop mode and discarding a
+misrouted packet are not work of a channel.

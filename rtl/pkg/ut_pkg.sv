@@ -34,6 +34,10 @@ package ut_pkg;
   localparam int BURST_LOG_W = 2;  // log2 of a burst length limit
   localparam int TIMER_W = 16;
   localparam int CREDIT_W = SLOT_W + 1;
+  // Write buffer: one RAM per writer; the ingress share now, the copy share with MM2MM.
+  localparam int WBUF_IN_SLOTS = WBUF_SLOTS / 2;  // slots of the ingress writer
+  localparam int WBUF_CP_SLOTS = WBUF_SLOTS - WBUF_IN_SLOTS;  // slots of the copy writer
+  localparam int WPLAN_DEPTH = 2;  // write burst plans queued per channel
 
   // ---------------------------------------------------------------- AXI encodings
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
@@ -55,7 +59,8 @@ package ut_pkg;
     ERR_WR_DECODE     = 4'd5,
     ERR_DESC_FORMAT   = 4'd6,  // reserved opcode, SOP/EOP out of sequence, byte count
     ERR_CHAIN_TIMEOUT = 4'd7,
-    ERR_CHAIN_LENGTH  = 4'd8
+    ERR_CHAIN_LENGTH  = 4'd8,
+    ERR_STREAM_FORMAT = 4'd9   // an ingress beat's TKEEP was not packed
   } err_e;
 
   typedef enum logic [1:0] {
@@ -339,15 +344,57 @@ package ut_pkg;
   } pkt_beat_t;
 
   // ---------------------------------------------------------------- write side
-  // One write burst plan from the write-side address generator.
+  // One write burst plan of the write-side address generator: a destination range inside
+  // one row that crosses no 4 KB boundary and fits the write burst limit. Plans of a
+  // channel leave in destination-walk order; tag is the descriptor's tag (it flips at each
+  // descriptor the channel's write context loads), so a cut names one descriptor.
   typedef struct packed {
     logic [CH_W-1:0]     chan;
-    logic [ADDR_W-1:0]   addr;
-    logic [BBYTES_W-1:0] bytes;
-    logic                fixed;
-    logic                desc_last;
+    logic [ADDR_W-1:0]   addr;       // first byte; the word address for a keyhole
+    logic [BBYTES_W-1:0] bytes;      // 1..BURST_BYTES
+    logic                fixed;      // keyhole destination: FIXED, bytes from lane 0
+    logic                desc_last;  // last plan of its descriptor
+    logic                tag;        // descriptor tag
     axi_attr_t           attr;
   } wr_cmd_t;
+
+  // One ingress beat from the ingress port to the ingress writer, lane-0 packed.
+  // count = leading TKEEP ones (0..DATA_BYTES); keep_err: TKEEP was not packed.
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [CNT_W-1:0]  count;     // valid bytes in lanes 0..count-1
+    logic              last;      // TLAST
+    logic [CH_W-1:0]   chan;      // TDEST, below NUM_CH
+    logic              keep_err;  // holes in TKEEP, or a beat before TLAST not full
+  } in_beat_t;
+
+  // Write-buffer slot metadata, given by a writer when the slot is complete. bytes = 0 is
+  // a null slot: no data, no AW; it only carries the end of a descriptor. drop: the slot
+  // of a draining channel, freed without AW and without a response.
+  typedef struct packed {
+    logic [CH_W-1:0]     chan;
+    logic [ADDR_W-1:0]   addr;        // first byte (word address when fixed)
+    logic [BBYTES_W-1:0] bytes;       // bytes written from the first byte on
+    logic                fixed;
+    logic                drop;
+    logic                desc_end;    // the slot ends its descriptor
+    logic                desc_eop;    // with desc_end: the descriptor ended a packet
+    logic [BYTES_W-1:0]  desc_bytes;  // with desc_end: bytes of the whole descriptor
+    err_e                pre_err;     // code known before the write (ERR_STREAM_FORMAT)
+  } wslot_meta_t;
+
+  // A writer's beat write into its write-buffer slot.
+  typedef struct packed {
+    logic [WSLOT_W-1:0] slot;
+    logic [BEAT_W-1:0]  beat;
+    logic [DATA_W-1:0]  data;
+  } wbuf_wr_t;
+
+  // A writer's slot completion.
+  typedef struct packed {
+    logic [WSLOT_W-1:0] slot;
+    wslot_meta_t        meta;
+  } wslot_done_t;
 
   // ---------------------------------------------------------------- completions
   // Transfer entry, written at acceptance. early_err /= ERR_OK takes no response.

@@ -59,6 +59,7 @@ package ut_reg_pkg;
   // GERR (RW1C)
   localparam int GERR_CPL_WRITE = 0;  // completion record write response error
   localparam int GERR_MSI_WRITE = 1;  // MSI write response error
+  localparam int GERR_IN_ROUTE = 2;  // an ingress packet named no S2MM channel: discarded
   // CTRL
   localparam int CTRL_RUN = 0;
   localparam int CTRL_DIR_LSB = 2;  // [3:2] direction, dir_e
@@ -150,7 +151,7 @@ package ut_reg_pkg;
   localparam int BURST_MAX_RD_LSB = 0;
   localparam int BURST_MAX_WR_LSB = 8;
   // GERR
-  localparam int GERR_W = 2;
+  localparam int GERR_W = 3;
   // CTRL
   localparam int CTRL_DIR_W = 2;
   // STATUS

@@ -48,7 +48,7 @@ module ut_reg_bank
     input logic cpl_regs_rec_valid,
     input cpl_event_t cpl_regs_rec,
     input logic [NUM_CH-1:0] cpl_regs_irq_set,
-    input logic [GERR_W-1:0] cpl_regs_gerr_set,
+    input logic [GERR_W-1:0] cpl_regs_gerr_set,  // completion writer bits and IN_ROUTE
     // ingress port events
     input logic [NUM_CH-1:0] ingr_regs_drop,
     // level interrupt
@@ -69,8 +69,8 @@ module ut_reg_bank
   begin : g_chk_map
     $fatal(1, "the channel pages overlap the group pages");
   end
-  if (GERR_CPL_WRITE >= GERR_W || GERR_MSI_WRITE >= GERR_W) begin : g_chk_gerr
-    $fatal(1, "a GERR bit lies outside GERR_W");
+  if (GERR_CPL_WRITE >= GERR_W || GERR_MSI_WRITE >= GERR_W || GERR_IN_ROUTE != 2) begin : g_chk_gerr
+    $fatal(1, "GERR bits: completion writer bits 1:0 inside GERR_W, IN_ROUTE bit 2");
   end
   if (APB_ADDR_W != 16) begin : g_chk_apb_addr
     $fatal(1, "the decode assumes a 16-bit APB address");

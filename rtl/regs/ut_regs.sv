@@ -56,6 +56,7 @@ module ut_regs
     input logic [1:0] cpl_regs_gerr_set,  // GERR bits
     // ingress port events
     input logic [NUM_CH-1:0] ingr_regs_drop,  // pulse per dropped beat
+    input logic ingr_regs_route_err,  // pulse per discarded ingress packet (GERR)
     // level interrupt
     output logic irq
 );
@@ -169,7 +170,7 @@ module ut_regs
       .cpl_regs_rec_valid    (cpl_regs_rec_valid),
       .cpl_regs_rec          (cpl_regs_rec),
       .cpl_regs_irq_set      (cpl_regs_irq_set),
-      .cpl_regs_gerr_set     (cpl_regs_gerr_set),
+      .cpl_regs_gerr_set     ({ingr_regs_route_err, cpl_regs_gerr_set}),
       .ingr_regs_drop        (ingr_regs_drop),
       .irq                   (irq)
   );

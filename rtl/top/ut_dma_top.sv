@@ -209,6 +209,7 @@ module ut_dma_top
   logic         [  NUM_CH-1:0]               cpl_regs_irq_set;
   logic         [         1:0]               cpl_regs_gerr_set;
   logic         [  NUM_CH-1:0]               ingr_regs_drop;
+  logic                                      ingr_regs_route_err;
   // per-channel busy
   logic         [  NUM_CH-1:0]               fetch_ctl_busy;
   logic         [  NUM_CH-1:0]               seq_ctl_busy;
@@ -318,6 +319,7 @@ module ut_dma_top
       .cpl_regs_irq_set      (cpl_regs_irq_set),
       .cpl_regs_gerr_set     (cpl_regs_gerr_set),
       .ingr_regs_drop        (ingr_regs_drop),
+      .ingr_regs_route_err   (ingr_regs_route_err),
       .irq                   (irq)
   );
 
@@ -539,27 +541,28 @@ module ut_dma_top
   // The write engine and the ingress port are not in this release of the RTL: the data
   // port write channels stay idle, ingress TREADY stays low, and S2MM and MM2MM channels
   // accept no descriptor (see the known issues in README.md).
-  assign wr_ctl_busy      = '0;
-  assign ingr_ctl_busy    = '0;
-  assign ingr_regs_drop   = '0;
-  assign wr_cpl_rsp_valid = 1'b0;
-  assign wr_cpl_rsp       = '0;
-  assign m_awid           = '0;
-  assign m_awaddr         = '0;
-  assign m_awlen          = '0;
-  assign m_awsize         = '0;
-  assign m_awburst        = '0;
-  assign m_awlock         = 1'b0;
-  assign m_awcache        = '0;
-  assign m_awprot         = '0;
-  assign m_awqos          = '0;
-  assign m_awvalid        = 1'b0;
-  assign m_wdata          = '0;
-  assign m_wstrb          = '0;
-  assign m_wlast          = 1'b0;
-  assign m_wvalid         = 1'b0;
-  assign m_bready         = 1'b1;
-  assign in_tready        = 1'b0;
+  assign wr_ctl_busy         = '0;
+  assign ingr_ctl_busy       = '0;
+  assign ingr_regs_drop      = '0;
+  assign ingr_regs_route_err = 1'b0;
+  assign wr_cpl_rsp_valid    = 1'b0;
+  assign wr_cpl_rsp          = '0;
+  assign m_awid              = '0;
+  assign m_awaddr            = '0;
+  assign m_awlen             = '0;
+  assign m_awsize            = '0;
+  assign m_awburst           = '0;
+  assign m_awlock            = 1'b0;
+  assign m_awcache           = '0;
+  assign m_awprot            = '0;
+  assign m_awqos             = '0;
+  assign m_awvalid           = 1'b0;
+  assign m_wdata             = '0;
+  assign m_wstrb             = '0;
+  assign m_wlast             = 1'b0;
+  assign m_wvalid            = 1'b0;
+  assign m_bready            = 1'b1;
+  assign in_tready           = 1'b0;
 
   // The write-side inputs have no consumer until the write engine and the ingress port
   // are built.
