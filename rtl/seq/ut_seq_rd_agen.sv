@@ -92,14 +92,14 @@ module ut_seq_rd_agen
     logic                pkt_first;
     logic                pkt_last;
     logic                desc_last;
-    logic                ctx_end;    // last burst of the context (or its null burst)
-    logic                row_end;    // the burst ends the row
-    logic                last_row;   // the row is the last of its plane
+    logic                ctx_end;      // last burst of the context (or its null burst)
+    logic                row_end;      // the burst ends the row
+    logic                last_row;     // the row is the last of its plane
     axi_attr_t           attr;
-    logic [STRIDE_W-1:0] y_stride;
-    logic [STRIDE_W-1:0] z_stride;
     logic [XLEN_W-1:0]   x_len;
     logic [COUNT_W-1:0]  y_count;
+    logic [ADDR_W-1:0]   row_next;     // row_base + Y_STRIDE, computed in stage 1
+    logic [ADDR_W-1:0]   plane_after;  // plane_next + Z_STRIDE, computed in stage 1
     ctx_walk_t           walk;
   } s1_t;
 
@@ -294,19 +294,21 @@ module ut_seq_rd_agen
 
   // Stage-1 register contents. A null burst: 0 bytes, pkt_last, not desc_last.
   always_comb begin
-    s1_d.chan      = sched_seq_grant.chan;
-    s1_d.addr      = g_walk.addr;
-    s1_d.fixed     = g_desc.fixed && !g_desc.null_burst;
-    s1_d.lat       = regs_agen_lat_class[sched_seq_grant.chan];
-    s1_d.attr      = regs_agen_attr[sched_seq_grant.chan];
-    s1_d.pkt_first = !pkt_open_q[sched_seq_grant.chan];
-    s1_d.row_end   = s1_row_end;
-    s1_d.last_row  = s1_last_row;
-    s1_d.y_stride  = g_desc.y_stride;
-    s1_d.z_stride  = g_desc.z_stride;
-    s1_d.x_len     = g_desc.x_len;
-    s1_d.y_count   = g_desc.y_count;
-    s1_d.walk      = g_walk;
+    s1_d.chan        = sched_seq_grant.chan;
+    s1_d.addr        = g_walk.addr;
+    s1_d.fixed       = g_desc.fixed && !g_desc.null_burst;
+    s1_d.lat         = regs_agen_lat_class[sched_seq_grant.chan];
+    s1_d.attr        = regs_agen_attr[sched_seq_grant.chan];
+    s1_d.pkt_first   = !pkt_open_q[sched_seq_grant.chan];
+    s1_d.row_end     = s1_row_end;
+    s1_d.last_row    = s1_last_row;
+    s1_d.x_len       = g_desc.x_len;
+    s1_d.y_count     = g_desc.y_count;
+    s1_d.walk        = g_walk;
+    // The next row base and the plane after next depend on the context only, so they are
+    // added here beside the burst length; stage 2 keeps one add (the next byte) and a select.
+    s1_d.row_next    = g_walk.row_base + ADDR_W'($signed(g_desc.y_stride));
+    s1_d.plane_after = g_walk.plane_next + ADDR_W'($signed(g_desc.z_stride));
     if (g_desc.null_burst) begin
       s1_d.bytes     = '0;
       s1_d.pkt_last  = 1'b1;
@@ -355,18 +357,14 @@ module ut_seq_rd_agen
   end
 
   // ---------------------------------------------------------------- stage 2: context update
-  // Three 48-bit adds in parallel (next byte, next row base, plane after next), then a mux.
+  // One 48-bit add (next byte) beside the row and plane bases of stage 1, then a select.
   logic [ ADDR_W-1:0] s2_addr_inc;
-  logic [ ADDR_W-1:0] s2_row_next;
-  logic [ ADDR_W-1:0] s2_plane_after;
   logic [BYTES_W-1:0] s2_row_left_dec;
   logic [COUNT_W-1:0] s2_rows_dec;
   logic [COUNT_W-1:0] s2_planes_dec;
 
   always_comb begin
     s2_addr_inc     = s1_q.walk.addr + ADDR_W'(s1_q.bytes);
-    s2_row_next     = s1_q.walk.row_base + ADDR_W'($signed(s1_q.y_stride));
-    s2_plane_after  = s1_q.walk.plane_next + ADDR_W'($signed(s1_q.z_stride));
     s2_row_left_dec = s1_q.walk.row_left - BYTES_W'(s1_q.bytes);
     s2_rows_dec     = s1_q.walk.rows_left - COUNT_ONE;
     s2_planes_dec   = s1_q.walk.planes_left - COUNT_ONE;
@@ -380,15 +378,15 @@ module ut_seq_rd_agen
       s2_walk.row_left = s2_row_left_dec;
     end else if (!s1_q.last_row) begin
       // next row of the plane
-      s2_walk.addr      = s2_row_next;
-      s2_walk.row_base  = s2_row_next;
+      s2_walk.addr      = s1_q.row_next;
+      s2_walk.row_base  = s1_q.row_next;
       s2_walk.row_left  = BYTES_W'(s1_q.x_len);
       s2_walk.rows_left = s2_rows_dec;
     end else begin
       // first row of the next plane
       s2_walk.addr        = s1_q.walk.plane_next;
       s2_walk.row_base    = s1_q.walk.plane_next;
-      s2_walk.plane_next  = s2_plane_after;
+      s2_walk.plane_next  = s1_q.plane_after;
       s2_walk.row_left    = BYTES_W'(s1_q.x_len);
       s2_walk.rows_left   = s1_q.y_count;
       s2_walk.planes_left = s2_planes_dec;
