@@ -73,8 +73,10 @@ Sequencer, scheduler, completion entries
    ``bytes`` is ``desc_t.bytes``, or 0 when ``early_err`` is not ERR_OK.
 
 ``cpl_seq_room[c]``
-   Channel ``c``'s transfer queue can take one more entry, counting an entry that is in
-   ``seq_cpl_xfer`` in this cycle.
+   Registered: channel ``c``'s transfer queue can take one more entry, counting an entry
+   that is in ``seq_cpl_xfer`` in this cycle. It is computed a cycle ahead from the
+   previous cycle's occupancy and acceptance: the completion writer also receives
+   ``fetch_seq_valid``, the offered channel and ``seq_fetch_ready``.
 
 ``sched_seq_grant``
    Registered. Stage 1 of the sequencer computes the granted channel's next burst in the

@@ -40,9 +40,12 @@ AW, W and B channels (the fetcher owns AR and R), ``ctl_all_cmd`` (``drain``,
 ``cpl_regs_irq_set`` and ``cpl_regs_gerr_set``. The record and MSI formats are those of
 :doc:`../formats`.
 
-* ``cpl_seq_room[c]``: the occupancy of channel c's transfer queue plus the entry shown in
-  ``seq_cpl_xfer`` in this cycle is below ``CPL_DEPTH``; from the unit's flops and the
-  sequencer's register.
+* ``cpl_seq_room[c]``: registered, computed a cycle ahead: the occupancy of channel c's
+  transfer queue in the previous cycle, plus the entry shown in ``seq_cpl_xfer`` then,
+  plus the entry that an acceptance of c in that cycle shows now (decoded from
+  ``fetch_seq_valid``, the offered channel and ``seq_fetch_ready``: a short path that ends
+  in this flop), is below ``CPL_DEPTH``. Pops are counted a cycle late. The sequencer's
+  ready and the fetcher's store selection start from this flop.
 * Every AW, W and B output comes from flops: ``cpl_daw`` is the head of the AW queue,
   ``cpl_dw`` the head of the W queue (with the beat select of a two-beat record), BREADY a
   flop that is high from the first cycle after reset.

@@ -24,6 +24,10 @@ module ut_cpl
     input  logic                                seq_cpl_xfer_valid,
     input  cpl_xfer_t                           seq_cpl_xfer,
     output logic       [NUM_CH-1:0]             cpl_seq_room,
+    // acceptances of this cycle, for the registered room (offer and the sequencer's ready)
+    input  logic                                fetch_seq_valid,
+    input  logic       [  CH_W-1:0]             fetch_seq_chan,
+    input  logic       [NUM_CH-1:0]             seq_fetch_ready,
     // responses
     input  logic                                egr_cpl_rsp_valid,
     input  egr_rsp_t                            egr_cpl_rsp,
@@ -182,8 +186,11 @@ module ut_cpl
   end
 
   // ---------------------------------------------------------------- channel queues
+  logic [NUM_CH-1:0] seq_cpl_acc;  // the descriptor offered for c is accepted
+
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
     assign ram_chan_land[c] = land_valid_q && (land_chan_q == CH_W'(c));
+    assign seq_cpl_acc[c]   = fetch_seq_valid && (fetch_seq_chan == CH_W'(c)) && seq_fetch_ready[c];
 
     ut_cpl_chan #(
         .CH(c)
@@ -198,6 +205,7 @@ module ut_cpl
         .drain             (drain[c]),
         .seq_cpl_xfer_valid(seq_cpl_xfer_valid),
         .seq_cpl_xfer      (seq_cpl_xfer),
+        .seq_chan_acc      (seq_cpl_acc[c]),
         .chan_seq_room     (cpl_seq_room[c]),
         .egr_cpl_rsp_valid (egr_cpl_rsp_valid),
         .egr_cpl_rsp       (egr_cpl_rsp),

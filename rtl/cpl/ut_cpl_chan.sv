@@ -28,6 +28,7 @@ module ut_cpl_chan
     // transfer entries from the sequencer (every channel's)
     input  logic                               seq_cpl_xfer_valid,
     input  cpl_xfer_t                          seq_cpl_xfer,
+    input  logic                               seq_chan_acc,        // c accepted in this cycle
     output logic                               chan_seq_room,
     // responses (every channel's)
     input  logic                               egr_cpl_rsp_valid,
@@ -136,12 +137,30 @@ module ut_cpl_chan
     end
   end
 
-  assign occ = CW'(wr_ptr_q - rd_ptr_q);
+  assign occ      = CW'(wr_ptr_q - rd_ptr_q);
   assign ram_left = (wr_ptr_q != ld_ptr_q);
 
-  // Room counts the entry that the sequencer presents in this cycle.
-  assign chan_seq_room = (occ + CW'(seq_cpl_xfer_valid && (seq_cpl_xfer.chan == CH_ID)))
-                         < DEPTH_CNT;
+  // Room is registered, so that the sequencer's ready and the fetcher's store selection
+  // start from a flop. It is computed a cycle ahead: for cycle X+1 it counts the occupancy
+  // of X, the entry presented in X and the entry that an acceptance in X presents in X+1
+  // (seq_chan_acc, decoded from the offer and the ready, a short path into this flop only).
+  // Pops of X are not subtracted (one cycle late, never optimistic), so the queue never
+  // overflows and still holds CPL_DEPTH entries.
+  logic [CW:0] room_need;
+  logic        room_q;
+
+  assign room_need = {1'b0, occ} + (CW + 1)'(seq_cpl_xfer_valid && (seq_cpl_xfer.chan == CH_ID))
+                   + (CW + 1)'(seq_chan_acc);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= 1'b1;
+    end else begin
+      room_q <= (room_need < {1'b0, DEPTH_CNT});
+    end
+  end
+
+  assign chan_seq_room = room_q;
 
   // ---------------------------------------------------------------- head record
   logic               h0_valid;
