@@ -2,17 +2,20 @@
 // Per cycle: samples the manager, takes AR, AW and W handshakes, answers reads after
 // rd_latency (+ jitter) cycles and writes wr_latency cycles after their last W beat. Each
 // ID returns in order; IDs return in random order (cfg.reorder) and may interleave beats
-// (cfg.interleave_pct). RVALID and BVALID, once high, hold until accepted. FIXED accesses
-// to a keyhole window use its backing range. Every burst is checked (type, full-width size
-// except a single-beat write, 4 KB, configured length, FIXED rules, ID, WLAST, WSTRB,
-// WVALID inside a burst, RVALID waiting for RREADY); statistics in stats. Reset (rst_n
-// low) drops everything outstanding.
+// (cfg.interleave_pct; with cfg.interleave_other a switch always goes to another ID when one
+// is ready, so bursts of different IDs interleave beat by beat; rd_interleaved_beats counts
+// the beats offered while another burst was part-way returned). RVALID and BVALID, once
+// high, hold until accepted. FIXED accesses to a keyhole window use its backing range. Every
+// burst is checked (type, full-width size except a single-beat write, 4 KB, configured
+// length, FIXED rules, ID, WLAST, WSTRB, WVALID inside a burst, RVALID waiting for RREADY);
+// statistics in stats. Reset (rst_n low) drops everything outstanding.
 class ut_axi_mem_port;
   ut_axi_port_cfg cfg;
   ut_axi_stats stats;
   ut_mem mem;
   ut_axi_observer observers[$];
   virtual ut_axi_if vif;
+  int rd_interleaved_beats;  // R beats offered while another burst was part-way returned
 
   local ut_rng rng;
   local ut_axi_burst rd_q[64][$];  // per ID: accepted, not fully returned
@@ -409,8 +412,12 @@ class ut_axi_mem_port;
       pick = r_active;
     end else begin
       for (int id = 0; id < 64; id++) begin
-        if (rd_q[id].size() > 0 && rd_q[id][0].ready_cycle <= now) cands.push_back(rd_q[id][0]);
+        if (rd_q[id].size() > 0 && rd_q[id][0].ready_cycle <= now) begin
+          // beat-by-beat mode: a switch goes to another ID whenever one is ready
+          if (!(cfg.interleave_other && rd_q[id][0] == r_active)) cands.push_back(rd_q[id][0]);
+        end
       end
+      if (cands.size() == 0 && r_active != null) cands.push_back(r_active);
       if (cands.size() == 0) return;
       pick = cands[0];
       if (cfg.reorder) begin
@@ -419,6 +426,8 @@ class ut_axi_mem_port;
         foreach (cands[i]) if (cands[i].seq < pick.seq) pick = cands[i];
       end
     end
+    // a beat of another burst while the active one is unfinished: an interleaved return
+    if (r_active != null && pick != r_active) rd_interleaved_beats++;
     r_cur    = pick;
     rvalid_q = 1'b1;
   endfunction

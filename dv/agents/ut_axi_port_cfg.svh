@@ -1,7 +1,8 @@
 // ut_axi_port_cfg: settings of one port of the AXI4 memory model.
 // Latencies in cycles (AR handshake to the first R beat, last W beat to B), random stall
 // percentages of AR, AW, W and gap percentage of RVALID and BVALID, out-of-order return
-// across IDs and read interleaving, the protocol limits checked on every burst, and the
+// across IDs and read interleaving (beat by beat across IDs with interleave_other; each ID's
+// beats stay in order, off by default), the protocol limits checked on every burst, and the
 // error ranges answering SLVERR, DECERR or EXOKAY. Tests change fields at any time; the
 // port reads them every cycle.
 class ut_axi_port_cfg;
@@ -17,6 +18,7 @@ class ut_axi_port_cfg;
   int             b_gap_pct              = 0;
   bit             reorder                = 1'b1;  // IDs return in random order, each ID in order
   int             interleave_pct         = 0;  // chance to switch bursts between two beats
+  bit             interleave_other       = 1'b0;  // a switch picks another ID when one is ready
   int             max_rd_beats           = 8;  // configured maximum read burst length
   int             max_wr_beats           = 8;
   int             max_rd_outstanding     = 0;  // AR held low at this many bursts; 0 = no limit

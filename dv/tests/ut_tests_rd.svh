@@ -1,2 +1,16 @@
 // ut_tests_rd: the test classes of the read side's control, error, reset and performance
 // cases, included by ut_dv_pkg.
+`include "ut_test_desc_interleave.svh"
+`include "ut_test_drain_queued_ar.svh"
+`include "ut_test_reset_apb_alone.svh"
+`include "ut_test_reset_core_alone.svh"
+`include "ut_test_lat_class_lb.svh"
+`include "ut_test_halt_held_bytes.svh"
+`include "ut_test_halt_drain.svh"
+`include "ut_test_early_codes.svh"
+`include "ut_test_err_halt_codes.svh"
+`include "ut_test_ar_attrs.svh"
+`include "ut_test_doorbell_no_work.svh"
+`include "ut_test_burst_limits.svh"
+`include "ut_test_long_backpressure.svh"
+`include "ut_test_perf_lat_sweep.svh"
