@@ -237,12 +237,17 @@ wait count plus its distance from the priority pointer is at most N.
 ut_cdc_handshake
 ----------------
 
-Harness ``dv/formal/ut_cdc_handshake/ut_cdc_handshake_fv.sv`` (REQ_W 4, RSP_W 4), in the
-multiclock mode: both clocks are free, so every ratio and phase of the two clocks is
-covered; the synchronizer flops are ideal (no metastability model). ``src_start`` while busy
-and ``dst_ack`` without a pending request are allowed and must be ignored. The harness counts,
-modulo 4, accepted starts and ``src_done`` pulses (source clock), ``dst_req`` pulses and
-accepted acknowledges (destination clock). Checker ``rtl/common/ut_cdc_handshake_chk.sv``.
+Harness ``dv/formal/ut_cdc_handshake/ut_cdc_handshake_fv.sv`` (REQ_W 4, RSP_W 4, HOLD_CYC 3;
+the design uses 8), in the multiclock mode: both clocks are free, so every ratio and phase
+of the two clocks is covered, and both resets are free and independent: either domain may
+be reset alone or with the other, at any time and for any length. Each reset reaches the
+cell as from a reset synchronizer (asserted at once, released at an edge of its own clock);
+the synchronizer flops are ideal (no metastability model). ``src_start`` while busy and
+``dst_ack`` without a pending request are allowed and must be ignored. The reference state
+uses two token pairs, each token written by one domain, so that no count wraps: "to
+deliver" (made to differ at an accepted start, equal again at ``dst_req`` or ``src_fail``)
+and "acknowledged" (equal at an accepted start, made to differ at an accepted
+acknowledge). Checker ``rtl/common/ut_cdc_handshake_chk.sv``.
 
 .. list-table::
    :header-rows: 1
@@ -251,46 +256,53 @@ accepted acknowledges (destination clock). Checker ``rtl/common/ut_cdc_handshake
    * - Property
      - sby form
      - Concurrent SVA in the checker
-   * - ``src_busy`` rises after an accepted start
-     - ``a_busy_rise``
-     - ``a_busy_rise``
-   * - ``src_busy`` is high exactly from the start until ``src_done``
-     - ``a_busy_ref``
-     - ``a_busy_hold``, ``a_busy_fall``
-   * - ``src_busy`` is low after ``src_done``
-     - ``a_busy_fall``
-     - ``a_busy_fall``
-   * - ``src_done`` only during a transfer
-     - ``a_done_busy``
-     - ``a_done_busy``
-   * - Exactly one ``src_done`` per accepted acknowledge
-     - ``a_one_done_per_ack``
-     - ``a_one_done_per_ack``
-   * - The response data is the one captured at ``dst_ack``, from then until ``src_done``
-     - ``a_rsp_data``
-     - ``a_rsp_data`` (at ``src_done`` only)
-   * - Request data stable while the transfer is in flight
-     - ``a_req_data_stable``
-     - ``a_req_data_stable``, ``a_req_data_stable_dst``
-   * - Exactly one ``dst_req`` per accepted start
-     - ``a_one_req_per_start``
-     - ``a_one_req_per_start``
+   * - ``dst_req`` only for a started transfer neither delivered nor failed: no request out
+       of nothing, none twice, none after ``src_fail``, across a reset of either side
+     - ``a_req_fresh``
+     - ``a_req_fresh``
    * - ``dst_req_data`` is the data of that start
      - ``a_req_data``
      - ``a_req_data``
-   * - Request and acknowledge each arrive within 2 receiving-clock edges
-     - ``a_req_bound``, ``a_done_bound``
-     - ``a_req_bound``, ``a_done_bound`` (bound 4 cycles: they allow one late resolution)
-   * - One transfer in flight at a time (seen from both clocks)
-     - ``a_in_flight``, ``a_in_flight_dst``
-     - ``a_one_in_flight`` (source clock)
+   * - ... and holds until the acknowledge
+     - ``a_req_data_stable_dst``
+     - ``a_req_data_stable_dst``
+   * - ``src_done`` and ``src_fail`` only for an open transfer
+     - ``a_end_open``
+     - ``a_end_open``
+   * - never both in one cycle
+     - ``a_done_fail_excl``
+     - ``a_done_fail_excl``
+   * - ``src_busy`` high while a transfer is open
+     - ``a_busy_open``
+     - ``a_busy_open``, ``a_busy_rise``
+   * - ``src_done`` only after the acknowledge of its transfer
+     - ``a_done_acked``
+     - ``a_done_acked``
+   * - ... with the data of that acknowledge
+     - ``a_rsp_data``
+     - ``a_rsp_data``
+   * - An acknowledge level that stays high returns within 2 source edges
+     - ``a_done_bound``
+     - ``a_done_bound`` (bound 4 cycles: it allows one late resolution)
+   * - While the destination is in reset, a transfer with its request raised ends within 2
+       source edges
+     - ``a_fail_bound_req``
+     - ``a_fail_bound_req`` (bound 4 cycles)
+   * - ... and a held start within HOLD_CYC + 2
+     - ``a_fail_bound``
+     - ``a_fail_bound`` (bound HOLD_CYC + 4 cycles)
 
 The checker's ``a_no_start_busy`` and ``a_ack_pending`` are rules for the users of the cell;
-the harness does not assume them, and the properties above show that the cell ignores a start
-while busy and an acknowledge with no pending request. Covers: ``c_two_transfers`` (a second
-transfer completes), ``c_ack_with_req`` (``dst_ack`` in the ``dst_req`` cycle). Induction
-invariant ``i_chains``: each toggle chain holds at most one change, and the counts and wait
-counters follow from its position.
+the harness does not assume them. The request latency without resets (``dst_req`` after the
+second destination edge) has no property here; the unit bench checks it edge by edge.
+``a_done_bound`` reads the cell's acknowledge flop (an acknowledge cleared by a destination
+reset is covered by ``a_fail_bound_req``), and ``a_fail_bound_req`` its request flop.
+Covers: ``c_two_transfers`` (a second transfer completes), ``c_ack_with_req`` (``dst_ack``
+in the ``dst_req`` cycle), ``c_fail_waiting`` (a transfer with its request raised fails),
+``c_done_after_fail`` (a transfer completes after one failed), ``c_req_after_src_reset``
+(the destination serves a request whose source was reset after raising it). The
+k-induction task of the earlier toggle design is gone: its invariants do not hold for the
+level handshake, and none were written for it; the proof is PDR only.
 
 .. list-table::
    :header-rows: 1
@@ -304,18 +316,66 @@ counters follow from its position.
    * - pdr
      - abc pdr
      - unbounded
-     - 4.1
-     - PASS
-   * - kind
-     - smtbmc yices, k-induction
      - 12
-     - 2.3
      - PASS
    * - cover
      - smtbmc yices, BMC
-     - 40
-     - 1.6
+     - 60
+     - 29
      - PASS
+
+Deliberate bugs of the crossing, each applied to a copy of ``ut_cdc_handshake.sv`` and
+run with the ``pdr`` task, as ``scripts/formal.py`` runs its list (all of them are in that
+list): each gives a counterexample of the property named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 26
+
+   * - Old text -> new text
+     - Failing property
+   * - ``if (src_start_en) src_req_data_q <= src_req_data;`` ->
+       ``if (src_start) src_req_data_q <= src_req_data;``
+     - ``a_req_data``
+   * - ``assign dst_req    = dst_armed_q && dst_idle && dst_req_lvl;`` ->
+       ``assign dst_req    = dst_idle && dst_req_lvl;`` (no rearming after a reset)
+     - ``a_req_fresh``, ``a_req_data``
+   * - ``assign src_link_rst_n = src_rst_n && src_dst_rst_n;`` ->
+       ``assign src_link_rst_n = src_rst_n;`` (link level not cleared by a destination reset)
+     - ``a_done_acked`` (run alone); ``a_done_bound`` in the ``scripts/formal.py`` run (PDR
+       reports the first property it refutes)
+   * - ``assign dst_rdy_rst_n = dst_rst_n && dst_link_rst_n;`` ->
+       ``assign dst_rdy_rst_n = dst_rst_n;`` (ready not cleared by a source reset)
+     - ``a_done_acked``
+   * - ``assign src_fail      = (src_busy_q && src_req_q && !src_dst_up) || src_timeout;`` ->
+       ``assign src_fail      = src_timeout;``
+     - ``a_fail_bound_req``
+   * - ``assign src_timeout   = src_hold && !src_dst_up && (src_hold_q == HOLD_LAST);`` ->
+       ``assign src_timeout   = 1'b0;``
+     - ``a_fail_bound``
+   * - same line -> ``assign src_timeout   = !src_dst_up && (src_hold_q == HOLD_LAST);``
+     - ``a_end_open``
+   * - ``src_fail`` line -> the same ``|| src_done``
+     - ``a_done_fail_excl``
+   * - ``assign src_done      = src_busy_q && src_req_q && src_dst_up && src_ack;`` -> the
+       same ``&& src_rdy``
+     - ``a_done_bound``
+   * - ``assign src_busy      = src_busy_q || (src_dst_up && !src_peer_idle);`` ->
+       ``assign src_busy      = src_busy_q;`` (no return to zero)
+     - ``a_done_acked``
+   * - same line -> ``assign src_busy      = src_dst_up && !src_peer_idle;``
+     - ``a_busy_open``
+   * - ``if (dst_ack_en) dst_rsp_data_q <= dst_rsp_data;`` ->
+       ``if (dst_ack) dst_rsp_data_q <= dst_rsp_data;``
+     - ``a_rsp_data``
+
+``a_req_data_stable_dst`` has no bug of its own: the two mutations tried that change the
+request data under a pending request (a load on every ``src_start``, a load once the ready
+level falls) fail ``a_req_data`` first. Two terms were found redundant under the ideal
+synchronizers of the proof and are kept for a one-edge skew between two synchronizers:
+``src_dst_up`` in ``src_done`` (an acknowledge and a destination reset seen in different
+cycles) and ``dst_alive_q`` in the arming condition (with the mutation the proof still
+passes).
 
 ut_sched
 --------
@@ -464,7 +524,7 @@ fail to close the induction (status UNKNOWN). The last column is from the run be
      - ut_cdc_handshake
      - ``if (src_start_en) src_req_data_q <= src_req_data;`` ->
        ``if (src_start) src_req_data_q <= src_req_data;`` (request data changes while busy)
-     - ``a_req_data`` (pdr), ``i_chains`` (kind)
+     - ``a_req_data`` (pdr)
    * - 5
      - ut_sched
      - ``< CMP_W'(regs_all_cfg[c].rd_credits));`` ->

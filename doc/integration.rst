@@ -58,12 +58,36 @@ Resets
 ------
 
 ``rst_n`` resets the core domain, ``presetn`` the APB domain; each is synchronized inside
-(asynchronous assertion, deassertion after two flops of its own clock). The register
-crossing has state on both sides, so the two resets are asserted together (their
-deassertions may come in any order): resetting one domain alone while an access is in
-flight would leave the other side's toggle out of step. A core reset under traffic is
-supported (tested at the top level by ``mm2s_reset_traffic``); the memory system behind the
-AXI ports is reset with the core, as an AXI manager cannot abandon outstanding bursts.
+(asynchronous assertion, deassertion after two flops of its own clock). The two resets are
+independent: either may be asserted alone, for any length, at any time, or both together,
+and their deassertions may come in any order. The register crossing (``ut_cdc_handshake``,
+see :doc:`units/common`) has each half reset by its own domain's reset only; the reset state
+of each domain reaches the other through the common cells (``ut_reset_sync``,
+``ut_sync_bit``), and the crossing resynchronizes itself after either reset.
+
+- ``presetn`` alone, while the core runs: the crossing returns to idle. An access whose
+  request the core had already taken completes in the core once, with its own address and
+  data; an access whose request the core had not yet taken never reaches it. No other
+  register write, doorbell or control request is made in the core. The first access after
+  ``presetn`` is released waits (PREADY low) until the crossing sees the core idle, then
+  proceeds normally.
+- ``rst_n`` alone, while an APB access waits with its request in the crossing: the access
+  completes with PSLVERR = 1 and PRDATA = 0, PREADY high at the latest in the pclk cycle
+  after the fourth rising pclk edge that follows the assertion of ``rst_n`` (the edge that
+  samples PREADY is the fifth), however long the core reset lasts.
+- An APB access started while the crossing sees the core in reset waits up to 8 pclk cycles
+  for the core to leave reset; it is then carried normally, otherwise it completes with
+  PSLVERR = 1 and PRDATA = 0, PREADY high at the latest in the tenth pclk cycle of its access
+  phase. An access that starts just after ``rst_n`` is released (the crossing sees the
+  release about 4 pclk cycles later) is therefore carried, not failed.
+- After ``rst_n`` is released the next access works: the crossing relinks within about 4
+  pclk and 6 core clock cycles, accesses meanwhile wait with PREADY low.
+- A register write that the core performed before a core reset is lost with that reset,
+  whatever its APB response.
+
+A core reset under traffic is supported (tested at the top level by ``mm2s_reset_traffic``);
+the memory system behind the AXI ports is reset with the core, as an AXI manager cannot
+abandon outstanding bursts.
 
 RAM macros
 ----------

@@ -95,26 +95,62 @@ after the input rises (2 by default).
 ut_cdc_handshake
 ----------------
 
-Parameters ``REQ_W`` and ``RSP_W``. One transfer at a time between two unrelated clocks.
+Parameters ``REQ_W``, ``RSP_W`` and ``HOLD_CYC`` (default 8). One transfer at a time between
+two unrelated clocks, as a four-phase handshake of levels; each side is reset by its own
+reset alone, and either may be reset while the other runs.
 
-* Source: ``src_start`` while ``src_busy`` is low captures ``src_req_data`` in a register and
-  flips the request toggle; ``src_busy`` rises the next cycle and falls the cycle after
-  ``src_done``. A ``src_start`` while busy is ignored (and flagged by the checker).
-* The request toggle crosses through a two-stage ``ut_sync_bit``; the destination compares
-  the synchronized toggle with its previous value and shows a one-cycle ``dst_req``. The
-  request data register is read directly by the destination: it has been stable for at least
-  the two synchronizer cycles and stays stable until the acknowledge has returned.
-* Destination: ``dst_ack`` (in the ``dst_req`` cycle or later) captures ``dst_rsp_data`` in
-  a destination register and flips the acknowledge toggle, which crosses back through a
-  second ``ut_sync_bit``; the source shows one ``src_done`` pulse with ``src_rsp_data`` (the
-  destination's response register, stable since the acknowledge and until the next one). A
-  ``dst_ack`` without a pending request is ignored.
-* Latency: ``dst_req`` is high after the second ``dst_clk`` edge following the ``src_clk``
-  edge that takes ``src_start`` (one edge more if the first synchronizer flop resolves
-  late); ``src_done`` likewise on ``src_clk`` after ``dst_ack``. A full transfer with an
-  immediate acknowledge therefore takes about two destination and three source cycles.
-* Both domains must be reset together: a reset of one side alone leaves the toggles out of
-  step.
+Crossing signals, each through a common cell (no multi-bit value is sampled while it
+changes):
+
+* request (source to destination, ``ut_sync_bit``, reset value 1: taken as high until
+  sampled);
+* acknowledge (destination to source, ``ut_sync_bit``, reset value 1): the response is in
+  the destination's response register;
+* ready (destination to source, ``ut_sync_bit``, reset value 0): idle, armed, request seen
+  low;
+* alive (destination to source, ``ut_sync_bit``): the destination has seen the link level
+  low since its last reset;
+* destination reset (to the source, ``ut_reset_sync`` then ``ut_sync_bit``): captured at
+  once, released two source edges after the reset ends, so a reset of any length is seen;
+* link (source to destination, ``ut_sync_bit``; also through ``ut_reset_sync`` as the reset
+  of the ready flop, which it clears at once while low): the source sees the destination up.
+  The link flop is also cleared at once by the captured destination reset.
+
+* Source. ``src_start`` while ``src_busy`` is low opens a transfer and captures
+  ``src_req_data``. The source sees the destination *up* when alive is high and no
+  destination reset was captured since. Up: the request level rises with the start. Down:
+  the start is held (no request) until the destination is up and ready, then the request
+  rises; if the destination stays down for ``HOLD_CYC`` source cycles the transfer ends with
+  ``src_fail`` and no request. A raised request ends with ``src_done`` when the acknowledge
+  arrives (``src_rsp_data`` valid with it), or with ``src_fail`` as soon as the destination
+  is seen down (the request is withdrawn and never raised again; a down view wins over an
+  acknowledge arriving in the same cycle). ``src_done`` and ``src_fail`` are one-cycle pulses
+  from flops. ``src_busy`` is high from the cycle after the start until the destination is
+  idle and ready again after the transfer (return to zero); a start while busy is ignored.
+* Destination. ``dst_req`` is a one-cycle pulse when the request level is seen high while
+  the destination is idle and armed; ``dst_req_data`` (the source's register) is stable from
+  then until the acknowledge. ``dst_ack`` in the ``dst_req`` cycle or later captures
+  ``dst_rsp_data`` and raises the acknowledge level, which falls when the request is seen
+  low; then ready rises. A ``dst_ack`` without a pending request is ignored.
+* Destination reset alone. The destination half returns to idle; alive is low. The source
+  sees the reset within 2 source edges (3 when a synchronizer flop resolves late), fails a
+  waiting transfer and holds new starts (above). Alive stays low until the destination sees
+  the source's link level low, which the source shows only after it has seen alive low or
+  the captured reset; the destination is armed again only once the link level is high after
+  that, with the request low. So a request raised before the source saw the reset, or a
+  failed one, is never taken after the reset: no request is served twice or after its
+  ``src_fail``.
+* Source reset alone. The request level falls (return to zero for the destination, which
+  completes a request it already took, and may still take a request whose level it had
+  sampled: that request, started before the reset, is served once with its data; its
+  acknowledge gives no ``src_done``). The link level is low during the source reset, which
+  clears ready at once, so the source starts again only after the destination is idle with
+  the request seen low: the request data register never changes under a request being
+  served, and no request reaches the destination out of nothing.
+* Latency without resets: ``dst_req`` is high after the second ``dst_clk`` edge that follows
+  the ``src_clk`` edge raising the request (one edge more if the first synchronizer flop
+  resolves late); ``src_done`` likewise on ``src_clk`` after ``dst_ack``. The return to zero
+  takes about three destination and three source edges more before ``src_busy`` falls.
 
 ut_ram_1p and ut_ram_1r1w
 -------------------------
@@ -223,12 +259,16 @@ Checker modules, bound to every instance by a ``bind`` statement in the same fil
    ``N-1`` advanced grants to others gets the next one (a counter per requester, no
    ``[->N]``).
 ``ut_cdc_handshake_chk``
-   In the source domain: no ``src_start`` while busy, ``src_busy`` from ``src_start`` until
-   ``src_done``, request data stable while crossing, exactly one ``src_done`` per
-   ``dst_ack`` with the response captured at that acknowledge. In the destination domain:
-   exactly one ``dst_req`` per ``src_start`` with that start's data, ``dst_ack`` only for a
-   pending request, request data stable until the acknowledge. Each direction arrives within
-   four cycles of the receiving clock.
+   Also across a reset of one side alone, with two token pairs (each token written by one
+   domain) instead of counts that could wrap. Source domain: no ``src_start`` while busy,
+   ``src_busy`` high after a start and while the transfer is open, ``src_done`` and
+   ``src_fail`` only for an open transfer and never together, ``src_done`` only after the
+   acknowledge of its transfer with its response, an acknowledge returning within four source
+   cycles, a raised request failed within four source cycles of a destination reset and a
+   held start within ``HOLD_CYC`` more. Destination domain: ``dst_req`` only for a started
+   transfer neither delivered nor failed, with that start's data, held until the
+   acknowledge; ``dst_ack`` only for a pending request. The reference state starts when both
+   resets are low together.
 ``ut_ram_1p_chk``, ``ut_ram_1r1w_chk``
    No unknown control or address in an enabled access, the address within ``DEPTH``, no
    unknown write data.
@@ -251,6 +291,10 @@ What was run
   ``ut_clock_gate``. The macro-mapped RAM wrappers and the whole design in both
   configurations elaborate without problems when the macro and standard-cell libraries are
   read as blackboxes first (``read_slang`` defines ``SYNTHESIS``).
+* ``ut_cdc_handshake``: its unit bench (``dv/unit/ut_cdc_handshake``, five clock pairs,
+  seeds 1 and 2, see :doc:`common_tests`) with resets of both domains, of the source alone
+  and of the destination alone (short and long) under traffic, and the formal proof of
+  :doc:`../formal`; the checker runs in the top-level tests.
 * Verilator simulation of every cell with random traffic against an independent reference
   (queue models, an arbiter pointer model, delayed-input comparison, array models, a
   lane-by-lane rotation), random initial state, three seeds, with the checkers bound; the

@@ -40,8 +40,9 @@ APB front end
 States IDLE, WAIT and RESP (``apb_state_e``). In IDLE, an access phase (PSEL and PENABLE
 high) with the crossing not busy starts the crossing with the APB inputs, which the APB4
 master holds stable until PREADY; the cell registers them at the start. In WAIT, PREADY is
-low until the cell's ``src_done``; the response then loads PRDATA and PSLVERR, and PREADY
-is high for the one RESP cycle. PREADY, PSLVERR and PRDATA come from flops; PSLVERR is 0
+low until the cell's ``src_done`` or ``src_fail``; ``src_done`` loads PRDATA and PSLVERR
+with the response, ``src_fail`` (the core domain is or was in reset, see below) loads
+PRDATA = 0 and PSLVERR = 1, and PREADY is high for the one RESP cycle. PREADY, PSLVERR and PRDATA come from flops; PSLVERR is 0
 outside the PREADY cycle. PPROT is not used. The next access starts with its own setup
 phase, so a completed access is never started twice.
 
@@ -143,6 +144,32 @@ changes nothing and such a read returns 0. Writes to RO registers are ignored wi
 PSLVERR. RING_SIZE saturates at 16, BATCH.SIZE at 8 and the BURST limits at
 log2(BURST_BEATS); the reserved CTRL.DIR value 3 leaves DIR unchanged.
 
+Resets
+------
+
+``presetn`` resets the front end and the source half of the crossing, ``rst_n`` the bank
+and the destination half; either may be asserted alone (the crossing of
+:doc:`common` resynchronizes itself), with the pclk figures below at 100 MHz pclk:
+
+- APB reset alone: an access in the crossing is withdrawn. If the bank had already taken
+  it, it completes once with its own data (its response is dropped); otherwise it never
+  reaches the bank. No other register write, doorbell or control request is made. After
+  ``presetn`` is released the first access waits (PREADY low) until the crossing has seen
+  the bank idle again, a few pclk cycles, then proceeds normally.
+- Core reset alone, access with its request in the crossing: the access ends with
+  PSLVERR = 1 and PRDATA = 0; PREADY is high at the latest in the cycle after the fourth
+  rising pclk edge that follows the assertion of ``rst_n`` (two synchronizer edges, one of
+  late resolution, the front end's edge), whatever the core does meanwhile. A write the
+  bank performed before the reset is lost with the reset.
+- Core reset alone, access started while the crossing sees the core in reset: it waits up
+  to 8 pclk cycles (``HOLD_CYC``) for the core to leave reset; it is then carried normally,
+  otherwise it ends with PSLVERR = 1 and PRDATA = 0, PREADY high at the latest 10 pclk
+  cycles after the access phase began. An access started within about 4 pclk cycles after
+  ``rst_n`` is released, while the crossing still sees the reset, therefore waits and is
+  carried.
+- After the core leaves reset the crossing links again (alive, link and ready levels,
+  about 4 pclk and 6 clk cycles); the next access works.
+
 Drain, halt and abort
 ---------------------
 
@@ -160,9 +187,10 @@ Assertions
 ----------
 
 ``ut_apb_front_chk`` (bound to ``ut_apb_front``): PREADY only in an access phase, one cycle
-long and only after the crossing returned; PSLVERR only with PREADY; the APB master's setup
-and access phases and stable address and data; the crossing started only when not busy and
-with no access outstanding, ``src_done`` only for an outstanding access.
+long and only after the crossing returned or failed; PSLVERR only with PREADY; a failed
+access answered with PSLVERR = 1 and PRDATA = 0; the APB master's setup and access phases
+and stable address and data; the crossing started only when not busy and with no access
+outstanding, ``src_done`` and ``src_fail`` only for an outstanding access.
 ``ut_reg_bank_chk`` (bound to ``ut_reg_bank``): one access at a time, request data stable
 until the acknowledge, the acknowledge exactly three cycles after the request; one-hot word,
 channel and page strobes; the doorbell pulse one cycle long, registered from a DOORBELL
@@ -182,6 +210,10 @@ after the write strobe, with strobe merge; shadows loading while stopped and hol
 running; error log, IRQ_STATUS, IRQ_SUMMARY, GERR and the level line; the counters with a
 carry into CNT_BYTES_HI and CNT_CLEAR. Two deliberate faults (an APB master changing PADDR
 in the access phase, an illegal controller state) were caught by the bound assertions.
+With the independent resets, the top-level tests ``regs_*``, ``selftest_*``,
+``mm2s_smoke`` and ``mm2s_reset_traffic`` (both resets together) passed in both
+configurations; the crossing's own bench and proof cover the resets of one domain alone
+(see :doc:`common` and :doc:`../formal`). No top-level test resets one domain alone yet.
 
 Not in this release
 -------------------

@@ -92,8 +92,9 @@ class ut_test_reset_apb_alone extends ut_test_base;
     check_regs("before the resets");
     // the last APB access before the first reset: clear the counters
     env.sw.wr(REG_GCTRL, (32'h1 << GCTRL_LEVEL_IRQ_EN) | (32'h1 << GCTRL_CNT_CLEAR));
-    post_traffic(rng, 3);
-    env.wait_cycles(int'(rng.range(300, 900)));
+    // more chains on fewer channels, so that the first reset meets traffic in flight
+    post_traffic(rng, 4 * 16 / NUM_CH + 3);
+    env.wait_cycles(int'(rng.range(100, 300)));
     void'(ut_dv_report::check(
         !env.all_quiet(), $sformatf("%s: no traffic outstanding at the first reset", name)
     ));
@@ -125,6 +126,10 @@ class ut_test_reset_apb_alone extends ut_test_base;
     ));
     check_regs("after the resets");
     post_traffic(rng, 1);
+    // The poll timer fetches again every 16 cycles, so the descriptor port is never idle
+    // while it runs: wait for the traffic, then stop the poll and let its reads finish.
+    for (int i = 0; i < 300000 && !env.all_quiet(); i++) env.wait_cycles(1);
+    env.sw.wr(REG_POLL_INTERVAL, 32'd0);
     finish_and_check(300000);
     // counters: every record since the clear
     for (int c = 0; c < NUM_CH; c++) begin

@@ -2,9 +2,11 @@
 // One access at a time. In the access phase (PSEL and PENABLE high) the front end starts
 // the handshake crossing with {address, write, write data, strobes}, taken straight from
 // the APB inputs, which the APB4 master holds stable until PREADY. PREADY stays low until
-// the crossing returns (src_done); then PREADY is high for one cycle with PRDATA and
-// PSLVERR, all from flops. PPROT is accepted and ignored.
-// Latency: access phase to PREADY = crossing round trip + 1 pclk cycle.
+// the crossing returns (src_done) or fails (src_fail: the core domain is or was in reset);
+// then PREADY is high for one cycle with PRDATA and PSLVERR, all from flops. A failed
+// access answers PSLVERR = 1 and PRDATA = 0. PPROT is accepted and ignored.
+// Latency: access phase to PREADY = crossing round trip + 1 pclk cycle; a failed access
+// 1 pclk cycle after src_fail.
 module ut_apb_front
   import ut_pkg::*;
 (
@@ -33,6 +35,7 @@ module ut_apb_front
     input  logic                  cdc_apb_busy,
     // response from the handshake crossing
     input  logic                  cdc_apb_done,
+    input  logic                  cdc_apb_fail,   // no response: the core domain was reset
     input  logic [          31:0] cdc_apb_rdata,
     input  logic                  cdc_apb_slverr
 );
@@ -45,6 +48,7 @@ module ut_apb_front
 
   apb_state_e        apb_state_q;
   apb_state_e        apb_state_d;
+  logic              apb_end;  // the crossing ends the access in this cycle
   logic              apb_pready_q;
   logic              apb_pslverr_q;
   logic       [31:0] apb_prdata_q;
@@ -57,11 +61,13 @@ module ut_apb_front
   assign apb_cdc_strb  = pstrb;
 
   // ---------------------------------------------------------------- next state
+  assign apb_end       = (apb_state_q == APB_WAIT) && (cdc_apb_done || cdc_apb_fail);
+
   always_comb begin
     apb_state_d = apb_state_q;
     unique case (apb_state_q)
       APB_IDLE: if (apb_cdc_start) apb_state_d = APB_WAIT;
-      APB_WAIT: if (cdc_apb_done) apb_state_d = APB_RESP;
+      APB_WAIT: if (cdc_apb_done || cdc_apb_fail) apb_state_d = APB_RESP;
       APB_RESP: apb_state_d = APB_IDLE;
       default:  apb_state_d = APB_IDLE;
     endcase
@@ -75,14 +81,15 @@ module ut_apb_front
       apb_pslverr_q <= 1'b0;
     end else begin
       apb_state_q   <= apb_state_d;
-      apb_pready_q  <= (apb_state_q == APB_WAIT) && cdc_apb_done;
-      apb_pslverr_q <= (apb_state_q == APB_WAIT) && cdc_apb_done && cdc_apb_slverr;
+      apb_pready_q  <= apb_end;
+      apb_pslverr_q <= apb_end && (cdc_apb_fail || cdc_apb_slverr);
     end
   end
 
-  // Read data is a datapath register: loaded with the response, meaningful with PREADY.
+  // Read data is a datapath register: loaded with the response (0 for a failed access),
+  // meaningful with PREADY.
   always_ff @(posedge pclk) begin
-    if (cdc_apb_done) apb_prdata_q <= cdc_apb_rdata;
+    if (apb_end) apb_prdata_q <= cdc_apb_fail ? '0 : cdc_apb_rdata;
   end
 
   assign prdata  = apb_prdata_q;

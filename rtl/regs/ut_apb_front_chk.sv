@@ -3,7 +3,8 @@
 // only with PREADY, PREADY only after the crossing returned; master rules checked on the
 // inputs: an access phase follows its setup phase and holds address and data until
 // PREADY. Crossing: a start only while the cell is not busy and no access is outstanding,
-// a done only for an outstanding access. Bound into ut_apb_front below.
+// a done or fail only for an outstanding access; a failed access answers PSLVERR = 1 and
+// PRDATA = 0. Bound into ut_apb_front below.
 module ut_apb_front_chk
   import ut_pkg::*;
 (
@@ -19,7 +20,9 @@ module ut_apb_front_chk
     input logic                  pslverr,
     input logic                  apb_cdc_start,
     input logic                  cdc_apb_busy,
-    input logic                  cdc_apb_done
+    input logic                  cdc_apb_done,
+    input logic                  cdc_apb_fail,
+    input logic [          31:0] prdata
 );
 
   // Auxiliary state: one access in the crossing.
@@ -30,7 +33,7 @@ module ut_apb_front_chk
       chk_outstanding_q <= 1'b0;
     end else if (apb_cdc_start) begin
       chk_outstanding_q <= 1'b1;
-    end else if (cdc_apb_done) begin
+    end else if (cdc_apb_done || cdc_apb_fail) begin
       chk_outstanding_q <= 1'b0;
     end
   end
@@ -49,12 +52,20 @@ module ut_apb_front_chk
   else $error("PSLVERR without PREADY");
 
   a_pready_after_done :
-  assert property (@(posedge pclk) disable iff (!presetn) pready |-> $past(cdc_apb_done))
+  assert property (@(posedge pclk) disable iff (!presetn) pready |-> $past(
+      cdc_apb_done || cdc_apb_fail
+  ))
   else $error("PREADY without a returned access");
 
   a_done_gives_pready :
-  assert property (@(posedge pclk) disable iff (!presetn) cdc_apb_done |=> pready)
+  assert property (@(posedge pclk) disable iff (!presetn)
+    (chk_outstanding_q && (cdc_apb_done || cdc_apb_fail)) |=> pready)
   else $error("returned access not answered with PREADY");
+
+  a_fail_response :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    (chk_outstanding_q && cdc_apb_fail) |=> (pready && pslverr && (prdata == '0)))
+  else $error("failed access not answered with PSLVERR and PRDATA 0");
 
   // ---------------------------------------------------------------- master rules
   a_setup_then_access :
@@ -90,8 +101,9 @@ module ut_apb_front_chk
   else $error("crossing started while busy");
 
   a_done_outstanding :
-  assert property (@(posedge pclk) disable iff (!presetn) cdc_apb_done |-> chk_outstanding_q)
-  else $error("crossing done without an outstanding access");
+  assert property (@(posedge pclk) disable iff (!presetn)
+    (cdc_apb_done || cdc_apb_fail) |-> chk_outstanding_q)
+  else $error("crossing done or failed without an outstanding access");
 
   a_start_in_access :
   assert property (@(posedge pclk) disable iff (!presetn) apb_cdc_start |-> (psel && penable))
@@ -112,5 +124,7 @@ bind ut_apb_front ut_apb_front_chk u_ut_apb_front_chk (
     .pslverr      (pslverr),
     .apb_cdc_start(apb_cdc_start),
     .cdc_apb_busy (cdc_apb_busy),
-    .cdc_apb_done (cdc_apb_done)
+    .cdc_apb_done (cdc_apb_done),
+    .cdc_apb_fail (cdc_apb_fail),
+    .prdata       (prdata)
 );

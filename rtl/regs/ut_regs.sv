@@ -1,6 +1,8 @@
 // ut_regs: APB4 register port and core-domain register bank.
 // The APB front end (pclk) takes one access at a time and carries it to the core domain
-// through ut_cdc_handshake; PREADY stays low until read data and PSLVERR return.
+// through ut_cdc_handshake; PREADY stays low until read data and PSLVERR return, or until
+// the crossing fails the access because the core domain is or was in reset (PSLVERR = 1,
+// PRDATA = 0). Each domain is reset by its own reset alone.
 // The bank (clk) holds the register map of ut_reg_pkg, shadows QoS and direction while a
 // channel is stopped, emits doorbells and control requests, and drives the level line.
 // Latency: the bank acknowledges 3 clk cycles after the crossing's dst_req; a write takes
@@ -72,6 +74,7 @@ module ut_regs
   logic [           3:0] apb_cdc_strb;
   logic                  cdc_apb_busy;
   logic                  cdc_apb_done;
+  logic                  cdc_apb_fail;
   logic [          31:0] cdc_apb_rdata;
   logic                  cdc_apb_slverr;
   logic [     REQ_W-1:0] apb_cdc_req_data;
@@ -114,6 +117,7 @@ module ut_regs
       .apb_cdc_strb  (apb_cdc_strb),
       .cdc_apb_busy  (cdc_apb_busy),
       .cdc_apb_done  (cdc_apb_done),
+      .cdc_apb_fail  (cdc_apb_fail),
       .cdc_apb_rdata (cdc_apb_rdata),
       .cdc_apb_slverr(cdc_apb_slverr)
   );
@@ -129,6 +133,7 @@ module ut_regs
       .src_req_data(apb_cdc_req_data),
       .src_busy    (cdc_apb_busy),
       .src_done    (cdc_apb_done),
+      .src_fail    (cdc_apb_fail),
       .src_rsp_data(cdc_apb_rsp_data),
       .dst_clk     (clk),
       .dst_rst_n   (rst_n),

@@ -1,19 +1,15 @@
 [tasks]
 pdr
-kind
 cover
 
 [options]
 multiclock on
 pdr:   mode prove
-kind:  mode prove
-kind:  depth 12
 cover: mode cover
-cover: depth 40
+cover: depth 60
 
 [engines]
 pdr:   abc pdr
-kind:  smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -21,13 +17,14 @@ read_slang -f fv.f
 prep -top ut_cdc_handshake_fv
 
 [file fv.f]
-kind: -D UT_FV_INDUCTION
 --top ut_cdc_handshake_fv
 ut_sync_bit.sv
+ut_reset_sync.sv
 ut_cdc_handshake.sv
 ut_cdc_handshake_fv.sv
 
 [files]
 rtl/common/ut_sync_bit.sv
+rtl/common/ut_reset_sync.sv
 rtl/common/ut_cdc_handshake.sv
 dv/formal/ut_cdc_handshake/ut_cdc_handshake_fv.sv

@@ -7,8 +7,15 @@
 // dst_req per start, with the start's data, held until the acknowledge; dst_req high after
 // the second dst_clk edge following the start edge; exactly one src_done per acknowledge,
 // with its data, after the second src_clk edge following the acknowledge edge; src_busy
-// from the cycle after the start to the cycle after src_done; src_rsp_data stable until
-// the next acknowledge. Both domains are reset together in the middle of traffic.
+// high from the cycle after the start to src_done and low again within RTZ_MAX source
+// cycles (return to zero); no src_fail without a reset; src_rsp_data stable until the next
+// acknowledge. Resets in the middle of traffic: both domains together; the source alone
+// (the request in flight is delivered at most once, with its data, its acknowledge gives
+// no src_done, nothing else reaches the destination); the destination alone, short or
+// long (the open transfer ends with src_fail within FAIL_MAX source edges of the reset,
+// or src_done if its acknowledge had been given; a failed request never reaches the
+// destination; starts while the destination is down fail within FAIL_MAX source edges).
+// After each reset the following transfers must complete normally.
 module tb_ut_cdc_handshake_case #(
     parameter int REQ_W     = 32,
     parameter int RSP_W     = 32,
@@ -26,6 +33,14 @@ module tb_ut_cdc_handshake_case #(
   localparam int RSP_RW = ((RSP_W + 31) / 32) * 32;
   localparam int EDGES = 3;  // edge, counted from the sending edge, that samples the pulse
   localparam int MAX_ACK = 4;  // most destination cycles before an acknowledge
+  // Source edges from a destination reset to src_fail of an open transfer, while the
+  // reset lasts: two synchronizer edges, one late resolution, one edge, and for a start
+  // held while the destination is seen down its 8 hold cycles (HOLD_CYC of the cell).
+  localparam int FAIL_MAX = 4 + 8;
+  // Source cycles from src_done until src_busy falls: the destination sees the request
+  // low (three of its edges) and shows ready (one more), the source sees both levels
+  // (three of its edges), plus one cycle of phase.
+  localparam int RTZ_MAX = 4 + (4 * DST_HALF + SRC_HALF - 1) / SRC_HALF;
 
   // ---------------------------------------------------------------- clocks and DUT
   logic             src_clk = 1'b0;
@@ -36,6 +51,7 @@ module tb_ut_cdc_handshake_case #(
   logic [REQ_W-1:0] src_req_data;
   logic             src_busy;
   logic             src_done;
+  logic             src_fail;
   logic [RSP_W-1:0] src_rsp_data;
   logic             dst_req;
   logic [REQ_W-1:0] dst_req_data;
@@ -59,6 +75,7 @@ module tb_ut_cdc_handshake_case #(
       .src_req_data(src_req_data),
       .src_busy    (src_busy),
       .src_done    (src_done),
+      .src_fail    (src_fail),
       .src_rsp_data(src_rsp_data),
       .dst_clk     (dst_clk),
       .dst_rst_n   (dst_rst_n),
@@ -114,7 +131,6 @@ module tb_ut_cdc_handshake_case #(
 
   // ---------------------------------------------------------------- reference model
   // Source side state (written on src_clk edges)
-  logic                    exp_busy;  // expected src_busy in the cycle ending at this edge
   logic        [REQ_W-1:0] cur_req;  // data of the transfer in flight
   bit                      req_wait;  // started, dst_req not yet seen
   int                      dst_edges;  // dst_clk edges since the start edge
@@ -134,27 +150,67 @@ module tb_ut_cdc_handshake_case #(
   int unsigned             n_done;
   int unsigned             n_ack0;  // acknowledges in the dst_req cycle
   int unsigned             n_reset_busy;  // resets with a transfer in flight
+  bit                      open_t;  // a transfer is open (source side)
+  int                      rtz_edges;  // source edges since src_done, busy still high
+  int                      fail_edges;  // source edges open with the destination down
+  bit                      glitch_ok;  // the source was reset with its request in flight
+  bit                      orphan;  // the request being served belongs to a reset source
+  bit                      relax;  // a one-sided reset happened: no exact request timing
+  bit                      released;  // that reset has ended
+  bit                      t_after_rel;  // the open transfer started after it ended
+  bit                      dst_down;  // the destination is or was reset, no transfer since
+  int unsigned             n_fail;
+  int unsigned             n_glitch;  // requests delivered after their source was reset
+  int unsigned             n_fail_wait;  // failed transfers that had raised a request
 
   task automatic model_clear();
-    exp_busy  = 1'b0;
-    req_wait  = 1'b0;
-    req_late  = 1'b0;
-    dst_pend  = 1'b0;
-    ack_wait  = 1'b0;
-    done_late = 1'b0;
-    have_rsp  = 1'b0;
-    dst_edges = 0;
-    src_edges = 0;
+    req_wait   = 1'b0;
+    req_late   = 1'b0;
+    dst_pend   = 1'b0;
+    ack_wait   = 1'b0;
+    done_late  = 1'b0;
+    have_rsp   = 1'b0;
+    dst_edges  = 0;
+    src_edges  = 0;
+    open_t     = 1'b0;
+    rtz_edges  = 0;
+    fail_edges = 0;
+    glitch_ok  = 1'b0;
+    orphan     = 1'b0;
+    dst_down   = 1'b0;
   endtask
 
   always @(posedge src_clk) begin
-    if (model_on && src_rst_n && dst_rst_n) begin
-      if (src_busy !== exp_busy) fail($sformatf("src_busy %b, expected %b", src_busy, exp_busy));
+    if (model_on && src_rst_n) begin
+      if (open_t && src_busy !== 1'b1) fail("src_busy low while a transfer is open");
+      if (!open_t && src_busy === 1'b1 && !relax) begin
+        rtz_edges++;
+        if (rtz_edges == RTZ_MAX + 1) begin
+          fail($sformatf("src_busy still high %0d src_clk cycles after src_done", RTZ_MAX));
+        end
+      end else begin
+        rtz_edges = 0;
+      end
+      if (open_t && !dst_rst_n) fail_edges++;
+      else fail_edges = 0;
+      if (fail_edges == FAIL_MAX + 1) begin
+        fail($sformatf("no src_fail %0d src_clk edges with the destination down", FAIL_MAX));
+      end
       if (ack_wait) src_edges++;
-      if (src_done === 1'b1) begin
-        if (!ack_wait) fail("src_done without a dst_ack");
+      if (src_done === 1'b1 && src_fail === 1'b1) fail("src_done and src_fail together");
+      if (src_fail === 1'b1) begin
+        if (!open_t) fail("src_fail without an open transfer");
+        if (!relax) fail("src_fail without a reset");
+        if (req_wait) n_fail_wait++;
+        open_t   = 1'b0;
+        req_wait = 1'b0;  // a failed request must never reach the destination
+        ack_wait = 1'b0;
+        have_rsp = 1'b0;  // an acknowledge may have been given and not returned
+        n_fail++;
+      end else if (src_done === 1'b1) begin
+        if (!ack_wait || !open_t) fail("src_done without a dst_ack");
         else begin
-          if (src_edges != EDGES) begin
+          if (src_edges != EDGES && !relax) begin
             fail($sformatf(
                  "src_done sampled at the src_clk edge %0d after dst_ack, expected %0d",
                  src_edges,
@@ -168,8 +224,13 @@ module tb_ut_cdc_handshake_case #(
           last_rsp = ack_rsp;
           have_rsp = 1'b1;
           n_done++;
+          if (t_after_rel) begin
+            relax    = 1'b0;
+            dst_down = 1'b0;
+          end
         end
-      end else if (ack_wait && src_edges >= EDGES && !done_late) begin
+        open_t = 1'b0;
+      end else if (ack_wait && src_edges >= EDGES && !done_late && dst_rst_n && !dst_down) begin
         fail($sformatf("no src_done %0d src_clk edges after dst_ack", src_edges));
         done_late = 1'b1;
       end
@@ -178,25 +239,34 @@ module tb_ut_cdc_handshake_case #(
              ));
       end
       if (src_start && !src_busy) begin
-        cur_req   = src_req_data;
-        req_wait  = 1'b1;
-        req_late  = 1'b0;
-        dst_edges = 0;
+        cur_req     = src_req_data;
+        req_wait    = 1'b1;
+        req_late    = 1'b0;
+        dst_edges   = 0;
+        open_t      = 1'b1;
+        glitch_ok   = 1'b0;
+        t_after_rel = released;
         n_start++;
-        exp_busy = 1'b1;
-      end else if (src_done === 1'b1) begin
-        exp_busy = 1'b0;
       end
     end
   end
 
   always @(posedge dst_clk) begin
-    if (model_on && src_rst_n && dst_rst_n) begin
+    if (model_on && dst_rst_n) begin
       if (req_wait) dst_edges++;
       if (dst_req === 1'b1) begin
-        if (!req_wait) fail("dst_req without a src_start");
-        else begin
-          if (dst_edges != EDGES) begin
+        if (dst_pend) fail("dst_req while a request is pending");
+        if (glitch_ok) begin
+          // the request of a source reset after raising it, delivered once
+          glitch_ok = 1'b0;
+          orphan    = 1'b1;
+          dst_pend  = 1'b1;
+          n_glitch++;
+          n_req++;
+        end else if (!req_wait) begin
+          fail("dst_req without a src_start");
+        end else begin
+          if (dst_edges != EDGES && !relax) begin
             fail($sformatf(
                  "dst_req sampled at the dst_clk edge %0d after src_start, expected %0d",
                  dst_edges,
@@ -207,7 +277,7 @@ module tb_ut_cdc_handshake_case #(
           dst_pend = 1'b1;
           n_req++;
         end
-      end else if (req_wait && dst_edges >= EDGES && !req_late) begin
+      end else if (req_wait && dst_edges >= EDGES && !req_late && !relax) begin
         fail($sformatf("no dst_req %0d dst_clk edges after src_start", dst_edges));
         req_late = 1'b1;
       end
@@ -216,11 +286,15 @@ module tb_ut_cdc_handshake_case #(
       end
       if (dst_ack === 1'b1 && dst_pend) begin
         if (dst_req === 1'b1) n_ack0++;
-        dst_pend  = 1'b0;
-        ack_wait  = 1'b1;
-        ack_rsp   = dst_rsp_data;
-        src_edges = 0;
-        done_late = 1'b0;
+        dst_pend = 1'b0;
+        if (orphan) begin
+          orphan = 1'b0;  // its source was reset: no src_done
+        end else begin
+          ack_wait  = 1'b1;
+          ack_rsp   = dst_rsp_data;
+          src_edges = 0;
+          done_late = 1'b0;
+        end
         n_ack++;
       end
     end
@@ -298,6 +372,59 @@ module tb_ut_cdc_handshake_case #(
     repeat (4) @(negedge dst_clk);
   endtask
 
+  // Source reset alone at a time on no clock edge, with a transfer in flight.
+  task automatic reset_src(input int src_cycles);
+    int guard;
+    guard = 0;
+    do begin
+      @(negedge src_clk);
+      guard++;
+    end while (!open_t && guard < 40);
+    #(37ps);
+    if (open_t) n_reset_busy++;
+    src_on      = 1'b0;
+    src_rst_n   = 1'b0;
+    relax       = 1'b1;
+    released    = 1'b0;
+    t_after_rel = 1'b0;
+    glitch_ok   = req_wait;  // a request not yet delivered may still be, once
+    if (dst_pend) orphan = 1'b1;  // a request being served gives no src_done
+    req_wait = 1'b0;
+    ack_wait = 1'b0;
+    open_t   = 1'b0;
+    have_rsp = 1'b0;
+    repeat (src_cycles) @(negedge src_clk);
+    src_rst_n = 1'b1;
+    released  = 1'b1;
+    repeat (2) @(negedge src_clk);
+  endtask
+
+  // Destination reset alone, short or long, with a transfer waiting; the source keeps
+  // starting transfers, which fail while the destination is down.
+  task automatic reset_dst(input int dst_cycles);
+    int guard;
+    guard = 0;
+    do begin
+      @(negedge src_clk);
+      guard++;
+    end while (!open_t && guard < 40);
+    #(53ps);
+    if (open_t) n_reset_busy++;
+    dst_rst_n   = 1'b0;
+    relax       = 1'b1;
+    released    = 1'b0;
+    t_after_rel = 1'b0;
+    dst_down    = 1'b1;
+    dst_pend    = 1'b0;
+    orphan      = 1'b0;
+    glitch_ok   = 1'b0;
+    have_rsp    = 1'b0;
+    dst_seen    = 1'b0;  // the pending request is gone with the reset
+    repeat (dst_cycles) @(negedge dst_clk);
+    dst_rst_n = 1'b1;
+    released  = 1'b1;
+  endtask
+
   task automatic run(input int transfers, input int unsigned p);
     int unsigned target;
     int          guard;
@@ -332,9 +459,15 @@ module tb_ut_cdc_handshake_case #(
     n_done       = 0;
     n_ack0       = 0;
     n_reset_busy = 0;
-    src_rst_n    = 1'b1;
-    dst_rst_n    = 1'b1;
-    model_on     = 1'b1;
+    n_fail       = 0;
+    n_glitch     = 0;
+    n_fail_wait  = 0;
+    relax        = 1'b0;
+    released     = 1'b1;
+    model_clear();
+    src_rst_n = 1'b1;
+    dst_rst_n = 1'b1;
+    model_on  = 1'b1;
     #(1ps);
     reset_both(3, 1'b1);
     run(60, 100);
@@ -347,6 +480,32 @@ module tb_ut_cdc_handshake_case #(
       reset_both(2 + int'(rnd() % 3), 1'b0);
       run(30, 60);
     end
+    repeat (3) begin
+      // source reset alone while a transfer is in flight
+      src_on  = 1'b1;
+      p_start = 100;
+      repeat (5 + int'(rnd() % 20)) @(negedge src_clk);
+      reset_src(1 + int'(rnd() % 3));
+      run(30, 60);
+    end
+    repeat (2) begin
+      // destination reset alone, a few destination cycles, with a transfer waiting
+      src_on  = 1'b1;
+      p_start = 100;
+      repeat (5 + int'(rnd() % 20)) @(negedge src_clk);
+      reset_dst(1 + int'(rnd() % 3));
+      run(30, 60);
+      // ... and long, while the source keeps starting transfers
+      repeat (5 + int'(rnd() % 20)) @(negedge src_clk);
+      fork
+        reset_dst(40 + int'(rnd() % 40));
+        begin
+          p_start = 100;
+          src_on  = 1'b1;
+        end
+      join
+      run(30, 60);
+    end
     run(60, 100);
     src_on = 1'b0;
     repeat (8) @(negedge src_clk);
@@ -355,13 +514,18 @@ module tb_ut_cdc_handshake_case #(
       fail("a transfer did not complete at the end");
     end
     if (n_ack0 == 0) fail("no acknowledge in the dst_req cycle");
-    if (n_reset_busy < 3)
-      fail($sformatf("%0d of 3 resets with a transfer in flight", n_reset_busy));
+    if (n_reset_busy < 10)
+      fail($sformatf("%0d of 10 resets with a transfer in flight", n_reset_busy));
+    if (n_fail == 0 || n_fail_wait == 0) begin
+      fail($sformatf("%0d failed transfers, %0d of them with a request", n_fail, n_fail_wait));
+    end
     $display("INFO ut_cdc_handshake %s: %0d starts, %0d dst_req, %0d dst_ack, %0d src_done", name,
              n_start, n_req, n_ack, n_done);
     $display("INFO ut_cdc_handshake %s: %0d acknowledges in the dst_req cycle", name, n_ack0);
-    $display("INFO ut_cdc_handshake %s: %0d of 3 resets with a transfer in flight", name,
+    $display("INFO ut_cdc_handshake %s: %0d of 10 resets with a transfer in flight", name,
              n_reset_busy);
+    $display("INFO ut_cdc_handshake %s: %0d src_fail (%0d with request), %0d of a reset source",
+             name, n_fail, n_fail_wait, n_glitch);
     done = 1'b1;
   end
 
