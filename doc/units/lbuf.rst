@@ -32,7 +32,8 @@ Interfaces
 
 See :doc:`../interfaces` (scheduler inputs; read engine and landing buffer; landing buffer to
 egress packer): allocation (``rd_lbuf_alloc_valid``, ``rd_lbuf_alloc``,
-``lbuf_rd_alloc_slot``), landing (``rd_lbuf_land_valid``, ``rd_lbuf_land``), scheduler status
+``lbuf_rd_alloc_slot``), landing (``rd_lbuf_land_valid``, ``rd_lbuf_land``), cancelled
+slots (``rd_lbuf_cancel_valid``, ``rd_lbuf_cancel_chan``), scheduler status
 (``lbuf_sched_slots``, ``lbuf_sched_held``, ``lbuf_sched_head``), the consumer interface
 (``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt`` and their pops, ``pack_lbuf_chan`` and
 ``lbuf_pack_head``, reads, pops) and ``lbuf_ctl_busy``. Of ``ctl_all_cmd`` only ``drain`` is
@@ -142,6 +143,14 @@ count, beat counter, its bank and beat count (non-null slots only); bank phase.
   beat counter (``land_bank`` and ``land_word`` are a per-channel look-up of flops); after the
   slot's last beat the landing list advances to the next slot (or to a slot allocated in the
   same cycle). No search: every step follows a pointer.
+- Cancel (cycle of ``rd_lbuf_cancel_valid``): the landing slot of ``rd_lbuf_cancel_chan``
+  gets no beats (its command was cancelled by a drain in the read engine). The landing list
+  advances as after a last beat (successor ``lnext`` of that slot), and the slot's ready
+  bit is set, visible the next cycle: ready and empty, its code ERR_OK. The read engine
+  reports only while the channel drains, has no burst outstanding and no beat in its
+  landing register, so no landing beat of the channel meets a cancel, the named slot has no
+  beat written, and the reported slots are the channel's youngest landing slots in their
+  order.
 - Ready: the written-beat count counts the writes performed in the array (up to one per bank
   per cycle); the slot is ready in the cycle after its last beat is in the array, not when it
   is queued. A slot with a queued write is therefore never ready, never read and never freed.
@@ -221,8 +230,9 @@ Drain, halt, abort
 
 While ``ctl_all_cmd[c].drain`` is high, pops of ``c`` are ignored and the buffer frees
 ``c``'s consume-list slots itself, head first, each once it is ready: a ready slot at once, a
-slot still landing in the cycle after its last beat is written. R beats of ``c`` are still
-written (they never wait). Among draining channels with a ready head a round-robin arbiter
+slot still landing in the cycle after its last beat is written, a slot of a cancelled
+command (never issued on AR, see :doc:`rd`) once its cancel has made it ready. R beats of
+``c`` are still written (they never wait). Among draining channels with a ready head a round-robin arbiter
 (``ut_rr_arb``) picks one free per cycle, in the same cycle as a consumer pop of another
 channel (the free list takes both). Halt and ``ring_reset`` change nothing here; abort acts
 through its drain.
@@ -230,8 +240,9 @@ through its drain.
 Busy vector
 -----------
 
-``lbuf_ctl_busy[c]``: ``c``'s consume list is not empty, or ``c`` has entries in a packet
-order, or a consumer read of ``c`` is in the two-cycle read pipeline. Queued writes of ``c``
+``lbuf_ctl_busy[c]``: ``c``'s consume list is not empty (slots of cancelled commands
+included, until freed), or ``c`` has entries in a packet order, or a consumer read of ``c``
+is in the two-cycle read pipeline. Queued writes of ``c``
 belong to a slot that is not ready, which is in ``c``'s consume list, so they are covered.
 All terms are flops.
 
@@ -246,7 +257,8 @@ Assertions
   landing beat finds a landing slot; a burst has at most ``BURST_BEATS`` beats; slots in the
   consume lists plus free slots equal ``LBUF_SLOTS``; the drain grant is one-hot or zero and
   never frees the slot a pop frees; ``free_lat <= LAT_SLOTS`` and
-  ``free_bulk + free_lat <= LBUF_SLOTS``.
+  ``free_bulk + free_lat <= LBUF_SLOTS``; a cancel names a draining channel with a landing
+  slot that has no beat landed or written, and meets no landing beat of that channel.
 - ``ut_lbuf_banks_chk``: at most one write arrives per cycle; every queued write finds a free
   pool entry and room in its bank queue; pending writes at most ``WQ_BOUND``; at most one
   access per bank and cycle; read data exactly ``LBUF_RD_LAT`` cycles after each read.
@@ -266,7 +278,11 @@ project's suite), both configurations, assertions on, random initial state, many
   and beat-interleaved return across IDs, random error responses) and an in-order consumer
   that follows the packet orders like the egress packer, with random read gaps; bursts of
   random address and length (many of one beat), FIXED and null bursts, a latency-class
-  channel; random drains. Checked against models written in the test: every beat read, the
+  channel; random drains. (This bench is now ``dv/unit/lbuf`` in ``make test``; it also
+  drains channels while ARREADY is held low with their commands queued behind the AR
+  register, expects those commands cancelled from the specification, fails any AR of one of
+  them, and counts the read engine's cancels per drain.) Checked against models written in
+  the test: every beat read, the
   metadata and first failing code of every slot, the packet-order heads, the head vector,
   ``free_lat``, ``free_bulk`` and ``lbuf_sched_held``, all slots free and all queues empty
   at the end, RREADY never low with RVALID high. Writes did queue behind reads (hundreds of

@@ -8,8 +8,11 @@ Function
 from the sequencer, allocates the burst's landing slot in the same cycle, issues the AR from
 flops with ARID = channel, keeps RREADY high whenever out of reset and passes every R beat,
 registered, to the landing buffer. It counts the bursts of each channel that are queued or
-outstanding and reports the read room to the scheduler. It holds no data beyond one R beat:
-the landing buffer owns the slots, their order and the first failing response of each burst.
+outstanding and reports the read room to the scheduler. A command of a draining channel
+that has not reached the AR register is cancelled: it issues no AR, and its landing slot
+is reported to the landing buffer, which frees it in the channel's list order. It holds no
+data beyond one R beat: the landing buffer owns the slots, their order and the first
+failing response of each burst.
 
 Interfaces
 ----------
@@ -23,7 +26,9 @@ See :doc:`../interfaces` (sequencer, scheduler inputs; read engine and landing b
 - ``rd_mar_valid``, ``rd_mar``, ``mar_ready`` (AR) and ``mr_valid``, ``rd_mr_ready``, ``mr``
   (R) of the data port;
 - ``rd_lbuf_land_valid``, ``rd_lbuf_land``: the R beat one cycle after its handshake;
-- ``rd_ctl_busy`` (from flops) and ``ctl_all_cmd`` (not used: see drain below).
+- ``rd_lbuf_cancel_valid``, ``rd_lbuf_cancel_chan`` (from flops): the next landing slot of
+  the channel will get no beats, its command was cancelled (see drain below);
+- ``rd_ctl_busy`` (from flops) and ``ctl_all_cmd`` (of which ``drain`` is used).
 
 Command decode
 --------------
@@ -74,6 +79,8 @@ R landing register               519 bits + valid                  68 bits + val
 RREADY flop                      1                                 1
 queued, outstanding totals       3 + 6 bits                        3 + 3 bits
 per channel queued, outstanding  16 x (3 + 6) bits                 2 x (3 + 3) bits
+per channel open slots           16 x 6 bits                       2 x 5 bits
+cancel register, arbiter         1 + 4 bits, 4-bit pointer         1 + 1 bits, 1-bit pointer
 room register                    6 bits                            5 bits
 ===============================  ================================  =======================
 
@@ -89,11 +96,14 @@ flight. The registered room is::
 
    rd_sched_room = min(4 - queued, RD_BURSTS - queued - outstanding)
 
-computed from the counts after the cycle's command, AR handshake and RLAST, so it includes
-every allocation up to the previous cycle. Counting queued commands against ``RD_BURSTS``
-keeps bursts outstanding at or below ``RD_BURSTS`` once the queued ones are issued. The
-scheduler subtracts its grants in flight; the checker asserts that the FIFO is never written
-when full. A null burst uses no AR entry and no room.
+computed from the counts after the cycle's command, AR handshake, dropped FIFO head and
+RLAST, so it includes every allocation up to the previous cycle. Counting queued commands
+against ``RD_BURSTS`` keeps bursts outstanding at or below ``RD_BURSTS`` once the queued
+ones are issued. The scheduler subtracts its grants in flight; the checker asserts that the
+FIFO is never written when full. A null burst uses no AR entry and no room; nor does a
+command cancelled on arrival. A cancelled command still in the FIFO keeps its entry (and
+its room) until it reaches the head and is dropped, so the queued count always equals the
+AR register and FIFO occupancy.
 
 RREADY is a flop that is set in the first cycle after reset and stays high: every burst has
 its landing slot before its AR is issued, so no R beat ever waits.
@@ -114,16 +124,51 @@ response of each burst (see :doc:`lbuf`).
 Drain, halt, abort
 ------------------
 
-None changes the read engine: a command already taken is issued, and every burst completes
-on the bus. The landing buffer discards the data of a draining channel and frees its slots.
-``ctl_all_cmd`` is therefore not used.
+Halt changes nothing here. Drain (and abort, which acts through its drain) stops the
+channel's commands that are not yet on the bus; bursts taken by AR complete on the bus and
+the landing buffer discards their data.
+
+- *Which commands.* While ``ctl_all_cmd[c].drain`` is high, every command of ``c`` that is
+  not in the AR register is cancelled: an arriving command does not enter the AR queue, and
+  a FIFO head of ``c`` is popped without loading the AR register (also while the register
+  waits for ARREADY). The FIFO is not searched: while ``c`` drains, a per-channel count of
+  cancelled entries takes every entry of ``c`` in the FIFO (the channel's queued count less
+  a command of ``c`` in the AR register); as the FIFO keeps the order, these are the oldest
+  entries of ``c`` in it, so a FIFO head whose channel drains or still has cancelled entries
+  is popped without an AR, and the count falls by one; the head's channel alone is looked
+  up. A command already in the AR register (ARVALID high) stays until ARREADY, as
+  AXI4 requires of a valid once asserted; it is issued and its data discarded. So the
+  cancelled commands of ``c`` are all those after the last AR that ``c`` issues: the
+  youngest of the channel, at the tail of its landing list.
+- *Slot reports.* Per channel, a count of open slots (non-null commands whose slot has
+  neither received its last beat nor been reported) is kept. While ``c`` drains, has no
+  burst outstanding, none in the AR register and no beat in the landing register, every open
+  slot of ``c`` belongs to a cancelled command and the next landing slot of ``c`` in the
+  landing buffer is the oldest of them; a round-robin arbiter (``ut_rr_arb``) then picks one
+  such channel per cycle, and ``rd_lbuf_cancel_valid`` / ``rd_lbuf_cancel_chan`` (registered)
+  report one slot in the next cycle. The landing buffer treats it as a burst whose last beat
+  has arrived (see :doc:`lbuf`). A cancelled command behind the head of another channel in
+  the FIFO is reported before it leaves the FIFO: the slot frees whatever ARREADY does.
+- *Timing.* A FIFO head of a draining channel leaves in the cycle it is seen. A report is
+  visible two cycles after the last R beat of ``c`` is handed over to the landing buffer,
+  or the cycle after the drain rises when nothing of ``c`` is outstanding or presented, then
+  one per cycle (other draining channels interleave round robin).
+- *End.* A cancelled entry that waits behind another channel's command keeps its FIFO
+  place (and its share of the room) until it reaches the head, but it is no longer work of
+  the channel: the read engine's busy bit does not count it, and a channel that starts again
+  meanwhile queues its new commands behind it, which are not cancelled. (The drain of the
+  whole block can still wait for another channel: the landing buffer's egress packet order
+  pops the drained channel's packet entry only when it reaches the head of that order, see
+  :doc:`lbuf`.)
 
 Busy vector
 -----------
 
-``rd_ctl_busy[c]`` is high while a command of ``c`` is in the AR register or the FIFO (per
-channel queued count), a burst of ``c`` is outstanding (per channel outstanding count), or the
-landing register holds a beat of ``c``. All three are flops.
+``rd_ctl_busy[c]`` is high while a command of ``c`` that is not cancelled is in the AR
+register or the FIFO (the per-channel queued count above the cancelled count), a burst of ``c`` is outstanding (per
+channel outstanding count), a slot of ``c`` is open (not landed, not reported), the landing
+register holds a beat of ``c``, or the cancel register holds a report of ``c``. All terms are
+flops.
 
 Assertions
 ----------
@@ -135,7 +180,10 @@ high; every R beat on a channel with a burst outstanding; RLAST exactly on the e
 of the channel's oldest burst (a per-channel FIFO of expected beat counts kept in the checker
 from the AR handshakes); at most ``RD_BURSTS`` bursts outstanding (counted in the checker);
 the AR FIFO never written when full; the queued count equal to the AR register and FIFO
-occupancy; the room never above ``RD_BURSTS``; command channel and byte count in range.
+occupancy; the room never above ``RD_BURSTS``; command channel and byte count in range;
+the AR register never loaded with a command of a draining channel; a report only for a
+draining channel with no burst outstanding and none presented on AR; per channel, AR
+handshakes plus reports never more than the non-null commands (counts kept in the checker).
 
 What was run
 ------------
@@ -143,18 +191,15 @@ What was run
 Lint (Verilator ``-Wall`` and slang) of the whole design with the checkers, both
 configurations: no warning in this unit. Yosys elaboration (``read_slang``, ``proc``,
 ``check -assert``, latch count) of the whole design in both configurations, chiplet-io with
-the RAM macros read as blackboxes: no problem. Private simulations (not part of the
-project's suite), both configurations, assertions on, random initial state, many seeds:
-the read engine together with the landing buffer, an AXI read slave model (random ARREADY,
-random latency, bursts of different IDs returned out of order and interleaved beat by beat,
-random OKAY, EXOKAY, SLVERR and DECERR responses) and an in-order consumer. Every AR was
-compared with an independently computed expectation (ID, address, ARLEN, size, burst type,
-attributes); ARVALID was checked to be visible the cycle after each command that found the
-AR queue empty; RREADY was never low while RVALID was high; the room returned to its reset
-value at the end of every run.
+the RAM macros read as blackboxes: no problem. The unit bench of the read engine with the landing buffer (``dv/unit/lbuf``, see
+:doc:`lbuf`) runs in ``make test``: random traffic, drains, and drains while ARREADY is held
+low with commands of the drained channel queued behind the AR register; its monitor fails
+any AR of a cancelled command and compares each channel's reports with the commands it
+cancelled. Earlier private simulations (not part of the suite) compared every AR with an
+independently computed expectation and checked ARVALID the cycle after a command that found
+the AR queue empty.
 
 Not in this release
 -------------------
 
-- No use of ``ctl_all_cmd``: the read engine cannot cancel a queued command of a draining
-  channel (the command is issued and its data discarded by the landing buffer).
+Nothing of this unit's function is missing.

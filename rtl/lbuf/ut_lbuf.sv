@@ -9,7 +9,9 @@
 // last beat is in the array. Consumer: lbuf_pack_head is a combinational look-up of
 // pack_lbuf_chan's head slot; a pop frees it (the head after a pop in X is shown in
 // X+1). Drain: pops of a draining channel are ignored and its ready head slots are freed
-// here. Scheduler status and the head vector are registered; lbuf_ctl_busy is from flops.
+// here; a slot the read engine cancels (rd_lbuf_cancel_valid: the channel's next landing
+// slot gets no beats) is ready and empty the next cycle and freed like the others.
+// Scheduler status and the head vector are registered; lbuf_ctl_busy is from flops.
 // Submodules: ut_lbuf_slots (slot table), ut_lbuf_banks (bank array and write queues),
 // ut_lbuf_pkt (packet order).
 module ut_lbuf
@@ -26,6 +28,8 @@ module ut_lbuf
     output logic [SLOT_W-1:0] lbuf_rd_alloc_slot,
     input logic rd_lbuf_land_valid,
     input land_t rd_lbuf_land,
+    input logic rd_lbuf_cancel_valid,  // the channel's next landing slot gets no beats
+    input logic [CH_W-1:0] rd_lbuf_cancel_chan,
     // scheduler
     output slot_status_t lbuf_sched_slots,
     output logic [NUM_CH-1:0] lbuf_sched_head,
@@ -78,6 +82,8 @@ module ut_lbuf
       .land_resp   (rd_lbuf_land.resp),
       .land_bank   (land_bank),
       .land_word   (land_word),
+      .cancel_valid(rd_lbuf_cancel_valid),
+      .cancel_chan (rd_lbuf_cancel_chan),
       .wr_done     (wr_done),
       .wr_done_word(wr_done_word),
       .head_chan   (pack_lbuf_chan),

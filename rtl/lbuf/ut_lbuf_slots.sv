@@ -9,7 +9,10 @@
 // slot the cycle after allocation). Head look-up and read address: combinational from
 // flops. Pops of a draining channel are ignored; a draining channel's ready head slots
 // are freed here, one per cycle (round robin among draining channels), in the same cycle
-// as a consumer pop of another channel. Scheduler status is registered.
+// as a consumer pop of another channel. Cancel (cancel_valid): the named channel's next
+// landing slot will get no beats (its command was cancelled by a drain); it leaves the
+// landing list as if its last beat had landed and is ready, empty, the next cycle.
+// Scheduler status is registered.
 module ut_lbuf_slots
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -28,6 +31,9 @@ module ut_lbuf_slots
     input  logic         [           1:0]               land_resp,
     output logic         [    BANK_W-1:0]               land_bank,
     output logic         [    WORD_W-1:0]               land_word,
+    // cancelled landing slot (the channel's next landing slot)
+    input  logic                                        cancel_valid,
+    input  logic         [      CH_W-1:0]               cancel_chan,
     // writes performed in the bank array in this cycle
     input  logic         [LBUF_BANKS-1:0]               wr_done,
     input  logic         [LBUF_BANKS-1:0][  WORD_W-1:0] wr_done_word,
@@ -136,6 +142,16 @@ module ut_lbuf_slots
     land_word = slot_word(l_slot, l_beat);
   end
 
+  // ---------------------------------------------------------------- cancelled slot
+  // The read engine cancels only while the channel has no burst outstanding and no beat
+  // in its landing register, so no landing beat of the channel meets a cancel and the
+  // named slot has no beat written yet.
+  logic [SLOT_W-1:0] x_slot;
+  logic [SLOT_W-1:0] x_next;
+
+  assign x_slot = lhead_q[cancel_chan];
+  assign x_next = lnext_q[x_slot];
+
   // ---------------------------------------------------------------- consumer pop
   logic [SLOT_W-1:0] pop_next;
 
@@ -179,8 +195,8 @@ module ut_lbuf_slots
   // ---------------------------------------------------------------- per-channel lists
   // Consume list: one append (allocation) and one removal (pop or drain free) per cycle
   // and channel; a pop and a drain free never name the same channel. Landing list: one
-  // append and one advance (last beat landed). When a list of one slot loses it in the
-  // cycle a slot is appended, the appended slot becomes the head.
+  // append and one advance (last beat landed, or the slot cancelled). When a list of one
+  // slot loses it in the cycle a slot is appended, the appended slot becomes the head.
   logic              cn_we;  // write the consume-list successor of the tail
   logic [SLOT_W-1:0] cn_addr;
   logic              ln_we;  // write the landing-list successor of the tail
@@ -196,7 +212,9 @@ module ut_lbuf_slots
     logic [  SLOT_W-1:0] rm_next;
     logic                ladd;
     logic                lput;
+    logic                lcan;
     logic                ladv;
+    logic [  SLOT_W-1:0] ladv_next;  // successor of the slot leaving the landing list
     logic [CREDIT_W-1:0] ccnt_d;
     logic [  SLOT_W-1:0] chead_d;
     logic [CREDIT_W-1:0] lcnt_d;
@@ -213,7 +231,9 @@ module ut_lbuf_slots
       rm_next   = rm_pop ? pop_next : drain_next;
       ladd      = add && (a_nb != '0);
       lput      = land_valid && (land_chan == CH_W'(c));
-      ladv      = lput && l_last;
+      lcan      = cancel_valid && (cancel_chan == CH_W'(c));
+      ladv      = (lput && l_last) || lcan;
+      ladv_next = lcan ? x_next : l_next;
       c_keep[c] = !(rm && (ccnt_q[c] == ONE_SLOT)) && (ccnt_q[c] != '0);
       l_keep[c] = !(ladv && (lcnt_q[c] == ONE_SLOT)) && (lcnt_q[c] != '0);
     end
@@ -243,9 +263,9 @@ module ut_lbuf_slots
           lbank_d = a_rot;
           lnb_d   = a_nb;
         end else begin
-          lhead_d = l_next;
-          lbank_d = rot_q[l_next];
-          lnb_d   = nb_q[l_next];
+          lhead_d = ladv_next;
+          lbank_d = rot_q[ladv_next];
+          lnb_d   = nb_q[ladv_next];
         end
       end else if (lput) begin
         lbeat_d = lbeat_q[c] + 1'b1;
@@ -298,13 +318,15 @@ module ut_lbuf_slots
   for (genvar s = 0; s < LBUF_SLOTS; s++) begin : g_slot
     logic                alloc_s;
     logic                land_s;
+    logic                cancel_s;
     logic [NBEATS_W-1:0] inc;
     logic [NBEATS_W-1:0] wcnt_d;
     logic                rdy_d;
     err_e                err_d;
 
-    assign alloc_s = alloc_valid && (alloc_slot == SLOT_W'(s));
-    assign land_s  = land_valid && (l_slot == SLOT_W'(s));
+    assign alloc_s  = alloc_valid && (alloc_slot == SLOT_W'(s));
+    assign land_s   = land_valid && (l_slot == SLOT_W'(s));
+    assign cancel_s = cancel_valid && (x_slot == SLOT_W'(s));
 
     // Writes of this slot performed in this cycle, one per bank at most.
     always_comb begin
@@ -319,7 +341,7 @@ module ut_lbuf_slots
       rdy_d  = rdy_q[s];
       if (alloc_s) begin
         rdy_d = (a_nb == '0);
-      end else if ((inc != '0) && (wcnt_d == nb_q[s])) begin
+      end else if (((inc != '0) && (wcnt_d == nb_q[s])) || cancel_s) begin
         rdy_d = 1'b1;
       end
     end

@@ -3,7 +3,9 @@
 // a beat of the burst; a pop (of a channel not draining) names a present, ready head;
 // a landing beat finds a landing slot; a burst has at most BURST_BEATS beats; slots are
 // conserved (consume lists plus free list = LBUF_SLOTS); the drain grant is one-hot or
-// zero and never frees the slot a pop frees; the scheduler status is consistent.
+// zero and never frees the slot a pop frees; the scheduler status is consistent; a cancel
+// names a draining channel whose next landing slot has no beat landed or written, and
+// meets no landing beat of that channel.
 module ut_lbuf_slots_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -16,6 +18,11 @@ module ut_lbuf_slots_chk
     input logic         [  NBEATS_W-1:0]               a_nb,
     input logic                                        land_valid,
     input logic         [      CH_W-1:0]               land_chan,
+    input logic                                        cancel_valid,
+    input logic         [      CH_W-1:0]               cancel_chan,
+    input logic         [    SLOT_W-1:0]               x_slot,
+    input logic         [LBUF_SLOTS-1:0][NBEATS_W-1:0] wcnt_q,
+    input logic         [    NUM_CH-1:0][  BEAT_W-1:0] lbeat_q,
     input logic                                        rd_valid,
     input lbuf_rd_t                                    rd,
     input logic                                        pop_valid,
@@ -62,6 +69,13 @@ module ut_lbuf_slots_chk
   assert property (@(posedge clk) disable iff (!rst_n) land_valid |-> (lcnt_q[land_chan] != '0))
   else $error("ut_lbuf: R beat of a channel with no landing slot");
 
+  a_cancel_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cancel_valid |-> (chan_drain[cancel_chan] && (lcnt_q[cancel_chan] != '0) &&
+                      (lbeat_q[cancel_chan] == '0) && (wcnt_q[x_slot] == '0) &&
+                      !(land_valid && (land_chan == cancel_chan))))
+  else $error("ut_lbuf: cancel of a slot that is landing, absent, or of a channel not draining");
+
   a_alloc_beats :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> (int'(a_nb) <= BURST_BEATS))
   else $error("ut_lbuf: allocated burst longer than a slot");
@@ -90,28 +104,33 @@ module ut_lbuf_slots_chk
 endmodule
 
 bind ut_lbuf_slots ut_lbuf_slots_chk u_lbuf_slots_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .chan_drain (chan_drain),
-    .alloc_valid(alloc_valid),
-    .a_nb       (a_nb),
-    .land_valid (land_valid),
-    .land_chan  (land_chan),
-    .rd_valid   (rd_valid),
-    .rd         (rd),
-    .pop_valid  (pop_valid),
-    .pop_chan   (pop_chan),
-    .pop_do     (pop_do),
-    .pop_slot   (pop_slot),
-    .drain_do   (drain_do),
-    .drain_slot (drain_slot),
-    .drain_grant(drain_grant),
-    .info_q     (info_q),
-    .nb_q       (nb_q),
-    .rdy_q      (rdy_q),
-    .chead_q    (chead_q),
-    .ccnt_q     (ccnt_q),
-    .lcnt_q     (lcnt_q),
-    .free_cnt   (free_cnt),
-    .sched_slots(sched_slots)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .chan_drain  (chan_drain),
+    .alloc_valid (alloc_valid),
+    .a_nb        (a_nb),
+    .land_valid  (land_valid),
+    .land_chan   (land_chan),
+    .cancel_valid(cancel_valid),
+    .cancel_chan (cancel_chan),
+    .x_slot      (x_slot),
+    .wcnt_q      (wcnt_q),
+    .lbeat_q     (lbeat_q),
+    .rd_valid    (rd_valid),
+    .rd          (rd),
+    .pop_valid   (pop_valid),
+    .pop_chan    (pop_chan),
+    .pop_do      (pop_do),
+    .pop_slot    (pop_slot),
+    .drain_do    (drain_do),
+    .drain_slot  (drain_slot),
+    .drain_grant (drain_grant),
+    .info_q      (info_q),
+    .nb_q        (nb_q),
+    .rdy_q       (rdy_q),
+    .chead_q     (chead_q),
+    .ccnt_q      (ccnt_q),
+    .lcnt_q      (lcnt_q),
+    .free_cnt    (free_cnt),
+    .sched_slots (sched_slots)
 );

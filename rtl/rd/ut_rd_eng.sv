@@ -6,7 +6,11 @@
 // output register (ARVALID the next cycle) or, while that is held, a FIFO behind it.
 // AR comes from flops with ARID = channel; ARVALID and the payload hold until ARREADY.
 // RREADY is a flop set after reset; every R beat is registered and passed to the landing
-// buffer one cycle after its handshake. Drain cancels nothing: issued bursts complete.
+// buffer one cycle after its handshake. Drain: a command of a draining channel that is not
+// yet in the AR register is cancelled (no AR); its slot is reported to the landing buffer
+// (rd_lbuf_cancel_valid, rd_lbuf_cancel_chan, from flops, one per cycle) once the channel
+// has no burst outstanding or presented, so each cancel names the channel's next landing
+// slot. An AR already presented (ARVALID high) stays until ARREADY, as AXI requires.
 module ut_rd_eng
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -31,6 +35,8 @@ module ut_rd_eng
     input  logic       [  SLOT_W-1:0] lbuf_rd_alloc_slot,
     output logic                      rd_lbuf_land_valid,
     output land_t                     rd_lbuf_land,
+    output logic                      rd_lbuf_cancel_valid,  // a landing slot gets no beats
+    output logic       [    CH_W-1:0] rd_lbuf_cancel_chan,
     // status
     output logic       [  NUM_CH-1:0] rd_ctl_busy
 );
@@ -60,21 +66,34 @@ module ut_rd_eng
   if (AR_QUEUE >= (1 << CREDIT_W)) begin : g_chk_queue
     $fatal(1, "ut_rd_eng: the AR queue does not fit the room count");
   end
+  if (LBUF_SLOTS >= (1 << CREDIT_W)) begin : g_chk_slots
+    $fatal(1, "ut_rd_eng: the landing slots do not fit the per-channel slot count");
+  end
 
-  // Drain and halt do not change the read engine: bursts already taken are issued and
-  // complete on the bus; the landing buffer discards the data of a draining channel.
-  // verilator lint_off UNUSEDSIGNAL
-  chan_cmd_t [NUM_CH-1:0] unused_cmd;
+  // ---------------------------------------------------------------- channel commands
+  // Only drain changes the read engine (abort acts through its drain): a command of a
+  // draining channel not yet in the AR register is cancelled. Bursts already taken by AR,
+  // or presented on AR, complete on the bus. Accept, halt and ring_reset are not used.
+  logic [NUM_CH-1:0] chan_drain;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      chan_drain[c] = ctl_all_cmd[c].drain;
+    end
+  end
+
   // Landing follows each channel's list order (ARID = channel): the slot index is not
   // needed here.
-  logic      [SLOT_W-1:0] unused_slot;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [SLOT_W-1:0] unused_slot;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_cmd  = ctl_all_cmd;
   assign unused_slot = lbuf_rd_alloc_slot;
 
   // ---------------------------------------------------------------- command decode
   logic                 cmd_null;  // bytes = 0: slot only, no AR
   logic                 cmd_issue;  // a command that needs an AR
+  logic                 cmd_drop;  // ... of a draining channel: cancelled on arrival
+  logic                 cmd_enq;  // ... that enters the AR queue
   logic    [LANE_W-1:0] cmd_first_lane;
   logic    [SPAN_W-1:0] cmd_span_m1;  // offset of the last byte from the first word
   axi_ax_t              cmd_ar;
@@ -82,6 +101,8 @@ module ut_rd_eng
   always_comb begin
     cmd_null       = (seq_rd_cmd.bytes == '0);
     cmd_issue      = seq_rd_valid && !cmd_null;
+    cmd_drop       = cmd_issue && chan_drain[seq_rd_cmd.chan];
+    cmd_enq        = cmd_issue && !cmd_drop;
     cmd_first_lane = seq_rd_cmd.fixed ? '0 : seq_rd_cmd.addr[LANE_W-1:0];
     cmd_span_m1    = SPAN_W'(cmd_first_lane) + SPAN_W'(seq_rd_cmd.bytes) - SPAN_W'(1);
   end
@@ -120,6 +141,15 @@ module ut_rd_eng
   // from the FIFO (older commands), else straight from the command. A command that
   // cannot enter the register goes to the FIFO, so the order is kept. The scheduler's
   // room count guarantees the FIFO has space.
+  // Cancel without a search. While a channel drains, every entry of it in the FIFO becomes
+  // a cancelled entry: a per-channel count (ch_dead_q) takes the channel's FIFO entries.
+  // The FIFO keeps the order, so the channel's cancelled entries are its oldest ones there:
+  // a FIFO head whose channel drains or still has cancelled entries is popped without
+  // loading the register (also while the register waits for ARREADY). An arriving command
+  // of a draining channel never enters the queue. A cancelled entry behind another
+  // channel's head keeps its FIFO place until it reaches the head but is no longer work of
+  // the channel, so the drain can end before it leaves. A command already in the register
+  // stays until its handshake.
   logic                   ar_valid_q;
   axi_ax_t                ar_q;
   logic                   ar_fire;
@@ -133,12 +163,22 @@ module ut_rd_eng
   logic                   fifo_rd_ready;
   logic    [    AX_W-1:0] fifo_rd_data;
   logic    [AR_LVL_W-1:0] fifo_level;
+  axi_ax_t                head_ar;  // FIFO head
+  logic    [    CH_W-1:0] head_chan;
+  logic                   head_drop;  // FIFO head of a draining channel: popped, no AR
+  logic    [  NUM_CH-1:0] head_dead;  // the channel has cancelled entries in the FIFO
+
+  always_comb begin
+    head_ar   = axi_ax_t'(fifo_rd_data);
+    head_chan = head_ar.id[CH_W-1:0];
+    head_drop = fifo_rd_valid && (chan_drain[head_chan] || head_dead[head_chan]);
+  end
 
   assign ar_fire       = ar_valid_q && mar_ready;
   assign ar_free       = !ar_valid_q || ar_fire;
-  assign fifo_rd_ready = ar_free;
-  assign fifo_wr_valid = cmd_issue && !(ar_free && !fifo_rd_valid);
-  assign ar_load       = ar_free && (fifo_rd_valid || cmd_issue);
+  assign fifo_rd_ready = ar_free || head_drop;
+  assign fifo_wr_valid = cmd_enq && !(ar_free && !fifo_rd_valid);
+  assign ar_load       = ar_free && (fifo_rd_valid ? !head_drop : cmd_enq);
 
   always_comb begin
     ar_valid_d = ar_valid_q;
@@ -149,7 +189,7 @@ module ut_rd_eng
     end
   end
 
-  assign ar_d = fifo_rd_valid ? axi_ax_t'(fifo_rd_data) : cmd_ar;
+  assign ar_d = fifo_rd_valid ? head_ar : cmd_ar;
 
   ut_fifo #(
       .WIDTH(AX_W),
@@ -220,7 +260,8 @@ module ut_rd_eng
   // ---------------------------------------------------------------- totals
   // Commands queued (AR register and FIFO) and bursts outstanding (AR taken, RLAST not
   // yet received). The room counts both, so queued bursts never exceed RD_BURSTS once
-  // they are issued.
+  // they are issued. A dropped FIFO head leaves the queue like an AR handshake but adds
+  // no burst outstanding; a command cancelled on arrival uses no entry (like a null burst).
   logic [  QCNT_W-1:0] queued_q;
   logic [  QCNT_W-1:0] queued_d;
   logic [   OUT_W-1:0] outst_q;
@@ -231,12 +272,7 @@ module ut_rd_eng
   logic [CREDIT_W-1:0] room_q;
 
   always_comb begin
-    queued_d = queued_q;
-    if (cmd_issue && !ar_fire) begin
-      queued_d = queued_q + 1'b1;
-    end else if (!cmd_issue && ar_fire) begin
-      queued_d = queued_q - 1'b1;
-    end
+    queued_d = queued_q + QCNT_W'(cmd_enq) - QCNT_W'(ar_fire) - QCNT_W'(head_drop);
   end
 
   always_comb begin
@@ -269,32 +305,68 @@ module ut_rd_eng
   assign rd_sched_room = room_q;
 
   // ---------------------------------------------------------------- per-channel counts
-  // Per channel: commands queued and bursts outstanding; they make the busy vector.
-  logic [NUM_CH-1:0][QCNT_W-1:0] ch_queued_q;
-  logic [NUM_CH-1:0][ OUT_W-1:0] ch_outst_q;
-  logic [  CH_W-1:0]             ar_chan;
+  // Per channel: commands queued, bursts outstanding, and landing slots open (non-null
+  // commands whose slot has neither received its last beat nor been cancelled). While
+  // the channel drains, a command not in the AR register will never be issued, so once
+  // no burst of the channel is outstanding, presented on AR or in the landing register,
+  // every open slot belongs to a cancelled command, and the channel's next landing slot
+  // in the landing buffer is the oldest of them: a cancel may name it. The cancelled
+  // commands are the channel's youngest, which keeps the landing order.
+  logic [NUM_CH-1:0][  QCNT_W-1:0] ch_queued_q;
+  logic [NUM_CH-1:0][  QCNT_W-1:0] ch_dead_q;  // cancelled entries still in the FIFO
+  logic [NUM_CH-1:0][   OUT_W-1:0] ch_outst_q;
+  logic [NUM_CH-1:0][CREDIT_W-1:0] ch_open_q;
+  logic [NUM_CH-1:0]               cancel_req;
+  logic [NUM_CH-1:0]               cancel_grant;
+  logic                            cancel_do;
+  logic [  CH_W-1:0]               cancel_chan;
+  logic                            cancel_valid_q;
+  logic [  CH_W-1:0]               cancel_chan_q;
+  logic [  CH_W-1:0]               ar_chan;
+  logic                            land_last;
 
-  assign ar_chan = ar_q.id[CH_W-1:0];
+  assign ar_chan   = ar_q.id[CH_W-1:0];
+  assign land_last = land_valid_q && land_q.last;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
-    logic              cmd_c;
-    logic              ar_c;
-    logic              rlast_c;
-    logic [QCNT_W-1:0] ch_queued_d;
-    logic [ OUT_W-1:0] ch_outst_d;
+    logic                cmd_c;
+    logic                enq_c;
+    logic                ar_c;
+    logic                drop_c;
+    logic                rlast_c;
+    logic                landed_c;
+    logic                land_c;
+    logic                ar_held_c;
+    logic [  QCNT_W-1:0] ch_queued_d;
+    logic [  QCNT_W-1:0] ch_dead_d;
+    logic [   OUT_W-1:0] ch_outst_d;
+    logic [CREDIT_W-1:0] ch_open_d;
 
-    assign cmd_c   = cmd_issue && (seq_rd_cmd.chan == CH_W'(c));
-    assign ar_c    = ar_fire && (ar_chan == CH_W'(c));
-    assign rlast_c = rlast_fire && (r_chan == CH_W'(c));
+    assign cmd_c     = cmd_issue && (seq_rd_cmd.chan == CH_W'(c));
+    assign enq_c     = cmd_enq && (seq_rd_cmd.chan == CH_W'(c));
+    assign ar_c      = ar_fire && (ar_chan == CH_W'(c));
+    assign drop_c    = head_drop && (head_chan == CH_W'(c));
+    assign rlast_c   = rlast_fire && (r_chan == CH_W'(c));
+    assign land_c    = land_valid_q && (land_q.chan == CH_W'(c));
+    assign landed_c  = land_last && (land_q.chan == CH_W'(c));
+    assign ar_held_c = ar_valid_q && (ar_chan == CH_W'(c));
 
     always_comb begin
-      ch_queued_d = ch_queued_q[c];
-      if (cmd_c && !ar_c) begin
-        ch_queued_d = ch_queued_q[c] + 1'b1;
-      end else if (!cmd_c && ar_c) begin
-        ch_queued_d = ch_queued_q[c] - 1'b1;
+      ch_queued_d = ch_queued_q[c] + QCNT_W'(enq_c) - QCNT_W'(ar_c) - QCNT_W'(drop_c);
+    end
+
+    // While c drains, every entry of c left in the FIFO is cancelled (the register, which
+    // a draining channel never loads, keeps its command until the handshake); afterwards
+    // the count falls as the cancelled entries reach the head.
+    always_comb begin
+      if (chan_drain[c]) begin
+        ch_dead_d = ch_queued_d - QCNT_W'(ar_held_c && !ar_c);
+      end else begin
+        ch_dead_d = ch_dead_q[c] - QCNT_W'(drop_c);
       end
     end
+
+    assign head_dead[c] = (ch_dead_q[c] != '0);
 
     always_comb begin
       ch_outst_d = ch_outst_q[c];
@@ -305,18 +377,64 @@ module ut_rd_eng
       end
     end
 
+    always_comb begin
+      ch_open_d = ch_open_q[c] + CREDIT_W'(cmd_c) - CREDIT_W'(landed_c) -
+                  CREDIT_W'(cancel_grant[c]);
+    end
+
+    // All terms from flops: the drain level and counts of the previous cycle.
+    assign cancel_req[c] = chan_drain[c] && (ch_open_q[c] != '0) && (ch_outst_q[c] == '0) &&
+                           !ar_held_c && !land_c;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ch_queued_q[c] <= '0;
+        ch_dead_q[c]   <= '0;
         ch_outst_q[c]  <= '0;
+        ch_open_q[c]   <= '0;
       end else begin
         ch_queued_q[c] <= ch_queued_d;
+        ch_dead_q[c]   <= ch_dead_d;
         ch_outst_q[c]  <= ch_outst_d;
+        ch_open_q[c]   <= ch_open_d;
       end
     end
 
-    assign rd_ctl_busy[c] = (ch_queued_q[c] != '0) || (ch_outst_q[c] != '0) ||
-                            (land_valid_q && (land_q.chan == CH_W'(c)));
+    // Cancelled entries still in the FIFO are not work of the channel.
+    assign rd_ctl_busy[c] = (ch_queued_q[c] != ch_dead_q[c]) || (ch_outst_q[c] != '0) ||
+                            (ch_open_q[c] != '0) || land_c ||
+                            (cancel_valid_q && (cancel_chan_q == CH_W'(c)));
   end
+
+  // ---------------------------------------------------------------- cancels
+  // One cancel per cycle, round robin among the draining channels; registered, so the
+  // landing buffer applies it in the next cycle. A channel's next cancel is decided in
+  // that cycle from its count already lowered, so back-to-back cancels of one channel
+  // name its successive slots. No landing beat of the channel can meet the cancel: the
+  // channel had no burst outstanding and its landing register was empty.
+  ut_rr_arb #(
+      .N(NUM_CH)
+  ) u_cancel_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (cancel_req),
+      .advance    (cancel_do),
+      .grant_valid(cancel_do),
+      .grant      (cancel_grant),
+      .grant_idx  (cancel_chan)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_valid_q <= 1'b0;
+      cancel_chan_q  <= '0;
+    end else begin
+      cancel_valid_q <= cancel_do;
+      if (cancel_do) cancel_chan_q <= cancel_chan;
+    end
+  end
+
+  assign rd_lbuf_cancel_valid = cancel_valid_q;
+  assign rd_lbuf_cancel_chan  = cancel_chan_q;
 
 endmodule

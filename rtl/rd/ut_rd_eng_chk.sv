@@ -5,7 +5,10 @@
 // the expected beat of each channel's oldest burst (a per-channel FIFO of expected beats
 // kept here from the AR handshakes). Bursts outstanding never above RD_BURSTS (counted
 // here), the AR FIFO never written when full, the room never promising more than the
-// queue and RD_BURSTS allow.
+// queue and RD_BURSTS allow. Drain: the AR register never loads a command of a draining
+// channel, nor a cancelled one left in the FIFO by a drain; a cancel names a draining
+// channel with no burst outstanding or presented; per channel, AR handshakes and cancels
+// never exceed the non-null commands (counted here).
 module ut_rd_eng_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -30,7 +33,14 @@ module ut_rd_eng_chk
     input logic                   fifo_wr_ready,
     input logic                   ar_valid_q,
     input logic    [   LVL_W-1:0] fifo_level,
-    input logic    [  QCNT_W-1:0] queued_q
+    input logic    [  QCNT_W-1:0] queued_q,
+    input logic    [  NUM_CH-1:0] chan_drain,
+    input logic    [  NUM_CH-1:0] head_dead,
+    input logic                   ar_load,
+    input logic    [    CH_W-1:0] ar_d_chan,
+    input logic                   cmd_issue,
+    input logic                   rd_lbuf_cancel_valid,
+    input logic    [    CH_W-1:0] rd_lbuf_cancel_chan
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -159,28 +169,81 @@ module ut_rd_eng_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(outst_q) <= RD_BURSTS)
   else $error("ut_rd_eng: more than RD_BURSTS bursts outstanding");
 
+  // ---------------------------------------------------------------- drain and cancel
+  a_no_load_draining :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> !chan_drain[ar_d_chan])
+  else $error("ut_rd_eng: AR register loaded with a command of a draining channel");
+
+  a_cancel_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_lbuf_cancel_valid |-> (chan_drain[rd_lbuf_cancel_chan] &&
+                              (exp_cnt_q[rd_lbuf_cancel_chan] == '0) &&
+                              !(rd_mar_valid && (rd_mar.id[CH_W-1:0] == rd_lbuf_cancel_chan))))
+  else $error("ut_rd_eng: cancel of a channel not draining or with a burst out or presented");
+
+  // Per channel: non-null commands, AR handshakes and cancels since reset.
+  int unsigned n_cmd_q[NUM_CH];
+  int unsigned n_ar_q [NUM_CH];
+  int unsigned n_can_q[NUM_CH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        n_cmd_q[c] <= 0;
+        n_ar_q[c]  <= 0;
+        n_can_q[c] <= 0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (cmd_issue && (cmd_chan == CH_W'(c))) n_cmd_q[c] <= n_cmd_q[c] + 1;
+        if (ar_fire && (ar_chan == CH_W'(c))) n_ar_q[c] <= n_ar_q[c] + 1;
+        if (rd_lbuf_cancel_valid && (rd_lbuf_cancel_chan == CH_W'(c))) begin
+          n_can_q[c] <= n_can_q[c] + 1;
+        end
+      end
+    end
+  end
+
+  // A cancelled entry (left in the FIFO by a drain) never reaches the bus.
+  a_no_load_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> !head_dead[ar_d_chan])
+  else $error("ut_rd_eng: a cancelled command of channel %0d loads the AR register", ar_d_chan);
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_cancel
+    a_cancel_count :
+    assert property (@(posedge clk) disable iff (!rst_n) n_ar_q[c] + n_can_q[c] <= n_cmd_q[c])
+    else $error("ut_rd_eng: channel %0d: AR handshakes and cancels exceed its commands", c);
+  end
+
 endmodule
 
 bind ut_rd_eng ut_rd_eng_chk #(
     .LVL_W (AR_LVL_W),
     .QCNT_W(QCNT_W)
 ) u_rd_eng_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .seq_rd_valid (seq_rd_valid),
-    .cmd_chan     (seq_rd_cmd.chan),
-    .cmd_bytes    (seq_rd_cmd.bytes),
-    .rd_sched_room(rd_sched_room),
-    .rd_mar_valid (rd_mar_valid),
-    .mar_ready    (mar_ready),
-    .rd_mar       (rd_mar),
-    .mr_valid     (mr_valid),
-    .rd_mr_ready  (rd_mr_ready),
-    .mr_id        (mr.id),
-    .mr_last      (mr.last),
-    .fifo_wr_valid(fifo_wr_valid),
-    .fifo_wr_ready(fifo_wr_ready),
-    .ar_valid_q   (ar_valid_q),
-    .fifo_level   (fifo_level),
-    .queued_q     (queued_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .seq_rd_valid        (seq_rd_valid),
+    .cmd_chan            (seq_rd_cmd.chan),
+    .cmd_bytes           (seq_rd_cmd.bytes),
+    .rd_sched_room       (rd_sched_room),
+    .rd_mar_valid        (rd_mar_valid),
+    .mar_ready           (mar_ready),
+    .rd_mar              (rd_mar),
+    .mr_valid            (mr_valid),
+    .rd_mr_ready         (rd_mr_ready),
+    .mr_id               (mr.id),
+    .mr_last             (mr.last),
+    .fifo_wr_valid       (fifo_wr_valid),
+    .fifo_wr_ready       (fifo_wr_ready),
+    .ar_valid_q          (ar_valid_q),
+    .fifo_level          (fifo_level),
+    .queued_q            (queued_q),
+    .chan_drain          (chan_drain),
+    .head_dead           (head_dead),
+    .ar_load             (ar_load),
+    .ar_d_chan           (ar_d.id[CH_W-1:0]),
+    .cmd_issue           (cmd_issue),
+    .rd_lbuf_cancel_valid(rd_lbuf_cancel_valid),
+    .rd_lbuf_cancel_chan (rd_lbuf_cancel_chan)
 );

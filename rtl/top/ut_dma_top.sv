@@ -241,6 +241,8 @@ module ut_dma_top
   logic         [  SLOT_W-1:0]               lbuf_rd_alloc_slot;
   logic                                      rd_lbuf_land_valid;
   land_t                                     rd_lbuf_land;
+  logic                                      rd_lbuf_cancel_valid;
+  logic         [    CH_W-1:0]               rd_lbuf_cancel_chan;
   slot_status_t                              lbuf_sched_slots;
   logic         [  NUM_CH-1:0]               lbuf_sched_head;
   logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held;
@@ -413,24 +415,26 @@ module ut_dma_top
 
   // ---------------------------------------------------------------- read engine
   ut_rd_eng u_rd (
-      .clk                (clk),
-      .rst_n              (core_rst_n),
-      .ctl_all_cmd        (ctl_all_cmd),
-      .seq_rd_valid       (seq_rd_valid),
-      .seq_rd_cmd         (seq_rd_cmd),
-      .rd_sched_room      (rd_sched_room),
-      .rd_mar_valid       (rd_mar_valid),
-      .mar_ready          (m_arready),
-      .rd_mar             (rd_mar),
-      .mr_valid           (m_rvalid),
-      .rd_mr_ready        (rd_mr_ready),
-      .mr                 (mr),
-      .rd_lbuf_alloc_valid(rd_lbuf_alloc_valid),
-      .rd_lbuf_alloc      (rd_lbuf_alloc),
-      .lbuf_rd_alloc_slot (lbuf_rd_alloc_slot),
-      .rd_lbuf_land_valid (rd_lbuf_land_valid),
-      .rd_lbuf_land       (rd_lbuf_land),
-      .rd_ctl_busy        (rd_ctl_busy)
+      .clk                 (clk),
+      .rst_n               (core_rst_n),
+      .ctl_all_cmd         (ctl_all_cmd),
+      .seq_rd_valid        (seq_rd_valid),
+      .seq_rd_cmd          (seq_rd_cmd),
+      .rd_sched_room       (rd_sched_room),
+      .rd_mar_valid        (rd_mar_valid),
+      .mar_ready           (m_arready),
+      .rd_mar              (rd_mar),
+      .mr_valid            (m_rvalid),
+      .rd_mr_ready         (rd_mr_ready),
+      .mr                  (mr),
+      .rd_lbuf_alloc_valid (rd_lbuf_alloc_valid),
+      .rd_lbuf_alloc       (rd_lbuf_alloc),
+      .lbuf_rd_alloc_slot  (lbuf_rd_alloc_slot),
+      .rd_lbuf_land_valid  (rd_lbuf_land_valid),
+      .rd_lbuf_land        (rd_lbuf_land),
+      .rd_lbuf_cancel_valid(rd_lbuf_cancel_valid),
+      .rd_lbuf_cancel_chan (rd_lbuf_cancel_chan),
+      .rd_ctl_busy         (rd_ctl_busy)
   );
 
   // ---------------------------------------------------------------- landing buffer
@@ -443,6 +447,8 @@ module ut_dma_top
       .lbuf_rd_alloc_slot   (lbuf_rd_alloc_slot),
       .rd_lbuf_land_valid   (rd_lbuf_land_valid),
       .rd_lbuf_land         (rd_lbuf_land),
+      .rd_lbuf_cancel_valid (rd_lbuf_cancel_valid),
+      .rd_lbuf_cancel_chan  (rd_lbuf_cancel_chan),
       .lbuf_sched_slots     (lbuf_sched_slots),
       .lbuf_sched_head      (lbuf_sched_head),
       .lbuf_sched_held      (lbuf_sched_held),

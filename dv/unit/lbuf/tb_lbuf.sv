@@ -6,7 +6,9 @@
 // gaps, beat interleaving across IDs, error rate, consumer rate, credits, active and
 // latency-class channels) are drawn from the seed. Phases: random traffic with drains of
 // single channels (half of them of the channel being consumed); a consumer stall of
-// STALL_CYC cycles, with one drain, while reads are outstanding; more traffic and its end
+// STALL_CYC cycles, with one drain, while reads are outstanding; drains while ARREADY is
+// held low and commands of the drained channel wait behind the AR register (none of them
+// may reach the bus; they are cancelled and their slots freed); more traffic and its end
 // (every slot consumed, busy low, the slot status back to its reset value); one bulk packet
 // longer than the buffer with the consumer stalled, which must get the last bulk slot
 // through the head vector, and its end. Ends with one line "RESULT: PASS lbuf" or
@@ -27,12 +29,16 @@ module tb_lbuf;
   localparam int IDLE_WAIT = 32;  // cycles for busy to fall once nothing is outstanding
   localparam int END_WAIT = 40000;  // cycles for all traffic to be consumed at the end
   localparam int RESERVE_HOLD = 500;  // cycles the consumer stays stalled on a full buffer
+  localparam int HOLD_DRAINS = 4;  // drains while ARREADY is held low
+  localparam int HOLD_SEEK = 400;  // cycles to find a command waiting behind the AR register
+  localparam int HOLD_CYC = 120;  // cycles ARREADY stays low after the drain starts
 
   // ---------------------------------------------------------------- clock, reset, knobs
   logic                     clk = 1'b0;
   logic                     rst_n;
   int unsigned              k_arready_pct;
   bit                       k_ar_stall;
+  bit                       ar_hold;
   int unsigned              k_lat_min;
   int unsigned              k_lat_max;
   int unsigned              k_rgap_pct;
@@ -53,6 +59,10 @@ module tb_lbuf;
   always #(HALF) clk = ~clk;
   always @(posedge clk) cyc <= cyc + 1;
 
+  // Cycles with ARVALID waiting for ARREADY (the AR queue does not move).
+  longint ar_wait_cyc = 0;
+  always @(posedge clk) if (rd_mar_valid && !mar_ready) ar_wait_cyc <= ar_wait_cyc + 1;
+
   // ---------------------------------------------------------------- DUT signals
   chan_cmd_t    [  NUM_CH-1:0]               ctl_all_cmd;
   logic                                      seq_rd_valid;
@@ -69,6 +79,8 @@ module tb_lbuf;
   logic         [  SLOT_W-1:0]               lbuf_rd_alloc_slot;
   logic                                      rd_lbuf_land_valid;
   land_t                                     rd_lbuf_land;
+  logic                                      rd_lbuf_cancel_valid;
+  logic         [    CH_W-1:0]               rd_lbuf_cancel_chan;
   logic         [  NUM_CH-1:0]               rd_ctl_busy;
   slot_status_t                              lbuf_sched_slots;
   logic         [  NUM_CH-1:0]               lbuf_sched_head;
@@ -102,24 +114,26 @@ module tb_lbuf;
 
   // ---------------------------------------------------------------- units under test
   ut_rd_eng u_rd (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ctl_all_cmd        (ctl_all_cmd),
-      .seq_rd_valid       (seq_rd_valid),
-      .seq_rd_cmd         (seq_rd_cmd),
-      .rd_sched_room      (rd_sched_room),
-      .rd_mar_valid       (rd_mar_valid),
-      .mar_ready          (mar_ready),
-      .rd_mar             (rd_mar),
-      .mr_valid           (mr_valid),
-      .rd_mr_ready        (rd_mr_ready),
-      .mr                 (mr),
-      .rd_lbuf_alloc_valid(rd_lbuf_alloc_valid),
-      .rd_lbuf_alloc      (rd_lbuf_alloc),
-      .lbuf_rd_alloc_slot (lbuf_rd_alloc_slot),
-      .rd_lbuf_land_valid (rd_lbuf_land_valid),
-      .rd_lbuf_land       (rd_lbuf_land),
-      .rd_ctl_busy        (rd_ctl_busy)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_all_cmd         (ctl_all_cmd),
+      .seq_rd_valid        (seq_rd_valid),
+      .seq_rd_cmd          (seq_rd_cmd),
+      .rd_sched_room       (rd_sched_room),
+      .rd_mar_valid        (rd_mar_valid),
+      .mar_ready           (mar_ready),
+      .rd_mar              (rd_mar),
+      .mr_valid            (mr_valid),
+      .rd_mr_ready         (rd_mr_ready),
+      .mr                  (mr),
+      .rd_lbuf_alloc_valid (rd_lbuf_alloc_valid),
+      .rd_lbuf_alloc       (rd_lbuf_alloc),
+      .lbuf_rd_alloc_slot  (lbuf_rd_alloc_slot),
+      .rd_lbuf_land_valid  (rd_lbuf_land_valid),
+      .rd_lbuf_land        (rd_lbuf_land),
+      .rd_lbuf_cancel_valid(rd_lbuf_cancel_valid),
+      .rd_lbuf_cancel_chan (rd_lbuf_cancel_chan),
+      .rd_ctl_busy         (rd_ctl_busy)
   );
 
   ut_lbuf u_lbuf (
@@ -131,6 +145,8 @@ module tb_lbuf;
       .lbuf_rd_alloc_slot   (lbuf_rd_alloc_slot),
       .rd_lbuf_land_valid   (rd_lbuf_land_valid),
       .rd_lbuf_land         (rd_lbuf_land),
+      .rd_lbuf_cancel_valid (rd_lbuf_cancel_valid),
+      .rd_lbuf_cancel_chan  (rd_lbuf_cancel_chan),
       .lbuf_sched_slots     (lbuf_sched_slots),
       .lbuf_sched_head      (lbuf_sched_head),
       .lbuf_sched_held      (lbuf_sched_held),
@@ -174,6 +190,7 @@ module tb_lbuf;
       .rst_n      (rst_n),
       .arready_pct(k_arready_pct),
       .ar_stall   (k_ar_stall),
+      .ar_hold    (ar_hold),
       .lat_min    (k_lat_min),
       .lat_max    (k_lat_max),
       .rgap_pct   (k_rgap_pct),
@@ -208,31 +225,33 @@ module tb_lbuf;
   );
 
   tb_lbuf_mon u_mon (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .seq_rd_valid       (seq_rd_valid),
-      .seq_rd_cmd         (seq_rd_cmd),
-      .issue_serial       (issue_serial),
-      .rd_lbuf_alloc_valid(rd_lbuf_alloc_valid),
-      .rd_lbuf_alloc      (rd_lbuf_alloc),
-      .lbuf_rd_alloc_slot (lbuf_rd_alloc_slot),
-      .rd_lbuf_land_valid (rd_lbuf_land_valid),
-      .rd_lbuf_land       (rd_lbuf_land),
-      .ar_valid           (rd_mar_valid),
-      .ar_ready           (mar_ready),
-      .ar                 (rd_mar),
-      .r_valid            (mr_valid),
-      .r_ready            (rd_mr_ready),
-      .r                  (mr),
-      .rd_sched_room      (rd_sched_room),
-      .lbuf_sched_slots   (lbuf_sched_slots),
-      .lbuf_sched_head    (lbuf_sched_head),
-      .lbuf_sched_held    (lbuf_sched_held),
-      .rd_ctl_busy        (rd_ctl_busy),
-      .lbuf_ctl_busy      (lbuf_ctl_busy),
-      .max_outstanding    (max_outstanding),
-      .n_ar               (n_ar),
-      .n_status_checks    (n_status_checks)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_rd_valid        (seq_rd_valid),
+      .seq_rd_cmd          (seq_rd_cmd),
+      .issue_serial        (issue_serial),
+      .rd_lbuf_alloc_valid (rd_lbuf_alloc_valid),
+      .rd_lbuf_alloc       (rd_lbuf_alloc),
+      .lbuf_rd_alloc_slot  (lbuf_rd_alloc_slot),
+      .rd_lbuf_land_valid  (rd_lbuf_land_valid),
+      .rd_lbuf_land        (rd_lbuf_land),
+      .rd_lbuf_cancel_valid(rd_lbuf_cancel_valid),
+      .rd_lbuf_cancel_chan (rd_lbuf_cancel_chan),
+      .ar_valid            (rd_mar_valid),
+      .ar_ready            (mar_ready),
+      .ar                  (rd_mar),
+      .r_valid             (mr_valid),
+      .r_ready             (rd_mr_ready),
+      .r                   (mr),
+      .rd_sched_room       (rd_sched_room),
+      .lbuf_sched_slots    (lbuf_sched_slots),
+      .lbuf_sched_head     (lbuf_sched_head),
+      .lbuf_sched_held     (lbuf_sched_held),
+      .rd_ctl_busy         (rd_ctl_busy),
+      .lbuf_ctl_busy       (lbuf_ctl_busy),
+      .max_outstanding     (max_outstanding),
+      .n_ar                (n_ar),
+      .n_status_checks     (n_status_checks)
   );
 
   // ---------------------------------------------------------------- reporting
@@ -258,7 +277,9 @@ module tb_lbuf;
 
   // Drain channel c until both units show it idle, then release it.
   task automatic drain_chan(input int c);
-    int n;
+    int     n;
+    longint c0;
+    longint s0;
     @(posedge clk);
     chan_drain[c] <= 1'b1;
     n_drains++;
@@ -296,10 +317,13 @@ module tb_lbuf;
       $display("  gen ch0 in_pkt %0b null_due %0b rem %0d", u_seq.st[0].in_pkt,
                u_seq.st[0].null_due, u_seq.st[0].rem);
     end
-    n = 0;
-    while ((rd_ctl_busy[c] || lbuf_ctl_busy[c]) && n < IDLE_WAIT) begin
+    // A cancelled command behind another channel's AR leaves the AR queue only when the
+    // queue moves: cycles with ARVALID waiting for ARREADY are not counted.
+    c0 = cyc;
+    s0 = ar_wait_cyc;
+    while ((rd_ctl_busy[c] || lbuf_ctl_busy[c]) && (cyc - c0) - (ar_wait_cyc - s0) < IDLE_WAIT)
+    begin
       @(negedge clk);
-      n++;
     end
     if (rd_ctl_busy[c] || lbuf_ctl_busy[c]) begin
       fail($sformatf(
@@ -310,6 +334,16 @@ module tb_lbuf;
            IDLE_WAIT
            ));
     end
+    if (cancel_seen[c] != cancel_exp[c]) begin
+      fail($sformatf(
+           "drain of channel %0d: %0d cancels reported, %0d commands cancelled",
+           c,
+           cancel_seen[c],
+           cancel_exp[c]
+           ));
+    end
+    cancel_seen[c] = 0;
+    cancel_exp[c]  = 0;
     // the buffer has freed the channel's slots
     for (int sl = 0; sl < LBUF_SLOTS; sl++) begin
       if (slot_drained[sl] && cmds[ring(slot_owner[sl])].cmd.chan == CH_W'(c)) begin
@@ -343,6 +377,42 @@ module tb_lbuf;
       end
       drain_chan(c);
     end
+  endtask
+
+  // ARREADY held low until commands of a channel wait behind the AR register, then that
+  // channel is drained; ARREADY is released HOLD_CYC cycles later. Its waiting commands
+  // must be cancelled (the monitor fails an AR of one of them).
+  task automatic ar_hold_drain();
+    int          c;
+    int          n;
+    int unsigned can0;
+    can0    = n_cancel;
+    ar_hold = 1'b1;
+    c       = -1;
+    n       = 0;
+    while (c < 0 && n < HOLD_SEEK) begin
+      @(negedge clk);
+      n++;
+      for (int i = 0; i < NUM_CH; i++) begin
+        int keep;
+        keep = (rd_mar_valid && int'(rd_mar.id) == i) ? 1 : 0;
+        if (k_active[i] && ar_q[i].size() > keep) c = i;
+      end
+    end
+    if (c < 0) begin
+      fail($sformatf(
+           "ARREADY held: no command queued behind the AR register in %0d cycles", HOLD_SEEK));
+      ar_hold = 1'b0;
+      return;
+    end
+    fork
+      begin
+        wait_cycles(HOLD_CYC);
+        ar_hold = 1'b0;
+      end
+      drain_chan(c);
+    join
+    if (n_cancel == can0) fail($sformatf("ARREADY held: no command of channel %0d cancelled", c));
   endtask
 
   // Stop issuing, let every slot be consumed, then expect the reset state.
@@ -458,6 +528,8 @@ module tb_lbuf;
     int          n;
     int          n_act;
     rst_n          = 1'b0;
+    ar_hold        = 1'b0;
+    n_cancel       = 0;
     cons_stall     = 1'b0;
     seq_stop       = 1'b1;
     only_chan      = -1;
@@ -468,9 +540,11 @@ module tb_lbuf;
     held_lat       = 0;
     last_event_cyc = 0;
     for (int c = 0; c < NUM_CH; c++) begin
-      held[c]       = 0;
-      pkt_open[c]   = 1'b0;
-      chan_drain[c] = 1'b0;
+      held[c]        = 0;
+      pkt_open[c]    = 1'b0;
+      chan_drain[c]  = 1'b0;
+      cancel_exp[c]  = 0;
+      cancel_seen[c] = 0;
     end
     for (int sl = 0; sl < LBUF_SLOTS; sl++) begin
       slot_owner[sl]   = -1;
@@ -542,10 +616,13 @@ module tb_lbuf;
     join
     $display("tb_lbuf: consumer stall of %0d cycles done, %0d slots free", STALL_CYC,
              lbuf_sched_slots.free_bulk + lbuf_sched_slots.free_lat);
-    // phase 3: more traffic, then the end of traffic
+    // phase 3: drains while the channel's commands wait behind a stalled ARREADY
+    repeat (HOLD_DRAINS) ar_hold_drain();
+    $display("tb_lbuf: %0d commands cancelled by drains", n_cancel);
+    // phase 4: more traffic, then the end of traffic
     wait_cycles(RUN2_CYC);
     end_traffic("after random traffic", room0);
-    // phase 4: one long bulk packet with the consumer stalled takes the head reserve
+    // phase 5: one long bulk packet with the consumer stalled takes the head reserve
     reserve_phase();
     end_traffic("after the reserve phase", room0);
     $display("tb_lbuf: %0d commands (%0d null, %0d keyhole), %0d ARs, %0d slots and %0d beats",
@@ -559,8 +636,12 @@ module tb_lbuf;
                                n_lat_res));
     // a run that exercised nothing cannot pass
     if (n_beats_read == 0 || n_null == 0 || n_fixed == 0 || n_err_slots == 0 ||
-        n_multi_err == 0 || n_drains != DRAINS + 1 || n_status_checks == 0) begin
-      fail("the run did not exercise beats, null bursts, keyholes, errors, drains and status");
+        n_multi_err == 0 || n_drains != DRAINS + 1 + HOLD_DRAINS || n_status_checks == 0 ||
+        n_cancel == 0) begin
+      fail({
+           "the run did not exercise beats, null bursts, keyholes, errors, drains, cancels",
+           " and status"
+           });
     end
     finish_test();
   end

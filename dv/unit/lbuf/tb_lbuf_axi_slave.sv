@@ -1,14 +1,13 @@
 // tb_lbuf_axi_slave: AXI4 read subordinate of the lbuf unit bench (memory model).
-// ARREADY is random (arready_pct percent of the cycles, with stall windows of up to 200
-// cycles when ar_stall is set). Each accepted burst waits a random latency (lat_min to
-// lat_max cycles) in its ID's queue; bursts of one ID return in order, different IDs
-// return out of order, beat by beat interleaved when interleave is set, with random gaps
-// (rgap_pct percent). INCR beats carry the memory pattern at the beat's word address,
-// FIXED beats the keyhole word of tb_lbuf_pkg::fifo_word. Each beat fails with
-// probability err_pm per mille, with SLVERR, DECERR or EXOKAY; in one burst of 32 every beat
-// fails with probability one half, so that bursts with several failing beats of different
-// codes occur. RVALID and the payload hold
-// until RREADY. Inputs are sampled on the rising edge, outputs change on the falling edge.
+// ARREADY is random (arready_pct percent of the cycles, with stall windows of up to 200 cycles when
+// ar_stall is set); ar_hold holds it low. Each accepted burst waits a random latency (lat_min to
+// lat_max cycles) in its ID's queue; bursts of one ID return in order, different IDs return out of
+// order, beat by beat interleaved when interleave is set, with random gaps (rgap_pct percent). INCR
+// beats carry the memory pattern at the beat's word address, FIXED beats the keyhole word of
+// tb_lbuf_pkg::fifo_word. Each beat fails with probability err_pm per mille, with SLVERR, DECERR or
+// EXOKAY; in one burst of 32 every beat fails with probability one half, so that bursts with
+// several failing beats of different codes occur. RVALID and the payload hold until RREADY. Inputs
+// are sampled on the rising edge, outputs change on the falling edge.
 module tb_lbuf_axi_slave
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -19,6 +18,7 @@ module tb_lbuf_axi_slave
     // knobs
     input  int unsigned arready_pct,
     input  bit          ar_stall,
+    input  bit          ar_hold,
     input  int unsigned lat_min,
     input  int unsigned lat_max,
     input  int unsigned rgap_pct,
@@ -109,7 +109,9 @@ module tb_lbuf_axi_slave
       r_taken    = 1'b0;
     end else begin
       // AR acceptance
-      if (stall_left > 0) begin
+      if (ar_hold) begin
+        ar_ready = 1'b0;
+      end else if (stall_left > 0) begin
         stall_left--;
         ar_ready = 1'b0;
       end else if (ar_stall && $urandom_range(999) < 2) begin

@@ -11,7 +11,11 @@
 // vector equal the values computed from the bench's slot count; in every cycle the free
 // slots and rd_sched_room are at most what the allocations up to the previous cycle leave.
 // Busy: a channel with a command, slot, landing beat or packet entry in the two units
-// shows busy in one of them.
+// shows busy in one of them. Drain (specification, read engine): in every cycle a channel
+// drains, its commands not yet presented on AR (ARVALID) are cancelled: removed from the
+// AR, R and landing expectations, so an AR of one of them fails the AR check; each cancel
+// the read engine reports is counted for the channel's drain. AR numbers per channel (for
+// the keyhole data) are counted here at the AR handshakes, as the memory model does.
 module tb_lbuf_mon
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -29,6 +33,8 @@ module tb_lbuf_mon
     input  logic         [  SLOT_W-1:0]               lbuf_rd_alloc_slot,
     input  logic                                      rd_lbuf_land_valid,
     input  land_t                                     rd_lbuf_land,
+    input  logic                                      rd_lbuf_cancel_valid,
+    input  logic         [    CH_W-1:0]               rd_lbuf_cancel_chan,
     // data port read channels
     input  logic                                      ar_valid,
     input  logic                                      ar_ready,
@@ -56,6 +62,7 @@ module tb_lbuf_mon
   axi_ax_t     ar_hold;
   bit          r_prev;
   axi_r_t      r_prev_beat;
+  int unsigned ar_seen     [NUM_CH];  // AR handshakes per channel
 
   // ---------------------------------------------------------------- allocation
   task automatic check_alloc();
@@ -86,7 +93,8 @@ module tb_lbuf_mon
     if (slot_owner[sl] >= 0) begin
       int unsigned o;
       o = ring(slot_owner[sl]);
-      if (slot_drained[sl] && (cmds[o].null_burst || (cmds[o].land_cyc >= 0))) begin
+      if (slot_drained[sl] &&
+          (cmds[o].null_burst || (cmds[o].land_cyc >= 0) || cmds[o].cancelled)) begin
         // the buffer freed a drained slot
         held[cmds[o].cmd.chan]--;
         if (cmds[o].cmd.lat) held_lat--;
@@ -129,9 +137,11 @@ module tb_lbuf_mon
       fail($sformatf("AR of channel %0d with no command waiting (address %h)", ar.id, ar.addr));
       return;
     end
-    s  = ar_q[ar.id].pop_front();
-    i  = ring(s);
-    k  = cmds[i].cmd;
+    s              = ar_q[ar.id].pop_front();
+    i              = ring(s);
+    k              = cmds[i].cmd;
+    cmds[i].ar_seq = ar_seen[ar.id];
+    ar_seen[ar.id]++;
     wa = cmds[i].word_addr;
     if (!(ar.addr == ADDR_W'(wa) || (!k.fixed && ar.addr == k.addr)) ||
         int'(ar.len) != int'(cmds[i].beats) - 1 || ar.size != AXI_SIZE_DATA ||
@@ -168,6 +178,39 @@ module tb_lbuf_mon
     if (outstanding > max_outstanding) max_outstanding = outstanding;
     if (outstanding > RD_BURSTS) begin
       fail($sformatf("%0d read bursts outstanding, more than %0d", outstanding, RD_BURSTS));
+    end
+  endtask
+
+  // ---------------------------------------------------------------- drain cancels
+  // After this cycle's AR handshake: a command presented and not taken is kept, every
+  // other command of a draining channel still waiting for its AR is cancelled. They are
+  // the channel's youngest, so they are the tails of its AR, R and landing expectations.
+  task automatic check_cancel();
+    for (int c = 0; c < NUM_CH; c++) begin
+      int keep;
+      if (!chan_drain[c]) continue;
+      keep = (ar_valid && !ar_ready && int'(ar.id) == c) ? 1 : 0;
+      while (ar_q[c].size() > keep) begin
+        int unsigned s;
+        s = ar_q[c].pop_back();
+        if (r_q[c].size() == 0 || r_q[c][$] != s || land_q[c].size() == 0 ||
+            land_q[c][$] != s) begin
+          fail($sformatf("cancel of command %0d: not the youngest of channel %0d", s, c));
+        end else begin
+          void'(r_q[c].pop_back());
+          void'(land_q[c].pop_back());
+        end
+        cmds[ring(s)].cancelled = 1'b1;
+        n_cancel++;
+        cancel_exp[c]++;
+      end
+    end
+    if (rd_lbuf_cancel_valid) begin
+      if (int'(rd_lbuf_cancel_chan) >= NUM_CH || !chan_drain[rd_lbuf_cancel_chan]) begin
+        fail($sformatf("cancel reported for channel %0d, not draining", rd_lbuf_cancel_chan));
+      end else begin
+        cancel_seen[rd_lbuf_cancel_chan]++;
+      end
     end
   endtask
 
@@ -351,11 +394,13 @@ module tb_lbuf_mon
       n_status_checks = 0;
       ar_wait         = 1'b0;
       r_prev          = 1'b0;
+      for (int c = 0; c < NUM_CH; c++) ar_seen[c] = 0;
     end else begin
       int in_engine;
       check_bounds();
       check_alloc();
       check_ar();
+      check_cancel();
       check_r();
       check_land();
       check_status();

@@ -27,6 +27,7 @@ package tb_lbuf_pkg;
     longint      r_done_cyc;  // cycle of the last R handshake (-1 before)
     int unsigned land_beats;  // beats passed to the landing buffer
     longint      land_cyc;    // cycle the last beat was passed (-1 before)
+    bit          cancelled;   // cancelled by a drain before its AR: no AR, no beats
   } cmd_rec_t;
 
   // A packet order entry of the bench's model.
@@ -64,6 +65,9 @@ package tb_lbuf_pkg;
   int unsigned n_head_res;  // bulk bursts issued on the head reserve
   int unsigned n_lat_res;  // latency-class bursts issued on the reserve
   int unsigned n_multi_err;  // failing beats after a first of another code
+  int unsigned n_cancel;  // commands cancelled by a drain (bench's expectation)
+  int unsigned cancel_exp[NUM_CH];  // cancels expected in the channel's current drain
+  int unsigned cancel_seen[NUM_CH];  // cancels the read engine reported in it
 
   // ---------------------------------------------------------------- reporting
   function automatic void fail(input string msg);

@@ -199,6 +199,7 @@ module tb_lbuf_seq
     cmds[i].r_done_cyc = -1;
     cmds[i].land_beats = 0;
     cmds[i].land_cyc   = -1;
+    cmds[i].cancelled  = 1'b0;
     cmds[i].word_addr  = 64'(k.addr) & ~64'(DATA_BYTES - 1);
     if (k.bytes == 0) begin
       cmds[i].beats  = 0;
