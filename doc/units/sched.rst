@@ -8,17 +8,26 @@ Function
 first, round-robin among them; then priority levels 3 to 0, weighted round-robin inside each
 level. A channel is eligible only when it has a burst to issue, is not in the sequencer's
 pipeline, has a read credit, and read-engine room and a landing slot are left under the
-slot reservation rules, counting the grants still in flight.
+reservation rules (landing slots and one read-engine entry for the latency class), counting
+the grants still in flight.
+
+``ut_sched_wr`` is the write engine's AW arbiter (section "Write side: AW arbitration"
+below): the same order over the channels whose head write-buffer slot is complete. Both
+schedulers share the arbitration core ``ut_sched_arb``.
 
 ===============  ==========================================================================
 Module           Content
 ===============  ==========================================================================
-ut_sched         grants in flight, resource terms, eligibility, the latency-class arbiter,
-                 level select, grant register
+ut_sched         grants in flight, resource terms, eligibility, grant register
+ut_sched_wr      AW arbiter of the write engine: arbitration core and grant register
+ut_sched_arb     arbitration core (one instance in each scheduler): the latency-class
+                 arbiter, four levels, level select
 ut_sched_wrr     one priority level: a ``ut_rr_arb`` and the weighted turn (four
-                 instances)
-ut_rr_arb        common round-robin arbiter (five instances: latency class, four levels)
+                 instances per core)
+ut_rr_arb        common round-robin arbiter (five instances per core: latency class, four
+                 levels)
 ut_sched_chk     assertions, bound to ``ut_sched``
+ut_sched_wr_chk  assertions, bound to ``ut_sched_wr``
 ===============  ==========================================================================
 
 Interfaces
@@ -42,7 +51,10 @@ these grants in flight (0 to 2) and ``f[c]`` those of channel ``c``:
 - work: ``seq_sched_pending[c]``;
 - not masked: ``c`` is not in the grant register and ``seq_sched_busy[c]`` is low;
 - read credit: ``lbuf_sched_held[c] + f[c] < rd_credits[c]``;
-- read-engine room: ``rd_sched_room - n > 0``;
+- read-engine room: latency-class channel ``rd_sched_room - n > 0``; bulk channel
+  ``rd_sched_room - n > RD_LAT_RESERVE`` while at least one channel is in the latency class
+  (``RD_LAT_RESERVE`` = 1 entry in every configuration, a constant of ``ut_sched``), else
+  ``> 0``;
 - landing slot: latency-class channel ``free_lat - n > 0`` (a free slot of the latency
   reserve) or ``free_bulk - n > HEAD_RESERVE`` (a bulk slot outside the head reserve, never
   the last ones: the packer turns to the latency order only at a packet boundary, so the
@@ -53,9 +65,21 @@ For a bulk channel every grant in flight is subtracted, the latency-class ones t
 latency-class burst whose reserve is already held takes a bulk slot, so subtracting only the
 bulk grants could promise the same slot twice.
 
-All terms except ``seq_sched_pending`` come from registered inputs and the scheduler's own
-flops. ``seq_sched_pending`` (which carries the acceptance bypass of the sequencer) passes one
-AND, the round-robin arbiters and the level select into the grant register.
+The read-engine reserve works like the landing-slot reserve: bulk bursts never take the last
+read-engine entry, so a latency-class burst finds an entry at once and does not wait for a
+bulk burst to return (in link-bringup, with 4 reads in flight, it did: up to 44 cycles from
+the last descriptor beat to the data read). A latency-class burst may take every entry,
+including the reserve. The reserve applies only while some channel is in the latency class
+(``lat_class`` is a QoS shadow of each channel, loaded while that channel is stopped): with
+no such channel, bulk traffic keeps all ``RD_BURSTS`` entries. Its cost, while a channel is
+in the latency class, is one read in flight of bulk traffic: 3 of 4 entries in link-bringup,
+31 of 32 in chiplet-io. A channel that enters the latency class while bulk bursts hold every
+entry finds the reserve only after one of them returns.
+
+All terms except ``seq_sched_pending`` come from registered inputs, the configuration and
+the scheduler's own flops. ``seq_sched_pending`` (which carries the acceptance bypass of the
+sequencer) passes one AND, the round-robin arbiters and the level select into the grant
+register.
 
 Order
 -----
@@ -92,7 +116,10 @@ path was 1.20 ns (grant register to a turn counter), the longest path into the g
 1.19 ns and the longest from ``seq_sched_pending`` 0.91 ns, against the 2.0 ns period. With
 the sequencer's 0.42 ns from the fetcher's offer to ``seq_sched_pending`` (see
 :doc:`seq`), the bypass path from the fetcher's output flops to the grant register is about
-1.3 ns before placement.
+1.3 ns before placement. These figures are from before the read-engine reserve and the
+arbitration core were added; synthesis was not run again. The reserve adds an OR of the
+channels' ``lat_class`` bits and one comparison of registered values beside the existing
+room comparison; the core moves the arbiters into a submodule without changing their logic.
 
 Flow control
 ------------
@@ -129,12 +156,115 @@ every grant went to a channel that was eligible in the cycle before; that the ne
 never names a channel in the grant register or in stage 1; that the winner select is one-hot
 and matches the grant; that the accounting never goes negative (``free_lat``,
 ``rd_sched_room`` at least the grants in flight, ``free_bulk`` at least the bulk grants in
-flight, ``lbuf_sched_held[c]`` plus ``c``'s grants in flight at most ``rd_credits[c]``); and
+flight, ``lbuf_sched_held[c]`` plus ``c``'s grants in flight at most ``rd_credits[c]``); that
+a bulk grant in its first visible cycle leaves the read-engine reserve
+(``a_room_reserve``: ``rd_sched_room`` minus the grants in flight at least the reserve); and
 fairness: a channel that stays eligible while no latency-class channel and no channel of a
 higher level is eligible is granted within NUM_CH x 16 x 3 such cycles (every turn ahead of it
 takes at most 15 grants, each followed by at most two masked cycles).
 
-Not in this release
--------------------
 
-- Write-side scheduling (write bursts of S2MM and MM2MM) is not built.
+Write side: AW arbitration
+--------------------------
+
+``ut_sched_wr`` chooses, once per cycle, the channel whose head write-buffer slot the write
+engine pops next for AW (see :doc:`wr`, "AW and W issue"). It has no resource terms of its
+own: the engine decides which channels may be granted.
+
+Ports: ``regs_all_cfg`` (``prio``, ``weight``, ``lat_class``), ``wr_sched_req`` (eligible
+now: a complete head slot and the resources it needs, see :doc:`wr`; the engine masks a
+channel while it is in ``sched_wr_grant`` and in its pop stage, if that is later),
+``wr_sched_ready`` (the same without that mask), output ``sched_wr_grant`` (``grant_t``,
+registered). The write engine as built pops in the cycle the grant is visible, so its mask is
+the grant register alone.
+
+Order: the arbitration core of the read scheduler (``ut_sched_arb``) with ``wr_sched_req``
+as its eligible vector and ``wr_sched_ready`` as its ready vector, so the rules of "Order"
+above hold unchanged: latency-class requesters first, round-robin among them, then levels 3
+down to 0, inside a level a turn of max(``weight``, 1) consecutive grants while the holder
+stays ready; while the holder is masked the level offers no candidate and lower levels may
+take the cycle. The AW arbiter works at burst granularity, so a latency-class channel wins
+the next AW after its head slot is complete, whatever the bulk channels do.
+
+=====================================================  ======================================
+Event                                                  Cycle
+=====================================================  ======================================
+``wr_sched_req[c]`` high                               X
+``sched_wr_grant`` = ``c`` (one cycle)                 X+1
+the engine pops ``c``'s head slot (write engine as     X+1
+built)
+next grant of ``c`` (``wr_sched_req`` again in X+2)    X+3 at the earliest
+=====================================================  ======================================
+
+At most one grant per cycle, and only to a channel that requested in the cycle before: the
+grant register loads the core's choice every cycle (a cycle without a request loads an
+invalid grant). There is no ready: the engine takes every grant. Two channels of one level
+with weights 3 and 1 that request whenever they are not masked receive grants in the pattern
+"3 of the first, 1 of the second" (30 and 10 of 40 grants in 90 cycles in the bench below).
+
+State: the grant register (``grant_t``, reset) and the core's arbiter pointers and turn
+registers (reset). Yosys count after techmap: chiplet-io 125 flops, link-bringup 39. The
+longest path is that of the read scheduler's core (``wr_sched_req`` through the arbiters and
+the level select into the grant register); the write engine's request logic before it is
+the engine's budget. Not synthesized with the timing flow.
+
+No error state, no per-channel command input and no busy vector: a draining channel's slots
+are freed by the engine at pop, and the grant register's channel is in the engine's pipeline,
+which the engine's busy vector covers.
+
+``ut_sched_wr_chk`` (from the ports, plus the core's one-hot select): every grant names a
+channel that requested in the cycle before (``a_grant_requested``) and lies below NUM_CH; a
+request implies ready (``a_req_ready``, a check of the engine's vectors); the winner select
+is one-hot and names the next grant; a latency-class request makes the next grant a
+latency-class grant (``a_lat_first``); fairness by grants (``g_fair[c].a_fair_grants``):
+while ``c`` requests without a break, the other latency-class channels take at most
+NUM_CH - 1 grants before it (latency class), or the other channels of its level at most
+(NUM_CH - 1) x 15 (the turn in progress and one turn of each channel between its holder and
+``c``); fairness by cycles (``g_fair[c].a_fair_cycles``): ``c`` is granted within NUM_CH x 16
+x 3 cycles in which it requests and no latency-class or higher-level channel requests, given
+the engine's mask of two cycles after each grant (a longer mask is reported).
+
+What was run
+------------
+
+Read-engine reserve (``ut_sched``, ``ut_sched_chk``, formal harness): the SymbiYosys tasks of
+``dv/formal/ut_sched`` (lb_pdr, lb_kind, cio_kind, lb_cover, cio_cover) pass with the reserve
+in the reference eligibility (``a_grant_eligible``), a new allocation property
+(``a_alloc_room_reserve``: a bulk burst allocates only with more than the reserve free) and
+two induction invariants (``i_alloc_room``, ``i_next_room``); covers ``c_room_last_lat`` (a
+latency-class burst takes the last entry) and ``c_room_last_bulk`` (a bulk burst takes the
+last entry outside the reserve) are reached in link-bringup. On broken copies, the bulk room
+compared without the reserve fails ``a_alloc_room_reserve`` (lb_pdr) and no longer closes
+lb_kind and cio_kind (``a_grant_eligible``); the latency class held to the bulk rule fails
+``a_lat_first`` in all three prove tasks. Top-level tests with the checkers, both
+configurations, seed list of ``dv/tests/tests.list``: ``perf_`` (all five), ``qos_share``,
+``mm2s_random`` and ``mm2s_all_channels`` pass (26 runs). ``perf_lat_class`` in
+link-bringup: last descriptor beat to the first data read 4 cycles in each of the 10 samples
+(before the reserve: 4, 32, 4, 4, 4, 31, 4, 4, 44 and 4 cycles, worst 44); chiplet-io 4
+cycles in every sample, before and after. ``perf_egress`` (no channel in the latency class):
+1,024 beats in 1,025 cycles in chiplet-io and 1,024 beats in 6,821 cycles in link-bringup,
+both as before. A first version that kept the reserve with no channel in the latency class
+gave 9,184 cycles in link-bringup ``perf_egress`` (3 reads in flight instead of 4) and failed
+``qos_share`` in link-bringup (weights 3 and 1 gave 15 and 9 of 24 reads: the read-engine
+room ended turns early; read credit 2 gave equal shares: the 3 entries, not the credit, were
+the limit); hence the condition on the latency class.
+
+AW arbiter (``ut_sched_wr``, ``ut_sched_wr_chk``): Verilator ``-Wall`` and slang lint of the
+scheduler files alone, both configurations, clean; Yosys elaboration alone: no latch, no
+combinational loop. A private bench (not part of the project's suite) compared the grant in
+every cycle with a behavioural model of the order above, with the engine's two-cycle mask,
+random requests, random priorities, weights (0 to 15) and latency-class members, and reset
+between configurations: 20 phases of 3,000 cycles plus the weights-3-and-1 case, seeds 1 to
+6, both configurations, with the checkers bound: no mismatch, no assertion. Injected faults
+(levels searched from 0 up, a grant register that holds its last grant, the level arbiter
+advanced during a turn, turns of one grant) were detected by the model comparison. SymbiYosys
+(``dv/formal/ut_sched_wr``, the write engine as free inputs: ready free, request = ready minus
+a free mask, free constant configuration): lb_pdr (PDR, link-bringup) proves that every grant
+names a requester of the cycle before, the one-hot select, latency class first and the
+grant-count fairness bound of a tracked channel; cio_kind (k-induction, depth 3, chiplet-io)
+proves the first three; lb_cover and cio_cover reach a wait of a full turn of 15 peer grants
+and, in the latency class, of NUM_CH - 1 grants. PDR with the fairness bound on chiplet-io
+had not finished after 15 minutes and is not a task. On a broken copy whose grant register
+holds its last grant, lb_pdr and cio_kind fail (``a_grant_requested``); with the level
+arbiter advanced during a turn, lb_pdr fails ``a_fair_grants``. The arbiter is not yet in the
+top level: no top-level test has run it.

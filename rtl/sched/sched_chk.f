@@ -1,2 +1,3 @@
 rtl/sched/ut_sched_chk.sv
 rtl/sched/ut_sched_wrr_chk.sv
+rtl/sched/ut_sched_wr_chk.sv

@@ -1,11 +1,13 @@
 // ut_sched: channel scheduler: one registered grant per cycle among eligible channels.
 // Latency class first (round-robin), then priority levels 3 to 0, weighted round-robin
-// inside a level (ut_sched_wrr). Eligible: a burst to issue, not in the grant register
-// nor in the sequencer's stage 1, read credit, read-engine room and a landing slot under
-// the reservation rules, counting the grants still in flight (the grant register and the
-// previous grant, which the sequencer's stage 1 holds). Resource terms come from registered
-// inputs and own flops only; seq_sched_pending passes an AND, the arbiters and the level
-// select into the grant register. Latency: pending in cycle X, grant visible in X+1.
+// inside a level (arbitration core ut_sched_arb). Eligible: a burst to issue, not in the
+// grant register nor in the sequencer's stage 1, read credit, read-engine room (while a
+// channel is in the latency class, a bulk burst leaves it RD_LAT_RESERVE entries) and a
+// landing slot under the reservation rules, counting the grants still in flight (the grant
+// register and the previous grant, which the sequencer's stage 1 holds). Resource terms
+// come from registered inputs and own flops only; seq_sched_pending passes an AND, the
+// arbiters and the level select into the grant register. Latency: pending in cycle X,
+// grant visible in X+1.
 module ut_sched
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -28,12 +30,18 @@ module ut_sched
 );
 
   // ---------------------------------------------------------------- constants
-  localparam int PRIO_W = $bits(regs_all_cfg[0].prio);
-  localparam int NUM_PRIO = 1 << PRIO_W;
-  localparam int WEIGHT_W = $bits(regs_all_cfg[0].weight);
+  // Read-engine entries that only latency-class bursts may take, in every configuration (as
+  // the landing slots of the latency reserve), while at least one channel is in the latency
+  // class: a latency-class burst never waits for a bulk burst to return. With no channel in
+  // the class, bulk bursts may take every entry.
+  localparam int RD_LAT_RESERVE = 1;
   localparam int FLIGHT_W = 2;  // 0..2 grants in flight
   localparam int SLOTCNT_W = SLOT_W + 1;  // width of the free-slot counts
   localparam int CMP_W = ((SLOTCNT_W > CREDIT_W) ? SLOTCNT_W : CREDIT_W) + 2;
+
+  if (RD_LAT_RESERVE < 1 || RD_LAT_RESERVE >= RD_BURSTS) begin : g_chk_rd_reserve
+    $fatal(1, "ut_sched: RD_LAT_RESERVE must be 1 to RD_BURSTS-1");
+  end
 
   // ---------------------------------------------------------------- grant registers
   grant_t grant_d;
@@ -70,17 +78,34 @@ module ut_sched
   // ---------------------------------------------------------------- resources
   // Every grant in flight is subtracted from free_bulk as well: a latency-class burst that
   // finds its reserve used takes a bulk slot, so counting only bulk grants could promise
-  // one slot twice.
-  logic              room_ok;  // read-engine room left after the grants in flight
+  // one slot twice. The read-engine room works alike: a bulk burst must leave rd_reserve
+  // entries after every grant in flight (latency-class ones included), a latency-class burst
+  // may take the last entry. The class membership is configuration (each channel's shadow
+  // loads while that channel is stopped); a channel that joins the class while bulk bursts
+  // hold every entry finds the reserve once one of them returns.
+  logic              lat_any;  // a channel is in the latency class
+  logic [ CMP_W-1:0] rd_reserve;  // read-engine entries a bulk burst leaves
+  logic              room_lat_ok;  // read-engine room left after the grants in flight
+  logic              room_bulk_ok;  // ... with the latency reserve left over
   logic              lat_slot_ok;  // a free latency-reserve slot
   logic              bulk_slot_ok;  // a bulk slot outside the head reserve
   logic              head_slot_ok;  // a bulk slot for the head packet
   logic [NUM_CH-1:0] credit_ok;
   logic [NUM_CH-1:0] slot_ok;
+  logic [NUM_CH-1:0] room_ok;
   logic [NUM_CH-1:0] res_ok;  // all resource terms of channel c
 
   always_comb begin
-    room_ok      = (CMP_W'(rd_sched_room) > CMP_W'(n_flight));
+    lat_any = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      lat_any = lat_any || regs_all_cfg[c].lat_class;
+    end
+    rd_reserve = lat_any ? CMP_W'(RD_LAT_RESERVE) : '0;
+  end
+
+  always_comb begin
+    room_lat_ok  = (CMP_W'(rd_sched_room) > CMP_W'(n_flight));
+    room_bulk_ok = (CMP_W'(rd_sched_room) > CMP_W'(n_flight) + rd_reserve);
     lat_slot_ok  = (CMP_W'(lbuf_sched_slots.free_lat) > CMP_W'(n_flight));
     bulk_slot_ok = (CMP_W'(lbuf_sched_slots.free_bulk) > CMP_W'(n_flight) + CMP_W'(HEAD_RESERVE));
     head_slot_ok = (CMP_W'(lbuf_sched_slots.free_bulk) > CMP_W'(n_flight));
@@ -95,12 +120,15 @@ module ut_sched
         // reserve: never the last bulk slots, which the bulk head packet needs to finish
         // before the packer turns to the latency order.
         slot_ok[c] = lat_slot_ok || bulk_slot_ok;
+        room_ok[c] = room_lat_ok;
       end else if (lbuf_sched_head[c]) begin
         slot_ok[c] = head_slot_ok;
+        room_ok[c] = room_bulk_ok;
       end else begin
         slot_ok[c] = bulk_slot_ok;
+        room_ok[c] = room_bulk_ok;
       end
-      res_ok[c] = credit_ok[c] && slot_ok[c] && room_ok;
+      res_ok[c] = credit_ok[c] && slot_ok[c] && room_ok[c];
     end
   end
 
@@ -113,85 +141,17 @@ module ut_sched
     elig  = ready & ~in_grant & ~seq_sched_busy;
   end
 
-  // ---------------------------------------------------------------- latency class
-  logic [NUM_CH-1:0] lat_member;
-  logic              lat_valid;
-  logic [NUM_CH-1:0] lat_grant;
-  logic [  CH_W-1:0] lat_idx;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      lat_member[c] = regs_all_cfg[c].lat_class;
-    end
-  end
-
-  ut_rr_arb #(
-      .N(NUM_CH)
-  ) u_lat_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (elig & lat_member),
-      .advance    (lat_valid),
-      .grant_valid(lat_valid),
-      .grant      (lat_grant),
-      .grant_idx  (lat_idx)
-  );
-
-  // ---------------------------------------------------------------- priority levels
-  logic [  NUM_CH-1:0][WEIGHT_W-1:0] cfg_weight;
-  logic [NUM_PRIO-1:0][  NUM_CH-1:0] lvl_member;
-  logic [NUM_PRIO-1:0]               lvl_take;
-  logic [NUM_PRIO-1:0]               lvl_valid;
-  logic [NUM_PRIO-1:0][  NUM_CH-1:0] lvl_cand;
-  logic [NUM_PRIO-1:0][    CH_W-1:0] lvl_idx;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      cfg_weight[c] = regs_all_cfg[c].weight;
-      for (int l = 0; l < NUM_PRIO; l++) begin
-        lvl_member[l][c] = !regs_all_cfg[c].lat_class && (regs_all_cfg[c].prio == PRIO_W'(l));
-      end
-    end
-  end
-
-  for (genvar l = 0; l < NUM_PRIO; l++) begin : g_lvl
-    ut_sched_wrr #(
-        .N       (NUM_CH),
-        .WEIGHT_W(WEIGHT_W)
-    ) u_wrr (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .req       (elig & lvl_member[l]),
-        .ready     (ready & lvl_member[l]),
-        .weight    (cfg_weight),
-        .take      (lvl_take[l]),
-        .cand_valid(lvl_valid[l]),
-        .cand      (lvl_cand[l]),
-        .cand_idx  (lvl_idx[l])
-    );
-  end
-
-  // ---------------------------------------------------------------- level select
+  // ---------------------------------------------------------------- arbitration
   logic [NUM_CH-1:0] win_1h;  // granted channel, one-hot or zero
 
-  always_comb begin
-    grant_d  = '0;
-    win_1h   = '0;
-    lvl_take = '0;
-    if (lat_valid) begin
-      grant_d.valid = 1'b1;
-      grant_d.chan  = lat_idx;
-      win_1h        = lat_grant;
-    end else begin
-      for (int l = NUM_PRIO - 1; l >= 0; l--) begin
-        if (lvl_valid[l] && !grant_d.valid) begin
-          grant_d.valid = 1'b1;
-          grant_d.chan  = lvl_idx[l];
-          win_1h        = lvl_cand[l];
-          lvl_take[l]   = 1'b1;
-        end
-      end
-    end
-  end
+  ut_sched_arb u_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .regs_all_cfg(regs_all_cfg),
+      .elig        (elig),
+      .ready       (ready),
+      .grant_next  (grant_d),
+      .grant_1h    (win_1h)
+  );
 
 endmodule

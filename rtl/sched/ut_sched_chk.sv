@@ -1,11 +1,12 @@
 // ut_sched_chk: assertions of the channel scheduler, bound to ut_sched.
 // Recomputes eligibility from the ports and the rules of the specification (pending, not
-// in the grant register, not busy, read credit, read-engine room, landing slot with the
-// reservation rules, grants in flight) and checks that every grant went to a channel
-// eligible in the cycle before; the one-hot select; that the slot, room and credit
-// accounting never goes negative; and a fairness bound: a channel that stays eligible while
-// no channel of a higher class or level is eligible is granted within FAIR_BOUND cycles.
-// No design state is used except the one-hot select and the next grant.
+// in the grant register, not busy, read credit, read-engine room with the latency reserve
+// while a channel is in the latency class, landing slot with the reservation rules, grants
+// in flight) and checks that every grant went to a channel eligible in the cycle before;
+// the one-hot select; that the slot, room and credit accounting never goes negative and a
+// new bulk grant leaves the read-engine reserve; and a fairness bound: a channel that stays
+// eligible while no channel of a higher class or level is eligible is granted within
+// FAIR_BOUND cycles. No design state is used except the one-hot select and the next grant.
 module ut_sched_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -30,6 +31,9 @@ module ut_sched_chk
 
   localparam int WEIGHT_MAX = (1 << $bits(regs_all_cfg[0].weight)) - 1;
   localparam int WAIT_W = 16;
+  // Read-engine entries kept for latency-class bursts while a channel is in the latency class
+  // (the specification: one entry in every configuration).
+  localparam int RD_LAT_RESERVE = 1;
   // Each holder of a turn ahead in the round-robin order takes at most WEIGHT_MAX grants,
   // each followed by at most two masked cycles.
   localparam int FAIR_BOUND = NUM_CH * (WEIGHT_MAX + 1) * 3;
@@ -51,6 +55,15 @@ module ut_sched_chk
     end
   end
 
+  int rd_reserve;  // read-engine entries a bulk burst leaves
+
+  always_comb begin
+    rd_reserve = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (regs_all_cfg[c].lat_class) rd_reserve = RD_LAT_RESERVE;
+    end
+  end
+
   always_comb begin
     n_flight = int'(sched_seq_grant.valid) + int'(prev_grant_q.valid);
     n_bulk_flight = int'(sched_seq_grant.valid
@@ -59,8 +72,10 @@ module ut_sched_chk
     for (int c = 0; c < NUM_CH; c++) begin
       int   fl_c;
       logic slot;
+      int   room_min;  // read-engine entries that must be left after the grants in flight
       fl_c = int'(sched_seq_grant.valid && sched_seq_grant.chan == CH_W'(c))
            + int'(prev_grant_q.valid && prev_grant_q.chan == CH_W'(c));
+      room_min = regs_all_cfg[c].lat_class ? 0 : rd_reserve;
       if (regs_all_cfg[c].lat_class) begin
         slot = (int'(lbuf_sched_slots.free_lat) - n_flight > 0)
             || (int'(lbuf_sched_slots.free_bulk) - n_flight > HEAD_RESERVE);
@@ -72,7 +87,7 @@ module ut_sched_chk
       elig_ref[c] = seq_sched_pending[c] && !seq_sched_busy[c]
                  && !(sched_seq_grant.valid && sched_seq_grant.chan == CH_W'(c))
                  && (int'(lbuf_sched_held[c]) + fl_c < int'(regs_all_cfg[c].rd_credits))
-                 && (int'(rd_sched_room) - n_flight > 0)
+                 && (int'(rd_sched_room) - n_flight > room_min)
                  && slot;
     end
   end
@@ -116,6 +131,15 @@ module ut_sched_chk
   a_room_nonneg :
   assert property (@(posedge clk) disable iff (!rst_n) int'(rd_sched_room) >= n_flight)
   else $error("ut_sched: more grants in flight than read-engine room");
+
+  // A bulk grant just made leaves the latency reserve of the read engine: in its first
+  // visible cycle the room minus every grant in flight (itself included) is at least
+  // rd_reserve. Later grants of the latency class may take the reserve.
+  a_room_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_seq_grant.valid && !regs_all_cfg[sched_seq_grant.chan].lat_class
+      |-> int'(rd_sched_room) - n_flight >= rd_reserve)
+  else $error("ut_sched: a bulk grant took the read-engine entry of the latency class");
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
     int fl_c;

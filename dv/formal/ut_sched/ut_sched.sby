@@ -31,6 +31,7 @@ ut_cfg_pkg.sv
 ut_pkg.sv
 ut_rr_arb.sv
 ut_sched_wrr.sv
+ut_sched_arb.sv
 ut_sched.sv
 ut_sched_fv.sv
 
@@ -39,5 +40,6 @@ rtl/pkg/ut_cfg_pkg.sv
 rtl/pkg/ut_pkg.sv
 rtl/common/ut_rr_arb.sv
 rtl/sched/ut_sched_wrr.sv
+rtl/sched/ut_sched_arb.sv
 rtl/sched/ut_sched.sv
 dv/formal/ut_sched/ut_sched_fv.sv

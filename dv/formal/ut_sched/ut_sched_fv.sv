@@ -10,10 +10,11 @@
 // latency-class channel takes the grant; one winner per cycle; at every allocation a slot
 // of the right class exists (latency reserve, or a bulk slot that leaves the head reserve;
 // bulk bursts leave the head reserve unless their channel was the head), the channel is
-// within its read credits and the read engine has room; the slot, credit and room counts
-// stay within their bounds. Each property is one clocked expression, the form that the
-// formal front end accepts. Assumption: the first cycle is a reset cycle; reset may come
-// again at any time and then also resets the abstract landing buffer and read engine.
+// within its read credits and the read engine has room (a bulk burst leaves the entry of
+// the latency class); the slot, credit and room counts stay within their bounds. Each
+// property is one clocked expression, the form that the formal front end accepts.
+// Assumption: the first cycle is a reset cycle; reset may come again at any time and then
+// also resets the abstract landing buffer and read engine.
 // With UT_FV_INDUCTION defined, invariants over the two grants in flight are added (and
 // proved) so that k-induction closes; the PDR proof runs without them.
 module ut_sched_fv
@@ -42,6 +43,9 @@ module ut_sched_fv
   localparam logic [SUM_W-1:0] HEAD_RES = SUM_W'(HEAD_RESERVE);
   localparam logic [CREDIT_W-1:0] RD_ENTRIES = CREDIT_W'(RD_BURSTS);
   localparam logic [CREDIT_W-1:0] ONE = CREDIT_W'(1);
+  // Read-engine entries left to the latency class by every bulk burst while a channel is in
+  // the latency class (the specification: one entry in every configuration).
+  localparam logic [SUM_W-1:0] RD_LAT_RES = SUM_W'(1);
 
   // ---------------------------------------------------------------- initial reset
   // Formal initial state only: the first cycle of every trace is a reset cycle.
@@ -60,6 +64,17 @@ module ut_sched_fv
 
   always_ff @(posedge clk) begin
     if (fv_first_q) cfg_q <= cfg_in;
+  end
+
+  logic             lat_any;  // a channel is in the latency class
+  logic [SUM_W-1:0] rd_res;  // read-engine entries a bulk burst leaves
+
+  always_comb begin
+    lat_any = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      lat_any = lat_any || cfg_q[c].lat_class;
+    end
+    rd_res = lat_any ? RD_LAT_RES : '0;
   end
 
   // ---------------------------------------------------------------- design under proof
@@ -244,6 +259,11 @@ module ut_sched_fv
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n) !alloc_valid || (rd_used_q < RD_ENTRIES));
 
+  // A bulk burst leaves the read-engine entries of the latency reserve.
+  a_alloc_room_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(alloc_valid && !alloc_lat) || (SUM_W'(rd_used_q) + rd_res < SUM_W'(RD_ENTRIES)));
+
   a_held_credit :
   assert property (@(posedge clk) disable iff (!rst_n) held_in_credit == '1);
 
@@ -264,6 +284,7 @@ module ut_sched_fv
     logic [SUM_W-1:0] free_lat;
     logic [SUM_W-1:0] free_bulk;
     logic             slot;
+    logic [SUM_W-1:0] room_min;  // read-engine entries to leave after the grants in flight
     n_fl      = SUM_W'(sched_seq_grant.valid) + SUM_W'(alloc_grant_q.valid);
     free_lat  = SUM_W'(lbuf_sched_slots.free_lat);
     free_bulk = SUM_W'(lbuf_sched_slots.free_bulk);
@@ -271,6 +292,7 @@ module ut_sched_fv
       lat_mask[c] = cfg_q[c].lat_class;
       f_c = SUM_W'(sched_seq_grant.valid && (sched_seq_grant.chan == CH_W'(c)))
           + SUM_W'(alloc_grant_q.valid && (alloc_grant_q.chan == CH_W'(c)));
+      room_min = cfg_q[c].lat_class ? '0 : rd_res;
       if (cfg_q[c].lat_class) begin
         slot = (free_lat > n_fl) || (free_bulk > n_fl + HEAD_RES);
       end else if (lbuf_sched_head[c]) begin
@@ -281,7 +303,7 @@ module ut_sched_fv
       elig_ref[c] = seq_sched_pending[c] && !seq_sched_busy[c]
                  && !(sched_seq_grant.valid && (sched_seq_grant.chan == CH_W'(c)))
                  && (SUM_W'(lbuf_sched_held[c]) + f_c < SUM_W'(cfg_q[c].rd_credits))
-                 && (SUM_W'(rd_sched_room) > n_fl)
+                 && (SUM_W'(rd_sched_room) > n_fl + room_min)
                  && slot;
     end
   end
@@ -360,9 +382,9 @@ module ut_sched_fv
   for (genvar l = 0; l < NUM_LVL; l++) begin : g_lvl_inv
     i_turn_holder :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !u_dut.g_lvl[l].u_wrr.turn_valid_q
-        || (u_dut.g_lvl[l].u_wrr.turn_holder_q
-            == (NUM_CH'(1) << u_dut.g_lvl[l].u_wrr.turn_idx_q)));
+      !u_dut.u_arb.g_lvl[l].u_wrr.turn_valid_q
+        || (u_dut.u_arb.g_lvl[l].u_wrr.turn_holder_q
+            == (NUM_CH'(1) << u_dut.u_arb.g_lvl[l].u_wrr.turn_idx_q)));
   end
 
   i_s1_copy :
@@ -395,6 +417,17 @@ module ut_sched_fv
   assert property (@(posedge clk) disable iff (!rst_n)
     SUM_W'(rd_used_q) + n_pend <= SUM_W'(RD_ENTRIES));
 
+  // A bulk grant in flight leaves the latency reserve of the read engine, after the
+  // allocation still before it.
+  i_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(alloc_grant_q.valid && !alloc_lat) || (SUM_W'(rd_used_q) + rd_res < SUM_W'(RD_ENTRIES)));
+
+  i_next_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(next_grant.valid && !next_lat)
+      || (SUM_W'(rd_used_q) + margin + rd_res < SUM_W'(RD_ENTRIES)));
+
   i_credit :
   assert property (@(posedge clk) disable iff (!rst_n) credit_inv == '1);
 `endif
@@ -418,6 +451,17 @@ module ut_sched_fv
   c_room_last :
   cover property (@(posedge clk) disable iff (!rst_n)
     alloc_valid && (rd_used_q + ONE == RD_ENTRIES));
+
+  // The latency class takes the read-engine entry of its reserve; a bulk burst takes the
+  // last entry outside the reserve while a channel is in the latency class.
+  c_room_last_lat :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && alloc_lat && (rd_used_q + ONE == RD_ENTRIES));
+
+  c_room_last_bulk :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && !alloc_lat && lat_any
+      && (SUM_W'(rd_used_q) + rd_res + SUM_W'(1) == SUM_W'(RD_ENTRIES)));
 `endif
 
   c_lat_over_bulk :
