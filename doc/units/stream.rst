@@ -158,8 +158,8 @@ the packet is being dropped                 accepted, dropped and counted, to it
 ``wr_ingr_desc[c]``                         offered to the write engine
                                             (``ingr_wr_valid``), moves when
                                             ``wr_ingr_ready``
-the channel is in drop mode (CTRL)          accepted, dropped and counted; the rest of
-                                            the packet is dropped too
+the channel is in drop mode (CTRL) and the  accepted, dropped and counted; the rest of
+beat is the first of its packet             the packet is dropped too
 otherwise                                   waits (TREADY falls once the skid register
                                             holds a beat)
 ==========================================  =============================================
@@ -167,6 +167,12 @@ otherwise                                   waits (TREADY falls once the skid re
 So TREADY falls only when the waiting beat's channel has no descriptor for it (none
 accepted, or halted or stopped outside a packet) and is not in drop mode, or when the write
 engine's ingress share is full. Each dropped beat pulses ``ingr_regs_drop[c]`` (CNT_DROPS).
+
+Drop mode drops whole packets: those whose first beat finds no descriptor. A packet that
+has begun in a descriptor is never cut by drop mode: when its channel's descriptors are
+full, the rest of the packet waits for the next descriptor as without drop mode, so a packet
+is either written whole (over as many descriptors as it needs) or not at all, and the
+records of a channel never show a packet that began and did not end.
 
 TKEEP. A beat is packed when TKEEP is all ones, or, on a TLAST beat, ones in lanes 0 to
 n-1 and zeros above (n = 0 is an empty last beat). The beat goes to the write engine as
@@ -176,6 +182,136 @@ above the leading ones of such a beat are not written and the descriptor complet
 STREAM_FORMAT (:doc:`../formats`). An empty last beat ends the packet: the descriptor in
 progress completes with the bytes received and EOP = 1 (:doc:`wr`).
 
-Busy: ``ingr_ctl_busy[c]``: a register of the port holds a beat of ``c``, or the port is
-discarding the packet of a draining channel ``c``. Dropping in drop mode and discarding a
-misrouted packet are not work of a channel.
+Busy: ``ingr_ctl_busy[c]``: a register of the port holds a beat of ``c`` that is offered
+to the write engine (``wr_ingr_desc[c]`` high), or the port is discarding the packet of a
+draining channel ``c``. A beat that waits because its channel has no descriptor is not work
+of the channel: it belongs to the stream until a descriptor is accepted (after a RUN), and
+a DRAIN or ABORT of the channel discards it with the rest of its packet. So a halted channel
+whose packet waits for a descriptor reaches STOPPED. Dropping in drop mode and discarding a
+misrouted packet are not work of a channel either.
+
+**Modules.** ``ut_ingress`` (register stage, TKEEP decode, packet trackers, classification,
+pulses, busy vector) and ``ut_ingress_chk`` (assertions, bound to ``ut_ingress``).
+
+**Interfaces.** Inputs: ``regs_all_cfg`` (``dir``, ``drop_mode``), ``ctl_all_cmd``
+(``drain``), ``s_axis_tdata``, ``s_axis_tkeep``, ``s_axis_tlast``, ``s_axis_tdest`` (4 bits
+in every configuration), ``s_axis_tvalid``, ``wr_ingr_ready``, ``wr_ingr_desc``. Outputs:
+``s_axis_tready``, ``ingr_wr_valid`` / ``ingr_wr_beat`` (``in_beat_t``),
+``ingr_regs_drop``, ``ingr_regs_route_err``, ``ingr_ctl_busy`` (see :doc:`../interfaces`,
+"Write side").
+
+**Register stage.** Two entries of one beat each: the beat register, whose beat is the
+waiting beat that the classification acts on, and the skid register. ``s_axis_tready`` is
+the skid register's empty flag. An accepted beat goes to the beat register when it is empty
+or its beat leaves in the same cycle, otherwise to the skid register; when the beat register
+frees, it loads from the skid register first (the older beat). A beat leaves the beat
+register when it is taken (``ingr_wr_valid`` and ``wr_ingr_ready``), dropped or discarded;
+dropping and discarding take one cycle per beat. So one beat per cycle passes while the
+write engine takes one per cycle, and TREADY falls only in the cycle after a beat had to
+enter the skid register (the waiting beat did not leave). After a stall, TREADY rises in the
+cycle after the beat register frees.
+
+==========================================================  ===============================
+Event                                                       Cycle
+==========================================================  ===============================
+beat accepted (TVALID and TREADY), beat register free       A
+beat offered (``ingr_wr_valid``), or dropped or discarded   A+1
+beat taken (``wr_ingr_ready``)                              T, from A+1
+``ingr_regs_drop[c]`` / ``ingr_regs_route_err`` pulse       the cycle after the beat leaves
+waiting beat held, a second beat accepted (skid register)   S
+TREADY low                                                  S+1, until the cycle after the
+                                                            beat register frees
+==========================================================  ===============================
+
+**TKEEP decode** (before the flops, on the accepted beat): the leading ones of TKEEP as a
+thermometer (prefix AND of the lanes), ``count`` as the position of its first zero (an OR
+encoder of the one-hot boundary, DATA_BYTES when all lanes are kept), ``keep_err`` = not
+all ones and (no TLAST, or a kept lane above the leading ones). About ten gate levels at 64
+lanes. The beat registers store ``count`` and ``keep_err``, not TKEEP.
+
+**Packet of a beat.** An input tracker follows the accepted beats (``in_open_q``,
+``in_chan_q``, ``in_bad_q``): the first beat of a packet names its channel (TDEST, below
+NUM_CH) and decides its route (misrouted when TDEST is at or above NUM_CH or the channel's
+``dir`` is not S2MM, read from the configuration at that beat); every later beat of the
+packet carries the same channel and decision, whatever its own TDEST (a TDEST that changes
+inside a packet breaks the link adapter's contract; the checker reports it). So the channel
+field of ``ingr_wr_beat`` and the route decision are flops of the beat register.
+
+**Classification** (every cycle, of the beat in the beat register, in the order of the table
+above): from the beat register's flops, the output packet state below, the configuration,
+``ctl_all_cmd[c].drain`` and ``wr_ingr_desc[c]`` of the beat's channel ``c`` (all flops of
+other units), so ``ingr_wr_valid`` depends on no input of this cycle from the link or on
+``wr_ingr_ready``. Because the classification is redone every cycle, an offered beat that
+has not been taken is withdrawn when its channel starts draining (it is discarded) and also
+when ``wr_ingr_desc[c]`` falls (a halt that ends the channel's descriptors before the
+packet's first beat was taken): the beat then waits, or is dropped in drop mode. The write
+engine sees either case as a withdrawn offer; the interface allows it for the drain only
+(:doc:`../interfaces`), the second case is this port's reading of the classification rule.
+
+**Output packet state** (``out_open_q``, ``out_chan_q``, ``out_mode_q``): follows the beats
+that leave the beat register. A beat that leaves without TLAST leaves its packet open in the
+mode of its action: written (offered and taken), dropped, drained or misrouted; the next
+beats of a dropped, drained or misrouted packet are dropped or discarded to TLAST. In any
+cycle without a leaving beat, a written or dropped open packet whose channel has ``drain``
+turns into a drained one (a registered update, one cycle after the drain is visible; beats
+of the channel are discarded from the first cycle of the drain by the classification itself),
+so the rest of a packet open when the drain started is discarded even when it arrives after
+the drain has ended.
+
+**Pulses.** ``ingr_regs_drop[c]``: one-cycle pulse, registered, in the cycle after each
+dropped beat (drop mode, or the rest of a dropped packet). ``ingr_regs_route_err``:
+one-cycle pulse, registered, in the cycle after the first beat of a misrouted packet leaves;
+the other beats of that packet give none.
+
+**Busy vector** (from flops only): ``ingr_ctl_busy[c]`` when the beat register or the skid
+register holds a beat of ``c`` that is not misrouted, or the open packet is a drained packet
+of ``c``. A drained channel therefore stays DRAINING until the link has sent the TLAST of its
+open packet: a link that stops inside a packet holds the drain.
+
+**State and storage.** No RAM. Flops (Yosys count after techmap): chiplet-io 1,084 (two
+entries of 512 data, 7 count, keep_err, last, 4 channel and a route bit; 32 control flops:
+the two valid flags, the input tracker, the output packet state, 16 drop pulses and the
+route pulse), link-bringup 156.
+
+**Timing.** The register stage takes the link's inputs through the TKEEP decode and the
+entry multiplexer only; TREADY and every output to the write engine come from flops (the
+offer valid through the classification of flops). The longest path is expected from the
+beat register's channel through the write engine's ``wr_ingr_ready`` (the engine's logic)
+into the leave decision and the load enable of the two entries (1,052 data flops in
+chiplet-io), the same structure as TREADY in the egress port. Not synthesized with the
+timing flow.
+
+**Assertions** (``ut_ingress_chk``). Link side: TREADY equals the skid register's empty flag
+(``a_tready_flop``); the link holds TVALID and the payload until TREADY
+(``a_link_hold``) and keeps TDEST constant inside a packet (``a_tdest_in_packet``). Write
+side: an offered beat not taken is offered again with the same payload in the next cycle,
+unless its channel drains or ``wr_ingr_desc`` of its channel is low (``a_offer_held``); a
+beat is offered only for a channel with ``wr_ingr_desc`` high, no drain and direction S2MM
+(``a_offer_desc``), with ``count`` at most DATA_BYTES (``a_offer_count``); a reference queue
+of the accepted beats (TKEEP decoded there by a loop over the lanes, the route decided there
+at each packet's first beat) checks that the offered beat is the oldest one held, not
+misrouted, with its data, ``count``, ``keep_err``, TLAST and channel (``a_offer_order``) and
+that the port holds as many beats as the queue (``a_held_count``); none lost or doubled:
+beats accepted = taken + dropped (the pulses) + discarded + held (``a_no_loss``); the
+channel of an offered beat is busy (``a_offer_busy``). Pulses: the drop pulses are one-hot
+and one per dropped beat (``a_drop_onehot``), a misrouted beat is never counted as dropped
+(``a_drop_not_bad``) and is always discarded (``a_route_discard``), and the route-error pulse
+comes exactly once per misrouted packet, after its first beat (``a_route_pulse``).
+
+**What was run.** Verilator ``-Wall`` and slang lint of ``ut_ingress`` with its checker
+alone (the package and common lists, both configurations): clean; Verible format check:
+clean; Yosys elaboration alone, both configurations: no latch, no combinational loop. A
+private bench (not part of the project's suite) with a cycle-accurate reference model of
+this section (a queue of accepted beats, the classification table, the packet states, the
+pulses and the busy vector) compared TREADY, ``ingr_wr_valid``, the offered beat, both
+pulse outputs and the busy vector in every cycle, with the checker bound: a full-speed phase
+(every beat taken: 1,999 beats in 2,000 cycles, TREADY never low), then 12 random phases of
+4,000 cycles with random TVALID gaps and hold, packets of 1 to 6 beats, TDEST out of range or
+to channels of other directions, TKEEP with holes, partial beats before TLAST and empty last
+beats, random ``wr_ingr_ready``, ``wr_ingr_desc`` toggling (offers withdrawn), drains of 1 to
+60 cycles and drop mode per channel; seeds 1 to 6 in both configurations (link-bringup: TDEST
+2 to 15 out of range): no mismatch, no assertion. Injected faults (the skid beat lost, drain
+not seen by the classification, a route pulse on every misrouted beat, ``keep_err`` missing
+for a partial beat before TLAST, TKEEP holes not seen, no drop to TLAST, no drain of an open
+packet) were each detected by the model comparison, all but the last also by the checker.
+The port is not yet in the top level: no top-level test has run it.

@@ -1,1 +1,2 @@
 rtl/stream/ut_egress.sv
+rtl/stream/ut_ingress.sv

@@ -1,1 +1,2 @@
 rtl/stream/ut_egress_chk.sv
+rtl/stream/ut_ingress_chk.sv
