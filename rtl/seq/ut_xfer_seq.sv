@@ -1,11 +1,13 @@
-// ut_xfer_seq: transfer sequencer: descriptor acceptance and the read-side two-stage
-// 3-D address generator with one context per channel.
+// ut_xfer_seq: transfer sequencer: descriptor acceptance, the read-side two-stage 3-D
+// address generator (grant to burst command) and the write-side one (write burst plans),
+// each with one context per channel.
 // Acceptance: a descriptor is taken when fetch_seq_valid and seq_fetch_ready[chan] are high
-// (ready from flops: free context, accept, completion room, MM2S direction). The completion
-// transfer entry is registered and visible the next cycle; the context loads in the same
-// edge. seq_sched_pending has a combinational bypass from the offer being accepted.
-// Grant to burst command: stage 1 (length, cycle G) and stage 2 (context update, command,
-// cycle G+1). S2MM and MM2MM channels are not accepted in this release.
+// (ready from flops: accept, completion room, and a free read context for MM2S or a free
+// write context for S2MM). The completion transfer entry is registered and visible the next
+// cycle; the context loads in the same edge. seq_sched_pending has a combinational bypass
+// from an MM2S offer being accepted. Grant to burst command: stage 1 (length, cycle G) and
+// stage 2 (context update, command, cycle G+1). Write plans: see ut_seq_wr_agen (load to
+// first plan shown in 3 cycles). MM2MM channels are not accepted in this release.
 module ut_xfer_seq
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -15,7 +17,7 @@ module ut_xfer_seq
     // Only dir, lat_class and attr of the channel configuration are read.
     // verilator lint_off UNUSEDSIGNAL
     input  chan_cfg_t [NUM_CH-1:0] regs_all_cfg,
-    // Only the read burst limit of the global configuration is read.
+    // Only the read and write burst limits of the global configuration are read.
     input  glb_cfg_t               regs_all_glb,
     // verilator lint_on UNUSEDSIGNAL
     input  chan_cmd_t [NUM_CH-1:0] ctl_all_cmd,
@@ -36,11 +38,20 @@ module ut_xfer_seq
     output rd_cmd_t                seq_rd_cmd,
     // status
     output logic      [NUM_CH-1:0] seq_pack_idle,
+    // write burst plans to the write engine
+    output logic      [NUM_CH-1:0] seq_wr_plan_valid,   // head of each channel's plan queue
+    output wr_cmd_t   [NUM_CH-1:0] seq_wr_plan,
+    output logic      [NUM_CH-1:0] seq_wr_desc,         // write context valid or plans queued
+    input  logic      [NUM_CH-1:0] wr_seq_plan_pop,
+    input  logic      [NUM_CH-1:0] wr_seq_cut,          // registered pulse
+    input  logic      [NUM_CH-1:0] wr_seq_cut_tag,
+    // status
     output logic      [NUM_CH-1:0] seq_ctl_busy
 );
 
   // ---------------------------------------------------------------- configuration fields
   logic      [NUM_CH-1:0] cfg_mm2s;
+  logic      [NUM_CH-1:0] cfg_s2mm;
   logic      [NUM_CH-1:0] regs_agen_lat_class;
   axi_attr_t [NUM_CH-1:0] regs_agen_attr;
   logic      [NUM_CH-1:0] ctl_agen_drain;
@@ -50,6 +61,7 @@ module ut_xfer_seq
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       cfg_mm2s[c]            = (regs_all_cfg[c].dir == DIR_MM2S);
+      cfg_s2mm[c]            = (regs_all_cfg[c].dir == DIR_S2MM);
       regs_agen_lat_class[c] = regs_all_cfg[c].lat_class;
       regs_agen_attr[c]      = regs_all_cfg[c].attr;
       ctl_agen_drain[c]      = ctl_all_cmd[c].drain;
@@ -64,31 +76,38 @@ module ut_xfer_seq
   logic [NUM_CH-1:0] agen_seq_s1_hold;
   logic [NUM_CH-1:0] acc_offer;  // the offer is for channel c
   logic [NUM_CH-1:0] acc_take_ch;  // the offer of channel c is accepted
-  logic [NUM_CH-1:0] acc_agen_load;  // and loads the context of c
+  logic [NUM_CH-1:0] acc_agen_load;  // and loads the read context of c
+  logic [NUM_CH-1:0] acc_wagen_load;  // and loads the write context of c
+  logic [NUM_CH-1:0] wagen_acc_ctx_free;  // the write context of c may load
+  logic [NUM_CH-1:0] wagen_ctl_busy;  // write context, stages or plan queue hold c
   logic              acc_take;  // the offered descriptor is accepted
   logic              acc_early;  // it carries an early code (no bus access)
   logic              acc_agen_load_null;  // the loaded context only carries a null burst
 
   // Ready never depends on fetch_seq_valid: it comes from flops and from the completion
-  // writer's room, which is an occupancy compare of that unit's pointers.
+  // writer's room, which is an occupancy compare of that unit's pointers. The context is the
+  // one of the channel's direction; MM2MM channels are not accepted.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      seq_fetch_ready[c] = !agen_acc_ctx_valid[c] && ctl_all_cmd[c].accept
-                        && cpl_seq_room[c] && cfg_mm2s[c];
+      seq_fetch_ready[c] = ctl_all_cmd[c].accept && cpl_seq_room[c]
+                        && ((cfg_mm2s[c] && !agen_acc_ctx_valid[c])
+                         || (cfg_s2mm[c] && wagen_acc_ctx_free[c]));
     end
   end
 
   // Evaluated per channel (decoded channel AND the channel's own flags), so the pending
   // bypass to the scheduler has no channel multiplexer. An early-coded descriptor loads no
-  // context, except an EOP one that arrives while the channel's packet is open: it loads a
-  // null burst that closes the packet.
+  // context, except an MM2S EOP one that arrives while the channel's packet is open: it
+  // loads a null burst that closes the packet. An S2MM descriptor loads the write context
+  // and never raises the read side's pending.
   always_comb begin
     acc_early = (fetch_seq_desc.err != ERR_OK);
     for (int c = 0; c < NUM_CH; c++) begin
       acc_offer[c] = fetch_seq_valid && (fetch_seq_desc.chan == CH_W'(c));
       acc_take_ch[c] = acc_offer[c] && seq_fetch_ready[c];
-      acc_agen_load[c] = acc_take_ch[c]
+      acc_agen_load[c] = acc_take_ch[c] && cfg_mm2s[c]
                       && (!acc_early || (fetch_seq_desc.eop && agen_acc_pkt_open[c]));
+      acc_wagen_load[c] = acc_take_ch[c] && cfg_s2mm[c] && !acc_early;
     end
     acc_take           = (acc_take_ch != '0);
     acc_agen_load_null = acc_early;
@@ -148,6 +167,26 @@ module ut_xfer_seq
       .seq_rd_cmd          (seq_rd_cmd)
   );
 
+  // ---------------------------------------------------------------- write address generator
+  ut_seq_wr_agen u_wr_agen (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_agen_attr      (regs_agen_attr),
+      .regs_agen_burst_log2(regs_all_glb.max_wr_burst_log2),
+      .ctl_agen_drain      (ctl_agen_drain),
+      .ctl_agen_ring_reset (ctl_agen_ring_reset),
+      .acc_agen_load       (acc_wagen_load),
+      .acc_agen_load_desc  (fetch_seq_desc),
+      .agen_acc_ctx_free   (wagen_acc_ctx_free),
+      .agen_ctl_busy       (wagen_ctl_busy),
+      .seq_wr_plan_valid   (seq_wr_plan_valid),
+      .seq_wr_plan         (seq_wr_plan),
+      .seq_wr_desc         (seq_wr_desc),
+      .wr_seq_plan_pop     (wr_seq_plan_pop),
+      .wr_seq_cut          (wr_seq_cut),
+      .wr_seq_cut_tag      (wr_seq_cut_tag)
+  );
+
   // ---------------------------------------------------------------- scheduler and status
   // Pending: a context with work (not draining), or the bypass of a descriptor that needs
   // bursts and is accepted in this cycle (the latency budget of the specification).
@@ -162,6 +201,6 @@ module ut_xfer_seq
 
   assign seq_sched_busy = agen_seq_s1_hold;
   assign seq_pack_idle  = ~agen_acc_ctx_valid & ~agen_seq_s1_hold;
-  assign seq_ctl_busy   = agen_acc_ctx_valid | agen_seq_s1_hold | xfer_hold;
+  assign seq_ctl_busy   = agen_acc_ctx_valid | agen_seq_s1_hold | xfer_hold | wagen_ctl_busy;
 
 endmodule

@@ -1,6 +1,9 @@
 // ut_xfer_seq_chk: assertions of the transfer sequencer, bound to ut_xfer_seq.
-// Acceptance only for a ready channel (free context, accept, completion room, MM2S), one
-// completion entry per acceptance in the next cycle, no command without the grant of its
+// Acceptance only for a ready channel (accept, completion room, and a free read context for
+// MM2S or a free write context for S2MM; never MM2MM), an S2MM descriptor loads the write
+// context unless it has an early code and never the read context nor the read side's
+// pending, one completion entry per acceptance in the next cycle, no command without the
+// grant of its
 // channel in the previous cycle (the grant the scheduler registered two cycles before the
 // command), no burst across 4 KB, bytes within the burst limit and above 0 except null
 // bursts, beats within the limit, FIXED only for keyhole descriptors and at a word
@@ -15,7 +18,8 @@ module ut_xfer_seq_chk
     // Only dir of the channel configuration is read.
     // verilator lint_off UNUSEDSIGNAL
     input chan_cfg_t [NUM_CH-1:0] regs_all_cfg,
-    // Only the read burst limit of the global configuration is read.
+    // Only the read burst limit of the global configuration is read (the write one is
+    // checked in ut_seq_wr_agen_chk).
     input glb_cfg_t               regs_all_glb,
     // Only accept of the commands is read.
     input chan_cmd_t [NUM_CH-1:0] ctl_all_cmd,
@@ -35,7 +39,10 @@ module ut_xfer_seq_chk
     input logic      [NUM_CH-1:0] seq_sched_busy,
     input logic                   seq_rd_valid,
     // design internals
-    input logic      [NUM_CH-1:0] agen_acc_ctx_valid
+    input logic      [NUM_CH-1:0] agen_acc_ctx_valid,
+    input logic      [NUM_CH-1:0] wagen_acc_ctx_free,
+    input logic      [NUM_CH-1:0] acc_agen_load,
+    input logic      [NUM_CH-1:0] acc_wagen_load
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -52,6 +59,10 @@ module ut_xfer_seq_chk
 
   assign acc = fetch_seq_valid && seq_fetch_ready[fetch_seq_desc.chan];
 
+  function automatic logic acc_take_c(logic [CH_W-1:0] c);
+    return acc && (fetch_seq_desc.chan == c);
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       glb_log2_q1 <= '0;
@@ -60,7 +71,9 @@ module ut_xfer_seq_chk
     end else begin
       glb_log2_q1 <= regs_all_glb.max_rd_burst_log2;
       glb_log2_q2 <= glb_log2_q1;
-      if (acc) keyhole_q[fetch_seq_desc.chan] <= fetch_seq_desc.src_keyhole;
+      if (acc && regs_all_cfg[fetch_seq_desc.chan].dir == DIR_MM2S) begin
+        keyhole_q[fetch_seq_desc.chan] <= fetch_seq_desc.src_keyhole;
+      end
     end
   end
 
@@ -74,9 +87,48 @@ module ut_xfer_seq_chk
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
     a_ready_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_fetch_ready[c] |-> !agen_acc_ctx_valid[c] && ctl_all_cmd[c].accept
-                             && cpl_seq_room[c] && regs_all_cfg[c].dir == DIR_MM2S)
+      seq_fetch_ready[c] |-> ctl_all_cmd[c].accept && cpl_seq_room[c]
+                             && ((regs_all_cfg[c].dir == DIR_MM2S && !agen_acc_ctx_valid[c])
+                              || (regs_all_cfg[c].dir == DIR_S2MM && wagen_acc_ctx_free[c])))
     else $error("ut_xfer_seq: channel %0d ready without a free context and room", c);
+
+    a_ready_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_all_cmd[c].accept && cpl_seq_room[c]
+      && ((regs_all_cfg[c].dir == DIR_MM2S && !agen_acc_ctx_valid[c])
+       || (regs_all_cfg[c].dir == DIR_S2MM && wagen_acc_ctx_free[c])) |-> seq_fetch_ready[c])
+    else $error("ut_xfer_seq: channel %0d not ready with a free context and room", c);
+
+    a_load_s2mm :
+    assert property (@(posedge clk) disable iff (!rst_n) acc_take_c(
+        CH_W'(c)
+    ) && regs_all_cfg[c].dir == DIR_S2MM |-> !acc_agen_load[c] &&
+        (acc_wagen_load[c] == (fetch_seq_desc.err == ERR_OK)))
+    else $error("ut_xfer_seq: channel %0d S2MM descriptor loaded the wrong context", c);
+
+    a_load_mm2s :
+    assert property (@(posedge clk) disable iff (!rst_n) acc_take_c(
+        CH_W'(c)
+    ) && regs_all_cfg[c].dir == DIR_MM2S &&
+        fetch_seq_desc.err == ERR_OK |-> acc_agen_load[c] && !acc_wagen_load[c])
+    else $error("ut_xfer_seq: channel %0d MM2S descriptor loaded the wrong context", c);
+
+    a_rd_load_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) acc_agen_load[c] |-> acc_take_c(
+        CH_W'(c)
+    ) && regs_all_cfg[c].dir == DIR_MM2S)
+    else $error("ut_xfer_seq: channel %0d read context loaded without an MM2S acceptance", c);
+
+    a_wr_load_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) acc_wagen_load[c] |-> acc_take_c(
+        CH_W'(c)
+    ) && regs_all_cfg[c].dir == DIR_S2MM && fetch_seq_desc.err == ERR_OK)
+    else $error("ut_xfer_seq: channel %0d write context loaded without an S2MM acceptance", c);
+
+    a_pending_read_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_sched_pending[c] |-> agen_acc_ctx_valid[c] || acc_agen_load[c])
+    else $error("ut_xfer_seq: channel %0d pending without read work", c);
   end
 
   a_xfer_per_acc :
@@ -102,7 +154,8 @@ module ut_xfer_seq_chk
 
   a_pending_bypass :
   assert property (@(posedge clk) disable iff (!rst_n)
-    acc && fetch_seq_desc.err == ERR_OK |-> seq_sched_pending[fetch_seq_desc.chan])
+    acc && fetch_seq_desc.err == ERR_OK && regs_all_cfg[fetch_seq_desc.chan].dir == DIR_MM2S
+    |-> seq_sched_pending[fetch_seq_desc.chan])
   else $error("ut_xfer_seq: accepted descriptor not pending in its acceptance cycle");
 
   a_busy_onehot :
@@ -174,5 +227,8 @@ bind ut_xfer_seq ut_xfer_seq_chk u_xfer_seq_chk (
     .seq_sched_busy    (seq_sched_busy),
     .seq_rd_valid      (seq_rd_valid),
     .seq_rd_cmd        (seq_rd_cmd),
-    .agen_acc_ctx_valid(agen_acc_ctx_valid)
+    .agen_acc_ctx_valid(agen_acc_ctx_valid),
+    .wagen_acc_ctx_free(wagen_acc_ctx_free),
+    .acc_agen_load     (acc_agen_load),
+    .acc_wagen_load    (acc_wagen_load)
 );

@@ -1,0 +1,514 @@
+// ut_seq_wr_agen: write-side 3-D address generator of the transfer sequencer.
+// One destination context and one plan queue of WPLAN_DEPTH entries per channel (flops).
+// A round-robin arbiter picks, each cycle, one channel with a valid context, room in its
+// queue and no plan in stage 1. Stage 1 (the pick cycle) reads that context and computes
+// one write burst plan: bytes = minimum of the bytes to the next 4 KB boundary, to the next
+// write-burst-limit boundary and to the row end; a keyhole (FIXED) plan takes the word
+// address and the minimum of the limit and the bytes left. Stage 2 pushes the plan into the
+// channel's queue (shown the next cycle) and updates the context. Load to first plan shown:
+// 3 cycles. seq_wr_plan_valid/seq_wr_plan are the queue heads (flops, no ready: the writer
+// pops with wr_seq_plan_pop). wr_seq_cut (registered pulse) drops the plans of one
+// descriptor and frees the context if it holds it; a drain drops the context and the plans.
+module ut_seq_wr_agen
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // configuration and control
+    input  axi_attr_t [     NUM_CH-1:0] regs_agen_attr,        // AXI attributes
+    input  logic      [BURST_LOG_W-1:0] regs_agen_burst_log2,  // write burst limit, log2 beats
+    input  logic      [     NUM_CH-1:0] ctl_agen_drain,
+    input  logic      [     NUM_CH-1:0] ctl_agen_ring_reset,
+    // context load from the acceptance logic
+    input  logic      [     NUM_CH-1:0] acc_agen_load,         // accepted S2MM descriptor of c
+    // Source, completion and packet fields of the descriptor are not used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  desc_t                       acc_agen_load_desc,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic      [     NUM_CH-1:0] agen_acc_ctx_free,     // a descriptor of c may load
+    output logic      [     NUM_CH-1:0] agen_ctl_busy,         // c has a context or plans
+    // write burst plans to the writers
+    output logic      [     NUM_CH-1:0] seq_wr_plan_valid,
+    output wr_cmd_t   [     NUM_CH-1:0] seq_wr_plan,
+    output logic      [     NUM_CH-1:0] seq_wr_desc,
+    input  logic      [     NUM_CH-1:0] wr_seq_plan_pop,
+    input  logic      [     NUM_CH-1:0] wr_seq_cut,
+    input  logic      [     NUM_CH-1:0] wr_seq_cut_tag
+);
+
+  // ---------------------------------------------------------------- constants
+  localparam int PAGE_W = 12;  // 4 KB boundary
+  localparam int PAGE_CNT_W = PAGE_W + 1;  // 1..4096 bytes to the boundary
+  localparam int BOFF_W = $clog2(BURST_BYTES);  // byte offset inside a burst
+  localparam int BEATS_LOG2 = $clog2(BURST_BEATS);
+  localparam int COUNT_W = 16;  // Y_COUNT, Z_COUNT
+  localparam int XLEN_W = 32;
+  localparam int STRIDE_W = 32;
+  localparam int QD = WPLAN_DEPTH;  // plan queue entries per channel
+  localparam int QCNT_W = $clog2(QD + 1);
+
+  localparam logic [PAGE_CNT_W-1:0] PAGE_BYTES = PAGE_CNT_W'(1) << PAGE_W;
+  localparam logic [ADDR_W-1:0] WORD_MASK = ~ADDR_W'(DATA_BYTES - 1);
+  localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
+  localparam logic TAG_RESET = 1'b1;  // so the first descriptor after reset has tag 0
+
+  if (BURST_BYTES > (1 << PAGE_W) || (BURST_BYTES & (BURST_BYTES - 1)) != 0)
+  begin : g_chk_burst_bytes
+    $fatal(1, "ut_seq_wr_agen: a burst must be a power of two of at most 4 KB");
+  end
+  if (ADDR_W < STRIDE_W) begin : g_chk_addr_w
+    $fatal(1, "ut_seq_wr_agen: strides are sign-extended to ADDR_W, which must be >= 32");
+  end
+  if (BBYTES_W > PAGE_CNT_W) begin : g_chk_bbytes_w
+    $fatal(1, "ut_seq_wr_agen: burst byte count wider than the 4 KB distance");
+  end
+  if (QD < 1 || QD > 4) begin : g_chk_depth
+    $fatal(1, "ut_seq_wr_agen: WPLAN_DEPTH must be 1 to 4 (queues compare every entry)");
+  end
+
+  // ---------------------------------------------------------------- types
+  // Context fields fixed for the whole descriptor (loaded at acceptance).
+  typedef struct packed {
+    logic                fixed;     // keyhole destination: FIXED plans, strides ignored
+    logic [STRIDE_W-1:0] y_stride;  // signed
+    logic [STRIDE_W-1:0] z_stride;  // signed
+    logic [XLEN_W-1:0]   x_len;
+    logic [COUNT_W-1:0]  y_count;
+  } ctx_desc_t;
+
+  // Context fields the plans walk (loaded at acceptance, updated in stage 2).
+  typedef struct packed {
+    logic [ADDR_W-1:0]  addr;         // next byte; the word address for a keyhole
+    logic [ADDR_W-1:0]  row_base;     // first byte of the current row
+    logic [ADDR_W-1:0]  plane_next;   // first byte of the next plane
+    logic [BYTES_W-1:0] row_left;     // bytes left in the row (keyhole: in the descriptor)
+    logic [COUNT_W-1:0] rows_left;    // rows of the plane from the current one on
+    logic [COUNT_W-1:0] planes_left;  // planes from the current one on
+  } ctx_walk_t;
+
+  // One queued plan. The channel number and the attributes are added at the queue head
+  // (the channel is the queue's, the attributes are a shadow that is constant while the
+  // channel has work).
+  typedef struct packed {
+    logic [ADDR_W-1:0]   addr;
+    logic [BBYTES_W-1:0] bytes;
+    logic                fixed;
+    logic                desc_last;
+    logic                tag;
+  } plan_t;
+
+  // Stage-1 registers: the plan and the context operands of stage 2.
+  typedef struct packed {
+    logic [CH_W-1:0]     chan;
+    plan_t               plan;
+    logic                row_end;   // the plan ends the row
+    logic                last_row;  // the row is the last of its plane
+    logic [STRIDE_W-1:0] y_stride;
+    logic [STRIDE_W-1:0] z_stride;
+    logic [XLEN_W-1:0]   x_len;
+    logic [COUNT_W-1:0]  y_count;
+    ctx_walk_t           walk;
+  } s1_t;
+
+  localparam int CTX_DESC_BITS = $bits(ctx_desc_t);
+  localparam int CTX_WALK_BITS = $bits(ctx_walk_t);
+
+  // ---------------------------------------------------------------- burst limit
+  // 2**min(max_wr_burst_log2, log2 BURST_BEATS) beats; registered from the configuration.
+  logic [BURST_LOG_W-1:0] lim_beats_log2;
+  logic [   BBYTES_W-1:0] lim_bytes_d;
+  logic [   BBYTES_W-1:0] lim_bytes_q;
+  logic [     BOFF_W-1:0] lim_mask_q;
+
+  always_comb begin
+    if (32'(regs_agen_burst_log2) > BEATS_LOG2) begin
+      lim_beats_log2 = BURST_LOG_W'(BEATS_LOG2);
+    end else begin
+      lim_beats_log2 = regs_agen_burst_log2;
+    end
+    lim_bytes_d = BBYTES_W'(DATA_BYTES) << lim_beats_log2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lim_bytes_q <= BBYTES_W'(BURST_BYTES);
+      lim_mask_q  <= BOFF_W'(BURST_BYTES - 1);
+    end else begin
+      lim_bytes_q <= lim_bytes_d;
+      lim_mask_q  <= BOFF_W'(lim_bytes_d - BBYTES_W'(1));
+    end
+  end
+
+  // ---------------------------------------------------------------- state
+  logic      [NUM_CH-1:0]         ctx_valid_q;
+  logic      [NUM_CH-1:0]         tag_q;  // tag of the channel's last loaded descriptor
+  ctx_desc_t [NUM_CH-1:0]         ctx_desc_q;
+  ctx_walk_t [NUM_CH-1:0]         ctx_walk_q;
+  logic      [NUM_CH-1:0][QD-1:0] q_valid_q;  // thermometer: entries 0..n-1 hold plans
+  plan_t     [NUM_CH-1:0][QD-1:0] q_plan_q;  // entry 0 is the head
+
+  logic                           s1_valid_q;
+  s1_t                            s1_q;
+
+  // ---------------------------------------------------------------- per-channel status
+  logic      [NUM_CH-1:0]         s1_hold;  // stage 1 (stage-2 input) holds a plan of c
+  logic      [NUM_CH-1:0]         s2_end;  // it is the last plan of c's context
+  logic      [NUM_CH-1:0]         cut_ctx;  // the cut names the context's descriptor
+  logic      [NUM_CH-1:0]         cut_s2;  // the cut names the plan in stage 2
+  logic      [NUM_CH-1:0]         s2_push;  // the plan in stage 2 enters c's queue
+  logic      [NUM_CH-1:0]         q_room;  // the queue has a free entry
+  logic      [NUM_CH-1:0]         q_prev;  // the queue holds plans of an older descriptor
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      s1_hold[c] = s1_valid_q && (s1_q.chan == CH_W'(c));
+      s2_end[c]  = s1_hold[c] && s1_q.plan.desc_last;
+      cut_ctx[c] = wr_seq_cut[c] && (wr_seq_cut_tag[c] == tag_q[c]);
+      cut_s2[c]  = wr_seq_cut[c] && (wr_seq_cut_tag[c] == s1_q.plan.tag);
+      s2_push[c] = s1_hold[c] && !ctl_agen_drain[c] && !cut_s2[c];
+      q_room[c]  = !q_valid_q[c][QD-1];
+      q_prev[c]  = 1'b0;
+      for (int i = 0; i < QD; i++) begin
+        q_prev[c] = q_prev[c] || (q_valid_q[c][i] && (q_plan_q[c][i].tag != tag_q[c]));
+      end
+    end
+  end
+
+  // The context may load while its last plan is in stage 2 (the plan leaves the context in
+  // that edge), so a descriptor posted ahead gets its first plan three cycles after the
+  // previous descriptor's last one. The next descriptor takes the tag of the one before
+  // the previous: it waits until the queue holds no plan of that older descriptor, so the
+  // context and the queue never hold two descriptors with one tag and a cut names one
+  // descriptor only.
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      agen_acc_ctx_free[c] = (!ctx_valid_q[c] || s2_end[c]) && !q_prev[c];
+    end
+  end
+
+  // ---------------------------------------------------------------- arbitration
+  // Requests from flops and the registered cut: a channel in stage 1 is not picked again
+  // until its update is visible (no address add and length computation in one cycle), so
+  // no plan of a requesting channel is in the pipeline and the queue count alone gives the
+  // room. A pop in this cycle is not counted (the room comes from flops).
+  logic [NUM_CH-1:0] arb_req;
+  logic              arb_valid;
+  logic [NUM_CH-1:0] arb_grant;
+  logic [  CH_W-1:0] arb_chan;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      arb_req[c] = ctx_valid_q[c] && !s1_hold[c] && q_room[c] && !ctl_agen_drain[c] && !cut_ctx[c];
+    end
+  end
+
+  ut_rr_arb #(
+      .N(NUM_CH)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (arb_req),
+      .advance    (1'b1),
+      .grant_valid(arb_valid),
+      .grant      (arb_grant),
+      .grant_idx  (arb_chan)
+  );
+
+  // ---------------------------------------------------------------- context load and update
+  ctx_desc_t load_desc;
+  ctx_walk_t load_walk;
+  ctx_walk_t s2_walk;
+
+  // Load values. Non-keyhole: the first row starts at DST_ADDR and the next plane at
+  // DST_ADDR + DST_Z_STRIDE (one add, from the fetcher's output flops). Keyhole: the word
+  // address, the whole descriptor as one row.
+  always_comb begin
+    load_desc.fixed    = acc_agen_load_desc.dst_keyhole;
+    load_desc.y_stride = acc_agen_load_desc.dst_y_stride;
+    load_desc.z_stride = acc_agen_load_desc.dst_z_stride;
+    load_desc.x_len    = acc_agen_load_desc.x_len;
+    load_desc.y_count  = acc_agen_load_desc.y_count;
+  end
+
+  always_comb begin
+    load_walk.row_base = acc_agen_load_desc.dst_addr;
+    load_walk.plane_next = acc_agen_load_desc.dst_addr +
+        ADDR_W'($signed(acc_agen_load_desc.dst_z_stride));
+    if (acc_agen_load_desc.dst_keyhole) begin
+      load_walk.addr        = acc_agen_load_desc.dst_addr & WORD_MASK;
+      load_walk.row_left    = acc_agen_load_desc.bytes;
+      load_walk.rows_left   = COUNT_ONE;
+      load_walk.planes_left = COUNT_ONE;
+    end else begin
+      load_walk.addr        = acc_agen_load_desc.dst_addr;
+      load_walk.row_left    = BYTES_W'(acc_agen_load_desc.x_len);
+      load_walk.rows_left   = acc_agen_load_desc.y_count;
+      load_walk.planes_left = acc_agen_load_desc.z_count;
+    end
+  end
+
+  // Valid flag: a drain drops the context, a load takes it (also in the edge where the
+  // previous context's last plan leaves stage 2), a cut of its tag or its last plan frees it.
+  // The tag flips at each load; a ring reset (end of an abort, the channel idle) returns it
+  // to its reset value, so the first descriptor after an abort has tag 0 as after reset.
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_ctx
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctx_valid_q[c] <= 1'b0;
+      end else if (ctl_agen_drain[c]) begin
+        ctx_valid_q[c] <= 1'b0;
+      end else if (acc_agen_load[c]) begin
+        ctx_valid_q[c] <= 1'b1;
+      end else if (cut_ctx[c] || s2_end[c]) begin
+        ctx_valid_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tag_q[c] <= TAG_RESET;
+      end else if (ctl_agen_ring_reset[c]) begin
+        tag_q[c] <= TAG_RESET;
+      end else if (acc_agen_load[c] && !ctl_agen_drain[c]) begin
+        tag_q[c] <= !tag_q[c];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (acc_agen_load[c]) begin
+        ctx_desc_q[c] <= load_desc;
+      end
+    end
+
+    // The update of a plan that a cut or a drain drops is harmless: the context is freed.
+    always_ff @(posedge clk) begin
+      if (acc_agen_load[c]) begin
+        ctx_walk_q[c] <= load_walk;
+      end else if (s1_hold[c] && !s1_q.plan.desc_last) begin
+        ctx_walk_q[c] <= s2_walk;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- stage 1: plan length
+  ctx_desc_t                  p_desc;  // context of the picked channel
+  ctx_walk_t                  p_walk;
+  logic                       p_tag;
+  logic      [    BOFF_W-1:0] s1_off_burst;  // offset of addr inside the burst limit
+  logic      [  BBYTES_W-1:0] s1_to_burst;  // bytes to the next burst-limit boundary
+  logic      [PAGE_CNT_W-1:0] s1_to_page;  // bytes to the next 4 KB boundary
+  logic                       s1_page_first;  // the 4 KB boundary comes first
+  logic                       s1_row_in_page;  // the row ends at or before the 4 KB boundary
+  logic                       s1_row_in_bur;  // the row ends at or before the burst boundary
+  logic                       s1_row_fits;  // the row ends at or before both boundaries
+  logic                       s1_fix_fits;  // keyhole: the descriptor ends within a burst
+  logic      [  BBYTES_W-1:0] s1_incr_bytes;
+  logic      [  BBYTES_W-1:0] s1_fix_bytes;
+  logic                       s1_row_end;
+  logic                       s1_last_row;
+  logic                       s1_last_plane;
+  s1_t                        s1_d;
+
+  // AND-OR multiplexer on the one-hot grant (no index decode on the path).
+  always_comb begin
+    logic [CTX_DESC_BITS-1:0] desc_v;
+    logic [CTX_WALK_BITS-1:0] walk_v;
+    desc_v = '0;
+    walk_v = '0;
+    p_tag  = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      desc_v = desc_v | ({CTX_DESC_BITS{arb_grant[c]}} & ctx_desc_q[c]);
+      walk_v = walk_v | ({CTX_WALK_BITS{arb_grant[c]}} & ctx_walk_q[c]);
+      p_tag  = p_tag | (arb_grant[c] && tag_q[c]);
+    end
+    p_desc = ctx_desc_t'(desc_v);
+    p_walk = ctx_walk_t'(walk_v);
+  end
+
+  // Distances to the boundaries, then the minimum of the three terms with the compares in
+  // parallel.
+  always_comb begin
+    s1_off_burst = p_walk.addr[BOFF_W-1:0] & lim_mask_q;
+    s1_to_burst  = lim_bytes_q - BBYTES_W'(s1_off_burst);
+    s1_to_page   = PAGE_BYTES - PAGE_CNT_W'(p_walk.addr[PAGE_W-1:0]);
+  end
+
+  always_comb begin
+    s1_page_first  = (s1_to_page < PAGE_CNT_W'(s1_to_burst));
+    s1_row_in_page = (p_walk.row_left <= BYTES_W'(s1_to_page));
+    s1_row_in_bur  = (p_walk.row_left <= BYTES_W'(s1_to_burst));
+    s1_row_fits    = s1_row_in_page && s1_row_in_bur;
+    s1_fix_fits    = (p_walk.row_left <= BYTES_W'(lim_bytes_q));
+    if (s1_row_fits) begin
+      s1_incr_bytes = BBYTES_W'(p_walk.row_left);
+    end else if (s1_page_first) begin
+      s1_incr_bytes = BBYTES_W'(s1_to_page);
+    end else begin
+      s1_incr_bytes = s1_to_burst;
+    end
+    if (s1_fix_fits) begin
+      s1_fix_bytes = BBYTES_W'(p_walk.row_left);
+    end else begin
+      s1_fix_bytes = lim_bytes_q;
+    end
+  end
+
+  always_comb begin
+    s1_row_end    = p_desc.fixed ? s1_fix_fits : s1_row_fits;
+    s1_last_row   = (p_walk.rows_left == COUNT_ONE);
+    s1_last_plane = (p_walk.planes_left == COUNT_ONE);
+  end
+
+  always_comb begin
+    s1_d.chan           = arb_chan;
+    s1_d.plan.addr      = p_walk.addr;
+    s1_d.plan.bytes     = p_desc.fixed ? s1_fix_bytes : s1_incr_bytes;
+    s1_d.plan.fixed     = p_desc.fixed;
+    s1_d.plan.desc_last = s1_row_end && s1_last_row && s1_last_plane;
+    s1_d.plan.tag       = p_tag;
+    s1_d.row_end        = s1_row_end;
+    s1_d.last_row       = s1_last_row;
+    s1_d.y_stride       = p_desc.y_stride;
+    s1_d.z_stride       = p_desc.z_stride;
+    s1_d.x_len          = p_desc.x_len;
+    s1_d.y_count        = p_desc.y_count;
+    s1_d.walk           = p_walk;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= arb_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arb_valid) begin
+      s1_q <= s1_d;
+    end
+  end
+
+  // ---------------------------------------------------------------- stage 2: context update
+  // Three 48-bit adds in parallel (next byte, next row base, plane after next), then a mux.
+  logic [ ADDR_W-1:0] s2_addr_inc;
+  logic [ ADDR_W-1:0] s2_row_next;
+  logic [ ADDR_W-1:0] s2_plane_after;
+  logic [BYTES_W-1:0] s2_row_left_dec;
+  logic [COUNT_W-1:0] s2_rows_dec;
+  logic [COUNT_W-1:0] s2_planes_dec;
+
+  always_comb begin
+    s2_addr_inc     = s1_q.walk.addr + ADDR_W'(s1_q.plan.bytes);
+    s2_row_next     = s1_q.walk.row_base + ADDR_W'($signed(s1_q.y_stride));
+    s2_plane_after  = s1_q.walk.plane_next + ADDR_W'($signed(s1_q.z_stride));
+    s2_row_left_dec = s1_q.walk.row_left - BYTES_W'(s1_q.plan.bytes);
+    s2_rows_dec     = s1_q.walk.rows_left - COUNT_ONE;
+    s2_planes_dec   = s1_q.walk.planes_left - COUNT_ONE;
+  end
+
+  always_comb begin
+    s2_walk = s1_q.walk;
+    if (!s1_q.row_end) begin
+      // inside a row; a keyhole keeps its word address
+      s2_walk.addr     = s1_q.plan.fixed ? s1_q.walk.addr : s2_addr_inc;
+      s2_walk.row_left = s2_row_left_dec;
+    end else if (!s1_q.last_row) begin
+      // next row of the plane
+      s2_walk.addr      = s2_row_next;
+      s2_walk.row_base  = s2_row_next;
+      s2_walk.row_left  = BYTES_W'(s1_q.x_len);
+      s2_walk.rows_left = s2_rows_dec;
+    end else begin
+      // first row of the next plane
+      s2_walk.addr        = s1_q.walk.plane_next;
+      s2_walk.row_base    = s1_q.walk.plane_next;
+      s2_walk.plane_next  = s2_plane_after;
+      s2_walk.row_left    = BYTES_W'(s1_q.x_len);
+      s2_walk.rows_left   = s1_q.y_count;
+      s2_walk.planes_left = s2_planes_dec;
+    end
+  end
+
+  // ---------------------------------------------------------------- plan queues
+  // Per channel, the entries that stay (not popped, not of the cut tag) move down to the
+  // lowest positions in their order and the plan of stage 2 goes behind them. The room was
+  // counted when the plan was picked, so the push always finds a free entry. A drain
+  // empties the queue.
+  logic  [NUM_CH-1:0][QD-1:0] q_keep;
+  logic  [NUM_CH-1:0][QD-1:0] q_valid_d;
+  plan_t [NUM_CH-1:0][QD-1:0] q_plan_d;
+  logic  [NUM_CH-1:0]         q_en;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int i = 0; i < QD; i++) begin
+        q_keep[c][i] = q_valid_q[c][i] && !(i == 0 && wr_seq_plan_pop[c])
+                    && !(wr_seq_cut[c] && (q_plan_q[c][i].tag == wr_seq_cut_tag[c]));
+      end
+      q_en[c] = wr_seq_plan_pop[c] || wr_seq_cut[c] || s2_push[c];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [    QD-1:0][QCNT_W-1:0] rank;  // entries kept below entry i
+      logic [QCNT_W-1:0]             kept;  // entries kept
+      kept = '0;
+      for (int i = 0; i < QD; i++) begin
+        rank[i] = kept;
+        kept    = kept + QCNT_W'(q_keep[c][i]);
+      end
+      for (int j = 0; j < QD; j++) begin
+        q_valid_d[c][j] = 1'b0;
+        q_plan_d[c][j]  = q_plan_q[c][j];
+        for (int i = j; i < QD; i++) begin
+          if (q_keep[c][i] && (rank[i] == QCNT_W'(j))) begin
+            q_valid_d[c][j] = 1'b1;
+            q_plan_d[c][j]  = q_plan_q[c][i];
+          end
+        end
+        if (s2_push[c] && (kept == QCNT_W'(j))) begin
+          q_valid_d[c][j] = 1'b1;
+          q_plan_d[c][j]  = s1_q.plan;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_queue
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        q_valid_q[c] <= '0;
+      end else if (ctl_agen_drain[c]) begin
+        q_valid_q[c] <= '0;
+      end else if (q_en[c]) begin
+        q_valid_q[c] <= q_valid_d[c];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (q_en[c]) begin
+        q_plan_q[c] <= q_plan_d[c];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- outputs
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      seq_wr_plan_valid[c]     = q_valid_q[c][0];
+      seq_wr_plan[c].chan      = CH_W'(c);
+      seq_wr_plan[c].addr      = q_plan_q[c][0].addr;
+      seq_wr_plan[c].bytes     = q_plan_q[c][0].bytes;
+      seq_wr_plan[c].fixed     = q_plan_q[c][0].fixed;
+      seq_wr_plan[c].desc_last = q_plan_q[c][0].desc_last;
+      seq_wr_plan[c].tag       = q_plan_q[c][0].tag;
+      seq_wr_plan[c].attr      = regs_agen_attr[c];
+      seq_wr_desc[c]           = ctx_valid_q[c] || q_valid_q[c][0];
+      agen_ctl_busy[c]         = ctx_valid_q[c] || s1_hold[c] || q_valid_q[c][0];
+    end
+  end
+
+endmodule
