@@ -103,16 +103,18 @@ G        Stage 1: the granted channel's context is read (multiplexer on the gran
          select gives the minimum. FIXED: the minimum of the limit and the bytes left in the
          descriptor, at the word address. Flags: ``desc_last`` when the burst ends the row
          in the last row of the last plane, ``pkt_last`` for such a burst of an EOP
-         descriptor, ``pkt_first = !pkt_open``, ``lat = lat_class``, ``attr``. Registered
-         into the stage-1 registers with the context operands of stage 2. A grant whose
-         channel has no context, or is draining, is dropped (stage 1 stays empty).
+         descriptor, ``pkt_first = !pkt_open``, ``lat = lat_class``, ``attr``. Beside
+         them, two adds that need only the context: the next row base (row_base +
+         Y_STRIDE) and the plane after next (plane_next + Z_STRIDE). Registered into the
+         stage-1 registers with the context operands of stage 2. A grant whose channel has
+         no context, or is draining, is dropped (stage 1 stays empty).
 G+1      Stage 2: ``seq_rd_valid`` / ``seq_rd_cmd`` come straight from the stage-1
-         registers. Context update, three adds in parallel then a select: inside a row,
+         registers. Context update, one add (addr + bytes) and a select: inside a row,
          addr + bytes (a keyhole keeps its address) and row_left - bytes; at a row end that
-         is not the plane's last, row_base + Y_STRIDE becomes row base and address, the row
-         length reloads; at a plane end, plane_next becomes row base and address,
-         plane_next + Z_STRIDE the next plane base, the row counter reloads; at the last
-         burst (or the null burst) the context is freed.
+         is not the plane's last, the next row base from stage 1 becomes row base and
+         address, the row length reloads; at a plane end, plane_next becomes row base and
+         address, the plane after next from stage 1 the next plane base, the row counter
+         reloads; at the last burst (or the null burst) the context is freed.
 G+2      The updated context is visible.
 =======  ===================================================================================
 
@@ -134,7 +136,9 @@ OpenROAD-flow-scripts synthesis step on asap7 and timed at the slow corner befor
 (no wire load, inputs at the clock edge), the longest path was 0.89 ns (stage 2 into the
 context), the longest into the stage-1 registers 0.82 ns, the longest from the fetcher's offer
 into a context 0.76 ns and from the offer to ``seq_sched_pending`` 0.42 ns, against the
-2.0 ns period.
+2.0 ns period. These figures are from before the row and plane adds moved into stage 1 (which
+shortens stage 2 and adds one add after the multiplexer in stage 1); they were not measured
+again for this page.
 
 Read flow control and ordering
 ------------------------------
