@@ -20,6 +20,7 @@ write buffer) comes with MM2MM.
 Module             Content
 =================  ========================================================================
 ut_wr_eng          instances and wiring of the blocks below, busy vector
+ut_wr_pkg          sizes, internal types and code functions of the blocks below
 ut_wr_align        write aligner: packed beats and plans in, slot beats out; descriptor
                    ends, early packet ends, halt cuts, drain (one instance per writer)
 ut_wr_buf          write buffer: one ``ut_ram_1r1w`` per writer share, slot free lists,
@@ -28,6 +29,8 @@ ut_wr_issue        AW arbitration (``ut_sched_wr``), AW register, W queue, W rea
                    and W output register
 ut_wr_btrack       bursts awaiting B per channel, first failing code per descriptor, the
                    response register to the completion writer
+ut_wr_free         free list (slots of a share, B-tracking entries): FIFO of indices in
+                   flops, one allocation and two frees per cycle
 ut_sched_wr        (rtl/sched) AW arbiter: latency class, four levels, weighted round-robin
 =================  ========================================================================
 
@@ -47,49 +50,68 @@ beats ``ingr_wr_valid`` / ``ingr_wr_beat``, the plans ``seq_wr_plan_valid`` /
 Write aligner
 -------------
 
+Microarchitecture: :doc:`wr_align`.
+
 Input: one packed beat per cycle (``in_beat_t``: ``count`` bytes in lanes 0 to count-1, any
 count from 0 to DATA_BYTES on any beat, TLAST, channel, ``keep_err``). The ingress writer
-works on one packet at a time (packets of different channels interleave only at TLAST), so
-it has one open descriptor and one open slot at most.
+works on one packet at a time (packets of different channels interleave only at TLAST, and
+the ingress port drops only whole packets), so it has one open descriptor and one open slot
+at most; while a packet is open in the aligner, a beat of another channel is not taken.
 
 For each plan of the packet's channel (address ``a``, ``n`` bytes, FIXED or INCR) the
-aligner allocates a write-buffer slot when the plan's first byte arrives and writes the
-plan's bytes into the slot's beats: INCR byte ``i`` of the plan goes to beat
-``((a mod DATA_BYTES) + i) div DATA_BYTES``, lane ``(a + i) mod DATA_BYTES`` (shifts and
-masks, DATA_BYTES is a power of two); FIXED byte ``i`` to beat ``i div DATA_BYTES``, lane
-``i mod DATA_BYTES``. The byte rotation runs through a pipelined byte rotator (at most three
-4:1 multiplexer levels per stage at 500 MHz) with a residue register, so that a stream of
-full beats to an unaligned destination moves one beat per cycle. A plan whose bytes are all
-written completes its slot (``wslot_meta_t``, ``bytes = n``) and is popped; the next plan
-continues the same byte stream (rows of a 3-D destination are joined without losing a byte).
+aligner writes the plan's bytes into one write-buffer slot: INCR byte ``i`` of the plan goes
+to beat ``((a mod DATA_BYTES) + i) div DATA_BYTES``, lane ``(a + i) mod DATA_BYTES`` (shifts
+and masks, DATA_BYTES is a power of two); FIXED byte ``i`` to beat ``i div DATA_BYTES``, lane
+``i mod DATA_BYTES``. The plan is popped with its first byte and kept in the aligner, so the
+sequencer shows the channel's next plan while the slot fills; the slot is allocated with its
+first write (the word holding the plan's first byte, once that word is full or the packet
+ends), so a slot is held from its first written word on. The byte rotation runs through a
+pipelined byte rotator (at most three 4:1 multiplexer levels per stage at 500 MHz) with a
+residue register, so that a stream of full beats to an unaligned destination moves one beat
+per cycle. A plan whose bytes are all written completes its slot (``wslot_meta_t``,
+``bytes = n``); the next plan continues the same byte stream (rows of a 3-D destination are
+joined without losing a byte). A beat that crosses into the next plan continues in the same
+cycle when that plan starts at lane 0 (4 KB and burst-limit splits inside a row); at a new
+lane offset (row end, descriptor boundary) the beat is held and finished in the next cycle.
 
 Descriptor ends. The aligner counts the bytes of the open descriptor (48 bits).
+
 - The plan with ``desc_last`` completes: the descriptor ends with its full byte count and
   EOP = 1 if the beat holding its last byte has TLAST and no byte of that beat is left, else
   EOP = 0 (the packet continues in the channel's next descriptor).
 - TLAST arrives before the descriptor's last plan is complete: the open slot (if any) is
   completed with the bytes written so far (the burst is trimmed) and ends the descriptor
   with EOP = 1 and the bytes received; the rest of the descriptor is cut: the aligner sends
-  ``wr_seq_cut`` with the descriptor's tag and takes no further plan of that tag.
+  ``wr_seq_cut`` with the descriptor's tag and takes no further plan of that tag. This also
+  holds when the TLAST byte is the last byte of a plan that is not ``desc_last``.
 - A TLAST beat with no byte (count 0) when no slot of the descriptor is open: the end of
   the descriptor is carried by a null slot (``bytes = 0``, allocated and completed in one
   cycle, no data, no AW). If the descriptor has received no byte yet, it ends with 0 bytes
-  and EOP = 1.
+  and EOP = 1. The shown plan is popped when it is the descriptor's last plan, otherwise the
+  descriptor is cut.
 - Halt (``ctl_all_cmd.halt``) of a channel with no open packet in the aligner: each
   descriptor of the channel that has received no byte is ended at once by a null slot with
-  0 bytes and EOP = 0, and cut. A packet in progress (its first beat taken, no TLAST yet)
-  continues through the channel's accepted descriptors to its TLAST or until they are full;
-  then the channel has no descriptor and the rest of the packet waits at the ingress port
-  (or is dropped in drop mode).
-- ``keep_err`` on a beat: its ``count`` leading bytes are written as usual, the slot that
+  0 bytes and EOP = 0, and cut (popped instead when its shown plan is its last). A packet in
+  progress (its first beat taken, its TLAST beat not yet placed) continues through the
+  channel's accepted descriptors to its TLAST or until they are full; then the channel has
+  no descriptor and the rest of the packet waits at the ingress port (also in drop mode,
+  which drops only packets whose first beat finds no descriptor). Bytes of a beat already
+  taken that pass the last descriptor wait in the aligner for the channel's next descriptor
+  (the port is then blocked). Bytes that wait for a descriptor are not work of the channel:
+  they do not count in ``wr_ctl_busy``, so a halted channel reaches STOPPED; a drain or
+  abort discards them.
+- ``keep_err`` on a beat: its ``count`` leading bytes are written as usual, every slot that
   receives them carries ``pre_err = ERR_STREAM_FORMAT`` (a beat without bytes marks the
   open or next slot of the descriptor).
 
-Readiness. ``wr_ingr_ready`` is high when the beat's bytes can go on: the channel's next
-plan is shown (``seq_wr_plan_valid``), a slot of the writer's share is free and the channel
-holds fewer slots than its ``wr_credits`` when a slot must be allocated, and the rotator
-pipeline can take a beat. It is a function of the aligner's and the buffer's flops and of the
-offered beat's channel (not of ``ingr_wr_valid``).
+Readiness. ``wr_ingr_ready`` is high when the beat's bytes can go on: the channel's plan in
+use is open in the aligner or its next plan is shown (``seq_wr_plan_valid``, no cut of the
+channel visible), no beat held in the aligner waits to be finished, no halt null slot is
+issued in this cycle, the channel does not drain, and the pipeline does not stall; the
+pipeline stalls while an allocation waits for a free slot of the writer's share or for the
+channel's credit (fewer slots held than its ``wr_credits``). It is a function of the
+aligner's and the buffer's flops and of the offered beat's channel (not of
+``ingr_wr_valid``).
 
 ``wr_ingr_desc[c]`` (from flops): the aligner is inside a descriptor of ``c``, or the
 sequencer shows one (``seq_wr_desc[c]``) and the channel is not halted, or is halted with a
@@ -98,7 +120,11 @@ packet of ``c`` in progress. The ingress port offers a beat of ``c`` only while 
 Drain of a channel: the open slot of the channel, if any, is completed with ``drop = 1``
 (freed without AW, no response); the open descriptor is forgotten without a response; plans
 are not popped (the sequencer drops them); beats of the channel are not offered by the
-ingress port while ``drain`` is high.
+ingress port while ``drain`` is high; bytes of the channel held in the aligner are
+discarded (a remainder that waits for a descriptor holds no slot: nothing is allocated or
+completed for it and no response is given). The drain also ends the channel's open packet
+in the aligner, so that the next beat, after the ingress port has discarded the rest of the
+packet, may be of another channel.
 
 Write buffer
 ------------
@@ -108,16 +134,26 @@ DATA_W bits, 64 x 512 in chiplet-io) for the ingress writer (slot numbers 0 to
 WBUF_IN_SLOTS-1) and, with MM2MM, WBUF_CP_SLOTS for the copy writer, so each writer has its
 reserved share and one write per cycle on each RAM; the W reader reads one of them per
 cycle. WSTRB is not stored: it is computed at W issue from the slot metadata (the bytes of a
-burst are contiguous from its first byte).
+burst are contiguous from its first byte). Word ``b`` of slot ``s`` is RAM word
+``s x BURST_BEATS + b`` of its share (a concatenation, both are powers of two).
 
-- Free list per share (a FIFO of slot numbers, in flops); ``free`` and the next slot number
-  are from flops and include every allocation up to the previous cycle.
-- Slots held per channel, from allocation to free (counters in flops); a channel may
-  allocate while it holds fewer than its ``wr_credits`` (the QoS field, shadowed at idle).
+- Free list per share (``ut_wr_free``: a FIFO of slot numbers in flops, full after reset);
+  ``buf_wal_free`` and ``buf_wal_slot`` are its flops and include every allocation up to the
+  previous cycle. It takes two frees per cycle: a popped null or drop slot and a data slot
+  whose last word was read; a freed slot is allocated at the earliest in the next cycle.
+- Slots held per channel, from allocation to free (counters in flops, the channel of a slot
+  kept from its allocation); ``buf_wal_credit[c]`` is the registered compare of the next
+  count with ``wr_credits`` (the QoS field, shadowed at idle), so a channel may allocate
+  while it holds fewer than its credits. A channel with ``wr_credits`` = 0 never allocates.
 - Complete slots are linked, per channel, in completion order (which is the address-walk
-  order of the channel's plans); the AW side takes them in that order.
-- A slot is freed after its last W beat has been read for W, or when it is popped as a null
-  or drop slot.
+  order of the channel's plans): head, tail and count per channel, a successor pointer per
+  slot, all flops; a completion appends in its cycle, the list shows it from the next cycle
+  (``buf_iss_ready``), and the head's null and drop flags are flops selected by the head.
+  The AW side takes them in that order. With the copy writer a second completion per cycle
+  is of another channel (a channel has one direction), so each list still takes one append.
+- The slot metadata (``wslot_meta_t``) is written at completion and read at the pop.
+- A slot is freed when its last word has been read for W (the beats are then in the W
+  output queue), or when it is popped as a null or drop slot.
 
 AW and W issue
 --------------
@@ -142,7 +178,52 @@ W: slots leave in AW order; the W reader reads one RAM word per cycle into a sma
 queue that counts reads in flight, so WVALID, WDATA, WSTRB and WLAST come from flops and
 WVALID never drops between the first and the last beat of a burst. WSTRB: INCR beat ``k``
 covers the lanes of the burst's bytes in that beat; FIXED beat ``k`` covers lanes 0 to
-min(DATA_BYTES, bytes - k x DATA_BYTES) - 1. The slot frees after its last W beat.
+min(DATA_BYTES, bytes - k x DATA_BYTES) - 1. The slot frees after its last W beat has been
+read.
+
+Microarchitecture. The pop stage is the grant cycle itself: the grant register of
+``ut_sched_wr`` selects the channel, whose head slot number and metadata are looked up in
+the buffer's flops (a channel multiplexer, then a slot multiplexer), and the AW fields, the
+W queue entry and the B-tracking entry are formed and written in that cycle. The list of
+the granted channel shows the pop from the next cycle, so only the channel in the grant
+register is masked in the requests. A request counts, from flops, the resources its head
+slot needs: nothing for a drop slot or a draining channel, a free B-tracking entry for a
+null slot, and for a data slot also fewer than WR_BURSTS data bursts before their B and room
+in the AW queue; the grant in the grant register is counted as taking one of each, so a pop
+never waits and a grant is never lost. AWLEN is ``(first lane + bytes - 1) >> log2(DATA_BYTES)``
+(a 10-bit add and a shift, first lane 0 for FIXED); the last lane is the low bits of the
+same sum.
+
+=========  ==================================================================================
+Cycle      Work (a slot completed by the aligner in cycle D)
+=========  ==================================================================================
+D+1        The slot is in its channel's list; the channel requests (list not empty,
+           resources counted with the grant in flight, not in the grant register).
+D+2        Grant register (pop stage): head slot and metadata looked up, AWLEN and lanes
+           computed; the AW register (or the AW FIFO behind it) and the W queue are written,
+           or the B-tracking entry alone (null slot), or the slot freed (drop, drain).
+D+3        AWVALID (AW register). The W reader reads word 0 of the W queue's head slot.
+D+4        Word 0 returns from the RAM and loads the W register (or the W FIFO).
+D+5        WVALID with beat 0; word ``k`` is read in D+3+k, the slot frees in the cycle its
+           last word is read.
+=========  ==================================================================================
+
+Queues. AW: the AW register and a FIFO of three behind it (``AW_QUEUE`` = 4 bursts popped and
+not yet taken by AWREADY), so AWVALID and the AW payload are flops and a burst popped while
+AWREADY is low waits in order. W queue: one entry per popped data slot (slot, AWLEN, first
+and last lane), ``WBUF_SLOTS`` entries, so it cannot overflow (it holds slots). W reader: a
+beat counter over the queue head; a read goes out while the beats read and not yet taken by
+W (``WOUT_CAP`` = 3: the read in flight, the W register and a FIFO of two) are fewer than
+three; the count is a flop, so WREADY does not reach the RAM address. Three keep one beat
+per cycle: a beat occupies the count from the cycle after its read until the cycle after its
+handshake. Once the first beat of a burst is in the W register, beat ``k + 1`` is read no
+later than the cycle before beat ``k`` is taken (the count is below three then), so WVALID
+stays high to the last beat; the next slot of the W queue is read right after the last word
+of the previous one, so bursts follow without a gap. WSTRB of beat ``k`` is formed in the
+read cycle: all ones, masked by ``ones << first_lane`` on beat 0 and ``ones >> (DATA_BYTES -
+1 - last_lane)`` on the last beat (FIXED has first lane 0, so its last beat keeps lanes 0 to
+``(bytes - 1) mod DATA_BYTES``). W beats may be offered before their AW is taken (the AXI
+rule allows it); normally they follow AWVALID by two cycles.
 
 B tracking and responses
 ------------------------
@@ -158,16 +239,75 @@ completion writer's budget: AWVALID of the record two cycles later). A null entr
 head of the channel's order answers in the cycle after it reaches the head. No response is
 given for a channel while it drains; its B handshakes still retire its entries.
 
+Microarchitecture. ``BT_ENTRIES`` = WR_BURSTS + 4 entries (20 in chiplet-io, 6 in
+link-bringup; the four beyond WR_BURSTS are for null entries, which leave one cycle after
+reaching the head) are taken at the pop from a free list (``ut_wr_free``). Each entry holds
+null, ``desc_end``, ``desc_eop``, ``desc_bytes``, ``pre_err``, an answered flag and the B
+response. Each channel keeps two lists over next pointers in flops: the retire order (every
+entry, pop order) and the B order (data entries without their B), with head, tail and count,
+and per channel two head flags in flops: the retire head is answered, the retire head ends a
+descriptor, and the first failing code of the open descriptor.
+
+- A B of channel ``c`` takes the head of ``c``'s B order. When the retire head of ``c`` is
+  not answered, it is that entry (every older entry is retired), so it retires in the B
+  cycle: its code ``first(acc[c], first(pre_err, code(BRESP)))`` is formed, an entry that
+  ends its descriptor loads the response register (visible in the next cycle) and clears the
+  channel's code, and the entry is freed. The path from BID to the response register is a
+  channel multiplexer of the head flags and the head index, an entry multiplexer of the
+  stored fields and the code merge.
+- Otherwise (an answered entry or a null is older) the B only marks its entry answered and
+  stores the response. Channels whose retire head is answered are served by a round-robin
+  arbiter, one retire per cycle beside the B retire (the two are of different channels, the
+  free list takes two frees); a retire that ends a descriptor waits while the B retire of
+  the same cycle takes the response register. A new retire head that is answered in the same
+  cycle (its B arrives while the older entry retires) takes the answer with it.
+- A null entry pushed in cycle G is the retire head from G+1 (when its order is empty) and
+  its response is visible in G+2 at the earliest.
+- While a channel drains its code is cleared and its retires load no response.
+
 Latency and throughput
 ----------------------
 
 Ingress beat accepted by the aligner to its slot complete: the rotator stages plus one
-cycle. Slot complete to AWVALID: arbiter grant register, AW register (two to three cycles).
-The ingress writer sustains one beat per cycle into the buffer for full beats and one plan
-per burst; a write burst occupies its slot for its fill, the AW arbitration and its W beats
-(about 20 cycles), so the ingress share of 8 slots holds a burst being filled and the bursts
-waiting for W, and WR_BURSTS (16) bursts between AW and B cover a 100-cycle write response
-latency at one burst per 8 cycles.
+cycle. Slot complete to AWVALID: three cycles (list, grant register, AW register); first
+W beat two cycles after AWVALID. Last B of a descriptor to its response: visible in the next
+cycle when its entry is the channel's oldest. The ingress writer sustains one beat per cycle
+into the buffer for full beats and one plan per burst; a write burst occupies its slot for
+its fill, the AW arbitration and the read of its W beats (about 20 cycles), so the ingress
+share of 8 slots holds a burst being filled and the bursts waiting for W, and WR_BURSTS (16)
+bursts between AW and B cover a 100-cycle write response latency at one burst per 8 cycles.
+
+A data burst takes its B-tracking entry from its pop to its B, about 12 cycles plus the B
+latency for an 8-beat burst; 16 entries at 100 cycles of B latency allow one burst per about
+7 cycles. In link-bringup (WR_BURSTS = 2, 4-beat bursts) the two entries limit the write
+side to two bursts per (about 8 + B latency) cycles: below one beat per cycle for any
+B latency above zero (measured before integration: 4,000 beats in 4,499 cycles at a 1-cycle
+B latency, 7,992 cycles at 8). The requirements set no write throughput for link-bringup.
+
+State and storage
+-----------------
+
+=============================  =============================================================
+Store                          Size and implementation (chiplet-io; link-bringup)
+=============================  =============================================================
+ingress share RAM              ``WBUF_IN_SLOTS x BURST_BEATS`` words of DATA_W bits,
+                               ``ut_ram_1r1w``: 64 x 512 (fakeregfile_64x64 macros in
+                               synthesis); 16 x 64 (flops)
+free lists                     slot numbers of the share (8 x 4 bits; 4 x 3), B-tracking
+                               entry numbers (20 x 5 bits; 6 x 3), pointers and counts
+slot table                     per slot: metadata (118 bits; 95 bits), channel, null and drop
+                               flags, list successor
+complete lists, per channel    head, tail, count, slots held, credit flag
+AW queue                       AW register and a 3-entry ``ut_fifo`` of ``axi_ax_t``
+W queue                        ``WBUF_SLOTS`` entries (16 x 19 bits; 8 x 11), ``ut_fifo``
+W output                       read stage (WSTRB, WLAST), W register and a 2-entry ``ut_fifo``
+                               (577 bits; 73 bits), reads-in-flight count
+B-tracking entries             20 x (55 bits of fields, answered flag, B response, two
+                               successors); 6 entries in link-bringup
+B-tracking lists, per channel  retire order and B order (head, tail, count), two head flags,
+                               first failing code
+response register              ``wr_rsp_t`` (57 bits), valid flop
+=============================  =============================================================
 
 Drain, halt, abort and busy
 ---------------------------
@@ -179,6 +319,15 @@ acts through drain. ``wr_ctl_busy[c]``: the aligner's open descriptor, open slot
 stages hold ``c``, a slot of ``c`` is held in the buffer, the AW register or W queue holds
 ``c``, a burst of ``c`` awaits its B, or the response register holds ``c``.
 
+A burst popped before the drain rose (in the AW queue, or its W beats not yet read) is
+written and its B retires its entry; a slot completed or popped while the channel drains
+never gets an AW. The busy vector is the OR of the aligner's busy vector, the slots held per
+channel (allocation to free) and the B-tracking entries per channel (pop to retire) or the
+response register: a data slot holds its B-tracking entry from the cycle after its pop while
+it is still held, and a null slot's entry appears on the edge where its slot is freed, so no
+part of a channel's work falls out of the vector; the AW queue, the W queue and the W output
+hold only bursts with an entry.
+
 Error handling
 --------------
 
@@ -186,3 +335,68 @@ Write response errors give WR_DECODE or WR_SLAVE (first failing burst of the des
 the data of later bursts is still written. STREAM_FORMAT comes from the ingress port's
 ``keep_err``. Early codes (zero length, destination beyond the address space) never reach
 this unit: such a descriptor has no plans and its record carries the early code.
+
+Checkers
+--------
+
+Bound checker modules (``rtl/wr/wr_chk.f``), besides the aligner's:
+
+- ``ut_wr_free_chk``: allocation only while an index is free, count never above the entries
+  and equal to a shadow set of free indices, no double free, the two frees of a cycle differ.
+- ``ut_wr_buf_chk``: a shadow state per slot (free, open, listed, popped): beat writes and
+  completion only of an open slot, pops only of listed slots in completion order per channel
+  (shadow queues), frees only of popped slots, W reads only of popped slots; allocation only
+  with a free slot and the channel's credit; slots held per channel never above its
+  ``wr_credits``; held slots and the free list add up to the share; slot bytes within one
+  burst.
+- ``ut_wr_issue_chk``: AW and W valid held until ready with a stable payload; WVALID never
+  drops from the first to the last beat of a burst; W beats per AWLEN with WLAST only on the
+  last (AW lengths and W bursts paired in order); AW ID, size, lock, burst type and length;
+  FIXED at the word address; no INCR burst across 4 KB; the grant requested in the previous
+  cycle, one-hot, a granted channel masked; pops only of a complete head slot of the granted
+  channel; no write into a full AW FIFO, W queue or W FIFO; queue counts equal to the
+  registers and FIFO levels; reads in flight never above ``WOUT_CAP``.
+- ``ut_wr_btrack_chk``: BREADY high whenever BVALID is high after reset; B only for an ID
+  with a data burst in its B order; a B that retires at once answers the retire head; data
+  bursts before B never above WR_BURSTS; pushes only with a free entry; lists and free list
+  add up; responses never above the descriptor ends taken per channel; no response of a
+  channel that drained in the retire cycle.
+- ``ut_wr_eng_chk``: counted from the port handshakes, a B only for an ID with a burst whose
+  AW was taken, AW handshakes less B handshakes never above WR_BURSTS, AWID a channel,
+  BREADY high after reset.
+
+Verification status
+-------------------
+
+Lint: Verilator ``-Wall`` and slang of ``ut_wr_eng`` with the aligner, ``ut_sched_wr``
+and every checker, in both configurations, clean (Verilator run with ``-Wno-SYNCASYNCNET``,
+which a unit linted alone reports for ``disable iff`` on its top-level reset, as it does for
+the other units). Formatted with Verible. Yosys (``read_slang``, ``proc``, ``flatten``, no
+latch, ``check -assert``) elaborates the same set without checkers in both configurations.
+
+Before integration, ``ut_wr_eng`` was simulated (Verilator 5.052 with assertions, random
+initial state) with a stand-in aligner driven by the bench, in both configurations, with
+the stand-in replaced by ``ut_sched_wr`` and with a round-robin stand-in arbiter that skips
+grants at random. The bench allocates, fills and completes slots of random channels (INCR at
+any first lane and length within one burst and one 4 KB page, FIXED, null, drop, descriptor
+ends with random byte counts and EOP, STREAM_FORMAT pre-codes, random credits and
+attributes), drains channels at random and ends the drain when the channel's busy bit has
+been low for three cycles, and answers as an AXI write slave with random AWREADY and WREADY
+stalls, random B latency, out-of-order B across IDs (in order per ID) and SLVERR, DECERR
+and EXOKAY responses. It checks against its own model: every AW (address, length, burst
+type, size, attributes) against the channel's oldest complete data slot, no AW for a slot
+completed while its channel drains, every W beat's data and WSTRB (computed per byte from
+the first lane and the byte count), WLAST, no W gap inside a burst, each response (bytes,
+EOP, first failing code) in order per channel and none while draining, the busy bit while
+the model holds work, and at the end every slot and entry free. Six run configurations
+(default, drain, long AW/W stalls, 80 to 200 cycles of B latency, many null slots with
+bursts of B of one ID, FIXED-null-drop heavy with drains) on eight seeds passed in both
+configurations. Throughput run (chiplet-io, 100-cycle B latency, 8-beat bursts completed one
+per 8 cycles on 1, 3 and 16 channels, all ready): 16,000 W beats in 16,000 cycles, no
+allocation stall, AWVALID three cycles after the slot completes, every response in the
+cycle after its B. Twelve hand-made faults in these blocks (strobe masks, code priority,
+list heads, queue room counting, drain kill, response suppression, the forwarded answer of
+a new retire head, the W register order) were each caught by at least one configuration,
+except dropping the FIXED address mask, which the plans make redundant (a keyhole plan
+carries the word address). That bench is not part of the repository; the aligner, the
+ingress port and the sequencer were not in it.

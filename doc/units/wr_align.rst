@@ -1,0 +1,379 @@
+Write aligner (wr_align)
+========================
+
+Function
+--------
+
+``ut_wr_align`` is the write aligner of one writer of the write engine (:doc:`wr`): the
+ingress writer now (fed by the ingress port), the copy writer later (a second instance fed by
+the copy packer, ``SLOT_BASE`` = ``WBUF_IN_SLOTS``, ``SLOTS`` = ``WBUF_CP_SLOTS``). It takes
+lane-0 packed beats (``in_beat_t``), follows the write burst plans of the sequencer
+(``wr_cmd_t``, one plan per write burst) and writes each plan's bytes into one write-buffer
+slot at their destination lanes: INCR plans at any first lane, FIXED (keyhole) plans from
+lane 0. It carries the descriptor ends (``desc_end``, ``desc_eop``, ``desc_bytes``) and the
+STREAM_FORMAT code on the slot metadata, trims the open slot at an early packet end and cuts
+the rest of the descriptor, ends descriptors without bytes by null slots (empty last beats,
+halts) and drops the open slot of a draining channel. The rules it implements are those of
+the "Write aligner" section of :doc:`wr`; this page gives the microarchitecture.
+
+=====================  ====================================================================
+Module                 Content
+=====================  ====================================================================
+ut_wr_align            wiring of the two blocks below, ``wal_src_desc``, busy vector
+ut_wr_align_ctl        control stage (stage 0): beat and plan select, held beat, per-beat
+                       operation, plan pops and look-ahead, cuts, halt null slots (with a
+                       ``ut_rr_arb`` over the halted channels), packet and descriptor state
+ut_wr_align_dp         stage 1 and 2 operation registers, ``ut_byte_rotator`` (two stages),
+                       descriptor byte count, residue merge, allocation, writes, completion,
+                       drain drop, stall
+ut_wr_align_pkg        ``ROT_STAGES``, the operation types ``wal_op_t`` and ``wal_out_t``
+ut_wr_align_chk        assertions, bound to ``ut_wr_align``
+ut_wr_align_dp_chk     assertions, bound to ``ut_wr_align_dp``
+=====================  ====================================================================
+
+Compile order: ``ut_wr_align_pkg``, ``ut_wr_align_ctl``, ``ut_wr_align_dp``, ``ut_wr_align``;
+checkers ``ut_wr_align_dp_chk``, ``ut_wr_align_chk``.
+
+Interfaces
+----------
+
+See :doc:`../interfaces` (write side) and the fixed ports of ``ut_wr_align``. Inputs:
+``ctl_all_cmd`` (``halt``, ``drain``), ``src_wal_valid`` / ``src_wal_beat``,
+``seq_wal_plan_valid`` / ``seq_wal_plan``, ``seq_wal_desc``, ``buf_wal_free``,
+``buf_wal_slot``, ``buf_wal_credit``. Outputs: ``wal_src_ready``, ``wal_src_desc``,
+``wal_seq_pop``, ``wal_seq_cut`` / ``wal_seq_cut_tag`` (registered), ``wal_buf_alloc`` /
+``wal_buf_alloc_chan``, ``wal_buf_wr_valid`` / ``wal_buf_wr``, ``wal_buf_done_valid`` /
+``wal_buf_done``, ``wal_busy``. In the write engine the ingress instance connects ``src_wal_*``
+to ``ingr_wr_*``, ``wal_src_*`` to ``wr_ingr_*`` and the plan ports to ``seq_wr_*`` /
+``wr_seq_*``.
+
+Byte placement
+--------------
+
+A plan with address ``a``, ``n`` bytes, first lane ``lo`` (``a mod DATA_BYTES`` for INCR, 0 for
+FIXED) holds its byte ``i`` at lane offset ``lo + i`` of its slot: word ``(lo + i) >> LANE_W``,
+lane ``(lo + i) & (DATA_BYTES - 1)``. Its last word is ``(lo + n - 1) >> LANE_W`` and the lane
+of its last byte ``(lo + n - 1) & (DATA_BYTES - 1)`` (one 10-bit add per channel on the shown
+plan, in parallel for all channels). A plan spans at most ``BURST_BEATS`` words (the sequencer
+splits at burst-limit boundaries; asserted).
+
+The control stage keeps, for the plan in use, the word being filled (``word_q``) and the fill
+lane (``fill_q``, the lane of the next byte). A beat whose next unplaced byte is byte ``k`` (0
+unless the beat is held) is rotated by ``(fill - k) mod DATA_BYTES``, so its byte ``k`` lands
+at the fill lane and the following bytes at the following lanes, wrapping to lanes 0, 1, ...
+after lane ``DATA_BYTES - 1``. The wrapped bytes are the start of the next word when that word
+begins at lane 0 and continues the same byte stream.
+
+Operations
+----------
+
+Per cycle the control stage issues at most one operation, for one beat (the held beat first,
+then the offered beat) or one halt null slot. With ``rem`` = bytes of the beat still to place
+and ``cap`` = bytes the current word can still take (to the word end, or to the plan's last
+byte in its last word):
+
+===============================  ===========================================================
+Case                             Operation
+===============================  ===========================================================
+``rem`` = 0, no TLAST            nothing but the format flag (no pipeline operation)
+``rem`` = 0, TLAST, no plan in   null slot of the shown plan: allocated and done, 0 bytes,
+use                              descriptor end with EOP 1 and the descriptor's bytes so far
+``rem`` <= ``cap``               the bytes join the word; the word is written when it is
+                                 full or at TLAST (if it holds bytes); the slot completes
+                                 when the plan is full or at TLAST (trimmed)
+``rem`` > ``cap``, not the       the word is written; the rest continues in the next word
+plan's last word                 (residue) unless the beat has TLAST or the rest would fill
+                                 the plan's last word: then the beat is held
+``rem`` > ``cap``, the plan's    the word is written, the slot completes (plan full, its
+last word                        descriptor ends with EOP 0 if ``desc_last``); the rest
+                                 continues in the shown next plan (look-ahead) or is held
+===============================  ===========================================================
+
+Look-ahead. The plan in use is popped with its first byte (the operation that places it) and
+kept in the control stage (``cur_q``, its last word and end lane). From the next cycle the
+sequencer shows the channel's next plan. A beat that runs past the end of the plan in use
+continues in the shown next plan in the same operation when that plan starts at lane 0, the
+plan in use ends at the word end and the rest does not fill the next plan's first word: the
+next plan is popped in that operation and becomes the plan in use. This is the case of every
+4 KB and burst-limit split inside a row, so plan boundaries inside a row cost no cycle.
+
+Held beat. Otherwise (a row end or a descriptor end with a new first lane, a TLAST beat past
+a word end, a rest that would fill a second word, or no next plan shown yet) the beat is taken
+into the hold register (``hold_q``, its bytes placed so far in ``hold_k_q``) and finished by
+the next operation(s) with a new rotation: one cycle per new lane offset. A held beat goes
+before a halt null slot once its plan is in use or shown; no beat of the source is taken
+while a beat is held. A beat held past the end of its descriptor's last plan waits for the
+channel's next plan, which is the first plan of the channel's next descriptor: one accepted
+already, or one accepted later (after a RUN), however long that takes.
+
+Descriptor ends and packet ends
+-------------------------------
+
+- Plan full and ``desc_last``: the slot carries ``desc_end``; ``desc_eop`` = the beat has
+  TLAST and its last byte is the plan's last byte. Bytes left in the beat continue in the
+  channel's next descriptor.
+- TLAST with the beat's last byte inside a plan: the slot is trimmed (``bytes`` = bytes
+  placed), carries ``desc_end`` with EOP 1; when the plan is not ``desc_last`` the rest of the
+  descriptor is cut: ``wal_seq_cut[c]`` with the plan's tag, a registered pulse. Also when the
+  TLAST byte is the plan's last byte but the plan is not ``desc_last``.
+- TLAST without a byte and no plan in use: a null slot of the shown plan (the descriptor's
+  next plan, or the next descriptor's first) ends the descriptor with EOP 1 and its bytes so
+  far (0 for a descriptor that received none). The shown plan is popped when it is the
+  descriptor's last plan, else the descriptor is cut.
+- A cut is visible in the cycle after the decision; in that cycle the channel's shown plan is
+  not used (not popped) and no halt null slot is issued for it; from the next cycle the
+  sequencer shows the next descriptor's plans.
+
+The descriptor byte count (48 bits) is formed in stage 1 (one add), in operation order: each
+operation carries the bytes it places into the plan in use (``d_cur``) and into the next plan
+(``d_next``), and whether its plan starts a descriptor (``desc_first``) or the next plan does.
+A slot's ``bytes`` = the plan's bytes placed before the operation plus ``d_cur`` (10-bit add,
+stage 1).
+
+Halt, drain and format errors
+-----------------------------
+
+Packets. The source offers one packet at a time: packets of different channels interleave
+only at TLAST, and the ingress port's drop mode drops whole packets only (those whose first
+beat finds no descriptor), so it never cuts the tail of a packet whose first beats the
+aligner has taken. The control stage keeps one packet context (``pkt_open_q``,
+``pkt_chan_q``): open from a taken beat without TLAST until its TLAST beat is placed (a held
+TLAST beat keeps it open). While it is open only beats of its channel are taken
+(``wal_src_ready`` is low for a beat of another channel, which ``ut_wr_align_chk`` reports as
+a broken source contract); a drain of its channel ends it (below). A packet whose bytes so
+far end exactly at the end of the channel's last descriptor stays open with no descriptor:
+its next beat waits at the source until the channel has a descriptor.
+
+Halt. A channel with ``halt``, no packet context of its own (no open packet, descriptor, plan
+or held beat) and a shown plan (no cut visible) requests a null slot; one request is granted
+per cycle (round-robin, ``ut_rr_arb``), before the offered beat (``wal_src_ready`` is low in
+that cycle). The null slot has 0 bytes, ``desc_end`` with EOP 0 and ``desc_bytes`` 0; the plan
+is popped when it is ``desc_last``, else the descriptor is cut. So each accepted descriptor
+of a halted channel without an open packet ends without bytes. A halted channel with a
+packet in progress (a beat taken, its TLAST not yet placed) issues no null slot: the packet
+continues through the channel's accepted descriptors to its TLAST, after which the rest of
+them are null-ended; when the descriptors are full first, the packet's remainder waits (a
+held beat in the aligner, or the next beat at the source) and is not busy (below), so the
+channel reaches STOPPED. After a RUN, the channel's next descriptor takes the remainder (the
+held beat's bytes first, at the new descriptor's first lane). ``wal_src_desc[c]`` = a
+descriptor or plan of ``c`` is open in the aligner, or ``seq_wal_desc[c]`` and (``c`` not
+halted or a packet of ``c`` in progress).
+
+Drain. The control stage forgets the channel's packet, descriptor, plan in use, held beat and
+format flag (no pop, no cut: the sequencer drops the plans), in the first cycle of the drain;
+no beat of the channel is taken while it drains. In the output stage the channel's open slot
+is completed with ``drop`` = 1 in the first cycle of the drain, and every operation of the
+channel still in the pipeline is discarded (no allocation, write or done). The drop has the
+done port; an operation of another channel that needs it in that cycle waits one cycle. A
+remainder that waits for a descriptor holds no slot and no operation: its drain allocates
+nothing, completes nothing and gives no response. The ingress port discards the rest of the
+drained packet, so the next beat offered may be of another channel; the packet context is
+already forgotten then.
+
+STREAM_FORMAT. ``keep_err`` of a beat marks every slot that receives its bytes
+(``pre_err`` = ERR_STREAM_FORMAT); a beat without bytes marks the open slot, or the next slot
+of the packet (data, trimmed or null) when none is open. The flag (``plan_err_q``) is cleared
+by the done of the slot that takes it.
+
+Pipeline and latency
+--------------------
+
+=====  ======================================================================================
+Cycle  Event
+=====  ======================================================================================
+t      stage 0: beat taken (``wal_src_ready``), operation decided, plan popped, cut decided;
+       rotator stage 1 (hold/source select, rotate bits 5 to 3 in chiplet-io)
+t+1    stage 1 register and rotator stage 2 (rotate bits 2 to 0); descriptor byte count, slot
+       bytes, metadata; cut visible (``wal_seq_cut``)
+t+2    stage 2 register with the rotated beat: merge with the residue, allocation (first write
+       or null slot), write, done; residue reload
+t+3    the completed slot is in the buffer's channel list
+=====  ======================================================================================
+
+Rotator: ``ut_byte_rotator`` with ``STAGES`` = 2 (``ROT_STAGES``): three 2:1 levels per stage
+in chiplet-io (64 lanes), two and one in link-bringup (8 lanes); the operation travels in the
+aligner's own stage registers beside it (the rotator's sideband is unused). Residue
+(``acc_q``, one beat of flops): the output word takes lanes below the operation's fill lane
+from the residue and the other lanes from the rotated beat; after a write the residue reloads
+all lanes from the rotated beat (the wrapped bytes of the next word), otherwise the lanes at
+and above the fill lane. Lanes below a plan's first byte or beyond its last are not bytes of
+the slot (WSTRB comes from the metadata).
+
+Flow control. An allocation needs ``buf_wal_free`` and the channel's ``buf_wal_credit`` in its
+cycle (both from flops, including every allocation up to the previous cycle). When the
+operation in stage 2 allocates and either is low, the whole pipeline stalls (``dp_ctl_stall``,
+a function of flops, the rotator's enable and every stage's load enable). At most one
+allocation, one write and one done per cycle; a slot's writes come before or with its done.
+
+``wal_src_ready`` = no stall, no held beat, no halt null request, the beat's channel not
+draining, no open packet (or descriptor, plan, held beat) of another channel, and the
+channel's plan in use or its next plan shown (no cut visible): flops and
+``src_wal_beat.chan`` only.
+
+Throughput. One beat per cycle for full beats, aligned or at any lane offset, with plans
+shown in time (the look-ahead needs the next plan in the cycle after a pop) and slots
+available. A held beat costs one cycle per new lane offset (row end, descriptor boundary with
+a new first lane), per TLAST beat whose bytes pass a word end, and per plan shorter than the
+rest of a beat that crosses it.
+
+Busy vector
+-----------
+
+``wal_busy[c]`` (from flops): the aligner holds work of an accepted descriptor of ``c``: the
+control stage holds an open descriptor (``desc_open_q``) or plan in use (``cur_valid_q``) of
+``c``, a cut of ``c`` is visible, an operation of ``c`` (bytes going into a slot, a word
+write, a completion, a null slot) is in stage 1 or 2, or the output stage holds an open slot
+of ``c``.
+
+Not busy: an open packet of ``c`` without an open descriptor (its bytes so far ended the
+channel's last descriptor), and a held beat of ``c`` past the end of its descriptor (no
+descriptor or plan open): bytes that wait for a descriptor are not work of the channel. They
+wait for the next descriptor and a drain discards them. A plan shown by the sequencer,
+including one a halt null slot is about to end, is the sequencer's work (its busy vector)
+until the operation that pops or cuts it is in stage 1; the cut or the operation is then
+busy here. So a halted channel whose packet waits for a descriptor, with no slot or
+operation left in the aligner, has ``wal_busy[c]`` low.
+
+State and storage
+-----------------
+
+All flops, no RAM. Control (reset): packet, descriptor, plan-in-use, held-beat and stage valid
+flags, word, fill lane, plan byte count, held byte count, format flag, cut pulses and tags,
+descriptor byte count (48 bits), open slot number and channel, the null arbiter pointer.
+Datapath (enables, no reset): the plan in use (``wr_cmd_t``), the held beat (``in_beat_t``),
+two operation registers, the rotator stages and the residue (``DATA_W`` bits each). In
+chiplet-io 2,570 flop bits after Yosys elaboration, 2,048 of them the held beat's data, the
+two rotator stages and the residue.
+
+Timing
+------
+
+Not measured (no synthesis run of this unit). By construction, per stage: stage 0 holds the
+16-to-1 select of the shown plan by the beat's channel, two 7-bit compares of the remaining
+bytes against the word capacity and the next-state select, and, in the rotator's first stage,
+the rotate amount (6-bit subtract) driving three 2:1 levels after the hold/source select;
+stage 1 holds the 48-bit descriptor count add and the rotator's second three levels; stage 2
+holds the residue/rotated lane select of the output word and the stall (allocation check,
+16-to-1 credit select). ``wal_src_ready`` depends on the stall, so the buffer's
+``buf_wal_free`` and credit flops reach the source ready through a few gates.
+
+Assertions
+----------
+
+- ``ut_wr_align_chk`` (bound to ``ut_wr_align``): source valid held with a stable beat until
+  ready unless its channel drains or its ``wal_src_desc`` is low (the ingress port withdraws
+  its offer then, see :doc:`stream`); count at most ``DATA_BYTES`` and a partial beat before
+  TLAST flagged ``keep_err``; no beat of another channel offered while a packet is open (from
+  a taken beat without TLAST to the taken TLAST beat), except while the open packet's channel
+  drains, which ends the packet (``a_src_one_packet``); no beat of a draining channel taken;
+  pops only of shown plans, at most one per cycle, never in a cycle
+  the channel's cut is visible; cuts one-cycle pulses; a popped plan fits one slot; allocation
+  only with ``buf_wal_free`` and the channel's credit, inside the share; per slot: no second
+  allocation before its done, one done per allocation, writes only to an allocated slot not
+  yet done, beats written in order once each, a done slot holds exactly the beats of its
+  bytes; the plans popped by a channel (except those popped by a null slot) are matched in
+  order to its data slots: writes within the plan's beat count, done bytes never above the
+  plan's, address, FIXED and channel equal, a slot short of its plan only with ``desc_end``
+  and EOP, a full ``desc_last`` plan ends its descriptor; a null slot allocated and done in
+  one cycle without a write; a drop only for a draining channel and an open slot;
+  ``desc_bytes`` at least the slot's bytes; EOP only with ``desc_end``; a channel is busy
+  while it holds a slot (a slot left without its done while the channel reports idle fails),
+  while a plan it popped for bytes has no slot yet, and while its cut is visible.
+- ``ut_wr_align_dp_chk`` (bound to ``ut_wr_align_dp``): the rotator output valid equals the
+  stage-2 valid; a stalled operation stays in place; a drop only for an open slot.
+- ``ut_byte_rotator_chk`` (bound to the rotator): every rotated beat against a reference.
+
+What was run
+------------
+
+Lint: Verilator ``-Wall`` of ``ut_wr_align`` with ``lint/verilator.vlt``, ``rtl/pkg/pkg.f`` and
+``rtl/common/common.f``, both configurations: clean; with the checkers (and
+``rtl/common/common_chk.f``), clean except SYNCASYNCNET on ``rst_n`` (the same warning as any
+unit linted alone with its checkers, e.g. ``ut_pack``). slang with the checkers, both
+configurations: clean; slang of ``ut_wr_align`` inside ``ut_wr_eng`` (``rtl/wr/wr.f`` and
+``wr_chk.f``): clean. Verible format check of the unit's files: clean. Yosys elaboration of
+``ut_wr_align`` (``read_slang``, ``proc``, ``flatten``, latch count, ``check -assert``), both
+configurations: no problem. The whole-design lint was not run with this unit (the write
+engine is not yet in the top level).
+
+Private bench (not part of the project's suite), Verilator with assertions, random initial
+state, both configurations: a sequencer model (per channel, plans from an independent model of
+the destination walk: rows with signed strides, 4 KB and aligned burst-limit splits at a
+random limit per run, keyhole plans of up to the limit from lane 0; ``WPLAN_DEPTH``-style head
+shown from flops with random delays, next plan one cycle after a pop at the earliest, cuts
+remove the named descriptor's plans and fail when it is not the one at the head); a write
+buffer model (free list, slot numbers and credits from flops with per-channel credit limits of
+1 to ``SLOTS``, a memory image per slot, frees 0 to 30 cycles after done); a packed-beat
+source that behaves as the ingress port (random gaps, TLAST beats of 0 to ``DATA_BYTES``
+bytes, partial and empty beats with ``keep_err``, packets of 1 to 200 beats, one packet at a
+time, the offer withdrawn while ``wal_src_desc`` of its channel is low and when the channel
+drains, the rest of a drained packet discarded); a reference model that assigns the packet
+bytes to the descriptors' plans and predicts every slot (channel, address, FIXED, bytes,
+``desc_end``, ``desc_eop``, ``desc_bytes``, ``pre_err`` and every byte at its slot, beat and
+lane); halt phases at packet boundaries and in the middle of a packet (the remaining
+descriptors must end by null slots); drains in the middle of packets (only a drop, no other
+done of the channel, no slot left without a done); a quarter of the phases with descriptors
+of whole beats and no partial beat before TLAST, so that descriptor ends fall at beat ends;
+a watchdog (a packet with plans posted must move within 200 cycles).
+
+Starve phases (a quarter): the channel's descriptors are posted only in part, so a packet
+runs out of descriptors (with the rest of the beat held in the aligner, or the next beat
+waiting at the source), half of them with a halt (set in the packet's last descriptors or
+when the channel has run out). Once out of descriptors, ``wal_busy[c]`` must fall (within 400
+cycles, the operations and slots of the channel being done) and then stay low for 20 cycles,
+with ``wal_src_desc[c]`` low and no allocation or done of the channel; then either a drain
+(30 %: no drop, no allocation, no done, busy stays low; the packet's rest is discarded and
+the next beats, of any channel, are taken), or a RUN (halt released, the withheld
+descriptors posted two cycles later: the remainder goes into the next descriptor as the
+reference model predicts), or, for the phase's last packet while halted, the withheld
+descriptors posted without a RUN (descriptors accepted before the halt: the open packet
+continues into them, the rest are null-ended).
+
+Seeds 1 to 20 with 60 phases per channel in each configuration: all 40 runs pass.
+Chiplet-io: 23,000 to 36,000 beats and 7,600 to 30,000 slots per seed; in all 20 seeds
+3,729 times out of descriptors (1,260 with the packet open in the aligner, 779 of them with
+a held beat, 38 a held TLAST beat; 1,892 halted, 653 halted with the packet open), 1,126
+of them drained, 2,603 resumed (167 still halted); 2,554 null slots, 35,892 cuts, 2,119
+halts, 5,869 drains. Link-bringup: 2,000 to 4,500 beats per seed; 470 times out of
+descriptors (218 packet open, 126 held beats, 4 held TLAST beats, 114 halted with the
+packet open), 130 drained, 340 resumed (35 still halted). Throughput: 64 KiB in one
+descriptor and one packet of full beats, plans shown in time, 8 slots freed 0 to 20 cycles
+after done: chiplet-io 1,024 beats from the first to the last accepted beat in 1,024 cycles
+at lane offsets 0, 5, 37 and 63; link-bringup 8,192 beats in 8,192 cycles at lane offsets 0
+and 5 with frees up to 8 cycles after done (4 slots of 4 beats do not cover a longer free
+delay). A source that gives up the rest of an open packet and starts one of another channel
+(``+bad``, both configurations) is reported by ``a_src_one_packet``.
+
+Faults injected into copies of the present RTL (never into the product), each run on two
+seeds with 40 phases: a held beat past its descriptor counted as busy (detected: busy never
+falls), halt null slots for a halted channel whose packet is open without a descriptor
+(detected: wrong slots), ``wal_src_desc`` low for a halted channel with an open packet
+(detected by the watchdog: the packet cannot continue into its accepted descriptors), the
+held beat not discarded by a drain, the open packet not forgotten by a drain (both detected:
+wrong bytes or slots never done). Not detected, as expected: a beat of another channel taken
+while a packet without a descriptor is open (unreachable from a source that keeps the
+contract; ``a_src_one_packet`` reports the source).
+
+Earlier fault injections, run on the unit before the present busy rule and source select
+(the rest of the logic is unchanged) and not repeated: a wrong rotation for ``keep_err``
+beats, no look-ahead (throughput only), an in-plan continuation without the last-word check,
+the format flag of beats without bytes ignored, no cut at an empty TLAST, EOP on a
+descriptor that ends before the TLAST byte, the residue reloaded without the written lanes,
+no pop of a halt null slot's last plan, no drain drop, no credit check, no new descriptor
+count across the look-ahead, a held TLAST beat given up, no discard of a draining channel's
+operations, no cut block of the shown plan, a wrong plan byte count: all detected. Ignoring
+the channel in the ``desc_first`` term was not detected; it is equivalent (a beat of another
+channel is taken only when no packet is open).
+
+Not covered
+-----------
+
+- Reset in the middle of traffic; the copy-writer instance (``SLOT_BASE`` /= 0).
+- The ingress port itself: the bench's source follows the port's rules as written in
+  :doc:`stream` (one packet at a time, offers withdrawn while ``wal_src_desc`` is low or the
+  channel drains, whole-packet drops); the two together have not run.
+- That ``wal_busy`` is high whenever the aligner holds work is checked only through the
+  checker (held slots, popped plans without their slot, visible cuts); an open descriptor
+  between two plans (``desc_open_q`` without a plan in use) is not checked as busy by the
+  bench.
+- Timing of the unit (no synthesis run).

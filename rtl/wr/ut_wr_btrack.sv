@@ -1,0 +1,360 @@
+// ut_wr_btrack: B tracking and descriptor responses of the write engine.
+// Entries (BT_ENTRIES: WR_BURSTS data bursts and null slots) are taken at the pop of a
+// slot, from a free list (ut_wr_free). Each channel keeps two lists over next pointers:
+// the retire order (every entry, pop order) and the B order (data entries without B). A B
+// (BID = channel; BREADY is a flop, high from the first cycle after reset) answers the
+// head of the channel's B order. When that entry is also the head of the retire order
+// (per-channel flag in flops), it retires in the B cycle: its code (pre_err, else the B
+// code: DECERR WR_DECODE, SLVERR or EXOKAY WR_SLAVE) is merged into the descriptor's first
+// failing code, and an entry that ends its descriptor loads the response register, visible
+// in the next cycle. An entry answered behind an older unretired one, and a null entry,
+// retire from the head of their order in a later cycle (round robin among channels, one
+// per cycle, yielding the response register to the B). A draining channel's entries
+// retire without responses.
+module ut_wr_btrack
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_wr_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // Only drain of the channel commands is read.
+    // verilator lint_off UNUSEDSIGNAL
+    input  chan_cmd_t   [  NUM_CH-1:0] ctl_all_cmd,
+    // verilator lint_on UNUSEDSIGNAL
+    // entries from the issue pop stage
+    input  logic                       iss_bt_push_valid,
+    input  wr_bt_push_t                iss_bt_push,
+    output logic        [BT_CNT_W-1:0] bt_iss_free,        // free entries (flops)
+    output logic        [  BOUT_W-1:0] bt_iss_outst,       // data bursts before B
+    // data port write response
+    input  logic                       mb_valid,
+    output logic                       wr_mb_ready,
+    input  axi_b_t                     mb,
+    // response to the completion writer
+    output logic                       wr_cpl_rsp_valid,
+    output wr_rsp_t                    wr_cpl_rsp,
+    // status
+    output logic        [  NUM_CH-1:0] bt_busy
+);
+
+  localparam logic [BT_CNT_W-1:0] RONE = BT_CNT_W'(1);
+  localparam logic [BOUT_W-1:0] DONE = BOUT_W'(1);
+
+  if (BT_ENTRIES < 2) begin : g_chk_entries
+    $fatal(1, "ut_wr_btrack: at least two tracking entries are needed");
+  end
+
+  // ---------------------------------------------------------------- state
+  wr_bt_entry_t [BT_ENTRIES-1:0]               ent_q;  // fields, written at the push
+  logic         [BT_ENTRIES-1:0]               ans_q;  // answered (B received, or null)
+  logic         [BT_ENTRIES-1:0][         1:0] bresp_q;  // B response of an answered entry
+  logic         [BT_ENTRIES-1:0][    BT_W-1:0] rnext_q;  // retire-order successor
+  logic         [BT_ENTRIES-1:0][    BT_W-1:0] dnext_q;  // B-order successor
+
+  logic         [    NUM_CH-1:0][    BT_W-1:0] rhead_q;
+  logic         [    NUM_CH-1:0][    BT_W-1:0] rtail_q;
+  logic         [    NUM_CH-1:0][BT_CNT_W-1:0] rcnt_q;
+  logic         [    NUM_CH-1:0]               hd_ans_q;  // the retire head is answered
+  logic         [    NUM_CH-1:0]               hd_end_q;  // the retire head ends a descriptor
+  logic         [    NUM_CH-1:0][    BT_W-1:0] dhead_q;
+  logic         [    NUM_CH-1:0][    BT_W-1:0] dtail_q;
+  logic         [    NUM_CH-1:0][  BOUT_W-1:0] dcnt_q;
+  err_e         [    NUM_CH-1:0]               acc_q;  // first failing code of the open descriptor
+
+  logic                                        bready_q;
+  logic         [    BOUT_W-1:0]               outst_q;
+  logic                                        rsp_valid_q;
+  wr_rsp_t                                     rsp_q;
+
+  // ---------------------------------------------------------------- free list
+  logic                                        push;
+  logic         [      BT_W-1:0]               push_idx;
+  logic                                        push_data;
+  logic                                        free_avail;
+  logic                                        fast;
+  logic                                        slow_go;
+  logic         [      BT_W-1:0]               b_idx;
+  logic         [      BT_W-1:0]               s_idx;
+
+  assign push      = iss_bt_push_valid;
+  assign push_data = push && !iss_bt_push.null_slot;
+
+  ut_wr_free #(
+      .N    (BT_ENTRIES),
+      .BASE (0),
+      .IDX_W(BT_W)
+  ) u_free (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc       (push),
+      .head        (push_idx),
+      .avail       (free_avail),
+      .free_a_valid(fast),
+      .free_a_idx  (b_idx),
+      .free_b_valid(slow_go),
+      .free_b_idx  (s_idx),
+      .count       (bt_iss_free)
+  );
+
+  // ---------------------------------------------------------------- B handshake
+  logic            b_fire;
+  logic [CH_W-1:0] b_chan;
+  logic            mark;  // B of an entry behind an answered retire head
+  logic            fast_rsp;  // the B ends a descriptor: it takes the response register
+  err_e            fast_code;
+
+  always_comb begin
+    b_fire    = mb_valid && bready_q;
+    b_chan    = mb.id[CH_W-1:0];
+    b_idx     = dhead_q[b_chan];
+    fast      = b_fire && !hd_ans_q[b_chan];
+    mark      = b_fire && hd_ans_q[b_chan];
+    fast_rsp  = fast && hd_end_q[b_chan];
+    fast_code = first_err(acc_q[b_chan], first_err(ent_q[b_idx].pre_err, b_code(mb.resp)));
+  end
+
+  // ---------------------------------------------------------------- later retires
+  logic [NUM_CH-1:0] s_req;
+  logic              s_valid;
+  logic [NUM_CH-1:0] s_grant;
+  logic [  CH_W-1:0] s_chan;
+  logic              s_rsp;
+  err_e              s_code;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      s_req[c] = (rcnt_q[c] != '0) && hd_ans_q[c];
+    end
+  end
+
+  ut_rr_arb #(
+      .N(NUM_CH)
+  ) u_retire_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (s_req),
+      .advance    (slow_go),
+      .grant_valid(s_valid),
+      .grant      (s_grant),
+      .grant_idx  (s_chan)
+  );
+
+  always_comb begin
+    s_idx   = rhead_q[s_chan];
+    slow_go = s_valid && !(hd_end_q[s_chan] && fast_rsp);
+    s_rsp   = slow_go && hd_end_q[s_chan];
+    s_code  = first_err(acc_q[s_chan], first_err(ent_q[s_idx].pre_err, b_code(bresp_q[s_idx])));
+  end
+
+  // ---------------------------------------------------------------- response register
+  logic               rsp_load;
+  wr_rsp_t            rsp_d;
+  logic    [CH_W-1:0] rsp_chan;
+  logic    [BT_W-1:0] rsp_idx;
+
+  always_comb begin
+    rsp_load    = fast_rsp || s_rsp;
+    rsp_chan    = fast_rsp ? b_chan : s_chan;
+    rsp_idx     = fast_rsp ? b_idx : s_idx;
+    rsp_d.chan  = rsp_chan;
+    rsp_d.bytes = ent_q[rsp_idx].desc_bytes;
+    rsp_d.eop   = ent_q[rsp_idx].desc_eop;
+    rsp_d.err   = fast_rsp ? fast_code : s_code;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bready_q    <= 1'b0;
+      rsp_valid_q <= 1'b0;
+      outst_q     <= '0;
+    end else begin
+      bready_q    <= 1'b1;
+      rsp_valid_q <= rsp_load && !ctl_all_cmd[rsp_chan].drain;
+      outst_q     <= outst_q + BOUT_W'(push_data) - BOUT_W'(b_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_load) rsp_q <= rsp_d;
+  end
+
+  assign wr_mb_ready      = bready_q;
+  assign wr_cpl_rsp_valid = rsp_valid_q;
+  assign wr_cpl_rsp       = rsp_q;
+  assign bt_iss_outst     = outst_q;
+
+  // ---------------------------------------------------------------- successors of the heads
+  logic [BT_W-1:0] b_rnext;  // retire successor of the B entry (fast retire)
+  logic [BT_W-1:0] s_rnext;  // retire successor of the later-retired entry
+  logic [BT_W-1:0] b_dnext;  // B-order successor of the B entry
+
+  assign b_rnext = rnext_q[b_idx];
+  assign s_rnext = rnext_q[s_idx];
+  assign b_dnext = dnext_q[b_idx];
+
+  // ---------------------------------------------------------------- per-channel lists
+  logic [NUM_CH-1:0] rkeep;  // the retire order keeps an entry this cycle
+  logic [NUM_CH-1:0] dkeep;  // the B order keeps an entry this cycle
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
+    logic                rm_f;
+    logic                rm_s;
+    logic                rm;
+    logic [    BT_W-1:0] rm_next;
+    logic                add;
+    logic                dadd;
+    logic                drm;
+    logic [BT_CNT_W-1:0] rcnt_d;
+    logic [    BT_W-1:0] rhead_d;
+    logic                hd_ans_d;
+    logic                hd_end_d;
+    logic [  BOUT_W-1:0] dcnt_d;
+    logic [    BT_W-1:0] dhead_d;
+    err_e                acc_d;
+
+    always_comb begin
+      rm_f     = fast && (b_chan == CH_W'(c));
+      rm_s     = slow_go && (s_chan == CH_W'(c));
+      rm       = rm_f || rm_s;
+      rm_next  = rm_f ? b_rnext : s_rnext;
+      add      = push && (iss_bt_push.chan == CH_W'(c));
+      dadd     = add && !iss_bt_push.null_slot;
+      drm      = b_fire && (b_chan == CH_W'(c));
+      rkeep[c] = (rcnt_q[c] != '0) && !(rm && (rcnt_q[c] == RONE));
+      dkeep[c] = (dcnt_q[c] != '0) && !(drm && (dcnt_q[c] == DONE));
+    end
+
+    // Retire order and the head flags. A new head that is answered in this cycle (its B
+    // arrives while the older head retires) takes the answer with it.
+    always_comb begin
+      rcnt_d   = rcnt_q[c] + BT_CNT_W'(add) - BT_CNT_W'(rm);
+      rhead_d  = rhead_q[c];
+      hd_ans_d = hd_ans_q[c];
+      hd_end_d = hd_end_q[c];
+      if ((rm && (rcnt_q[c] == RONE)) || (!rm && (rcnt_q[c] == '0))) begin
+        rhead_d  = push_idx;
+        hd_ans_d = iss_bt_push.null_slot;
+        hd_end_d = iss_bt_push.desc_end;
+      end else if (rm) begin
+        rhead_d  = rm_next;
+        hd_ans_d = ans_q[rm_next] || (mark && (b_idx == rm_next));
+        hd_end_d = ent_q[rm_next].desc_end;
+      end
+    end
+
+    // B order.
+    always_comb begin
+      dcnt_d  = dcnt_q[c] + BOUT_W'(dadd) - BOUT_W'(drm);
+      dhead_d = dhead_q[c];
+      if (drm) begin
+        dhead_d = (dcnt_q[c] == DONE) ? push_idx : b_dnext;
+      end else if (dcnt_q[c] == '0) begin
+        dhead_d = push_idx;
+      end
+    end
+
+    // First failing code of the open descriptor; cleared at its end and while draining.
+    always_comb begin
+      acc_d = acc_q[c];
+      if (ctl_all_cmd[c].drain) begin
+        acc_d = ERR_OK;
+      end else if (rm_f) begin
+        acc_d = hd_end_q[c] ? ERR_OK : fast_code;
+      end else if (rm_s) begin
+        acc_d = hd_end_q[c] ? ERR_OK : s_code;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rhead_q[c]  <= '0;
+        rtail_q[c]  <= '0;
+        rcnt_q[c]   <= '0;
+        hd_ans_q[c] <= 1'b0;
+        hd_end_q[c] <= 1'b0;
+        dhead_q[c]  <= '0;
+        dtail_q[c]  <= '0;
+        dcnt_q[c]   <= '0;
+        acc_q[c]    <= ERR_OK;
+      end else begin
+        rhead_q[c]  <= rhead_d;
+        rcnt_q[c]   <= rcnt_d;
+        hd_ans_q[c] <= hd_ans_d;
+        hd_end_q[c] <= hd_end_d;
+        dhead_q[c]  <= dhead_d;
+        dcnt_q[c]   <= dcnt_d;
+        acc_q[c]    <= acc_d;
+        if (add) rtail_q[c] <= push_idx;
+        if (dadd) dtail_q[c] <= push_idx;
+      end
+    end
+
+    assign bt_busy[c] = (rcnt_q[c] != '0) || (rsp_valid_q && (rsp_q.chan == CH_W'(c)));
+  end
+
+  // ---------------------------------------------------------------- per-entry state
+  logic                    rnext_we;
+  logic         [BT_W-1:0] rnext_addr;
+  logic                    dnext_we;
+  logic         [BT_W-1:0] dnext_addr;
+  wr_bt_entry_t            push_ent;
+
+  always_comb begin
+    rnext_we            = push && rkeep[iss_bt_push.chan];
+    rnext_addr          = rtail_q[iss_bt_push.chan];
+    dnext_we            = push_data && dkeep[iss_bt_push.chan];
+    dnext_addr          = dtail_q[iss_bt_push.chan];
+    push_ent.null_slot  = iss_bt_push.null_slot;
+    push_ent.desc_end   = iss_bt_push.desc_end;
+    push_ent.desc_eop   = iss_bt_push.desc_eop;
+    push_ent.desc_bytes = iss_bt_push.desc_bytes;
+    push_ent.pre_err    = iss_bt_push.pre_err;
+  end
+
+  for (genvar e = 0; e < BT_ENTRIES; e++) begin : g_ent
+    logic push_e;
+    logic mark_e;
+
+    assign push_e = push && (push_idx == BT_W'(e));
+    assign mark_e = mark && (b_idx == BT_W'(e));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ans_q[e] <= 1'b0;
+      end else if (push_e) begin
+        ans_q[e] <= iss_bt_push.null_slot;
+      end else if (mark_e) begin
+        ans_q[e] <= 1'b1;
+      end
+    end
+
+    // Datapath fields: read only while the entry is in a list.
+    always_ff @(posedge clk) begin
+      if (push_e) ent_q[e] <= push_ent;
+    end
+
+    always_ff @(posedge clk) begin
+      if (push_e) begin
+        bresp_q[e] <= AXI_RESP_OKAY;
+      end else if (mark_e) begin
+        bresp_q[e] <= mb.resp;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rnext_we && (rnext_addr == BT_W'(e))) rnext_q[e] <= push_idx;
+    end
+
+    always_ff @(posedge clk) begin
+      if (dnext_we && (dnext_addr == BT_W'(e))) dnext_q[e] <= push_idx;
+    end
+  end
+
+  // The grant vector and free flag are read by the checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_status;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_status = ^{s_grant, free_avail};
+
+endmodule

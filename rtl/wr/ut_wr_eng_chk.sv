@@ -1,0 +1,88 @@
+// ut_wr_eng_chk: assertions of the write engine ports (ut_wr_eng), bound below.
+// Counted here from the handshakes: a B only for an ID with a burst whose AW was taken and
+// whose B has not returned; AW handshakes less B handshakes never above WR_BURSTS; BREADY
+// high from the first cycle after reset; the response only as a one-cycle pulse per
+// retire (a valid with the same payload in two cycles is two responses and allowed only
+// for two descriptors, so only the channel range is checked here).
+module ut_wr_eng_chk
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                wr_maw_valid,
+    input logic                maw_ready,
+    input logic [AXI_ID_W-1:0] maw_id,
+    input logic                mb_valid,
+    input logic                wr_mb_ready,
+    input logic [AXI_ID_W-1:0] mb_id,
+    input logic                wr_cpl_rsp_valid,
+    input logic [    CH_W-1:0] rsp_chan
+);
+
+  localparam int OUT_W = $clog2(WR_BURSTS + 2);
+
+  logic [NUM_CH-1:0][OUT_W-1:0] out_q;
+  logic [   OUT_W:0]            total_q;
+  logic                         aw_fire;
+  logic                         b_fire;
+  logic [  CH_W-1:0]            aw_chan;
+  logic [  CH_W-1:0]            b_chan;
+  logic                         started_q;
+
+  assign aw_fire = wr_maw_valid && maw_ready;
+  assign b_fire  = mb_valid && wr_mb_ready;
+  assign aw_chan = maw_id[CH_W-1:0];
+  assign b_chan  = mb_id[CH_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_q     <= '0;
+      total_q   <= '0;
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+      total_q   <= total_q + (OUT_W + 1)'(aw_fire) - (OUT_W + 1)'(b_fire);
+      for (int c = 0; c < NUM_CH; c++) begin
+        out_q[c] <= out_q[c] + OUT_W'(aw_fire && (aw_chan == CH_W'(c)))
+                    - OUT_W'(b_fire && (b_chan == CH_W'(c)));
+      end
+    end
+  end
+
+  a_b_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_fire |-> ((int'(mb_id) < NUM_CH) && (out_q[b_chan] != '0)))
+  else $error("ut_wr_eng: B for an ID without a burst on the bus");
+
+  a_aw_id :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> (int'(maw_id) < NUM_CH))
+  else $error("ut_wr_eng: AWID out of range");
+
+  a_bursts_on_bus :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(total_q) <= WR_BURSTS)
+  else $error("ut_wr_eng: more than WR_BURSTS bursts between AW and B");
+
+  a_bready :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> wr_mb_ready)
+  else $error("ut_wr_eng: BREADY low after reset");
+
+  a_rsp_chan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_cpl_rsp_valid |-> (int'(rsp_chan) < NUM_CH))
+  else $error("ut_wr_eng: response channel out of range");
+
+endmodule
+
+bind ut_wr_eng ut_wr_eng_chk u_wr_eng_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .wr_maw_valid    (wr_maw_valid),
+    .maw_ready       (maw_ready),
+    .maw_id          (wr_maw.id),
+    .mb_valid        (mb_valid),
+    .wr_mb_ready     (wr_mb_ready),
+    .mb_id           (mb.id),
+    .wr_cpl_rsp_valid(wr_cpl_rsp_valid),
+    .rsp_chan        (wr_cpl_rsp.chan)
+);

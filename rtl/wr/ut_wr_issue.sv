@@ -1,0 +1,379 @@
+// ut_wr_issue: AW and W issue of the write engine.
+// Request (cycle G-1): a channel whose list of complete slots is not empty, with the
+// resources its head slot needs (none for a drop slot or a draining channel; a B-tracking
+// entry for a null slot; for a data slot also a burst below WR_BURSTS and AW queue room),
+// each counted with the grant in flight; a channel in the grant register is masked.
+// ut_sched_wr registers one grant. Pop (cycle G, the grant cycle): the granted channel's
+// head slot is popped; a drop slot or a slot of a draining channel is freed; a null slot
+// is freed and enters the B order; a data slot loads the AW register (or the AW FIFO
+// behind it; AWVALID from cycle G+1), the W queue and the B order. W: the W reader reads
+// the head slot of the W queue one word per cycle from the buffer (data the next cycle)
+// into the W register and a FIFO of two; reads in flight are counted, so WVALID, WDATA,
+// WSTRB and WLAST come from flops and WVALID never drops inside a burst. The slot frees
+// in the cycle its last word is read. AW and W hold until their ready.
+module ut_wr_issue
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_wr_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // Only lat_class, prio, weight and attr of the configuration are read.
+    // verilator lint_off UNUSEDSIGNAL
+    input  chan_cfg_t   [  NUM_CH-1:0] regs_all_cfg,
+    input  chan_cmd_t   [  NUM_CH-1:0] ctl_all_cmd,          // drain
+    // verilator lint_on UNUSEDSIGNAL
+    // write buffer: lists of complete slots
+    input  logic        [  NUM_CH-1:0] buf_iss_ready,
+    input  logic        [  NUM_CH-1:0] buf_iss_null,
+    input  logic        [  NUM_CH-1:0] buf_iss_drop,
+    output logic                       iss_buf_pop,
+    output logic        [    CH_W-1:0] iss_buf_pop_chan,
+    input  logic        [ WSLOT_W-1:0] buf_iss_head_slot,
+    input  wslot_meta_t                buf_iss_head_meta,
+    // write buffer: frees and W reads
+    output logic                       iss_buf_free_valid,
+    output logic        [ WSLOT_W-1:0] iss_buf_free_slot,
+    output logic                       iss_buf_wfree_valid,
+    output logic        [ WSLOT_W-1:0] iss_buf_wfree_slot,
+    output logic                       iss_buf_rd_en,
+    output logic        [ WSLOT_W-1:0] iss_buf_rd_slot,
+    output logic        [  BEAT_W-1:0] iss_buf_rd_beat,
+    input  logic        [  DATA_W-1:0] buf_iss_rd_data,
+    // B tracking
+    input  logic        [BT_CNT_W-1:0] bt_iss_free,          // free entries (flops)
+    input  logic        [  BOUT_W-1:0] bt_iss_outst,         // data bursts before B
+    output logic                       iss_bt_push_valid,
+    output wr_bt_push_t                iss_bt_push,
+    // data port write address and data
+    output logic                       wr_maw_valid,
+    input  logic                       maw_ready,
+    output axi_ax_t                    wr_maw,
+    output logic                       wr_mw_valid,
+    input  logic                       mw_ready,
+    output axi_w_t                     wr_mw
+);
+
+  // ---------------------------------------------------------------- sizes
+  localparam int AX_W = $bits(axi_ax_t);
+  localparam int WQ_W = $bits(wr_wq_t);
+  localparam int WB_W = $bits(wr_wbeat_t);
+  localparam int AWF_LVL_W = $clog2(AWF_DEPTH + 1);
+  localparam int WQ_LVL_W = $clog2(WQ_DEPTH + 1);
+  localparam int WOF_LVL_W = $clog2(WOUT_FIFO + 1);
+  localparam int RES_W = ((BT_CNT_W > BOUT_W) ? BT_CNT_W : BOUT_W) + 1;
+
+  localparam logic [AWQ_CNT_W-1:0] AWQ_FULL = AWQ_CNT_W'(AW_QUEUE);
+  localparam logic [WOUT_CNT_W-1:0] WOUT_FULL = WOUT_CNT_W'(WOUT_CAP);
+
+  if (NUM_CH > (1 << AXI_ID_W)) begin : g_chk_id
+    $fatal(1, "ut_wr_issue: the channels do not fit the AXI ID");
+  end
+  if (BURST_BEATS > 256) begin : g_chk_len
+    $fatal(1, "ut_wr_issue: a burst does not fit AWLEN");
+  end
+  if (WR_BURSTS < 1) begin : g_chk_bursts
+    $fatal(1, "ut_wr_issue: WR_BURSTS must be at least 1");
+  end
+
+  // ---------------------------------------------------------------- grant register
+  grant_t              grant;  // registered in ut_sched_wr: the pop stage
+  logic   [NUM_CH-1:0] in_grant;
+  logic   [NUM_CH-1:0] drain;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      in_grant[c] = grant.valid && (grant.chan == CH_W'(c));
+      drain[c]    = ctl_all_cmd[c].drain;
+    end
+  end
+
+  // ---------------------------------------------------------------- requests
+  // Resource counts are flops that include every pop up to the previous cycle; the pop of
+  // the grant register in this cycle is counted as taking one of each.
+  logic [AWQ_CNT_W-1:0] awq_cnt_q;  // AW register and FIFO entries
+  logic                 entry_ok;
+  logic                 data_ok;
+  logic [   NUM_CH-1:0] kill_head;  // head slot freed without AW nor B order
+  logic [   NUM_CH-1:0] sched_ready;
+  logic [   NUM_CH-1:0] sched_req;
+
+  always_comb begin
+    entry_ok = (RES_W'(bt_iss_free) > RES_W'(grant.valid));
+    data_ok  = entry_ok && ((RES_W'(bt_iss_outst) + RES_W'(grant.valid)) < RES_W'(WR_BURSTS))
+               && ((awq_cnt_q + AWQ_CNT_W'(grant.valid)) < AWQ_FULL);
+    for (int c = 0; c < NUM_CH; c++) begin
+      kill_head[c] = buf_iss_drop[c] || drain[c];
+      sched_ready[c] = buf_iss_ready[c] && (kill_head[c] || (buf_iss_null[c] ? entry_ok : data_ok));
+    end
+    sched_req = sched_ready & ~in_grant;
+  end
+
+  ut_sched_wr u_sched (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs_all_cfg  (regs_all_cfg),
+      .wr_sched_req  (sched_req),
+      .wr_sched_ready(sched_ready),
+      .sched_wr_grant(grant)
+  );
+
+  // ---------------------------------------------------------------- pop stage
+  logic                   pop_kill;
+  logic                   pop_null;
+  logic                   pop_data;
+  logic      [  CH_W-1:0] pop_chan;
+  logic      [LANE_W-1:0] pop_first_lane;
+  logic      [SPAN_W-1:0] pop_span_m1;  // offset of the last byte from the first word
+  axi_attr_t              pop_attr;
+  axi_ax_t                pop_aw;
+  wr_wq_t                 pop_wq;
+
+  always_comb begin
+    pop_chan       = grant.chan;
+    pop_kill       = buf_iss_head_meta.drop || drain[pop_chan];
+    pop_null       = (buf_iss_head_meta.bytes == '0);
+    pop_data       = grant.valid && !pop_kill && !pop_null;
+    pop_first_lane = buf_iss_head_meta.fixed ? '0 : buf_iss_head_meta.addr[LANE_W-1:0];
+    pop_span_m1    = SPAN_W'(pop_first_lane) + SPAN_W'(buf_iss_head_meta.bytes) - SPAN_W'(1);
+    pop_attr       = regs_all_cfg[pop_chan].attr;
+  end
+
+  // AWLEN = beats - 1 = (first lane + bytes - 1) / DATA_BYTES, a shift (lane 0 for FIXED,
+  // whose address is the word address).
+  always_comb begin
+    pop_aw      = '0;
+    pop_aw.id   = AXI_ID_W'(pop_chan);
+    pop_aw.addr = buf_iss_head_meta.addr;
+    if (buf_iss_head_meta.fixed) pop_aw.addr[LANE_W-1:0] = '0;
+    pop_aw.len   = 8'(pop_span_m1 >> LANE_W);
+    pop_aw.size  = AXI_SIZE_DATA;
+    pop_aw.burst = buf_iss_head_meta.fixed ? AXI_BURST_FIXED : AXI_BURST_INCR;
+    pop_aw.lock  = 1'b0;
+    pop_aw.cache = pop_attr.cache;
+    pop_aw.prot  = pop_attr.prot;
+    pop_aw.qos   = pop_attr.qos;
+  end
+
+  always_comb begin
+    pop_wq.slot       = buf_iss_head_slot;
+    pop_wq.len        = BEAT_W'(pop_span_m1 >> LANE_W);
+    pop_wq.first_lane = pop_first_lane;
+    pop_wq.last_lane  = pop_span_m1[LANE_W-1:0];
+  end
+
+  assign iss_buf_pop        = grant.valid;
+  assign iss_buf_pop_chan   = pop_chan;
+  assign iss_buf_free_valid = grant.valid && (pop_kill || pop_null);
+  assign iss_buf_free_slot  = buf_iss_head_slot;
+
+  always_comb begin
+    iss_bt_push_valid      = grant.valid && !pop_kill;
+    iss_bt_push.chan       = pop_chan;
+    iss_bt_push.null_slot  = pop_null;
+    iss_bt_push.desc_end   = buf_iss_head_meta.desc_end;
+    iss_bt_push.desc_eop   = buf_iss_head_meta.desc_eop;
+    iss_bt_push.desc_bytes = buf_iss_head_meta.desc_bytes;
+    iss_bt_push.pre_err    = buf_iss_head_meta.pre_err;
+  end
+
+  // ---------------------------------------------------------------- AW queue
+  // The AW register loads when it is empty or its burst is taken in this cycle: first
+  // from the FIFO (older bursts), else straight from the pop stage. A burst that cannot
+  // enter the register goes to the FIFO, so the order is kept; the request counts the
+  // room.
+  logic                    aw_valid_q;
+  axi_ax_t                 aw_q;
+  logic                    aw_fire;
+  logic                    aw_free;
+  logic                    aw_load;
+  logic                    awf_wr_valid;
+  logic                    awf_wr_ready;
+  logic                    awf_rd_valid;
+  logic    [     AX_W-1:0] awf_rd_data;
+  logic    [AWF_LVL_W-1:0] awf_level;
+  logic    [AWQ_CNT_W-1:0] awq_cnt_d;
+
+  assign aw_fire      = aw_valid_q && maw_ready;
+  assign aw_free      = !aw_valid_q || aw_fire;
+  assign awf_wr_valid = pop_data && !(aw_free && !awf_rd_valid);
+  assign aw_load      = aw_free && (awf_rd_valid || pop_data);
+
+  ut_fifo #(
+      .WIDTH(AX_W),
+      .DEPTH(AWF_DEPTH)
+  ) u_aw_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (1'b0),
+      .wr_valid(awf_wr_valid),
+      .wr_ready(awf_wr_ready),
+      .wr_data (AX_W'(pop_aw)),
+      .rd_valid(awf_rd_valid),
+      .rd_ready(aw_free),
+      .rd_data (awf_rd_data),
+      .level   (awf_level)
+  );
+
+  assign awq_cnt_d = awq_cnt_q + AWQ_CNT_W'(pop_data) - AWQ_CNT_W'(aw_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+      awq_cnt_q  <= '0;
+    end else begin
+      aw_valid_q <= aw_load || (aw_valid_q && !aw_fire);
+      awq_cnt_q  <= awq_cnt_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) aw_q <= awf_rd_valid ? axi_ax_t'(awf_rd_data) : pop_aw;
+  end
+
+  assign wr_maw_valid = aw_valid_q;
+  assign wr_maw       = aw_q;
+
+  // ---------------------------------------------------------------- W queue
+  logic                  wq_wr_ready;
+  logic                  wq_rd_valid;
+  logic                  wq_rd_ready;
+  logic   [    WQ_W-1:0] wq_rd_data;
+  logic   [WQ_LVL_W-1:0] wq_level;
+  wr_wq_t                wq_head;
+
+  ut_fifo #(
+      .WIDTH(WQ_W),
+      .DEPTH(WQ_DEPTH)
+  ) u_wq (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (1'b0),
+      .wr_valid(pop_data),
+      .wr_ready(wq_wr_ready),
+      .wr_data (WQ_W'(pop_wq)),
+      .rd_valid(wq_rd_valid),
+      .rd_ready(wq_rd_ready),
+      .rd_data (wq_rd_data),
+      .level   (wq_level)
+  );
+
+  assign wq_head = wr_wq_t'(wq_rd_data);
+
+  // ---------------------------------------------------------------- W reader
+  // One read per cycle while the beats read and not yet taken by W stay below WOUT_CAP
+  // (the W register and its FIFO then always have room for the returning word). The
+  // count is a flop, so WREADY does not reach the read address.
+  logic [    BEAT_W-1:0] beat_q;
+  logic [WOUT_CNT_W-1:0] wocc_q;
+  logic                  rd_go;
+  logic                  rd_first;
+  logic                  rd_last;
+  logic [DATA_BYTES-1:0] rd_strb;
+  logic                  rd_valid_q;
+  logic [DATA_BYTES-1:0] rd_strb_q;
+  logic                  rd_last_q;
+
+  always_comb begin
+    rd_go    = wq_rd_valid && (wocc_q < WOUT_FULL);
+    rd_first = (beat_q == '0);
+    rd_last  = (beat_q == wq_head.len);
+    // The bytes of a burst are contiguous: the first beat starts at the first lane, the
+    // last ends at the last lane (DATA_BYTES - 1 - last_lane is ~last_lane).
+    rd_strb  = '1;
+    if (rd_first) rd_strb = rd_strb & ({DATA_BYTES{1'b1}} << wq_head.first_lane);
+    if (rd_last) rd_strb = rd_strb & ({DATA_BYTES{1'b1}} >> (~wq_head.last_lane));
+  end
+
+  assign wq_rd_ready         = rd_go && rd_last;
+  assign iss_buf_rd_en       = rd_go;
+  assign iss_buf_rd_slot     = wq_head.slot;
+  assign iss_buf_rd_beat     = beat_q;
+  assign iss_buf_wfree_valid = rd_go && rd_last;
+  assign iss_buf_wfree_slot  = wq_head.slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q     <= '0;
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= rd_go;
+      if (rd_go) beat_q <= rd_last ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_go) begin
+      rd_strb_q <= rd_strb;
+      rd_last_q <= rd_last;
+    end
+  end
+
+  // ---------------------------------------------------------------- W register
+  // The returning word enters the W register when it is free and the FIFO is empty,
+  // else the FIFO; the register loads from the FIFO first, so the beat order is kept.
+  wr_wbeat_t                 rd_beat;
+  logic                      w_valid_q;
+  wr_wbeat_t                 w_q;
+  logic                      w_fire;
+  logic                      w_free;
+  logic                      w_load;
+  logic                      wof_wr_valid;
+  logic                      wof_wr_ready;
+  logic                      wof_rd_valid;
+  logic      [     WB_W-1:0] wof_rd_data;
+  logic      [WOF_LVL_W-1:0] wof_level;
+
+  assign rd_beat.data = buf_iss_rd_data;
+  assign rd_beat.strb = rd_strb_q;
+  assign rd_beat.last = rd_last_q;
+
+  assign w_fire       = w_valid_q && mw_ready;
+  assign w_free       = !w_valid_q || w_fire;
+  assign wof_wr_valid = rd_valid_q && !(w_free && !wof_rd_valid);
+  assign w_load       = w_free && (wof_rd_valid || rd_valid_q);
+
+  ut_fifo #(
+      .WIDTH(WB_W),
+      .DEPTH(WOUT_FIFO)
+  ) u_w_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (1'b0),
+      .wr_valid(wof_wr_valid),
+      .wr_ready(wof_wr_ready),
+      .wr_data (WB_W'(rd_beat)),
+      .rd_valid(wof_rd_valid),
+      .rd_ready(w_free),
+      .rd_data (wof_rd_data),
+      .level   (wof_level)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+      wocc_q    <= '0;
+    end else begin
+      w_valid_q <= w_load || (w_valid_q && !w_fire);
+      wocc_q    <= wocc_q + WOUT_CNT_W'(rd_go) - WOUT_CNT_W'(w_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_load) w_q <= wof_rd_valid ? wr_wbeat_t'(wof_rd_data) : rd_beat;
+  end
+
+  assign wr_mw_valid = w_valid_q;
+  assign wr_mw.data  = w_q.data;
+  assign wr_mw.strb  = w_q.strb;
+  assign wr_mw.last  = w_q.last;
+
+  // The FIFO levels and ready outputs are read by the checker only; the head slot's
+  // channel is the grant's (compared in the checker).
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_levels;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_levels = ^{awf_level, awf_wr_ready, wq_level, wq_wr_ready, wof_level,
+                           wof_wr_ready, buf_iss_head_meta.chan};
+
+endmodule
