@@ -4,6 +4,7 @@
 -f rtl/ctl/ctl.f
 -f rtl/fetch/fetch.f
 -f rtl/sched/sched.f
+-f rtl/wr/wr.f
 -f rtl/seq/seq.f
 -f rtl/rd/rd.f
 -f rtl/lbuf/lbuf.f

@@ -3,6 +3,7 @@
 -f rtl/ctl/ctl_chk.f
 -f rtl/fetch/fetch_chk.f
 -f rtl/sched/sched_chk.f
+-f rtl/wr/wr_chk.f
 -f rtl/seq/seq_chk.f
 -f rtl/rd/rd_chk.f
 -f rtl/lbuf/lbuf_chk.f

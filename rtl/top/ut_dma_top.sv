@@ -3,10 +3,13 @@
 // Clocks: clk (core) and pclk (APB); each reset is synchronized here (asynchronous
 // assert, synchronous deassert). The APB front end is the only logic on pclk; the one
 // crossing is the handshake synchronizer inside ut_regs.
-// All AXI and AXI4-Stream outputs come from flops of the owning unit. Handshakes: AXI4 and
-// AXI4-Stream valid/ready at the ports, APB4 PSEL/PENABLE/PREADY; latencies are the units'
-// (doorbell strobe to descriptor AR at most 4 cycles, last descriptor R beat to data AR at
-// most 4, last accepted egress beat to record AWVALID at most 3 with batching off).
+// All AXI and AXI4-Stream outputs come from flops of the owning unit (ingress TREADY too).
+// Handshakes: AXI4 and AXI4-Stream valid/ready at the ports, APB4 PSEL/PENABLE/PREADY;
+// latencies are the units' (doorbell strobe to descriptor AR at most 4 cycles, last
+// descriptor R beat to data AR at most 4, last accepted egress beat or last write response
+// to record AWVALID at most 3 with batching off). Read side: fetcher, sequencer, scheduler,
+// read engine, landing buffer, packer, egress port; write side: ingress port, sequencer's
+// write address generator, write engine; completion writer for both.
 module ut_dma_top
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -267,6 +270,17 @@ module ut_dma_top
   egr_rsp_t                                  egr_cpl_rsp;
   logic                                      wr_cpl_rsp_valid;
   wr_rsp_t                                   wr_cpl_rsp;
+  // write side: plans, ingress beats
+  logic         [  NUM_CH-1:0]               seq_wr_plan_valid;
+  wr_cmd_t      [  NUM_CH-1:0]               seq_wr_plan;
+  logic         [  NUM_CH-1:0]               seq_wr_desc;
+  logic         [  NUM_CH-1:0]               wr_seq_plan_pop;
+  logic         [  NUM_CH-1:0]               wr_seq_cut;
+  logic         [  NUM_CH-1:0]               wr_seq_cut_tag;
+  logic                                      ingr_wr_valid;
+  in_beat_t                                  ingr_wr_beat;
+  logic                                      wr_ingr_ready;
+  logic         [  NUM_CH-1:0]               wr_ingr_desc;
   // AXI channel payloads
   logic                                      fetch_dar_valid;
   axi_ax_t                                   fetch_dar;
@@ -282,6 +296,12 @@ module ut_dma_top
   axi_ax_t                                   rd_mar;
   logic                                      rd_mr_ready;
   axi_r_t                                    mr;
+  logic                                      wr_maw_valid;
+  axi_ax_t                                   wr_maw;
+  logic                                      wr_mw_valid;
+  axi_w_t                                    wr_mw;
+  logic                                      wr_mb_ready;
+  axi_b_t                                    mb;
 
   // ---------------------------------------------------------------- register port
   ut_regs u_regs (
@@ -410,6 +430,12 @@ module ut_dma_top
       .seq_rd_valid      (seq_rd_valid),
       .seq_rd_cmd        (seq_rd_cmd),
       .seq_pack_idle     (seq_pack_idle),
+      .seq_wr_plan_valid (seq_wr_plan_valid),
+      .seq_wr_plan       (seq_wr_plan),
+      .seq_wr_desc       (seq_wr_desc),
+      .wr_seq_plan_pop   (wr_seq_plan_pop),
+      .wr_seq_cut        (wr_seq_cut),
+      .wr_seq_cut_tag    (wr_seq_cut_tag),
       .seq_ctl_busy      (seq_ctl_busy)
   );
 
@@ -546,90 +572,124 @@ module ut_dma_top
       .cpl_ctl_busy      (cpl_ctl_busy)
   );
 
-  // ---------------------------------------------------------------- write side
-  // The write engine and the ingress port are not in this release of the RTL: the data
-  // port write channels stay idle, ingress TREADY stays low, and S2MM and MM2MM channels
-  // accept no descriptor (see the known issues in README.md).
-  assign wr_ctl_busy         = '0;
-  assign ingr_ctl_busy       = '0;
-  assign ingr_regs_drop      = '0;
-  assign ingr_regs_route_err = 1'b0;
-  assign wr_cpl_rsp_valid    = 1'b0;
-  assign wr_cpl_rsp          = '0;
-  assign m_awid              = '0;
-  assign m_awaddr            = '0;
-  assign m_awlen             = '0;
-  assign m_awsize            = '0;
-  assign m_awburst           = '0;
-  assign m_awlock            = 1'b0;
-  assign m_awcache           = '0;
-  assign m_awprot            = '0;
-  assign m_awqos             = '0;
-  assign m_awvalid           = 1'b0;
-  assign m_wdata             = '0;
-  assign m_wstrb             = '0;
-  assign m_wlast             = 1'b0;
-  assign m_wvalid            = 1'b0;
-  assign m_bready            = 1'b1;
-  assign in_tready           = 1'b0;
+  // ---------------------------------------------------------------- ingress stream port
+  ut_ingress u_ingress (
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .regs_all_cfg       (regs_all_cfg),
+      .ctl_all_cmd        (ctl_all_cmd),
+      .s_axis_tdata       (in_tdata),
+      .s_axis_tkeep       (in_tkeep),
+      .s_axis_tlast       (in_tlast),
+      .s_axis_tdest       (in_tdest),
+      .s_axis_tvalid      (in_tvalid),
+      .s_axis_tready      (in_tready),
+      .ingr_wr_valid      (ingr_wr_valid),
+      .ingr_wr_beat       (ingr_wr_beat),
+      .wr_ingr_ready      (wr_ingr_ready),
+      .wr_ingr_desc       (wr_ingr_desc),
+      .ingr_regs_drop     (ingr_regs_drop),
+      .ingr_regs_route_err(ingr_regs_route_err),
+      .ingr_ctl_busy      (ingr_ctl_busy)
+  );
 
-  // The write-side inputs have no consumer until the write engine and the ingress port
-  // are built.
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_write_side;
-  assign unused_write_side = ^{m_awready, m_wready, m_bid, m_bresp, m_bvalid, in_tdata,
-                               in_tkeep, in_tlast, in_tdest, in_tvalid};
-  // verilator lint_on UNUSEDSIGNAL
+  // ---------------------------------------------------------------- write engine
+  ut_wr_eng u_wr (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .regs_all_cfg     (regs_all_cfg),
+      .ctl_all_cmd      (ctl_all_cmd),
+      .ingr_wr_valid    (ingr_wr_valid),
+      .ingr_wr_beat     (ingr_wr_beat),
+      .wr_ingr_ready    (wr_ingr_ready),
+      .wr_ingr_desc     (wr_ingr_desc),
+      .seq_wr_plan_valid(seq_wr_plan_valid),
+      .seq_wr_plan      (seq_wr_plan),
+      .seq_wr_desc      (seq_wr_desc),
+      .wr_seq_plan_pop  (wr_seq_plan_pop),
+      .wr_seq_cut       (wr_seq_cut),
+      .wr_seq_cut_tag   (wr_seq_cut_tag),
+      .wr_maw_valid     (wr_maw_valid),
+      .maw_ready        (m_awready),
+      .wr_maw           (wr_maw),
+      .wr_mw_valid      (wr_mw_valid),
+      .mw_ready         (m_wready),
+      .wr_mw            (wr_mw),
+      .mb_valid         (m_bvalid),
+      .wr_mb_ready      (wr_mb_ready),
+      .mb               (mb),
+      .wr_cpl_rsp_valid (wr_cpl_rsp_valid),
+      .wr_cpl_rsp       (wr_cpl_rsp),
+      .wr_ctl_busy      (wr_ctl_busy)
+  );
 
   // ---------------------------------------------------------------- port flattening
-  assign d_arid = fetch_dar.id;
-  assign d_araddr = fetch_dar.addr;
-  assign d_arlen = fetch_dar.len;
-  assign d_arsize = fetch_dar.size;
+  assign d_arid    = fetch_dar.id;
+  assign d_araddr  = fetch_dar.addr;
+  assign d_arlen   = fetch_dar.len;
+  assign d_arsize  = fetch_dar.size;
   assign d_arburst = fetch_dar.burst;
-  assign d_arlock = fetch_dar.lock;
+  assign d_arlock  = fetch_dar.lock;
   assign d_arcache = fetch_dar.cache;
-  assign d_arprot = fetch_dar.prot;
-  assign d_arqos = fetch_dar.qos;
+  assign d_arprot  = fetch_dar.prot;
+  assign d_arqos   = fetch_dar.qos;
   assign d_arvalid = fetch_dar_valid;
-  assign d_rready = fetch_dr_ready;
-  assign dr.id = d_rid;
-  assign dr.data = d_rdata;
-  assign dr.resp = d_rresp;
-  assign dr.last = d_rlast;
+  assign d_rready  = fetch_dr_ready;
+  assign dr.id     = d_rid;
+  assign dr.data   = d_rdata;
+  assign dr.resp   = d_rresp;
+  assign dr.last   = d_rlast;
 
-  assign d_awid = cpl_daw.id;
-  assign d_awaddr = cpl_daw.addr;
-  assign d_awlen = cpl_daw.len;
-  assign d_awsize = cpl_daw.size;
+  assign d_awid    = cpl_daw.id;
+  assign d_awaddr  = cpl_daw.addr;
+  assign d_awlen   = cpl_daw.len;
+  assign d_awsize  = cpl_daw.size;
   assign d_awburst = cpl_daw.burst;
-  assign d_awlock = cpl_daw.lock;
+  assign d_awlock  = cpl_daw.lock;
   assign d_awcache = cpl_daw.cache;
-  assign d_awprot = cpl_daw.prot;
-  assign d_awqos = cpl_daw.qos;
+  assign d_awprot  = cpl_daw.prot;
+  assign d_awqos   = cpl_daw.qos;
   assign d_awvalid = cpl_daw_valid;
-  assign d_wdata = cpl_dw.data;
-  assign d_wstrb = cpl_dw.strb;
-  assign d_wlast = cpl_dw.last;
-  assign d_wvalid = cpl_dw_valid;
-  assign d_bready = cpl_db_ready;
-  assign db.id = d_bid;
-  assign db.resp = d_bresp;
+  assign d_wdata   = cpl_dw.data;
+  assign d_wstrb   = cpl_dw.strb;
+  assign d_wlast   = cpl_dw.last;
+  assign d_wvalid  = cpl_dw_valid;
+  assign d_bready  = cpl_db_ready;
+  assign db.id     = d_bid;
+  assign db.resp   = d_bresp;
 
-  assign m_arid = rd_mar.id;
-  assign m_araddr = rd_mar.addr;
-  assign m_arlen = rd_mar.len;
-  assign m_arsize = rd_mar.size;
+  assign m_awid    = wr_maw.id;
+  assign m_awaddr  = wr_maw.addr;
+  assign m_awlen   = wr_maw.len;
+  assign m_awsize  = wr_maw.size;
+  assign m_awburst = wr_maw.burst;
+  assign m_awlock  = wr_maw.lock;
+  assign m_awcache = wr_maw.cache;
+  assign m_awprot  = wr_maw.prot;
+  assign m_awqos   = wr_maw.qos;
+  assign m_awvalid = wr_maw_valid;
+  assign m_wdata   = wr_mw.data;
+  assign m_wstrb   = wr_mw.strb;
+  assign m_wlast   = wr_mw.last;
+  assign m_wvalid  = wr_mw_valid;
+  assign m_bready  = wr_mb_ready;
+  assign mb.id     = m_bid;
+  assign mb.resp   = m_bresp;
+
+  assign m_arid    = rd_mar.id;
+  assign m_araddr  = rd_mar.addr;
+  assign m_arlen   = rd_mar.len;
+  assign m_arsize  = rd_mar.size;
   assign m_arburst = rd_mar.burst;
-  assign m_arlock = rd_mar.lock;
+  assign m_arlock  = rd_mar.lock;
   assign m_arcache = rd_mar.cache;
-  assign m_arprot = rd_mar.prot;
-  assign m_arqos = rd_mar.qos;
+  assign m_arprot  = rd_mar.prot;
+  assign m_arqos   = rd_mar.qos;
   assign m_arvalid = rd_mar_valid;
-  assign m_rready = rd_mr_ready;
-  assign mr.id = m_rid;
-  assign mr.data = m_rdata;
-  assign mr.resp = m_rresp;
-  assign mr.last = m_rlast;
+  assign m_rready  = rd_mr_ready;
+  assign mr.id     = m_rid;
+  assign mr.data   = m_rdata;
+  assign mr.resp   = m_rresp;
+  assign mr.last   = m_rlast;
 
 endmodule
