@@ -327,7 +327,89 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              fails unless all channels had reads in flight
                                              at once and RD_BURSTS bursts were in flight
                                              (never more), in each of two rounds
+``desc_interleave``        1-3    500,000    descriptor-port R beats of different IDs
+                                             interleaved beat by beat at random: random chains
+                                             on every channel (early codes among them), at
+                                             least 20 interleaved beats; then ten fetches of
+                                             channel 0 interleaved with other channels' fetches
+                                             (ownership misses): doorbell to descriptor AR and
+                                             last descriptor beat to data AR at most 4 cycles
+                                             each (chiplet-io; logged in link-bringup)
+``drain_queued_ar``        1      300,000    DRAIN and ABORT of a channel whose read commands
+                                             wait behind a stalled ARREADY, with and without
+                                             its AR on the bus (ARVALID high): no queued
+                                             command reaches the bus, STOPPED while ARREADY is
+                                             low when nothing of it is on the bus, the other
+                                             channel's commands in order and complete; a round
+                                             without a drain shows the queue order
+``reset_apb_alone``        1-3    400,000    presetn alone, twice, while every channel moves
+                                             polled traffic (the last APB write before it a
+                                             CNT_CLEAR; once with a read in its access phase):
+                                             traffic exactly as the model predicts, the next
+                                             access works, registers keep their values, the
+                                             counters count every record since the clear
+``reset_core_alone``       1-3    400,000    rst_n alone under traffic while an APB access
+                                             waits (read and write in the setup phase, a read 0
+                                             to 30 ns into the access phase): PSLVERR and
+                                             PRDATA 0 (or, for the last, a normal completion)
+                                             within 64 APB cycles while the core is in reset;
+                                             the next access works, BATCH at its reset value,
+                                             new traffic completes
+``lat_class_lb``           1      600,000    perf_lat_class with the 8-cycle target enforced in
+                                             both configurations
+``halt_held_bytes``        1      400,000    RUN = 0 after the first AR of a gather packet's
+                                             first descriptor that leaves 1, B - 1 and B bytes
+                                             for the next beat: closing beat with TLAST and
+                                             exactly those bytes, held off 600 cycles by the
+                                             sink without STOPPED; records of the first
+                                             descriptor only; RUN resumes with the rest as a
+                                             new packet
+``halt_drain``             1      300,000    DRAIN while a halt's closing beat is offered and
+                                             held off: the beat is sent and closes the packet,
+                                             no null beat, no record; RUN = 0 and DRAIN in one
+                                             write while a packet is open between its
+                                             descriptors with one byte held: no closing beat,
+                                             one null beat, no record
+``early_codes``            1      100,000    DESC_FORMAT for SOP/EOP out of sequence and byte
+                                             counts of 2**48 and above; 2**48 - 1 beyond the
+                                             top gives RD_DECODE; RD_DECODE for 3-D extents
+                                             beyond the top and below zero; the legal
+                                             boundaries (lowest byte 0, highest byte the top)
+                                             read; combined early failures in the order of the
+                                             specification; no read for an early code; ERR_LOG
+``err_halt_codes``         1      400,000    error-halt (CONT_ON_ERR clear) on RD_DECODE,
+                                             DESC_FORMAT, CHAIN_TIMEOUT and CHAIN_LENGTH:
+                                             ERROR, STOPPED, ERR_LOG code and index,
+                                             IRQ_STATUS.ERR, the line, a prefix of records,
+                                             nothing read after it; RUN resumes, the broken
+                                             chain's rest with its code
+``ar_attrs``               1      200,000    distinct AXI_ATTR per channel, changed while
+                                             stopped: ARCACHE, ARPROT, ARQOS (and ARLOCK 0) of
+                                             every data-port AR and descriptor-port AR of the
+                                             channel, and AxCACHE, AxPROT, AxQOS of its record
+                                             AWs
+``doorbell_no_work``       1      100,000    a doorbell with an unchanged count (three times)
+                                             and one behind the fetch count: no fetch, read,
+                                             record or beat, FETCH_IDX unchanged; an
+                                             unpublished descriptor (ownership miss,
+                                             CNT_OWN_MISS) completed by a doorbell of the same
+                                             count after it is published
+``burst_limits``           1-3    300,000    BURST.MAX_RD_LOG2 of 1 and 2: every data AR at
+                                             most 2 or 4 beats and inside its aligned limit
+                                             boundary, the limit reached, the memory model's
+                                             maximum set to the limit; 1-D and 3-D packets
+                                             against the model
+``long_backpressure``      1-3    600,000    one 64 KiB unaligned descriptor under random sink
+                                             backpressure and memory stalls with another
+                                             channel's traffic: every byte, 65536 / DATA_BYTES
+                                             beats, its record (reference TC-MM-14)
+``perf_lat_sweep``         1      600,000    64 KiB at read latencies of 40, 200 and 400
+                                             cycles: egress beats per cycle logged, no target
+                                             (reference TC-MM-05)
 =========================  =====  =========  ==================================================
+
+The tests from ``desc_interleave`` on are listed in ``dv/tests/tests_rd.list`` (both
+configurations; the random ones, marked 1-3, on seeds 1 to 3).
 
 Unit benches: the ten common cells on seeds 1 and 2 (chiplet-io build), ``lbuf`` on seeds 1 to 3
 and ``pack`` on seeds 1 to 4 (both configurations).
@@ -1495,31 +1577,176 @@ Gaps
 
 Items with no test, or a weaker one than the requirement asks, one line each:
 
-- Priorities and weighted round-robin: two channels, two of the four levels, one weight pair.
+- Priorities and weighted round-robin: two channels, two of the four levels, one weight pair;
+  all four levels with three or more weights: not tested (no test written yet).
 - PERF-05: read direction only (write side not built), never with every read entry taken.
 - Latency-class reserved landing slots and the head reserve under several bulk packets: unit only.
-- Completion or MSI write errors (GERR.CPL_WRITE, GERR.MSI_WRITE): not tested.
-- Batch cut at the completion ring's end or a 4 KB boundary, BATCH.SIZE 2 to 7: not tested.
-- Error-halt on RD_DECODE, DESC_FORMAT and CHAIN_TIMEOUT codes: not tested (CONT_ON_ERR set).
-- DESC_FORMAT for SOP/EOP out of sequence and for a byte count over ``2**48 - 1``: not tested.
-- RD_DECODE for a 3-D extent beyond the top or below zero: not tested.
-- Combined early failures (order of the early checks): not tested at top level.
-- Burst limits of 2 and 4 beats (BURST register) and the saturation of a larger value: not tested.
-- QOS and DIR shadowing while running: not tested.
+- Completion or MSI write errors (GERR.CPL_WRITE, GERR.MSI_WRITE, no hang, the channel's
+  later records): not tested (no test written yet).
+- Batch cut at the completion ring's end or a 4 KB boundary, BATCH.SIZE 2 to 7: not tested
+  (no test written yet).
+- QOS and DIR shadowing while running (taking effect only at idle): not tested (no test
+  written yet).
 - Register rules: PSTRB beyond BATCH and RING_BASE_LO, clamps of RING_SIZE, DIR, BATCH.SIZE,
   CTRL precedence: not tested.
 - LEVEL_IRQ_EN = 0, RW1C set in its clearing cycle, ERR_LOG tie and across abort: not tested.
-- PROD_COUNT wrap at ``2**17`` and a doorbell without new work: not tested.
-- Descriptor read error on a later beat of a multi-descriptor fetch: not tested.
-- AXI_ATTR on the data port: unit only; no top-level check of ARCACHE, ARPROT, ARQOS.
-- Long transfer (64 KiB) under random backpressure (reference TC-MM-14): not tested.
-- Throughput at read latencies other than 100 (reference TC-MM-05): not run.
-- Halt corners of TC-MM-18: 1, B - 1, B bytes held; late closing beat; RUN and DRAIN at once.
-- A drain while a halt's closing beat waits: not tested.
-- TC-MM-20: three halt positions in a chain, not a cycle sweep after the acceptance.
+- PROD_COUNT wrap at ``2**17``: not tested (``2**17`` descriptors would have to complete,
+  beyond the run time the suite allows); a doorbell without new work is tested
+  (``doorbell_no_work``).
+- Descriptor read error on a later beat of a multi-descriptor fetch: not tested (no test
+  written yet).
+- AWCACHE, AWPROT, AWQOS of the data port: not tested (write side not built); ARCACHE,
+  ARPROT, ARQOS are checked at both ports by ``ar_attrs``.
+- Halt with a packet's closing beat cut at every cycle after an acceptance (TC-MM-20 sweep):
+  three positions in ``req_halt_gather``, not a cycle sweep.
 - No assertion that a chain is released only with its EOP descriptor in the store.
 - Mutants: the equivalent survivor is proved with SymbiYosys, not with eqy or mcy as the
   requirements name.
+
+Write side (S2MM)
+-----------------
+
+Tests of the write side, listed in ``dv/tests/tests_wr.list`` (both configurations; the
+random ones, marked 1-3, on seeds 1 to 3). They are written from the specification (:doc:`units/wr`,
+the write side of :doc:`interfaces`, the ingress port of :doc:`units/stream`, :doc:`formats`,
+:doc:`registers`). Until the write engine, the ingress port and the write-side address generator
+are in ``ut_dma_top`` (which ties them off: ingress TREADY low, no AW or W), every test below
+but ``selftest_s2mm`` fails (at its first wait for a record or for the source), so every item
+of this section has the status "not built".
+
+Bench parts of the write side:
+
+- Reference model (``ut_model``): per S2MM descriptor the write burst plan (rows of the 3-D
+  destination with signed strides split at 4 KB and burst-limit boundaries and at row ends; a
+  keyhole destination as FIXED bursts at its word address); the ingress packets of the channel
+  turned into the beats the ingress port hands on (count = leading TKEEP ones, keep_err); the
+  bytes placed in ring order (a packet that ends first ends its buffer with the bytes received
+  and EOP = 1, trimming the burst; a buffer that fills first ends with EOP = 0; an empty last
+  beat ends the buffer in progress); the code of the first failing burst in address-walk order
+  (keep_err: STREAM_FORMAT; the data port's error ranges: DECERR WR_DECODE, SLVERR or EXOKAY
+  WR_SLAVE); early codes with no bytes and no bus access; drop mode (CNT_DROPS); misrouted
+  packets (GERR.IN_ROUTE); halt (buffers without bytes may end with 0 bytes and EOP = 0).
+- Memory scoreboard (``ut_mem_sb``): every data-port write burst against the oldest expected
+  burst of its AWID: AWADDR, AWLEN, FIXED or INCR, AWSIZE, AWCACHE/AWPROT/AWQOS, each beat's
+  WSTRB exactly the burst's bytes (so no byte outside a destination is written) and each
+  strobed byte; its B retires it in order per ID and marks its descriptor answered; at the end
+  no required burst is missing and the memory holds the bytes of committed bursts while failed
+  ones (SLVERR, DECERR) left theirs unchanged.
+- Completion scoreboard: an S2MM record only after the B of its descriptor's last burst, AWVALID
+  in a later cycle (the cycles are kept for ``perf_s2mm``).
+- Ingress source (``ut_axis_source``, ``ut_axis_pkt``): per-packet TDEST, empty last beat, one
+  beat with another TKEEP (holes, short beats), a pause before a chosen beat, gaps; beats off the
+  packed form are announced to the bound ingress checker (``ut_dv_axis_chk`` with
+  ``SRC_TOKENS``), which holds every other beat to the stream rules.
+- Bound data-port checker (``ut_dv_axi_chk`` with ``WSTRB_RULES``): WSTRB of each beat against
+  its AW (a strobe on every beat; INCR contiguous from AWADDR, middle beats full; FIXED from lane
+  0, full but the last), besides the existing AW/W hold, WVALID inside a burst, WLAST, 4 KB,
+  FIXED at a word address, burst length and write bursts in flight (WR_BURSTS).
+- Cover points: ``cg_wburst`` (FIXED, trimmed, first lane, beats, response), ``cg_wdesc`` (EOP,
+  no byte, code by failing-burst position), ``cg_in_beat`` (beat kinds), ``cg_in_drop``,
+  ``cg_in_route``.
+
+=========================  =====  =========  ==================================================
+Test                       Seeds  Watchdog   Stimulus and checks beyond the scoreboards
+=========================  =====  =========  ==================================================
+``selftest_s2mm``          1      20,000     engine in reset: ingress beat decoding, the burst
+                                             plan, packet ends, codes, drops and routing of
+                                             the model against cases worked out by hand; each
+                                             memory and completion scoreboard check fires once
+``s2mm_aligned``           1      200,000    aligned buffers of a beat, a burst, three bursts
+                                             and 4 KB on two channels, exact packets
+``s2mm_unaligned``         1      300,000    buffers starting on lanes 1, W/2, W-1 and a random
+                                             one, lengths ending on every kind of lane
+``s2mm_4k``                1      300,000    buffers across 4 KB boundaries; three pages
+``s2mm_3d``                1-3    400,000    3-D buffers, negative and positive strides, random
+                                             shapes; packets ending inside rows and spanning
+                                             buffers
+``s2mm_keyhole``           1      300,000    keyhole destinations into FIFO windows (word and
+                                             unaligned addresses, next to 4 KB), FIXED bursts
+``s2mm_multi_desc``        1      300,000    a packet over four buffers (EOP 0, 0, 0, 1); beat-
+                                             aligned buffer ends; a chain of small buffers
+``s2mm_short_pkt``         1      300,000    packets of 1 byte to 3.5 bursts into 4-burst
+                                             buffers: bytes received, EOP 1, trimmed burst
+``s2mm_drop``              1      200,000    drop mode: a packet with no buffer dropped whole,
+                                             the rest of a packet after its buffer fills;
+                                             CNT_DROPS; drop mode off: the packet waits
+``s2mm_tdest_range``       1      200,000    TDEST beyond the channels (link-bringup), MM2S,
+                                             stopped and MM2MM channels: discarded, GERR.IN_ROUTE
+                                             set and cleared; the S2MM packets around them land
+``s2mm_no_desc_stall``     1      200,000    a channel with no buffer: at most two beats taken,
+                                             TREADY low; a buffer posted: the packet lands
+``s2mm_wbuf_full``         1-3    600,000    AW/W stalls, long B latency with gaps: TREADY falls,
+                                             data intact, at most WR_BURSTS in flight
+``s2mm_berr``              1      400,000    SLVERR, DECERR, EXOKAY at the first, a middle and
+                                             the last burst; two failing bursts; a trimmed and a
+                                             keyhole failing burst; ERR_LOG; error-halt and
+                                             resume without CONT_ON_ERR
+``s2mm_early_err``         1      200,000    zero X/Y/Z, destination beyond the top, below 0 by
+                                             a negative stride, keyhole beyond the space: no
+                                             bytes, no bursts
+``s2mm_keep``              1      200,000    TKEEP holes (middle, last), short beat, zero beat
+                                             before TLAST: STREAM_FORMAT; empty last beats
+``s2mm_halt``              1      300,000    halt in mid-packet: the buffer completes at TLAST;
+                                             empty buffers 0 bytes EOP 0 or unaccepted; a packet
+                                             to the stopped channel waits; resume
+``s2mm_drain``             1      300,000    drain in mid-packet: rest discarded to TLAST, no
+                                             record, bursts on the bus finish; abort, next
+                                             transfer complete
+``s2mm_abort``             1      300,000    abort in mid-packet beside an MM2S channel; ring
+                                             indexes 0; abort of an idle channel with buffers
+``s2mm_reset``             1-3    500,000    core reset under S2MM traffic on every channel,
+                                             twice; new traffic complete
+``mixed_random``           1-3    800,000    random MM2S and S2MM on all channels, AW/W/B
+                                             stalls, out-of-order B across IDs (checked to
+                                             occur)
+``perf_s2mm``              1      400,000    64 KiB at write latency 100, aligned and unaligned:
+                                             first to last ingress beat at most beats + 2; last
+                                             B to record AWVALID at most 3 cycles
+=========================  =====  =========  ==================================================
+
+``WR-01``
+   :Item: S2MM bytes land at their destination (1-D, unaligned heads and tails, 4 KB, 3-D with
+      signed strides, keyhole FIXED from lane 0), nothing else is written
+   :Tests: ``s2mm_aligned``, ``s2mm_unaligned``, ``s2mm_4k``, ``s2mm_3d`` (1-3),
+      ``s2mm_keyhole``, ``mixed_random`` (1-3).
+   :Assertions: ``ut_dv_axi_chk`` (data) WSTRB rules, ``a_aw_4k``, ``a_aw_fixed``, ``a_aw_len``.
+   :Status: not built.
+
+``WR-02``
+   :Item: Packet ends: EOP = 1 with the bytes received when the packet ends in the buffer (burst
+      trimmed), EOP = 0 when the buffer fills first and the packet continues; empty last beat
+   :Tests: ``s2mm_short_pkt``, ``s2mm_multi_desc``, ``s2mm_keep``.
+   :Status: not built.
+
+``WR-03``
+   :Item: Ingress routing: TDEST beyond the channels or a channel that is not S2MM discarded
+      whole, GERR.IN_ROUTE; a channel without a buffer stalls only while its beat waits; drop
+      mode drops and counts (CNT_DROPS)
+   :Tests: ``s2mm_tdest_range``, ``s2mm_no_desc_stall``, ``s2mm_drop``.
+   :Status: not built.
+
+``WR-04``
+   :Item: Write-side error codes: first failing burst (WR_DECODE, WR_SLAVE), STREAM_FORMAT,
+      early INTERNAL and WR_DECODE with no bus access
+   :Tests: ``s2mm_berr``, ``s2mm_keep``, ``s2mm_early_err``.
+   :Status: not built.
+
+``WR-05``
+   :Item: Write buffer backpressure, at most WR_BURSTS bursts between AW and B, WVALID never
+      dropping inside a burst, out-of-order B across IDs
+   :Tests: ``s2mm_wbuf_full`` (1-3), ``mixed_random`` (1-3).
+   :Assertions: ``ut_dv_axi_chk.a_wr_inflight``, ``a_wvalid_in_burst``.
+   :Status: not built.
+
+``WR-06``
+   :Item: Halt, drain, abort and reset on the write side
+   :Tests: ``s2mm_halt``, ``s2mm_drain``, ``s2mm_abort``, ``s2mm_reset`` (1-3).
+   :Status: not built.
+
+``WR-07``
+   :Item: S2MM throughput (one ingress beat per cycle) and last B to record AWVALID (3 cycles)
+   :Tests: ``perf_s2mm`` (target enforced in chiplet-io).
+   :Status: not built.
 
 What was read and what was run
 ------------------------------

@@ -184,6 +184,53 @@ int ut_dma_post(ut_dma_chan_t *ch, const ut_dma_xfer_t *x)
   return UT_DMA_OK;
 }
 
+int ut_dma_post_rx(ut_dma_chan_t *ch, uint64_t dst, uint32_t len, uint32_t flags,
+                   uint32_t user_tag)
+{
+  ut_dma_xfer_t x;
+
+  if ((flags & ~(UT_DMA_DESC_IRQ | UT_DMA_DESC_DST_KEYHOLE)) != 0u || len == 0u) {
+    return UT_DMA_E_ARG;
+  }
+  x.src_addr = 0u;
+  x.dst_addr = dst;
+  x.x_len = len;
+  x.y_count = 1u;
+  x.z_count = 1u;
+  x.src_y_stride = 0;
+  x.src_z_stride = 0;
+  x.dst_y_stride = 0;
+  x.dst_z_stride = 0;
+  x.flags = flags | UT_DMA_DESC_SOP | UT_DMA_DESC_EOP;
+  x.user_tag = user_tag;
+  return ut_dma_post(ch, &x);
+}
+
+void ut_dma_set_drop_mode(ut_dma_chan_t *ch, int on)
+{
+  if (on) {
+    ch->ctrl |= UT_DMA_CTRL_DROP_MODE;
+  } else {
+    ch->ctrl &= ~UT_DMA_CTRL_DROP_MODE;
+  }
+  /* RUN as it reads now: the write must not halt or start the channel. */
+  wr(ch, UT_DMA_CH_CTRL, ch->ctrl | (rd(ch, UT_DMA_CH_CTRL) & UT_DMA_CTRL_RUN));
+}
+
+uint32_t ut_dma_drops(ut_dma_chan_t *ch)
+{
+  return rd(ch, UT_DMA_CH_CNT_DROPS);
+}
+
+void ut_dma_set_burst(void *dev, unsigned rd_log2, unsigned wr_log2)
+{
+  ut_dma_reg_write(dev, UT_DMA_REG_BURST,
+                   (((uint32_t)rd_log2 << UT_DMA_BURST_MAX_RD_LOG2_SHIFT) &
+                    UT_DMA_BURST_MAX_RD_LOG2_MASK) |
+                   (((uint32_t)wr_log2 << UT_DMA_BURST_MAX_WR_LOG2_SHIFT) &
+                    UT_DMA_BURST_MAX_WR_LOG2_MASK));
+}
+
 void ut_dma_doorbell(ut_dma_chan_t *ch)
 {
   /* The descriptors must be visible before the engine is told to fetch them. */
@@ -264,7 +311,7 @@ uint32_t ut_dma_irq_ack(ut_dma_chan_t *ch)
 uint32_t ut_dma_gerr_ack(void *dev)
 {
   uint32_t v = ut_dma_reg_read(dev, UT_DMA_REG_GERR) &
-               (UT_DMA_GERR_CPL_WRITE | UT_DMA_GERR_MSI_WRITE);
+               (UT_DMA_GERR_CPL_WRITE | UT_DMA_GERR_MSI_WRITE | UT_DMA_GERR_IN_ROUTE);
 
   if (v != 0u) {
     ut_dma_reg_write(dev, UT_DMA_REG_GERR, v);

@@ -140,6 +140,25 @@ void ut_dma_start(ut_dma_chan_t *ch);
  * every slot holds a descriptor whose completion has not been polled. */
 int ut_dma_post(ut_dma_chan_t *ch, const ut_dma_xfer_t *x);
 
+/* S2MM: posts one receive buffer of len bytes at dst (bus address) for the ingress packets
+ * of the channel (TDEST = channel). The packet boundaries come from the stream: SOP and EOP
+ * are written 1 (the sequence check applies to every direction); the record's BYTES are the
+ * bytes received and its EOP tells whether the packet ended in this buffer. flags may add
+ * UT_DMA_DESC_IRQ and UT_DMA_DESC_DST_KEYHOLE. No doorbell. */
+int ut_dma_post_rx(ut_dma_chan_t *ch, uint64_t dst, uint32_t len, uint32_t flags,
+                   uint32_t user_tag);
+
+/* S2MM drop mode (CTRL.DROP_MODE, reaches the ingress port at once): ingress beats that
+ * find no buffer are dropped and counted in CNT_DROPS instead of holding the stream. */
+void ut_dma_set_drop_mode(ut_dma_chan_t *ch, int on);
+
+/* CNT_DROPS: ingress beats the channel dropped in drop mode. */
+uint32_t ut_dma_drops(ut_dma_chan_t *ch);
+
+/* BURST: read and write burst limits, 2**log2 beats (the engine stores at most its burst
+ * length). */
+void ut_dma_set_burst(void *dev, unsigned rd_log2, unsigned wr_log2);
+
 /* Rings the doorbell with the cumulative count of posted descriptors. */
 void ut_dma_doorbell(ut_dma_chan_t *ch);
 
@@ -161,7 +180,8 @@ int ut_dma_abort(ut_dma_chan_t *ch, unsigned max_polls);
 /* Reads and acknowledges the channel's IRQ_STATUS; returns the bits that were set. */
 uint32_t ut_dma_irq_ack(ut_dma_chan_t *ch);
 
-/* Reads and acknowledges GERR; returns the bits that were set. */
+/* Reads and acknowledges GERR (CPL_WRITE, MSI_WRITE, IN_ROUTE); returns the bits that
+ * were set. */
 uint32_t ut_dma_gerr_ack(void *dev);
 
 /* Reads the channel's error log. Returns 1 and clears VALID when an error was logged. */

@@ -5,8 +5,12 @@
 // (a single-beat write may be narrower, as the MSI write);
 // FIXED bursts (if allowed) at a word address and at most 16 beats; IDs below ID_LIMIT;
 // read and write bursts in flight within their limits; no VALID while the core reset is
-// low (after the first sampled reset edge). Failures are reported through the bench's
-// report (the test ends with FAIL).
+// low (after the first sampled reset edge). With WSTRB_RULES (the data port), the write
+// strobes of each burst against its AW: every beat has a strobe; INCR: the bytes of a burst
+// are contiguous from AWADDR (beat 0 from the address's lane up to the top lane unless it is
+// the last, middle beats full, the last beat from lane 0); FIXED: every beat from lane 0,
+// full but the last. Failures are reported through the bench's report (the test ends with
+// FAIL).
 // Bound to ut_dma_top (ut_dv_top_bind); checker logic only, no design state.
 module ut_dv_axi_chk #(
     parameter string PORT            = "axi",
@@ -18,7 +22,8 @@ module ut_dv_axi_chk #(
     parameter int    MAX_RD_INFLIGHT = 4,
     parameter int    MAX_WR_INFLIGHT = 4,
     parameter int    ID_LIMIT        = 16,
-    parameter bit    FIXED_OK        = 1'b1
+    parameter bit    FIXED_OK        = 1'b1,
+    parameter bit    WSTRB_RULES     = 1'b0
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -118,6 +123,84 @@ module ut_dv_axi_chk #(
               $sformatf("%s port: WLAST on beat %0d of a %0d-beat burst", PORT, len, int'(awlen) + 1
               ));
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- write strobes
+  // AWs in handshake order and W beats (which may run ahead of their AW), matched in order.
+  longint unsigned           st_aw_addr [$];
+  int                        st_aw_len  [$];
+  bit                        st_aw_fixed[$];
+  logic            [BPB-1:0] st_w_strb  [$];
+  bit                        st_w_last  [$];
+  int                        st_beat;
+
+  // Strobes of beat k of a burst (lowest lane f of the address) are legal.
+  function automatic bit strb_ok(logic [BPB-1:0] s, int f, int k, int len, bit fixed);
+    logic [  BPB:0] lo_ones;  // lanes 0 .. top set in s form one run from lane 0
+    logic [BPB-1:0] shifted;
+    if (s == '0) return 1'b0;
+    if (fixed) begin
+      lo_ones = {1'b0, s};
+      if (((lo_ones + 1'b1) & lo_ones) != '0) return 1'b0;  // not lanes 0..n-1
+      return (k == len - 1) || s == '1;
+    end
+    if (k > 0 && k < len - 1) return s == '1;
+    if (k == 0) begin
+      if ((s & ((BPB'(1) << f) - 1'b1)) != '0) return 1'b0;  // below the address's lane
+      shifted = s >> f;
+      lo_ones = {1'b0, shifted};
+      if (((lo_ones + 1'b1) & lo_ones) != '0) return 1'b0;  // a hole above lane f
+      if (len > 1) return s[BPB-1];  // runs to the top lane when more beats follow
+      return 1'b1;
+    end
+    lo_ones = {1'b0, s};  // last beat of several: lanes 0..n-1
+    return ((lo_ones + 1'b1) & lo_ones) == '0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_aw_addr.delete();
+      st_aw_len.delete();
+      st_aw_fixed.delete();
+      st_w_strb.delete();
+      st_w_last.delete();
+      st_beat = 0;
+    end else if (WSTRB_RULES) begin
+      if (awvalid && awready) begin
+        st_aw_addr.push_back(64'(awaddr));
+        st_aw_len.push_back(int'(awlen) + 1);
+        st_aw_fixed.push_back(awburst == AXI_BURST_FIXED);
+      end
+      if (wvalid && wready) begin
+        st_w_strb.push_back(wstrb);
+        st_w_last.push_back(wlast);
+      end
+      while (st_aw_addr.size() > 0 && st_w_strb.size() > 0) begin
+        if (!strb_ok(
+                st_w_strb[0], int'(st_aw_addr[0] % 64'(BPB)), st_beat, st_aw_len[0], st_aw_fixed[0]
+            )) begin
+          ut_dv_report::error($sformatf(
+                              "%s port: WSTRB 0x%0h on beat %0d of a %s burst at 0x%0h (%0d beats)",
+                              PORT,
+                              st_w_strb[0],
+                              st_beat,
+                              st_aw_fixed[0] ? "FIXED" : "INCR",
+                              st_aw_addr[0],
+                              st_aw_len[0]
+                              ));
+        end
+        if (st_w_last[0] || st_beat + 1 >= st_aw_len[0]) begin
+          void'(st_aw_addr.pop_front());
+          void'(st_aw_len.pop_front());
+          void'(st_aw_fixed.pop_front());
+          st_beat = 0;
+        end else begin
+          st_beat = st_beat + 1;
+        end
+        void'(st_w_strb.pop_front());
+        void'(st_w_last.pop_front());
       end
     end
   end

@@ -5,13 +5,19 @@
 // With NULL_CLOSE (egress), a TKEEP-zero beat is legal only with TLAST, as the close of
 // the open packet of a channel the bench drains or aborts (ut_drain_flags); without it a
 // TKEEP-zero beat is always an error. Failures are reported through the bench's report.
+// With SRC_TOKENS (ingress: the bench drives the beats), the TKEEP rules are checked at
+// each handshake instead, and a beat off the packed form passes only as one the bench's
+// source announced as deliberate (ut_axis_source off-rule tokens: TKEEP holes, a short beat
+// before TLAST, an empty last beat, which the ingress port must handle); every other beat
+// is held to the rules as before.
 // Bound to ut_dma_top.
 module ut_dv_axis_chk #(
     parameter string PORT       = "stream",
     parameter int    DW         = 64,
     parameter int    TIDW       = 4,
     parameter int    ID_LIMIT   = 16,
-    parameter bit    NULL_CLOSE = 1'b0
+    parameter bit    NULL_CLOSE = 1'b0,
+    parameter bit    SRC_TOKENS = 1'b0
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -60,18 +66,38 @@ module ut_dv_axis_chk #(
   else ut_dv_report::error($sformatf("%s: beat withdrawn or changed before TREADY", PORT));
 
   a_keep_full :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |-> tkeep == '1)
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast && !SRC_TOKENS |->
+      tkeep == '1)
   else ut_dv_report::error($sformatf("%s: TKEEP 0x%0h not all ones without TLAST", PORT, tkeep));
 
   a_keep_last :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && tlast |-> packed_or_null(tkeep))
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && tlast && !SRC_TOKENS |->
+      packed_or_null(
+      tkeep
+  ))
   else ut_dv_report::error($sformatf("%s: TKEEP 0x%0h on TLAST not lanes 0..n-1", PORT, tkeep));
+
+  // Ingress: the same rules at each handshake; an announced deliberate beat takes a token.
+  always @(posedge clk) begin
+    if (SRC_TOKENS && rst_n === 1'b1 && tvalid === 1'b1 && tready === 1'b1) begin
+      if ((tlast ? !packed_keep(
+              tkeep
+          ) : (tkeep != '1)) && !ut_axis_source::take_off_rule_token()) begin
+        ut_dv_report::error($sformatf(
+                            "%s: TKEEP 0x%0h%s off the packed form and not announced by the source",
+                            PORT,
+                            tkeep,
+                            tlast ? " on TLAST" : " without TLAST"
+                            ));
+      end
+    end
+  end
 
   // The null close of a drain: TKEEP zero only on TLAST, only on a port that allows it,
   // only for a channel being drained or aborted, only as the close of its open packet
   // (checked at the handshake, against the packet state before it).
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && tvalid === 1'b1 && tready === 1'b1 && tkeep == '0) begin
+    if (!SRC_TOKENS && rst_n === 1'b1 && tvalid === 1'b1 && tready === 1'b1 && tkeep == '0) begin
       if (tlast !== 1'b1) begin
         // reported by a_keep_full
       end else if (!NULL_CLOSE) begin

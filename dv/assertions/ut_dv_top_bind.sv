@@ -1,7 +1,8 @@
 // ut_dv_top_bind: attaches the bench's port checkers to ut_dma_top: AXI4 rules and
 // invariants on the data port and the descriptor port, AXI4-Stream rules on egress and
-// ingress (the null close of a drain on egress only), APB4 rules, and completions after
-// egress. Limits from ut_cfg_pkg.
+// ingress (the null close of a drain on egress only; on ingress the beats the bench sends
+// off the packed TKEEP form on purpose are announced by its source), the data port's write
+// strobe rules, APB4 rules, and completions after egress. Limits from ut_cfg_pkg.
 bind ut_dma_top ut_dv_axi_chk #(
     .PORT           ("data"),
     .DW             (ut_cfg_pkg::DATA_W),
@@ -11,7 +12,8 @@ bind ut_dma_top ut_dv_axi_chk #(
     .MAX_RD_INFLIGHT(ut_cfg_pkg::RD_BURSTS),
     .MAX_WR_INFLIGHT(ut_cfg_pkg::WR_BURSTS),
     .ID_LIMIT       (ut_cfg_pkg::NUM_CH),
-    .FIXED_OK       (1'b1)
+    .FIXED_OK       (1'b1),
+    .WSTRB_RULES    (1'b1)
 ) u_dv_data_chk (
     .clk    (clk),
     .rst_n  (core_rst_n),
@@ -98,10 +100,11 @@ bind ut_dma_top ut_dv_axis_chk #(
 );
 
 bind ut_dma_top ut_dv_axis_chk #(
-    .PORT    ("ingress"),
-    .DW      (ut_cfg_pkg::STREAM_W),
-    .TIDW    (4),
-    .ID_LIMIT(16)
+    .PORT      ("ingress"),
+    .DW        (ut_cfg_pkg::STREAM_W),
+    .TIDW      (4),
+    .ID_LIMIT  (16),
+    .SRC_TOKENS(1'b1)
 ) u_dv_ingress_chk (
     .clk   (clk),
     .rst_n (core_rst_n),

@@ -4,6 +4,11 @@
 // backpressure (mode and wait), channels with read bursts in flight, and read bursts in
 // flight as the port-visible measure of landing slots in use. Sampled by the model, the
 // scoreboards and the AXI monitor; read from the coverage data file of the run.
+// Write side (S2MM, sampled by the model as it places ingress bytes): write bursts (INCR or
+// FIXED, full or trimmed, first-lane group, single or several beats, response), descriptor
+// ends (EOP, no byte, code, position of the failing burst), ingress beats (count class,
+// TLAST, keep_err), drops at a packet start or inside a packet, misrouted packets (TDEST
+// beyond the channels or a channel that is not S2MM).
 class ut_cov;
   // sampled values
   int x_cls;
@@ -26,6 +31,19 @@ class ut_cov;
   int beat_bytes_cls;
   int chans_inflight;
   int rd_inflight;
+  // write side
+  int wb_fixed;
+  int wb_trimmed;
+  int wb_lane_grp;
+  int wb_multi;
+  int wb_resp;
+  int wd_eop;
+  int wd_empty;
+  int wd_err;
+  int wd_fail_pos;
+  int ib_case;
+  int drop_mid;
+  int route_beyond;
 
   covergroup cg_shape;
     cp_x: coverpoint x_cls {
@@ -98,7 +116,55 @@ class ut_cov;
     }
   endgroup
 
+  covergroup cg_wburst;
+    cp_fixed: coverpoint wb_fixed {bins incr = {0}; bins fixed = {1};}
+    cp_trimmed: coverpoint wb_trimmed {bins full = {0}; bins trimmed = {1};}
+    cp_lane: coverpoint wb_lane_grp {bins grp[] = {[0 : 3]};}
+    cp_multi: coverpoint wb_multi {bins single = {0}; bins several = {1};}
+    cp_resp: coverpoint wb_resp {
+      bins okay = {0}; bins exokay = {1}; bins slverr = {2}; bins decerr = {3};
+    }
+    x_fixed_trimmed: cross cp_fixed, cp_trimmed;
+    x_lane_multi: cross cp_lane, cp_multi;
+  endgroup
+
+  covergroup cg_wdesc;
+    cp_eop: coverpoint wd_eop {bins filled = {0}; bins pkt_end = {1};}
+    cp_empty: coverpoint wd_empty {bins bytes = {0}; bins no_byte = {1};}
+    cp_err: coverpoint wd_err {bins wr_slave = {4}; bins wr_decode = {5}; bins stream_format = {9};}
+    cp_pos: coverpoint wd_fail_pos {
+      bins first = {0}; bins middle = {1}; bins last = {2}; bins single = {3};
+    }
+    x_eop_empty: cross cp_eop, cp_empty;
+    x_err_pos: cross cp_err, cp_pos;
+  endgroup
+
+  covergroup cg_in_beat;
+    cp_case: coverpoint ib_case {
+      bins full_middle = {0};
+      bins full_last = {1};
+      bins partial_last = {2};
+      bins empty_last = {3};
+      bins keep_hole = {4};
+      bins short_middle = {5};
+      bins empty_middle = {6};
+    }
+  endgroup
+
+  covergroup cg_in_drop;
+    cp_drop: coverpoint drop_mid {bins at_start = {0}; bins in_packet = {1};}
+  endgroup
+
+  covergroup cg_in_route;
+    cp_route: coverpoint route_beyond {bins not_s2mm = {0}; bins beyond = {1};}
+  endgroup
+
   function new();
+    cg_wburst   = new();
+    cg_wdesc    = new();
+    cg_in_beat  = new();
+    cg_in_drop  = new();
+    cg_in_route = new();
     cg_shape    = new();
     cg_offsets  = new();
     cg_chain    = new();
@@ -156,6 +222,46 @@ class ut_cov;
     chans_inflight = chans;
     rd_inflight    = bursts;
     cg_inflight.sample();
+  endfunction
+
+  // ---------------------------------------------------------------- write side
+  function void sample_wburst(ut_exp_wburst x);
+    wb_fixed    = int'(x.fixed);
+    wb_trimmed  = int'(x.fill < x.nbytes);
+    wb_lane_grp = int'((x.addr % 64'(ut_pkg::DATA_BYTES)) * 4 / 64'(ut_pkg::DATA_BYTES));
+    wb_multi    = int'(x.beats() > 1);
+    wb_resp     = int'(x.resp);
+    cg_wburst.sample();
+  endfunction
+
+  function void sample_wdesc(ut_exp_desc e, int fail_pos);
+    int n;
+    n = e.bursts.size();
+    wd_eop = int'(e.wr_eop);
+    wd_empty = int'(e.wr_fill == 0);
+    wd_err = int'(e.err);
+    wd_fail_pos = (fail_pos < 0) ? -1 : (n == 1) ? 3 : (fail_pos == 0) ? 0 :
+                  (fail_pos == n - 1) ? 2 : 1;
+    cg_wdesc.sample();
+  endfunction
+
+  // hole: a TKEEP one above the leading ones
+  function void sample_in_beat(int count, bit last, bit keep_err, bit hole);
+    if (count == ut_cfg_pkg::STREAM_W / 8) ib_case = last ? 1 : 0;
+    else if (!keep_err) ib_case = (count == 0) ? 3 : 2;
+    else if (hole) ib_case = 4;
+    else ib_case = (count > 0) ? 5 : 6;
+    cg_in_beat.sample();
+  endfunction
+
+  function void sample_drop(bit in_packet);
+    drop_mid = int'(in_packet);
+    cg_in_drop.sample();
+  endfunction
+
+  function void sample_route(bit beyond);
+    route_beyond = int'(beyond);
+    cg_in_route.sample();
   endfunction
 
   // Called by the egress scoreboard; the sink supplies mode and wait.

@@ -3,6 +3,12 @@
 // packet, and the state the scoreboards fill in (bytes sent, cycle of its last egress
 // byte, record seen). optional marks a descriptor that a halt, an error-halt or a drain may
 // leave unaccepted.
+// An S2MM descriptor (wr) receives the bytes of its channel's ingress packets as the model
+// places them: its write bursts in address-walk order, the bytes received, the end (packet
+// end: EOP = 1; buffer full: EOP = 0) and the code of the first failing burst. Until it
+// ends, its record is expected as the halt's null end (0 bytes, EOP = 0, OK). The memory
+// scoreboard counts the write responses of its bursts (wr_done, cycle of the last).
+
 class ut_exp_desc;
   int chan;
   int seq;  // running descriptor number of the channel
@@ -19,13 +25,28 @@ class ut_exp_desc;
   bit egress_done;  // every byte accepted by the sink
   longint unsigned egress_cycle;  // cycle of the beat with its last byte
   bit recorded;
+  // write side (S2MM)
+  bit wr;  // an S2MM descriptor with write bursts to plan (no early code)
+  ut_exp_wburst plan[$];  // write burst plan of the whole buffer, address-walk order
+  ut_exp_wburst bursts[$];  // bursts that received bytes, in order
+  longint unsigned wr_fill;  // bytes received
+  int wr_plan_idx;  // plan entry receiving the next byte
+  bit wr_ended;
+  bit wr_eop;
+  bit wr_kerr_pending;  // a beat without bytes had keep_err: marks the next burst
+  bit wr_null_kerr;  // the descriptor ended on a null slot carrying keep_err
+  bit rec_eop_set;  // EOP of the record is rec_eop, not the descriptor's flag
+  bit rec_eop;
+  int wr_b_left;  // bursts of the ended descriptor without their write response
+  bit wr_done;  // every burst answered (or none to answer)
+  longint unsigned wr_done_cycle;
 
   function ut_cpl_rec rec();
     ut_cpl_rec r;
     r            = new();
     r.bytes      = rec_bytes;
     r.phase      = phase;
-    r.eop        = d.eop;
+    r.eop        = rec_eop_set ? rec_eop : d.eop;
     r.err        = err;
     r.desc_index = 16'(index);
     r.user_tag   = d.user_tag;
@@ -34,14 +55,17 @@ class ut_exp_desc;
 
   function string sprint();
     return $sformatf(
-        "ch%0d desc %0d (index %0d phase %0d) err=%0d bytes=%0d%s",
+        "ch%0d desc %0d (index %0d phase %0d) err=%0d bytes=%0d%s%s",
         chan,
         seq,
         index,
         phase,
         err,
         rec_bytes,
-        optional ? " optional" : ""
+        optional ? " optional" : "",
+        wr ? $sformatf(
+            " S2MM %0s eop=%0d bursts=%0d", wr_ended ? "ended" : "open", rec_eop, bursts.size()
+        ) : ""
     );
   endfunction
 endclass

@@ -5,14 +5,30 @@
 // (data port error ranges), the bytes it sends at egress (1-D, 3-D with signed strides, or
 // keyhole from the FIFO window's backing range), its chain's packet, its completion record
 // and the interrupts. Extension points, one virtual function each: the early checks,
-// the source and destination byte maps, the direction handlers (S2MM and MM2MM are not in
-// this release of the engine), halt/drain/abort and the interrupt model.
+// the source and destination byte maps, the direction handlers, halt/drain/abort and the
+// interrupt model.
+// S2MM: a descriptor without an early code gets the write burst plan of its destination
+// (plan_bursts: 3-D rows with signed strides split at 4 KB and burst-limit boundaries and at
+// row ends; a keyhole destination as FIXED bursts at its word address); the ingress packets
+// sent to its channel (ingress_packet) are turned into beats as the ingress port hands them
+// on (count = leading TKEEP ones, keep_err), misrouted ones counted (GERR.IN_ROUTE) and
+// discarded, beats that find no descriptor in drop mode dropped and counted (CNT_DROPS),
+// and the bytes placed into the channel's descriptors in ring order: a packet that ends
+// first ends its descriptor with the bytes received and EOP = 1 (its burst trimmed), a
+// buffer that fills first ends it with EOP = 0 and the packet continues in the next one;
+// an empty last beat ends the descriptor in progress (0 bytes if none was received). The
+// code is that of the first burst in address-walk order that holds bytes of a beat with
+// keep_err (STREAM_FORMAT) or whose write the data port's error ranges answer with DECERR
+// (WR_DECODE) or SLVERR/EXOKAY (WR_SLAVE). MM2MM is not modeled.
 class ut_model;
   ut_mem mem;
   ut_axi_port_cfg dport_cfg;  // data port: its error ranges decide read codes
   ut_model_chan ch[ut_cfg_pkg::NUM_CH];
   longint unsigned win_rd[int];  // bytes the model has consumed from each FIFO window
   ut_cov cov;  // optional: samples descriptor shapes
+  longint unsigned win_wr[int];  // bytes the model has appended to each FIFO window
+  int max_wr_log2 = $clog2(BURST_BEATS);  // BURST.MAX_WR_LOG2 as software wrote it
+  int route_errs;  // ingress packets with no S2MM channel (GERR.IN_ROUTE events)
 
   localparam longint unsigned WORD = 64'(DATA_BYTES);  // bytes of a data-port word
 
@@ -176,11 +192,263 @@ class ut_model;
     end
   endfunction
 
-  // Write side (S2MM, MM2MM): not in this release of the engine. A descriptor posted to
-  // such a channel is not accepted by the engine; the model predicts nothing for it.
+  // Write side: S2MM descriptors; MM2MM is not modeled.
   virtual function void predict_write_side(ut_model_chan m, ut_exp_desc e);
-    ut_dv_report::error($sformatf("model: direction %s is not modeled in this release", m.dir.name()
-                        ));
+    if (m.dir != DIR_S2MM) begin
+      ut_dv_report::error($sformatf("model: direction %s is not modeled", m.dir.name()));
+      return;
+    end
+    predict_s2mm(m, e);
+  endfunction
+
+  // An S2MM descriptor: early code (no bus access, 0 bytes; the record's EOP is the
+  // descriptor's flag, as no write response replaces it), else its burst plan; it takes
+  // ingress bytes after the descriptors before it.
+  virtual function void predict_s2mm(ut_model_chan m, ut_exp_desc e);
+    ut_desc d;
+    d             = e.d;
+    e.err         = early_code(m, d);
+    m.chain_open  = !d.eop && (d.sop || m.chain_open);
+    e.rec_bytes   = 0;
+    e.rec_eop_set = 1'b1;
+    if (e.err != ERR_OK) begin
+      e.rec_eop = d.eop;
+      m.exp_q.push_back(e);
+      count_irq(m, e);
+      if (!m.cont_on_err) m.relax_after(e.seq);
+      return;
+    end
+    e.wr      = 1'b1;
+    e.rec_eop = 1'b0;
+    plan_bursts(m, e);
+    m.exp_q.push_back(e);
+    m.wq.push_back(e);
+    count_irq(m, e);
+    wr_advance(m);
+  endfunction
+
+  // Write burst limit in bytes (BURST.MAX_WR_LOG2, at most BURST_BEATS beats).
+  function longint unsigned wr_limit();
+    int lg;
+    lg = (max_wr_log2 < $clog2(BURST_BEATS)) ? max_wr_log2 : $clog2(BURST_BEATS);
+    return (64'h1 << lg) * WORD;
+  endfunction
+
+  local function void add_plan(ut_model_chan m, ut_exp_desc e, longint unsigned a, longint n,
+                               bit fixed);
+    ut_exp_wburst x;
+    x        = new();
+    x.desc   = e;
+    x.chan   = m.chan;
+    x.addr   = a;
+    x.nbytes = int'(n);
+    x.fixed  = fixed;
+    x.cache  = m.attr_cache;
+    x.prot   = m.attr_prot;
+    x.qos    = m.attr_qos;
+    e.plan.push_back(x);
+  endfunction
+
+  // The write burst plan of the whole destination buffer, in address-walk order.
+  virtual function void plan_bursts(ut_model_chan m, ut_exp_desc e);
+    ut_desc          d;
+    longint unsigned lim;
+    longint unsigned a;
+    longint unsigned left;
+    longint unsigned n;
+    longint unsigned to4k;
+    longint unsigned tolim;
+    d   = e.d;
+    lim = wr_limit();
+    e.plan.delete();
+    if (d.dst_keyhole) begin
+      a    = d.dst_addr & ~(WORD - 1);
+      left = d.nbytes();
+      while (left > 0) begin
+        n = (left < lim) ? left : lim;
+        add_plan(m, e, a, longint'(n), 1'b1);
+        left -= n;
+      end
+      return;
+    end
+    for (int p = 0; p < int'(d.z_count); p++) begin
+      for (int r = 0; r < int'(d.y_count); r++) begin
+        a    = 64'(ut_addr_gen::row_addr(d.dst_addr, p, r, d.dst_y_stride, d.dst_z_stride));
+        left = longint'(d.x_len);
+        while (left > 0) begin
+          to4k  = 64'd4096 - (a % 64'd4096);
+          tolim = lim - (a % lim);
+          n     = left;
+          if (to4k < n) n = to4k;
+          if (tolim < n) n = tolim;
+          add_plan(m, e, a, longint'(n), 1'b0);
+          a += n;
+          left -= n;
+        end
+      end
+    end
+  endfunction
+
+  // An ingress packet sent to TDEST p.tid, beat by beat as the ingress port hands it on.
+  virtual function void ingress_packet(ut_axis_pkt p);
+    ut_model_chan                  m;
+    ut_in_beat                     b;
+    logic         [  STREAM_W-1:0] d;
+    logic         [STREAM_W/8-1:0] keep;
+    bit                            last;
+    if (p.tid >= NUM_CH || ch[p.tid].dir != DIR_S2MM) begin
+      route_errs++;
+      if (cov != null) cov.sample_route(p.tid >= NUM_CH);
+      return;
+    end
+    m = ch[p.tid];
+    m.in_pkts++;
+    for (int k = 0; k < p.num_beats(); k++) begin
+      p.beat_of(k, d, keep, last);
+      b        = ut_in_beat::from_stream(d, keep, last);
+      b.pkt_id = m.in_pkts;
+      if (cov != null) cov.sample_in_beat(b.count, b.last, b.keep_err, b.hole);
+      if (m.drop_mode && (m.dropping || m.wq.size() == 0 || m.wr_hold)) begin
+        // no descriptor for the beat: dropped, and the rest of its packet
+        m.drops_expected++;
+        m.dropping = !last;
+        if (cov != null) cov.sample_drop(m.in_pkt_open);
+        m.in_pkt_open = !last;
+        continue;
+      end
+      m.in_pkt_open = !last;
+      m.in_q.push_back(b);
+      wr_advance(m);
+    end
+  endfunction
+
+  // Place the waiting ingress beats of channel m into its descriptors.
+  virtual function void wr_advance(ut_model_chan m);
+    while (m.in_q.size() > 0 && m.wq.size() > 0 && !m.wr_hold) begin
+      if (place_beat(m, m.wq[0], m.in_q[0])) void'(m.in_q.pop_front());
+    end
+  endfunction
+
+  // Place beat b into descriptor e (the channel's receiving one); 1 when the beat is used up.
+  local function bit place_beat(ut_model_chan m, ut_exp_desc e, ut_in_beat b);
+    longint unsigned cap;
+    ut_exp_wburst    x;
+    cap = e.d.nbytes();
+    if (b.keep_err && b.count == 0) begin
+      // no byte: marks the open burst, or the next one of the descriptor
+      x = (e.wr_plan_idx < e.plan.size()) ? e.plan[e.wr_plan_idx] : null;
+      if (x != null && x.fill > 0) x.keep_err = 1'b1;
+      else e.wr_kerr_pending = 1'b1;
+    end
+    while (b.off < b.count && e.wr_fill < cap) begin
+      put_byte(m, e, b.data[b.off], b.keep_err);
+      b.off++;
+    end
+    if (b.off < b.count) begin
+      end_desc(m, e, 1'b0);  // buffer full inside the beat: the rest goes on
+      return 1'b0;
+    end
+    if (b.last) end_desc(m, e, 1'b1);
+    else if (e.wr_fill == cap) end_desc(m, e, 1'b0);
+    return 1'b1;
+  endfunction
+
+  local function void put_byte(ut_model_chan m, ut_exp_desc e, byte unsigned v, bit kerr);
+    ut_exp_wburst x;
+    x = e.plan[e.wr_plan_idx];
+    if (x.fill == 0) begin
+      e.bursts.push_back(x);
+      if (e.wr_kerr_pending) x.keep_err = 1'b1;
+      e.wr_kerr_pending = 1'b0;
+    end
+    if (kerr) x.keep_err = 1'b1;
+    x.data.push_back(v);
+    x.fill++;
+    e.wr_fill++;
+    if (x.fill == x.nbytes) begin
+      close_burst(m, x);
+      e.wr_plan_idx++;
+    end
+  endfunction
+
+  // A burst's bytes are final: its response from the error ranges, its window offset, the
+  // bytes it overwrites; it joins the channel's AW order.
+  local function void close_burst(ut_model_chan m, ut_exp_wburst x);
+    longint unsigned last_word;
+    if (x.fixed) begin
+      x.resp = dport_cfg.resp_of(x.addr, x.addr + WORD - 1, 1'b1);
+      x.win  = mem.find_window(x.addr);
+      if (x.win >= 0) begin
+        if (!win_wr.exists(x.win)) win_wr[x.win] = 0;
+        x.win_off = win_wr[x.win];
+        if (x.committed()) win_wr[x.win] += 64'(x.fill);
+      end
+    end else begin
+      last_word = (x.addr + 64'(x.fill) - 1) & ~(WORD - 1);
+      x.resp    = dport_cfg.resp_of(x.addr, last_word + WORD - 1, 1'b1);
+    end
+    x.pre.delete();
+    for (int i = 0; i < x.fill; i++) x.pre.push_back(mem.read_byte(x.byte_addr(mem, i)));
+    x.seq = m.wb_seq++;
+    m.wb_q.push_back(x);
+    if (cov != null) cov.sample_wburst(x);
+  endfunction
+
+  // The descriptor at the head of the channel's write queue ends (eop: its packet ended).
+  local function void end_desc(ut_model_chan m, ut_exp_desc e, bit eop);
+    ut_exp_wburst x;
+    int           fail_pos;
+    if (e.wr_plan_idx < e.plan.size() && e.plan[e.wr_plan_idx].fill > 0) begin
+      close_burst(m, e.plan[e.wr_plan_idx]);  // trimmed: the packet ended in it
+    end
+    if (e.wr_kerr_pending) e.wr_null_kerr = 1'b1;  // carried by the null slot of the end
+    e.wr_kerr_pending = 1'b0;
+    e.wr_ended        = 1'b1;
+    e.wr_eop          = eop;
+    e.rec_eop         = eop;
+    e.rec_bytes       = e.wr_fill;
+    e.err             = ERR_OK;
+    fail_pos          = -1;
+    foreach (e.bursts[i]) begin
+      x = e.bursts[i];
+      if (x.keep_err) e.err = ERR_STREAM_FORMAT;
+      else if (x.resp == AXI_RESP_DECERR) e.err = ERR_WR_DECODE;
+      else if (x.resp == AXI_RESP_SLVERR || x.resp == AXI_RESP_EXOKAY) e.err = ERR_WR_SLAVE;
+      if (e.err != ERR_OK) begin
+        fail_pos = i;
+        break;
+      end
+    end
+    if (e.err == ERR_OK && e.wr_null_kerr) e.err = ERR_STREAM_FORMAT;
+    e.wr_b_left = e.bursts.size();
+    e.wr_done   = (e.bursts.size() == 0);
+    e.plan.delete();
+    void'(m.wq.pop_front());
+    if (cov != null) cov.sample_wdesc(e, fail_pos);
+    if (e.err != ERR_OK && !m.cont_on_err) m.relax_after(e.seq);
+  endfunction
+
+  // The record of S2MM descriptor e was written. One that had not ended was ended by a
+  // halt without bytes: it takes no more bytes.
+  virtual function void wr_recorded(ut_exp_desc e);
+    ut_model_chan m;
+    if (!e.wr || e.wr_ended) return;
+    m = ch[e.chan];
+    foreach (m.wq[i]) begin
+      if (m.wq[i] == e) begin
+        m.wq.delete(i);
+        break;
+      end
+    end
+    e.wr_ended = 1'b1;
+    e.wr_done  = 1'b1;
+  endfunction
+
+  // RUN = 1 again: a halted S2MM channel takes bytes into its descriptors again.
+  virtual function void start(int c);
+    if (!ch[c].wr_hold) return;
+    ch[c].wr_hold = 1'b0;
+    wr_advance(ch[c]);
   endfunction
 
   // Coalescing by count: one interrupt per coal_count IRQ-flagged completions.
@@ -191,8 +459,11 @@ class ut_model;
   endfunction
 
   // ------------------------------------------------------------ control
+  // Halt: accepted work finishes; an S2MM channel's bytes sent from now on wait (the test
+  // halts with no packet of the channel queued but the one in progress, already placed).
   virtual function void halt(int c);
     ch[c].relax(UT_EXP_HALT);
+    if (ch[c].dir == DIR_S2MM) ch[c].wr_hold = 1'b1;
   endfunction
 
   virtual function void drain(int c);

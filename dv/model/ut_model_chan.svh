@@ -6,6 +6,11 @@
 // (ut_exp_mode_e); a drain's null close retires the open packet as a prefix
 // (drain_closed()); flush() forgets them (abort, core reset). Interrupt prediction counts
 // IRQ-flagged completions against the coalescing count.
+// Write side (S2MM): the descriptors that take the channel's ingress bytes (wq, ring order,
+// the head receiving), the ingress beats not yet placed (in_q), the expected write bursts
+// in the channel's AW order (wb_q, consumed by the memory scoreboard), drop mode and the
+// drops it predicts (CNT_DROPS), and the hold of a halt (no new descriptor takes bytes
+// until the next start).
 class ut_model_chan;
   int chan;
   // setup
@@ -33,6 +38,20 @@ class ut_model_chan;
   // interrupts
   int irq_flagged;  // IRQ-flagged completions predicted
   int msi_expected;  // MSI writes predicted (coalescing by count)
+  // write side (S2MM)
+  ut_exp_desc wq[$];  // S2MM descriptors not yet ended, ring order
+  ut_in_beat in_q[$];  // ingress beats waiting for a descriptor
+  ut_exp_wburst wb_q[$];  // expected write bursts, AW order
+  int wb_seq;
+  bit drop_mode;
+  logic [3:0] attr_cache = 4'h3;  // AXI_ATTR of the channel's data-port bursts
+  logic [2:0] attr_prot = 3'h0;  // reset values of AXI_ATTR
+  logic [3:0] attr_qos = 4'h0;
+  bit dropping;  // the rest of the current ingress packet is dropped
+  bit in_pkt_open;  // a beat without TLAST was placed or dropped: the packet continues
+  int drops_expected;  // beats dropped in drop mode (CNT_DROPS)
+  int in_pkts;  // ingress packets sent to the channel
+  bit wr_hold;  // halted: no descriptor takes bytes until the next start
   // statistics
   int descs_predicted;
   int pkts_predicted;
@@ -91,6 +110,12 @@ class ut_model_chan;
     cut          = 1'b0;
     irq_flagged  = 0;
     msi_expected = 0;
+    wq.delete();
+    in_q.delete();
+    wb_q.delete();
+    dropping    = 1'b0;
+    in_pkt_open = 1'b0;
+    wr_hold     = 1'b0;
   endfunction
 
   // Everything still expected may be left out (used by the end-of-test check).

@@ -12,6 +12,7 @@ class ut_cpl_sb extends ut_axi_observer;
   string port_name = "desc";
   int records[ut_cfg_pkg::NUM_CH];
   int rec_latency[ut_cfg_pkg::NUM_CH][$];  // last egress beat to AWVALID
+  int wr_latency[ut_cfg_pkg::NUM_CH][$];  // last write response (B) to AWVALID
   local bit [15:0] rec_mask[longint unsigned];  // by record address
   local byte unsigned rec_byte[longint unsigned];  // by byte address
   local bit [3:0] msi_mask[longint unsigned];
@@ -139,8 +140,48 @@ class ut_cpl_sb extends ut_axi_observer;
                           "whose bytes a halt or a drain left unsent"
                           ));
     end
+    if (e.wr) wr_record(c, e, b);
     e.recorded = 1'b1;
     if (e.d.irq) irq_sb.irq_record(c, b);
+  endfunction
+
+  // The record of S2MM descriptor e: after its last write response, or a halt's null end.
+  local function void wr_record(int c, ut_exp_desc e, ut_axi_burst b);
+    if (!e.wr_ended) begin
+      if (model.ch[c].mode == UT_EXP_STRICT) begin
+        ut_dv_report::error($sformatf(
+                            "cpl: ch%0d index %0d record of an S2MM descriptor %s",
+                            c,
+                            e.index,
+                            "that neither filled nor saw its packet end, without a halt"
+                            ));
+      end
+      model.wr_recorded(e);
+      return;
+    end
+    if (e.bursts.size() == 0) return;
+    if (!e.wr_done) begin
+      ut_dv_report::error($sformatf(
+                          "cpl: ch%0d index %0d record written before %s (%0d bursts unanswered)",
+                          c,
+                          e.index,
+                          "the write response of its last burst",
+                          e.wr_b_left
+                          ));
+    end else if (b.valid_cycle <= e.wr_done_cycle) begin
+      ut_dv_report::error($sformatf(
+                          {
+                            "cpl: ch%0d index %0d record AWVALID in cycle %0d, not after ",
+                            "the last write response (cycle %0d)"
+                          },
+                          c,
+                          e.index,
+                          b.valid_cycle,
+                          e.wr_done_cycle
+                          ));
+    end else begin
+      wr_latency[c].push_back(int'(b.valid_cycle - e.wr_done_cycle));
+    end
   endfunction
 
   function void flush(int c);

@@ -32,6 +32,8 @@ package ut_dv_pkg;
   `include "ut_desc.svh"
   `include "ut_cpl_rec.svh"
   `include "ut_exp_pkt.svh"
+  `include "ut_in_beat.svh"
+  `include "ut_exp_wburst.svh"
   `include "ut_exp_desc.svh"
   `include "ut_addr_gen.svh"
   `include "ut_model_chan.svh"

@@ -3,7 +3,9 @@
 // the ingress source, the APB master, the reference model, the scoreboards, the monitor,
 // coverage and the software layer, and connects the observers. Starts the agents, applies
 // resets (also under traffic: agents, model and scoreboards forget what was in flight),
-// waits for quiet, and runs the end-of-test checks.
+// waits for quiet, and runs the end-of-test checks. The ingress source announces the beats
+// whose TKEEP it sends off the packed form on purpose (bound ingress checker); the memory
+// scoreboard checks the data-port writes against the model's write bursts.
 class ut_env;
   virtual ut_sys_if  sys;
   virtual ut_apb_if  apb_vif;
@@ -63,6 +65,8 @@ class ut_env;
     sink               = new("egress", eg_vif, seed ^ 64'h33);
     sink.null_close_en = 1'b1;
     src                = new("ingress", in_vif, seed ^ 64'h44);
+    src.announce       = 1'b1;
+    src.stall_limit    = 20000;
     apb                = new(apb_vif);
     cov                = new();
     cov.sink           = sink;
@@ -72,7 +76,7 @@ class ut_env;
     eg_sb              = new(model);
     eg_sb.cov          = cov;
     cpl_sb             = new(model, irq_sb);
-    mem_sb             = new();
+    mem_sb             = new(model, mem);
     mon                = new();
     mon.cov            = cov;
     sink.add_observer(eg_sb);
@@ -136,8 +140,12 @@ class ut_env;
     flush_all();
     repeat (2) @(sys.cb);
     flush_all();
+    src.flush();
     ut_drain_flags::clear_all();
     mem_sb.flush();
+    // the counters (CNT_DROPS) and GERR start over with the reset
+    foreach (model.ch[c]) model.ch[c].drops_expected = 0;
+    model.route_errs = 0;
     repeat (cycles) @(sys.cb);
     #1234ps;
     sys.presetn = 1'b1;
@@ -165,9 +173,10 @@ class ut_env;
         eg_sb.open_bytes(c) == 0;
   endfunction
 
+  // Also: every ingress packet queued has been sent.
   function bit all_quiet();
     foreach (model.ch[c]) if (!chan_quiet(c)) return 1'b0;
-    return 1'b1;
+    return src.idle();
   endfunction
 
   // Wait until every expectation is met; report a failure on timeout.
@@ -201,6 +210,13 @@ class ut_env;
                               ));
           break;
         end
+      end
+      if (!src.idle()) begin
+        ut_dv_report::error($sformatf(
+                            "env: ingress packets not sent after %0d cycles (TVALID waited %0d)",
+                            timeout,
+                            src.wait_cycles
+                            ));
       end
       if (all_quiet()) begin
         ut_dv_report::error($sformatf(
@@ -237,6 +253,8 @@ class ut_env;
       s,
       $sformatf(" bursts outstanding: desc %0d, data %0d", dport.outstanding(), mport.outstanding())
     };
+    if (!src.idle())
+      s = {s, $sformatf("; ingress packets not sent (%0d beats sent)", src.beats_sent)};
     return s;
   endfunction
 
@@ -278,5 +296,15 @@ class ut_env;
                        sink.pkts,
                        sink.ready_low_cycles
                        ));
+    if (src.beats_sent > 0 || mem_sb.writes > 0) begin
+      ut_dv_report::info($sformatf(
+                         "ingress: %0d beats, TVALID waiting %0d cycles; data writes %0d (%0d %s)",
+                         src.beats_sent,
+                         src.wait_cycles,
+                         mem_sb.writes,
+                         mem_sb.bursts_ok,
+                         "matched the model"
+                         ));
+    end
   endfunction
 endclass

@@ -5,7 +5,9 @@
 // published); rings the cumulative doorbell; polls the completion ring by its phase bit;
 // reads status; halts, drains and aborts channels (marking the channel in ut_drain_flags
 // until its next start). While a ring is full it rings the doorbell for what it has posted
-// and waits for records.
+// and waits for records. S2MM channels: direction and drop mode written at setup (so the
+// ingress port routes to the channel from then on), AXI attributes, the write burst limit,
+// CNT_DROPS and GERR (IN_ROUTE) reads.
 class ut_sw_driver;
   ut_apb_master apb;
   ut_mem mem;
@@ -68,6 +70,7 @@ class ut_sw_driver;
     void'(ut_dv_report::check(v == VERSION_VALUE, $sformatf("sw: VERSION reads 0x%08h", v)));
     wr(REG_BATCH, {16'(batch_timeout), 12'h0, 4'(batch_size)});
     wr(REG_BURST, {22'h0, 2'($clog2(BURST_BEATS)), 6'h0, 2'($clog2(BURST_BEATS))});
+    model.max_wr_log2 = $clog2(BURST_BEATS);
     wr(REG_POLL_INTERVAL, 32'(poll_interval));
     wr(REG_CHAIN_TIMEOUT, 32'(chain_timeout));
     wr(REG_GCTRL, 32'h1 << GCTRL_LEVEL_IRQ_EN);
@@ -76,7 +79,7 @@ class ut_sw_driver;
   // Ring, completion ring and QoS of a stopped channel. rd_credits < 0: all bulk slots.
   task setup_chan(int c, int log2_entries = 4, bit cont_on_err = 1'b1, int prio = 0, int weight = 1,
                   bit lat_class = 1'b0, int rd_credits = -1, int wr_credits = -1,
-                  dir_e dir = DIR_MM2S, bit poll_en = 1'b0);
+                  dir_e dir = DIR_MM2S, bit poll_en = 1'b0, bit drop_mode = 1'b0);
     longint unsigned rb;
     longint unsigned cb;
     int              credits;
@@ -102,11 +105,14 @@ class ut_sw_driver;
     wr(ch_reg(c, CH_QOS), {
        2'b00, 6'(wcredits), 2'b00, 6'(credits), 7'h0, lat_class, 4'(weight), 2'b00, 2'(prio)});
     ctrl[c] = (32'(dir) << CTRL_DIR_LSB) | (32'(cont_on_err) << CTRL_CONT_ON_ERR) |
-              (32'(poll_en) << CTRL_POLL_EN);
-    model.ch[c].ring_base = rb;
-    model.ch[c].ring_log2 = log2_entries;
-    model.ch[c].cpl_base = cb;
-    model.ch[c].dir = dir;
+              (32'(poll_en) << CTRL_POLL_EN) | (32'(drop_mode) << CTRL_DROP_MODE);
+    // another direction reaches the stopped channel's shadow at once (ingress routing)
+    if (dir != DIR_MM2S || drop_mode) wr(ch_reg(c, CH_CTRL), ctrl[c]);
+    model.ch[c].drop_mode   = drop_mode;
+    model.ch[c].ring_base   = rb;
+    model.ch[c].ring_log2   = log2_entries;
+    model.ch[c].cpl_base    = cb;
+    model.ch[c].dir         = dir;
     model.ch[c].cont_on_err = cont_on_err;
   endtask
 
@@ -128,10 +134,48 @@ class ut_sw_driver;
   endtask
 
   // RUN = 1; a drain or abort of the channel is over (no null close of it is legal now).
+  // A halted S2MM channel's descriptors take ingress bytes again (model).
   task start(int c);
     ut_drain_flags::clear(c);
     ctrl[c] |= 32'h1 << CTRL_RUN;
     wr(ch_reg(c, CH_CTRL), ctrl[c]);
+    model.start(c);
+  endtask
+
+  // CTRL.DROP_MODE (not shadowed: reaches the ingress port at once).
+  task set_drop_mode(int c, bit en);
+    if (en) ctrl[c] |= 32'h1 << CTRL_DROP_MODE;
+    else ctrl[c] &= ~(32'h1 << CTRL_DROP_MODE);
+    wr(ch_reg(c, CH_CTRL), ctrl[c]);
+    model.ch[c].drop_mode = en;
+  endtask
+
+  // AXI_ATTR of the channel's data-port bursts (write them while the channel is stopped).
+  task set_attr(int c, logic [3:0] cache, logic [2:0] prot, logic [3:0] qos);
+    wr(ch_reg(c, CH_AXI_ATTR), {20'h0, qos, 1'b0, prot, cache});
+    model.ch[c].attr_cache = cache;
+    model.ch[c].attr_prot  = prot;
+    model.ch[c].attr_qos   = qos;
+  endtask
+
+  // BURST: read and write burst limits (log2 beats); the model plans with the write limit.
+  task set_burst(int rd_log2, int wr_log2);
+    wr(REG_BURST, {22'h0, 2'(wr_log2), 6'h0, 2'(rd_log2)});
+    model.max_wr_log2 = wr_log2;
+  endtask
+
+  task cnt_drops(input int c, output int n);
+    logic [31:0] v;
+    rd(ch_reg(c, CH_CNT_DROPS), v);
+    n = int'(v);
+  endtask
+
+  task gerr(output logic [31:0] v);
+    rd(REG_GERR, v);
+  endtask
+
+  task clear_gerr(logic [31:0] mask);
+    wr(REG_GERR, mask);
   endtask
 
   // Halt: RUN = 0. The model relaxes first (the halt takes effect after the crossing).

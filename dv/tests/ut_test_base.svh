@@ -2,6 +2,8 @@
 // resets the engine, sets up the global registers (tests of the engine), calls body() and
 // ends with the one result line. Helpers for the tests of the egress path: buffer
 // addresses, one-call descriptor posting, waiting for the expectations and the checks.
+// Helpers for the write side (S2MM): channel setup, receive-buffer descriptors (1-D, 3-D,
+// keyhole), ingress packets (made, predicted by the model, queued at the source), waits.
 virtual class ut_test_base;
   ut_env                  env;
   string                  name;
@@ -248,4 +250,169 @@ virtual class ut_test_base;
     env.wait_cycles(50);
     env.end_check();
   endtask
+  // ------------------------------------------------------------ write side (S2MM)
+  // Destination area of channel c (apart from the source buffers of data_base).
+  static function longint unsigned dst_base(int c);
+    return data_base(c) + 64'h0080_0000;
+  endfunction
+
+  // Set up channel c as an S2MM channel and start it.
+  task open_s2mm(int c, int log2_entries = 5, bit cont_on_err = 1'b1, bit drop_mode = 1'b0);
+    env.sw.setup_chan(c, log2_entries, cont_on_err, 0, 1, 1'b0, -1, -1, DIR_S2MM, 1'b0, drop_mode);
+    env.sw.start(c);
+  endtask
+
+  // A receive-buffer descriptor (SOP = EOP = 1 as software writes every S2MM descriptor).
+  static function ut_desc s2mm_desc(longint unsigned dst, longint unsigned x_len, int y = 1,
+                                    int z = 1, int ys = 0, int zs = 0, bit keyhole = 1'b0);
+    ut_desc d;
+    d              = new();
+    d.src_addr     = 0;
+    d.dst_addr     = dst;
+    d.x_len        = 32'(x_len);
+    d.y_count      = 16'(y);
+    d.z_count      = 16'(z);
+    d.dst_y_stride = ys;
+    d.dst_z_stride = zs;
+    d.dst_keyhole  = keyhole;
+    d.sop          = 1'b1;
+    d.eop          = 1'b1;
+    return d;
+  endfunction
+
+  // Post descriptor d on channel c with a running user tag; returns the expectation.
+  task post_s2mm_d(input int c, input ut_desc d, output ut_exp_desc e);
+    d.user_tag = 32'hB000_0000 | (32'(c) << 20) | 32'(env.sw.posted[c]);
+    env.sw.post(c, d, e);
+  endtask
+
+  // Post a one-dimensional receive buffer of len bytes at dst.
+  task post_rx(input int c, input longint unsigned dst, input longint unsigned len,
+               output ut_exp_desc e);
+    post_s2mm_d(c, s2mm_desc(dst, len), e);
+  endtask
+
+  // A packet of n bytes for TDEST t (random bytes from rng).
+  static function ut_axis_pkt make_pkt(int t, int n, ut_rng rng);
+    ut_axis_pkt p;
+    p = new(t);
+    for (int i = 0; i < n; i++) p.data.push_back(byte'(rng.next()));
+    return p;
+  endfunction
+
+  // The model predicts packet p, then the source queues it.
+  function void send_pkt(ut_axis_pkt p);
+    env.model.ingress_packet(p);
+    env.src.send(p);
+  endfunction
+
+  // Make and send a packet of n bytes for TDEST t.
+  function ut_axis_pkt send_bytes(int t, int n, ut_rng rng);
+    ut_axis_pkt p;
+    p = make_pkt(t, n, rng);
+    send_pkt(p);
+    return p;
+  endfunction
+
+  // Wait until the source has sent every queued packet; a timeout fails the test.
+  task wait_src_idle(int timeout = 100000);
+    longint unsigned t0;
+    t0 = env.now();
+    while (!env.src.idle() && env.now() - t0 < longint'(timeout)) env.wait_cycles(1);
+    void'(ut_dv_report::check(
+        env.src.idle(),
+        $sformatf(
+            "%s: the ingress packets were not all taken within %0d cycles (%0d beats taken)",
+            name,
+            timeout,
+            env.src.beats_sent)
+    ));
+  endtask
+
+  // Wait until the records of channel c reach n; a timeout fails the test.
+  task expect_records(int c, int n, int timeout = 50000);
+    bit ok;
+    env.sw.wait_records(c, n, timeout, ok);
+    void'(ut_dv_report::check(
+        ok,
+        $sformatf(
+            "%s: ch%0d has %0d records after %0d cycles, expected %0d",
+            name,
+            c,
+            env.sw.cpl_cnt[c],
+            timeout,
+            n)
+    ));
+  endtask
+
+  // The expectation e ended as predicted with bytes, EOP and code (a check of the model's
+  // prediction against the test's own reading of the case).
+  function void expect_wdesc(ut_exp_desc e, longint unsigned nbytes, bit eop, err_e err,
+                             string what);
+    void'(ut_dv_report::check(
+        e.wr_ended && e.rec_bytes == nbytes && e.rec_eop == eop && e.err == err,
+        $sformatf(
+            {
+              "%s: %s: model predicts %0d bytes EOP %0d code %0d (ended %0d), ",
+              "the case has %0d %0d %0d"
+            },
+            name,
+            what,
+            e.rec_bytes,
+            e.rec_eop,
+            e.err,
+            e.wr_ended,
+            nbytes,
+            eop,
+            err)
+    ));
+  endfunction
+
+  // Channel c's CNT_DROPS equals the model's count (read after the count settles).
+  task expect_drops(int c);
+    int n;
+    env.wait_cycles(8);
+    env.sw.cnt_drops(c, n);
+    void'(ut_dv_report::check(
+        n == env.model.ch[c].drops_expected,
+        $sformatf(
+            "%s: ch%0d CNT_DROPS reads %0d, expected %0d",
+            name,
+            c,
+            n,
+            env.model.ch[c].drops_expected)
+    ));
+  endtask
+
+  // Data-port write bursts of channel c so far.
+  function int wr_bursts(int c);
+    return env.mport.stats.wr_bursts_per_id[c];
+  endfunction
+
+  // Bytes the open S2MM descriptors of channel c can still take (model).
+  function longint unsigned wr_room(int c);
+    longint unsigned n;
+    n = 0;
+    foreach (env.model.ch[c].wq[i]) begin
+      n += env.model.ch[c].wq[i].d.nbytes() - env.model.ch[c].wq[i].wr_fill;
+    end
+    return n;
+  endfunction
+
+  // Send random packets of 1 to max_len bytes to channel c until every posted descriptor
+  // of it has ended; no packet is longer than the room left, so none waits at the end.
+  function void fill_posted(int c, ut_rng rng, int max_len, int empty_last_pct = 0);
+    ut_axis_pkt      p;
+    longint unsigned room;
+    int              n;
+    forever begin
+      room = wr_room(c);
+      if (room == 0 || env.model.ch[c].in_q.size() > 0) break;
+      n = int'(rng.range(1, 64'(max_len)));
+      if (64'(n) > room) n = int'(room);
+      p            = make_pkt(c, n, rng);
+      p.empty_last = (64'(n) < room) && rng.chance(empty_last_pct);
+      send_pkt(p);
+    end
+  endfunction
 endclass
