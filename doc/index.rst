@@ -27,4 +27,6 @@ Utica-DMA
    units/pack
    units/stream
    units/wr
+   units/wr_align
+   units/wr_align_tests
    units/cpl

@@ -214,7 +214,8 @@ Ingress port to write engine:
    Valid/ready, one ``in_beat_t`` per cycle. ``wr_ingr_ready`` is a function of the write
    engine's flops and of ``ingr_wr_beat.chan`` from the ingress port's flops; it does not
    depend on ``ingr_wr_valid``. A beat offered may be withdrawn when its channel's
-   ``drain`` rises (the ingress port then discards it).
+   ``drain`` rises (the ingress port then discards it) or when ``wr_ingr_desc`` of its
+   channel falls (a halt before the packet's first beat is taken: the beat then waits).
 
 ``wr_ingr_desc[c]``
    From flops: a beat of ``c`` offered now will be taken once the write engine has room
