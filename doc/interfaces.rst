@@ -118,6 +118,18 @@ Scheduler inputs
    it never takes the last bulk slots, since the packer turns to the latency order only at a
    packet boundary and the bulk head packet must be able to finish.
 
+``rd_sched_held[c]``
+   Registered with ``rd_sched_room`` (from the same counts, so an allocation or a return
+   shows in both in the same cycle): channel ``c`` holds at least one read-engine entry, a
+   command queued that is not cancelled or a burst outstanding (AR taken, RLAST not yet
+   received). A cancelled command still queued keeps its room but is held by no channel; a
+   null burst holds nothing. The scheduler ANDs it with ``lat_class``: while at least one
+   channel is in the latency class, a bulk burst leaves the read-engine reserve
+   (``RD_LAT_RESERVE`` = 1 entry) not held by latency-class bursts, ``rd_sched_room`` less
+   the grants in flight above 1 while no latency-class channel holds an entry, above 0
+   while one does; a latency-class burst needs only above 0. A latency-class grant in
+   flight does not count as holding until its entry shows here.
+
 ``lbuf_sched_head[c]``
    From flops, at most one bit set: the next burst of channel ``c`` belongs to the packet at
    the head of the egress packet order (the head entry is ``c``'s only entry in the order and

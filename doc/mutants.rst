@@ -272,9 +272,10 @@ the draw (the same in 9f2713c); whitespace of the old and new text is shown cond
      - killed by req_halt_gather (seed 1): assertion ``a_rot_valid`` (ut_pack_merge_chk.sv):
        ut_pack_merge: rotator output valid does not follow its input
    * - sched-take-all-levels
-     - ``sched/ut_sched.sv:180``
+     - ``sched/ut_sched_arb.sv:95`` (the line moved there from ``ut_sched.sv`` with the
+       arbitration core; not run again since)
      - C
-     - ``lvl_take = '0;`` -> ``lvl_take = '1;``
+     - ``lvl_take   = '0;`` -> ``lvl_take   = '1;``
      - killed by mm2s_all_channels (seed 1): assertion ``a_take_valid`` (ut_sched_wrr_chk.sv):
        ut_sched_wrr: take without a candidate
    * - apb-pready-early

@@ -8,7 +8,8 @@ Function
 from the sequencer, allocates the burst's landing slot in the same cycle, issues the AR from
 flops with ARID = channel, keeps RREADY high whenever out of reset and passes every R beat,
 registered, to the landing buffer. It counts the bursts of each channel that are queued or
-outstanding and reports the read room to the scheduler. A command of a draining channel
+outstanding and reports the read room, and which channels hold an entry of it, to the
+scheduler. A command of a draining channel
 that has not reached the AR register is cancelled: it issues no AR, and its landing slot
 is reported to the landing buffer, which frees it in the channel's list order. It holds no
 data beyond one R beat: the landing buffer owns the slots, their order and the first
@@ -19,7 +20,8 @@ Interfaces
 
 See :doc:`../interfaces` (sequencer, scheduler inputs; read engine and landing buffer):
 
-- ``seq_rd_valid``, ``seq_rd_cmd`` (no ready) and ``rd_sched_room`` (registered);
+- ``seq_rd_valid``, ``seq_rd_cmd`` (no ready), ``rd_sched_room`` and ``rd_sched_held``
+  (registered);
 - ``rd_lbuf_alloc_valid`` = ``seq_rd_valid`` with ``rd_lbuf_alloc`` derived from the
   command in the same cycle; ``lbuf_rd_alloc_slot`` is not used here (landing follows each
   channel's list order in the landing buffer, ARID = channel);
@@ -82,6 +84,7 @@ per channel queued, outstanding  16 x (3 + 6) bits                 2 x (3 + 3) b
 per channel open slots           16 x 6 bits                       2 x 5 bits
 cancel register, arbiter         1 + 4 bits, 4-bit pointer         1 + 1 bits, 1-bit pointer
 room register                    6 bits                            5 bits
+held vector                      16 bits                           2 bits
 ===============================  ================================  =======================
 
 No RAM. Control state has the asynchronous reset; the AR payload and the landing register
@@ -104,6 +107,15 @@ FIFO is never written when full. A null burst uses no AR entry and no room; nor 
 command cancelled on arrival. A cancelled command still in the FIFO keeps its entry (and
 its room) until it reaches the head and is dropped, so the queued count always equals the
 AR register and FIFO occupancy.
+
+``rd_sched_held[c]`` is high while channel ``c`` holds an entry: a command of ``c`` queued
+that is not cancelled (the channel's queued count above its cancelled count) or a burst of
+``c`` outstanding. It is registered from the same next counts as the room, so an entry
+allocated or returned shows in both in the same cycle. Cancelled commands still in the FIFO
+keep their room but are held by no channel; a null burst holds nothing. The scheduler ANDs
+the vector with ``lat_class``: while a latency-class channel holds an entry, the read-engine
+reserve of the latency class is that entry, and bulk bursts may take the last free one (see
+:doc:`sched`).
 
 RREADY is a flop that is set in the first cycle after reset and stays high: every burst has
 its landing slot before its AR is issued, so no R beat ever waits.
@@ -184,6 +196,11 @@ occupancy; the room never above ``RD_BURSTS``; command channel and byte count in
 the AR register never loaded with a command of a draining channel; a report only for a
 draining channel with no burst outstanding and none presented on AR; per channel, AR
 handshakes plus reports never more than the non-null commands (counts kept in the checker).
+Held vector, per channel, from the ports and the checker's counts: high in the cycle after
+a non-null command accepted outside a drain, and while a burst is outstanding or presented
+on AR; high only with a burst outstanding or a non-null command not yet taken by AR; it
+rises only after an accepted command and falls only after an RLAST or during a drain of the
+channel; in the cycle after a drain cycle it is exactly "a burst outstanding or presented".
 
 What was run
 ------------
@@ -198,6 +215,14 @@ any AR of a cancelled command and compares each channel's reports with the comma
 cancelled. Earlier private simulations (not part of the suite) compared every AR with an
 independently computed expectation and checked ARVALID the cycle after a command that found
 the AR queue empty.
+
+Held vector (``rd_sched_held``): lint of the whole design as above, both configurations,
+clean; the unit bench ``lbuf`` (six runs) and the top-level tests ``cov_inflight``,
+``qos_share``, ``perf_``, ``lat_class_lb``, ``mm2s_random``, ``mm2s_all_channels`` and
+``burst_limits`` (both configurations) pass with the held assertions bound. On broken copies
+in the unit bench, a held vector of the bursts outstanding only fails ``a_held_accept``
+(link-bringup, seed 1), and one that counts cancelled entries as held fails ``a_held_drain``
+(chiplet-io, seeds 1 and 2; seed 3 and link-bringup seeds 1 to 3 did not find it).
 
 Not in this release
 -------------------

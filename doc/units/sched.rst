@@ -36,7 +36,8 @@ Interfaces
 See :doc:`../interfaces` (sequencer, scheduler, completion entries; scheduler inputs).
 Inputs: ``regs_all_cfg`` (``prio``, ``weight``, ``lat_class``, ``rd_credits``),
 ``seq_sched_pending``, ``seq_sched_busy``, ``lbuf_sched_slots`` (``free_bulk``,
-``free_lat``), ``lbuf_sched_head``, ``lbuf_sched_held``, ``rd_sched_room``. Output:
+``free_lat``), ``lbuf_sched_head``, ``lbuf_sched_held``, ``rd_sched_room``,
+``rd_sched_held``. Output:
 ``sched_seq_grant`` (registered).
 
 Eligibility
@@ -52,9 +53,12 @@ these grants in flight (0 to 2) and ``f[c]`` those of channel ``c``:
 - not masked: ``c`` is not in the grant register and ``seq_sched_busy[c]`` is low;
 - read credit: ``lbuf_sched_held[c] + f[c] < rd_credits[c]``;
 - read-engine room: latency-class channel ``rd_sched_room - n > 0``; bulk channel
-  ``rd_sched_room - n > RD_LAT_RESERVE`` while at least one channel is in the latency class
-  (``RD_LAT_RESERVE`` = 1 entry in every configuration, a constant of ``ut_sched``), else
-  ``> 0``;
+  ``rd_sched_room - n > r`` with ``r`` the reserve not held by latency-class bursts:
+  ``r = max(0, RD_LAT_RESERVE - h)`` while at least one channel is in the latency class,
+  where ``h`` is the number of latency-class channels with ``rd_sched_held`` set, and
+  ``r = 0`` with no channel in the class (``RD_LAT_RESERVE`` = 1 entry in every
+  configuration, a constant of ``ut_sched``, checked at elaboration: for one entry ``r`` is
+  1 exactly when no latency-class channel holds an entry, so a bit per channel suffices);
 - landing slot: latency-class channel ``free_lat - n > 0`` (a free slot of the latency
   reserve) or ``free_bulk - n > HEAD_RESERVE`` (a bulk slot outside the head reserve, never
   the last ones: the packer turns to the latency order only at a packet boundary, so the
@@ -65,16 +69,30 @@ For a bulk channel every grant in flight is subtracted, the latency-class ones t
 latency-class burst whose reserve is already held takes a bulk slot, so subtracting only the
 bulk grants could promise the same slot twice.
 
-The read-engine reserve works like the landing-slot reserve: bulk bursts never take the last
-read-engine entry, so a latency-class burst finds an entry at once and does not wait for a
-bulk burst to return (in link-bringup, with 4 reads in flight, it did: up to 44 cycles from
-the last descriptor beat to the data read). A latency-class burst may take every entry,
-including the reserve. The reserve applies only while some channel is in the latency class
-(``lat_class`` is a QoS shadow of each channel, loaded while that channel is stopped): with
-no such channel, bulk traffic keeps all ``RD_BURSTS`` entries. Its cost, while a channel is
-in the latency class, is one read in flight of bulk traffic: 3 of 4 entries in link-bringup,
-31 of 32 in chiplet-io. A channel that enters the latency class while bulk bursts hold every
-entry finds the reserve only after one of them returns.
+The read-engine reserve works like the landing-slot reserve: bulk bursts never take the
+read-engine entry of the reserve while no latency-class burst holds one, so a latency-class
+burst finds an entry at once and does not wait for a bulk burst to return (in link-bringup,
+with 4 reads in flight, it did: up to 44 cycles from the last descriptor beat to the data
+read). A latency-class burst may take every entry, including the reserve. While a
+latency-class channel holds an entry (``rd_sched_held``: a command queued that is not
+cancelled, or a burst outstanding), that entry is the reserve and bulk bursts may take the
+last free one, so all ``RD_BURSTS`` entries can be in use (chiplet-io: 30 bulk and 2
+latency-class bursts). While a channel is in the latency class, bulk bursts never hold more
+than ``RD_BURSTS - RD_LAT_RESERVE`` entries. ``rd_sched_held`` is registered with
+``rd_sched_room`` (both from the read engine's counts after the same cycle), so an entry
+returned shows in both at once. A latency-class grant in flight is not counted as holding:
+it may be dropped, be a null burst, or be cancelled on arrival, and then holds nothing;
+until its entry shows in ``rd_sched_held`` (the cycle after its allocation) bulk grants
+still leave the reserve, which only delays them. The room is the smaller of the free
+AR-queue entries and the free burst entries, and one held bit stands for both: while a
+latency-class burst is outstanding, bulk commands may fill the AR queue, and a second
+latency-class burst then waits for an AR handshake. The reserve applies only while some
+channel is in the latency class (``lat_class`` is a QoS shadow of each channel, loaded while
+that channel is stopped): with no such channel, bulk traffic keeps all ``RD_BURSTS``
+entries. Its cost, while a channel is in the latency class, is one read in flight of bulk
+traffic while the latency class holds no entry: 3 of 4 entries in link-bringup, 31 of 32 in
+chiplet-io. A channel that enters the latency class while bulk bursts hold every entry finds
+the reserve only after one of them returns.
 
 All terms except ``seq_sched_pending`` come from registered inputs, the configuration and
 the scheduler's own flops. ``seq_sched_pending`` (which carries the acceptance bypass of the
@@ -118,8 +136,9 @@ the sequencer's 0.42 ns from the fetcher's offer to ``seq_sched_pending`` (see
 :doc:`seq`), the bypass path from the fetcher's output flops to the grant register is about
 1.3 ns before placement. These figures are from before the read-engine reserve and the
 arbitration core were added; synthesis was not run again. The reserve adds an OR of the
-channels' ``lat_class`` bits and one comparison of registered values beside the existing
-room comparison; the core moves the arbiters into a submodule without changing their logic.
+channels' ``lat_class`` bits, an AND-OR of ``lat_class`` and ``rd_sched_held`` (registered)
+and one comparison of registered values beside the existing room comparison; the core moves
+the arbiters into a submodule without changing their logic.
 
 Flow control
 ------------
@@ -157,8 +176,11 @@ never names a channel in the grant register or in stage 1; that the winner selec
 and matches the grant; that the accounting never goes negative (``free_lat``,
 ``rd_sched_room`` at least the grants in flight, ``free_bulk`` at least the bulk grants in
 flight, ``lbuf_sched_held[c]`` plus ``c``'s grants in flight at most ``rd_credits[c]``); that
-a bulk grant in its first visible cycle leaves the read-engine reserve
-(``a_room_reserve``: ``rd_sched_room`` minus the grants in flight at least the reserve); and
+a bulk grant in its first visible cycle leaves the read-engine reserve of its decision cycle
+(``a_room_reserve``: ``rd_sched_room`` minus the grants in flight at least the reserve of
+the cycle before: a drain may turn a latency-class channel's queued commands into cancelled
+ones, which lowers ``rd_sched_held`` without a change of the room); that the design's
+eligible vector equals the recomputed one (``a_elig_exact``); and
 fairness: a channel that stays eligible while no latency-class channel and no channel of a
 higher level is eligible is granted within NUM_CH x 16 x 3 such cycles (every turn ahead of it
 takes at most 15 grants, each followed by at most two masked cycles).
@@ -248,6 +270,37 @@ gave 9,184 cycles in link-bringup ``perf_egress`` (3 reads in flight instead of 
 ``qos_share`` in link-bringup (weights 3 and 1 gave 15 and 9 of 24 reads: the read-engine
 room ended turns early; read credit 2 gave equal shares: the 3 entries, not the credit, were
 the limit); hence the condition on the latency class.
+
+Reserve not held by the latency class (``rd_sched_held`` from the read engine, ``ut_sched``,
+``ut_sched_chk``, formal harness): with the reserve kept whenever a channel was in the
+latency class, ``cov_inflight`` in chiplet-io failed with at most 31 read bursts in flight
+(its 30 bulk and 2 latency-class bursts should fill the 32 entries); a copy of the new
+design with that former rule put back fails the same test (seed 1) on ``a_elig_exact`` of
+``ut_sched_chk``. The harness now also models which entries latency-class bursts use (one
+entry of each class may be freed per cycle) and takes ``rd_sched_held`` free, a
+latency-class channel marked only while latency-class bursts use entries. The five
+SymbiYosys tasks pass with, added: ``a_elig_exact`` (the design's eligible vector equals the
+recomputed one, both directions), ``a_bulk_room`` (while a channel is in the latency class,
+bulk bursts never use more than ``RD_BURSTS - RD_LAT_RESERVE`` entries),
+``a_alloc_room_reserve`` on the reserve of the grant's decision cycle, the invariants
+``i_res`` and ``i_bulk_room``, and the cover ``c_room_last_bulk_held`` (a bulk burst takes
+the last entry while the latency class holds one; reached in link-bringup). Broken copies,
+made and run the way the formal script does (every prove task, this harness): the four
+``ut_sched`` bugs of the script's list and two more (the reserve kept whatever the latency
+class holds; bulk channels' held bits counted as the latency class's) each fail
+``a_elig_exact`` in lb_pdr (counterexample) and fail or no longer close in lb_kind and
+cio_kind. With ``a_elig_exact`` taken out of a private copy of the harness, the bulk room
+compared without the reserve still fails ``a_alloc_room_reserve`` (lb_pdr), the latency
+class held to the bulk rule ``a_lat_first``, and the bulk held bits counted
+``a_grant_eligible``; the reserve kept whatever the latency class holds is then found by no
+property (it only withholds grants). Top-level tests, both configurations, the seeds of the
+test lists, with the checkers, on the committed design with this scheduler and read engine
+and the new port connected: ``cov_inflight`` (6 runs, 32 read bursts in flight in every
+chiplet-io round, 4 in link-bringup), ``qos_share`` (2), ``perf_`` (12, including
+``perf_lat_class``: worst 4 cycles from the last descriptor beat to the data read in both
+configurations; ``perf_egress`` 1,025 and 6,821 cycles as before), ``lat_class_lb`` (2;
+link-bringup worst 4 cycles, 3 bursts of the other channel in flight), ``mm2s_random`` (6),
+``mm2s_all_channels`` (6) and ``burst_limits`` (6): all pass.
 
 AW arbiter (``ut_sched_wr``, ``ut_sched_wr_chk``): Verilator ``-Wall`` and slang lint of the
 scheduler files alone, both configurations, clean; Yosys elaboration alone: no latch, no

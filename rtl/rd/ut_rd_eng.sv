@@ -1,16 +1,18 @@
 // ut_rd_eng: read engine: AR issue, outstanding-burst bookkeeping, R path to the buffer.
 // Takes one burst command per cycle (no ready; rd_sched_room, registered, is the minimum
-// of free AR queue entries and RD_BURSTS less the bursts queued or outstanding). In the
-// command's cycle it allocates the landing slot (rd_lbuf_alloc_valid); a command of
-// 0 bytes (null burst) takes a slot and issues no AR. A non-null command enters the AR
-// output register (ARVALID the next cycle) or, while that is held, a FIFO behind it.
-// AR comes from flops with ARID = channel; ARVALID and the payload hold until ARREADY.
-// RREADY is a flop set after reset; every R beat is registered and passed to the landing
-// buffer one cycle after its handshake. Drain: a command of a draining channel that is not
-// yet in the AR register is cancelled (no AR); its slot is reported to the landing buffer
-// (rd_lbuf_cancel_valid, rd_lbuf_cancel_chan, from flops, one per cycle) once the channel
-// has no burst outstanding or presented, so each cancel names the channel's next landing
-// slot. An AR already presented (ARVALID high) stays until ARREADY, as AXI requires.
+// of free AR queue entries and RD_BURSTS less the bursts queued or outstanding;
+// rd_sched_held[c], registered with it, marks a channel with a command queued that is not
+// cancelled or a burst outstanding). In the command's cycle it allocates the landing slot
+// (rd_lbuf_alloc_valid); a command of 0 bytes (null burst) takes a slot and issues no AR.
+// A non-null command enters the AR output register (ARVALID the next cycle) or, while that
+// is held, a FIFO behind it. AR comes from flops with ARID = channel; ARVALID and the
+// payload hold until ARREADY. RREADY is a flop set after reset; every R beat is registered
+// and passed to the landing buffer one cycle after its handshake. Drain: a command of a
+// draining channel that is not yet in the AR register is cancelled (no AR); its slot is
+// reported to the landing buffer (rd_lbuf_cancel_valid, rd_lbuf_cancel_chan, from flops,
+// one per cycle) once the channel has no burst outstanding or presented, so each cancel
+// names the channel's next landing slot. An AR already presented (ARVALID high) stays
+// until ARREADY, as AXI requires.
 module ut_rd_eng
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -22,6 +24,7 @@ module ut_rd_eng
     input  logic                      seq_rd_valid,
     input  rd_cmd_t                   seq_rd_cmd,
     output logic       [CREDIT_W-1:0] rd_sched_room,
+    output logic       [  NUM_CH-1:0] rd_sched_held,         // c holds a read entry
     // data port read channels
     output logic                      rd_mar_valid,
     input  logic                      mar_ready,
@@ -316,6 +319,7 @@ module ut_rd_eng
   logic [NUM_CH-1:0][  QCNT_W-1:0] ch_dead_q;  // cancelled entries still in the FIFO
   logic [NUM_CH-1:0][   OUT_W-1:0] ch_outst_q;
   logic [NUM_CH-1:0][CREDIT_W-1:0] ch_open_q;
+  logic [NUM_CH-1:0]               ch_held_q;  // a live command queued or a burst outstanding
   logic [NUM_CH-1:0]               cancel_req;
   logic [NUM_CH-1:0]               cancel_grant;
   logic                            cancel_do;
@@ -341,6 +345,7 @@ module ut_rd_eng
     logic [  QCNT_W-1:0] ch_dead_d;
     logic [   OUT_W-1:0] ch_outst_d;
     logic [CREDIT_W-1:0] ch_open_d;
+    logic                ch_held_d;
 
     assign cmd_c     = cmd_issue && (seq_rd_cmd.chan == CH_W'(c));
     assign enq_c     = cmd_enq && (seq_rd_cmd.chan == CH_W'(c));
@@ -382,6 +387,12 @@ module ut_rd_eng
                   CREDIT_W'(cancel_grant[c]);
     end
 
+    // The channel holds a read-engine entry: a command queued that is not cancelled, or a
+    // burst outstanding. From the next counts, as the room, so the scheduler sees both
+    // after the same allocations and returns; cancelled entries still in the FIFO keep
+    // their room but are held by no channel.
+    assign ch_held_d = (ch_queued_d != ch_dead_d) || (ch_outst_d != '0);
+
     // All terms from flops: the drain level and counts of the previous cycle.
     assign cancel_req[c] = chan_drain[c] && (ch_open_q[c] != '0) && (ch_outst_q[c] == '0) &&
                            !ar_held_c && !land_c;
@@ -392,11 +403,13 @@ module ut_rd_eng
         ch_dead_q[c]   <= '0;
         ch_outst_q[c]  <= '0;
         ch_open_q[c]   <= '0;
+        ch_held_q[c]   <= 1'b0;
       end else begin
         ch_queued_q[c] <= ch_queued_d;
         ch_dead_q[c]   <= ch_dead_d;
         ch_outst_q[c]  <= ch_outst_d;
         ch_open_q[c]   <= ch_open_d;
+        ch_held_q[c]   <= ch_held_d;
       end
     end
 
@@ -434,6 +447,7 @@ module ut_rd_eng
     end
   end
 
+  assign rd_sched_held        = ch_held_q;
   assign rd_lbuf_cancel_valid = cancel_valid_q;
   assign rd_lbuf_cancel_chan  = cancel_chan_q;
 

@@ -8,7 +8,10 @@
 // queue and RD_BURSTS allow. Drain: the AR register never loads a command of a draining
 // channel, nor a cancelled one left in the FIFO by a drain; a cancel names a draining
 // channel with no burst outstanding or presented; per channel, AR handshakes and cancels
-// never exceed the non-null commands (counted here).
+// never exceed the non-null commands (counted here). Held vector to the scheduler: set by
+// a command accepted outside a drain, high while a burst is outstanding (counted here) or
+// presented on AR, cleared only at an RLAST or a drain of the channel, and during a drain
+// exactly the bursts outstanding or presented.
 module ut_rd_eng_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -22,6 +25,7 @@ module ut_rd_eng_chk
     input logic    [    CH_W-1:0] cmd_chan,
     input logic    [BBYTES_W-1:0] cmd_bytes,
     input logic    [CREDIT_W-1:0] rd_sched_room,
+    input logic    [  NUM_CH-1:0] rd_sched_held,
     input logic                   rd_mar_valid,
     input logic                   mar_ready,
     input axi_ax_t                rd_mar,
@@ -215,6 +219,74 @@ module ut_rd_eng_chk
     else $error("ut_rd_eng: channel %0d: AR handshakes and cancels exceed its commands", c);
   end
 
+  // ---------------------------------------------------------------- held vector
+  // rd_sched_held[c]: c has a command queued that is not cancelled or a burst outstanding.
+  // Checked from the ports and the counts kept here, not from the engine's counts; the
+  // previous cycle's terms are registered here.
+  logic [NUM_CH-1:0] held_accept;  // a non-null command of c enters the AR queue
+  logic [NUM_CH-1:0] held_rlast;  // the last beat of a burst of c
+  logic [NUM_CH-1:0] held_shown;  // a burst of c presented on AR
+  logic [NUM_CH-1:0] held_out;  // a burst of c outstanding (AR taken, RLAST not yet)
+  logic [NUM_CH-1:0] held_accept_q;
+  logic [NUM_CH-1:0] held_rlast_q;
+  logic [NUM_CH-1:0] held_drain_q;
+  logic [NUM_CH-1:0] held_prev_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      held_accept[c] = cmd_issue && (cmd_chan == CH_W'(c)) && !chan_drain[c];
+      held_rlast[c]  = r_fire && mr_last && (r_chan == CH_W'(c));
+      held_shown[c]  = rd_mar_valid && (rd_mar.id[CH_W-1:0] == CH_W'(c));
+      held_out[c]    = (exp_cnt_q[c] != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_accept_q <= '0;
+      held_rlast_q  <= '0;
+      held_drain_q  <= '0;
+      held_prev_q   <= '0;
+    end else begin
+      held_accept_q <= held_accept;
+      held_rlast_q  <= held_rlast;
+      held_drain_q  <= chan_drain;
+      held_prev_q   <= rd_sched_held;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_held
+    a_held_accept :
+    assert property (@(posedge clk) disable iff (!rst_n) held_accept_q[c] |-> rd_sched_held[c])
+    else $error("ut_rd_eng: channel %0d: command accepted, held bit low", c);
+
+    a_held_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (held_out[c] || held_shown[c]) |-> rd_sched_held[c])
+    else $error("ut_rd_eng: channel %0d: burst outstanding or presented, held bit low", c);
+
+    a_held_upper :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_sched_held[c] |-> (held_out[c] || (n_cmd_q[c] > n_ar_q[c])))
+    else $error("ut_rd_eng: channel %0d: held bit high with no command left", c);
+
+    a_held_rise :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_sched_held[c] && !held_prev_q[c]) |-> held_accept_q[c])
+    else $error("ut_rd_eng: channel %0d: held bit rose without a command", c);
+
+    a_held_fall :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (held_prev_q[c] && !rd_sched_held[c]) |-> (held_rlast_q[c] || held_drain_q[c]))
+    else $error("ut_rd_eng: channel %0d: held bit fell without an RLAST or a drain", c);
+
+    // While c drains, its queued commands are cancelled except one presented on AR.
+    a_held_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      held_drain_q[c] |-> (rd_sched_held[c] == (held_out[c] || held_shown[c])))
+    else $error("ut_rd_eng: channel %0d: held bit wrong during a drain", c);
+  end
+
 endmodule
 
 bind ut_rd_eng ut_rd_eng_chk #(
@@ -227,6 +299,7 @@ bind ut_rd_eng ut_rd_eng_chk #(
     .cmd_chan            (seq_rd_cmd.chan),
     .cmd_bytes           (seq_rd_cmd.bytes),
     .rd_sched_room       (rd_sched_room),
+    .rd_sched_held       (rd_sched_held),
     .rd_mar_valid        (rd_mar_valid),
     .mar_ready           (mar_ready),
     .rd_mar              (rd_mar),

@@ -2,12 +2,13 @@
 // Latency class first (round-robin), then priority levels 3 to 0, weighted round-robin
 // inside a level (arbitration core ut_sched_arb). Eligible: a burst to issue, not in the
 // grant register nor in the sequencer's stage 1, read credit, read-engine room (while a
-// channel is in the latency class, a bulk burst leaves it RD_LAT_RESERVE entries) and a
-// landing slot under the reservation rules, counting the grants still in flight (the grant
-// register and the previous grant, which the sequencer's stage 1 holds). Resource terms
-// come from registered inputs and own flops only; seq_sched_pending passes an AND, the
-// arbiters and the level select into the grant register. Latency: pending in cycle X,
-// grant visible in X+1.
+// channel is in the latency class, a bulk burst leaves it the RD_LAT_RESERVE entry unless
+// a latency-class channel holds one, rd_sched_held) and a landing slot under the
+// reservation rules, counting the grants still in flight (the grant register and the
+// previous grant, which the sequencer's stage 1 holds). Resource terms come from
+// registered inputs and own flops only; seq_sched_pending passes an AND, the arbiters and
+// the level select into the grant register. Latency: pending in cycle X, grant visible in
+// X+1.
 module ut_sched
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -26,21 +27,24 @@ module ut_sched
     input  slot_status_t                              lbuf_sched_slots,
     input  logic         [  NUM_CH-1:0]               lbuf_sched_head,
     input  logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held,
-    input  logic         [CREDIT_W-1:0]               rd_sched_room
+    input  logic         [CREDIT_W-1:0]               rd_sched_room,
+    input  logic         [  NUM_CH-1:0]               rd_sched_held       // c holds an entry
 );
 
   // ---------------------------------------------------------------- constants
   // Read-engine entries that only latency-class bursts may take, in every configuration (as
   // the landing slots of the latency reserve), while at least one channel is in the latency
-  // class: a latency-class burst never waits for a bulk burst to return. With no channel in
-  // the class, bulk bursts may take every entry.
+  // class and less those the latency class already holds: a latency-class burst never waits
+  // for a bulk burst to return. With no channel in the class, bulk bursts may take every
+  // entry. The entries held are known per channel (rd_sched_held), not counted: exact for
+  // one entry only.
   localparam int RD_LAT_RESERVE = 1;
   localparam int FLIGHT_W = 2;  // 0..2 grants in flight
   localparam int SLOTCNT_W = SLOT_W + 1;  // width of the free-slot counts
   localparam int CMP_W = ((SLOTCNT_W > CREDIT_W) ? SLOTCNT_W : CREDIT_W) + 2;
 
-  if (RD_LAT_RESERVE < 1 || RD_LAT_RESERVE >= RD_BURSTS) begin : g_chk_rd_reserve
-    $fatal(1, "ut_sched: RD_LAT_RESERVE must be 1 to RD_BURSTS-1");
+  if (RD_LAT_RESERVE != 1 || RD_LAT_RESERVE >= RD_BURSTS) begin : g_chk_rd_reserve
+    $fatal(1, "ut_sched: RD_LAT_RESERVE must be 1 (held per channel) and below RD_BURSTS");
   end
 
   // ---------------------------------------------------------------- grant registers
@@ -80,10 +84,16 @@ module ut_sched
   // finds its reserve used takes a bulk slot, so counting only bulk grants could promise
   // one slot twice. The read-engine room works alike: a bulk burst must leave rd_reserve
   // entries after every grant in flight (latency-class ones included), a latency-class burst
-  // may take the last entry. The class membership is configuration (each channel's shadow
-  // loads while that channel is stopped); a channel that joins the class while bulk bursts
-  // hold every entry finds the reserve once one of them returns.
+  // may take the last entry. The reserve is the one not held by latency-class bursts: while
+  // a latency-class channel holds an entry (rd_sched_held, registered with the room, so both
+  // count the same allocations and returns), bulk bursts may take the last entry too. A
+  // latency-class grant still in flight is not counted as holding: until its entry shows in
+  // rd_sched_held the bulk bursts still leave the reserve (it may be dropped, null or
+  // cancelled and then hold nothing). The class membership is configuration (each channel's
+  // shadow loads while that channel is stopped); a channel that joins the class while bulk
+  // bursts hold every entry finds the reserve once one of them returns.
   logic              lat_any;  // a channel is in the latency class
+  logic              lat_held;  // a latency-class channel holds a read-engine entry
   logic [ CMP_W-1:0] rd_reserve;  // read-engine entries a bulk burst leaves
   logic              room_lat_ok;  // read-engine room left after the grants in flight
   logic              room_bulk_ok;  // ... with the latency reserve left over
@@ -96,11 +106,13 @@ module ut_sched
   logic [NUM_CH-1:0] res_ok;  // all resource terms of channel c
 
   always_comb begin
-    lat_any = 1'b0;
+    lat_any  = 1'b0;
+    lat_held = 1'b0;
     for (int c = 0; c < NUM_CH; c++) begin
-      lat_any = lat_any || regs_all_cfg[c].lat_class;
+      lat_any  = lat_any || regs_all_cfg[c].lat_class;
+      lat_held = lat_held || (regs_all_cfg[c].lat_class && rd_sched_held[c]);
     end
-    rd_reserve = lat_any ? CMP_W'(RD_LAT_RESERVE) : '0;
+    rd_reserve = (lat_any && !lat_held) ? CMP_W'(RD_LAT_RESERVE) : '0;
   end
 
   always_comb begin

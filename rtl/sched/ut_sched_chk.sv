@@ -1,12 +1,14 @@
 // ut_sched_chk: assertions of the channel scheduler, bound to ut_sched.
 // Recomputes eligibility from the ports and the rules of the specification (pending, not
 // in the grant register, not busy, read credit, read-engine room with the latency reserve
-// while a channel is in the latency class, landing slot with the reservation rules, grants
-// in flight) and checks that every grant went to a channel eligible in the cycle before;
-// the one-hot select; that the slot, room and credit accounting never goes negative and a
-// new bulk grant leaves the read-engine reserve; and a fairness bound: a channel that stays
-// eligible while no channel of a higher class or level is eligible is granted within
-// FAIR_BOUND cycles. No design state is used except the one-hot select and the next grant.
+// while a channel is in the latency class and no latency-class channel holds an entry,
+// landing slot with the reservation rules, grants in flight) and checks that every grant
+// went to a channel eligible in the cycle before and that the design's eligible vector is
+// the same; the one-hot select; that the slot, room and credit accounting never goes
+// negative and a new bulk grant leaves the read-engine reserve of its decision cycle; and a
+// fairness bound: a channel that stays eligible while no channel of a higher class or level
+// is eligible is granted within FAIR_BOUND cycles. No design state is used except the
+// eligible vector, the one-hot select and the next grant.
 module ut_sched_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -24,15 +26,18 @@ module ut_sched_chk
     input logic         [  NUM_CH-1:0]               lbuf_sched_head,
     input logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held,
     input logic         [CREDIT_W-1:0]               rd_sched_room,
+    input logic         [  NUM_CH-1:0]               rd_sched_held,
     // design internals
+    input logic         [  NUM_CH-1:0]               elig,
     input grant_t                                    grant_d,
     input logic         [  NUM_CH-1:0]               win_1h
 );
 
   localparam int WEIGHT_MAX = (1 << $bits(regs_all_cfg[0].weight)) - 1;
   localparam int WAIT_W = 16;
-  // Read-engine entries kept for latency-class bursts while a channel is in the latency class
-  // (the specification: one entry in every configuration).
+  // Read-engine entries kept for latency-class bursts while a channel is in the latency class,
+  // less those latency-class channels hold (the specification: one entry in every
+  // configuration).
   localparam int RD_LAT_RESERVE = 1;
   // Each holder of a turn ahead in the round-robin order takes at most WEIGHT_MAX grants,
   // each followed by at most two masked cycles.
@@ -56,11 +61,29 @@ module ut_sched_chk
   end
 
   int rd_reserve;  // read-engine entries a bulk burst leaves
+  int rd_reserve_q;  // ... in the previous cycle (the decision of the visible grant)
 
   always_comb begin
-    rd_reserve = 0;
+    int lat_n;  // channels in the latency class
+    int lat_held_n;  // ... that hold a read-engine entry
+    lat_n      = 0;
+    lat_held_n = 0;
     for (int c = 0; c < NUM_CH; c++) begin
-      if (regs_all_cfg[c].lat_class) rd_reserve = RD_LAT_RESERVE;
+      if (regs_all_cfg[c].lat_class) begin
+        lat_n++;
+        if (rd_sched_held[c]) lat_held_n++;
+      end
+    end
+    // max(0, RD_LAT_RESERVE - entries held), each holding channel counted as one entry
+    rd_reserve = 0;
+    if (lat_n != 0 && lat_held_n < RD_LAT_RESERVE) rd_reserve = RD_LAT_RESERVE - lat_held_n;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_reserve_q <= 0;
+    end else begin
+      rd_reserve_q <= rd_reserve;
     end
   end
 
@@ -98,6 +121,11 @@ module ut_sched_chk
     sched_seq_grant.valid |-> elig_ref_q[sched_seq_grant.chan])
   else $error("ut_sched: grant to a channel that was not eligible");
 
+  // The design's eligible vector is the reference one, in both directions.
+  a_elig_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) elig == elig_ref)
+  else $error("ut_sched: eligible vector %h differs from the reference %h", elig, elig_ref);
+
   a_grant_not_masked :
   assert property (@(posedge clk) disable iff (!rst_n)
     grant_d.valid |-> !(sched_seq_grant.valid && sched_seq_grant.chan == grant_d.chan)
@@ -133,12 +161,14 @@ module ut_sched_chk
   else $error("ut_sched: more grants in flight than read-engine room");
 
   // A bulk grant just made leaves the latency reserve of the read engine: in its first
-  // visible cycle the room minus every grant in flight (itself included) is at least
-  // rd_reserve. Later grants of the latency class may take the reserve.
+  // visible cycle the room minus every grant in flight (itself included) is at least the
+  // reserve of its decision cycle (the entries held may have changed since: a drain turns
+  // queued commands into cancelled ones without a change of the room). Later grants of the
+  // latency class may take the reserve.
   a_room_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_seq_grant.valid && !regs_all_cfg[sched_seq_grant.chan].lat_class
-      |-> int'(rd_sched_room) - n_flight >= rd_reserve)
+      |-> int'(rd_sched_room) - n_flight >= rd_reserve_q)
   else $error("ut_sched: a bulk grant took the read-engine entry of the latency class");
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
@@ -208,6 +238,8 @@ bind ut_sched ut_sched_chk u_sched_chk (
     .lbuf_sched_head  (lbuf_sched_head),
     .lbuf_sched_held  (lbuf_sched_held),
     .rd_sched_room    (rd_sched_room),
+    .rd_sched_held    (rd_sched_held),
+    .elig             (elig),
     .grant_d          (grant_d),
     .win_1h           (win_1h)
 );

@@ -239,6 +239,7 @@ module ut_dma_top
   logic         [  NUM_CH-1:0]               seq_pack_idle;
   // read engine and landing buffer
   logic         [CREDIT_W-1:0]               rd_sched_room;
+  logic         [  NUM_CH-1:0]               rd_sched_held;
   logic                                      rd_lbuf_alloc_valid;
   slot_meta_t                                rd_lbuf_alloc;
   logic         [  SLOT_W-1:0]               lbuf_rd_alloc_slot;
@@ -408,7 +409,8 @@ module ut_dma_top
       .lbuf_sched_slots (lbuf_sched_slots),
       .lbuf_sched_head  (lbuf_sched_head),
       .lbuf_sched_held  (lbuf_sched_held),
-      .rd_sched_room    (rd_sched_room)
+      .rd_sched_room    (rd_sched_room),
+      .rd_sched_held    (rd_sched_held)
   );
 
   // ---------------------------------------------------------------- transfer sequencer
@@ -447,6 +449,7 @@ module ut_dma_top
       .seq_rd_valid        (seq_rd_valid),
       .seq_rd_cmd          (seq_rd_cmd),
       .rd_sched_room       (rd_sched_room),
+      .rd_sched_held       (rd_sched_held),
       .rd_mar_valid        (rd_mar_valid),
       .mar_ready           (m_arready),
       .rd_mar              (rd_mar),

@@ -2,17 +2,22 @@
 // the simulator). ut_sched is closed by an abstract landing buffer and read engine that
 // keep the interface contract: a grant allocates one burst in the cycle after it is visible (or
 // the sequencer drops it); the registered counts include every allocation up to the
-// previous cycle; slots and read-engine entries are released at any time, several per
-// cycle. free_bulk and free_lat follow from the slots in use and the latency reserve.
-// Work, pipeline masks, head marks, drops and releases are free inputs; the configuration
-// is a free constant. Proved: every grant went to a channel eligible by the
-// specification's rules in the decision cycle (recomputed here from the ports); an eligible
-// latency-class channel takes the grant; one winner per cycle; at every allocation a slot
-// of the right class exists (latency reserve, or a bulk slot that leaves the head reserve;
-// bulk bursts leave the head reserve unless their channel was the head), the channel is
-// within its read credits and the read engine has room (a bulk burst leaves the entry of
-// the latency class); the slot, credit and room counts stay within their bounds. Each
-// property is one clocked expression, the form that the formal front end accepts.
+// previous cycle; slots are released at any time, several per cycle, and read-engine
+// entries one of each class per cycle. free_bulk and free_lat follow from the slots in use
+// and the latency reserve. The held vector of the read engine is free, except that a
+// latency-class channel is marked only while latency-class bursts hold entries (it may
+// also be unmarked then: cancelled commands keep entries that no channel holds). Work,
+// pipeline masks, head marks, drops and releases are free inputs; the configuration is a
+// free constant. Proved: the scheduler's eligible vector is the one of the specification's
+// rules (recomputed here from the ports) and every grant went to a channel eligible in the
+// decision cycle; an eligible latency-class channel takes the grant; one winner per cycle;
+// at every allocation a slot of the right class exists (latency reserve, or a bulk slot
+// that leaves the head reserve; bulk bursts leave the head reserve unless their channel was
+// the head), the channel is within its read credits and the read engine has room (a bulk
+// burst leaves the entry of the latency class unless the latency class held one when it
+// was granted); while a channel is in the latency class, bulk bursts never hold the
+// reserved entry; the slot, credit and room counts stay within their bounds. Each property
+// is one clocked expression, the form that the formal front end accepts.
 // Assumption: the first cycle is a reset cycle; reset may come again at any time and then
 // also resets the abstract landing buffer and read engine.
 // With UT_FV_INDUCTION defined, invariants over the two grants in flight are added (and
@@ -34,7 +39,9 @@ module ut_sched_fv
     input logic      [NUM_CH-1:0]         slot_release,       // channel c frees one slot
     input logic      [CREDIT_W+CH_W:0]    rel_bulk_n,         // bulk-channel slots freed
     input logic      [CREDIT_W+CH_W:0]    rel_lat_n,          // latency-class slots freed
-    input logic                           rd_release          // the read engine frees one entry
+    input logic                           rd_release,         // a bulk burst frees its entry
+    input logic                           rd_release_lat,     // a latency-class burst frees one
+    input logic      [NUM_CH-1:0]         rd_held_in          // held vector, free within bounds
 );
 
   localparam int SUM_W = CREDIT_W + CH_W + 1;  // sums of slot counts over the channels
@@ -44,7 +51,8 @@ module ut_sched_fv
   localparam logic [CREDIT_W-1:0] RD_ENTRIES = CREDIT_W'(RD_BURSTS);
   localparam logic [CREDIT_W-1:0] ONE = CREDIT_W'(1);
   // Read-engine entries left to the latency class by every bulk burst while a channel is in
-  // the latency class (the specification: one entry in every configuration).
+  // the latency class, less those the latency class holds (the specification: one entry in
+  // every configuration).
   localparam logic [SUM_W-1:0] RD_LAT_RES = SUM_W'(1);
 
   // ---------------------------------------------------------------- initial reset
@@ -66,13 +74,15 @@ module ut_sched_fv
     if (fv_first_q) cfg_q <= cfg_in;
   end
 
-  logic             lat_any;  // a channel is in the latency class
-  logic [SUM_W-1:0] rd_res;  // read-engine entries a bulk burst leaves
+  logic              lat_any;  // a channel is in the latency class
+  logic [NUM_CH-1:0] lat_mask;
+  logic [ SUM_W-1:0] rd_res;  // the reserve while no latency-class entry is held
 
   always_comb begin
     lat_any = 1'b0;
     for (int c = 0; c < NUM_CH; c++) begin
-      lat_any = lat_any || cfg_q[c].lat_class;
+      lat_mask[c] = cfg_q[c].lat_class;
+      lat_any     = lat_any || cfg_q[c].lat_class;
     end
     rd_res = lat_any ? RD_LAT_RES : '0;
   end
@@ -82,6 +92,7 @@ module ut_sched_fv
   slot_status_t                              lbuf_sched_slots;
   logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held;
   logic         [CREDIT_W-1:0]               rd_sched_room;
+  logic         [  NUM_CH-1:0]               rd_sched_held;
 
   ut_sched u_dut (
       .clk              (clk),
@@ -93,7 +104,8 @@ module ut_sched_fv
       .lbuf_sched_slots (lbuf_sched_slots),
       .lbuf_sched_head  (lbuf_sched_head),
       .lbuf_sched_held  (lbuf_sched_held),
-      .rd_sched_room    (rd_sched_room)
+      .rd_sched_room    (rd_sched_room),
+      .rd_sched_held    (rd_sched_held)
   );
 
   // ---------------------------------------------------------------- grant pipeline
@@ -103,6 +115,9 @@ module ut_sched_fv
   logic   [NUM_CH-1:0] busy_q;
   logic   [NUM_CH-1:0] head_g_q;  // head marks of the decision cycle of the visible grant
   logic   [NUM_CH-1:0] head_a_q;  // ... and of the grant allocating now
+  logic   [ SUM_W-1:0] res_now;  // read-engine reserve of this cycle's decision
+  logic   [ SUM_W-1:0] res_g_q;  // ... of the decision of the visible grant
+  logic   [ SUM_W-1:0] res_a_q;  // ... and of the grant allocating now
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,12 +126,16 @@ module ut_sched_fv
       busy_q        <= '0;
       head_g_q      <= '0;
       head_a_q      <= '0;
+      res_g_q       <= '0;
+      res_a_q       <= '0;
     end else begin
       alloc_grant_q <= sched_seq_grant;
       pending_q     <= seq_sched_pending;
       busy_q        <= seq_sched_busy;
       head_g_q      <= lbuf_sched_head;
       head_a_q      <= head_g_q;
+      res_g_q       <= res_now;
+      res_a_q       <= res_g_q;
     end
   end
 
@@ -186,16 +205,26 @@ module ut_sched_fv
   end
 
   // ---------------------------------------------------------------- abstract read engine
+  // Entries in use, and those of latency-class bursts; one entry of each class may be freed
+  // per cycle.
   logic [CREDIT_W-1:0] rd_used_q;  // read-engine entries in use
+  logic [CREDIT_W-1:0] rd_lat_used_q;  // ... by latency-class bursts
   logic [CREDIT_W-1:0] rd_used_d;
+  logic [CREDIT_W-1:0] rd_lat_used_d;
 
   always_comb begin
-    rd_used_d = rd_used_q;
+    rd_used_d     = rd_used_q;
+    rd_lat_used_d = rd_lat_used_q;
     if (alloc_valid) begin
       rd_used_d = rd_used_d + ONE;
+      if (alloc_lat) rd_lat_used_d = rd_lat_used_d + ONE;
     end
-    if (rd_release && (rd_used_q != '0)) begin
+    if (rd_release && (rd_used_q != rd_lat_used_q)) begin
       rd_used_d = rd_used_d - ONE;
+    end
+    if (rd_release_lat && (rd_lat_used_q != '0)) begin
+      rd_used_d     = rd_used_d - ONE;
+      rd_lat_used_d = rd_lat_used_d - ONE;
     end
   end
 
@@ -204,21 +233,29 @@ module ut_sched_fv
   // previous cycle: the values that registers loaded from the next counts would hold.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q     <= '0;
-      used_q     <= '0;
-      lat_used_q <= '0;
-      rd_used_q  <= '0;
+      held_q        <= '0;
+      used_q        <= '0;
+      lat_used_q    <= '0;
+      rd_used_q     <= '0;
+      rd_lat_used_q <= '0;
     end else begin
-      held_q     <= held_d;
-      used_q     <= used_d;
-      lat_used_q <= lat_used_d;
-      rd_used_q  <= rd_used_d;
+      held_q        <= held_d;
+      used_q        <= used_d;
+      lat_used_q    <= lat_used_d;
+      rd_used_q     <= rd_used_d;
+      rd_lat_used_q <= rd_lat_used_d;
     end
   end
 
   assign lbuf_sched_held  = held_q;
   assign lbuf_sched_slots = status_now;
   assign rd_sched_room    = RD_ENTRIES - rd_used_q;
+  // A latency-class channel may be marked only while latency-class bursts hold entries;
+  // bulk channels are marked freely (the scheduler must not depend on them).
+  assign rd_sched_held    = rd_held_in & ((rd_lat_used_q != '0) ? '1 : ~lat_mask);
+
+  // Reserve of this cycle's decision: the read-engine entry not held by the latency class.
+  assign res_now = ((rd_sched_held & lat_mask) != '0) ? '0 : rd_res;
 
   // Counters within bounds: slots held per channel at most its read credits, slots in use
   // at most the landing buffer, read-engine entries at most RD_BURSTS.
@@ -259,10 +296,20 @@ module ut_sched_fv
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n) !alloc_valid || (rd_used_q < RD_ENTRIES));
 
-  // A bulk burst leaves the read-engine entries of the latency reserve.
+  // A bulk burst leaves the read-engine entry of the latency reserve unless the latency
+  // class held an entry when the burst was granted.
   a_alloc_room_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(alloc_valid && !alloc_lat) || (SUM_W'(rd_used_q) + rd_res < SUM_W'(RD_ENTRIES)));
+    !(alloc_valid && !alloc_lat) || (SUM_W'(rd_used_q) + res_a_q < SUM_W'(RD_ENTRIES)));
+
+  // While a channel is in the latency class, bulk bursts never hold the entry of the
+  // latency reserve: RD_LAT_RES entries are free or held by latency-class bursts.
+  a_bulk_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    SUM_W'(rd_used_q - rd_lat_used_q) + rd_res <= SUM_W'(RD_ENTRIES));
+
+  a_lat_room_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_lat_used_q <= rd_used_q);
 
   a_held_credit :
   assert property (@(posedge clk) disable iff (!rst_n) held_in_credit == '1);
@@ -276,7 +323,6 @@ module ut_sched_fv
   // the scheduler's internal terms; registered to compare with the grant it decides.
   logic [NUM_CH-1:0] elig_ref;
   logic [NUM_CH-1:0] elig_ref_q;
-  logic [NUM_CH-1:0] lat_mask;
 
   always_comb begin
     logic [SUM_W-1:0] n_fl;  // grants in flight
@@ -289,10 +335,9 @@ module ut_sched_fv
     free_lat  = SUM_W'(lbuf_sched_slots.free_lat);
     free_bulk = SUM_W'(lbuf_sched_slots.free_bulk);
     for (int c = 0; c < NUM_CH; c++) begin
-      lat_mask[c] = cfg_q[c].lat_class;
       f_c = SUM_W'(sched_seq_grant.valid && (sched_seq_grant.chan == CH_W'(c)))
           + SUM_W'(alloc_grant_q.valid && (alloc_grant_q.chan == CH_W'(c)));
-      room_min = cfg_q[c].lat_class ? '0 : rd_res;
+      room_min = cfg_q[c].lat_class ? '0 : res_now;
       if (cfg_q[c].lat_class) begin
         slot = (free_lat > n_fl) || (free_bulk > n_fl + HEAD_RES);
       end else if (lbuf_sched_head[c]) begin
@@ -317,6 +362,10 @@ module ut_sched_fv
   end
 
   // ---------------------------------------------------------------- grant rules
+  // The scheduler's eligible vector is the reference one, in both directions.
+  a_elig_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.elig == elig_ref);
+
   a_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
     !sched_seq_grant.valid || elig_ref_q[sched_seq_grant.chan]);
@@ -417,16 +466,30 @@ module ut_sched_fv
   assert property (@(posedge clk) disable iff (!rst_n)
     SUM_W'(rd_used_q) + n_pend <= SUM_W'(RD_ENTRIES));
 
-  // A bulk grant in flight leaves the latency reserve of the read engine, after the
-  // allocation still before it.
+  // A bulk grant in flight leaves the latency reserve of its decision cycle in the read
+  // engine, after the allocation still before it.
+  i_res :
+  assert property (@(posedge clk) disable iff (!rst_n) (res_g_q <= rd_res) && (res_a_q <= rd_res));
+
   i_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(alloc_grant_q.valid && !alloc_lat) || (SUM_W'(rd_used_q) + rd_res < SUM_W'(RD_ENTRIES)));
+    !(alloc_grant_q.valid && !alloc_lat)
+      || (SUM_W'(rd_used_q) + res_a_q < SUM_W'(RD_ENTRIES)));
 
   i_next_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(next_grant.valid && !next_lat)
-      || (SUM_W'(rd_used_q) + margin + rd_res < SUM_W'(RD_ENTRIES)));
+      || (SUM_W'(rd_used_q) + margin + res_g_q < SUM_W'(RD_ENTRIES)));
+
+  // Bulk entries in use and bulk grants in flight leave the reserve together.
+  logic [SUM_W-1:0] n_bulk_pend;  // bulk grants in flight
+
+  assign n_bulk_pend = SUM_W'(alloc_grant_q.valid && !alloc_lat)
+                     + SUM_W'(next_grant.valid && !next_lat);
+
+  i_bulk_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    SUM_W'(rd_used_q - rd_lat_used_q) + n_bulk_pend + rd_res <= SUM_W'(RD_ENTRIES));
 
   i_credit :
   assert property (@(posedge clk) disable iff (!rst_n) credit_inv == '1);
@@ -462,6 +525,11 @@ module ut_sched_fv
   cover property (@(posedge clk) disable iff (!rst_n)
     alloc_valid && !alloc_lat && lat_any
       && (SUM_W'(rd_used_q) + rd_res + SUM_W'(1) == SUM_W'(RD_ENTRIES)));
+
+  // A bulk burst takes the last entry while the latency class holds the reserved one.
+  c_room_last_bulk_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && !alloc_lat && lat_any && (rd_used_q + ONE == RD_ENTRIES));
 `endif
 
   c_lat_over_bulk :
