@@ -36,11 +36,13 @@ ingress stream         AXI4-Stream subordinate ``in_tdata in_tkeep in_tlast in_t
 interrupt              ``irq``: level, registered
 =====================  =====================================================================
 
-Integration constraint of the descriptor port: the subordinate (or interconnect) must return
-the R beats of one read burst without interleaving beats of another burst between them
-(bursts of different IDs may return in any order, each whole). The fetcher follows the
-bursts with one beat counter; ``ut_desc_fetch_chk`` flags an interleaved beat in
-simulation. The data port has no such constraint.
+Read return order of the descriptor port: the subordinate (or interconnect) may return the
+read bursts of different IDs in any order and interleave their R beats beat by beat; the
+beats of one ID come in issue order, as AXI4 requires. ARID is the channel; the fetcher
+assembles the descriptors of each channel with a fetch in flight in a context of its own
+and takes every beat (RREADY high). ``ut_desc_fetch_chk`` checks in simulation that every
+beat belongs to a fetch in flight of its ID and that RLAST ends each burst on beat ARLEN + 1.
+The data port has no constraint on the return order either.
 
 All AXI and AXI4-Stream outputs are driven from flops. Inputs of the AXI ready and valid
 signals enter logic of the owning unit; the egress TREADY enters one register stage.

@@ -22,11 +22,13 @@ Module                     Function
 ``ut_desc_fetch_walk``     per-channel ring walkers, request stage, fetch arbitration, grant
                            and AR registers, fetches in flight, rollback, retry wait, poll
                            timer, read-error and ownership-miss events
-``ut_desc_fetch_asm``      R beats into the assembly register, chain sequence state,
-                           classification of each descriptor, early code
-``ut_desc_bytes``          X_LEN x Y_COUNT x Z_COUNT, three stages
+``ut_desc_fetch_ctx``      assembly context map: fetches in flight and context of each
+                           channel, allocation at the grant
+``ut_desc_fetch_asm``      R beats into the assembly contexts, check pipelines, chain
+                           sequence state, classification of each descriptor, early code
+``ut_desc_bytes``          X_LEN x Y_COUNT x Z_COUNT, three stages, with a context tag
 ``ut_desc_extent``         range check of one side (two instances: source, destination), two
-                           stages
+                           stages, with a context tag
 ``ut_desc_fetch_store``    prefetch store (``ut_ram_1r1w``), chain hold, chain breaks and the
                            partial-chain timer, offer select, output register, bypass
 ``ut_desc_fetch_arb``      latency class first, round-robin (two ``ut_rr_arb``); used for
@@ -35,9 +37,9 @@ Module                     Function
                            ring helpers
 =========================  =================================================================
 
-Checkers: ``ut_desc_fetch_chk`` (ports), ``ut_desc_fetch_walk_chk`` and
-``ut_desc_fetch_store_chk`` (internals), bound in the same files and listed in
-``rtl/fetch/fetch_chk.f``.
+Checkers: ``ut_desc_fetch_chk`` (ports), ``ut_desc_fetch_walk_chk``,
+``ut_desc_fetch_ctx_chk``, ``ut_desc_fetch_asm_chk`` and ``ut_desc_fetch_store_chk``
+(internals), bound in the same files and listed in ``rtl/fetch/fetch_chk.f``.
 
 Interfaces
 ----------
@@ -50,18 +52,21 @@ The ports and their timing are those of :doc:`../interfaces`. In particular:
   ``fetch_dr_ready`` is a flop that is high from the first cycle after reset. ARID is the
   channel, ARLEN = n x DESC_BEATS - 1, ARSIZE = ``AXI_SIZE_DESC``, INCR, ARLOCK 0, ARCACHE,
   ARPROT and ARQOS from the channel's AXI attributes.
-- ``fetch_seq_valid``/``fetch_seq_desc`` come from flops: the output register, or the
-  assembly register on the bypass (selected by a flop). A descriptor is loaded into either
-  only for a channel whose ``seq_fetch_ready`` bit is high in the loading cycle, so an offer
-  is made only for a channel that was ready in the previous cycle. Every offer lasts one
-  cycle; an offer that is not accepted is withdrawn and the descriptor stays in the store.
+- ``fetch_seq_valid``/``fetch_seq_desc`` come from flops through selects: the output
+  register, or on the bypass the assembly context of the descriptor just completed (its
+  early code and ring slot formed in that cycle from flops). A descriptor is loaded into
+  either only for a channel whose ``seq_fetch_ready`` bit is high in the loading cycle, so
+  an offer is made only for a channel that was ready in the previous cycle. Every offer
+  lasts one cycle; an offer that is not accepted is withdrawn and the descriptor stays in
+  the store.
 - ``fetch_regs_fetch_idx[c]`` is the consume count (descriptors taken into the store as
   owned). ``fetch_regs_own_miss``, ``fetch_regs_chain_stall`` and ``fetch_all_err_valid``
   are registered one-cycle pulses.
 
-Integration rule: the descriptor port must return the beats of each read burst
-contiguously (no read interleaving between bursts of different IDs). Bursts of different
-IDs may return in any order; ``ut_desc_fetch_chk`` flags an interleaved beat.
+Return order: every AXI4-legal order is accepted. Bursts of different IDs (channels) may
+return in any order and their R beats may interleave beat by beat; the beats of one ID
+come in issue order. ``ut_desc_fetch_chk`` checks that each beat belongs to a fetch in
+flight of its ID and that RLAST ends each burst on beat ARLEN + 1, per ID.
 
 Ring walkers
 ------------
@@ -109,31 +114,110 @@ computed from the state before that change. Up to ``FETCH_INFLIGHT`` fetches are
 Assembly and early checks
 -------------------------
 
-The assembly register keeps words 0 to 2 of the descriptor (word 3 is reserved and only
-counted). A global beat counter follows the bursts (they do not interleave); the channel is
-the ID of the first beat. The checks run while the beats arrive (chiplet-io, 4 beats;
-link-bringup, 8):
+ARID is the channel, so the beats of one channel come in issue order while those of other
+channels may interleave with them at any beat. Each channel with a fetch in flight owns an
+assembly context (``ut_desc_fetch_ctx``); a channel has one descriptor in assembly at a
+time, so one context serves all its fetches in flight.
 
-- ``ut_desc_bytes``: from the registered word 0, stage 1 Y x Z (16 x 16), stage 2 the four
-  16 x 16 products with X, stage 3 a carry-save reduction and one 48-bit add; the count is
-  above ``2**48 - 1`` when a carry-save bit at or above bit 48, or the carry out, is set.
-  ``desc_t.bytes`` saturates to all ones in that case (the descriptor has DESC_FORMAT).
+- Context map: per channel in flops, the fetches in flight and the context number. The
+  walker's grant is registered in the map; in the next cycle the fetch is counted and, for
+  a channel with no fetch in flight, takes the lowest free context (a priority encoder
+  over the in-use vector, which is decoded from those flops). The count falls with the
+  RLAST handshake; the context is free again in the next cycle, in which the descriptor
+  completed by that beat is read from it (cycle 1). A new owner's first beat comes at
+  least two cycles after it takes the context (AR register, then the handshake), so
+  release and reuse do not overlap. ``NCTX`` = min(``FETCH_INFLIGHT``, ``NUM_CH``)
+  contexts (chiplet-io 8, link-bringup 2): a grant is made only while fewer than
+  ``FETCH_INFLIGHT`` fetches are in flight, so a free context always exists and the
+  context count never holds a fetch back.
+- Per channel, indexed by the beat's ID: the position of the beat in its descriptor, the
+  first failing response and the PHASE, SOP and EOP bits of word 0 (the bits cycle 0
+  reads), and Y_COUNT - 1 and Z_COUNT - 1, loaded in the beat that completes word 0 (the
+  Booth digits of the extents' stage 1: one 16:1 select from the beat's ID instead of the
+  map and an 8:1 select in series).
+- Per context, indexed by the context of the beat's channel: words 0 to 2 of the
+  descriptor (word 3 is reserved and only counted); X_LEN - 1 and the two keyhole flags,
+  loaded in the beat that completes word 0, for the extent checks that start in later
+  beats; the opcode and zero-length flags; the check results.
+
+The checks are shared pipelines, each started by the beat that completes its input word
+(at most one beat per cycle, so at most one start per pipeline per cycle; the stages are
+registers with enables and never stall) and carrying the context number as a tag; the
+last stage of each writes its result into the context's register. The checks run while the
+beats arrive (chiplet-io, 4 beats per descriptor; link-bringup, 8):
+
+- ``ut_desc_bytes``: from an input register loaded with the counts of word 0 (context
+  tag alongside), stage 1 Y x Z (16 x 16), stage 2 the four 16 x 16 products with X, stage
+  3 a carry-save reduction and one 48-bit add; the count is above ``2**48 - 1`` when a
+  carry-save bit at or above bit 48, or the carry out, is set. The context keeps the count
+  saturated to all ones in that case (``desc_t.bytes``; the descriptor has DESC_FORMAT).
+  Written four cycles after the beat of word 0, so by the last beat.
 - ``ut_desc_extent`` (source and destination): stage 1 in the cycle of the beat that
   completes the side's word, taking that beat from the port: radix-4 Booth partial products
-  of (Y_COUNT-1) x Y_STRIDE and (Z_COUNT-1) x Z_STRIDE (digits from the registered counts),
+  of (Y_COUNT-1) x Y_STRIDE and (Z_COUNT-1) x Z_STRIDE (digits from the channel's counts),
   each reduced to a carry-save pair; stage 2: lowest and highest byte, the pairs selected by
-  the stride signs, three compressor levels and one 51-bit add each. In chiplet-io the
-  destination word ends with beat 2, so its result is registered with the last beat.
+  the stride signs, three compressor levels and one 51-bit add each, written one cycle
+  after the word's beat. In chiplet-io the destination word ends with beat 2, so its result
+  is written with the last beat at the latest.
 - Format: OPCODE not 0; SOP not equal to "no chain open" (a chain is open after a consumed
   descriptor with EOP = 0, closed after one with EOP = 1, and after reset or a ring reset);
   the byte count above ``2**48 - 1``. Zero X_LEN, Y_COUNT or Z_COUNT gives INTERNAL.
 
-In the cycle of the last beat (cycle 0) the descriptor is classified: discarded (the channel
-has descriptors to discard, or is draining or reset), read error (the first beat answered
-other than OKAY: DECERR gives RD_DECODE, SLVERR and EXOKAY give RD_SLAVE), ownership miss
-(PHASE differs from the lap parity of the consume count), or kept. In cycle 1 the event
-updates the walker and the store, and ``desc_t.err`` is the first of DESC_FORMAT, INTERNAL,
-RD_DECODE (source extent, MM2S and MM2MM), WR_DECODE (destination extent, S2MM and MM2MM).
+In the cycle of the last beat (cycle 0) the descriptor is classified from the per-channel
+state selected by the beat's ID: discarded (the channel has descriptors to discard, or is
+draining or reset), read error (the first beat answered other than OKAY: DECERR gives
+RD_DECODE, SLVERR and EXOKAY give RD_SLAVE), ownership miss (PHASE differs from the lap
+parity of the consume count), or kept; the completion names the context. In cycle 1 the
+event updates the walker and the store, the descriptor is read from that context, and
+``desc_t.err`` is the first of DESC_FORMAT, INTERNAL, RD_DECODE (source extent, MM2S and
+MM2MM), WR_DECODE (destination extent, S2MM and MM2MM).
+
+Choice and cost
+~~~~~~~~~~~~~~~
+
+Per-ID assembly contexts were chosen over fewer distinct ARIDs (one ID for bulk fetches and
+one for the latency class, each with one context, and a FIFO of fetches per ID to name the
+channel). That scheme would cost about a quarter of the flops below (two contexts), but
+ARID would no longer be the channel (as the architecture, the data port and the bench's
+port monitors have it), and the bulk fetches of all channels would have to return in issue
+order behind one another. The cost of the contexts, chiplet-io (flops counted from the
+RTL; cells, area and slack from ``make synth CONFIG=chiplet-io UNIT=ut_desc_fetch``, the
+fetcher alone, before placement, with port delays of 30 % of the period):
+
+- Flops: per context about 413 (326 bits of words 0 to 2 that cycle 1 reads, the other
+  bits of those words having no reader; X_LEN - 1; 4 flags; 51 result bits), eight
+  contexts about 3,300 where one assembly register of about 440 stood before; per channel
+  41 (beat position, first failing response, PHASE, SOP, EOP, Y_COUNT - 1, Z_COUNT - 1)
+  and 6 in the context map, 752 for 16 channels; the input register of the byte count,
+  68. About 3,700 flops more in all. link-bringup has two contexts (one more than before).
+- Logic: the cycle-1 read of a context (an 8:1 select of about 380 bits into the prefetch
+  store's write data and the bypass offer), the 16:1 select of Y_COUNT - 1 and
+  Z_COUNT - 1 and the 8:1 select of X_LEN - 1 into the extents' stage 1, and a write
+  enable per context register.
+- Timing: the beat's ID selects its channel's state (16:1) and, through the map, its
+  context (8:1); the Booth digits of the extents' stage 1 come behind one 16:1 select
+  from the ID; the classification in cycle 0 now starts from the port's RID instead of a
+  register. The cycle-1 read adds three select levels before the bypass offer, whose
+  early code comes from per-context flags (no 32-bit compare in cycle 1); the ring slot
+  is selected in cycle 1 by the completion's channel, off the ID's fan-out. The pipelines
+  keep their depth, so the latencies below are unchanged.
+- Synthesis: 66,724 cells and 10,321 um2, against 51,668 cells and 8,101 um2 for the
+  fetcher with one assembly register (the same run before this change): 15,056 cells
+  (29 %) and 2,220 um2 (27 %) more.
+- Paths this design adds below 300 ps of slack in that run: the beat's ID to the extents'
+  stage-1 registers, 215 to 237 ps (the ID's fan-out, the 16:1 select of the counts, the
+  Booth digits, five compressor levels); the read data to the per-context X_LEN - 1 and
+  zero-length flag, 297 and 283 ps (a 32-bit decrement or compare into eight context
+  registers); the configuration to the ring slot of the bypass offer, 251 ps (port to
+  port: 550 ps of logic between the two 30 % budgets). None is pipelined: in chiplet-io
+  the destination word completes on beat 2 of 4, so its extent has no room for a third
+  stage before the last beat, and a register behind the port would add a cycle to the
+  last beat to offer (budget: 1 cycle). Should a layout make them fail: the Booth digits
+  recoded per channel when word 0 arrives (one decode less behind the ID), and the -1 of
+  X_LEN - 1 folded into the extents' stage-2 compressors.
+- What serializes: nothing beyond the port. One beat is taken per cycle and at most one
+  descriptor completes per cycle, as before; the context count never limits the fetches in
+  flight.
 
 Prefetch store and offers
 -------------------------
@@ -146,12 +230,14 @@ cycle 1 unless the bypass offer of that cycle is accepted.
 
 - Bypass: decided in cycle 0 when the channel's store is empty, its chain may be released
   and ``seq_fetch_ready`` of the channel is high; the descriptor is offered from the
-  assembly register in cycle 1 (budget: cycle 1). The bypass wins over the output register
+  assembly context in cycle 1 (budget: cycle 1). The bypass wins over the output register
   in the same cycle; that descriptor stays stored and is selected again.
 - Otherwise: select (cycle S) a ready channel, not already in the offer pipeline, with a
   stored head that may be released, latency class first, round-robin; read the RAM; load
-  the output register in S+1 if the channel is still ready; offer in S+2. Different channels
-  are offered back to back, one per cycle.
+  the output register in S+1 and offer it in S+2 if the channel was still ready in S+1 (the
+  register's data follows every RAM read; only its valid waits for the bypass decision of
+  S+1, which starts at the port's RID). Different channels are offered back to back, one
+  per cycle.
 - Hold until last-of-chain (MM2S): the head is released while an EOP descriptor is stored
   (the head's chain ends at the first stored EOP) or the chain is broken. Other directions
   are not held.
@@ -201,7 +287,7 @@ Busy vector
 -----------
 
 ``fetch_ctl_busy[c]`` is high while a fetch of ``c`` is in flight (reservations cover the
-grant and AR registers, the beats and the assembly register up to cycle 1), while ``c`` is
+grant and AR registers, the beats and the assembly context up to cycle 1), while ``c`` is
 in the RAM read stage or the output register, or offered on the bypass.
 
 Latency and throughput (chiplet-io)
@@ -215,15 +301,14 @@ last descriptor R beat to ``fetch_seq_valid`` (bypass)      1       1
 stored head to offer (select, RAM read, output register)    2
 ==========================================================  ======  ======
 
-The first two figures were measured in a unit-level simulation of the fetcher alone, in both
-configurations; the third is the depth of the offer pipeline by design. None is measured at
-the top level yet.
+The first two figures were measured in a unit-level simulation of the fetcher alone with
+per-ID contexts, in both configurations (ten descriptors each, ports ready); the third is
+the depth of the offer pipeline by design. The top-level figures are those of
+``perf_doorbell`` and ``perf_fetch_to_data``.
 
 Not in this release
 -------------------
 
-- Read interleaving between bursts on the descriptor port is not supported (see
-  Interfaces).
 - Word 3 and the reserved fields of words 0 to 2 are not checked.
 - The timers count in ticks of 16 cycles shared by all channels, so a timeout starts up to
   15 cycles early or late.

@@ -113,7 +113,8 @@ class ut_test_desc_interleave extends ut_test_base;
       env.sw.setup_chan(ch, int'(rng.range(3, 5)), 1'b1, 0, 1, ch == NUM_CH - 1);
       env.sw.start(ch);
     end
-    for (int round = 0; round < 3; round++) begin
+    // more rounds with few channels, where fewer fetches overlap
+    for (int round = 0; round < ((NUM_CH < 4) ? 10 : 3); round++) begin
       for (int k = 0; k < 3 * NUM_CH + 4; k++) begin
         c = int'(rng.range(0, NUM_CH - 1));
         n = int'(rng.range(1, 64'(PREFETCH)));

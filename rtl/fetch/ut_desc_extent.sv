@@ -5,27 +5,33 @@
 // above ADDR_W; a keyhole side checks only its word address (the last condition).
 // Stage 1, the cycle in which in_valid is high (the stride fields may come straight from
 // the descriptor port): radix-4 Booth partial products of (Y-1) x Ys and (Z-1) x Zs, the
-// digits taken from the registered counts, each product reduced to carry-save form.
+// digits taken from the counts given in that cycle, each reduced to carry-save form.
 // Stage 2, the next cycle: the sign-selected carry-save terms, ADDR and X_LEN - 1 reduced,
-// one carry-propagate add per bound. beyond_q is valid two cycles after in_valid and holds
-// until the next result. No handshake.
+// one carry-propagate add per bound; out_beyond is combinational from the stage-2
+// registers, valid with out_valid and out_tag (in_tag of its stage 1), for the caller to
+// register. Fully pipelined: a new check may start in every cycle. No handshake.
 module ut_desc_extent
   import ut_cfg_pkg::*;
-(
-    input  logic        clk,
-    input  logic        rst_n,
-    // counts of the descriptor, registered, stable in the cycle of in_valid
-    input  logic [15:0] ym1,          // Y_COUNT - 1
-    input  logic [15:0] zm1,          // Z_COUNT - 1
-    input  logic [31:0] xm1,          // X_LEN - 1
+#(
+    parameter int TAG_W = 1  // width of the tag that follows a check through the stages
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    // counts of the descriptor, sampled when in_valid is high
+    input  logic [     15:0] ym1,          // Y_COUNT - 1
+    input  logic [     15:0] zm1,          // Z_COUNT - 1
+    input  logic [     31:0] xm1,          // X_LEN - 1
     // side fields, sampled when in_valid is high
-    input  logic        in_valid,
-    input  logic [47:0] in_addr,
-    input  logic [31:0] in_y_stride,
-    input  logic [31:0] in_z_stride,
-    input  logic        in_keyhole,
-    // result
-    output logic        beyond_q
+    input  logic             in_valid,
+    input  logic [TAG_W-1:0] in_tag,
+    input  logic [     47:0] in_addr,
+    input  logic [     31:0] in_y_stride,
+    input  logic [     31:0] in_z_stride,
+    input  logic             in_keyhole,
+    // result, one cycle after in_valid, combinational from the stage-2 registers
+    output logic             out_valid,
+    output logic [TAG_W-1:0] out_tag,
+    output logic             out_beyond
 );
 
   // ---------------------------------------------------------------- widths
@@ -40,6 +46,9 @@ module ut_desc_extent
 
   if (ADDR_W > FIELD_W) begin : g_chk_addr_w
     $fatal(1, "ut_desc_extent: ADDR_W above the 48-bit address field");
+  end
+  if (TAG_W < 1) begin : g_chk_tag_w
+    $fatal(1, "ut_desc_extent: TAG_W must be at least 1");
   end
 
   typedef logic [SUM_W-1:0] sum_t;
@@ -124,6 +133,7 @@ module ut_desc_extent
   logic  [       31:0] s1_xm1_q;
   logic                s1_keyhole_q;
   logic                s1_addr_hi_q;
+  logic  [  TAG_W-1:0] s1_tag_q;
   logic                s2_en_q;
 
   always_ff @(posedge clk) begin
@@ -136,6 +146,7 @@ module ut_desc_extent
       s1_xm1_q     <= xm1;
       s1_keyhole_q <= in_keyhole;
       s1_addr_hi_q <= s1_addr_hi_d;
+      s1_tag_q     <= in_tag;
     end
   end
 
@@ -212,8 +223,8 @@ module ut_desc_extent
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (s2_en_q) beyond_q <= s2_beyond;
-  end
+  assign out_valid  = s2_en_q;
+  assign out_tag    = s1_tag_q;
+  assign out_beyond = s2_beyond;
 
 endmodule

@@ -1,15 +1,17 @@
 // ut_desc_fetch: descriptor fetcher: per-channel ring walkers, prefetch store, checks.
 // Ring walkers and fetch issue (ut_desc_fetch_walk): a doorbell visible in cycle 0 gives
-// the descriptor AR in cycle 3 (request stage, arbitration, AR register). Descriptor
-// assembly and early checks (ut_desc_fetch_asm) while the beats arrive; the last R beat
-// in cycle 0 is classified in cycle 0, its descriptor is offered in cycle 1 through the
-// bypass when the channel's store is empty, its chain complete and the channel ready.
-// Prefetch store, hold until last-of-chain, chain timeout and offers
-// (ut_desc_fetch_store). Offers a descriptor only for a channel whose seq_fetch_ready bit
-// was set when the offer was loaded; accepted when fetch_seq_valid and
-// seq_fetch_ready[fetch_seq_desc.chan] are high; an offer lasts one cycle. RREADY is high
-// from the first cycle after reset: prefetch entries are reserved at issue. The beats of
-// one descriptor-port read burst must not interleave with another burst's.
+// the descriptor AR in cycle 3 (request stage, arbitration, AR register); ARID is the
+// channel. The descriptor port may return bursts of different IDs in any order and
+// interleave their beats; each channel with a fetch in flight has an assembly context
+// (ut_desc_fetch_ctx). Assembly and early checks (ut_desc_fetch_asm) while the beats
+// arrive; the last R beat of a descriptor in cycle 0 is classified in cycle 0, its
+// descriptor is offered in cycle 1 through the bypass when the channel's store is empty,
+// its chain complete and the channel ready. Prefetch store, hold until last-of-chain,
+// chain timeout and offers (ut_desc_fetch_store). Offers a descriptor only for a channel
+// whose seq_fetch_ready bit was set when the offer was loaded; accepted when
+// fetch_seq_valid and seq_fetch_ready[fetch_seq_desc.chan] are high; an offer lasts one
+// cycle. RREADY is high from the first cycle after reset: prefetch entries are reserved
+// at issue.
 module ut_desc_fetch
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -85,6 +87,9 @@ module ut_desc_fetch
   logic  [NUM_CH-1:0]             walk_discard;
   logic  [NUM_CH-1:0][ OCC_W-1:0] walk_res;
   logic  [INFL_W-1:0]             walk_inflight;
+  logic                           walk_gnt_valid;
+  logic  [  CH_W-1:0]             walk_gnt_chan;
+  logic  [NUM_CH-1:0][ CTX_W-1:0] ctx_map;
   logic  [NUM_CH-1:0][ OCC_W-1:0] store_cnt;
   logic  [NUM_CH-1:0]             store_busy;
   cmp_t                           asm_cmp_d;
@@ -115,9 +120,22 @@ module ut_desc_fetch
       .walk_discard       (walk_discard),
       .walk_res           (walk_res),
       .walk_inflight      (walk_inflight),
+      .walk_gnt_valid     (walk_gnt_valid),
+      .walk_gnt_chan      (walk_gnt_chan),
       .walk_own_miss      (fetch_regs_own_miss),
       .walk_err_valid     (fetch_all_err_valid),
       .walk_err           (fetch_all_err)
+  );
+
+  // ---------------------------------------------------------------- assembly contexts
+  ut_desc_fetch_ctx u_ctx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .walk_ctx_gnt_valid(walk_gnt_valid),
+      .walk_ctx_gnt_chan (walk_gnt_chan),
+      .r_last_hs         (r_last_hs),
+      .r_chan            (dr.id[CH_W-1:0]),
+      .ctx_map           (ctx_map)
   );
 
   // ---------------------------------------------------------------- assembly, checks
@@ -129,6 +147,7 @@ module ut_desc_fetch
       .dr_valid        (dr_valid),
       .dr_ready        (fetch_dr_ready),
       .dr              (dr),
+      .ctx_asm_map     (ctx_map),
       .walk_asm_cons   (walk_cons),
       .walk_asm_discard(walk_discard),
       .asm_cmp_d       (asm_cmp_d),
@@ -158,7 +177,7 @@ module ut_desc_fetch
 
   // ---------------------------------------------------------------- status
   // Busy: a fetch of c in flight (its reservations cover the grant and AR registers, the
-  // beats and the assembly register up to cycle 1) or c in the offer pipeline.
+  // beats and the assembly context up to cycle 1) or c in the offer pipeline.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       fetch_ctl_busy[c] = (walk_res[c] != '0) || store_busy[c];

@@ -1,12 +1,14 @@
 // ut_desc_fetch_chk: assertions of the descriptor fetcher, bound to ut_desc_fetch.
 // Descriptor-port AR: valid held until ready with a stable payload, whole descriptors of
 // one channel in an INCR burst of 1 to PREFETCH descriptors, never across 4 KB or the
-// ring end; R: RREADY high out of reset, every beat for a fetch in flight of its ID, no
-// interleaving of bursts; fetches in flight never above FETCH_INFLIGHT, the last one only
-// for latency-class channels; prefetch occupancy (stored and reserved) never above
-// PREFETCH; offers only for a channel that was ready when the offer was loaded; accepted
-// descriptors of a channel in ring order; descriptor read error codes.
-// The counts of fetches in flight are recomputed here from the port handshakes.
+// ring end; R: RREADY high out of reset, every beat for a fetch in flight of its ID, and
+// per ID the bursts in issue order with RLAST on beat ARLEN + 1 (bursts of different IDs
+// may interleave beat by beat); fetches in flight never above FETCH_INFLIGHT, the last one
+// only for latency-class channels, never above PREFETCH for one channel; prefetch
+// occupancy (stored and reserved) never above PREFETCH; offers only for a channel that
+// was ready when the offer was loaded; accepted descriptors of a channel in ring order;
+// descriptor read error codes. The counts of fetches in flight and the burst lengths per
+// ID are recomputed here from the port handshakes.
 module ut_desc_fetch_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -39,15 +41,13 @@ module ut_desc_fetch_chk
   localparam int OUT_W = 8;  // width of the reference counts
 
   // ---------------------------------------------------------------- reference counts
-  logic                           ar_hs;
-  logic                           r_hs;
-  logic                           r_last_hs;
-  logic [  NUM_CH-1:0][OUT_W-1:0] out_cnt_q;  // issued fetches of c not yet complete
-  logic [   OUT_W-1:0]            out_total;
-  logic                           in_burst_q;  // a burst's beats are still to come
-  logic [AXI_ID_W-1:0]            burst_id_q;
-  logic                           alive_q;  // first cycle after reset passed
-  logic [  NUM_CH-1:0]            ready_q;  // seq_fetch_ready of the previous cycle
+  logic                         ar_hs;
+  logic                         r_hs;
+  logic                         r_last_hs;
+  logic [NUM_CH-1:0][OUT_W-1:0] out_cnt_q;  // issued fetches of c not yet complete
+  logic [ OUT_W-1:0]            out_total;
+  logic                         alive_q;  // first cycle after reset passed
+  logic [NUM_CH-1:0]            ready_q;  // seq_fetch_ready of the previous cycle
 
   assign ar_hs     = fetch_dar_valid && dar_ready;
   assign r_hs      = dr_valid && fetch_dr_ready;
@@ -62,20 +62,14 @@ module ut_desc_fetch_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_cnt_q  <= '0;
-      in_burst_q <= 1'b0;
-      burst_id_q <= '0;
-      alive_q    <= 1'b0;
-      ready_q    <= '0;
+      out_cnt_q <= '0;
+      alive_q   <= 1'b0;
+      ready_q   <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         out_cnt_q[c] <= out_cnt_q[c]
                       + OUT_W'(ar_hs && (fetch_dar.id == AXI_ID_W'(c)))
                       - OUT_W'(r_last_hs && (dr.id == AXI_ID_W'(c)));
-      end
-      if (r_hs) begin
-        in_burst_q <= !dr.last;
-        burst_id_q <= dr.id;
       end
       alive_q <= 1'b1;
       ready_q <= seq_fetch_ready;
@@ -146,10 +140,46 @@ module ut_desc_fetch_chk
     r_hs && (32'(dr.id) < NUM_CH) |-> (out_cnt_q[dr.id[CH_W-1:0]] != '0))
   else $error("descriptor R beat without a fetch in flight for its ID");
 
-  a_r_no_interleave :
+  // Per ID, the ARLEN of each fetch in flight in issue order (at most PREFETCH of one
+  // channel, as each reserves a prefetch entry) and the beats of the oldest one so far.
+  logic [NUM_CH-1:0][PF_SLOTS-1:0][7:0] len_q;
+  logic [NUM_CH-1:0][   PTR_W-1:0]      len_wp_q;
+  logic [NUM_CH-1:0][   PTR_W-1:0]      len_rp_q;
+  logic [NUM_CH-1:0][         7:0]      beat_cnt_q;
+  logic [  CH_W-1:0]                    r_chan;
+  logic                                 r_at_len;  // this beat is beat ARLEN + 1 of its burst
+
+  assign r_chan   = dr.id[CH_W-1:0];
+  assign r_at_len = (beat_cnt_q[r_chan] == len_q[r_chan][len_rp_q[r_chan]]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      len_wp_q   <= '0;
+      len_rp_q   <= '0;
+      beat_cnt_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (ar_hs && (fetch_dar.id == AXI_ID_W'(c))) begin
+          len_wp_q[c] <= len_wp_q[c] + PTR_W'(1);
+        end
+        if (r_hs && (dr.id == AXI_ID_W'(c))) begin
+          beat_cnt_q[c] <= dr.last ? '0 : beat_cnt_q[c] + 8'd1;
+          if (dr.last) len_rp_q[c] <= len_rp_q[c] + PTR_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_hs && (32'(ar_chan) < NUM_CH)) begin
+      len_q[ar_chan[CH_W-1:0]][len_wp_q[ar_chan[CH_W-1:0]]] <= fetch_dar.len;
+    end
+  end
+
+  a_r_burst_len :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dr_valid && in_burst_q |-> (dr.id == burst_id_q))
-  else $error("descriptor R bursts interleave (not supported by the fetcher)");
+    r_hs && (32'(dr.id) < NUM_CH) && (out_cnt_q[r_chan] != '0) |-> (dr.last == r_at_len))
+  else $error("descriptor R burst of ID %0d: RLAST not on beat ARLEN + 1", dr.id);
 
   // ---------------------------------------------------------------- fetches in flight
   a_inflight_max :
@@ -169,6 +199,10 @@ module ut_desc_fetch_chk
 
   // ---------------------------------------------------------------- prefetch occupancy
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
+    a_chan_fetches :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(out_cnt_q[c]) <= PREFETCH)
+    else $error("more than PREFETCH fetches of channel %0d in flight", c);
+
     a_occupancy :
     assert property (@(posedge clk) disable iff (!rst_n)
       (32'(store_cnt[c]) + 32'(walk_res[c])) <= PREFETCH)

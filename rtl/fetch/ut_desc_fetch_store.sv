@@ -3,7 +3,7 @@
 // {channel, entry}); per channel head, tail, count and the number of stored EOP
 // descriptors are flops. Kept descriptors are written in cycle 1 unless the bypass offer
 // of that cycle is accepted. Offers: bypass when the channel's store is empty (decided in
-// cycle 0 with seq_fetch_ready, offered from the assembly register in cycle 1), otherwise
+// cycle 0 with seq_fetch_ready, offered from the assembly context in cycle 1), otherwise
 // select (latency class first, round-robin) a ready channel whose head may be released,
 // read the RAM (cycle S), load the output register (S+1, if the channel is still ready)
 // and offer it (S+2); one offer per cycle across channels. Every offer lasts one cycle: an
@@ -72,7 +72,7 @@ module ut_desc_fetch_store
   logic  [CH_W-1:0] rd_chan_q;
   logic             out_valid_q;  // output register offered
   desc_t            out_q;
-  logic             byp_valid_q;  // assembly register offered (bypass)
+  logic             byp_valid_q;  // assembly context offered (bypass)
   logic             out_acc;
   logic             byp_acc;
   logic             store_wr;
@@ -259,16 +259,22 @@ module ut_desc_fetch_store
 
   // ---------------------------------------------------------------- bypass decision
   // Cycle 0: the descriptor completing now is offered in cycle 1 from the assembly
-  // register when its channel's store is empty (so nothing of it is in the offer
+  // context when its channel's store is empty (so nothing of it is in the offer
   // pipeline), its chain may be released and the channel is ready. The bypass wins over
-  // the output register of the same cycle, whose descriptor stays in the store.
+  // the output register of the same cycle, whose descriptor stays in the store. The
+  // channel comes from the descriptor port's RID in this cycle: the per-channel terms are
+  // formed from flops first and then selected.
+  logic [NUM_CH-1:0] byp_ok;  // store empty, channel ready, not drained or reset
+  logic [NUM_CH-1:0] byp_open_ok;  // a descriptor without EOP may be released too
+
   always_comb begin
-    byp_d = asm_store_cmp_d.valid && (asm_store_cmp_d.kind == CMP_KEEP)
-         && (store_cnt[byp_chan] == '0)
-         && ((regs_all_cfg[byp_chan].dir != DIR_MM2S) || asm_store_cmp_d.eop
-             || (brk_q[byp_chan] != BRK_NONE))
-         && seq_fetch_ready[byp_chan]
-         && !ctl_all_cmd[byp_chan].drain && !ctl_all_cmd[byp_chan].ring_reset;
+    for (int c = 0; c < NUM_CH; c++) begin
+      byp_ok[c] = (store_cnt[c] == '0) && seq_fetch_ready[c] && !ctl_all_cmd[c].drain
+               && !ctl_all_cmd[c].ring_reset;
+      byp_open_ok[c] = (regs_all_cfg[c].dir != DIR_MM2S) || (brk_q[c] != BRK_NONE);
+    end
+    byp_d = asm_store_cmp_d.valid && (asm_store_cmp_d.kind == CMP_KEEP) && byp_ok[byp_chan]
+         && (asm_store_cmp_d.eop || byp_open_ok[byp_chan]);
   end
 
   // ---------------------------------------------------------------- output register
@@ -287,8 +293,11 @@ module ut_desc_fetch_store
     end
   end
 
+  // The data of the output register follows every RAM read; only out_valid_q waits for
+  // out_load (and so for the bypass decision, which starts at the port's RID). out_q is
+  // read only while out_valid_q is high, the cycle after out_load.
   always_ff @(posedge clk) begin
-    if (out_load) out_q <= with_break(ram_rd_data, brk_q[rd_chan_q]);
+    if (rd_valid_q) out_q <= with_break(ram_rd_data, brk_q[rd_chan_q]);
   end
 
   // ---------------------------------------------------------------- offer

@@ -46,6 +46,9 @@ module ut_desc_fetch_walk
     output logic       [ NUM_CH-1:0]             walk_discard,
     output logic       [ NUM_CH-1:0][ OCC_W-1:0] walk_res,
     output logic       [ INFL_W-1:0]             walk_inflight,
+    // fetch grant of this cycle (counted in flight from now) and its channel
+    output logic                                 walk_gnt_valid,
+    output logic       [   CH_W-1:0]             walk_gnt_chan,
     // events
     output logic       [ NUM_CH-1:0]             walk_own_miss,
     output logic                                 walk_err_valid,
@@ -378,7 +381,9 @@ module ut_desc_fetch_walk
     end
   end
 
-  assign walk_inflight = infl_q;
+  assign walk_inflight  = infl_q;
+  assign walk_gnt_valid = fire;
+  assign walk_gnt_chan  = grant_idx;
 
   // ---------------------------------------------------------------- grant register
   logic              ar_free;

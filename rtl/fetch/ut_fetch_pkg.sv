@@ -15,6 +15,10 @@ package ut_fetch_pkg;
   localparam int DESC_SHIFT = $clog2(DESC_BYTES);  // 64-byte descriptors
   localparam int PAGE_SHIFT = 12;  // 4 KB
   localparam int PAGE_DESC_W = PAGE_SHIFT - DESC_SHIFT;  // descriptor in a 4 KB page
+  // Assembly contexts: one per channel with a fetch in flight, so never more than the
+  // fetches in flight or the channels.
+  localparam int NCTX = (FETCH_INFLIGHT < NUM_CH) ? FETCH_INFLIGHT : NUM_CH;
+  localparam int CTX_W = (NCTX > 1) ? $clog2(NCTX) : 1;
 
   // ---------------------------------------------------------------- completion event
   // Outcome of a descriptor whose last beat arrived.
@@ -30,8 +34,9 @@ package ut_fetch_pkg;
     logic [CH_W-1:0]  chan;
     cmp_kind_e        kind;
     err_e             rerr;   // ERR_RD_SLAVE or ERR_RD_DECODE for CMP_RERR
-    logic [IDX_W-1:0] index;  // ring slot (consume count modulo the ring size)
+    logic [IDX_W-1:0] index;  // ring slot (consume count modulo the ring size), cycle 1
     logic             eop;    // EOP bit of the descriptor
+    logic [CTX_W-1:0] ctx;    // assembly context holding the descriptor's words
   } cmp_t;
 
   // ---------------------------------------------------------------- broken chain
