@@ -154,12 +154,15 @@ Landing buffer to egress packer
 ``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt``
    Registered heads of the bulk and the latency-class egress packet orders: one entry per
    packet, pushed when its ``pkt_first`` burst is allocated. ``pack_lbuf_pkt_pop`` and
-   ``pack_lbuf_lat_pkt_pop`` remove the head entry. The packer also pops the entries of a
-   draining channel without reading anything.
+   ``pack_lbuf_lat_pkt_pop`` remove the head entry. The head of a draining channel, and a
+   drained channel's dead entries, are not shown (valid low, a function of flops) and are
+   popped by the landing buffer itself; the packer pops the head of its current packet,
+   also in the first cycle of that channel's drain.
 
 ``pack_lbuf_chan``, ``lbuf_pack_head``
-   Combinational look-up, from flops of both units: the head slot of the named channel's
-   list, whether it is present and ready, and its metadata. After a pop in cycle X the head
+   ``lbuf_pack_head`` is a register: the head slot of the channel that ``pack_lbuf_chan``
+   named in the previous cycle (the packer names its next cycle's channel), its presence,
+   readiness and metadata, with every event of that cycle. After a pop in cycle X the head
    shown in X+1 is the next slot.
 
 ``pack_lbuf_rd_valid``, ``pack_lbuf_rd``, ``lbuf_pack_rdata_valid``, ``lbuf_pack_rdata``

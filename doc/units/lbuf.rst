@@ -23,7 +23,7 @@ ut_lbuf_slots      slot table: free list, per-slot state, consume and landing li
 ut_lbuf_free       free list: FIFO of slot indices, one allocation and two frees per cycle
 ut_lbuf_banks      bank array: ``ut_ram_1p`` banks, write queues, read pipeline
 ut_lbuf_pkt        packet order: two orders with registered heads, per-channel entry
-                   counts, head vector
+                   and dead-entry counts, order room, head vector
 ut_lbuf_pkg        sizes, slot metadata type, address functions
 =================  ======================================================================
 
@@ -157,10 +157,17 @@ count, beat counter, its bank and beat count (non-null slots only); bank phase.
 - First failing code: the first landing beat of the slot with a response other than OKAY
   sets the code (DECERR: ERR_RD_DECODE; SLVERR or EXOKAY: ERR_RD_SLAVE); later beats do not
   change it. The code is complete before the slot is ready.
-- Head look-up: ``lbuf_pack_head`` for ``pack_lbuf_chan`` (present = consume count not zero,
-  ready, slot, metadata with the code) is combinational from flops; a pop in cycle X shows the
-  next slot in X+1.
-- Read address: the consumer read's bank is ``(beat + rot(slot)) mod LBUF_BANKS``.
+- Head register: ``lbuf_pack_head`` (present = consume count not zero, ready, slot,
+  metadata with the code) is a register. In every cycle it is loaded with the head slot of
+  the channel ``pack_lbuf_chan`` names (the packer's channel of the next cycle) as the table
+  will be after this cycle's allocation, pop, drain free, landing and writes, so it equals a
+  look-up of the table in the next cycle: a pop in cycle X shows the next slot in X+1, a
+  slot whose last beat is written in T+1 shows ready in T+2, a null slot allocated in A
+  shows ready in A+1. The candidates (the channel's current head, its successor, the slot
+  allocated now) are looked up from flops; the cycle's pop or drain free of that channel only
+  selects among them. The head's bank rotation is registered with it.
+- Read address: the consumer read's bank is ``(beat + rot(slot)) mod LBUF_BANKS``; reads
+  are of the head slot, so ``rot`` comes from the head register.
 - Pop: frees the consume-list head of ``pack_lbuf_pop_chan`` unless the channel drains.
 
 Free list: a flop FIFO of slot indices (``LBUF_SLOTS`` entries, full after reset with slots
@@ -168,7 +175,8 @@ Free list: a flop FIFO of slot indices (``LBUF_SLOTS`` entries, full after reset
 freed slot allocatable from the next cycle.
 
 Storage (flops): chiplet-io 32 slots x 50 bits, 16 channels x 43 bits, free list 32 x 5 bits;
-link-bringup 16 slots x 36 bits, 2 channels x 35 bits, free list 16 x 4 bits.
+link-bringup 16 slots x 36 bits, 2 channels x 35 bits, free list 16 x 4 bits. Head register:
+present, ready, slot, metadata and rotation (chiplet-io 44 bits, link-bringup 33 bits).
 
 Pipeline and latency
 --------------------
@@ -193,14 +201,35 @@ Packet order
 ------------
 
 Two orders, bulk and latency class, each a head register with a ``ut_fifo`` of
-``LBUF_SLOTS`` entries behind it (``LBUF_SLOTS + 1`` entries in all: every entry but the head
-holds at least its first slot). An allocation with ``pkt_first`` pushes ``{chan}`` into the
-order ``meta.lat`` selects; a push into an empty order is the head in the next cycle. The
-heads ``lbuf_pack_pkt`` and ``lbuf_pack_lat_pkt`` are registered; a pop removes the head and
-the next entry is the head in the next cycle. Per channel: the number of entries in each
-order, and whether the channel is between a ``pkt_first`` and its ``pkt_last`` allocation.
-The packer pops the entries of a draining channel; the buffer does not remove entries
-itself.
+``LBUF_SLOTS + HEAD_RESERVE`` entries behind it. An allocation with ``pkt_first`` pushes
+``{chan}`` into the order ``meta.lat`` selects; a push into an empty order is the head in the
+next cycle. The head registers hold ``lbuf_pack_pkt`` and ``lbuf_pack_lat_pkt``; a pop
+removes the head and the next entry is the head in the next cycle. Per channel: the number of
+entries in each order, the number of dead entries in each order, and whether the channel is
+between a ``pkt_first`` and its ``pkt_last`` allocation (cleared while it drains).
+
+*Dead entries.* While ``c`` drains, every entry of ``c`` in an order is dead: the dead count
+takes the entry count in every drain cycle. The order is not searched: the orders keep their
+order, so the dead entries of ``c`` are its oldest entries there, and a head whose channel has
+dead entries in that order is dead. A channel that starts again pushes live entries behind
+its dead ones; the dead count falls by one as each dead head leaves. A head that is dead, or
+whose channel drains, is hidden from the packer (``valid`` low; a function of flops: the
+head register, the drain level and the per-channel dead count) and popped by the buffer in
+the same cycle. The packer pops only the heads it sees, and the head of its current packet
+when the packet is dropped in the first cycle of its channel's drain (hidden then, not yet
+dead): that pop and the buffer's are one pop. So a drained channel's entry behind another
+channel's packet is no work of the channel (busy vector) and leaves as soon as it reaches the
+head, whatever the packet ahead of it waits for.
+
+*Order room.* A dead entry holds no slot, so the slots alone no longer bound the entries of an
+order (repeated drains and restarts behind a stalled head packet could add entries without
+end). The scheduler status therefore includes the room of the fuller order: ``LBUF_SLOTS``
+less its entries behind the head after this cycle (``order_room``, see below). Every entry
+behind a head that is not dead holds at least its first slot, so without dead entries the room
+is at least the free slots and changes nothing; with them it keeps the entries behind a head
+at most ``LBUF_SLOTS``, plus at most ``HEAD_RESERVE`` bursts of the bulk head packet that the
+scheduler may grant without that room (they push no entry while the packet is open; the
+``HEAD_RESERVE`` extra FIFO entries cover a grant made on a head-vector bit one cycle old).
 
 Scheduler status
 ----------------
@@ -213,9 +242,15 @@ free up to the previous cycle:
 - ``free_bulk`` = free slots minus the latency reserve not in use, that is
   ``max(0, LAT_SLOTS - slots held by latency-class bursts)``, not below 0 (a slot counts as
   held by a latency-class burst from its allocation to its free);
+- both capped by the packet-order room ``R`` (above): ``free_lat`` at most ``R``,
+  ``free_bulk`` at most ``R + HEAD_RESERVE``. Every grant except one of the bulk head packet
+  needs ``free_lat - n > 0`` or ``free_bulk - n > HEAD_RESERVE`` (:doc:`sched`, with ``n``
+  every grant in flight), hence at most ``R`` pushes; the cap binds only while dead entries
+  wait in an order;
 - ``lbuf_sched_held[c]`` = slots in ``c``'s consume list (the count flops);
 - ``lbuf_sched_head``: at most one bit, the bulk head channel ``h`` when ``h`` has exactly one
-  bulk entry and is between a ``pkt_first`` and its ``pkt_last`` allocation.
+  bulk entry, that entry is live, and ``h`` is between a ``pkt_first`` and its ``pkt_last``
+  allocation.
 
 Flow control
 ------------
@@ -241,8 +276,8 @@ Busy vector
 -----------
 
 ``lbuf_ctl_busy[c]``: ``c``'s consume list is not empty (slots of cancelled commands
-included, until freed), or ``c`` has entries in a packet order, or a consumer read of ``c``
-is in the two-cycle read pipeline. Queued writes of ``c``
+included, until freed), or ``c`` has live (not dead) entries in a packet order, or a consumer
+read of ``c`` is in the two-cycle read pipeline. Queued writes of ``c``
 belong to a slot that is not ready, which is in ``c``'s consume list, so they are covered.
 All terms are flops.
 
@@ -258,18 +293,45 @@ Assertions
   consume lists plus free slots equal ``LBUF_SLOTS``; the drain grant is one-hot or zero and
   never frees the slot a pop frees; ``free_lat <= LAT_SLOTS`` and
   ``free_bulk + free_lat <= LBUF_SLOTS``; a cancel names a draining channel with a landing
-  slot that has no beat landed or written, and meets no landing beat of that channel.
+  slot that has no beat landed or written, and meets no landing beat of that channel; the
+  head register equals the table's head of the channel named in the previous cycle (present,
+  slot, ready, code, every metadata field, rotation), and a read names the registered head.
 - ``ut_lbuf_banks_chk``: at most one write arrives per cycle; every queued write finds a free
   pool entry and room in its bank queue; pending writes at most ``WQ_BOUND``; at most one
   access per bank and cycle; read data exactly ``LBUF_RD_LAT`` cycles after each read.
-- ``ut_lbuf_pkt_chk``: head vector one-hot or zero and only the bulk head's channel; pops only
-  with a head entry; order FIFOs never written when full; entry counts within range.
+- ``ut_lbuf_pkt_chk``: head vector one-hot or zero, only the bulk head's channel, never one
+  with a dead bulk head; consumer pops only with a head entry and never of a dead one; a
+  visible head is live and its channel not draining; order FIFOs never written when full;
+  order room at most ``LBUF_SLOTS``; entry counts within range, dead entries at most the
+  entries, all entries dead the cycle after a drain cycle.
+- ``ut_lbuf_chk``: no consumer read of a channel with dead packet entries (a drained
+  channel's packets are never read).
 
 What was run
 ------------
 
-Lint (Verilator ``-Wall`` and slang) of the whole design with the checkers, both
-configurations: no warning in this unit. Yosys elaboration (``read_slang``, ``proc``,
+Dead entries and the head register: lint (Verilator ``-Wall``, slang) of the whole design
+with the checkers, both configurations, no warning; the unit bench below (both
+configurations, three seeds each) and the top-level tests ``drain*``, ``abort``, ``mm2s*``,
+``req_*``, ``perf_egress`` and ``cov_*`` pass, among them ``drain_queued_ar`` (a drained
+channel reports STOPPED while another channel's packet heads the order and its ARREADY is
+held low). The order-room cap has not been driven to its limit by a test (repeated drains and
+restarts behind a stalled head packet until an order is full): only its value without dead
+entries is compared (the status comparisons below).
+
+Synthesis of ``ut_lbuf`` alone (``make synth UNIT=ut_lbuf CONFIG=chiplet-io``; the unit's
+ports constrained as the top's, 600 ps of external input delay), with the dead entries and
+the head register: worst slack -126.4 ps (31 levels) from the input ``ctl_all_cmd`` (the
+drain level) through the drain-free arbitration, the free count and the order-room cap into
+``sched_slots``; four endpoints fail, all of that group. In the top level ``ctl_all_cmd``
+comes from flops of the channel controller, not 600 ps into the cycle. The head register
+ends paths with at least 144.1 ps of slack (from ``ctl_all_cmd``); paths from the packer's
+inputs have at least 538.7 ps (``pack_lbuf_pop_chan`` to ``sched_held``). The top level
+was not synthesized again.
+
+Earlier runs, before the dead entries and the head register: lint (Verilator ``-Wall`` and
+slang) of the whole design with the checkers, both configurations: no warning in this unit.
+Yosys elaboration (``read_slang``, ``proc``,
 ``check -assert``, latch count) of the whole design in both configurations, chiplet-io with
 the RAM macros read as blackboxes: no problem. Private simulations (not part of the
 project's suite), both configurations, assertions on, random initial state, many seeds:
@@ -281,7 +343,10 @@ project's suite), both configurations, assertions on, random initial state, many
   channel; random drains. (This bench is now ``dv/unit/lbuf`` in ``make test``; it also
   drains channels while ARREADY is held low with their commands queued behind the AR
   register, expects those commands cancelled from the specification, fails any AR of one of
-  them, and counts the read engine's cancels per drain.) Checked against models written in
+  them, and counts the read engine's cancels per drain. Its packet-order model marks every
+  entry of a draining channel dead, expects a dead head hidden and removed by the buffer in
+  the cycle it heads its order, and does not count dead entries as work of the channel; a run
+  fails when no dead entry was removed.) Checked against models written in
   the test: every beat read, the
   metadata and first failing code of every slot, the packet-order heads, the head vector,
   ``free_lat``, ``free_bulk`` and ``lbuf_sched_held``, all slots free and all queues empty

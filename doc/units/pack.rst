@@ -44,10 +44,13 @@ Packet order
 ------------
 
 At a packet boundary the issue stage takes the latency-class head if it is valid, else the
-bulk head, and makes it the current packet (``pack_lbuf_chan`` = its channel from the next
-cycle). The entry stays at the head of its order while the packet is current and is popped in
-the cycle the packet ends (last beat sent, null slot, close) or is dropped (drain). A head
-entry whose channel has ``drain`` is popped at the boundary without starting a packet.
+bulk head, and makes it the current packet. ``pack_lbuf_chan`` names the channel of the
+next cycle's packet (``pkt_chan_d``: the selected channel in the cycle of the selection, else
+the current one), since the landing buffer registers that channel's head slot for the next
+cycle. The entry stays at the head of its order while the packet is current and is popped in
+the cycle the packet ends (last beat sent, null slot, close) or is dropped (drain). The
+landing buffer shows no head of a draining channel and none of a drained channel's dead
+entries (it pops those itself, see :doc:`lbuf`), so every head shown starts a packet.
 Because the heads are registered and a pop shows the next entry one cycle later, the next
 packet is selected in the cycle after a pop and read from the cycle after that.
 
@@ -156,11 +159,12 @@ Drain, halt, abort
 ------------------
 
 Drain of the current channel: no further read or pop of it (the landing buffer frees its
-slots), the accumulator state is cleared, the packet entry is popped and the packet order
+slots), the accumulator state is cleared, the packet entry is popped (in the first cycle of
+the drain; the landing buffer hides that head and pops it too, one pop) and the packet order
 goes on. Operations of the channel still in the merge pipeline reach the output queue; a
 beat at the queue head whose channel has ``drain`` is not offered (``pack_egr_valid`` low)
-and leaves the queue unsent. Entries of a draining channel are popped at the packet
-boundary. Halt: accepted work finishes; the open packet is closed as above. Abort acts
+and leaves the queue unsent. Queued entries of a draining or drained channel never reach the
+packer: the landing buffer removes them when they reach the head of their order. Halt: accepted work finishes; the open packet is closed as above. Abort acts
 through its drain; ``ring_reset`` is not used.
 
 Busy vector
@@ -183,10 +187,14 @@ descriptor code, fill, descriptor ends and codes, flush, credits).
 Timing
 ------
 
-The deepest logic of the issue stage follows the landing buffer's head look-up: a 10-bit add
-(``first_lane + bytes - 1``), the last-beat compare and two 7-bit adds (beat count, fill).
-The merge stage is one 2:1 lane mux after the rotator's output register. Synthesis and
-timing of this unit have not been run.
+Every decision of the issue stage starts from flops: its own state and the landing
+buffer's head register (``lbuf_pack_head``) and packet-order heads. The deepest logic is a
+10-bit add (``first_lane + bytes - 1``), the last-beat compare and two 7-bit adds (beat
+count, fill), then the read, pop and packet-order pop into the landing buffer, where they
+select the next head register value among candidates looked up from flops (see
+:doc:`lbuf`). Before the head register, the look-up of the head slot (channel head, then the
+slot's ready bit and metadata) came first in the same cycle (:doc:`../synthesis`, worst paths
+of chiplet-io). The merge stage is one 2:1 lane mux after the rotator's output register.
 
 Assertions
 ----------
@@ -196,7 +204,8 @@ Assertions
   slot unread); packet-order pops only of a valid head and never both at once; read data
   ``LBUF_RD_LAT`` cycles after its read; every sent beat leaves the merge stage
   ``MERGE_LAT`` cycles after issue with its sideband; reserved entries at most
-  ``OUTQ_DEPTH``, no write into a full queue; packed beats with count 1 to ``DATA_BYTES``,
+  ``OUTQ_DEPTH``, no write into a full queue (packet-order pops also of the hidden head of a
+  current packet dropped by a drain); packed beats with count 1 to ``DATA_BYTES``,
   full unless last, no code beyond ``desc_ends``; valid and payload held until ready unless
   the channel drains; one packet at a time; the offered beat's channel busy.
 - ``ut_pack_issue_chk``: one operation per cycle (one-hot select); no beat sent without a
@@ -211,6 +220,12 @@ Assertions
 
 What was run
 ------------
+
+With the registered head and the landing buffer's removal of dead entries: lint
+(Verilator ``-Wall``, slang) of the whole design with the checkers, both configurations, no
+warning; the unit bench below (four seeds per configuration, throughput cases included) and
+the top-level tests ``drain*``, ``abort``, ``mm2s*``, ``req_*``, ``perf_egress`` and ``cov_*``
+pass. The text below is from before these changes.
 
 Lint (Verilator ``-Wall`` and slang) of the whole design with the checkers, both
 configurations: no warning in this unit. Verible format check of the unit's files: clean.
@@ -237,8 +252,9 @@ Unit bench
 
 ``dv/unit/pack`` (``tb_pack``, runs in ``dv/unit/unit.list``, part of ``make test``) is
 written from this page and :doc:`../interfaces`, not from the RTL. It models the landing
-buffer and sequencer side (packet orders, head look-up, read data ``LBUF_RD_LAT`` cycles
-after a read, pops, drain frees, the sequencer idle signal) and drives the egress ready with
+buffer and sequencer side (packet orders with dead entries hidden and removed by the model,
+the head register of the channel named in the cycle before, read data ``LBUF_RD_LAT``
+cycles after a read, pops, drain frees, the sequencer idle signal) and drives the egress ready with
 random and long stalls; an independent byte-queue model per channel predicts every packed
 beat (data, count, last, channel, descriptor ends and codes), compared beat by beat. Cases:
 every first lane with six lengths each, gather of 1 to ``PREFETCH`` descriptors including

@@ -168,10 +168,9 @@ the landing buffer discards their data.
 - *End.* A cancelled entry that waits behind another channel's command keeps its FIFO
   place (and its share of the room) until it reaches the head, but it is no longer work of
   the channel: the read engine's busy bit does not count it, and a channel that starts again
-  meanwhile queues its new commands behind it, which are not cancelled. (The drain of the
-  whole block can still wait for another channel: the landing buffer's egress packet order
-  pops the drained channel's packet entry only when it reaches the head of that order, see
-  :doc:`lbuf`.)
+  meanwhile queues its new commands behind it, which are not cancelled. (The landing
+  buffer treats the drained channel's packet entries the same way: they are dead entries,
+  not work of the channel, see :doc:`lbuf`.)
 
 Busy vector
 -----------

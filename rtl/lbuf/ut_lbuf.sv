@@ -6,11 +6,12 @@
 // at the channel's tails in the cycle of rd_lbuf_alloc_valid, and a pkt_first burst
 // pushes its packet into the bulk or latency order. Landing: each registered R beat is
 // written at its channel's landing slot and beat; a slot is ready the cycle after its
-// last beat is in the array. Consumer: lbuf_pack_head is a combinational look-up of
-// pack_lbuf_chan's head slot; a pop frees it (the head after a pop in X is shown in
-// X+1). Drain: pops of a draining channel are ignored and its ready head slots are freed
-// here; a slot the read engine cancels (rd_lbuf_cancel_valid: the channel's next landing
-// slot gets no beats) is ready and empty the next cycle and freed like the others.
+// last beat is in the array. Consumer: lbuf_pack_head is a register, the head slot of
+// the channel pack_lbuf_chan named in the previous cycle (with every event of that
+// cycle); a pop frees it (the head after a pop in X is shown in X+1). Drain: pops of a
+// draining channel are ignored and its ready head slots are freed here; a slot the read engine
+// cancels (rd_lbuf_cancel_valid: the channel's next landing slot gets no beats) is ready and empty
+// the next cycle and freed like the others.
 // Scheduler status and the head vector are registered; lbuf_ctl_busy is from flops.
 // Submodules: ut_lbuf_slots (slot table), ut_lbuf_banks (bank array and write queues),
 // ut_lbuf_pkt (packet order).
@@ -39,7 +40,7 @@ module ut_lbuf
     output pkt_head_t lbuf_pack_lat_pkt,  // latency-class order head
     input logic pack_lbuf_pkt_pop,
     input logic pack_lbuf_lat_pkt_pop,
-    input logic [CH_W-1:0] pack_lbuf_chan,  // channel to look at
+    input logic [CH_W-1:0] pack_lbuf_chan,  // channel whose head to show next cycle
     output slot_head_t lbuf_pack_head,  // its head slot
     input logic pack_lbuf_rd_valid,
     input lbuf_rd_t pack_lbuf_rd,
@@ -69,6 +70,7 @@ module ut_lbuf
   logic [    BANK_W-1:0]             rd_bank;
   logic [    WORD_W-1:0]             rd_word;
   logic [    NUM_CH-1:0]             list_busy;
+  logic [      SLOT_W:0]             order_room;
 
   ut_lbuf_slots u_slots (
       .clk         (clk),
@@ -94,6 +96,7 @@ module ut_lbuf
       .rd_word     (rd_word),
       .pop_valid   (pack_lbuf_pop_valid),
       .pop_chan    (pack_lbuf_pop_chan),
+      .order_room  (order_room),
       .sched_slots (lbuf_sched_slots),
       .sched_held  (lbuf_sched_held),
       .list_busy   (list_busy)
@@ -130,10 +133,15 @@ module ut_lbuf
 
   // ---------------------------------------------------------------- packet order
   logic [NUM_CH-1:0] pkt_busy;
+  // Channels with dead packet entries: observed by verification only (ut_lbuf_chk).
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_CH-1:0] pkt_dead;
+  // verilator lint_on UNUSEDSIGNAL
 
   ut_lbuf_pkt u_pkt (
       .clk            (clk),
       .rst_n          (rst_n),
+      .chan_drain     (chan_drain),
       .alloc_valid    (rd_lbuf_alloc_valid),
       .alloc_chan     (rd_lbuf_alloc.chan),
       .alloc_lat      (rd_lbuf_alloc.lat),
@@ -144,7 +152,9 @@ module ut_lbuf
       .pop_bulk       (pack_lbuf_pkt_pop),
       .pop_lat        (pack_lbuf_lat_pkt_pop),
       .sched_head     (lbuf_sched_head),
-      .pkt_busy       (pkt_busy)
+      .pkt_busy       (pkt_busy),
+      .order_room     (order_room),
+      .pkt_dead       (pkt_dead)
   );
 
   // ---------------------------------------------------------------- reads in flight

@@ -1,7 +1,9 @@
 // ut_lbuf_pkt_chk: assertions of the landing-buffer packet order (ut_lbuf_pkt), bound
-// below. The head vector has at most one bit set, and only the bulk head's channel; a
-// pop only of an order with a head entry; the order FIFOs are never written when full;
-// the per-channel entry counts stay within PKT_DEPTH.
+// below. The head vector has at most one bit set, only the bulk head's channel, never a
+// channel with dead entries; a consumer pop only of an order with a head entry, never of
+// a dead head; a visible head is live and its channel not draining; the order FIFOs are
+// never written when full; per channel the entry counts stay within range, dead entries
+// at most the entries, and all of them the cycle after a drain cycle.
 module ut_lbuf_pkt_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -9,10 +11,15 @@ module ut_lbuf_pkt_chk
 (
     input logic                                              clk,
     input logic                                              rst_n,
+    input logic      [NUM_CH-1:0]                            chan_drain,
+    input logic      [ORDERS-1:0]                            head_valid_q,
+    input logic      [ORDERS-1:0][  CH_W-1:0]                head_chan_q,
+    input logic      [NUM_CH-1:0][ORDERS-1:0][PKT_CNT_W-1:0] dead_q,
     input logic                                              pop_bulk,
     input logic                                              pop_lat,
     input pkt_head_t                                         head_bulk,
     input logic                                              head_lat_valid,
+    input logic      [ORDERS-1:0][  SLOT_W:0]                room_o,
     input logic      [ORDERS-1:0]                            fifo_wr_valid,
     input logic      [ORDERS-1:0]                            fifo_wr_ready,
     input logic      [NUM_CH-1:0][ORDERS-1:0][PKT_CNT_W-1:0] cnt_q,
@@ -23,23 +30,55 @@ module ut_lbuf_pkt_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_head))
   else $error("ut_lbuf: more than one bit in the head vector");
 
+  // Registered from the next-state values: one cycle behind a drain that hides the head.
   a_head_is_bulk_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (sched_head != '0) |-> (head_bulk.valid && sched_head[head_bulk.chan]))
+    (sched_head != '0) |-> (head_valid_q[ORDER_BULK] && sched_head[head_chan_q[ORDER_BULK]]))
   else $error("ut_lbuf: head vector names a channel that is not the bulk head");
 
+  // The consumer pops a head it sees, or the head of its current packet in the first
+  // cycle of that channel's drain (hidden then, not yet dead).
   a_pop_bulk :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_bulk |-> head_bulk.valid)
-  else $error("ut_lbuf: pop of an empty bulk packet order");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_bulk |-> head_valid_q[ORDER_BULK] && (dead_q[head_chan_q[ORDER_BULK]][ORDER_BULK] == '0))
+  else $error("ut_lbuf: consumer pop of an empty bulk packet order or of a dead entry");
 
   a_pop_lat :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_lat |-> head_lat_valid)
-  else $error("ut_lbuf: pop of an empty latency-class packet order");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_lat |-> head_valid_q[ORDER_LAT] && (dead_q[head_chan_q[ORDER_LAT]][ORDER_LAT] == '0))
+  else $error("ut_lbuf: consumer pop of an empty latency-class packet order or of a dead entry");
+
+  a_head_live_bulk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_bulk.valid |-> !chan_drain[head_bulk.chan] && (dead_q[head_bulk.chan][ORDER_BULK] == '0))
+  else $error("ut_lbuf: bulk order shows a dead head or one of a draining channel");
+
+  a_head_live_lat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_lat_valid |-> !chan_drain[head_chan_q[ORDER_LAT]] &&
+                       (dead_q[head_chan_q[ORDER_LAT]][ORDER_LAT] == '0))
+  else $error("ut_lbuf: latency-class order shows a dead head or one of a draining channel");
+
+  a_head_not_dead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sched_head != '0) |-> (dead_q[head_chan_q[ORDER_BULK]][ORDER_BULK] == '0))
+  else $error("ut_lbuf: head vector names a channel whose bulk head is dead");
 
   for (genvar o = 0; o < ORDERS; o++) begin : g_order
     a_fifo_room :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_wr_valid[o] |-> fifo_wr_ready[o])
     else $error("ut_lbuf: packet order %0d overflows", o);
+
+    a_room_range :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(room_o[o]) <= LBUF_SLOTS)
+    else $error("ut_lbuf: packet order %0d room beyond LBUF_SLOTS", o);
+  end
+
+  logic [NUM_CH-1:0] drain_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_q <= '0;
+    else drain_q <= chan_drain;
   end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
@@ -47,6 +86,16 @@ module ut_lbuf_pkt_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       (int'(cnt_q[c][ORDER_BULK]) <= PKT_DEPTH) && (int'(cnt_q[c][ORDER_LAT]) <= PKT_DEPTH))
     else $error("ut_lbuf: packet entry count of channel %0d out of range", c);
+
+    a_dead_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (dead_q[c][ORDER_BULK] <= cnt_q[c][ORDER_BULK]) &&
+      (dead_q[c][ORDER_LAT] <= cnt_q[c][ORDER_LAT]))
+    else $error("ut_lbuf: more dead packet entries than entries, channel %0d", c);
+
+    a_dead_all :
+    assert property (@(posedge clk) disable iff (!rst_n) drain_q[c] |-> (dead_q[c] == cnt_q[c]))
+    else $error("ut_lbuf: entries of channel %0d not all dead after a drain cycle", c);
   end
 
 endmodule
@@ -54,10 +103,15 @@ endmodule
 bind ut_lbuf_pkt ut_lbuf_pkt_chk u_lbuf_pkt_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .chan_drain    (chan_drain),
+    .head_valid_q  (head_valid_q),
+    .head_chan_q   (head_chan_q),
+    .dead_q        (dead_q),
     .pop_bulk      (pop_bulk),
     .pop_lat       (pop_lat),
     .head_bulk     (head_bulk),
     .head_lat_valid(head_lat.valid),
+    .room_o        (room_o),
     .fifo_wr_valid (fifo_wr_valid),
     .fifo_wr_ready (fifo_wr_ready),
     .cnt_q         (cnt_q),

@@ -6,10 +6,12 @@
 // Allocation: the free-list head is linked at the channel's tails in the cycle of
 // alloc_valid. Landing: land_bank and land_word (from flops, per channel) address the
 // arriving beat. Ready: the cycle after the last beat is written to the array (a null
-// slot the cycle after allocation). Head look-up and read address: combinational from
-// flops. Pops of a draining channel are ignored; a draining channel's ready head slots
-// are freed here, one per cycle (round robin among draining channels), in the same cycle
-// as a consumer pop of another channel. Cancel (cancel_valid): the named channel's next
+// slot the cycle after allocation). Head: a register loaded with the head slot of
+// head_chan as the table will be in the next cycle (head_chan names the consumer's next
+// channel); the read's bank rotation comes with it. Pops of a draining channel are
+// ignored; a draining channel's ready head slots are freed here, one per cycle (round robin among
+// draining channels), in the same cycle as a consumer pop of another channel. Cancel
+// (cancel_valid): the named channel's next
 // landing slot will get no beats (its command was cancelled by a drain); it leaves the
 // landing list as if its last beat had landed and is ready, empty, the next cycle.
 // Scheduler status is registered.
@@ -47,6 +49,7 @@ module ut_lbuf_slots
     input  logic                                        pop_valid,
     input  logic         [      CH_W-1:0]               pop_chan,
     // status
+    input  logic         [      SLOT_W:0]               order_room,    // packet-order room
     output slot_status_t                                sched_slots,
     output logic         [    NUM_CH-1:0][CREDIT_W-1:0] sched_held,
     output logic         [    NUM_CH-1:0]               list_busy
@@ -65,6 +68,8 @@ module ut_lbuf_slots
   err_e       [LBUF_SLOTS-1:0]               err_q;  // first failing response
   logic       [LBUF_SLOTS-1:0][NBEATS_W-1:0] wcnt_q;  // beats written to the array
   logic       [LBUF_SLOTS-1:0]               rdy_q;  // every beat is in the array
+  logic       [LBUF_SLOTS-1:0]               rdy_nx;  // next-state ready bit
+  err_e       [LBUF_SLOTS-1:0]               err_nx;  // next-state code
 
   // ---------------------------------------------------------------- per-channel state
   logic       [    NUM_CH-1:0][  SLOT_W-1:0] chead_q;  // consume list: head (next to consume)
@@ -356,6 +361,9 @@ module ut_lbuf_slots
       end
     end
 
+    assign rdy_nx[s] = rdy_d;
+    assign err_nx[s] = err_d;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wcnt_q[s] <= '0;
@@ -386,44 +394,114 @@ module ut_lbuf_slots
     end
   end
 
-  // ---------------------------------------------------------------- consumer look-up
-  logic [SLOT_W-1:0] h_slot;
+  // ---------------------------------------------------------------- consumer head register
+  // head is a register: the head slot of head_chan (the consumer's channel of the next
+  // cycle) as it is after this cycle's allocation, pop, drain free, landing and writes, so
+  // it equals a look-up of the table in the next cycle. The candidates (current head, its
+  // successor, the slot allocated now) are looked up from flops; this cycle's removal
+  // (pop or drain free of head_chan) only selects among them.
+  logic                    h_add;  // head_chan allocates in this cycle
+  logic                    h_rm;  // head_chan loses its head in this cycle
+  logic       [SLOT_W-1:0] h_cur;
+  logic       [SLOT_W-1:0] h_succ;
+  logic       [SLOT_W-1:0] h_pick;  // cur or succ
+  logic                    h_take_new;  // the head is the slot allocated now
+  slot_head_t              head_d;
+  logic       [BANK_W-1:0] head_rot_d;
+  logic       [BANK_W-1:0] head_rot_q;  // bank rotation of the head slot
 
   always_comb begin
-    h_slot               = chead_q[head_chan];
-    head.present         = (ccnt_q[head_chan] != '0);
-    head.ready           = rdy_q[h_slot];
-    head.slot            = h_slot;
-    head.meta.chan       = info_q[h_slot].chan;
-    head.meta.first_lane = info_q[h_slot].first_lane;
-    head.meta.bytes      = info_q[h_slot].bytes;
-    head.meta.fixed      = info_q[h_slot].fixed;
-    head.meta.lat        = info_q[h_slot].lat;
-    head.meta.pkt_first  = info_q[h_slot].pkt_first;
-    head.meta.pkt_last   = info_q[h_slot].pkt_last;
-    head.meta.desc_last  = info_q[h_slot].desc_last;
-    head.meta.err        = err_q[h_slot];
+    h_cur      = chead_q[head_chan];
+    h_succ     = cnext_q[h_cur];
+    h_add      = alloc_valid && (a_chan == head_chan);
+    h_rm       = (pop_do && (pop_chan == head_chan)) || (drain_do && (drain_chan == head_chan));
+    h_pick     = h_rm ? h_succ : h_cur;
+    // empty list, or its only slot leaves: the slot allocated now (if any) is the head
+    h_take_new = (ccnt_q[head_chan] == '0) || (h_rm && (ccnt_q[head_chan] == ONE_SLOT));
+    head_d     = '0;
+    head_rot_d = '0;
+    if (h_take_new) begin
+      head_d.present         = h_add;
+      head_d.ready           = (a_nb == '0);
+      head_d.slot            = alloc_slot;
+      head_d.meta.chan       = a_info.chan;
+      head_d.meta.first_lane = a_info.first_lane;
+      head_d.meta.bytes      = a_info.bytes;
+      head_d.meta.fixed      = a_info.fixed;
+      head_d.meta.lat        = a_info.lat;
+      head_d.meta.pkt_first  = a_info.pkt_first;
+      head_d.meta.pkt_last   = a_info.pkt_last;
+      head_d.meta.desc_last  = a_info.desc_last;
+      head_d.meta.err        = ERR_OK;
+      head_rot_d             = a_rot;
+    end else begin
+      head_d.present         = 1'b1;
+      head_d.ready           = rdy_nx[h_pick];
+      head_d.slot            = h_pick;
+      head_d.meta.chan       = info_q[h_pick].chan;
+      head_d.meta.first_lane = info_q[h_pick].first_lane;
+      head_d.meta.bytes      = info_q[h_pick].bytes;
+      head_d.meta.fixed      = info_q[h_pick].fixed;
+      head_d.meta.lat        = info_q[h_pick].lat;
+      head_d.meta.pkt_first  = info_q[h_pick].pkt_first;
+      head_d.meta.pkt_last   = info_q[h_pick].pkt_last;
+      head_d.meta.desc_last  = info_q[h_pick].desc_last;
+      head_d.meta.err        = err_nx[h_pick];
+      head_rot_d             = rot_q[h_pick];
+    end
   end
 
-  // Read address of a consumer read (the slot's rotation offsets the bank).
-  // rd_valid only qualifies the read in the bank array.
+  // present and ready are control state; the rest is qualified by present.
+  logic                    head_present_q;
+  logic                    head_ready_q;
+  logic       [SLOT_W-1:0] head_slot_q;
+  slot_meta_t              head_meta_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_present_q <= 1'b0;
+      head_ready_q   <= 1'b0;
+    end else begin
+      head_present_q <= head_d.present;
+      head_ready_q   <= head_d.ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_slot_q <= head_d.slot;
+    head_meta_q <= head_d.meta;
+    head_rot_q  <= head_rot_d;
+  end
+
+  always_comb begin
+    head.present = head_present_q;
+    head.ready   = head_ready_q;
+    head.slot    = head_slot_q;
+    head.meta    = head_meta_q;
+  end
+
+  // Read address of a consumer read: reads are of the head slot (asserted), so its
+  // rotation comes from the head register. rd_valid only qualifies the read in the banks.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_rd_valid;
   // verilator lint_on UNUSEDSIGNAL
   assign unused_rd_valid = rd_valid;
 
   always_comb begin
-    rd_bank = BANK_W'(rd.beat) + rot_q[rd.slot];
+    rd_bank = BANK_W'(rd.beat) + head_rot_q;
     rd_word = slot_word(rd.slot, rd.beat);
   end
 
   // ---------------------------------------------------------------- scheduler status
   // Slots held by latency-class bursts, and the latency reserve not in use.
-  logic         [LAT_W-1:0] lat_held_q;
-  logic         [LAT_W-1:0] lat_held_d;
-  logic         [LAT_W-1:0] lat_unused_d;
-  slot_status_t             status_d;
-  slot_status_t             status_q;
+  logic         [ LAT_W-1:0] lat_held_q;
+  logic         [ LAT_W-1:0] lat_held_d;
+  logic         [ LAT_W-1:0] lat_unused_d;
+  logic         [  SLOT_W:0] free_lat_s;  // before the packet-order cap
+  logic         [  SLOT_W:0] free_bulk_s;
+  logic         [SLOT_W+1:0] bulk_cap_s;
+  slot_status_t              status_d;
+  slot_status_t              status_q;
 
   always_comb begin
     lat_held_d = lat_held_q + LAT_W'(alloc_valid && alloc_meta.lat)
@@ -432,10 +510,18 @@ module ut_lbuf_slots
     lat_unused_d = (lat_held_d < LAT_RESERVE) ? LAT_RESERVE - lat_held_d : '0;
     // Latency-class bursts take the unused reserve first; beyond it they compete for bulk
     // slots under the head-reserve rule (never the last bulk slots of the head packet).
-    status_d.free_lat = ((SLOT_W + 1)'(free_cnt_d) < (SLOT_W + 1)'(lat_unused_d)) ?
-                        (SLOT_W + 1)'(free_cnt_d) : (SLOT_W + 1)'(lat_unused_d);
-    status_d.free_bulk = ((SLOT_W + 1)'(free_cnt_d) > (SLOT_W + 1)'(lat_unused_d)) ?
-                         (SLOT_W + 1)'(free_cnt_d) - (SLOT_W + 1)'(lat_unused_d) : '0;
+    free_lat_s = ((SLOT_W + 1)'(free_cnt_d) < (SLOT_W + 1)'(lat_unused_d)) ?
+                 (SLOT_W + 1)'(free_cnt_d) : (SLOT_W + 1)'(lat_unused_d);
+    free_bulk_s = ((SLOT_W + 1)'(free_cnt_d) > (SLOT_W + 1)'(lat_unused_d)) ?
+                  (SLOT_W + 1)'(free_cnt_d) - (SLOT_W + 1)'(lat_unused_d) : '0;
+    // Packet-order room: every grant but one of the bulk head packet (which pushes no
+    // entry) needs free_* - n > 0 (latency class) or > HEAD_RESERVE, so capping free_lat
+    // at the room and free_bulk at the room plus HEAD_RESERVE keeps the pushes within the
+    // room. It binds only while dead entries (a drained channel's) wait in an order.
+    bulk_cap_s = (SLOT_W + 2)'(order_room) + (SLOT_W + 2)'(HEAD_RESERVE);
+    status_d.free_lat = (free_lat_s < order_room) ? free_lat_s : order_room;
+    status_d.free_bulk = ((SLOT_W + 2)'(free_bulk_s) < bulk_cap_s) ? free_bulk_s :
+                         (SLOT_W + 1)'(bulk_cap_s);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

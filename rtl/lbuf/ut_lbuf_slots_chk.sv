@@ -5,7 +5,8 @@
 // conserved (consume lists plus free list = LBUF_SLOTS); the drain grant is one-hot or
 // zero and never frees the slot a pop frees; the scheduler status is consistent; a cancel
 // names a draining channel whose next landing slot has no beat landed or written, and
-// meets no landing beat of that channel.
+// meets no landing beat of that channel; the head register equals a look-up of the table
+// for the channel named in the previous cycle, and a read names its slot.
 module ut_lbuf_slots_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -25,6 +26,11 @@ module ut_lbuf_slots_chk
     input logic         [    NUM_CH-1:0][  BEAT_W-1:0] lbeat_q,
     input logic                                        rd_valid,
     input lbuf_rd_t                                    rd,
+    input logic         [      CH_W-1:0]               head_chan,
+    input slot_head_t                                  head_q,
+    input logic         [    BANK_W-1:0]               head_rot_q,
+    input logic         [LBUF_SLOTS-1:0][  BANK_W-1:0] rot_q,
+    input err_e         [LBUF_SLOTS-1:0]               err_q,
     input logic                                        pop_valid,
     input logic         [      CH_W-1:0]               pop_chan,
     input logic                                        pop_do,
@@ -58,6 +64,42 @@ module ut_lbuf_slots_chk
                   (chead_q[rd_chan] == rd.slot) &&
                   (NBEATS_W'(rd.beat) < nb_q[rd.slot])))
   else $error("ut_lbuf: read of a slot that is not a ready list head, or beat out of range");
+
+  // The head register is the look-up the table gives now for last cycle's channel.
+  logic            hchk_valid_q;
+  logic [CH_W-1:0] hchk_chan_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hchk_valid_q <= 1'b0;
+      hchk_chan_q  <= '0;
+    end else begin
+      hchk_valid_q <= 1'b1;
+      hchk_chan_q  <= head_chan;
+    end
+  end
+
+  a_head_reg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hchk_valid_q |-> (head_q.present == (ccnt_q[hchk_chan_q] != '0)) &&
+      (!head_q.present ||
+       ((head_q.slot == chead_q[hchk_chan_q]) && (head_q.ready == rdy_q[head_q.slot]) &&
+        (head_q.meta.err == err_q[head_q.slot]) && (head_rot_q == rot_q[head_q.slot]) &&
+        (head_q.meta.chan == info_q[head_q.slot].chan) &&
+        (head_q.meta.first_lane == info_q[head_q.slot].first_lane) &&
+        (head_q.meta.bytes == info_q[head_q.slot].bytes) &&
+        (head_q.meta.fixed == info_q[head_q.slot].fixed) &&
+        (head_q.meta.lat == info_q[head_q.slot].lat) &&
+        (head_q.meta.pkt_first == info_q[head_q.slot].pkt_first) &&
+        (head_q.meta.pkt_last == info_q[head_q.slot].pkt_last) &&
+        (head_q.meta.desc_last == info_q[head_q.slot].desc_last))))
+  else
+    $error("ut_lbuf: head register differs from the slot table's head of channel %0d", hchk_chan_q);
+
+  a_read_head_reg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_valid |-> head_q.present && head_q.ready && (head_q.slot == rd.slot))
+  else $error("ut_lbuf: read of a slot other than the registered head");
 
   a_pop_present :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,6 +160,11 @@ bind ut_lbuf_slots ut_lbuf_slots_chk u_lbuf_slots_chk (
     .lbeat_q     (lbeat_q),
     .rd_valid    (rd_valid),
     .rd          (rd),
+    .head_chan   (head_chan),
+    .head_q      (head),
+    .head_rot_q  (head_rot_q),
+    .rot_q       (rot_q),
+    .err_q       (err_q),
     .pop_valid   (pop_valid),
     .pop_chan    (pop_chan),
     .pop_do      (pop_do),

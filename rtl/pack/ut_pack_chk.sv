@@ -1,7 +1,8 @@
 // ut_pack_chk: assertions on the ports and the internal handoffs of ut_pack.
 // Landing buffer: reads only of the current channel's ready head slot, in beat order and
 // within the slot; a slot popped only after all its beats were read (a null slot unread);
-// packet-order pops only of a valid head, never both orders at once; read data returns
+// packet-order pops only of a valid head (or the hidden head of a draining current packet),
+// never both orders at once; read data returns
 // LBUF_RD_LAT cycles after its read. Merge: every beat sent by the issue stage leaves the
 // merge stage MERGE_LAT cycles later with the same sideband (rotator sideband consistent);
 // output-queue writes only into free entries; reserved entries never exceed the queue.
@@ -114,13 +115,16 @@ module ut_pack_chk
   else $error("ut_pack: slot popped before all its beats were read");
 
   // ---------------------------------------------------------------- packet order pops
+  // The landing buffer hides the head of a draining channel: the drop of the current
+  // packet pops a hidden head.
   a_pkt_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_lbuf_pkt_pop |-> lbuf_pack_pkt.valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_lbuf_pkt_pop |-> lbuf_pack_pkt.valid || ctl_all_cmd[pack_lbuf_pop_chan].drain)
   else $error("ut_pack: pop of an empty bulk packet order");
 
   a_lat_pkt_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pack_lbuf_lat_pkt_pop |-> lbuf_pack_lat_pkt.valid)
+    pack_lbuf_lat_pkt_pop |-> lbuf_pack_lat_pkt.valid || ctl_all_cmd[pack_lbuf_pop_chan].drain)
   else $error("ut_pack: pop of an empty latency-class packet order");
 
   a_pkt_pop_onehot :

@@ -7,8 +7,10 @@
 // operations are merged. A beat holding a descriptor's last byte stays in the accumulator
 // until the next slot of the packet is ready (more bytes follow), the slot ends the packet,
 // a null slot closes it, or a halt closes it (closing beat with last). A draining channel's
-// packet is dropped; its queued packet entries are popped unread.
+// packet is dropped (its entry popped); the landing buffer removes its queued entries.
 // Latency: a read and its operation leave in the same cycle. One cycle between packets.
+// The head slot (lbuf_pack_head) is a register of the landing buffer, loaded for the channel
+// pack_lbuf_chan names (the next cycle's packet channel): every decision starts from flops.
 // Flow control: an operation that sends a beat reserves an output-queue entry; any
 // operation waits while all entries are reserved and none leaves in this cycle.
 module ut_pack_issue
@@ -84,20 +86,17 @@ module ut_pack_issue
   assign head_meta    = lbuf_pack_head.meta;
 
   // ---------------------------------------------------------------- packet selection
-  // At a packet boundary: the latency-class head first, else the bulk head. An entry of
-  // a draining channel is popped without starting a packet.
+  // At a packet boundary: the latency-class head first, else the bulk head. The landing
+  // buffer shows no head of a draining channel or of a drained channel's dead entry (it
+  // pops those itself), so every head shown starts a packet.
   logic            sel_lat;
-  logic            sel_valid;
   logic [CH_W-1:0] sel_chan;
   logic            pkt_start;
-  logic            pkt_skip;
 
   always_comb begin
     sel_lat   = lbuf_pack_lat_pkt.valid;
     sel_chan  = sel_lat ? lbuf_pack_lat_pkt.chan : lbuf_pack_pkt.chan;
-    sel_valid = !pkt_active_q && (lbuf_pack_lat_pkt.valid || lbuf_pack_pkt.valid);
-    pkt_start = sel_valid && !ctl_all_cmd[sel_chan].drain;
-    pkt_skip  = sel_valid && ctl_all_cmd[sel_chan].drain;
+    pkt_start = !pkt_active_q && (lbuf_pack_lat_pkt.valid || lbuf_pack_pkt.valid);
   end
 
   // ---------------------------------------------------------------- beat of the head slot
@@ -279,20 +278,23 @@ module ut_pack_issue
     end
   end
 
+  logic            pkt_active_d;
+  logic [CH_W-1:0] pkt_chan_d;
+  logic            pkt_lat_d;
+
   // ---------------------------------------------------------------- landing buffer
-  assign pack_lbuf_chan        = pkt_chan_q;
+  // The landing buffer registers the head of the channel named here for the next cycle,
+  // so the look-up names the next packet's channel; reads and pops are of pkt_chan_q.
+  assign pack_lbuf_chan        = pkt_chan_d;
   assign pack_lbuf_rd_valid    = op_read;
   assign pack_lbuf_rd.slot     = lbuf_pack_head.slot;
   assign pack_lbuf_rd.beat     = beat_q;
   assign pack_lbuf_pop_valid   = (op_read && last_beat) || op_null;
   assign pack_lbuf_pop_chan    = pkt_chan_q;
-  assign pack_lbuf_pkt_pop     = (pkt_skip && !sel_lat) || (pkt_stop && !pkt_lat_q);
-  assign pack_lbuf_lat_pkt_pop = (pkt_skip && sel_lat) || (pkt_stop && pkt_lat_q);
+  assign pack_lbuf_pkt_pop     = pkt_stop && !pkt_lat_q;
+  assign pack_lbuf_lat_pkt_pop = pkt_stop && pkt_lat_q;
 
   // ---------------------------------------------------------------- next state: packet
-  logic            pkt_active_d;
-  logic [CH_W-1:0] pkt_chan_d;
-  logic            pkt_lat_d;
 
   always_comb begin
     pkt_active_d = pkt_active_q;

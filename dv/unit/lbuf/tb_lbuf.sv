@@ -618,7 +618,8 @@ module tb_lbuf;
              lbuf_sched_slots.free_bulk + lbuf_sched_slots.free_lat);
     // phase 3: drains while the channel's commands wait behind a stalled ARREADY
     repeat (HOLD_DRAINS) ar_hold_drain();
-    $display("tb_lbuf: %0d commands cancelled by drains", n_cancel);
+    $display("tb_lbuf: %0d commands cancelled by drains, %0d dead packet entries removed",
+             n_cancel, n_dead_pops);
     // phase 4: more traffic, then the end of traffic
     wait_cycles(RUN2_CYC);
     end_traffic("after random traffic", room0);
@@ -637,7 +638,7 @@ module tb_lbuf;
     // a run that exercised nothing cannot pass
     if (n_beats_read == 0 || n_null == 0 || n_fixed == 0 || n_err_slots == 0 ||
         n_multi_err == 0 || n_drains != DRAINS + 1 + HOLD_DRAINS || n_status_checks == 0 ||
-        n_cancel == 0) begin
+        n_cancel == 0 || n_dead_pops == 0) begin
       fail({
            "the run did not exercise beats, null bursts, keyholes, errors, drains, cancels",
            " and status"

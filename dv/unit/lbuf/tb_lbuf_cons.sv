@@ -2,10 +2,12 @@
 // Follows the packet orders (latency class first at a packet boundary), looks at the
 // current packet's channel, reads the beats of its ready head slot in read_pct percent of
 // the cycles and pops the slot, sometimes in the cycle of its last read; after the pkt_last
-// slot it pops the packet entry. While stall is set it reads nothing and only pops the
-// entries of draining channels. A packet of a draining channel is dropped: its entry is
-// popped unread; pops of draining channels are sent at random (the buffer must ignore
-// them). Checks, against tb_lbuf_pkg: both packet order heads, the head look-up (present
+// slot it pops the packet entry. While stall is set it reads nothing. The current packet
+// of a draining channel is dropped: its entry is popped unread; pops of draining channels
+// are sent at random (the buffer must ignore them). Every entry of a draining channel is
+// dead; the buffer hides a dead head (or one of a draining channel) and removes it
+// itself in that cycle, which the bench's order follows. Checks, against tb_lbuf_pkg:
+// both packet order heads (a dead one hidden), the head look-up (present
 // exactly when the bench's next slot was allocated, the slot index, every metadata field,
 // ready only after the last beat landed, a null burst ready at once, the first failing
 // code), and every data beat on its valid lanes against the memory pattern, returned
@@ -80,8 +82,11 @@ module tb_lbuf_cons
         fail($sformatf("%s order head valid (channel %0d), order empty", name, h.chan));
       else if (int'(h.chan) != q[0].chan) begin
         fail($sformatf("%s order head channel %0d, expected %0d", name, h.chan, q[0].chan));
+      end else if (q[0].dead || chan_drain[q[0].chan]) begin
+        fail($sformatf("%s order shows a dead head (channel %0d)", name, h.chan));
       end
-    end else if (q.size() > 0 && q[0].push_cyc + ORDER_SLACK < cyc &&
+    end else if (q.size() > 0 && !q[0].dead && !chan_drain[q[0].chan] &&
+                 q[0].push_cyc + ORDER_SLACK < cyc &&
                  last_pkt_pop_cyc + ORDER_SLACK < cyc) begin
       fail($sformatf(
            "%s order head not valid, expected channel %0d (pushed in cycle %0d)",
@@ -194,6 +199,12 @@ module tb_lbuf_cons
   // ---------------------------------------------------------------- drain
   task automatic drain_edges();
     for (int c = 0; c < NUM_CH; c++) begin
+      if (chan_drain[c]) begin
+        foreach (pkt_bulk_q[i]) if (pkt_bulk_q[i].chan == c) pkt_bulk_q[i].dead = 1'b1;
+        foreach (pkt_lat_q[i]) if (pkt_lat_q[i].chan == c) pkt_lat_q[i].dead = 1'b1;
+      end
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
       if (chan_drain[c] && !drain_seen[c]) begin
         foreach (slot_q[c][i]) begin
           int sl;
@@ -208,6 +219,23 @@ module tb_lbuf_cons
         end
       end
       drain_seen[c] = chan_drain[c];
+    end
+  endtask
+
+  // The buffer removes a dead head itself (one per order and cycle); a pop of the same
+  // head by the consumer in this cycle is the same pop.
+  task automatic dead_pops();
+    if (!pack_lbuf_lat_pkt_pop && pkt_lat_q.size() > 0 &&
+        (pkt_lat_q[0].dead || chan_drain[pkt_lat_q[0].chan])) begin
+      void'(pkt_lat_q.pop_front());
+      last_pkt_pop_cyc = cyc;
+      n_dead_pops++;
+    end
+    if (!pack_lbuf_pkt_pop && pkt_bulk_q.size() > 0 &&
+        (pkt_bulk_q[0].dead || chan_drain[pkt_bulk_q[0].chan])) begin
+      void'(pkt_bulk_q.pop_front());
+      last_pkt_pop_cyc = cyc;
+      n_dead_pops++;
     end
   endtask
 
@@ -227,15 +255,13 @@ module tb_lbuf_cons
     check_order(lbuf_pack_lat_pkt, pkt_lat_q, "latency-class");
     check_order(lbuf_pack_pkt, pkt_bulk_q, "bulk");
     if (lbuf_pack_lat_pkt.valid && pkt_lat_q.size() > 0) begin
-      if (chan_drain[pkt_lat_q[0].chan]) pop_pkt(1'b1);
-      else if (!stall) begin
+      if (!stall) begin
         active   = 1'b1;
         cur_lat  = 1'b1;
         cur_chan = pkt_lat_q[0].chan;
       end
     end else if (lbuf_pack_pkt.valid && pkt_bulk_q.size() > 0) begin
-      if (chan_drain[pkt_bulk_q[0].chan]) pop_pkt(1'b0);
-      else if (!stall) begin
+      if (!stall) begin
         active   = 1'b1;
         cur_lat  = 1'b0;
         cur_chan = pkt_bulk_q[0].chan;
@@ -335,6 +361,7 @@ module tb_lbuf_cons
       end else if (last_pkt_pop_cyc < cyc && !pack_lbuf_pkt_pop && !pack_lbuf_lat_pkt_pop) begin
         start_pkt();
       end
+      dead_pops();
       spurious_pop();
     end
     idle = !active && !pkt_pop_due;

@@ -296,6 +296,16 @@ module tb_lbuf_mon
     for (int c = 0; c < NUM_CH; c++) total += held[c];
     free_lat  = (LAT_SLOTS > held_lat) ? LAT_SLOTS - held_lat : 0;
     free_bulk = LBUF_SLOTS - total - free_lat;
+    // The packet-order room caps both (it binds only while dead entries wait).
+    begin
+      int behind;
+      int room;
+      behind = (pkt_bulk_q.size() > 1) ? pkt_bulk_q.size() - 1 : 0;
+      if (pkt_lat_q.size() > 1 && pkt_lat_q.size() - 1 > behind) behind = pkt_lat_q.size() - 1;
+      room = (LBUF_SLOTS > behind) ? LBUF_SLOTS - behind : 0;
+      if (free_lat > room) free_lat = room;
+      if (free_bulk > room + HEAD_RESERVE) free_bulk = room + HEAD_RESERVE;
+    end
     if (int'(lbuf_sched_slots.free_bulk) != free_bulk ||
         int'(lbuf_sched_slots.free_lat) != free_lat) begin
       fail($sformatf(
@@ -315,7 +325,8 @@ module tb_lbuf_mon
     if (pkt_bulk_q.size() > 0) begin
       int unsigned h;
       h = pkt_bulk_q[0].chan;
-      if (count_chan(pkt_bulk_q, h) == 1 && pkt_open[h]) head[h] = 1'b1;
+      if (count_chan(pkt_bulk_q, h) == 1 && pkt_open[h] && !pkt_bulk_q[0].dead && !chan_drain[h])
+        head[h] = 1'b1;
     end
     if (lbuf_sched_head != head) begin
       fail($sformatf("lbuf_sched_head %b, expected %b", lbuf_sched_head, head));
@@ -374,11 +385,14 @@ module tb_lbuf_mon
           )].alloc_cyc < cyc) begin
         why = "has beats to land";
       end
+      // dead entries (of a drained channel) are no work of the channel
       foreach (pkt_bulk_q[i]) begin
-        if (pkt_bulk_q[i].chan == c && pkt_bulk_q[i].push_cyc < cyc) why = "has a packet entry";
+        if (pkt_bulk_q[i].chan == c && pkt_bulk_q[i].push_cyc < cyc && !pkt_bulk_q[i].dead)
+          why = "has a packet entry";
       end
       foreach (pkt_lat_q[i]) begin
-        if (pkt_lat_q[i].chan == c && pkt_lat_q[i].push_cyc < cyc) why = "has a packet entry";
+        if (pkt_lat_q[i].chan == c && pkt_lat_q[i].push_cyc < cyc && !pkt_lat_q[i].dead)
+          why = "has a packet entry";
       end
       if (why != "" && !rd_ctl_busy[c] && !lbuf_ctl_busy[c]) begin
         fail($sformatf("channel %0d %s but neither unit shows it busy", c, why));

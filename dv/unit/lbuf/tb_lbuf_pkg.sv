@@ -30,10 +30,13 @@ package tb_lbuf_pkg;
     bit          cancelled;   // cancelled by a drain before its AR: no AR, no beats
   } cmd_rec_t;
 
-  // A packet order entry of the bench's model.
+  // A packet order entry of the bench's model. An entry of a channel that drains is dead:
+  // the buffer hides it at the head and removes it itself (landing buffer page, Packet
+  // order).
   typedef struct {
     int unsigned chan;
     longint      push_cyc;
+    bit          dead;
   } pkt_rec_t;
 
   // ---------------------------------------------------------------- shared state
@@ -62,6 +65,7 @@ package tb_lbuf_pkg;
   int unsigned n_fixed;
   int unsigned n_drains;
   int unsigned n_ignored_pops;  // pops sent for draining channels
+  int unsigned n_dead_pops;  // dead packet entries removed by the buffer
   int unsigned n_head_res;  // bulk bursts issued on the head reserve
   int unsigned n_lat_res;  // latency-class bursts issued on the reserve
   int unsigned n_multi_err;  // failing beats after a first of another code

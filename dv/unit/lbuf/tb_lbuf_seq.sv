@@ -223,6 +223,7 @@ module tb_lbuf_seq
       pkt_rec_t p;
       p.chan     = c;
       p.push_cyc = cyc;
+      p.dead     = 1'b0;
       if (k.lat) pkt_lat_q.push_back(p);
       else pkt_bulk_q.push_back(p);
     end

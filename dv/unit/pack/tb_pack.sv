@@ -811,6 +811,7 @@ module tb_pack;
                               " current packet, %0d entries dropped), %0d latency overtakes"},
                                n_multi_end, n_null, n_halts, n_closes, n_drains, n_drain_cur,
                                n_drop_pops, n_overtakes));
+    $display("tb_pack: %0d dead packet entries removed by the landing-buffer model", n_dead_pops);
     // a run that exercised nothing cannot pass
     for (int i = 0; i < DATA_BYTES; i++) begin
       if (!lane_seen[i]) fail($sformatf("coverage: no packet started at lane %0d", i));
@@ -821,7 +822,7 @@ module tb_pack;
     if (n_multi_end == 0) fail("coverage: no beat ended several descriptors");
     if (n_null == 0) fail("coverage: no packet ended by a null slot");
     if (n_closes == 0) fail("coverage: no packet closed after a halt");
-    if (n_drains != DRAINS || n_drain_cur == 0) fail("coverage: drains");
+    if (n_drains != DRAINS || n_drain_cur == 0 || n_dead_pops == 0) fail("coverage: drains");
     if (n_halts != HALTS) fail("coverage: halts");
     if (n_overtakes == 0) fail("coverage: no latency-class packet overtook a bulk one");
     if (n_fixed == 0) fail("coverage: no keyhole slot");

@@ -4,16 +4,19 @@
 // order; a null slot at once) and shows its first failing code only once ready. Keeps the
 // bulk and latency-class packet orders (registered heads, pushed with the pkt_first slot),
 // the head look-up of pack_lbuf_chan, read data LBUF_RD_LAT cycles after a read, pops, and
-// the drain frees. Drives seq_pack_idle: no burst of the channel left to post and none
-// being posted. Every posted slot extends the channel's expected byte stream.
-// Checks: reads only of the current packet's ready head slot, in beat order, never of a
+// the drain frees. Every entry of a draining channel is dead: a dead head, or the head of
+// a draining channel, is hidden (valid low, with the drain of the cycle) and removed by the
+// model itself, as the landing buffer does. Drives seq_pack_idle: no burst of the
+// channel left to post and none being posted. Every posted slot extends the channel's expected byte
+// stream. Checks: reads only of the current packet's ready head slot, in beat order, never of a
 // draining channel; pops only after every beat was read (a null slot unread); packet
 // entries popped only when their packet ended (pkt_last slot popped, or a halted, idle
 // channel with no slot left) or drained; at a packet boundary the latency-class head is
-// taken first; pack_lbuf_chan stable between the look-up and the clock edge. A channel
+// taken first; pack_lbuf_chan names the current packet's channel inside a packet. A channel
 // holds at most k_credit slots, and only the current packet posts to the last free slot or
 // beyond its credit, so the traffic cannot deadlock.
-// Outputs are registered at the rising edge; the head look-up is driven at the falling edge.
+// Outputs are registered at the rising edge, the head slot too: it shows the head of the
+// channel pack_lbuf_chan named in the cycle before, as the landing buffer does.
 module tb_pack_lbuf
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -43,7 +46,6 @@ module tb_pack_lbuf
   burst_t                   alloc_item;
   int unsigned              alloc_slot;
   int unsigned              alloc_chan;
-  logic        [  CH_W-1:0] shown_chan;
   bit                       pipe_v                                                   [LBUF_RD_LAT];
   logic        [DATA_W-1:0] pipe_d                                                   [LBUF_RD_LAT];
   longint                   last_ready                                               [     NUM_CH];
@@ -210,6 +212,31 @@ module tb_pack_lbuf
     sel      = 0;
   endtask
 
+  // ---------------------------------------------------------------- dead entries
+  // A dead head, or the head of a draining channel, leaves by itself in the cycle it is
+  // the head; a packer pop of the same head (the drop of its current packet) is the same pop.
+  task automatic dead_pops();
+    if (!pack_lbuf_lat_pkt_pop && lat_q.size() > 0 &&
+        (ents[lat_q[0]].dead || ctl_all_cmd[ents[lat_q[0]].chan].drain)) begin
+      if (sel == SEL_LAT) fail("the model removed the current latency-class packet's entry");
+      ents.delete(lat_q[0]);
+      void'(lat_q.pop_front());
+      n_dead_pops++;
+    end
+    if (!pack_lbuf_pkt_pop && bulk_q.size() > 0 &&
+        (ents[bulk_q[0]].dead || ctl_all_cmd[ents[bulk_q[0]].chan].drain)) begin
+      if (sel == SEL_BULK) fail("the model removed the current bulk packet's entry");
+      ents.delete(bulk_q[0]);
+      void'(bulk_q.pop_front());
+      n_dead_pops++;
+    end
+  endtask
+
+  // While a channel drains every entry of it is dead.
+  task automatic mark_dead();
+    foreach (ents[id]) if (ctl_all_cmd[ents[id].chan].drain) ents[id].dead = 1'b1;
+  endtask
+
   // ---------------------------------------------------------------- drain
   task automatic do_drain();
     for (int c = 0; c < NUM_CH; c++) begin
@@ -266,7 +293,14 @@ module tb_pack_lbuf
     if (b.meta.pkt_first) begin
       exp_pkt_t p;
       ent_t     e;
-      e              = '{chan: ch, lat: b.meta.lat, n_linked: 0, n_popped: 0, last_popped: 1'b0};
+      e = '{
+          chan: ch,
+          lat: b.meta.lat,
+          n_linked: 0,
+          n_popped: 0,
+          last_popped: 1'b0,
+          dead: 1'b0
+      };
       ents[b.pkt_id] = e;
       if (b.meta.lat) lat_q.push_back(b.pkt_id);
       else bulk_q.push_back(b.pkt_id);
@@ -361,6 +395,20 @@ module tb_pack_lbuf
     alloc_slot  = free_q.pop_front();
   endtask
 
+  // ---------------------------------------------------------------- order heads
+  // Registered heads; a dead head or one of a draining channel is hidden.
+  pkt_head_t bulk_raw;
+  pkt_head_t lat_raw;
+  bit        bulk_dead;
+  bit        lat_dead;
+
+  always_comb begin
+    lbuf_pack_pkt           = bulk_raw;
+    lbuf_pack_pkt.valid     = bulk_raw.valid && !bulk_dead && !ctl_all_cmd[bulk_raw.chan].drain;
+    lbuf_pack_lat_pkt       = lat_raw;
+    lbuf_pack_lat_pkt.valid = lat_raw.valid && !lat_dead && !ctl_all_cmd[lat_raw.chan].drain;
+  end
+
   // ---------------------------------------------------------------- clocked model
   initial begin
     boundary    = 1'b1;
@@ -375,18 +423,22 @@ module tb_pack_lbuf
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lbuf_pack_pkt         <= '0;
-      lbuf_pack_lat_pkt     <= '0;
+      bulk_raw              <= '0;
+      bulk_dead             <= 1'b0;
+      lat_raw               <= '0;
+      lat_dead              <= 1'b0;
       seq_pack_idle         <= '1;
       lbuf_pack_rdata_valid <= 1'b0;
       lbuf_pack_rdata       <= '0;
+      lbuf_pack_head        <= '0;
       for (int i = 0; i < LBUF_RD_LAT; i++) pipe_v[i] = 1'b0;
     end else begin
-      if (pack_lbuf_chan != shown_chan) begin
+      // while a packet is selected the look-up names its channel
+      if (cur_pkt() >= 0 && int'(pack_lbuf_chan) != ents[cur_pkt()].chan) begin
         fail($sformatf(
-             "pack_lbuf_chan changed from %0d to %0d after the head look-up",
-             shown_chan,
-             pack_lbuf_chan
+             "pack_lbuf_chan %0d inside a packet of channel %0d",
+             pack_lbuf_chan,
+             ents[cur_pkt()].chan
              ));
       end
       // read data pipe: the oldest stage goes out in the next cycle
@@ -398,40 +450,45 @@ module tb_pack_lbuf
       do_pop();
       do_select();
       do_pkt_pop();
+      dead_pops();
       do_drain();
       link_alloc();
+      mark_dead();
       finish_trunc();
       decide_alloc();
       for (int c = 0; c < NUM_CH; c++) begin
         idle_now[c] = pend_q[c].size() == 0 && !(alloc_valid && alloc_chan == c);
       end
-      seq_pack_idle           <= idle_now;
-      lbuf_pack_pkt.valid     <= bulk_q.size() > 0;
-      lbuf_pack_pkt.chan      <= (bulk_q.size() > 0) ? CH_W'(ents[bulk_q[0]].chan) : '0;
-      lbuf_pack_lat_pkt.valid <= lat_q.size() > 0;
-      lbuf_pack_lat_pkt.chan  <= (lat_q.size() > 0) ? CH_W'(ents[lat_q[0]].chan) : '0;
-      lbuf_pack_rdata_valid   <= pipe_v[LBUF_RD_LAT-1];
-      lbuf_pack_rdata         <= pipe_d[LBUF_RD_LAT-1];
+      seq_pack_idle  <= idle_now;
+      bulk_raw.valid <= bulk_q.size() > 0;
+      bulk_raw.chan  <= (bulk_q.size() > 0) ? CH_W'(ents[bulk_q[0]].chan) : '0;
+      bulk_dead      <= (bulk_q.size() > 0) && ents[bulk_q[0]].dead;
+      lat_raw.valid  <= lat_q.size() > 0;
+      lat_raw.chan   <= (lat_q.size() > 0) ? CH_W'(ents[lat_q[0]].chan) : '0;
+      lat_dead       <= (lat_q.size() > 0) && ents[lat_q[0]].dead;
+      load_head();
+      lbuf_pack_rdata_valid <= pipe_v[LBUF_RD_LAT-1];
+      lbuf_pack_rdata       <= pipe_d[LBUF_RD_LAT-1];
     end
   end
 
-  // Head look-up of the channel the packer names (from its flops).
-  always @(negedge clk) begin
+  // Head register: the head slot of the channel the packer named in this cycle, as the
+  // model will be in the next cycle (every event of this cycle included).
+  task automatic load_head();
     int unsigned ch;
     int unsigned s;
     slot_head_t  h;
-    ch         = int'(pack_lbuf_chan);
-    shown_chan = pack_lbuf_chan;
-    h          = '0;
+    ch = int'(pack_lbuf_chan);
+    h  = '0;
     if (ch < NUM_CH && list_q[ch].size() > 0) begin
       s         = list_q[ch][0];
       h.present = 1'b1;
-      h.ready   = slot_ready(s);
+      h.ready   = slots[s].ready_cyc <= cyc + 1;
       h.slot    = SLOT_W'(s);
       h.meta    = slots[s].meta;
       if (!h.ready) h.meta.err = ERR_OK;
     end
-    lbuf_pack_head = h;
-  end
+    lbuf_pack_head <= h;
+  endtask
 
 endmodule

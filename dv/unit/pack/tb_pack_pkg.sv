@@ -40,6 +40,7 @@ package tb_pack_pkg;
     int unsigned n_linked;     // slots of the packet posted
     int unsigned n_popped;     // slots of the packet popped
     bit          last_popped;  // the pkt_last slot was popped
+    bit          dead;         // its channel drained: hidden at the head, removed by the buffer
   } ent_t;
 
   // Expected packet of a channel, in the order of the channel's packets.
@@ -117,7 +118,8 @@ package tb_pack_pkg;
   int unsigned n_null;  // packets ended by a null slot
   int unsigned n_fixed;
   int unsigned n_drains;
-  int unsigned n_drop_pops;  // entries of draining channels popped
+  int unsigned n_drop_pops;  // entries of draining channels popped by the packer
+  int unsigned n_dead_pops;  // dead entries removed by the landing-buffer model
   int unsigned n_overtakes;  // latency-class packets selected before an older bulk one
   int unsigned n_multi_end;  // beats ending two descriptors or more
   int unsigned n_err_ends;  // descriptor ends with a code other than ERR_OK
