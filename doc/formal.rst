@@ -432,6 +432,18 @@ pipeline masks, head marks, drops and releases are free inputs; the configuratio
      - ``a_alloc_room``, ``a_room_bound``
      - ``a_room_nonneg``
 
+Read-engine reserve of the latency class (one entry not held by latency-class bursts, while
+a channel is in the latency class): the harness tracks the entries each class uses, with one
+release per class and cycle, and leaves ``rd_sched_held`` free except that a latency-class
+bit can be set only while latency-class bursts use entries. Properties ``a_elig_exact``
+(the design's eligible vector equals the one recomputed from the rules, both ways),
+``a_alloc_room_reserve`` (a bulk burst leaves the reserve of its decision cycle),
+``a_bulk_room`` (bulk bursts never use more than RD_BURSTS - 1 entries while a channel is in
+the latency class) and ``a_lat_room_bound``, with the invariants ``i_alloc_room``,
+``i_next_room``, ``i_res`` and ``i_bulk_room`` for k-induction, and the covers
+``c_room_last_lat``, ``c_room_last_bulk`` and ``c_room_last_bulk_held``; the checker holds
+``a_elig_exact`` and ``a_room_reserve`` as concurrent SVA.
+
 The checker's ``a_fair`` (a bound on the wait of an eligible channel) and
 ``a_grant_chan_range`` have no formal counterpart here. Covers: ``c_lat_last_reserve`` (a
 latency-class burst takes the last reserve slot), ``c_credit_last`` (a channel allocates its
@@ -486,6 +498,37 @@ proofs: ``ut_reg_slice_chk.a_in_ready_after_out_ready`` (``out_ready |=> in_read
 grant a latency-class grant). They run in the unit benches and the top-level tests of
 ``make test``.
 
+ut_sched_wr
+-----------
+
+Harness ``dv/formal/ut_sched_wr/ut_sched_wr_fv.sv``: the AW arbiter of the write engine
+with the write engine free: ``wr_sched_ready`` is a free input and ``wr_sched_req`` is
+ready less a free mask (a request implies ready, the engine's contract; a ready channel may
+be masked for any number of cycles); the configuration and a tracked channel are free
+constants; reset may come again at any time. Checker ``rtl/sched/ut_sched_wr_chk.sv``
+holds the same properties as concurrent SVA.
+
+============================  ================================================  ==========
+Property                      Meaning                                           Tasks
+============================  ================================================  ==========
+``a_grant_requested``         every grant names a channel that requested in     lb_pdr,
+                              the cycle before                                  cio_kind
+``a_win_onehot``              one winner per cycle, and it is the next grant    lb_pdr,
+                                                                                cio_kind
+``a_lat_first``               a latency-class request makes the next grant a    lb_pdr,
+                              latency-class grant                               cio_kind
+``a_fair_grants``             while the tracked channel requests without a      lb_pdr
+                              break, other latency-class channels take at most
+                              NUM_CH - 1 grants before it, other channels of
+                              its level at most (NUM_CH - 1) x 15
+``c_wait_turn``,              the fairness bounds are reached                   lb_cover,
+``c_lat_wait``                                                                  cio_cover
+============================  ================================================  ==========
+
+PDR with the fairness property on chiplet-io did not finish in 15 minutes, so chiplet-io
+proves the first three properties by k-induction (with the turn invariants) and
+link-bringup all four by PDR.
+
 Deliberate test bugs
 --------------------
 
@@ -505,46 +548,125 @@ fail to close the induction (status UNKNOWN). The last column is from the run be
    * - 1
      - ut_fifo
      - ``assign entry_en = wr_en && (wr_ptr_q == PTR_W'(e));`` ->
-       ``assign entry_en = wr_valid && (wr_ptr_q == PTR_W'(e));`` (a refused write overwrites
-       the head)
-     - ``a_track_head`` in every PDR task and at DEPTH 1 to 4 under k-induction;
-       ``i_track_entry`` keeps DEPTH 8 and 16 from closing
+       ``assign entry_en = wr_valid && (wr_ptr_q == PTR_W'(e));``
+     - d1_pdr (counterexample): ``a_track_head``; d2_pdr (counterexample):
+       ``a_track_head``; d3_pdr (counterexample): ``a_track_head``; d4_pdr
+       (counterexample): ``a_track_head``; d8_pdr (counterexample): ``a_track_head``;
+       d1_kind (counterexample): ``a_track_head``, ``i_track_entry``; d2_kind
+       (counterexample): ``a_track_head``, ``i_track_entry``; d3_kind (counterexample):
+       ``a_track_head``, ``i_track_entry``; d4_kind (counterexample): ``a_track_head``,
+       ``i_track_entry``; d8_kind (no longer closes): ``a_track_head``, ``i_track_entry``;
+       d16_kind (no longer closes): ``a_track_head``, ``i_track_entry``; d32_kind (no
+       longer closes): ``a_track_head``, ``i_track_entry``
    * - 2
      - ut_reg_slice
      - ``if (out_data_en) out_data_q <= skid_valid_q ? skid_data_q : in_data;`` ->
-       ``if (out_data_en) out_data_q <= in_data;`` (the skid beat is lost)
-     - ``a_track_head`` (pdr and kind)
+       ``if (out_data_en) out_data_q <= in_data;``
+     - pdr (counterexample): ``a_track_head``; kind (counterexample): ``a_track_head``
    * - 3
      - ut_rr_arb
      - ``assign pick_req  = (req_upper != '0) ? req_upper : req;`` ->
-       ``assign pick_req  = req;`` (fixed priority)
-     - ``g_fair[i].a_fair`` (pdr, n2 and n3 kind), ``g_ind[i].i_wait_dist`` (n4 and n16
-       kind)
+       ``assign pick_req  = req;``
+     - n2_pdr (counterexample): ``a_fair``; n3_pdr (counterexample): ``a_fair``; n4_pdr
+       (counterexample): ``a_fair``; n16_pdr (counterexample): ``a_fair``; n2_kind
+       (counterexample): ``a_fair``; n3_kind (counterexample): ``a_fair``; n4_kind
+       (counterexample): ``i_wait_dist``; n16_kind (counterexample): ``i_wait_dist``
    * - 4
      - ut_cdc_handshake
      - ``if (src_start_en) src_req_data_q <= src_req_data;`` ->
-       ``if (src_start) src_req_data_q <= src_req_data;`` (request data changes while busy)
-     - ``a_req_data`` (pdr)
+       ``if (src_start) src_req_data_q <= src_req_data;``
+     - pdr (counterexample): ``a_req_data``
    * - 5
+     - ut_cdc_handshake
+     - ``assign dst_req    = dst_armed_q && dst_idle && dst_req_lvl;`` ->
+       ``assign dst_req    = dst_idle && dst_req_lvl;``
+     - pdr (counterexample): ``a_req_data``, ``a_req_fresh``
+   * - 6
+     - ut_cdc_handshake
+     - ``assign src_link_rst_n = src_rst_n && src_dst_rst_n;`` ->
+       ``assign src_link_rst_n = src_rst_n;``
+     - pdr (counterexample): ``a_req_fresh``
+   * - 7
+     - ut_cdc_handshake
+     - ``assign dst_rdy_rst_n = dst_rst_n && dst_link_rst_n;`` ->
+       ``assign dst_rdy_rst_n = dst_rst_n;``
+     - pdr (counterexample): ``a_req_fresh``
+   * - 8
+     - ut_cdc_handshake
+     - ``assign src_fail      = (src_busy_q && src_req_q && !src_dst_up) || src_timeout;`` ->
+       ``assign src_fail      = src_timeout;``
+     - pdr (counterexample): ``a_fail_bound_req``
+   * - 9
+     - ut_cdc_handshake
+     - ``assign src_timeout   = src_hold && !src_dst_up && (src_hold_q == HOLD_LAST);`` ->
+       ``assign src_timeout   = 1'b0;``
+     - pdr (counterexample): ``a_fail_bound``
+   * - 10
+     - ut_cdc_handshake
+     - ``assign src_done      = src_busy_q && src_req_q && src_dst_up && src_ack;`` ->
+       ``assign src_done      = src_busy_q && src_req_q && src_dst_up && src_ack && src_rdy;``
+     - pdr (counterexample): ``a_done_bound``
+   * - 11
+     - ut_cdc_handshake
+     - ``assign src_busy      = src_busy_q || (src_dst_up && !src_peer_idle);`` ->
+       ``assign src_busy      = src_busy_q;``
+     - pdr (counterexample): ``a_done_acked``
+   * - 12
+     - ut_cdc_handshake
+     - ``if (dst_ack_en) dst_rsp_data_q <= dst_rsp_data;`` ->
+       ``if (dst_ack) dst_rsp_data_q <= dst_rsp_data;``
+     - pdr (counterexample): ``a_rsp_data``
+   * - 13
      - ut_sched
      - ``< CMP_W'(regs_all_cfg[c].rd_credits));`` ->
-       ``<= CMP_W'(regs_all_cfg[c].rd_credits));`` (one credit too many)
-     - ``a_grant_eligible`` (lb_pdr); lb_kind and cio_kind no longer close
-       (``a_grant_eligible``, ``i_credit``)
-   * - 6
+       ``<= CMP_W'(regs_all_cfg[c].rd_credits));``
+     - lb_pdr (counterexample): ``a_elig_exact``, ``a_grant_eligible``; lb_kind
+       (counterexample): ``a_elig_exact``; cio_kind (counterexample): ``a_elig_exact``
+   * - 14
      - ut_sched
      - ``slot_ok[c] = lat_slot_ok || bulk_slot_ok;`` ->
-       ``slot_ok[c] = lat_slot_ok || head_slot_ok;`` (latency class takes the head reserve)
-     - ``a_alloc_lat`` (lb_pdr); lb_kind and cio_kind no longer close (``a_grant_eligible``)
+       ``slot_ok[c] = lat_slot_ok || head_slot_ok;``
+     - lb_pdr (counterexample): ``a_grant_eligible``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 15
+     - ut_sched
+     - ``room_bulk_ok = (CMP_W'(rd_sched_room) > CMP_W'(n_flight) + rd_reserve);`` ->
+       ``room_bulk_ok = (CMP_W'(rd_sched_room) > CMP_W'(n_flight));``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 16
+     - ut_sched
+     - ``room_ok[c] = room_lat_ok;`` ->
+       ``room_ok[c] = room_bulk_ok;``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 17
+     - ut_sched
+     - ``rd_reserve = (lat_any && !lat_held) ? CMP_W'(RD_LAT_RESERVE) : '0;`` ->
+       ``rd_reserve = lat_any ? CMP_W'(RD_LAT_RESERVE) : '0;``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 18
+     - ut_sched
+     - ``lat_held = lat_held || (regs_all_cfg[c].lat_class && rd_sched_held[c]);`` ->
+       ``lat_held = lat_held || rd_sched_held[c];``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 19
+     - ut_sched_wr
+     - ``grant_q <= grant_d;`` ->
+       ``grant_q <= grant_d.valid ? grant_d : grant_q;``
+     - lb_pdr (counterexample): ``a_grant_requested``; cio_kind (no longer closes):
+       ``a_grant_requested``
 
 What was run
 ------------
 
-``python3 scripts/formal.py`` ran 39 tasks and 30 deliberate-bug tasks, two at a time:
-``formal: 69 passed, 0 failed``, 124 s wall time for the whole script. The times above are
-from this run; a second run of the same tasks passed in 79 s on a less loaded machine.
-Separately, the Verilator unit benches of ``ut_fifo``, ``ut_reg_slice``, ``ut_rr_arb`` and
-``ut_cdc_handshake`` (see :doc:`units/common_tests`), which carry the bound checkers named
-above, were run on seeds 1 and 2 and passed; ``ut_sched_chk`` runs in the top-level tests,
-which were not run for this page. The three assertions added from the proofs run in
-``make test``.
+``python3 scripts/formal.py -j 3`` ran 42 tasks (ut_fifo 17, ut_rr_arb 11, ut_sched 5,
+ut_sched_wr 4, ut_reg_slice 3, ut_cdc_handshake 2) and 51 deliberate-bug tasks, three at a
+time: ``formal: 93 passed, 0 failed``, 69 s wall time for the whole script; the last column
+of the table above is from this run. The per-task times in the sections above are from
+earlier runs of the same tasks. The Verilator unit benches of ``ut_fifo``, ``ut_reg_slice``,
+``ut_rr_arb`` and ``ut_cdc_handshake`` (see :doc:`units/common_tests`), which carry the
+bound checkers named above, and the top-level tests, which carry ``ut_sched_chk`` and
+``ut_sched_wr_chk``, run in ``make test``.
