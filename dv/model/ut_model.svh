@@ -12,8 +12,9 @@
 // row ends; a keyhole destination as FIXED bursts at its word address); the ingress packets
 // sent to its channel (ingress_packet) are turned into beats as the ingress port hands them
 // on (count = leading TKEEP ones, keep_err), misrouted ones counted (GERR.IN_ROUTE) and
-// discarded, beats that find no descriptor in drop mode dropped and counted (CNT_DROPS),
-// and the bytes placed into the channel's descriptors in ring order: a packet that ends
+// discarded, in drop mode a packet whose first beat finds no descriptor dropped whole and
+// its beats counted (CNT_DROPS; a packet begun in a descriptor is never cut: its rest
+// waits for the next descriptor), and the bytes placed into the channel's descriptors in ring order: a packet that ends
 // first ends its descriptor with the bytes received and EOP = 1 (its burst trimmed), a
 // buffer that fills first ends it with EOP = 0 and the packet continues in the next one;
 // an empty last beat ends the descriptor in progress (0 bytes if none was received). The
@@ -305,27 +306,38 @@ class ut_model;
     m.in_pkts++;
     for (int k = 0; k < p.num_beats(); k++) begin
       p.beat_of(k, d, keep, last);
-      b        = ut_in_beat::from_stream(d, keep, last);
-      b.pkt_id = m.in_pkts;
+      b           = ut_in_beat::from_stream(d, keep, last);
+      b.pkt_id    = m.in_pkts;
+      b.pkt_first = !m.in_pkt_open;
       if (cov != null) cov.sample_in_beat(b.count, b.last, b.keep_err, b.hole);
-      if (m.drop_mode && (m.dropping || m.wq.size() == 0 || m.wr_hold)) begin
-        // no descriptor for the beat: dropped, and the rest of its packet
-        m.drops_expected++;
-        m.dropping = !last;
-        if (cov != null) cov.sample_drop(m.in_pkt_open);
-        m.in_pkt_open = !last;
-        continue;
-      end
       m.in_pkt_open = !last;
       m.in_q.push_back(b);
       wr_advance(m);
     end
   endfunction
 
-  // Place the waiting ingress beats of channel m into its descriptors.
+  // The waiting ingress beats of channel m in arrival order, each as the ingress port
+  // classifies it when it reaches the head: the rest of a dropped packet is dropped; in drop
+  // mode the first beat of a packet that finds no descriptor (none, or halted) is dropped
+  // with the rest of its packet; otherwise the beat is placed into the receiving descriptor,
+  // or waits for one. A packet that began in a descriptor is never cut by drop mode: its
+  // rest waits for the next descriptor (a descriptor posted later takes it), also the rest
+  // of a first beat whose bytes began in a descriptor that filled inside the beat.
   virtual function void wr_advance(ut_model_chan m);
-    while (m.in_q.size() > 0 && m.wq.size() > 0 && !m.wr_hold) begin
-      if (place_beat(m, m.wq[0], m.in_q[0])) void'(m.in_q.pop_front());
+    ut_in_beat b;
+    bit        no_desc;
+    while (m.in_q.size() > 0) begin
+      b       = m.in_q[0];
+      no_desc = (m.wq.size() == 0 || m.wr_hold);
+      if (m.dropping || (m.drop_mode && b.pkt_first && b.off == 0 && no_desc)) begin
+        m.drops_expected++;
+        m.dropping = !b.last;
+        if (cov != null) cov.sample_drop(!b.pkt_first);
+        void'(m.in_q.pop_front());
+        continue;
+      end
+      if (no_desc) break;
+      if (place_beat(m, m.wq[0], b)) void'(m.in_q.pop_front());
     end
   endfunction
 

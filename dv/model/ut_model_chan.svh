@@ -9,7 +9,8 @@
 // Write side (S2MM): the descriptors that take the channel's ingress bytes (wq, ring order,
 // the head receiving), the ingress beats not yet placed (in_q), the expected write bursts
 // in the channel's AW order (wb_q, consumed by the memory scoreboard), drop mode and the
-// drops it predicts (CNT_DROPS), and the hold of a halt (no new descriptor takes bytes
+// drops it predicts (CNT_DROPS: whole packets whose first beat finds no descriptor), and
+// the hold of a halt (no new descriptor takes bytes
 // until the next start).
 class ut_model_chan;
   int chan;
@@ -47,8 +48,8 @@ class ut_model_chan;
   logic [3:0] attr_cache = 4'h3;  // AXI_ATTR of the channel's data-port bursts
   logic [2:0] attr_prot = 3'h0;  // reset values of AXI_ATTR
   logic [3:0] attr_qos = 4'h0;
-  bit dropping;  // the rest of the current ingress packet is dropped
-  bit in_pkt_open;  // a beat without TLAST was placed or dropped: the packet continues
+  bit dropping;  // the rest of the ingress packet at the head of in_q is dropped
+  bit in_pkt_open;  // the last beat sent had no TLAST: the next beat continues its packet
   int drops_expected;  // beats dropped in drop mode (CNT_DROPS)
   int in_pkts;  // ingress packets sent to the channel
   bit wr_hold;  // halted: no descriptor takes bytes until the next start

@@ -134,12 +134,14 @@ class ut_sw_driver;
   endtask
 
   // RUN = 1; a drain or abort of the channel is over (no null close of it is legal now).
-  // A halted S2MM channel's descriptors take ingress bytes again (model).
+  // A halted S2MM channel's descriptors take ingress bytes again (model). The model is told
+  // before the register write: RUN reaches the core before the APB write completes, and the
+  // engine may write the waiting bytes before the write task returns.
   task start(int c);
     ut_drain_flags::clear(c);
+    model.start(c);
     ctrl[c] |= 32'h1 << CTRL_RUN;
     wr(ch_reg(c, CH_CTRL), ctrl[c]);
-    model.start(c);
   endtask
 
   // CTRL.DROP_MODE (not shadowed: reaches the ingress port at once).

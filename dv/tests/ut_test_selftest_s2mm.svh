@@ -13,7 +13,8 @@
 // above the hole lost); the first failing burst's code (SLVERR, EXOKAY, DECERR at the
 // first, a middle and the last burst); early codes (zero length, destination beyond the
 // address space) take no bytes; drop mode (no buffer: the packet dropped and counted; a
-// buffer that fills: the rest of the packet dropped); misrouted packets (GERR.IN_ROUTE).
+// buffer that fills: the rest of the packet waits, not dropped, and lands in the next
+// buffer); misrouted packets (GERR.IN_ROUTE).
 // Scoreboards: the model's bursts written as predicted pass, with the record after the
 // last B; then each check fires once: a wrong byte, a wrong WSTRB, a wrong address, a
 // burst with none expected, a record before its last B, a record in the cycle of its last
@@ -423,8 +424,12 @@ class ut_test_selftest_s2mm extends ut_test_base;
     e0 = m.predict(1, 0, 1'b1, rx(a + 64'h4_0000, 2 * W));
     m.ingress_packet(pkt(1, int'(4 * W) + 1));
     expect_end(e0, 2 * W, 1'b0, ERR_OK, "drop mode: the buffer fills");
-    verify(m.ch[1].drops_expected == n0 + 6 && m.ch[1].in_q.size() == 0,
-           "drop mode: the rest of the packet dropped");
+    verify(m.ch[1].drops_expected == n0 + 3 && m.ch[1].in_q.size() == 3,
+           "drop mode: a packet begun in a buffer is not cut, its rest waits");
+    e1 = m.predict(1, 1, 1'b1, rx(a + 64'h5_0000, 4 * W));
+    expect_end(e1, 2 * W + 1, 1'b1, ERR_OK, "drop mode: the next buffer takes the rest");
+    verify(m.ch[1].drops_expected == n0 + 3 && m.ch[1].in_q.size() == 0,
+           "drop mode: the rest of the packet placed, nothing dropped");
     m.ch[1].drop_mode = 1'b0;
     n0                = m.route_errs;
     m.ch[0].dir       = DIR_MM2S;
