@@ -23,6 +23,7 @@ class ut_test_sel_wr;
     ut_test_s2mm_reset         t_s2mm_reset;
     ut_test_mixed_random       t_mixed_random;
     ut_test_perf_s2mm          t_perf_s2mm;
+    ut_test_s2mm_qos           t_s2mm_qos;
     case (name)
       "selftest_s2mm": begin
         t_selftest_s2mm = new(env);
@@ -107,6 +108,10 @@ class ut_test_sel_wr;
       "perf_s2mm": begin
         t_perf_s2mm = new(env);
         return t_perf_s2mm;
+      end
+      "s2mm_qos": begin
+        t_s2mm_qos = new(env);
+        return t_s2mm_qos;
       end
       default: return null;
     endcase

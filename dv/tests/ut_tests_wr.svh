@@ -20,3 +20,4 @@
 `include "ut_test_s2mm_reset.svh"
 `include "ut_test_mixed_random.svh"
 `include "ut_test_perf_s2mm.svh"
+`include "ut_test_s2mm_qos.svh"
