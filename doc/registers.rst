@@ -209,7 +209,8 @@ Bit    Field        Access  Meaning
                             2 MM2MM (memory to memory). 3 is reserved: a write of 3 leaves
                             DIR unchanged. Shadowed (below).
 4      CONT_ON_ERR  RW      1: an error does not stop the channel (it is still logged)
-5      DROP_MODE    RW      1: ingress beats that find no descriptor are dropped and counted
+5      DROP_MODE    RW      1: an ingress packet whose first beat finds no descriptor is
+                            dropped whole and its beats counted (CNT_DROPS)
 6      POLL_EN      RW      1: the poll timer (POLL_INTERVAL) also starts fetches
 8      DRAIN        W1P     drain the channel: no new acceptance, outstanding bursts complete,
                             their data and the queued work are discarded without records
@@ -332,17 +333,40 @@ the two HI values differ.
 Fields of units not in this release
 -----------------------------------
 
-The write side (write engine, ingress port, S2MM and MM2MM) is not in this release. Its
-fields are in the map with their final offsets, access types and reset values, and are
-plain storage: they read back what was written and act on nothing.
+Memory-to-memory copy (MM2MM: the copy packer and the copy writer) and the per-group
+register pages for virtual functions are not in this release:
 
 ====================  ======================================================================
-Field                 In this release
+Field or range        In this release
 ====================  ======================================================================
-CTRL.DIR = 1, 2       stored; the sequencer accepts no descriptor of a channel whose
-                      direction is not MM2S (the channel fetches, then waits)
-CTRL.DROP_MODE        stored; no ingress port
-QOS.WR_CREDITS        stored; no write bursts
-BURST.MAX_WR_LOG2     stored; no write bursts
-CNT_DROPS             reads 0; no ingress port
+CTRL.DIR = 2          stored; the sequencer accepts no descriptor of an MM2MM channel (the
+                      channel fetches, then waits), and an ingress packet whose TDEST names
+                      it is discarded (GERR.IN_ROUTE)
+0x4000 - 0xFFFF       unmapped (PSLVERR); no per-group pages
+====================  ======================================================================
+
+The write-side fields act on the ingress port, the write-side address generator and the
+write engine (:doc:`units/stream`, section "Ingress port"; :doc:`units/seq`, section "Write
+plans"; :doc:`units/wr`, sections "Write aligner" and "Write buffer"):
+
+====================  ======================================================================
+Field                 Effect
+====================  ======================================================================
+CTRL.DIR = 1          S2MM: the channel's descriptors are receive buffers for the ingress
+                      packets whose TDEST names the channel
+CTRL.DROP_MODE        a packet whose first beat finds no descriptor of its channel is
+                      accepted and dropped whole, to its TLAST, instead of waiting; a
+                      packet that began in a descriptor is never cut (its rest waits for
+                      the next descriptor). Not shadowed: it reaches the ingress port at
+                      once
+QOS.WR_CREDITS        write-buffer slots the channel may hold in the ingress share; a
+                      channel holding that many waits before it takes another slot. A
+                      channel with 0 never takes a slot, and its first beat then holds the
+                      ingress stream of every channel
+BURST.MAX_WR_LOG2     write bursts (plans) are at most ``2**min(MAX_WR_LOG2,
+                      log2(BURST_BEATS))`` beats and, after a row's head, aligned to that
+                      limit; a change applies to plans computed two cycles later
+CNT_DROPS             counts the ingress beats of the channel dropped in drop mode (every
+                      beat of a dropped packet); discarded beats of a draining channel and of
+                      misrouted packets are not counted
 ====================  ======================================================================

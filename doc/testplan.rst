@@ -25,14 +25,15 @@ top level         a run of ``tb_top`` on ``ut_dma_top`` checks it (a test check,
 unit only         only a unit bench of ``dv/unit`` checks it
 assertion only    only a concurrent assertion of a bound checker covers it; the assertion
                   runs in every test, but no test is written to reach the case
-not built         the function is not in this release (write engine, ingress, S2MM, MM2MM,
-                  the features of the next release)
+not built         the function is not in this release (MM2MM: the copy packer and the copy
+                  writer; the per-group register pages; the features of the next release)
 not tested        built, and no test or assertion checks it
 ================  ==========================================================================
 
 Notation in the tables below: a test is written ``name`` (seeds). Every top-level test of
-``dv/tests/tests.list`` runs in both configurations, chiplet-io and link-bringup; directed tests
-run on seed 1, random tests on seeds 1 to 3. A performance target is enforced in chiplet-io
+``dv/tests/tests.list``, ``dv/tests/tests_rd.list`` and ``dv/tests/tests_wr.list`` runs in both
+configurations, chiplet-io and link-bringup; directed tests run on seed 1, random tests on
+seeds 1 to 3. A performance target is enforced in chiplet-io
 only; link-bringup logs the figure. Assertions are written ``checker.label``; a label of
 ``ut_dv_axi_chk`` applies to both the data port and the descriptor port instance unless a port
 is named. Cover points are written ``covergroup.coverpoint`` of ``ut_cov``.
@@ -70,7 +71,8 @@ Part                     Function
                          packet, a waiting beat held unchanged, a TKEEP-zero beat only as
                          the TLAST that closes the open packet of a channel the software
                          layer drains or aborts, counted per channel)
-``ut_axis_source``       ingress source; started, but no test sends (ingress not built)
+``ut_axis_source``       ingress source: per-packet TDEST, empty last beats, TKEEP holes and
+                         short beats, pauses and gaps (section Write side (S2MM))
 ``ut_apb_master``        APB4 manager, one access at a time; an unexpected PSLVERR fails the
                          test, and so does PREADY low for more than 4,000 cycles
 ``ut_sw_driver``         the software layer: global and channel registers, descriptors
@@ -81,7 +83,9 @@ Part                     Function
                          code of the first failing word (from the memory model's error
                          ranges), the bytes sent (1-D, 3-D with signed strides, keyhole from
                          the window's backing range), its packet, its record and the MSI
-                         count; a halt, a drain or an error-halt makes the outstanding
+                         count; per S2MM descriptor the write burst plan, the bytes of its
+                         ingress packets, its record and code (section Write side (S2MM));
+                         a halt, a drain or an error-halt makes the outstanding
                          expectations optional, an abort or a core reset forgets them
 ``ut_egress_sb``         per channel: every accepted beat byte for byte against the oldest
                          expected packet of its TID; TLAST exactly on the packet's last byte,
@@ -92,15 +96,19 @@ Part                     Function
                          expectations are flushed; no packet open at the end
 ``ut_cpl_sb``            records decoded from the descriptor-port writes, in descriptor order
                          against the model (address = completion base + 16 x index, every
-                         field); a record of a descriptor with bytes must have its AWVALID
-                         in a cycle after the sink accepted its last byte (the gap is kept
-                         for the latency figures); MSI writes go to ``ut_irq_sb``; any other
-                         write is an error
+                         field); a record of an MM2S descriptor with bytes must have its
+                         AWVALID in a cycle after the sink accepted its last byte, a record
+                         of an S2MM descriptor in a cycle after the B of its last burst (the
+                         gaps are kept for the latency figures); MSI writes go to
+                         ``ut_irq_sb``; any other write is an error
 ``ut_irq_sb``            MSI only when enabled, to the channel's address with its data word,
                          after the B of the records it covers; at the end the MSI count of
                          the model (coalescing by count, strict expectations)
-``ut_mem_sb``            data-port writes against expected bytes; with no write-side channel
-                         in this release every data-port write is an error
+``ut_mem_sb``            every data-port write burst against the model's next expected
+                         burst of its AWID (address, length, type, AWSIZE, AWCACHE, AWPROT,
+                         AWQOS, WSTRB, bytes), retired by its B; the memory image at the
+                         end (section Write side (S2MM)); a write with no expected burst is
+                         an error
 ``ut_axi_mon``           cycles of descriptor AR handshakes, last descriptor R beats and
                          data AR handshakes per channel (latency figures), data bursts in
                          flight per channel, response counts, the descriptor-port AW
@@ -124,18 +132,21 @@ draws from its own generator, seeded from the seed and a salt, so the choices of
 depend on the others.
 
 Watchdog and end of test. ``tb_top`` fails a test that has not ended after its watchdog limit
-in core cycles (per test, 20,000 to 600,000; ``+UT_TIMEOUT`` overrides it) and prints what is
+in core cycles (per test, 20,000 to 900,000; ``+UT_TIMEOUT`` overrides it) and prints what is
 still expected. ``finish_and_check`` waits until every expectation is met and both AXI ports are
 idle (a time-out is a failure), then runs the end checks: no expected record missing unless it
 was made optional, no packet left open, after a halt no descriptor whose bytes left without its
-record, the MSI count. The test runner ends a run after 900 s of wall-clock time.
+record, the MSI count, and on the write side no required write burst missing and the memory
+image of the written bursts. The test runner ends a run after 900 s of wall-clock time.
 
 How results are decided. Every check reports through ``ut_dv_report``; the test prints exactly
 one line ``RESULT: PASS <name>`` or ``RESULT: FAIL <name>: <first error>`` and a failed test ends
 with ``$fatal``. ``scripts/run_tests.py`` (``make test``) builds each bench once per configuration
 and counts a run as passed only when it exits with 0, prints exactly one PASS line and no FAIL
-line; it prints ``test: N passed, N failed`` last. Runs listed in ``dv/known_issues.list`` would be
-reported as known failures; the file does not exist in this release, so every failure counts.
+line; it prints ``test: N passed, N failed`` last. A failing run listed in
+``dv/known_issues.list`` (name, configuration, seed, reason) is reported as a known failure and
+not counted as failed; every other failure counts, and a listed run that passes is reported as
+such.
 
 Self-tests of the bench. ``selftest_apb``, ``selftest_mem``, ``selftest_stream``,
 ``selftest_model`` and ``selftest_sb`` run the agents, the model and the scoreboards on loopback
@@ -163,6 +174,8 @@ line:
   outstanding and one drain, more traffic to the end (every slot back, busy low, status at its
   reset value), and one bulk packet longer than the buffer that must get the last bulk slot
   through the head reserve.
+- ``wr_align``: the write aligner ``ut_wr_align``, seeds 1 to 3 in both configurations,
+  written from its specification; what it checks is in :doc:`units/wr_align_tests`.
 - ``pack``: the egress packer ``ut_pack``, seeds 1 to 4 in both configurations, written from
   the packer's specification (:doc:`units/pack`). A model of the landing buffer and the
   sequencer side (packet orders, head look-up, read data, pops, drain frees, the sequencer's
@@ -411,8 +424,8 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
 The tests from ``desc_interleave`` on are listed in ``dv/tests/tests_rd.list`` (both
 configurations; the random ones, marked 1-3, on seeds 1 to 3).
 
-Unit benches: the ten common cells on seeds 1 and 2 (chiplet-io build), ``lbuf`` on seeds 1 to 3
-and ``pack`` on seeds 1 to 4 (both configurations).
+Unit benches: the ten common cells on seeds 1 and 2 (chiplet-io build), ``lbuf`` and
+``wr_align`` on seeds 1 to 3 and ``pack`` on seeds 1 to 4 (both configurations).
 
 Requirement test cases
 ----------------------
@@ -526,13 +539,16 @@ Invariants
 
 ``INV-02``
    :Item: No write burst starts until all its data is buffered; WVALID never drops inside a burst
-   :Tests: none on the data port. On the descriptor port (completion records) every test;
-      bursts of several records in ``cpl_batching`` (1).
+   :Tests: data port: every S2MM test (section Write side (S2MM)), with AW and W stalls and
+      slow B in ``s2mm_wbuf_full`` (1-3) and ``mixed_random`` (1-3); the memory model fails a
+      WVALID gap inside a burst. Descriptor port (completion records): every test; bursts of
+      several records in ``cpl_batching`` (1).
    :Assertions: ``ut_dv_axi_chk.a_wvalid_in_burst`` (both ports),
+      ``ut_wr_issue_chk.a_w_no_gap``, ``ut_wr_issue_chk.a_pop_complete``,
       ``ut_cpl_writer_chk.a_w_no_gap``.
    :Cover: none.
-   :Status: not built for data-port writes (write engine). Descriptor-port record writes: top
-      level (assertion and memory model check in every test with records).
+   :Status: top level for data-port writes and for descriptor-port record writes (assertion
+      and memory model check in every test with write bursts or records).
 
 ``INV-03``
    :Item: No burst crosses 4 KB or exceeds the configured length
@@ -543,16 +559,21 @@ Invariants
       FIXED bursts of at most the burst length), with rows of one burst and over 4 KB.
       ``qos_share`` (1) runs its first phase with BURST.MAX_RD_LOG2 = 0 (one-beat bursts) on
       descriptors of several bursts; there ``ut_xfer_seq_chk.a_beats_limit`` and
-      ``a_bytes_limit`` check every burst against the written limit.
+      ``a_bytes_limit`` check every burst against the written limit. ``s2mm_qos`` (1) writes
+      BURST.MAX_WR_LOG2 = 1 and then 2: the model plans the write bursts with the limit
+      (``ut_mem_sb`` compares AWADDR and AWLEN of every burst with the plan) and the memory
+      model's maximum write burst length is set to the limit.
    :Assertions: ``ut_dv_axi_chk.a_ar_4k``, ``a_ar_len``, ``a_aw_4k``, ``a_aw_len``;
       ``ut_rd_eng_chk.a_ar_4k``, ``a_ar_len``; ``ut_xfer_seq_chk.a_no_4k_cross``,
       ``a_bytes_limit``, ``a_beats_limit``; ``ut_desc_fetch_chk.a_ar_4k``.
    :Cover: ``cg_shape.cp_x`` bin ``over_4k``.
-   :Status: top level at the full burst length and, through the sequencer's bound checker, at
-      a limit of one beat (``qos_share``). The limits of 2 and 4 beats are not run at top
-      level, and the bench's own checks (memory model, ``ut_dv_axi_chk``) compare with
-      BURST_BEATS only; the ``lbuf`` unit bench issues shorter burst limits to the read engine
-      (unit).
+   :Status: top level for reads at the full burst length, at a limit of one beat (``qos_share``,
+      through the sequencer's bound checker) and at limits of 2 and 4 beats
+      (``burst_limits`` (1-3): every data AR at most the limit and inside its aligned limit
+      boundary, the memory model's maximum set to the limit). Write bursts: top level at
+      4 KB, the full burst length and limits of 2 and 4 beats (``s2mm_qos``; in link-bringup
+      4 beats is the full length), section Write side (S2MM), WR-01. Not tested: a write
+      limit of one beat (MAX_WR_LOG2 = 0).
 
 ``INV-04``
    :Item: A keyhole burst is FIXED at the word address and packs from lane 0
@@ -575,9 +596,10 @@ Invariants
    :Assertions: ``ut_xfer_seq_chk.a_xfer_bytes`` (0 bytes for an early code),
       ``ut_xfer_seq_chk.a_bytes_nonzero`` (a burst without bytes only as a null burst).
    :Cover: ``cg_shape.cp_early``.
-   :Status: top level for X_LEN = 0, Y_COUNT = 0, Z_COUNT = 0 and a 1-D source beyond the
-      top. Not tested: a 3-D extent beyond the top or below zero through its strides (reference
-      model self-test only), a keyhole source beyond the top.
+   :Status: top level for X_LEN = 0, Y_COUNT = 0, Z_COUNT = 0, a 1-D source beyond the top,
+      and 3-D extents beyond the top and below zero through their strides (``early_codes``
+      (1)); for destinations, ``s2mm_early_err`` (1) (WR-04). Not tested: a keyhole source
+      beyond the top.
 
 ``INV-06``
    :Item: Within a transfer the first failing beat decides the code: DECERR is RD_DECODE, SLVERR and
@@ -603,14 +625,16 @@ Invariants
 ``INV-08``
    :Item: A record is written only after the last write response or after the sink accepted the last
       egress beat, never at fetch
-   :Tests: every top-level test: ``ut_cpl_sb`` requires the AWVALID of each record in a cycle
-      after the acceptance of its descriptor's last byte, with random sink backpressure in
-      ``mm2s_gather``, ``mm2s_backpressure`` and ``mm2s_random`` (1-3).
-      ``perf_cpl`` (1) measures the gap.
+   :Tests: every top-level test: ``ut_cpl_sb`` requires the AWVALID of each MM2S record in a
+      cycle after the acceptance of its descriptor's last byte, with random sink backpressure
+      in ``mm2s_gather``, ``mm2s_backpressure`` and ``mm2s_random`` (1-3), and the AWVALID of
+      each S2MM record in a cycle after the B of its descriptor's last burst, with slow and
+      reordered B in ``s2mm_wbuf_full`` (1-3) and ``mixed_random`` (1-3).
+      ``perf_cpl`` (1) and ``perf_s2mm`` (1) measure the gaps.
    :Assertions: ``ut_dv_cpl_chk`` (record bytes never above the egress bytes accepted before
       the record's AWVALID), ``ut_egress_chk.a_rsp_after_beat``.
    :Cover: none.
-   :Status: top level for egress. The write-response case: not built.
+   :Status: top level for egress and for write responses.
 
 ``INV-09``
    :Item: Gather descriptors of one packet leave with no gaps: TKEEP all ones except on the last
@@ -659,9 +683,13 @@ Invariants
       ``mm2s_drain_offered`` (1): DRAIN while the sink holds the first beat of the packet (the
       beat is sent, then the null close, before the other channel's first beat) or its TLAST
       beat (no null close; the other channel's packets whole, no beat lost);
-      ``req_drain_early_err`` (1); ``req_abort_lat`` (1); ``lbuf`` unit bench (slots of a
-      draining channel freed as their last beat lands); ``pack`` unit bench (drains of the
-      packet in progress).
+      ``req_drain_early_err`` (1); ``req_abort_lat`` (1); ``drain_queued_ar`` (1): DRAIN and
+      ABORT of a channel whose read commands wait behind a stalled ARREADY, with and without
+      its AR on the bus: no queued command reaches the bus, STOPPED while ARREADY is low when
+      nothing of it is on the bus, the other channel's commands in order and complete;
+      ``lbuf`` unit bench (slots of a draining channel freed as their last beat lands);
+      ``pack`` unit bench (drains of the packet in progress). Write side: ``s2mm_drain``,
+      ``s2mm_abort`` (1) (WR-06).
    :Assertions: ``ut_lbuf_slots_chk.a_drain_onehot``, ``a_drain_pop_differ``,
       ``ut_pack_chk.a_rd_no_drain``, ``ut_egress_chk.a_tkeep_null_close``,
       ``ut_dv_axis_chk`` null-close check (egress).
@@ -743,6 +771,10 @@ Descriptor fetcher
       reserved for the latency class
    :Tests: ``mm2s_all_channels``, ``mm2s_random``, ``mm2s_reset_traffic`` (1-3) (all channels
       fetching); the descriptor-port memory model limits reads to PREFETCH descriptors.
+      ``desc_interleave`` (1-3): descriptor-port R beats of different IDs interleaved beat by
+      beat (at least 20 interleaved beats), then fetches of channel 0 interleaved with other
+      channels' fetches, doorbell to descriptor AR and last descriptor beat to data AR at
+      most 4 cycles each (chiplet-io).
    :Assertions: ``ut_dv_axi_chk.a_rd_inflight`` (descriptor port),
       ``ut_desc_fetch_chk.a_inflight_max``, ``a_lat_reserve``, ``a_occupancy``;
       ``ut_desc_fetch_store_chk`` (all).
@@ -774,8 +806,9 @@ Descriptor fetcher
       CHAIN_TIMEOUT too; a complete chain after it is sent and the counter stays at 1. Every
       other test writes CHAIN_TIMEOUT = 0 (timeout off). The expected records are the
       model's with the code and the byte count replaced by the test.
-   :Status: top level for one held chain of two descriptors with CONT_ON_ERR set. Not tested:
-      error-halt on CHAIN_TIMEOUT, a timeout while other channels fetch.
+   :Status: top level for one held chain of two descriptors with CONT_ON_ERR set, and for
+      error-halt on CHAIN_TIMEOUT (``err_halt_codes`` (1)). Not tested: a timeout while other
+      channels fetch.
 
 ``FEA-09``
    :Item: Chain longer than the prefetch depth completes with CHAIN_LENGTH
@@ -858,7 +891,7 @@ Scheduler and sequencer
    :Item: Two-stage 3-D address generator: signed row and plane strides, unaligned heads and tails
    :Tests: ``mm2s_3d`` (1-3), ``cov_rows`` (1-3) (rows of one burst, rows over 4 KB,
       negative and zero strides, the burst sequence checked), ``mm2s_unaligned`` (1),
-      ``mm2s_random`` (1-3).
+      ``mm2s_random`` (1-3); write side: ``s2mm_3d`` (1-3), ``s2mm_unaligned`` (1) (WR-01).
    :Assertions: ``ut_xfer_seq_chk`` (all).
    :Cover: ``cg_shape.x_strides``, ``cg_shape.x_len_rows``, ``cg_offsets.cp_start``,
       ``cg_offsets.cp_end``.
@@ -1000,9 +1033,17 @@ Formats, ports and configurations
 
 ``FEA-29``
    :Item: AXI_ATTR sets ARCACHE, ARPROT and ARQOS of data bursts
-   :Tests: ``lbuf`` unit bench (AR fields computed from the command). At top level no test
-      writes AXI_ATTR and no check reads ARCACHE, ARPROT or ARQOS.
-   :Status: unit only.
+   :Tests: ``ar_attrs`` (1): distinct AXI_ATTR per channel, changed while stopped; ARCACHE,
+      ARPROT, ARQOS (and ARLOCK 0) of every data-port and descriptor-port AR of the channel,
+      and the attributes of its record AWs. Data-port AW: ``ut_mem_sb`` compares AWCACHE,
+      AWPROT and AWQOS of every write burst with the model's AXI_ATTR of the channel, in every
+      S2MM test (the reset value of AXI_ATTR); ``s2mm_qos`` (1) sets AXI_ATTR of two S2MM
+      channels to distinct values, written while they are stopped, so each burst's attributes
+      are compared with its own channel's values. ``lbuf`` unit bench (AR fields computed
+      from the command).
+   :Status: top level for ARCACHE, ARPROT, ARQOS, the descriptor-port AWs and the data-port
+      AWCACHE, AWPROT, AWQOS (reset value and two set values). Not tested: AXI_ATTR of an S2MM
+      channel changed between its transfers.
 
 ``FEA-30``
    :Item: Both configurations from one design
@@ -1013,19 +1054,33 @@ Formats, ports and configurations
    :Item: Active-low asynchronous resets, synchronized inside; reset under traffic; random initial
       state
    :Tests: ``mm2s_reset_traffic`` (1-3) (both resets between two clock edges at random
-      moments, twice, then clean traffic); ``ut_reset_sync`` and ``ut_sync_bit`` unit benches;
-      every run from random initial state.
+      moments, twice, then clean traffic); ``s2mm_reset`` (1-3) (the same under S2MM traffic
+      on every channel); ``reset_apb_alone`` (1-3) (presetn alone under traffic: traffic as
+      the model predicts, registers and counters kept); ``reset_core_alone`` (1-3) (rst_n
+      alone while an APB access waits: PSLVERR and PRDATA 0 within 64 APB cycles, or a normal
+      completion); ``ut_reset_sync`` and ``ut_sync_bit`` unit benches; every run from random
+      initial state.
    :Assertions: ``ut_dv_axi_chk`` (no VALID while the core reset is low, from its second edge).
    :Status: top level.
 
 ``FEA-32``
    :Item: Ingress stream port (TDEST routing, drop mode, backpressure per channel)
-   :Status: not built (the top level holds ingress TREADY low; no test drives ingress).
+   :Tests: ``s2mm_tdest_range`` (1) (routing, GERR.IN_ROUTE), ``s2mm_no_desc_stall`` (1) (a
+      channel without a buffer stalls only while its beat waits), ``s2mm_wbuf_full`` (1-3)
+      (TREADY falls with the write buffer full), ``s2mm_keep`` (1) (TKEEP decoding),
+      ``s2mm_drop`` (1) (drop mode); every S2MM test through the ingress source (WR-01 to
+      WR-07).
+   :Assertions: ``ut_dv_axis_chk`` (ingress); ``ut_ingress_chk`` (all).
+   :Status: top level for routing, backpressure, TKEEP decoding and drop mode (WR-03).
 
 ``FEA-33``
    :Item: Write engine (16 outstanding bursts, WSTRB, write-response tracking), S2MM, MM2MM
-   :Status: not built. The model reports an error for a write-side direction; ``ut_mem_sb``
-      fails any data-port write.
+   :Tests: the tests of section Write side (S2MM) (WR-01 to WR-07); ``wr_align`` unit bench.
+   :Assertions: ``ut_dv_axi_chk`` (data port: ``a_wr_inflight``, ``a_wvalid_in_burst``, the
+      WSTRB rules); ``ut_wr_align_chk``, ``ut_wr_buf_chk``, ``ut_wr_issue_chk``,
+      ``ut_wr_btrack_chk``, ``ut_wr_eng_chk`` (all).
+   :Status: top level for the write engine and S2MM (WR-01 to WR-07, with the limits stated
+      there). MM2MM: not built; the sequencer accepts no MM2MM descriptor.
 
 ``FEA-34``
    :Item: Next release: SEC-DED ECC with error injection, inline CRC32C, token-bucket regulators,
@@ -1037,7 +1092,7 @@ Error codes
 
 ``ERR-00``
    :Item: OK
-   :Tests: every MM2S test.
+   :Tests: every MM2S and S2MM test.
    :Status: top level.
 
 ``ERR-01``
@@ -1054,8 +1109,8 @@ Error codes
       ``mm2s_early_errors`` (1), ``req_drain_early_err`` (1), ``mm2s_random`` (1-3) (1-D
       sources ending past the top).
    :Cover: ``cg_shape.cp_early`` bin ``rd_decode``, ``cg_resp.cp_resp`` bin ``decerr``.
-   :Status: top level for DECERR and 1-D ranges; 3-D extents beyond the top or below zero not
-      tested.
+   :Status: top level for DECERR, 1-D ranges and 3-D extents beyond the top or below zero
+      (``early_codes`` (1)).
 
 ``ERR-03``
    :Item: INTERNAL: X_LEN, Y_COUNT or Z_COUNT is 0
@@ -1066,19 +1121,27 @@ Error codes
 
 ``ERR-04``
    :Item: WR_SLAVE: the first failing write response was SLVERR or EXOKAY
-   :Status: not built (write side).
+   :Tests: ``s2mm_berr`` (1): SLVERR and EXOKAY at the first, a middle and the last burst,
+      two failing bursts (the first in address-walk order decides), a trimmed and a keyhole
+      failing burst.
+   :Status: top level.
 
 ``ERR-05``
    :Item: WR_DECODE: write DECERR, or the destination extent is beyond the address space
-   :Status: not built (write side; an MM2S channel ignores its destination).
+   :Tests: DECERR: ``s2mm_berr`` (1). Range: ``s2mm_early_err`` (1) (a destination past the
+      top, one below 0 through a negative row stride, a keyhole destination above the address
+      space: 0 bytes, no write burst). An MM2S channel ignores its destination.
+   :Status: top level.
 
 ``ERR-06``
    :Item: DESC_FORMAT: reserved OPCODE, SOP/EOP out of sequence, or a byte count over
       ``2**48 - 1``
-   :Tests: ``mm2s_early_errors`` (1) (OPCODE 3).
+   :Tests: ``mm2s_early_errors`` (1) (OPCODE 3); ``early_codes`` (1): SOP missing after a
+      closed chain, SOP inside an open chain, byte counts of ``2**48`` and far above, and
+      ``2**48 - 1`` beyond the top (RD_DECODE, not DESC_FORMAT); ``err_halt_codes`` (1)
+      (error-halt on DESC_FORMAT).
    :Cover: ``cg_shape.cp_early`` bin ``format``.
-   :Status: top level for the opcode; SOP/EOP out of sequence and an oversized byte count not
-      tested (``selftest_model`` checks the model only).
+   :Status: top level.
 
 ``ERR-07``
    :Item: CHAIN_TIMEOUT: an egress chain's EOP descriptor did not arrive within the timeout
@@ -1094,8 +1157,13 @@ Error codes
 ``ERR-09``
    :Item: When several early checks fail, the first in the order DESC_FORMAT, INTERNAL,
       RD_DECODE, WR_DECODE gives the code
-   :Tests: no top-level test combines two failing checks; ``selftest_model`` checks the model.
-   :Status: not tested.
+   :Tests: ``early_codes`` (1): reserved OPCODE with zero X_LEN, SOP missing with a source
+      beyond the top, zero X_LEN with an extent beyond the top, zero Y_COUNT with an extent
+      below zero, a byte count above ``2**48 - 1`` with a source beyond the top, and reserved
+      OPCODE, SOP missing and an oversized byte count together; ``selftest_model`` checks the
+      model.
+   :Status: top level for DESC_FORMAT, INTERNAL and RD_DECODE. WR_DECODE combined with
+      another failing check is not tested.
 
 ``ERR-10``
    :Item: A descriptor read error on the descriptor port writes no record and sets the
@@ -1127,8 +1195,10 @@ Error codes
       and ``desc_read_error`` case 2 (1) (CONT_ON_ERR, first failure kept, the channel goes
       on); the model makes the descriptors after an error-halt optional.
    :Assertions: ``ut_chan_ctl_chk.a_err_entry``.
-   :Status: top level. Error-halt on RD_DECODE, DESC_FORMAT and CHAIN_TIMEOUT codes is not
-      run (each is run with CONT_ON_ERR set).
+   :Status: top level. Error-halt on RD_DECODE, DESC_FORMAT, CHAIN_TIMEOUT and CHAIN_LENGTH:
+      ``err_halt_codes`` (1) (ERROR, STOPPED, ERR_LOG code and index, IRQ_STATUS.ERR, the line,
+      nothing read after the prefix of records, resume). Write-side codes: error-halt and
+      resume on a write response error in ``s2mm_berr`` (1) (WR-04).
 
 Performance figures
 -------------------
@@ -1167,21 +1237,28 @@ Performance figures
       checked against 8 in chiplet-io (logged in link-bringup). Each sample also fails unless
       the read side was saturated: half of the reads in flight (or of the bulk slots, if
       fewer) held by the other channels, or R beats in at least 75 % of the cycles.
-   :Status: top level for the read direction. The write direction is not built (S2MM,
-      MM2MM), so "both directions" is not met by this test. In the run recorded below the
-      saturation check passed in chiplet-io through the R beats (85 to 89 % of the cycles)
-      with 12 of the 32 read bursts in flight held by the other channels, so the case where
-      every read-engine entry is taken is not reached there; worst latency 4 cycles. In
-      link-bringup (one other channel, RD_BURSTS 4, figure logged only) the samples where
-      the other channel held all 4 reads took 31 to 44 cycles, a read round trip: the read
-      engine keeps no entry for the latency class.
+      ``lat_class_lb`` (1): the same stimulus with the 8-cycle target enforced in both
+      configurations (one read-engine entry is reserved for the latency class).
+   :Status: top level with the read direction saturated. No test keeps the write direction
+      saturated while it measures (the S2MM tests do not run beside ``perf_lat_class``, and
+      MM2MM is not built), so "both directions" is not met. The saturation check accepts
+      half of the reads in flight or R beats in 75 % of the cycles; that every read-engine
+      entry is taken is not checked. The run recorded below was made before the read engine
+      reserved an entry for the latency class: the saturation check passed in chiplet-io
+      through the R beats (85 to 89 % of the cycles) with 12 of the 32 read bursts in flight
+      held by the other channels; worst latency 4 cycles. In link-bringup (one other channel,
+      RD_BURSTS 4, figure logged only) the samples where the other channel held all 4 reads
+      took 31 to 44 cycles, a read round trip; ``lat_class_lb``, which fails above 8 cycles in
+      link-bringup, was not run for this plan.
 
 ``PERF-06``
    :Item: With batching off, the last egress beat or the last write response leads to the
       completion write within 3 cycles
    :Tests: ``perf_cpl`` (1): ten single descriptors and two chains; the gap of every record
-      checked in chiplet-io, and the number of records measured.
-   :Status: top level for egress; the write-response case not built.
+      checked in chiplet-io, and the number of records measured. ``perf_s2mm`` (1): the last B
+      of a descriptor to the AWVALID of its record with batching off, over two 64 KiB buffers
+      and ten small ones, each checked against 3 in chiplet-io (worst 3 cycles measured).
+   :Status: top level for egress and for the write response.
 
 Registers
 ---------
@@ -1226,9 +1303,11 @@ Registers
       (unchanged) and after a W1C write (cleared), the line falls; ``mm2s_irq`` (1).
       ``error_resume`` (1): ERR_LOG.VALID reads 0 after its W1C write and the resume; the
       line falls after IRQ_STATUS.ERR is cleared (also ``req_rderr_halt``).
-   :Status: top level for IRQ_STATUS.CPL, IRQ_STATUS.ERR (through the line) and ERR_LOG.VALID.
-      Not tested: GERR (no completion or MSI write error is injected), a bit set by hardware in
-      the clearing cycle.
+      ``s2mm_tdest_range`` (1): GERR.IN_ROUTE set by a misrouted packet, cleared by a write
+      of 1, set again by the next one.
+   :Status: top level for IRQ_STATUS.CPL, IRQ_STATUS.ERR (through the line), ERR_LOG.VALID and
+      GERR.IN_ROUTE. Not tested: GERR.CPL_WRITE and GERR.MSI_WRITE (no completion or MSI write
+      error is injected), a bit set by hardware in the clearing cycle.
 
 ``REG-06``
    :Item: W1P bits: CTRL.DRAIN, CTRL.ABORT, GCTRL.CNT_CLEAR
@@ -1239,8 +1318,11 @@ Registers
 
 ``REG-07``
    :Item: DOORBELL: the cumulative PROD_COUNT modulo ``2**17``; every write is a doorbell
-   :Tests: all tests (cumulative counts); ``mm2s_ring_wrap`` (1) (doorbells in batches).
-   :Status: top level; the modulo wrap and a repeated value (no new work) not tested.
+   :Tests: all tests (cumulative counts); ``mm2s_ring_wrap`` (1) (doorbells in batches);
+      ``doorbell_no_work`` (1): a repeated count (three times) and a count behind the
+      fetcher's give no fetch, read, record or beat, FETCH_IDX unchanged; a repeated count
+      after an ownership miss re-arms the retry.
+   :Status: top level; the modulo wrap is not tested.
 
 ``REG-08``
    :Item: FETCH_IDX and CPL_IDX; both return to 0 at the end of an abort
@@ -1270,14 +1352,24 @@ Registers
       the sum of their BYTES (the model's), channel 1 counts nothing, and they count again
       after CNT_CLEAR; ``chain_timeout`` (1): CNT_CHAIN_STALL counts one stall and stays at 1;
       ``mm2s_doorbell_early`` (1) reads CNT_OWN_MISS (at least 2).
+      ``s2mm_drop`` (1) and ``s2mm_drain`` (1) compare CNT_DROPS with the model's count of
+      dropped beats.
    :Status: top level for CNT_DESC, CNT_BYTES, CNT_CHAIN_STALL; CNT_OWN_MISS a lower bound
-      only; CNT_DROPS not built (ingress).
+      only; CNT_DROPS: every beat of a dropped packet counted, nothing counted for a packet
+      that began in a buffer or with drop mode off (``s2mm_drop``, WR-03); ``s2mm_drain``
+      checks that the beats the drain discards are not counted.
 
 ``REG-12``
    :Item: BURST (MAX_RD_LOG2, MAX_WR_LOG2), a larger value stores log2(BURST_BEATS)
-   :Tests: ``qos_share`` (1) writes MAX_RD_LOG2 = 0 and then the maximum (INV-03).
-   :Status: top level for a limit of one beat (through the sequencer's checker); the
-      saturation of a larger value is not tested.
+   :Tests: ``qos_share`` (1) writes MAX_RD_LOG2 = 0 and then the maximum (INV-03);
+      ``burst_limits`` (1-3) MAX_RD_LOG2 = 1 and 2; ``regs_strobe`` (1) writes MAX_RD_LOG2 = 3,
+      which stores log2(BURST_BEATS) in link-bringup. ``s2mm_qos`` (1) writes MAX_WR_LOG2 =
+      1 and then 2, with the model planning the write bursts with the limit and the memory
+      model checking every write burst's length against it (INV-03).
+   :Status: top level for MAX_RD_LOG2 (limits of 1, 2 and 4 beats; the clamp in link-bringup
+      only, where it can be exceeded) and for MAX_WR_LOG2 = 1 and 2 (limits of 2 and 4 beats;
+      4 beats is the full length in link-bringup). Not tested: MAX_WR_LOG2 = 0 and the clamp
+      of MAX_WR_LOG2.
 
 ``REG-13``
    :Item: RING_SIZE stores at most 16; a CTRL.DIR write of 3 is ignored; BATCH.SIZE above 8
@@ -1384,9 +1476,11 @@ byte is accepted, and the mapped check follows this engine's rule.
 
 ``MM-14``
    :Item: test_long_transfer (TC-MM-14)
-   :Tests: none as specified: ``perf_egress`` moves 64 KiB without backpressure,
-      ``req_sink_stall`` 64 bursts (32 KiB in chiplet-io) with one long stall.
-   :Status: not tested (64 KiB under random sink backpressure and memory stalls).
+   :Tests: ``long_backpressure`` (1-3): one 64 KiB unaligned descriptor under random sink
+      backpressure (TREADY in 50 % of the cycles, held low for up to 300 cycles) and a
+      stalling data port with a second channel's traffic: every byte, 65536 / DATA_BYTES
+      beats, one record. ``perf_egress`` moves 64 KiB without backpressure.
+   :Status: top level.
 
 ``MM-15``
    :Item: test_error_codes (TC-MM-15)
@@ -1415,10 +1509,12 @@ byte is accepted, and the mapped check follows this engine's rule.
       closes the packet with a null beat instead of sending no further beat. RUN rising again
       continues at the next descriptor with a new packet (``req_halt_gather``,
       ``req_rderr_halt``).
-   :Status: top level for these cases. Not tested: lengths chosen to leave 1, B - 1 and B
-      bytes in the packer at the halt (the ``pack`` unit bench draws random lengths at every
-      lane); a sink that takes the closing beat late, with STOPPED after it; a drain while a
-      halt's closing beat waits; RUN and DRAIN changing in the same cycle.
+      ``halt_held_bytes`` (1): lengths that leave 1, B - 1 and B bytes for the next beat at
+      the halt, the closing beat held off 600 cycles by the sink without STOPPED.
+      ``halt_drain`` (1): DRAIN while a halt's closing beat is offered (the beat closes the
+      packet, no null beat); RUN = 0 and DRAIN in one CTRL write (one null beat, no closing
+      beat).
+   :Status: top level for these cases.
 
 ``MM-19``
    :Item: test_keyhole (TC-MM-19)
@@ -1477,11 +1573,13 @@ Scenarios  Case in this engine                                   Tests, status
 17         buffer full during a gather                           ``req_sink_stall``; top level
 18         zero-length buffer                                    ``mm2s_early_errors``; top
                                                                  level (INTERNAL record)
-19         chain total over the limit                            not tested (byte count over
-                                                                 ``2**48 - 1``)
+19         chain total over the limit                            ``early_codes`` (byte count
+                                                                 over ``2**48 - 1``:
+                                                                 DESC_FORMAT); top level
 32, 33     doorbell for one and for many descriptors             ``perf_doorbell``,
                                                                  ``mm2s_unaligned``; top level
-34         doorbell without new work                             not tested
+34         doorbell without new work                             ``doorbell_no_work``; top
+                                                                 level
 35 to 38   polling: empty ring, backstop for a missing doorbell  backstop: top level
                                                                  (``mm2s_doorbell_early``);
                                                                  empty polls not tested
@@ -1532,6 +1630,10 @@ cover points; ``make coverage`` does (:doc:`coverage`). Its recorded run covers 
 the test list, ``chain_length`` included: covergroup bins hit, chiplet-io 388 of 388,
 link-bringup 228 of 228 (one excluded bin each, an illegal count of bursts in flight), so the
 plan's cover points are all hit; RTL lines 99.6 % and 99.7 %, branches 90.4 % and 97.3 %.
+That recorded run predates the write side: the write-side covergroups (``cg_wburst``,
+``cg_wdesc``, ``cg_in_beat``, ``cg_in_drop``, ``cg_in_route``; section Write side (S2MM)) are
+not in its figures, and ``make coverage`` runs ``tests.list`` only, so the tests of
+``tests_rd.list`` and ``tests_wr.list`` are not in it either.
 ``cp_early`` has no bins for CHAIN_TIMEOUT or
 CHAIN_LENGTH, and no covergroup samples the channel states, the control commands, the
 priorities, the latency class or the interrupt paths. The unit checkers have no cover
@@ -1550,7 +1652,8 @@ branches, the cover points)    ``--coverage-line --coverage-user``, every run of
                                ``dv/coverage/exclusions.list``). Recorded run (:doc:`coverage`),
                                every run of the test list: lines 99.6 % (chiplet-io) and
                                99.7 % (link-bringup), branches 90.4 % and 97.3 %, every
-                               covergroup bin hit. The target is met.
+                               covergroup bin hit; the target was met in that run, which
+                               predates the write side.
 formal                         ``make formal`` (``scripts/formal.py``): harnesses in
                                ``dv/formal`` for ``ut_cdc_handshake``, ``ut_fifo``,
                                ``ut_reg_slice``, ``ut_rr_arb`` and ``ut_sched``, every proof
@@ -1579,7 +1682,9 @@ Items with no test, or a weaker one than the requirement asks, one line each:
 
 - Priorities and weighted round-robin: two channels, two of the four levels, one weight pair;
   all four levels with three or more weights: not tested (no test written yet).
-- PERF-05: read direction only (write side not built), never with every read entry taken.
+- PERF-05: the latency class is measured with the reads saturated (``perf_lat_class``,
+  ``lat_class_lb``), not with both directions saturated; that every read-engine entry is
+  taken is not checked.
 - Latency-class reserved landing slots and the head reserve under several bulk packets: unit only.
 - Completion or MSI write errors (GERR.CPL_WRITE, GERR.MSI_WRITE, no hang, the channel's
   later records): not tested (no test written yet).
@@ -1595,8 +1700,19 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   (``doorbell_no_work``).
 - Descriptor read error on a later beat of a multi-descriptor fetch: not tested (no test
   written yet).
-- AWCACHE, AWPROT, AWQOS of the data port: not tested (write side not built); ARCACHE,
-  ARPROT, ARQOS are checked at both ports by ``ar_attrs``.
+- QOS.WR_CREDITS: ``s2mm_qos`` runs credits of 1 and 2 (the other S2MM tests run the
+  driver's default, WBUF_SLOTS - 1) and checks them from the data port only to within the
+  W output stage: it allows a channel its credit plus 3 bursts between AW and the last W
+  beat, so a channel that exceeds its credit by up to 3 bursts passes that check (the unit
+  checker ``ut_wr_buf_chk.a_credit``, bound in every run, compares the slots a channel
+  holds with its credit inside the design). Not tested: a credit of 0 and credits changed
+  between transfers. BURST.MAX_WR_LOG2 = 0 (one-beat write bursts) and its clamp: not
+  tested.
+- Out-of-order B across IDs in link-bringup: not checked (its ``mixed_random`` has one
+  S2MM channel beside the MM2S one).
+- The latency class beside saturated write traffic, and WR_DECODE combined with other early
+  failures: not tested.
+- MM2MM (memory-to-memory copy, PERF-02): not built.
 - Halt with a packet's closing beat cut at every cycle after an acceptance (TC-MM-20 sweep):
   three positions in ``req_halt_gather``, not a cycle sweep.
 - No assertion that a chain is released only with its EOP descriptor in the store.
@@ -1609,10 +1725,12 @@ Write side (S2MM)
 Tests of the write side, listed in ``dv/tests/tests_wr.list`` (both configurations; the
 random ones, marked 1-3, on seeds 1 to 3). They are written from the specification (:doc:`units/wr`,
 the write side of :doc:`interfaces`, the ingress port of :doc:`units/stream`, :doc:`formats`,
-:doc:`registers`). Until the write engine, the ingress port and the write-side address generator
-are in ``ut_dma_top`` (which ties them off: ingress TREADY low, no AW or W), every test below
-but ``selftest_s2mm`` fails (at its first wait for a record or for the source), so every item
-of this section has the status "not built".
+:doc:`registers`). The ingress port, the write-side address generator and the write engine are
+in ``ut_dma_top``, so every test below runs on the engine. ``dv/known_issues.list`` lists
+no run of these tests (it holds no run at all).
+
+The statuses below follow the test bodies. The MM2MM direction (copy packer, copy writer) is
+not built and has no test here.
 
 Bench parts of the write side:
 
@@ -1624,8 +1742,11 @@ Bench parts of the write side:
   and EOP = 1, trimming the burst; a buffer that fills first ends with EOP = 0; an empty last
   beat ends the buffer in progress); the code of the first failing burst in address-walk order
   (keep_err: STREAM_FORMAT; the data port's error ranges: DECERR WR_DECODE, SLVERR or EXOKAY
-  WR_SLAVE); early codes with no bytes and no bus access; drop mode (CNT_DROPS); misrouted
-  packets (GERR.IN_ROUTE); halt (buffers without bytes may end with 0 bytes and EOP = 0).
+  WR_SLAVE); early codes with no bytes and no bus access; drop mode (whole packets whose
+  first beat finds no buffer, CNT_DROPS; a packet begun in a buffer is never cut, its rest
+  waits for the next buffer); misrouted packets (GERR.IN_ROUTE); halt (buffers without bytes
+  may end with 0 bytes and EOP = 0); the write burst limit and AXI_ATTR as the driver writes
+  them.
 - Memory scoreboard (``ut_mem_sb``): every data-port write burst against the oldest expected
   burst of its AWID: AWADDR, AWLEN, FIXED or INCR, AWSIZE, AWCACHE/AWPROT/AWQOS, each beat's
   WSTRB exactly the burst's bytes (so no byte outside a destination is written) and each
@@ -1668,8 +1789,13 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
 ``s2mm_short_pkt``         1      300,000    packets of 1 byte to 3.5 bursts into 4-burst
                                              buffers: bytes received, EOP 1, trimmed burst
 ``s2mm_drop``              1      200,000    drop mode: a packet with no buffer dropped whole,
-                                             the rest of a packet after its buffer fills;
-                                             CNT_DROPS; drop mode off: the packet waits
+                                             also when a buffer is posted mid-packet (that
+                                             buffer takes the next packet); a packet longer
+                                             than its buffer not cut: its rest waits (TREADY
+                                             low, at most 2 beats past the buffer taken),
+                                             also from inside its first beat, and ends the
+                                             next buffer (EOP 1); CNT_DROPS; drop mode
+                                             off: the packet waits
 ``s2mm_tdest_range``       1      200,000    TDEST beyond the channels (link-bringup), MM2S,
                                              stopped and MM2MM channels: discarded, GERR.IN_ROUTE
                                              set and cleared; the S2MM packets around them land
@@ -1697,62 +1823,114 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
 ``s2mm_reset``             1-3    500,000    core reset under S2MM traffic on every channel,
                                              twice; new traffic complete
 ``mixed_random``           1-3    800,000    random MM2S and S2MM on all channels, AW/W/B
-                                             stalls, out-of-order B across IDs (checked to
-                                             occur)
+                                             stalls, write latency drawn again every cycle;
+                                             out-of-order B across IDs checked to occur where
+                                             two channels are S2MM (chiplet-io): a directed B
+                                             overtake between two channels, then at least one
+                                             more in the random traffic
 ``perf_s2mm``              1      400,000    64 KiB at write latency 100, aligned and unaligned:
                                              first to last ingress beat at most beats + 2; last
                                              B to record AWVALID at most 3 cycles
+``s2mm_qos``               1      400,000    AXI_ATTR of two channels set to distinct values
+                                             (AWCACHE, AWPROT, AWQOS of every burst);
+                                             BURST.MAX_WR_LOG2 1, then 2 (burst length checked
+                                             by the memory model); QOS.WR_CREDITS 1 and 2 with
+                                             AW, W stalls: per channel at most its credit + 3
+                                             bursts between AW and the last W beat
 =========================  =====  =========  ==================================================
 
 ``WR-01``
    :Item: S2MM bytes land at their destination (1-D, unaligned heads and tails, 4 KB, 3-D with
       signed strides, keyhole FIXED from lane 0), nothing else is written
    :Tests: ``s2mm_aligned``, ``s2mm_unaligned``, ``s2mm_4k``, ``s2mm_3d`` (1-3),
-      ``s2mm_keyhole``, ``mixed_random`` (1-3).
-   :Assertions: ``ut_dv_axi_chk`` (data) WSTRB rules, ``a_aw_4k``, ``a_aw_fixed``, ``a_aw_len``.
-   :Status: not built.
+      ``s2mm_keyhole``, ``mixed_random`` (1-3); ``s2mm_qos`` (unaligned buffers of several
+      bursts at write burst limits of 2 and 4 beats, BURST.MAX_WR_LOG2 = 1 and 2, the memory
+      model's maximum write burst length set to the limit).
+   :Assertions: ``ut_dv_axi_chk`` (data) WSTRB rules, ``a_aw_4k``, ``a_aw_fixed``, ``a_aw_len``;
+      ``ut_wr_issue_chk.a_aw_4k``, ``a_aw_fixed_aligned``, ``a_aw_fields``.
+   :Status: top level (every write burst against the model's plan, WSTRB and bytes by
+      ``ut_mem_sb``, the memory image at the end), at the full burst length and at limits of
+      2 and 4 beats (``s2mm_qos``; 4 beats is the full length in link-bringup). Not run: a
+      write limit of one beat (MAX_WR_LOG2 = 0).
 
 ``WR-02``
    :Item: Packet ends: EOP = 1 with the bytes received when the packet ends in the buffer (burst
       trimmed), EOP = 0 when the buffer fills first and the packet continues; empty last beat
    :Tests: ``s2mm_short_pkt``, ``s2mm_multi_desc``, ``s2mm_keep``.
-   :Status: not built.
+   :Status: top level.
 
 ``WR-03``
    :Item: Ingress routing: TDEST beyond the channels or a channel that is not S2MM discarded
       whole, GERR.IN_ROUTE; a channel without a buffer stalls only while its beat waits; drop
       mode drops and counts (CNT_DROPS)
    :Tests: ``s2mm_tdest_range``, ``s2mm_no_desc_stall``, ``s2mm_drop``.
-   :Status: not built.
+   :Assertions: ``ut_ingress_chk.a_route_discard``, ``a_route_pulse``, ``a_drop_onehot``,
+      ``a_drop_not_bad``, ``a_no_loss``.
+   :Status: top level for routing (GERR.IN_ROUTE), the stall of a channel without a buffer,
+      and drop mode with CNT_DROPS (``s2mm_drop``): a packet whose first beat finds no
+      buffer is dropped whole (the model's count checked against the packet's beats, no
+      write burst, no record, CNT_DROPS equal to the model's count), also when a buffer is
+      posted while its rest is held back (that buffer takes the next packet); a packet that
+      began in a buffer is never cut: when the buffer fills (also inside the packet's first
+      beat) the rest waits with TREADY low, at most the port's two registers taken beyond the
+      buffer, nothing dropped, and lands in the next buffer posted with EOP = 1; with drop
+      mode off a packet without a buffer waits.
 
 ``WR-04``
    :Item: Write-side error codes: first failing burst (WR_DECODE, WR_SLAVE), STREAM_FORMAT,
       early INTERNAL and WR_DECODE with no bus access
    :Tests: ``s2mm_berr``, ``s2mm_keep``, ``s2mm_early_err``.
-   :Status: not built.
+   :Status: top level.
 
 ``WR-05``
    :Item: Write buffer backpressure, at most WR_BURSTS bursts between AW and B, WVALID never
       dropping inside a burst, out-of-order B across IDs
-   :Tests: ``s2mm_wbuf_full`` (1-3), ``mixed_random`` (1-3).
-   :Assertions: ``ut_dv_axi_chk.a_wr_inflight``, ``a_wvalid_in_burst``.
-   :Status: not built.
+   :Tests: ``s2mm_wbuf_full`` (1-3), ``mixed_random`` (1-3); ``s2mm_qos`` (per-channel
+      write credits, QOS.WR_CREDITS).
+   :Assertions: ``ut_dv_axi_chk.a_wr_inflight``, ``a_wvalid_in_burst``;
+      ``ut_wr_issue_chk.a_w_no_gap``; ``ut_wr_eng_chk.a_bursts_on_bus``;
+      ``ut_wr_buf_chk.a_credit``.
+   :Status: top level for backpressure, WR_BURSTS and W without gaps. Out-of-order B across
+      IDs: ``mixed_random`` checks it in chiplet-io, where two or more channels are S2MM: a
+      directed opening (a burst of one channel under a long write latency, then, once its
+      data is in, one of a second channel under a short one) must have the second's B back
+      while the first's waits, counted once out of AW order by ``ut_mem_sb``; then, with the
+      write latency drawn again every cycle, at least one more B out of AW order in the
+      random traffic. In link-bringup (one S2MM channel) it is not checked;
+      ``s2mm_wbuf_full`` returns B out of order across IDs without checking that it
+      happened. Write credits: ``s2mm_qos`` runs credits of 1 and 2 on two channels with AW
+      and W stalls and checks from the data port that a channel never has more bursts
+      between AW and its last W beat than its credit plus 3 (a slot is held until its last
+      beat is read for W, and the W output register and queue hold at most 3 read beats:
+      :doc:`units/wr`, section "AW and W issue"). The check allows that margin, so an excess
+      of up to 3 bursts over the credit is not seen there (``ut_wr_buf_chk.a_credit``
+      compares the slots held with the credit inside the design). A credit of 0 is not run.
 
 ``WR-06``
    :Item: Halt, drain, abort and reset on the write side
    :Tests: ``s2mm_halt``, ``s2mm_drain``, ``s2mm_abort``, ``s2mm_reset`` (1-3).
-   :Status: not built.
+   :Status: top level. Halt (``s2mm_halt``): halted in mid-packet, the buffer in progress
+      completes at the packet's TLAST (all bytes, EOP = 1, written before STOPPED); a buffer
+      accepted without bytes ends with 0 bytes and EOP = 0 or stays unaccepted; a packet
+      sent to the stopped channel waits at the port (at most two beats taken, TREADY low)
+      and lands in the next buffer after RUN = 1; a halt with no packet in progress ends the
+      accepted buffer at once with 0 bytes and EOP = 0 or leaves it unaccepted.
 
 ``WR-07``
    :Item: S2MM throughput (one ingress beat per cycle) and last B to record AWVALID (3 cycles)
-   :Tests: ``perf_s2mm`` (target enforced in chiplet-io).
-   :Status: not built.
+   :Tests: ``perf_s2mm`` (target enforced in chiplet-io, logged in link-bringup).
+   :Status: top level in chiplet-io. Recorded figures (project overview, "Measured
+      results"): 1,024 beats in 1,024 cycles from the first to the last ingress beat, worst
+      last B to record AWVALID 3 cycles. In link-bringup, with 2 write bursts in flight, the
+      figures are logged only.
 
 What was read and what was run
 ------------------------------
 
 This plan was written from the test bodies of ``dv/tests``, the lists ``dv/tests/tests.list``
-(128 top-level runs, 64 per configuration) and ``dv/unit/unit.list`` (34 unit runs), the
+(128 top-level runs, 64 per configuration), ``dv/tests/tests_rd.list`` (48 runs),
+``dv/tests/tests_wr.list`` (60 runs), ``dv/unit/unit.list`` (40 unit runs) and
+``dv/known_issues.list``, the
 bench (``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the bench checkers
 of ``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
 and the pages :doc:`coverage`, :doc:`formal` and :doc:`dv_faults`, whose figures are quoted
@@ -1774,7 +1952,10 @@ cycles). After the five ``cov_*`` tests were added to the list, ``tb_top`` was b
 and they were run in both configurations on their listed seeds (``cov_rows`` and
 ``cov_inflight`` 1 to 3, the others 1): 18 passed, 0 failed; ``cov_inflight`` reached 16
 channels and 32 read bursts in flight in chiplet-io in every round. The ``pack`` unit bench,
-built the same way, on seeds 1 to 4 in both
-configurations: 8 passed, 0 failed (on seed 1, 4 and 5 of its 10 halts ended in a closing
-beat). The other tests of the suite were not run for this plan; their statuses rest on what
-their bodies check. Coverage, formal and fault runs were not made.
+built the same way, on seeds 1 to 4 in both configurations: 8 passed, 0 failed (on seed 1, 4
+and 5 of its 10 halts ended in a closing beat). The other tests of the suite, among them
+every test of ``tests_rd.list`` and ``tests_wr.list`` (``s2mm_qos`` included) and the
+``wr_align`` unit bench, were not run for this plan; their statuses rest on what their
+bodies check; ``dv/known_issues.list`` lists no run. The ``perf_s2mm`` figures quoted here
+are the recorded ones of the project overview (section "Measured results"), not measured
+again for this plan. Coverage, formal and fault runs were not made.

@@ -238,8 +238,14 @@ from one channel in chiplet-io (one per two cycles in link-bringup, where a reco
 beats), coalescing by count and by timer with the MSI after the B of its records, drain and
 abort (also during a batch), and batching with the 4 KB and ring-end limits and the
 timeout. That bench is not part of the repository; the unit's tests in dv/ are written from
-the specification. The write-side response input is exercised only by that bench, as the
-write engine is not built.
+the specification. At the top level the write-side response input is driven by the write
+engine in the S2MM tests (``s2mm_*``, ``mixed_random``; :doc:`../testplan`, section "Write
+side (S2MM)"): the completion scoreboard requires each S2MM record's AWVALID in a cycle after
+the B of its descriptor's last burst, and ``perf_s2mm`` measures the last B to the record's
+AWVALID with batching off (at most 3 cycles; worst 3 cycles measured in chiplet-io).
+``mixed_random`` also returns B responses of two channels out of AW order (chiplet-io), so
+the write-side responses reach the completion writer in another order than their AWs. Those
+runs were not made for this page.
 
 Not in this release
 -------------------

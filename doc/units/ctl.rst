@@ -92,8 +92,9 @@ Flow control, ordering, errors
 
 The controller has no handshakes of its own: requests are pulses and commands are levels.
 Channels never interact. Error events come from the fetcher (descriptor read errors) and the
-completion writer (records with a code other than OK); they take effect in the cycle after
-the event.
+completion writer (records with a code other than OK, of the read side and of the write
+side alike: WR_SLAVE, WR_DECODE and STREAM_FORMAT reach the controller through the S2MM
+records); they take effect in the cycle after the event.
 
 Drain, halt and abort
 ---------------------
@@ -130,6 +131,15 @@ random test of the controller alone ran 200,000 cycles per seed (two seeds) with
 requests, busy bits and error events on every channel and compared every channel's state in
 every cycle with a behavioral model written from the transitions above; all six states were
 visited and no difference or assertion failure occurred.
+
+At the top level, the controller's commands reach the write side in ``s2mm_halt``,
+``s2mm_drain``, ``s2mm_abort``, ``s2mm_berr`` (error-halt and resume) and ``s2mm_reset``
+(:doc:`../testplan`, section "Write side (S2MM)", item WR-06); those runs were not made for
+this page. ``s2mm_halt`` halts a channel in mid-packet (the buffer in progress completes at
+the packet's TLAST, with all its bytes written before STOPPED; an accepted buffer without
+bytes ends with 0 bytes and EOP = 0), holds a packet sent to the stopped channel at the port
+and resumes it into the next buffer after RUN = 1, then halts a channel with no packet in
+progress.
 
 Not in this release
 -------------------

@@ -213,11 +213,24 @@ in the access phase, an illegal controller state) were caught by the bound asser
 With the independent resets, the top-level tests ``regs_*``, ``selftest_*``,
 ``mm2s_smoke`` and ``mm2s_reset_traffic`` (both resets together) passed in both
 configurations; the crossing's own bench and proof cover the resets of one domain alone
-(see :doc:`common` and :doc:`../formal`). No top-level test resets one domain alone yet.
+(see :doc:`common` and :doc:`../formal`). The top-level tests ``reset_apb_alone`` and
+``reset_core_alone`` reset one domain alone under traffic (:doc:`../testplan`); they were not
+run for this page.
+
+The write-side fields are in use: CTRL.DROP_MODE goes to the ingress port, QOS.WR_CREDITS
+(shadowed) to the write engine, BURST.MAX_WR_LOG2 to the sequencer's write-side address
+generator; CNT_DROPS counts the ingress port's drop pulses and GERR.IN_ROUTE records its
+route-error pulse. At the top level ``s2mm_drop`` writes CTRL.DROP_MODE and compares
+CNT_DROPS with the model's count, and ``s2mm_qos`` writes QOS.WR_CREDITS, BURST.MAX_WR_LOG2
+and AXI_ATTR of S2MM channels (:doc:`../testplan`, section "Write side (S2MM)"); they were
+not run for this page.
 
 Not in this release
 -------------------
 
 - Per-group register pages (0x4000 - 0xFFFF) for channel groups of virtual functions.
+- The MM2MM direction: CTRL.DIR = 2 is stored and shadowed like the other directions, but
+  no unit moves data for it (:doc:`../registers`, section "Fields of units not in this
+  release").
 - An atomic snapshot of the 64-bit byte counter (software uses the HI, LO, HI read).
 - Registers of the next release's features (ECC, CRC, rate regulators).
