@@ -20,10 +20,11 @@ Module                Content
 ====================  =====================================================================
 ut_xfer_seq           acceptance, completion entry register, pending, busy and idle vectors
 ut_seq_rd_agen        per-channel read contexts, stage 1 (burst length), stage 2 (command,
-                      context update), packet-open flags, burst-limit register
+                      context update), packet-open flags
 ut_seq_wr_agen        per-channel write contexts and plan queues, round-robin pick, stage 1
-                      (plan length), stage 2 (queue push, context update), write
-                      burst-limit register
+                      (plan length), stage 2 (queue push, context update)
+ut_seq_burst          burst-limit register and the stage-1 burst length (4 KB, burst-limit
+                      and row-end terms, keyhole), one instance in each generator
 ut_xfer_seq_chk       assertions, bound to ``ut_xfer_seq``
 ut_seq_wr_agen_chk    assertions, bound to ``ut_seq_wr_agen``
 ====================  =====================================================================

@@ -38,27 +38,13 @@ module ut_seq_rd_agen
 
   // ---------------------------------------------------------------- constants
   localparam int PAGE_W = 12;  // 4 KB boundary
-  localparam int PAGE_CNT_W = PAGE_W + 1;  // 1..4096 bytes to the boundary
-  localparam int BOFF_W = $clog2(BURST_BYTES);  // byte offset inside a burst
-  localparam int BEATS_LOG2 = $clog2(BURST_BEATS);
   localparam int COUNT_W = 16;  // Y_COUNT, Z_COUNT
   localparam int XLEN_W = 32;
   localparam int STRIDE_W = 32;
 
-  localparam logic [PAGE_CNT_W-1:0] PAGE_BYTES = PAGE_CNT_W'(1) << PAGE_W;
   localparam logic [ADDR_W-1:0] WORD_MASK = ~ADDR_W'(DATA_BYTES - 1);
   localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
 
-  if (BURST_BYTES > (1 << PAGE_W) || (BURST_BYTES & (BURST_BYTES - 1)) != 0)
-  begin : g_chk_burst_bytes
-    $fatal(1, "ut_seq_rd_agen: a burst must be a power of two of at most 4 KB");
-  end
-  if (ADDR_W < STRIDE_W) begin : g_chk_addr_w
-    $fatal(1, "ut_seq_rd_agen: strides are sign-extended to ADDR_W, which must be >= 32");
-  end
-  if (BBYTES_W > PAGE_CNT_W) begin : g_chk_bbytes_w
-    $fatal(1, "ut_seq_rd_agen: burst byte count wider than the 4 KB distance");
-  end
 
   // ---------------------------------------------------------------- types
   // Context fields fixed for the whole descriptor (loaded at acceptance).
@@ -102,32 +88,6 @@ module ut_seq_rd_agen
     logic [ADDR_W-1:0]   plane_after;  // plane_next + Z_STRIDE, computed in stage 1
     ctx_walk_t           walk;
   } s1_t;
-
-  // ---------------------------------------------------------------- burst limit
-  // 2**min(max_rd_burst_log2, log2 BURST_BEATS) beats; registered from the configuration.
-  logic [BURST_LOG_W-1:0] lim_beats_log2;
-  logic [   BBYTES_W-1:0] lim_bytes_d;
-  logic [   BBYTES_W-1:0] lim_bytes_q;
-  logic [     BOFF_W-1:0] lim_mask_q;
-
-  always_comb begin
-    if (32'(regs_agen_burst_log2) > BEATS_LOG2) begin
-      lim_beats_log2 = BURST_LOG_W'(BEATS_LOG2);
-    end else begin
-      lim_beats_log2 = regs_agen_burst_log2;
-    end
-    lim_bytes_d = BBYTES_W'(DATA_BYTES) << lim_beats_log2;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lim_bytes_q <= BBYTES_W'(BURST_BYTES);
-      lim_mask_q  <= BOFF_W'(BURST_BYTES - 1);
-    end else begin
-      lim_bytes_q <= lim_bytes_d;
-      lim_mask_q  <= BOFF_W'(lim_bytes_d - BBYTES_W'(1));
-    end
-  end
 
   // ---------------------------------------------------------------- contexts
   logic      [NUM_CH-1:0] ctx_valid_q;
@@ -232,61 +192,37 @@ module ut_seq_rd_agen
   assign agen_acc_pkt_open  = pkt_open_q;
 
   // ---------------------------------------------------------------- stage 1: burst length
-  ctx_desc_t                  g_desc;  // context of the granted channel
-  ctx_walk_t                  g_walk;
-  logic                       s1_take;
-  logic      [    BOFF_W-1:0] s1_off_burst;  // offset of addr inside the burst limit
-  logic      [  BBYTES_W-1:0] s1_to_burst;  // bytes to the next burst-limit boundary
-  logic      [PAGE_CNT_W-1:0] s1_to_page;  // bytes to the next 4 KB boundary
-  logic                       s1_page_first;  // the 4 KB boundary comes first
-  logic                       s1_row_in_page;  // the row ends at or before the 4 KB boundary
-  logic                       s1_row_in_bur;  // the row ends at or before the burst boundary
-  logic                       s1_row_fits;  // the row ends at or before both boundaries
-  logic                       s1_fix_fits;  // keyhole: the descriptor ends within a burst
-  logic      [  BBYTES_W-1:0] s1_incr_bytes;
-  logic      [  BBYTES_W-1:0] s1_fix_bytes;
-  logic                       s1_row_end;
-  logic                       s1_last_row;
-  logic                       s1_last_plane;
-  logic                       s1_desc_end;
-  s1_t                        s1_d;
+  ctx_desc_t g_desc;  // context of the granted channel
+  ctx_walk_t g_walk;
+  logic      s1_take;
+  logic      s1_row_end;
+  logic      s1_last_row;
+  logic      s1_last_plane;
+  logic      s1_desc_end;
+  s1_t       s1_d;
 
   assign g_desc = ctx_desc_q[sched_seq_grant.chan];
   assign g_walk = ctx_walk_q[sched_seq_grant.chan];
   assign s1_take = sched_seq_grant.valid && ctx_valid_q[sched_seq_grant.chan]
                 && !ctl_agen_drain[sched_seq_grant.chan];
 
-  // Distances to the boundaries, then the minimum of the three terms with the compares in
-  // parallel. The burst limit divides 4 KB, so the 4 KB term never wins for INCR bursts
-  // whose limit is set; it is kept as the specification states the rule.
-  always_comb begin
-    s1_off_burst = g_walk.addr[BOFF_W-1:0] & lim_mask_q;
-    s1_to_burst  = lim_bytes_q - BBYTES_W'(s1_off_burst);
-    s1_to_page   = PAGE_BYTES - PAGE_CNT_W'(g_walk.addr[PAGE_W-1:0]);
-  end
+  // Burst length: the three boundary compares in parallel, then a select.
+  logic [BBYTES_W-1:0] s1_len_bytes;
+  logic                s1_len_row_end;
+
+  ut_seq_burst u_burst (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_burst_log2(regs_agen_burst_log2),
+      .s1_addr_page  (g_walk.addr[PAGE_W-1:0]),
+      .s1_row_left   (g_walk.row_left),
+      .s1_fixed      (g_desc.fixed),
+      .s1_bytes      (s1_len_bytes),
+      .s1_row_end    (s1_len_row_end)
+  );
 
   always_comb begin
-    s1_page_first  = (s1_to_page < PAGE_CNT_W'(s1_to_burst));
-    s1_row_in_page = (g_walk.row_left <= BYTES_W'(s1_to_page));
-    s1_row_in_bur  = (g_walk.row_left <= BYTES_W'(s1_to_burst));
-    s1_row_fits    = s1_row_in_page && s1_row_in_bur;
-    s1_fix_fits    = (g_walk.row_left <= BYTES_W'(lim_bytes_q));
-    if (s1_row_fits) begin
-      s1_incr_bytes = BBYTES_W'(g_walk.row_left);
-    end else if (s1_page_first) begin
-      s1_incr_bytes = BBYTES_W'(s1_to_page);
-    end else begin
-      s1_incr_bytes = s1_to_burst;
-    end
-    if (s1_fix_fits) begin
-      s1_fix_bytes = BBYTES_W'(g_walk.row_left);
-    end else begin
-      s1_fix_bytes = lim_bytes_q;
-    end
-  end
-
-  always_comb begin
-    s1_row_end    = g_desc.fixed ? s1_fix_fits : s1_row_fits;
+    s1_row_end    = s1_len_row_end;
     s1_last_row   = (g_walk.rows_left == COUNT_ONE);
     s1_last_plane = (g_walk.planes_left == COUNT_ONE);
     s1_desc_end   = s1_row_end && s1_last_row && s1_last_plane;
@@ -315,7 +251,7 @@ module ut_seq_rd_agen
       s1_d.desc_last = 1'b0;
       s1_d.ctx_end   = 1'b1;
     end else begin
-      s1_d.bytes     = g_desc.fixed ? s1_fix_bytes : s1_incr_bytes;
+      s1_d.bytes     = s1_len_bytes;
       s1_d.pkt_last  = g_desc.eop && s1_desc_end;
       s1_d.desc_last = s1_desc_end;
       s1_d.ctx_end   = s1_desc_end;

@@ -39,30 +39,16 @@ module ut_seq_wr_agen
 
   // ---------------------------------------------------------------- constants
   localparam int PAGE_W = 12;  // 4 KB boundary
-  localparam int PAGE_CNT_W = PAGE_W + 1;  // 1..4096 bytes to the boundary
-  localparam int BOFF_W = $clog2(BURST_BYTES);  // byte offset inside a burst
-  localparam int BEATS_LOG2 = $clog2(BURST_BEATS);
   localparam int COUNT_W = 16;  // Y_COUNT, Z_COUNT
   localparam int XLEN_W = 32;
   localparam int STRIDE_W = 32;
   localparam int QD = WPLAN_DEPTH;  // plan queue entries per channel
   localparam int QCNT_W = $clog2(QD + 1);
 
-  localparam logic [PAGE_CNT_W-1:0] PAGE_BYTES = PAGE_CNT_W'(1) << PAGE_W;
   localparam logic [ADDR_W-1:0] WORD_MASK = ~ADDR_W'(DATA_BYTES - 1);
   localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
   localparam logic TAG_RESET = 1'b1;  // so the first descriptor after reset has tag 0
 
-  if (BURST_BYTES > (1 << PAGE_W) || (BURST_BYTES & (BURST_BYTES - 1)) != 0)
-  begin : g_chk_burst_bytes
-    $fatal(1, "ut_seq_wr_agen: a burst must be a power of two of at most 4 KB");
-  end
-  if (ADDR_W < STRIDE_W) begin : g_chk_addr_w
-    $fatal(1, "ut_seq_wr_agen: strides are sign-extended to ADDR_W, which must be >= 32");
-  end
-  if (BBYTES_W > PAGE_CNT_W) begin : g_chk_bbytes_w
-    $fatal(1, "ut_seq_wr_agen: burst byte count wider than the 4 KB distance");
-  end
   if (QD < 1 || QD > 4) begin : g_chk_depth
     $fatal(1, "ut_seq_wr_agen: WPLAN_DEPTH must be 1 to 4 (queues compare every entry)");
   end
@@ -113,32 +99,6 @@ module ut_seq_wr_agen
 
   localparam int CTX_DESC_BITS = $bits(ctx_desc_t);
   localparam int CTX_WALK_BITS = $bits(ctx_walk_t);
-
-  // ---------------------------------------------------------------- burst limit
-  // 2**min(max_wr_burst_log2, log2 BURST_BEATS) beats; registered from the configuration.
-  logic [BURST_LOG_W-1:0] lim_beats_log2;
-  logic [   BBYTES_W-1:0] lim_bytes_d;
-  logic [   BBYTES_W-1:0] lim_bytes_q;
-  logic [     BOFF_W-1:0] lim_mask_q;
-
-  always_comb begin
-    if (32'(regs_agen_burst_log2) > BEATS_LOG2) begin
-      lim_beats_log2 = BURST_LOG_W'(BEATS_LOG2);
-    end else begin
-      lim_beats_log2 = regs_agen_burst_log2;
-    end
-    lim_bytes_d = BBYTES_W'(DATA_BYTES) << lim_beats_log2;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lim_bytes_q <= BBYTES_W'(BURST_BYTES);
-      lim_mask_q  <= BOFF_W'(BURST_BYTES - 1);
-    end else begin
-      lim_bytes_q <= lim_bytes_d;
-      lim_mask_q  <= BOFF_W'(lim_bytes_d - BBYTES_W'(1));
-    end
-  end
 
   // ---------------------------------------------------------------- state
   logic      [NUM_CH-1:0]         ctx_valid_q;
@@ -292,23 +252,13 @@ module ut_seq_wr_agen
   end
 
   // ---------------------------------------------------------------- stage 1: plan length
-  ctx_desc_t                  p_desc;  // context of the picked channel
-  ctx_walk_t                  p_walk;
-  logic                       p_tag;
-  logic      [    BOFF_W-1:0] s1_off_burst;  // offset of addr inside the burst limit
-  logic      [  BBYTES_W-1:0] s1_to_burst;  // bytes to the next burst-limit boundary
-  logic      [PAGE_CNT_W-1:0] s1_to_page;  // bytes to the next 4 KB boundary
-  logic                       s1_page_first;  // the 4 KB boundary comes first
-  logic                       s1_row_in_page;  // the row ends at or before the 4 KB boundary
-  logic                       s1_row_in_bur;  // the row ends at or before the burst boundary
-  logic                       s1_row_fits;  // the row ends at or before both boundaries
-  logic                       s1_fix_fits;  // keyhole: the descriptor ends within a burst
-  logic      [  BBYTES_W-1:0] s1_incr_bytes;
-  logic      [  BBYTES_W-1:0] s1_fix_bytes;
-  logic                       s1_row_end;
-  logic                       s1_last_row;
-  logic                       s1_last_plane;
-  s1_t                        s1_d;
+  ctx_desc_t p_desc;  // context of the picked channel
+  ctx_walk_t p_walk;
+  logic      p_tag;
+  logic      s1_row_end;
+  logic      s1_last_row;
+  logic      s1_last_plane;
+  s1_t       s1_d;
 
   // AND-OR multiplexer on the one-hot grant (no index decode on the path).
   always_comb begin
@@ -326,36 +276,23 @@ module ut_seq_wr_agen
     p_walk = ctx_walk_t'(walk_v);
   end
 
-  // Distances to the boundaries, then the minimum of the three terms with the compares in
-  // parallel.
-  always_comb begin
-    s1_off_burst = p_walk.addr[BOFF_W-1:0] & lim_mask_q;
-    s1_to_burst  = lim_bytes_q - BBYTES_W'(s1_off_burst);
-    s1_to_page   = PAGE_BYTES - PAGE_CNT_W'(p_walk.addr[PAGE_W-1:0]);
-  end
+  // Burst length: the three boundary compares in parallel, then a select.
+  logic [BBYTES_W-1:0] s1_len_bytes;
+  logic                s1_len_row_end;
+
+  ut_seq_burst u_burst (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_burst_log2(regs_agen_burst_log2),
+      .s1_addr_page  (p_walk.addr[PAGE_W-1:0]),
+      .s1_row_left   (p_walk.row_left),
+      .s1_fixed      (p_desc.fixed),
+      .s1_bytes      (s1_len_bytes),
+      .s1_row_end    (s1_len_row_end)
+  );
 
   always_comb begin
-    s1_page_first  = (s1_to_page < PAGE_CNT_W'(s1_to_burst));
-    s1_row_in_page = (p_walk.row_left <= BYTES_W'(s1_to_page));
-    s1_row_in_bur  = (p_walk.row_left <= BYTES_W'(s1_to_burst));
-    s1_row_fits    = s1_row_in_page && s1_row_in_bur;
-    s1_fix_fits    = (p_walk.row_left <= BYTES_W'(lim_bytes_q));
-    if (s1_row_fits) begin
-      s1_incr_bytes = BBYTES_W'(p_walk.row_left);
-    end else if (s1_page_first) begin
-      s1_incr_bytes = BBYTES_W'(s1_to_page);
-    end else begin
-      s1_incr_bytes = s1_to_burst;
-    end
-    if (s1_fix_fits) begin
-      s1_fix_bytes = BBYTES_W'(p_walk.row_left);
-    end else begin
-      s1_fix_bytes = lim_bytes_q;
-    end
-  end
-
-  always_comb begin
-    s1_row_end    = p_desc.fixed ? s1_fix_fits : s1_row_fits;
+    s1_row_end    = s1_len_row_end;
     s1_last_row   = (p_walk.rows_left == COUNT_ONE);
     s1_last_plane = (p_walk.planes_left == COUNT_ONE);
   end
@@ -363,7 +300,7 @@ module ut_seq_wr_agen
   always_comb begin
     s1_d.chan           = arb_chan;
     s1_d.plan.addr      = p_walk.addr;
-    s1_d.plan.bytes     = p_desc.fixed ? s1_fix_bytes : s1_incr_bytes;
+    s1_d.plan.bytes     = s1_len_bytes;
     s1_d.plan.fixed     = p_desc.fixed;
     s1_d.plan.desc_last = s1_row_end && s1_last_row && s1_last_plane;
     s1_d.plan.tag       = p_tag;
