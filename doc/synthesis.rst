@@ -38,129 +38,137 @@ registers, with bus bits and per-channel instances merged, so each row is a dist
 Results
 -------
 
-All figures below were measured by ``make synth`` with the configuration
-named (report ``syn_synth.rpt``). Timing is setup at the slow corner on the synthesized
-netlist: no placement, no clock tree, no wire load beyond the pin capacitances.
+All figures below were measured by ``make synth`` with the configuration named (report
+``syn_synth.rpt``; ``SYN_PATH_ROWS=200`` lists 200 distinct paths instead of 25). Timing is
+setup at the slow corner on the synthesized netlist: no placement, no clock tree, no wire
+load beyond the pin capacitances. The chiplet-io figures are of the design with the write
+side wired in (ingress port, write-side address generator, write engine) and with the
+registered egress issue head, the registered completion room and the read generator's
+row and plane adds in stage 1; the run was made before the burst length of the two
+address generators was moved into the shared ``ut_seq_burst`` (the same logic, not
+synthesized again).
+link-bringup was synthesized from the same design.
 
 =================  ===============  ===============  ====================================
 Figure             link-bringup     chiplet-io       Note
 =================  ===============  ===============  ====================================
-cells              104,023          369,587          standard cells and macros
-macros             0                16               see below
-area               14,115.9 um2     61,731.7 um2     cells and macros, no placement
-WNS ``clk`` (WC)   +322.1 ps        +85.3 ps         2,000 ps period
+cells              128,846          539,831          standard cells and macros
+macros             0                25               see below
+area               17,841.1 um2     87,123.8 um2     cells and macros, no placement
+WNS ``clk`` (WC)   +281.4 ps        +118.9 ps        2,000 ps period
 TNS ``clk`` (WC)   0.0 ps           0.0 ps           no failing endpoint
-WNS ``pclk`` (WC)  +6,701.3 ps      +6,701.3 ps      10,000 ps period
-synthesis time     8 min            48 min           Yosys step of the flow, one core
 =================  ===============  ===============  ====================================
 
-Both configurations meet 500 MHz and 100 MHz at the slow corner after synthesis. No path
-fails, so no pipelining change is required by these figures. The margins are figures
-before placement: wires, the clock tree and the placement of the RAM macros take part of
-them, and the chiplet-io margin of 85 ps is small. The paths below are the ones to watch
-first once a layout is timed.
+Both configurations meet 500 MHz at the slow corner after synthesis; no path fails. The
+margins are figures before placement: wires, the clock tree and the placement of the RAM
+macros take part of them. In chiplet-io 49 distinct paths have less than 300 ps; none is
+pipelined further in this release, each is listed below with its reason.
 
-chiplet-io macros (16): the landing buffer, 4 banks of 64 x 512 bits, is 8 fakeram7_64x256
+chiplet-io macros (25): the landing buffer, 4 banks of 64 x 512 bits, is 8 fakeram7_64x256
 (2 columns per bank); the completion transfer table is 2 fakeregfile_128x64; the
-descriptor store, 64 descriptors, is 6 fakeregfile_64x64. The wrapper tiles the store in 7
-columns of 64 bits; the second column holds only destination fields (stride and address
-bits), which nothing reads while the write path is tied off at the top level, so synthesis
-removes that macro. It returns once the write path reads the destination fields.
+descriptor store, 64 descriptors, is 7 fakeregfile_64x64 (its destination column is read
+now that the write side uses the destination fields); the write buffer's ingress share, 64
+words of 512 bits, is 8 fakeregfile_64x64.
 
-link-bringup has no macro: each of its arrays is at most 4,096 bits and stays in flops
-(the four landing-buffer banks of 1,024 bits each are about 4,700 of its 15,000 flops).
+Paths under 300 ps, chiplet-io
+------------------------------
 
-Worst paths, chiplet-io
------------------------
+The 49 distinct paths of ``clk`` with less than 300 ps of slack
+(``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io``), grouped by start and end. Depth is the
+worst of the group.
 
-The 10 worst distinct paths on ``clk`` (``make synth CONFIG=chiplet-io``):
+==========  =====  =====  ============================================================
+Worst (ps)  Paths  Depth  Start -> end, reason, and what would shorten it
+==========  =====  =====  ============================================================
+118.9       3      39     ``u_sched.sched_seq_grant`` -> ``u_seq.u_rd_agen`` stage-1
+                          registers and command. The grant's channel number selects the
+                          16-way multiplexer of the read contexts (about 1,700 bits): before
+                          placement this is a chain of about 25 buffers of the select's
+                          fanout, most of the path. Placement's buffering and sizing spread
+                          it; should it still fail, the grant register can be kept one-hot
+                          and duplicated per group of context bits.
+121.5       1      37     ``u_seq.u_wr_agen.seq_wr_plan`` -> ``u_wr.u_align.u_ctl``: the
+                          plan-queue heads of the 16 channels, multiplexed by the packet's
+                          channel into the aligner's plan count. Fix: register the head of
+                          the open packet's channel in the aligner (as the egress issue head).
+121.8       1      33     ``u_seq.u_rd_agen.s1_q`` -> ``ctx_walk_q``: stage 2's one add
+                          (address + bytes) and the row/plane select into the 16 contexts.
+                          The row and plane adds are already in stage 1; what is left is the
+                          write fanout of the 48-bit result to 16 contexts.
+124.0       1      41     ``u_lbuf.u_slots.head`` -> ``sched_slots``: the free-slot count
+                          with the packet orders' room cap (dead entries), registered for the
+                          scheduler. Fix: compute the room cap from the previous cycle's
+                          counts (it only lowers the figure).
+125.3       6      38     ``u_fetch.u_asm.asm_cmp_q`` -> ``u_sched`` grant and weighted
+                          round-robin turn: the fetcher's offer through the sequencer's
+                          pending bypass into the arbitration, the path that the
+                          last-descriptor-beat-to-data-AR budget of 4 cycles asks for
+                          (Latency budgets). Registering it costs a cycle of that budget.
+150.2       3      38     ``u_fetch.u_asm`` -> ``u_seq`` write and read contexts: the
+                          acceptance and the one add of the next plane base at load.
+154.1       1      30     ``u_seq.u_wr_agen.s1_valid_q`` -> descriptor store RAM read
+                          address: an S2MM channel's ready (its write context free, also
+                          while its last plan is in stage 2) into the store's selection and
+                          RAM address. Fix: a registered ready as for the completion room.
+156.7       12     37     ``u_cpl.g_chan.pop_q`` -> completion table RAM read address,
+                          ``u_cpl.u_writer`` select stage and the channel queues: the
+                          record selection (round-robin over the channels' head records)
+                          and the RAM refill of the popped channel in one cycle, the
+                          completion budget of 3 cycles (Latency budgets). Fix: a cycle of
+                          that budget, or a second head register per channel.
+166.3       5      25     ports ``d_rid``, ``d_rdata`` -> ``u_fetch.u_asm`` checks (extent
+                          stage 1, zero flags): input ports with 30 % of the period taken by
+                          their input delay; the beat's context number selects the check's
+                          state. In the block, the descriptor port's R is a flop of the
+                          interconnect; a register stage at the port costs one cycle of the
+                          4-cycle budget.
+179.8       9      37     ``u_seq.u_wr_agen`` stage 2 and plan queues: the queue push and the
+                          context update of the write side (same structure as the read
+                          side's stage 2).
+215.1       8      36     port ``m_bid`` and ``u_wr.u_btrack`` -> response register and
+                          head flags: the B's channel selects its oldest burst and the
+                          descriptor's first code into ``wr_cpl_rsp``, the write side's
+                          share of the 3-cycle completion budget. Fix: register the B
+                          (one cycle of that budget).
+274.9       2      35     ``u_fetch.u_asm.u_bytes`` product stages (X_LEN x Y_COUNT x
+                          Z_COUNT): a 16 x 32 partial product and its sum per stage.
+277.1       1      38     ``u_pack_egr.u_outq`` -> ``u_lbuf.u_slots.head_ready_q``: the
+                          packer's next channel into the registered issue head (the head
+                          now starts at flops; this is the path that loads it).
+299.5       1      35     ``u_fetch.u_asm`` -> ``u_fetch.u_walk`` grant slot.
+==========  =====  =====  ============================================================
 
-==========  =====  ===================================  ====================================
-Slack (ps)  Depth  Start                                End
-==========  =====  ===================================  ====================================
-85.3        37     ``u_pack_egr.u_issue.pkt_chan_q``    ``u_lbuf.u_slots.rdy_q``
-93.4        38     ``u_pack_egr.u_issue.pkt_chan_q``    ``u_lbuf.u_pkt.cnt_q``
-107.1       38     ``u_pack_egr.u_issue.pkt_chan_q``    ``u_lbuf.u_pkt.sched_head``
-124.6       38     ``u_pack_egr.u_issue.pkt_chan_q``    ``u_lbuf.u_pkt.g_order.u_fifo``
-                                                        ``.entry_q``
-131.1       32     ``u_cpl.g_chan.u_chan.wr_ptr_q``     descriptor store macro, read address
-132.0       31     ``u_seq.u_rd_agen.seq_rd_cmd``       ``u_seq.u_rd_agen.ctx_walk_q``
-157.4       37     ``u_regs.u_bank.batch_size_q``       completion transfer table macro,
-                                                        read address
-160.2       38     ``u_pack_egr.u_issue.pkt_chan_q``    ``u_lbuf.u_pkt.g_order.u_fifo.level``
-178.5       37     ``u_pack_egr.u_issue.pkt_chan_q``    ``u_lbuf.u_pkt.g_order.u_fifo``
-                                                        ``.wr_ptr_q``
-194.8       37     ``u_pack_egr.u_issue.pkt_chan_q``    ``u_lbuf.u_pkt.g_order.u_fifo``
-                                                        ``.rd_ptr_q``
-==========  =====  ===================================  ====================================
+Paths under 300 ps, link-bringup
+--------------------------------
 
-(The report names the start flop of the first group ``pack_lbuf_chan``, the port that
-``pkt_chan_q`` drives in ``ut_pack_issue``.)
-
-Where they are and what would shorten them, should a layout make them fail:
-
-- ``ut_pack_issue`` to ``ut_lbuf_slots`` and ``ut_lbuf_pkt`` (7 of the 10). The egress
-  issue stage's channel ``pkt_chan_q`` selects the channel's head slot in
-  ``ut_lbuf_slots`` (``chead_q[head_chan]``, then ``rdy_q`` and ``info_q`` of that slot),
-  the head decides ``slot_go`` and the pop in ``ut_pack_issue``, and the pop and the read
-  request come back into the slot table (the bank conflict of the read decides which
-  queued writes complete, hence ``wcnt_q``/``rdy_q``) and into the packet order
-  (``ut_lbuf_pkt``). Two table look-ups and two unit crossings in one cycle. Fix: register
-  the head of the issue channel (``lbuf_pack_head`` from flops: the head of the next
-  channel, updated on a pop and on a landing of the head slot), so that the issue
-  decision starts from flops; or register the consumer read request in ``ut_lbuf_banks``
-  before its bank arbitration, with one more cycle of ``LBUF_RD_LAT``.
-- ``ut_cpl_chan`` to the descriptor store read address (``ut_desc_fetch_store``). The
-  completion queue room ``chan_seq_room`` is computed from the queue pointers
-  (``wr_ptr_q``, occupancy plus the entry arriving in the cycle) without a register; it
-  is ``cpl_seq_room``, enters ``seq_fetch_ready`` in ``ut_xfer_seq`` and the store's
-  selection request ``sel_req``, and the round-robin grant ``sel_idx`` with
-  ``head_q[sel_idx]`` forms the macro's read address in the same cycle. Fix: register
-  ``chan_seq_room`` in ``ut_cpl_chan`` (computed a cycle ahead, keeping one entry in
-  reserve for the entry that may arrive meanwhile).
-- ``ut_seq_rd_agen`` context update. Stage 2 updates ``ctx_walk_q`` (row and plane walk
-  of the 3-D address) from the stage-2 command register ``seq_rd_cmd``. Fix: compute the
-  next row and plane addresses in stage 1 beside the burst size, so that stage 2 only
-  selects.
-- ``ut_reg_bank`` to the completion transfer table read address (``ut_cpl``). The global
-  batch size ``batch_size_q`` is clamped to the queue depth by combinational logic in
-  ``ut_cpl`` (``batch_max``) and takes part in the decision that forms the table's read
-  address. Fix: register ``batch_max`` in ``ut_cpl``; it follows a configuration
-  register, so the only change is one more cycle before a new batch size applies.
-
-Worst paths, link-bringup
--------------------------
-
-The 10 worst distinct paths on ``clk`` (``make synth CONFIG=link-bringup``):
+The worst distinct paths on ``clk`` (``make synth CONFIG=link-bringup``); three have less
+than 300 ps:
 
 ==========  =====  ======================================  ====================================
 Slack (ps)  Depth  Start                                   End
 ==========  =====  ======================================  ====================================
-322.1       24     port ``d_rdata``                        ``u_fetch.u_asm.xm1_q``
-458.2       25     ``u_seq.u_rd_agen.seq_rd_cmd``          ``u_seq.u_rd_agen.ctx_walk_q``
-473.9       31     ``u_lbuf.u_slots.chead_q``              ``u_lbuf.u_pkt.g_order.u_fifo``
-                                                           ``.wr_ptr_q``
-485.5       31     ``u_lbuf.u_slots.chead_q``              ``u_lbuf.u_pkt.g_order.u_fifo``
-                                                           ``.entry_q``
-504.0       31     ``u_lbuf.u_slots.chead_q``              ``u_lbuf.u_pkt.sched_head``
-506.3       31     ``u_lbuf.u_slots.chead_q``              ``u_lbuf.u_slots.rdy_q``
-526.1       29     ``u_lbuf.u_slots.chead_q``              ``u_lbuf.u_pkt.g_order.u_fifo.level``
-528.9       30     ``u_fetch.u_asm.u_bytes.s1_yz_q``       ``u_fetch.u_asm.u_bytes.s2_lh_q``
-531.3       29     ``u_lbuf.u_slots.chead_q``              ``u_lbuf.u_pkt.cnt_q``
-532.7       31     ``u_fetch.u_asm.u_bytes.s1_x_q``        ``u_fetch.u_asm.u_bytes.s2_ll_q``
+281.4       26     port ``d_rid``                          ``u_fetch.u_asm.xm1_q``
+292.3       30     ``u_seq.u_wr_agen.s1_q``                ``u_seq.u_wr_agen.ctx_walk_q``
+298.1       26     port ``d_rid``                          ``u_fetch.u_asm.zero_q``
+342.1       29     ``u_seq.u_rd_agen.seq_rd_cmd``          ``u_seq.u_rd_agen.ctx_walk_q``
+346.8       36     ``u_lbuf.u_slots.head``                 ``u_lbuf.u_slots.sched_slots``
+423.7       32     ``u_fetch.u_asm.bin_y_q``               ``u_fetch.u_asm.u_bytes.s1_yz_q``
 ==========  =====  ======================================  ====================================
 
-The worst is the input port: ``ut_desc_fetch_asm`` computes ``xm1_q`` (X_LEN - 1, a 32-bit
-subtract) from the descriptor port's read data with 70 % of the period; the slot-table
-paths are the same look-up chain as in chiplet-io, from ``chead_q`` (2 channels, 8 slots,
-so shorter); the ``ut_desc_bytes`` paths are its 16 x 16 product stage. All have more than
-300 ps of margin.
+The two port paths are the fetcher's per-context checks behind the descriptor port's R
+(the beat's ID selects its assembly context; X_LEN - 1 and the zero-length flags are
+computed from the read data), with 30 % of the period taken by the input delay; the write
+generator's stage 2 is its context update (see the chiplet-io list). The same reasons and
+fixes apply as in chiplet-io.
 
 Layout (make pnr)
 -----------------
 
-link-bringup, the smallest configuration, synthesizes to 104,023 cells as a whole, past the
-40,000 cells up to which the top level is laid out whole. It is therefore laid out unit by
+The layout runs below were made before the write side went in; the write engine
+(``ut_wr_eng``) and the ingress port (``ut_ingress``) are not in the unit list below and
+were not laid out. link-bringup, the smallest configuration, synthesized then to 104,023
+cells as a whole (128,846 with the write side), past the 40,000 cells up to which the top
+level is laid out whole. It is therefore laid out unit by
 unit: each unit instanced in ``ut_dma_top`` is synthesized and laid out as its own top,
 all with the one link-bringup setting file (``syn/link-bringup/config.mk``) and the one
 SDC (``syn/ut_dma_top.sdc``). From the repository root:

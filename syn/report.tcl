@@ -11,7 +11,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage $::env(SYN_STAGE)
-set path_rows 25
+# rows of the path list: 25, or SYN_PATH_ROWS from the environment
+set path_rows [expr {[info exists ::env(SYN_PATH_ROWS)] ? $::env(SYN_PATH_ROWS) : 25}]
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
   set sta_recovery_removal_checks_enabled 0

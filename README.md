@@ -6,8 +6,9 @@ descriptor port, 128 bits) and the die-to-die link adapter (AXI4-Stream egress a
 ingress, 512 bits). Software controls it over an APB4 port on its own clock. The
 specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 
-This release builds the memory-to-egress (MM2S) path end to end. The write side (write
-engine, ingress port, S2MM and MM2MM) is not built yet: see the known issues.
+This release builds the memory-to-egress (MM2S) and the ingress-to-memory (S2MM) paths end
+to end. Memory-to-memory copy (MM2MM: the copy packer, the copy writer and its share of the
+write buffer) is not built yet: see the known issues.
 
 ## Block diagram
 
@@ -15,16 +16,19 @@ engine, ingress port, S2MM and MM2MM) is not built yet: see the known issues.
  APB4 (pclk) --> [regs: APB front end | handshake crossing | register bank] <--> [ctl]
                                        | ring setup, doorbells, QoS, control
                                        v
- desc AR/R <--> [fetch: ring walkers, prefetch] --descriptors--> [seq: 3-D read agen]
-                                                                   ^        | bursts
-                                                          [sched] -+        v
- data AR <----------------------------------------------------- [rd: 32 bursts in flight]
- data R  --> [lbuf: banked SRAM, slots, per-burst ready] <-- slot per burst, R beats
-                  | egress packet order
-                  v
+ desc AR/R <--> [fetch: ring walkers, prefetch] --descriptors--> [seq: 3-D read agen |
+                                                                       3-D write agen]
+                                                                   ^     | bursts   | plans
+                                                          [sched] -+     v          |
+ data AR <----------------------------------------------------- [rd: 32 bursts]     |
+ data R  --> [lbuf: banked SRAM, slots, per-burst ready] <-- slot per burst          |
+                  | egress packet order                                              |
+                  v                                                                  v
              [pack: byte rotator, gather join, halt close] --> [egress] --> egress AXIS
+ ingress AXIS --> [ingress: TDEST routing, drop mode] --> [wr: aligner, write buffer,
+                                                  AW arbiter, W issue, B tracking] --> data AW/W/B
  desc AW/W/B <-- [cpl: transfer/response queues, batching, coalescing, MSI] --> irq
- (not built: write engine, ingress port, copy packer; data AW/W tied off, ingress TREADY 0)
+ (not built: copy packer and copy writer, MM2MM)
 ```
 
 ## Features in this release (tested at the top level by `make test`)
@@ -34,28 +38,43 @@ engine, ingress port, S2MM and MM2MM) is not built yet: see the known issues.
 - APB4 register port on `pclk`, one pulse-and-acknowledge crossing to the core clock,
   PSLVERR on unmapped addresses; the register map of `doc/registers.rst`.
 - Descriptor fetcher: doorbell as a cumulative producer index, fetches of 1 to 4
-  descriptors that never cross the ring end or 4 KB, up to 8 fetches in flight,
-  phase-bit ownership check (a descriptor not yet owned is fetched again on the next
+  descriptors that never cross the ring end or 4 KB, up to 8 fetches in flight, any AXI4
+  return order on the descriptor port (bursts of different IDs interleaved beat by beat;
+  one assembly context per ID in flight), phase-bit ownership check (a descriptor not yet owned is fetched again on the next
   doorbell or poll), hold until the chain's EOP descriptor is fetched, poll timer and
   partial-chain timeout, range and zero-length checks.
 - Scheduler: one grant per cycle, 4 priority levels with weighted round-robin, per-channel
-  read credits, a latency class with reserved landing slots.
-- Sequencer: two-stage 3-D read address generator (x length, y and z counts with signed
-  strides), unaligned heads and tails, 4 KB and burst-length splits, keyhole (FIXED)
-  source.
+  read credits, a latency class with reserved landing slots and one reserved read-engine
+  entry in every configuration; the same arbitration core issues the write side's AW.
+- Sequencer: two-stage 3-D read and write address generators (x length, y and z counts
+  with signed strides), unaligned heads and tails, 4 KB and burst-length splits (read and
+  write burst limits), keyhole (FIXED) source and destination.
 - Read engine and landing buffer: 32 read bursts in flight, a landing slot allocated at
   issue (RREADY high out of reset, however long the sink stalls), ARID = channel, banked
-  one-port SRAM, per-burst ready, first-failing-beat error capture.
+  one-port SRAM, per-burst ready, first-failing-beat error capture; a drain cancels the
+  channel's commands not yet on the bus (no AR, slot freed at once).
 - Packer and egress port: pipelined 64-lane byte rotator, gather descriptors of one packet
   joined without gaps, TKEEP all ones but on the last beat, TLAST only there, outputs from
   flops, one packet at a time.
+- Ingress port and write engine (S2MM): TREADY from a flop, TDEST routing, packets
+  discarded (GERR.IN_ROUTE) when TDEST names no channel or a channel that is not S2MM,
+  drop mode for packets that find no descriptor (CNT_DROPS), TKEEP format errors
+  (STREAM_FORMAT); a pipelined write aligner into write-buffer slots of one burst; a burst
+  issued only when its slot is complete, AW and W from flops, W without gaps, WSTRB for
+  partial and keyhole words, AWID = channel, 16 bursts between AW and B; a packet that
+  ends early completes its descriptor with the bytes received and EOP = 1, a buffer that
+  fills first with EOP = 0; the first failing write response decides the code.
 - Completion writer: records in descriptor order per channel, written only after the sink
-  accepted the descriptor's last beat; batching up to 8 records under a timeout; interrupt
+  accepted the descriptor's last beat or after its last write response; batching up to 8 records under a timeout; interrupt
   coalescing by count and timer; MSI write and level interrupt.
 - Channel control: run, halt (closes an open packet on its last byte), drain, abort (drain
   and ring reset of one channel), error-halt with the failing descriptor logged, recovery
   without a core reset. A packet left open on egress by a drain is closed with one null
-  beat (TKEEP zero, TLAST).
+  beat (TKEEP zero, TLAST). On the write side halt finishes the packet in progress, drain
+  lets issued bursts complete and discards the channel's ingress beats to TLAST.
+- Independent resets: `rst_n` or `presetn` may be asserted alone; the register crossing
+  is reset per domain, an APB access cut by a core reset ends with PSLVERR within a stated
+  bound (`doc/integration.rst`).
 
 ## Configurations
 
@@ -68,6 +87,7 @@ engine, ingress port, S2MM and MM2MM) is not built yet: see the known issues.
 | read / write bursts     | 32 / 16           | 4 / 2                   |
 | burst length            | 8 beats           | 4 beats                 |
 | landing buffer          | 16 KiB            | 512 bytes               |
+| write buffer (ingress)  | 4 KiB of 8 KiB    | 128 of 256 bytes        |
 | prefetch per channel    | 4                 | 2                       |
 
 `rtl/chiplet_io.f` and `rtl/link_bringup.f` are the file lists; the parameter sets are in
@@ -84,7 +104,7 @@ make lint test elab
 - `make lint`: Verilator `-Wall` and slang on both configurations with the checkers,
   Verible format check of every SystemVerilog file. Waivers are in `lint/` with reasons.
 - `make test`: the unit benches of `dv/unit/unit.list` and the top-level tests of
-  `dv/tests/tests.list` (both configurations, fixed seeds, random initial state,
+  `dv/tests/tests.list`, `tests_rd.list` and `tests_wr.list` (both configurations, fixed seeds, random initial state,
   assertions on), run by `scripts/run_tests.py`. Runs listed in `dv/known_issues.list` are
   reported as known failures.
 - `make elab`: Yosys `read_slang` of the whole design in both configurations: no latch,
@@ -103,60 +123,67 @@ black boxes in `make elab`.
 | last desc. R beat to first data AR: at most 4      | 4 cycles             | perf_fetch_to_data |
 | last egress beat to record AWVALID, no batching: <= 3 | 3 cycles                | perf_cpl      |
 | latency class: last desc. R beat to data AR, reads saturated: <= 8 | 4 cycles | perf_lat_class |
+| S2MM 64 KiB, 100-cycle write latency, aligned and unaligned destination: first to last ingress beat <= beats + 2 | 1,024 beats, 1,024 cycles | perf_s2mm |
+| last write response to record AWVALID, no batching: <= 3 | 3 cycles | perf_s2mm |
 
 Each performance test fails when its target is missed (chiplet-io); in link-bringup it
-logs the figure only.
+logs the figure only. `lat_class_lb` also enforces the latency-class figure (8 cycles) in
+link-bringup, where it measures 4 cycles.
 
 Other measurements (not part of CI, each run by its make target):
 
 | Figure (make target)                    | chiplet-io     | link-bringup   | Target     |
 |-----------------------------------------|----------------|----------------|------------|
-| setup WNS, slow corner, 500 MHz (synth) | +85.3 ps       | +322.1 ps      | >= 0 ps    |
-| cells, macros (synth)                   | 369,587, 16    | 104,023, 0     |            |
-| RTL lines (coverage)                    | 99.6 %         | 99.7 %         | 90 %       |
-| RTL branches (coverage)                 | 90.4 %         | 97.3 %         | 90 %       |
-| covergroup bins hit (coverage)          | 388 of 388     | 228 of 228     | all        |
-| proofs and bug runs (formal)            | 69 passed, 0 failed, both configurations | | all |
+| setup WNS, slow corner, 500 MHz (synth) | +118.9 ps      | +281.4 ps      | >= 0 ps    |
+| cells, macros (synth)                   | 539,831, 25    | 128,846, 0     |            |
+| paths under 300 ps before placement (synth) | 49, listed with reasons | 3, listed | pipelined or listed |
+| RTL lines (coverage, before the write side) | 99.6 %     | 99.7 %         | 90 %       |
+| RTL branches (coverage, before the write side) | 90.4 % | 97.3 %         | 90 %       |
+| covergroup bins hit (coverage, before the write side) | 388 of 388 | 228 of 228 | all |
+| proofs and bug runs (formal)            | 93 passed, 0 failed (42 proofs and covers, 51 bug runs), both configurations | | all |
 
 Details: `doc/synthesis.rst`, `doc/coverage.rst`, `doc/formal.rst`. Synthesis timing has
-ideal clocks and no wires. Layout (`make pnr UNIT=<module>`, link-bringup, unit by unit):
-7 of 12 units routed with 0 DRC violations and no negative setup or hold slack at either
-corner (worst setup slack +47 ps in ut_pack); see the layout section of
-`doc/synthesis.rst`.
+ideal clocks and no wires. Layout (`make pnr UNIT=<module>`, link-bringup, unit by unit, run
+before the write side): 7 of 12 units routed with 0 DRC violations and no negative setup or
+hold slack at either corner; see the layout section of `doc/synthesis.rst`.
 
 ## Known issues
 
-- Not built: the write engine, the ingress port, S2MM and MM2MM transfers, the copy packer.
-  The top level ties the data port's AW and W channels low, holds BREADY high and ingress
-  TREADY low. Channels with another direction than MM2S are not accepted by the sequencer.
-- Not measured, as the write side is not built: unaligned copy throughput (0.9 read and
-  0.9 write beats per cycle); the latency-class figure is measured with the reads
-  saturated only (perf_lat_class), not both directions.
-- The descriptor port must not interleave the R beats of different bursts (the fetcher
-  assembles one fetch at a time per the port's order).
-- The two resets (`rst_n`, `presetn`) must be asserted together: the register crossing
-  (`ut_cdc_handshake`) is reset in both domains.
+- Not built: memory-to-memory copy (MM2MM): the copy packer, the second landing-buffer
+  consumer, the copy writer and the copy share of the write buffer (its slots are set aside
+  in `ut_pkg`, its RAM is not instantiated). The sequencer does not accept MM2MM
+  descriptors.
+- Not measured, as MM2MM is not built: unaligned copy throughput (0.9 read and 0.9 write
+  beats per cycle); the latency-class figure is measured with the reads saturated
+  (perf_lat_class), not with both directions saturated.
+- link-bringup S2MM is bound by its 2 write bursts in flight: perf_s2mm logs 1,024 beats
+  in 13,643 cycles at a 100-cycle write latency (the target is chiplet-io's).
+- A channel whose QOS.WR_CREDITS is 0 stalls the ingress writer, and so the ingress
+  stream for every channel, at its first beat (the writer handles one packet at a time).
+- A drain of an S2MM channel whose packet is open on the ingress stream ends only when the
+  link sends that packet's TLAST (the port accepts and discards the channel's beats to it).
+- The read-engine entry reserved for the latency class is kept only while some channel is
+  in the latency class and no latency-class burst holds an entry: a channel that starts in
+  the latency class while bulk bursts hold every entry waits once for one to return.
 - A latency-class packet of more bursts than the reserved latency slots may wait behind
   bulk traffic when the bulk slots are scarce.
-- In link-bringup (4 reads in flight) no read-engine entry is reserved for the latency
-  class: its first data read can wait for a bulk burst to return (perf_lat_class logs up
-  to 44 cycles there; the 8-cycle target is chiplet-io's, where it measures 4).
-- The read engine issues a command of a draining channel that was already queued; its data
-  is discarded by the landing buffer.
+- The landing buffer caps its reported free slots by the room of the egress packet orders
+  (dead entries of drained channels hold no slot); the bound is argued in `doc/units/lbuf.rst`,
+  not proved, and no test fills an order with dead entries.
 - Per-group register pages for virtual functions are reserved in the map, not built.
-- Coverage meets its target with a small margin in chiplet-io branches (90.4 %); the arms
-  not taken are listed in `doc/coverage.rst` (write responses and ingress drops, which need
-  the write side; batching and counters on most channels).
-- Layout is incomplete: link-bringup (104,023 cells) is laid out unit by unit; 7 of 12
-  units are clean, ut_lbuf did not finish routing, ut_regs, ut_cpl and the fetcher's store
-  and assembly blocks were not run. The per-unit port delays (30 % of the period on each
-  side) do not budget the paths between units, so the assembled design is not timed after
-  layout. There is no gate-level test of the netlist and no start from X in Icarus.
-- Not part of CI yet: `make coverage`, `make formal`, `make mutants`, `make synth`.
-- No test fails (`dv/known_issues.list` does not exist). Cases the tests do not reach yet
-  (for example completion and MSI write errors, halt corner cases at 1, B-1 and B held
-  bytes, QOS shadowing while running, PSTRB on most registers) are listed one a line at the
-  end of `doc/testplan.rst`.
+- Not part of CI yet: `make coverage`, `make formal`, `make mutants`, `make synth`. The
+  coverage, mutant and layout figures above are from before the write side; `make
+  coverage` and `make mutants` were not run again (their pages say so), `make formal` was
+  run again for the crossing and the schedulers only.
+- Layout is incomplete: link-bringup is laid out unit by unit (`make pnr`); before the
+  write side, 7 of 12 units were clean, ut_lbuf did not finish routing, ut_regs, ut_cpl and
+  the fetcher's store and assembly blocks were not run; the write-side units were not run.
+  The per-unit port delays do not budget the paths between units, so the assembled design
+  is not timed after layout. There is no gate-level test of the netlist and no start from
+  X in Icarus.
+- No test fails (`dv/known_issues.list` lists none). Cases the tests do not reach yet
+  (for example completion and MSI write errors, QOS and DIR writes while running, a write
+  credit of 0, MAX_WR_LOG2 = 0) are listed one a line at the end of `doc/testplan.rst`.
 - Mutants (`doc/mutants.rst`): of 30 drawn faults, 29 are killed (5 of them by the test
   added for them), 1 is equivalent, proved with SymbiYosys rather than eqy or mcy; the
-  proof harness is not in the repository.
+  proof harness is not in the repository. The table predates the write side.
