@@ -65,8 +65,9 @@ write buffer) is not built yet: see the known issues.
   ends early completes its descriptor with the bytes received and EOP = 1, a buffer that
   fills first with EOP = 0; the first failing write response decides the code.
 - Completion writer: records in descriptor order per channel, written only after the sink
-  accepted the descriptor's last beat or after its last write response; batching up to 8 records under a timeout; interrupt
-  coalescing by count and timer; MSI write and level interrupt.
+  accepted the descriptor's last beat or after its last write response; batching up to 8
+  records under a timeout; interrupt coalescing by count and timer; MSI write and level
+  interrupt.
 - Channel control: run, halt (closes an open packet on its last byte), drain, abort (drain
   and ring reset of one channel), error-halt with the failing descriptor logged, recovery
   without a core reset. A packet left open on egress by a drain is closed with one null
