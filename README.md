@@ -40,9 +40,10 @@ write buffer) is not built yet: see the known issues.
 - Descriptor fetcher: doorbell as a cumulative producer index, fetches of 1 to 4
   descriptors that never cross the ring end or 4 KB, up to 8 fetches in flight, any AXI4
   return order on the descriptor port (bursts of different IDs interleaved beat by beat;
-  one assembly context per ID in flight), phase-bit ownership check (a descriptor not yet owned is fetched again on the next
-  doorbell or poll), hold until the chain's EOP descriptor is fetched, poll timer and
-  partial-chain timeout, range and zero-length checks.
+  one assembly context per ID in flight), phase-bit ownership check (a descriptor not yet
+  owned is fetched again on the next doorbell or poll), hold until the chain's EOP
+  descriptor is fetched, poll timer and partial-chain timeout, range and zero-length
+  checks.
 - Scheduler: one grant per cycle, 4 priority levels with weighted round-robin, per-channel
   read credits, a latency class with reserved landing slots and one reserved read-engine
   entry in every configuration; the same arbitration core issues the write side's AW.
@@ -105,8 +106,8 @@ make lint test elab
 - `make lint`: Verilator `-Wall` and slang on both configurations with the checkers,
   Verible format check of every SystemVerilog file. Waivers are in `lint/` with reasons.
 - `make test`: the unit benches of `dv/unit/unit.list` and the top-level tests of
-  `dv/tests/tests.list`, `tests_rd.list` and `tests_wr.list` (both configurations, fixed seeds, random initial state,
-  assertions on), run by `scripts/run_tests.py`. Runs listed in `dv/known_issues.list` are
+  `dv/tests/tests.list`, `tests_rd.list` and `tests_wr.list` (both configurations, fixed
+  seeds, random initial state, assertions on), run by `scripts/run_tests.py`. Runs listed in `dv/known_issues.list` are
   reported as known failures.
 - `make elab`: Yosys `read_slang` of the whole design in both configurations: no latch,
   no combinational loop, no undriven or multiply driven net.
