@@ -107,8 +107,8 @@ make lint test elab
   Verible format check of every SystemVerilog file. Waivers are in `lint/` with reasons.
 - `make test`: the unit benches of `dv/unit/unit.list` and the top-level tests of
   `dv/tests/tests.list`, `tests_rd.list` and `tests_wr.list` (both configurations, fixed
-  seeds, random initial state, assertions on), run by `scripts/run_tests.py`. Runs listed in `dv/known_issues.list` are
-  reported as known failures.
+  seeds, random initial state, assertions on), run by `scripts/run_tests.py`. Runs listed
+  in `dv/known_issues.list` are reported as known failures.
 - `make elab`: Yosys `read_slang` of the whole design in both configurations: no latch,
   no combinational loop, no undriven or multiply driven net.
 
