@@ -124,9 +124,12 @@ it), 0 when the buffer filled first (the packet continues in the next descriptor
 
 Descriptor read errors on the descriptor port and completion or MSI write errors write no
 record: a descriptor read error sets the channel's error log (RD_SLAVE or RD_DECODE and the
-ring slot); a completion or MSI write error sets the global error register. Any error puts
-the channel into ERROR unless its CONT_ON_ERR bit is set; the failing descriptor still gets
-its record; the first failing descriptor's slot and code are kept in the channel's error log.
+ring slot); a completion or MSI write error sets the global error register only (the write
+is not repeated and counts as retired in CPL_IDX; the record's content in memory is then
+undefined; the channel goes on). A descriptor read error, or a record with a code other
+than OK, puts the channel into ERROR unless its CONT_ON_ERR bit is set; the failing
+descriptor still gets its record; the first failing descriptor's slot and code are kept in
+the channel's error log.
 
 Channel states
 --------------

@@ -276,7 +276,8 @@ written.
 
 **FETCH_IDX** (RO): [16:0] the fetcher's cumulative count of descriptors fetched, modulo
 ``2**17``. **CPL_IDX** (RO): [16:0] the completion writer's cumulative count of records
-written. Both return to 0 at the end of an abort.
+retired: written, or written with an error response (GERR.CPL_WRITE; the write is not
+repeated). Both return to 0 at the end of an abort.
 
 **ERR_LOG** (RO, VALID RW1C)
 

@@ -1175,15 +1175,28 @@ Error codes
       slot 0 with CONT_ON_ERR set: ERR_LOG = RD_DECODE at slot 0, the channel stays RUNNING,
       no read and no record until a new doorbell fetches the descriptors again.
    :Assertions: ``ut_desc_fetch_chk.a_err_code`` (the code only).
-   :Status: top level. Not tested: an error on a later beat of a multi-descriptor fetch, and
-      that the walker waits for the next doorbell (the test writes RUN and the doorbell
-      together).
+   :Status: top level. ``desc_read_error_late`` (1): SLVERR on a later beat of the 2nd
+      descriptor of a fetch of PREFETCH descriptors, then DECERR on the last descriptor of
+      the next fetch: ERROR then STOPPED, ERR_LOG code and failing slot, IRQ_STATUS.ERR and
+      the level line, FETCH_IDX back at the failing slot, no record and no data read for it
+      and the descriptors after it; RUN alone then fetches nothing within 600 cycles and a
+      doorbell completes the rest (the walker waits for the next doorbell); after the second
+      case an abort and a new ring. Whether the descriptors before the failing one are
+      recorded before STOPPED is logged, not required (the specification leaves the timing
+      open).
 
 ``ERR-11``
    :Item: A completion or MSI write error writes no record and sets GERR.CPL_WRITE or
       GERR.MSI_WRITE
-   :Tests: none.
-   :Status: not tested.
+   :Tests: ``cpl_write_errors`` (1): SLVERR and DECERR on record writes (single records and
+      a whole batch) and on MSI writes of channel 0: one write burst per failing address (not
+      repeated), GERR.CPL_WRITE or GERR.MSI_WRITE exactly, the level line follows GERR, the
+      channel stays RUNNING with ERR_LOG empty, CPL_IDX counts the failed record as retired,
+      a failing MSI leaves its record and IRQ_STATUS.CPL, the other records in order, and the
+      channel's later descriptors complete (the failed record's memory content is not
+      checked: the specification leaves it undefined). Not tested: write errors during a
+      drain or an abort, EXOKAY on writes, a completion-ring wrap after a failed record.
+   :Status: top level.
 
 ``ERR-12``
    :Item: Any error puts the channel into ERROR unless CONT_ON_ERR is set; the failing
@@ -1686,8 +1699,6 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   ``lat_class_lb``), not with both directions saturated; that every read-engine entry is
   taken is not checked.
 - Latency-class reserved landing slots and the head reserve under several bulk packets: unit only.
-- Completion or MSI write errors (GERR.CPL_WRITE, GERR.MSI_WRITE, no hang, the channel's
-  later records): not tested (no test written yet).
 - Batch cut at the completion ring's end or a 4 KB boundary, BATCH.SIZE 2 to 7: not tested
   (no test written yet).
 - QOS and DIR shadowing while running (taking effect only at idle): not tested (no test
@@ -1698,8 +1709,6 @@ Items with no test, or a weaker one than the requirement asks, one line each:
 - PROD_COUNT wrap at ``2**17``: not tested (``2**17`` descriptors would have to complete,
   beyond the run time the suite allows); a doorbell without new work is tested
   (``doorbell_no_work``).
-- Descriptor read error on a later beat of a multi-descriptor fetch: not tested (no test
-  written yet).
 - QOS.WR_CREDITS: ``s2mm_qos`` runs credits of 1 and 2 (the other S2MM tests run the
   driver's default, WBUF_SLOTS - 1) and checks them from the data port only to within the
   W output stage: it allows a channel its credit plus 3 bursts between AW and the last W
