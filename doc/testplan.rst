@@ -1693,16 +1693,24 @@ Gaps
 
 Items with no test, or a weaker one than the requirement asks, one line each:
 
-- Priorities and weighted round-robin: two channels, two of the four levels, one weight pair;
-  all four levels with three or more weights: not tested (no test written yet).
+- Priorities and weighted round-robin: ``qos_levels`` (1) uses all four levels (shares
+  6/6/6/0 of 18 ARs in chiplet-io, level 0 starved under three saturating levels) and
+  weights 4/2/1 inside a level (16/8/4 of 28), within a tolerance of 2 ARs per channel; in
+  link-bringup only two channels exist (levels 3 and 0 give equal shares there, as the
+  scheduler's pipeline mask decides; weights 4 and 1 only). Strict priority where resources
+  bind is shown by ``qos_share`` only.
 - PERF-05: the latency class is measured with the reads saturated (``perf_lat_class``,
   ``lat_class_lb``), not with both directions saturated; that every read-engine entry is
   taken is not checked.
 - Latency-class reserved landing slots and the head reserve under several bulk packets: unit only.
-- Batch cut at the completion ring's end or a 4 KB boundary, BATCH.SIZE 2 to 7: not tested
-  (no test written yet).
-- QOS and DIR shadowing while running (taking effect only at idle): not tested (no test
-  written yet).
+- Batch cuts: ``batch_cuts`` (1) runs BATCH.SIZE 2 to 7 with cuts at the completion ring's
+  end and at a 4 KB boundary and timeout bursts, against a burst list computed in the test;
+  channel 0 only, the sink always ready, no descriptor-port stalls.
+- QOS and DIR shadowing while running: ``qos_levels`` (1) writes WEIGHT and DIR while the
+  channel is RUNNING but has no traffic, and shows the old weights in use until a halt to
+  STOPPED and a restart, and DIR without effect; a design that loaded the copies whenever a
+  channel is idle, not only when STOPPED, would pass; a PRIO change and the DIR copy loading
+  at STOPPED are not shown.
 - Register rules: PSTRB beyond BATCH and RING_BASE_LO, clamps of RING_SIZE, DIR, BATCH.SIZE,
   CTRL precedence: not tested.
 - LEVEL_IRQ_EN = 0, RW1C set in its clearing cycle, ERR_LOG tie and across abort: not tested.

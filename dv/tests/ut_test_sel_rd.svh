@@ -16,6 +16,8 @@ class ut_test_sel_rd;
     ut_test_burst_limits         t_burst_limits;
     ut_test_long_backpressure    t_long_backpressure;
     ut_test_perf_lat_sweep       t_perf_lat_sweep;
+    ut_test_batch_cuts           t_batch_cuts;
+    ut_test_qos_levels           t_qos_levels;
     ut_test_cpl_write_errors     t_cpl_write_errors;
     ut_test_desc_read_error_late t_desc_read_error_late;
     case (name)
@@ -82,6 +84,14 @@ class ut_test_sel_rd;
       "desc_read_error_late": begin
         t_desc_read_error_late = new(env);
         return t_desc_read_error_late;
+      end
+      "batch_cuts": begin
+        t_batch_cuts = new(env);
+        return t_batch_cuts;
+      end
+      "qos_levels": begin
+        t_qos_levels = new(env);
+        return t_qos_levels;
       end
       default: return null;
     endcase

@@ -14,5 +14,7 @@
 `include "ut_test_burst_limits.svh"
 `include "ut_test_long_backpressure.svh"
 `include "ut_test_perf_lat_sweep.svh"
+`include "ut_test_batch_cuts.svh"
+`include "ut_test_qos_levels.svh"
 `include "ut_test_cpl_write_errors.svh"
 `include "ut_test_desc_read_error_late.svh"

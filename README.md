@@ -183,9 +183,10 @@ hold slack at either corner; see the layout section of `doc/synthesis.rst`.
   The per-unit port delays do not budget the paths between units, so the assembled design
   is not timed after layout. There is no gate-level test of the netlist and no start from
   X in Icarus.
-- No test fails (`dv/known_issues.list` lists none). Cases the tests do not reach yet
-  (for example completion and MSI write errors, QOS and DIR writes while running, a write
-  credit of 0, MAX_WR_LOG2 = 0) are listed one a line at the end of `doc/testplan.rst`.
+- No test fails (`dv/known_issues.list` lists none). Cases the tests do not reach yet, or
+  reach only in part (for example QOS and DIR writes while a channel has traffic, a write
+  credit of 0, MAX_WR_LOG2 = 0, the producer-count wrap), are listed one a line at the end
+  of `doc/testplan.rst`.
 - Mutants (`doc/mutants.rst`): of 30 drawn faults, 29 are killed (5 of them by the test
   added for them), 1 is equivalent, proved with SymbiYosys rather than eqy or mcy; the
   proof harness is not in the repository. The table predates the write side.
