@@ -25,6 +25,8 @@ ut_seq_wr_agen        per-channel write contexts and plan queues, round-robin pi
                       (plan length), stage 2 (queue push, context update)
 ut_seq_burst          burst-limit register and the stage-1 burst length (4 KB, burst-limit
                       and row-end terms, keyhole), one instance in each generator
+ut_seq_pkg            the walk fields of a context, their load at acceptance and their
+                      stage-2 update, shared by both generators
 ut_xfer_seq_chk       assertions, bound to ``ut_xfer_seq``
 ut_seq_wr_agen_chk    assertions, bound to ``ut_seq_wr_agen``
 ====================  =====================================================================
@@ -231,12 +233,13 @@ P        Pick: a round-robin arbiter (``ut_rr_arb``, pointer advanced at each pi
          cycle. One pick per cycle overall. Stage 1: the picked channel's context through an
          AND-OR multiplexer on the one-hot grant; bytes to the 4 KB boundary, to the
          burst-limit boundary and to the row end with the three compares in parallel, a 3:1
-         select; FIXED: minimum of the limit and the bytes left; ``desc_last``. Registered
+         select; FIXED: minimum of the limit and the bytes left; ``desc_last``; beside them
+         the next row base and the plane after next (the read side's two adds). Registered
          into the stage-1 registers with the stage-2 operands.
 P+1      Stage 2: the plan enters the channel's queue unless the channel drains or a cut of
-         its tag is visible in this cycle. Context update as the read side: three adds in
-         parallel (addr + bytes, row_base + Y_STRIDE, plane_next + Z_STRIDE), then a select;
-         the last plan frees the context.
+         its tag is visible in this cycle. Context update as the read side (the walk of
+         ``ut_seq_pkg``): one add (addr + bytes), then a select; the last plan frees the
+         context.
 P+2      The plan is at the queue head if the queue was empty (``seq_wr_plan_valid``), and
          the updated context is visible; the channel may be picked again.
 =======  ===================================================================================

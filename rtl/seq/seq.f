@@ -1,3 +1,4 @@
+rtl/seq/ut_seq_pkg.sv
 rtl/seq/ut_seq_burst.sv
 rtl/seq/ut_seq_rd_agen.sv
 rtl/seq/ut_seq_wr_agen.sv

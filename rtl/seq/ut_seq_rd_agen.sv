@@ -9,6 +9,7 @@
 module ut_seq_rd_agen
   import ut_cfg_pkg::*;
   import ut_pkg::*;
+  import ut_seq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -42,7 +43,6 @@ module ut_seq_rd_agen
   localparam int XLEN_W = 32;
   localparam int STRIDE_W = 32;
 
-  localparam logic [ADDR_W-1:0] WORD_MASK = ~ADDR_W'(DATA_BYTES - 1);
   localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
 
 
@@ -58,15 +58,8 @@ module ut_seq_rd_agen
     logic [COUNT_W-1:0]  y_count;
   } ctx_desc_t;
 
-  // Context fields the bursts walk (loaded at acceptance, updated in stage 2).
-  typedef struct packed {
-    logic [ADDR_W-1:0]  addr;         // next byte; the word address for a keyhole
-    logic [ADDR_W-1:0]  row_base;     // first byte of the current row
-    logic [ADDR_W-1:0]  plane_next;   // first byte of the next plane
-    logic [BYTES_W-1:0] row_left;     // bytes left in the row (keyhole: in the descriptor)
-    logic [COUNT_W-1:0] rows_left;    // rows of the plane from the current one on
-    logic [COUNT_W-1:0] planes_left;  // planes from the current one on
-  } ctx_walk_t;
+  // Context fields the walk updates: ut_seq_pkg.
+  typedef seq_walk_t ctx_walk_t;
 
   // Stage-1 registers: the burst and the context operands of stage 2.
   typedef struct packed {
@@ -120,20 +113,15 @@ module ut_seq_rd_agen
   end
 
   always_comb begin
-    load_walk.row_base = acc_agen_load_desc.src_addr;
-    load_walk.plane_next = acc_agen_load_desc.src_addr +
-        ADDR_W'($signed(acc_agen_load_desc.src_z_stride));
-    if (acc_agen_load_desc.src_keyhole) begin
-      load_walk.addr        = acc_agen_load_desc.src_addr & WORD_MASK;
-      load_walk.row_left    = acc_agen_load_desc.bytes;
-      load_walk.rows_left   = COUNT_ONE;
-      load_walk.planes_left = COUNT_ONE;
-    end else begin
-      load_walk.addr        = acc_agen_load_desc.src_addr;
-      load_walk.row_left    = BYTES_W'(acc_agen_load_desc.x_len);
-      load_walk.rows_left   = acc_agen_load_desc.y_count;
-      load_walk.planes_left = acc_agen_load_desc.z_count;
-    end
+    load_walk = seq_walk_load(
+      acc_agen_load_desc.src_addr,
+      acc_agen_load_desc.src_z_stride,
+      acc_agen_load_desc.x_len,
+      acc_agen_load_desc.y_count,
+      acc_agen_load_desc.z_count,
+      acc_agen_load_desc.bytes,
+      acc_agen_load_desc.src_keyhole
+    );
   end
 
   always_comb begin
@@ -294,39 +282,18 @@ module ut_seq_rd_agen
 
   // ---------------------------------------------------------------- stage 2: context update
   // One 48-bit add (next byte) beside the row and plane bases of stage 1, then a select.
-  logic [ ADDR_W-1:0] s2_addr_inc;
-  logic [BYTES_W-1:0] s2_row_left_dec;
-  logic [COUNT_W-1:0] s2_rows_dec;
-  logic [COUNT_W-1:0] s2_planes_dec;
-
   always_comb begin
-    s2_addr_inc     = s1_q.walk.addr + ADDR_W'(s1_q.bytes);
-    s2_row_left_dec = s1_q.walk.row_left - BYTES_W'(s1_q.bytes);
-    s2_rows_dec     = s1_q.walk.rows_left - COUNT_ONE;
-    s2_planes_dec   = s1_q.walk.planes_left - COUNT_ONE;
-  end
-
-  always_comb begin
-    s2_walk = s1_q.walk;
-    if (!s1_q.row_end) begin
-      // inside a row; a keyhole keeps its word address
-      s2_walk.addr     = s1_q.fixed ? s1_q.walk.addr : s2_addr_inc;
-      s2_walk.row_left = s2_row_left_dec;
-    end else if (!s1_q.last_row) begin
-      // next row of the plane
-      s2_walk.addr      = s1_q.row_next;
-      s2_walk.row_base  = s1_q.row_next;
-      s2_walk.row_left  = BYTES_W'(s1_q.x_len);
-      s2_walk.rows_left = s2_rows_dec;
-    end else begin
-      // first row of the next plane
-      s2_walk.addr        = s1_q.walk.plane_next;
-      s2_walk.row_base    = s1_q.walk.plane_next;
-      s2_walk.plane_next  = s1_q.plane_after;
-      s2_walk.row_left    = BYTES_W'(s1_q.x_len);
-      s2_walk.rows_left   = s1_q.y_count;
-      s2_walk.planes_left = s2_planes_dec;
-    end
+    s2_walk = seq_walk_step(
+      s1_q.walk,
+      s1_q.bytes,
+      s1_q.fixed,
+      s1_q.row_end,
+      s1_q.last_row,
+      s1_q.x_len,
+      s1_q.y_count,
+      s1_q.row_next,
+      s1_q.plane_after
+    );
   end
 
 endmodule

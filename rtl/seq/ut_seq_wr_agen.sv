@@ -12,6 +12,7 @@
 module ut_seq_wr_agen
   import ut_cfg_pkg::*;
   import ut_pkg::*;
+  import ut_seq_pkg::*;
 (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -45,7 +46,6 @@ module ut_seq_wr_agen
   localparam int QD = WPLAN_DEPTH;  // plan queue entries per channel
   localparam int QCNT_W = $clog2(QD + 1);
 
-  localparam logic [ADDR_W-1:0] WORD_MASK = ~ADDR_W'(DATA_BYTES - 1);
   localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
   localparam logic TAG_RESET = 1'b1;  // so the first descriptor after reset has tag 0
 
@@ -63,15 +63,8 @@ module ut_seq_wr_agen
     logic [COUNT_W-1:0]  y_count;
   } ctx_desc_t;
 
-  // Context fields the plans walk (loaded at acceptance, updated in stage 2).
-  typedef struct packed {
-    logic [ADDR_W-1:0]  addr;         // next byte; the word address for a keyhole
-    logic [ADDR_W-1:0]  row_base;     // first byte of the current row
-    logic [ADDR_W-1:0]  plane_next;   // first byte of the next plane
-    logic [BYTES_W-1:0] row_left;     // bytes left in the row (keyhole: in the descriptor)
-    logic [COUNT_W-1:0] rows_left;    // rows of the plane from the current one on
-    logic [COUNT_W-1:0] planes_left;  // planes from the current one on
-  } ctx_walk_t;
+  // Context fields the walk updates: ut_seq_pkg.
+  typedef seq_walk_t ctx_walk_t;
 
   // One queued plan. The channel number and the attributes are added at the queue head
   // (the channel is the queue's, the attributes are a shadow that is constant while the
@@ -86,15 +79,15 @@ module ut_seq_wr_agen
 
   // Stage-1 registers: the plan and the context operands of stage 2.
   typedef struct packed {
-    logic [CH_W-1:0]     chan;
-    plan_t               plan;
-    logic                row_end;   // the plan ends the row
-    logic                last_row;  // the row is the last of its plane
-    logic [STRIDE_W-1:0] y_stride;
-    logic [STRIDE_W-1:0] z_stride;
-    logic [XLEN_W-1:0]   x_len;
-    logic [COUNT_W-1:0]  y_count;
-    ctx_walk_t           walk;
+    logic [CH_W-1:0]    chan;
+    plan_t              plan;
+    logic               row_end;      // the plan ends the row
+    logic               last_row;     // the row is the last of its plane
+    logic [XLEN_W-1:0]  x_len;
+    logic [COUNT_W-1:0] y_count;
+    logic [ADDR_W-1:0]  row_next;     // row_base + Y_STRIDE, computed in stage 1
+    logic [ADDR_W-1:0]  plane_after;  // plane_next + Z_STRIDE, computed in stage 1
+    ctx_walk_t          walk;
   } s1_t;
 
   localparam int CTX_DESC_BITS = $bits(ctx_desc_t);
@@ -192,20 +185,15 @@ module ut_seq_wr_agen
   end
 
   always_comb begin
-    load_walk.row_base = acc_agen_load_desc.dst_addr;
-    load_walk.plane_next = acc_agen_load_desc.dst_addr +
-        ADDR_W'($signed(acc_agen_load_desc.dst_z_stride));
-    if (acc_agen_load_desc.dst_keyhole) begin
-      load_walk.addr        = acc_agen_load_desc.dst_addr & WORD_MASK;
-      load_walk.row_left    = acc_agen_load_desc.bytes;
-      load_walk.rows_left   = COUNT_ONE;
-      load_walk.planes_left = COUNT_ONE;
-    end else begin
-      load_walk.addr        = acc_agen_load_desc.dst_addr;
-      load_walk.row_left    = BYTES_W'(acc_agen_load_desc.x_len);
-      load_walk.rows_left   = acc_agen_load_desc.y_count;
-      load_walk.planes_left = acc_agen_load_desc.z_count;
-    end
+    load_walk = seq_walk_load(
+      acc_agen_load_desc.dst_addr,
+      acc_agen_load_desc.dst_z_stride,
+      acc_agen_load_desc.x_len,
+      acc_agen_load_desc.y_count,
+      acc_agen_load_desc.z_count,
+      acc_agen_load_desc.bytes,
+      acc_agen_load_desc.dst_keyhole
+    );
   end
 
   // Valid flag: a drain drops the context, a load takes it (also in the edge where the
@@ -306,11 +294,13 @@ module ut_seq_wr_agen
     s1_d.plan.tag       = p_tag;
     s1_d.row_end        = s1_row_end;
     s1_d.last_row       = s1_last_row;
-    s1_d.y_stride       = p_desc.y_stride;
-    s1_d.z_stride       = p_desc.z_stride;
     s1_d.x_len          = p_desc.x_len;
     s1_d.y_count        = p_desc.y_count;
     s1_d.walk           = p_walk;
+    // The next row base and the plane after next need only the context, so they are added
+    // here beside the plan length; stage 2 keeps one add (the next byte) and a select.
+    s1_d.row_next       = p_walk.row_base + ADDR_W'($signed(p_desc.y_stride));
+    s1_d.plane_after    = p_walk.plane_next + ADDR_W'($signed(p_desc.z_stride));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -328,44 +318,19 @@ module ut_seq_wr_agen
   end
 
   // ---------------------------------------------------------------- stage 2: context update
-  // Three 48-bit adds in parallel (next byte, next row base, plane after next), then a mux.
-  logic [ ADDR_W-1:0] s2_addr_inc;
-  logic [ ADDR_W-1:0] s2_row_next;
-  logic [ ADDR_W-1:0] s2_plane_after;
-  logic [BYTES_W-1:0] s2_row_left_dec;
-  logic [COUNT_W-1:0] s2_rows_dec;
-  logic [COUNT_W-1:0] s2_planes_dec;
-
+  // One 48-bit add (next byte) beside the row and plane bases of stage 1, then a select.
   always_comb begin
-    s2_addr_inc     = s1_q.walk.addr + ADDR_W'(s1_q.plan.bytes);
-    s2_row_next     = s1_q.walk.row_base + ADDR_W'($signed(s1_q.y_stride));
-    s2_plane_after  = s1_q.walk.plane_next + ADDR_W'($signed(s1_q.z_stride));
-    s2_row_left_dec = s1_q.walk.row_left - BYTES_W'(s1_q.plan.bytes);
-    s2_rows_dec     = s1_q.walk.rows_left - COUNT_ONE;
-    s2_planes_dec   = s1_q.walk.planes_left - COUNT_ONE;
-  end
-
-  always_comb begin
-    s2_walk = s1_q.walk;
-    if (!s1_q.row_end) begin
-      // inside a row; a keyhole keeps its word address
-      s2_walk.addr     = s1_q.plan.fixed ? s1_q.walk.addr : s2_addr_inc;
-      s2_walk.row_left = s2_row_left_dec;
-    end else if (!s1_q.last_row) begin
-      // next row of the plane
-      s2_walk.addr      = s2_row_next;
-      s2_walk.row_base  = s2_row_next;
-      s2_walk.row_left  = BYTES_W'(s1_q.x_len);
-      s2_walk.rows_left = s2_rows_dec;
-    end else begin
-      // first row of the next plane
-      s2_walk.addr        = s1_q.walk.plane_next;
-      s2_walk.row_base    = s1_q.walk.plane_next;
-      s2_walk.plane_next  = s2_plane_after;
-      s2_walk.row_left    = BYTES_W'(s1_q.x_len);
-      s2_walk.rows_left   = s1_q.y_count;
-      s2_walk.planes_left = s2_planes_dec;
-    end
+    s2_walk = seq_walk_step(
+      s1_q.walk,
+      s1_q.plan.bytes,
+      s1_q.plan.fixed,
+      s1_q.row_end,
+      s1_q.last_row,
+      s1_q.x_len,
+      s1_q.y_count,
+      s1_q.row_next,
+      s1_q.plane_after
+    );
   end
 
   // ---------------------------------------------------------------- plan queues
