@@ -1,3 +1,4 @@
+rtl/common/ut_axi_wlen_chk.sv
 rtl/common/ut_fifo_chk.sv
 rtl/common/ut_reg_slice_chk.sv
 rtl/common/ut_rr_arb_chk.sv

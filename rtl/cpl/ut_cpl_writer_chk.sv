@@ -78,39 +78,16 @@ module ut_cpl_writer_chk
   else $error("ut_cpl_writer: record and MSI taken in one cycle");
 
   // ---------------------------------------------------------------- W beats per AW
-  // AW lengths and completed W bursts in handshake order (W may lead AW); each pair must
-  // agree.
-  int unsigned aw_beats_q[$];
-  int unsigned w_beats_q [$];
-  int unsigned w_count;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_beats_q.delete();
-      w_beats_q.delete();
-      w_count <= 0;
-    end else begin
-      if (cpl_daw_valid && daw_ready) aw_beats_q.push_back(int'(cpl_daw.len) + 1);
-      if (cpl_dw_valid && dw_ready) begin
-        if (cpl_dw.last) begin
-          w_beats_q.push_back(w_count + 1);
-          w_count <= 0;
-        end else begin
-          w_count <= w_count + 1;
-        end
-      end
-      if ((aw_beats_q.size() != 0) && (w_beats_q.size() != 0)) begin
-        a_w_count :
-        assert (aw_beats_q[0] == w_beats_q[0])
-        else
-          $error(
-              "ut_cpl_writer: burst of %0d W beats for AWLEN+1 = %0d", w_beats_q[0], aw_beats_q[0]
-          );
-        void'(aw_beats_q.pop_front());
-        void'(w_beats_q.pop_front());
-      end
-    end
-  end
+  ut_axi_wlen_chk #(
+      .NAME("ut_cpl_writer")
+  ) u_wlen_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .aw_fire(cpl_daw_valid && daw_ready),
+      .aw_len (cpl_daw.len),
+      .w_fire (cpl_dw_valid && dw_ready),
+      .w_last (cpl_dw.last)
+  );
 
 endmodule
 

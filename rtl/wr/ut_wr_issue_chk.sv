@@ -136,41 +136,19 @@ module ut_wr_issue_chk
   else $error("ut_wr_issue: W reads in flight miscounted or above WOUT_CAP");
 
   // ---------------------------------------------------------------- W beats per AW
-  // AW lengths and completed W bursts in handshake order; each pair must agree.
-  int unsigned aw_beats_q[$];
-  int unsigned w_beats_q [$];
-  int unsigned w_count;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_beats_q.delete();
-      w_beats_q.delete();
-      w_count <= 0;
-    end else begin
-      if (wr_maw_valid && maw_ready) aw_beats_q.push_back(int'(wr_maw.len) + 1);
-      if (wr_mw_valid && mw_ready) begin
-        if (wr_mw.last) begin
-          w_beats_q.push_back(w_count + 1);
-          w_count <= 0;
-        end else begin
-          w_count <= w_count + 1;
-        end
-      end
-      if ((aw_beats_q.size() != 0) && (w_beats_q.size() != 0)) begin
-        a_w_count :
-        assert (aw_beats_q[0] == w_beats_q[0])
-        else
-          $error(
-              "ut_wr_issue: burst of %0d W beats for AWLEN+1 = %0d", w_beats_q[0], aw_beats_q[0]
-          );
-        void'(aw_beats_q.pop_front());
-        void'(w_beats_q.pop_front());
-      end
-    end
-  end
+  ut_axi_wlen_chk #(
+      .NAME("ut_wr_issue")
+  ) u_wlen_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .aw_fire(wr_maw_valid && maw_ready),
+      .aw_len (wr_maw.len),
+      .w_fire (wr_mw_valid && mw_ready),
+      .w_last (wr_mw.last)
+  );
 
   a_w_len :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(w_count) < BURST_BEATS)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(u_wlen_chk.w_count) < BURST_BEATS)
   else $error("ut_wr_issue: W burst longer than BURST_BEATS");
 
 endmodule
