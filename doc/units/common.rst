@@ -276,6 +276,11 @@ Checker modules, bound to every instance by a ``bind`` statement in the same fil
    A reference pipeline advanced with ``en`` rotates each input lane by lane; the output
    valid, data and sideband equal it ``STAGES`` enabled cycles later.
 
+``ut_axi_wlen_chk`` (listed there too, not bound: instanced by the checkers of the write
+issue and of the completion writer, the two AXI4 write managers)
+   Each burst has AWLEN + 1 W beats with WLAST on the last, AW lengths and W bursts paired
+   in handshake order (W may lead AW).
+
 The properties use ``disable iff (!rst_n)`` (the RAM checkers have no reset) and none of the
 sequence operators ``or``, ``within`` or ``[->N]``.
 
