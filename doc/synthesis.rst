@@ -45,8 +45,9 @@ load beyond the pin capacitances. The chiplet-io figures are of the design with 
 side wired in (ingress port, write-side address generator, write engine) and with the
 registered egress issue head, the registered completion room and the read generator's
 row and plane adds in stage 1; the run was made before the burst length of the two
-address generators was moved into the shared ``ut_seq_burst`` (the same logic, not
-synthesized again).
+address generators was moved into the shared ``ut_seq_burst`` (the same logic) and before
+their context walk was shared in ``ut_seq_pkg`` (which moved the write side's row and plane
+adds from stage 2 into stage 1, as on the read side); not synthesized again.
 link-bringup was synthesized from the same design.
 
 =================  ===============  ===============  ====================================
