@@ -127,9 +127,15 @@ packet must be waiting for a burst not yet issued. While fewer than HEAD_RESERVE
 are free only head-packet bursts may allocate, and bursts of other packets cannot take the
 last free slot; the head packet therefore always finds a slot after the slots it already
 holds are consumed, and it cannot be blocked by other packets' slots. Latency-class packets
-have their own slots and order. A stalled sink stalls the egress consumer only; bursts of the
-copy path are limited by their channel's read credits, so they can never take all bulk
-slots either.
+have their own slots and order.
+
+The slots are counted in three pools (:doc:`interfaces`, copy path): the latency reserve,
+the copy pool of ``LBUF_CP_SLOTS`` and the egress pool of the rest. A bulk burst takes a
+slot of its consumer's pool only; a latency-class burst takes the reserve, or else its
+consumer's pool under that pool's head-reserve rule. A pool therefore holds only slots that
+its own consumer frees, and the argument above holds for each consumer order and its pool
+alone: a stalled egress sink stalls the egress consumer only, and the copy consumer keeps
+its whole pool however long the sink stalls.
 
 Clocks, resets and the crossing
 -------------------------------

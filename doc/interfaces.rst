@@ -247,3 +247,73 @@ named no channel or a channel that is not S2MM (GERR.IN_ROUTE).
 
 Busy: ``wr_ctl_busy[c]`` (write engine) and ``ingr_ctl_busy[c]`` (ingress port) as every
 unit's (configuration and control, above).
+
+Copy path (MM2MM)
+-----------------
+
+Sequencer. A descriptor of an MM2MM channel is accepted when the channel's read context and
+write context are both free (and its transfer queue has room); acceptance loads both, the
+read context from the source fields and the write context from the destination fields.
+A descriptor with an early code loads neither and takes no burst, slot or plan. Read
+bursts of an MM2MM channel carry ``rd_cmd_t.copy = 1``; every copy descriptor is its own
+packet: its first burst has ``pkt_first``, its last burst ``pkt_last`` and ``desc_last``.
+No null burst is ever issued for a copy channel. Write plans are made as for S2MM, from the
+destination address, strides and ``dst_keyhole``; source and destination have the same
+``x_len``, ``y_count`` and ``z_count``, so the packed bytes of a descriptor are exactly the
+bytes of its plans.
+
+Landing-slot pools (scheduler inputs). The slots form three pools by count (not by slot
+index): the latency reserve (``LAT_SLOTS``), the copy pool (``LBUF_CP_SLOTS``) and the
+egress pool (the rest, ``LBUF_EG_SLOTS``). At allocation the landing buffer charges the slot
+to a pool: a latency-class burst to the latency reserve while the reserve has a slot left,
+otherwise to its consumer's pool; a bulk burst to its consumer's pool (egress pool for
+MM2S, copy pool for MM2MM). The charge is kept with the slot and returned when it is freed.
+``lbuf_sched_slots`` gives each pool's free count (``free_lat``, ``free_bulk`` for the egress
+pool, ``free_copy``), registered, each capped by the room of its consumer's packet orders
+(the order-room rule of :doc:`units/lbuf`). The scheduler grants a burst of channel ``c``
+only when, with ``n`` the grants in flight (all of them, of every kind):
+
+- latency-class burst: ``free_lat - n > 0``, or else the rule of its consumer's pool;
+- egress pool: ``free_bulk - n > HEAD_RESERVE``, or ``free_bulk - n > 0`` when
+  ``lbuf_sched_head[c]``;
+- copy pool: ``free_copy - n > HEAD_RESERVE``, or ``free_copy - n > 0`` when
+  ``lbuf_sched_cp_head[c]``.
+
+A pool holds only slots of its own consumer (and of that consumer's latency-class bursts
+that overflowed the reserve), so the deadlock argument of the architecture holds per pool:
+the head packet of each consumer order can always take one of its pool's last
+``HEAD_RESERVE`` slots, and the copy path never waits for a stalled egress sink.
+
+``lbuf_sched_cp_head[c]``
+   From flops, at most one bit: as ``lbuf_sched_head`` for the copy order (the head entry is
+   ``c``'s only entry in the copy order and ``c`` is issuing that descriptor).
+
+Landing buffer to copy packer. The same signals as to the egress packer with ``cp`` in place
+of ``pack`` (``lbuf_cp_pkt``, ``cp_lbuf_pkt_pop``, ``cp_lbuf_chan``, ``lbuf_cp_head``,
+``cp_lbuf_rd_valid``, ``cp_lbuf_rd``, ``lbuf_cp_rdata_valid``, ``lbuf_cp_rdata``,
+``cp_lbuf_pop_valid``, ``cp_lbuf_pop_chan``) and the same timing. ``lbuf_cp_pkt`` is the head
+of the copy order: one entry per copy descriptor (latency class or not), pushed when its
+``pkt_first`` burst is allocated with ``copy = 1``. There is no latency-class copy order.
+
+``lbuf_pack_rd_bank``, ``lbuf_cp_rd_bank``
+   Registered: the bank each consumer may read in this cycle. The buffer steps a phase
+   counter every cycle; the egress consumer's bank is the phase, the copy consumer's bank is
+   the phase plus ``LBUF_BANKS / 2``. A consumer reads a beat only in a cycle whose bank is
+   the beat's bank (``(beat + rot) mod LBUF_BANKS``, from its head register); since a
+   channel's beats visit the banks in rotation, a consumer streaming one channel reads one
+   beat per cycle, and the two consumers never read the same bank. A read of another bank
+   is an error (asserted).
+
+Copy packer to write engine: ``cp_wr_valid``, ``cp_wr_beat`` (``pkt_beat_t``),
+``wr_cp_ready``: valid/ready; ``wr_cp_ready`` is a function of the write engine's flops and
+of ``cp_wr_beat.chan`` (from the packer's flops), never of ``cp_wr_valid``. ``last`` marks
+the beat with the descriptor's last byte (``desc_ends = 1`` there, ``desc_errs[0]`` the
+descriptor's read code); ``err`` is the first failing read code of the descriptor up to
+and including this beat's bytes (sticky). The write engine maps the beat to ``in_beat_t``
+(``src_err = err``, ``keep_err = 0``) for its copy aligner. A copy beat's bytes are written
+whatever its code (the read channel delivers the data of a failing beat); the descriptor's
+code is the first failing one in transfer order: a write slot carries the read code of its
+bytes (``wslot_meta_t.pre_err``), which comes before the slot's own write response.
+
+Busy. The packers' busy vectors are ORed into ``pack_ctl_busy``; ``wr_ctl_busy`` covers both
+aligners.

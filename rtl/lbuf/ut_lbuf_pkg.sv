@@ -44,6 +44,7 @@ package ut_lbuf_pkg;
     logic [BBYTES_W-1:0] bytes;
     logic                fixed;
     logic                lat;
+    logic                copy;
     logic                pkt_first;
     logic                pkt_last;
     logic                desc_last;

@@ -119,6 +119,7 @@ module ut_lbuf_slots
     a_info.bytes      = alloc_meta.bytes;
     a_info.fixed      = alloc_meta.fixed;
     a_info.lat        = alloc_meta.lat;
+    a_info.copy       = alloc_meta.copy;
     a_info.pkt_first  = alloc_meta.pkt_first;
     a_info.pkt_last   = alloc_meta.pkt_last;
     a_info.desc_last  = alloc_meta.desc_last;
@@ -429,6 +430,7 @@ module ut_lbuf_slots
       head_d.meta.bytes      = a_info.bytes;
       head_d.meta.fixed      = a_info.fixed;
       head_d.meta.lat        = a_info.lat;
+      head_d.meta.copy       = a_info.copy;
       head_d.meta.pkt_first  = a_info.pkt_first;
       head_d.meta.pkt_last   = a_info.pkt_last;
       head_d.meta.desc_last  = a_info.desc_last;
@@ -443,6 +445,7 @@ module ut_lbuf_slots
       head_d.meta.bytes      = info_q[h_pick].bytes;
       head_d.meta.fixed      = info_q[h_pick].fixed;
       head_d.meta.lat        = info_q[h_pick].lat;
+      head_d.meta.copy       = info_q[h_pick].copy;
       head_d.meta.pkt_first  = info_q[h_pick].pkt_first;
       head_d.meta.pkt_last   = info_q[h_pick].pkt_last;
       head_d.meta.desc_last  = info_q[h_pick].desc_last;
@@ -520,6 +523,7 @@ module ut_lbuf_slots
     // room. It binds only while dead entries (a drained channel's) wait in an order.
     bulk_cap_s = (SLOT_W + 2)'(order_room) + (SLOT_W + 2)'(HEAD_RESERVE);
     status_d.free_lat = (free_lat_s < order_room) ? free_lat_s : order_room;
+    status_d.free_copy = '0;  // no copy consumer yet
     status_d.free_bulk = ((SLOT_W + 2)'(free_bulk_s) < bulk_cap_s) ? free_bulk_s :
                          (SLOT_W + 1)'(bulk_cap_s);
   end

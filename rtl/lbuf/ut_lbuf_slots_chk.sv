@@ -140,7 +140,9 @@ module ut_lbuf_slots_chk
   a_status :
   assert property (@(posedge clk) disable iff (!rst_n)
     (int'(sched_slots.free_lat) <= LAT_SLOTS) &&
-    (int'(sched_slots.free_bulk) + int'(sched_slots.free_lat) <= LBUF_SLOTS))
+    (int'(sched_slots.free_copy) <= LBUF_CP_SLOTS) &&
+    (int'(sched_slots.free_bulk) + int'(sched_slots.free_lat) + int'(sched_slots.free_copy)
+     <= LBUF_SLOTS))
   else $error("ut_lbuf: scheduler status out of range");
 
 endmodule

@@ -151,6 +151,7 @@ module ut_pack_merge
     merge_outq_beat.chan      = rot_op.side.chan;
     merge_outq_beat.desc_ends = rot_op.side.desc_ends;
     merge_outq_beat.desc_errs = rot_op.side.desc_errs;
+    merge_outq_beat.err       = ERR_OK;  // used by the copy writer only
   end
 
   // ---------------------------------------------------------------- status

@@ -21,6 +21,7 @@ package ut_cfg_pkg;
   localparam int FETCH_INFLIGHT = 2;  // descriptor fetches in flight
   localparam int CPL_DEPTH = 4;  // completion queue depth per channel
   localparam int LAT_SLOTS = 1;  // landing slots reserved for the latency class
+  localparam int LBUF_CP_SLOTS = 4;  // landing slots of the copy consumer's pool
 `else
   localparam string CFG_NAME = "chiplet-io";
   localparam int NUM_CH = 16;
@@ -37,6 +38,7 @@ package ut_cfg_pkg;
   localparam int FETCH_INFLIGHT = 8;
   localparam int CPL_DEPTH = 8;
   localparam int LAT_SLOTS = 2;
+  localparam int LBUF_CP_SLOTS = 10;
 `endif
 
   // Bulk slots the egress and copy consumers keep for the head of their order

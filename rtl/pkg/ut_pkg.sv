@@ -17,6 +17,9 @@ package ut_pkg;
   localparam int LBUF_SLOTS = LBUF_BYTES / BURST_BYTES;
   localparam int SLOT_W = $clog2(LBUF_SLOTS);
   localparam int LBUF_WORDS = LBUF_SLOTS * BURST_BEATS;
+  localparam int LBANK_W = $clog2(LBUF_BANKS);  // landing-buffer bank index
+  // Landing-slot pools: latency reserve, copy pool, egress pool (the rest).
+  localparam int LBUF_EG_SLOTS = LBUF_SLOTS - LAT_SLOTS - LBUF_CP_SLOTS;
   localparam int WBUF_SLOTS = WBUF_BYTES / BURST_BYTES;
   localparam int WSLOT_W = $clog2(WBUF_SLOTS);
   localparam int IDX_W = 16;  // descriptor ring index
@@ -34,7 +37,7 @@ package ut_pkg;
   localparam int BURST_LOG_W = 2;  // log2 of a burst length limit
   localparam int TIMER_W = 16;
   localparam int CREDIT_W = SLOT_W + 1;
-  // Write buffer: one RAM per writer; the ingress share now, the copy share with MM2MM.
+  // Write buffer: one RAM per writer, the ingress share and the copy share.
   localparam int WBUF_IN_SLOTS = WBUF_SLOTS / 2;  // slots of the ingress writer
   localparam int WBUF_CP_SLOTS = WBUF_SLOTS - WBUF_IN_SLOTS;  // slots of the copy writer
   localparam int WPLAN_DEPTH = 2;  // write burst plans queued per channel
@@ -268,10 +271,12 @@ package ut_pkg;
     logic [CH_W-1:0] chan;
   } grant_t;
 
-  // Landing-slot status for the scheduler, registered in the landing buffer.
+  // Landing-slot status for the scheduler, registered in the landing buffer: the free
+  // slots of each pool (specification: landing-slot pools).
   typedef struct packed {
-    logic [SLOT_W:0] free_bulk;  // free slots a bulk burst may take
-    logic [SLOT_W:0] free_lat;   // free slots a latency-class burst may take
+    logic [SLOT_W:0] free_bulk;  // egress pool: bulk egress bursts, latency overflow
+    logic [SLOT_W:0] free_lat;   // latency reserve: latency-class bursts of either consumer
+    logic [SLOT_W:0] free_copy;  // copy pool: bulk copy bursts, latency copy overflow
   } slot_status_t;
 
   // ---------------------------------------------------------------- read side
@@ -283,6 +288,7 @@ package ut_pkg;
     logic [BBYTES_W-1:0] bytes;      // bytes of the burst, 0..BURST_BYTES
     logic                fixed;      // keyhole: FIXED at the word address, lane-0 packing
     logic                lat;        // latency class
+    logic                copy;       // MM2MM: read by the copy consumer
     logic                pkt_first;  // first burst of a packet (SOP descriptor)
     logic                pkt_last;   // last burst of a packet (EOP descriptor)
     logic                desc_last;  // last burst of its descriptor
@@ -296,6 +302,7 @@ package ut_pkg;
     logic [BBYTES_W-1:0] bytes;
     logic                fixed;
     logic                lat;
+    logic                copy;        // read by the copy consumer (copy order)
     logic                pkt_first;
     logic                pkt_last;
     logic                desc_last;
@@ -326,7 +333,7 @@ package ut_pkg;
     logic              last;
   } land_t;
 
-  // Packet order entry of the egress consumer.
+  // Packet order entry of a consumer (egress bulk, egress latency class, copy).
   typedef struct packed {
     logic            valid;
     logic [CH_W-1:0] chan;
@@ -341,6 +348,8 @@ package ut_pkg;
     logic [CH_W-1:0]                chan;
     logic [DEND_W-1:0]              desc_ends;  // descriptors of chan that end here
     logic [PREFETCH-1:0][ERR_W-1:0] desc_errs;  // their codes, oldest in index 0
+    err_e                           err;        // first failing code of the beat's
+                                                // descriptor up to this beat's bytes
   } pkt_beat_t;
 
   // ---------------------------------------------------------------- write side
@@ -358,14 +367,17 @@ package ut_pkg;
     axi_attr_t           attr;
   } wr_cmd_t;
 
-  // One ingress beat from the ingress port to the ingress writer, lane-0 packed.
-  // count = leading TKEEP ones (0..DATA_BYTES); keep_err: TKEEP was not packed.
+  // One source beat of a write aligner, lane-0 packed: from the ingress port (count =
+  // leading TKEEP ones, 0..DATA_BYTES; keep_err: TKEEP was not packed; src_err ERR_OK) or
+  // from the copy packer (last = the descriptor's last byte; src_err = first failing read
+  // code of the descriptor up to this beat's bytes; keep_err 0).
   typedef struct packed {
     logic [DATA_W-1:0] data;
     logic [CNT_W-1:0]  count;     // valid bytes in lanes 0..count-1
-    logic              last;      // TLAST
-    logic [CH_W-1:0]   chan;      // TDEST, below NUM_CH
+    logic              last;      // TLAST, or the copy descriptor's end
+    logic [CH_W-1:0]   chan;      // TDEST, below NUM_CH, or the copy channel
     logic              keep_err;  // holes in TKEEP, or a beat before TLAST not full
+    err_e              src_err;   // read code carried by a copy beat
   } in_beat_t;
 
   // Write-buffer slot metadata, given by a writer when the slot is complete. bytes = 0 is

@@ -133,6 +133,7 @@ module ut_rd_eng
     rd_lbuf_alloc.bytes      = seq_rd_cmd.bytes;
     rd_lbuf_alloc.fixed      = seq_rd_cmd.fixed;
     rd_lbuf_alloc.lat        = seq_rd_cmd.lat;
+    rd_lbuf_alloc.copy       = seq_rd_cmd.copy;
     rd_lbuf_alloc.pkt_first  = seq_rd_cmd.pkt_first;
     rd_lbuf_alloc.pkt_last   = seq_rd_cmd.pkt_last;
     rd_lbuf_alloc.desc_last  = seq_rd_cmd.desc_last;

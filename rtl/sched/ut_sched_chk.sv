@@ -156,6 +156,11 @@ module ut_sched_chk
     int'(lbuf_sched_slots.free_bulk) >= n_bulk_flight)
   else $error("ut_sched: more bulk grants in flight than free bulk slots");
 
+  a_slots_copy_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(lbuf_sched_slots.free_copy) <= LBUF_CP_SLOTS)
+  else $error("ut_sched: copy pool status above the pool size");
+
   a_room_nonneg :
   assert property (@(posedge clk) disable iff (!rst_n) int'(rd_sched_room) >= n_flight)
   else $error("ut_sched: more grants in flight than read-engine room");

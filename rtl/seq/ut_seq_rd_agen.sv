@@ -274,6 +274,7 @@ module ut_seq_rd_agen
     seq_rd_cmd.bytes     = s1_q.bytes;
     seq_rd_cmd.fixed     = s1_q.fixed;
     seq_rd_cmd.lat       = s1_q.lat;
+    seq_rd_cmd.copy      = 1'b0;  // no MM2MM descriptor is accepted yet
     seq_rd_cmd.pkt_first = s1_q.pkt_first;
     seq_rd_cmd.pkt_last  = s1_q.pkt_last;
     seq_rd_cmd.desc_last = s1_q.desc_last;
