@@ -248,6 +248,10 @@ class ut_test_sel;
         ut_test_base t;
         t = ut_test_sel_wr::create(name, env);
         if (t != null) return t;
+        t = ut_test_sel_cp::create(name, env);
+        if (t != null) return t;
+        t = ut_test_sel_cpperf::create(name, env);
+        if (t != null) return t;
         return ut_test_sel_rd::create(name, env);
       end
     endcase
