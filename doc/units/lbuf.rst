@@ -6,38 +6,51 @@ Function
 
 ``ut_lbuf`` holds the data of every read burst from its issue until its consumer has read
 it. It has ``LBUF_SLOTS`` slots of ``BURST_BEATS`` beats in ``LBUF_BANKS`` one-port banks, a
-free list of slots, per-slot metadata with the burst's first failing response, per-burst
-ready tracking, per channel two in-order slot lists, the egress packet order (bulk and
-latency class), and the slot status the scheduler needs. R writes never wait, so RREADY of
-the data port never drops; consumer reads never wait and return data ``LBUF_RD_LAT`` = 2
-cycles after the request.
+free list of slots, per-slot metadata with the burst's first failing response and the pool
+the slot is charged to, per-burst ready tracking, per channel two in-order slot lists, the
+packet orders (egress bulk, egress latency class, copy), and the slot status the scheduler
+needs. It has two consumers: the egress packer (signals ``pack_*``) and the copy packer
+(signals ``cp_*``, the second ``ut_pack`` instance), each with its own order, head register,
+read port, read pipeline and pops. Each consumer reads at most one beat per cycle, in the
+bank its fixed bank phase allows; R writes never wait, so RREADY of the data port never
+drops; consumer reads never wait and return data ``LBUF_RD_LAT`` = 2 cycles after the
+request.
 
 Submodules:
 
 =================  ======================================================================
 Module             Content
 =================  ======================================================================
-ut_lbuf            wiring, channel of the reads in flight, busy vector
-ut_lbuf_slots      slot table: free list, per-slot state, consume and landing lists,
-                   drain frees, head look-up, read address, scheduler status
-ut_lbuf_free       free list: FIFO of slot indices, one allocation and two frees per cycle
-ut_lbuf_banks      bank array: ``ut_ram_1p`` banks, write queues, read pipeline
-ut_lbuf_pkt        packet order: two orders with registered heads, per-channel entry
-                   and dead-entry counts, order room, head vector
-ut_lbuf_pkg        sizes, slot metadata type, address functions
+ut_lbuf            wiring, consumer ports, channel of the reads in flight, busy vector
+ut_lbuf_slots      slot table: free list, per-slot state and pool charge, consume and
+                   landing lists, drain frees, both head registers, read addresses, pool
+                   counts and scheduler status
+ut_lbuf_free       free list: FIFO of slot indices, one allocation and three frees per
+                   cycle
+ut_lbuf_banks      bank array: ``ut_ram_1p`` banks, bank phases, write queues, two read
+                   pipelines
+ut_lbuf_pkt        packet orders: three orders with registered heads, per-channel entry
+                   and dead-entry counts, order rooms, three head vectors
+ut_lbuf_pkg        sizes, bounds, pool encoding, slot metadata type, address functions
 =================  ======================================================================
 
 Interfaces
 ----------
 
 See :doc:`../interfaces` (scheduler inputs; read engine and landing buffer; landing buffer to
-egress packer): allocation (``rd_lbuf_alloc_valid``, ``rd_lbuf_alloc``,
+egress packer; copy path): allocation (``rd_lbuf_alloc_valid``, ``rd_lbuf_alloc``,
 ``lbuf_rd_alloc_slot``), landing (``rd_lbuf_land_valid``, ``rd_lbuf_land``), cancelled
 slots (``rd_lbuf_cancel_valid``, ``rd_lbuf_cancel_chan``), scheduler status
-(``lbuf_sched_slots``, ``lbuf_sched_held``, ``lbuf_sched_head``), the consumer interface
-(``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt`` and their pops, ``pack_lbuf_chan`` and
-``lbuf_pack_head``, reads, pops) and ``lbuf_ctl_busy``. Of ``ctl_all_cmd`` only ``drain`` is
-used.
+(``lbuf_sched_slots`` with ``free_lat``, ``free_bulk`` and ``free_copy``,
+``lbuf_sched_held``, ``lbuf_sched_head``, ``lbuf_sched_lat_head``, ``lbuf_sched_cp_head``),
+the egress consumer (``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt`` and their pops, ``pack_lbuf_chan`` and
+``lbuf_pack_head``, reads, pops, ``lbuf_pack_rd_bank``), the copy consumer
+(``lbuf_cp_pkt`` and ``cp_lbuf_pkt_pop``, ``cp_lbuf_chan`` and ``lbuf_cp_head``,
+``cp_lbuf_rd_valid``, ``cp_lbuf_rd``, ``lbuf_cp_rdata_valid``, ``lbuf_cp_rdata``,
+``cp_lbuf_pop_valid``, ``cp_lbuf_pop_chan``, ``lbuf_cp_rd_bank``) and ``lbuf_ctl_busy``.
+Of ``ctl_all_cmd`` only ``drain`` is used. Each consumer reads only slots of its own
+bursts: the egress consumer those with ``meta.copy = 0``, the copy consumer those with
+``meta.copy = 1`` (a channel has one direction while it runs).
 
 Array organization
 ------------------
@@ -46,12 +59,24 @@ Beat ``b`` of slot ``s`` lies in bank ``(b + rot(s)) mod LBUF_BANKS`` at word
 ``s * (BURST_BEATS / LBUF_BANKS) + b / LBUF_BANKS`` of that bank (the word is
 ``{s, b} >> log2(LBUF_BANKS)``: a concatenation and a shift). ``rot(s)`` is the slot's bank
 rotation, set at allocation to the channel's bank phase: the number of beats of all earlier
-slots of the channel, modulo ``LBUF_BANKS``. So the beats of a channel, counted across its
-slots in allocation order, visit the banks in strict rotation whatever the burst lengths;
+slots of the channel, less the beats of those of them that were cancelled (below), modulo
+``LBUF_BANKS``. So the beats a channel lands, counted across its slots in landing order,
+visit the banks in strict rotation whatever the burst lengths, across drains included;
 without the rotation a run of one-beat bursts would put every beat of every slot in bank 0.
-Within one slot every bank holds ``BURST_BEATS / LBUF_BANKS`` of its beats at distinct words,
-so the rotation never makes two beats share a word. ``BURST_BEATS`` must be at least
+Within one slot every bank holds ``BURST_BEATS / LBUF_BANKS`` of its beats at distinct
+words, so the rotation never makes two beats share a word. ``BURST_BEATS`` must be at least
 ``LBUF_BANKS`` (checked at elaboration).
+
+*Cancelled slots.* A cancelled slot (its command was cancelled by a drain before its AR,
+see :doc:`rd`) gets no beats, so the channel's phase drops by its beat count at the cancel.
+The read engine cancels only while the channel has no burst outstanding, the cancelled slots
+are the channel's youngest landing slots, and every slot allocated after the first cancel of
+a drain is cancelled too: once the drain has cancelled its last slot the phase is the bank
+after the channel's last landed beat, and the next burst after the drain continues the
+rotation. The checker asserts the rotation of every landing beat.
+
+The consumer finds a beat's bank from its head register: ``(beat + rot) mod LBUF_BANKS``
+with the head slot's rotation, registered with the head and shown as ``slot_head_t.rot``.
 
 ========================  ==========================  ====================================
 Configuration             Banks                       Total
@@ -60,76 +85,108 @@ chiplet-io                4 x ``ut_ram_1p`` 64 x 512  16 KiB (macros in synthesi
 link-bringup              4 x ``ut_ram_1p`` 16 x 64   512 B (flops: 1,024 bits per bank)
 ========================  ==========================  ====================================
 
-Bank access and write queues
-----------------------------
+Bank access, phases and write queues
+------------------------------------
 
-In every cycle each bank does at most one access: a consumer read of that bank; otherwise
-the oldest queued write of that bank; otherwise the arriving R write if it is for that
-bank. An arriving write that meets a read in its bank, or finds older writes of its bank
-queued, is queued: its data and word go to a shared pool of ``WQ_BOUND + 1`` flop entries
+*Phases.* A phase counter (``LBANK_W`` bits) steps every cycle. The egress consumer may read
+bank ``phase`` (``lbuf_pack_rd_bank``), the copy consumer bank ``phase + LBUF_BANKS / 2``
+(``lbuf_cp_rd_bank``); both are registers (the copy phase has its own register, reset to
+``LBUF_BANKS / 2``), so each consumer knows before the cycle which bank it may read. A
+consumer reads a beat only in a cycle whose bank is the beat's bank; a read in another bank
+is an error (asserted). The array selects the bank of each read by the phase (a decode of the
+phase flops), so the two reads of a cycle are always in different banks. With
+``LBUF_BANKS = 4`` bank ``k`` may be read by the egress consumer in the cycles of phase
+``k`` and by the copy consumer in those of phase ``k + 2``: in every other cycle, and never
+in two consecutive cycles (``LBUF_BANKS`` must be a power of two of at least 4, checked at
+elaboration). A consumer streaming one channel reads one beat per cycle, as the channel's
+beats follow the banks in the order the phase visits them; at the start of a slot, or after
+a gap, it waits up to ``LBUF_BANKS - 1`` cycles for the bank of its next beat.
+
+*Access.* In every cycle each bank does at most one access: a consumer read of that bank;
+otherwise the oldest queued write of that bank; otherwise the arriving R write if it is for
+that bank. An arriving write that meets a read in its bank, or finds older writes of its bank
+queued, is queued: its data and word go to a shared pool of ``POOL_BOUND + 1`` flop entries
 (the lowest free entry) and the entry index to the bank's in-order queue (``ut_fifo`` of
 ``WQ_BOUND`` indices). A queued write leaves the pool in the cycle it is written to its bank;
 the entry can be taken again from the next cycle. Writes of one bank are written in arrival
 order, so two writes of one word (never the case for a correct burst, but harmless) keep
 their order. The array reports each write performed (bank, word) to the slot table.
 
+*Read pipelines.* One per consumer: the bank is read in the request cycle R, the bank index
+of the read (the phase of R) is registered, the selected bank output is registered in R+1,
+data and valid are visible in R+2 (``lbuf_pack_rdata*``, ``lbuf_cp_rdata*``). A bank is
+never read in two consecutive cycles, so its output is not disturbed before it is
+registered.
+
 Write-queue storage (flops): chiplet-io 17 pool entries x (512 + 6) bits and 4 bank queues
-of 16 x 5 bits; link-bringup 3 x (64 + 4) bits and 4 queues of 2 x 2 bits. Read pipeline: the
-bank index of the read (2 bits), the output register (``DATA_W`` bits) and two valid flops.
+of 8 x 5 bits; link-bringup 3 x (64 + 4) bits and 4 queues of 1 x 2 bits. Phases: two
+registers of 2 bits. Read pipelines, each: the bank index (2 bits), the output register
+(``DATA_W`` bits) and two valid flops.
 
 Write-queue bound
 -----------------
 
-``WQ_BOUND = NUM_CH`` (16 in chiplet-io, 2 in link-bringup). The bound holds under these
-conditions, which the units around the buffer meet: at most one R beat arrives per cycle
-(the read engine's landing register); each channel's beats arrive in the channel's
-allocation order (ARID = channel); at most one consumer read per cycle; the consumer reads
-each slot's beats in order from beat 0, each beat once, and a channel's slots in its consume
-order (the egress packer does this).
+``WQ_BOUND = ceil(NUM_CH / 2)`` writes pending in one bank (8 in chiplet-io, 1 in
+link-bringup) and ``POOL_BOUND = 2 * WQ_BOUND`` in all banks together (16 and 2). The bounds
+hold under these conditions, which the units around the buffer meet: at most one R beat
+arrives per cycle (the read engine's landing register); each channel's beats arrive in the
+channel's allocation order (ARID = channel), so by the bank rotation (above, cancelled slots
+included) the beats a channel lands visit the banks in strict rotation; each bank is read in
+at most every other cycle (the phases). Unlike the bound of a single reader, they do not
+depend on the order in which the consumers read: a bank is free of reads in every other
+cycle whatever the consumers do.
 
-*Rotation.* Count the beats of channel ``c`` in allocation order. By the bank rotation the
-j-th beat is in bank ``(j + const) mod LBUF_BANKS``. Landing follows this order, and so do the
-consumer reads of ``c``. Hence among ``x`` consecutive landed beats of ``c`` at most
-``ceil(x / LBUF_BANKS)`` are in a given bank, and likewise for ``y`` consecutive reads.
+*Rotation.* Among ``x`` consecutive landed beats of one channel at most ``ceil(x / B)`` are
+in a given bank (``B = LBUF_BANKS``).
 
-*One bank.* Let ``Q(t)`` be the writes of bank ``k`` still pending at the end of cycle ``t``.
-Bank ``k`` writes one pending write in every cycle it is not read, so for the window
-``[s, t]`` of ``L`` cycles that starts when ``Q`` was last zero,
-``Q(t) = A - (L - R)``, with ``A`` the writes for ``k`` arriving and ``R`` the reads of ``k`` in
-the window. With ``N = NUM_CH`` channels, ``x_c`` beats of channel ``c`` landing and ``y_c``
-reads of ``c`` in the window (sums at most ``L`` each), and ``B = LBUF_BANKS``::
+*One bank.* Let ``Q(t)`` be the writes of bank ``k`` still pending at the end of cycle ``t``
+and ``Q(t) > 0``. Let ``s`` be the first cycle of the window ``[s, t]`` of ``L`` cycles in
+which ``Q`` stayed above 0 (so ``Q(s - 1) = 0``). In cycle ``s`` the arriving write was queued
+with no older write pending, so bank ``k`` was read in ``s``. In every cycle of the window in
+which bank ``k`` is not read a pending write exists at its start (``s`` excepted, which is a
+read cycle) and is written, so ``Q(t) = A - F`` with ``A`` the writes for bank ``k`` arriving
+in the window and ``F`` the cycles of the window in which bank ``k`` is not read. Bank ``k``
+is read in at most every other cycle: ``F >= floor(L / 2)``. With ``N = NUM_CH`` channels,
+``m <= min(L, N)`` of them landing ``x_c`` beats each in the window (``sum x_c <= L``, one
+beat per cycle)::
 
-   A <= sum_c ceil(x_c / B) <= min(L, N) + (L - min(L, N)) / B
+   A <= sum_c ceil(x_c / B) <= m + (L - m) / B
 
-and the same bound for ``R``. For ``L <= N`` this gives ``Q <= A + R - L <= L <= N``; for
-``L > N`` it gives ``Q <= N - (L - N)(1 - 2/B) <= N`` (``B >= 2``). So ``Q <= N`` in every
-bank and every cycle.
+For ``L <= N``: ``A <= L``, so ``Q(t) <= L - floor(L / 2) = ceil(L / 2) <= ceil(N / 2)``.
+For ``L > N``: ``A <= N + (L - N) / 4`` (the bound grows with ``m`` and falls with ``B``;
+``B >= 4``) and ``F >= (L - 1) / 2``, so
+``Q(t) <= 3N/4 - L/4 + 1/2 < N/2 + 1/2``, hence ``Q(t) <= ceil(N / 2)``. So ``Q <= WQ_BOUND``
+in every bank and every cycle. The bound is reached: all ``N`` channels land one beat each
+in bank ``k`` in ``N`` consecutive cycles while the consumers read bank ``k`` in every cycle
+they may (``N`` arrivals against ``N / 2`` free cycles).
 
-*All banks.* The total of pending writes grows in a cycle only if the arriving write is for
-the read bank and no other bank has a pending write (each other bank with a pending write
-performs one). Then all pending writes are in that one bank, so the total equals that bank's
-``Q <= N``; between such cycles it does not grow. So the pool never holds more than ``N``
-pending writes; at the allocation of an entry at most ``N`` entries are held from earlier
-cycles, and ``N + 1`` entries always have a free one. A bank queue of ``N`` indices pushed
-while full is popped in the same cycle (``ut_fifo`` accepts it).
+*All banks.* The total of pending writes grows in a cycle only if the arriving write is
+queued and no bank performs a queued write. Every bank with a pending write that is not read
+in that cycle performs one, so all pending writes, the arriving one included, are then in
+the two banks read in that cycle: the total is at most ``2 * WQ_BOUND = POOL_BOUND``;
+between such cycles it does not grow. So the pool never holds more than ``POOL_BOUND``
+pending writes; at the allocation of an entry at most ``POOL_BOUND`` entries are held from
+earlier cycles, and ``POOL_BOUND + 1`` entries always have a free one. A bank queue of
+``WQ_BOUND`` indices pushed while full is popped in the same cycle (``ut_fifo`` accepts it).
+The total bound is not known to be reached: it needs two banks at their bound at once,
+which the arrival rate of one beat per cycle makes unlikely; the pool keeps the size the
+proof gives.
 
-*Drain.* A drained channel's unread slots are never read, so its read order restarts at
-another bank after the drain: each restart adds at most one term ``(B - 1) / B`` to the sum
-for ``R`` of a long window (``L > N``), whose margin is ``(L - N)(1 - 2/B)``. A restart needs
-the channel to stop, restart and land a new burst (many cycles), so the margin covers it.
+*Sizes.* chiplet-io: queues of 8 (``WQ_BOUND``), pool of 17 entries; link-bringup: queues of
+1, pool of 3.
 
-The checker asserts the bound (pending writes at most ``WQ_BOUND``), a free pool entry and
-room in the bank queue at every queued write. The bound is a worst case: it needs all
-channels to land one-beat bursts in one bank while the consumer reads one-beat packets of all
-channels in the same bank.
+The checker asserts both bounds (pending writes per bank at most ``WQ_BOUND``, in all banks
+at most ``POOL_BOUND``), a free pool entry and room in the bank queue at every queued write,
+and the premises: one arrival per cycle, the phases half the banks apart and stepping, the
+rotation of every channel's landing beats, every consumer read in its phase.
 
 Slot table
 ----------
 
 Per slot (flops): static metadata (``chan``, ``first_lane``, ``bytes``, ``fixed``, ``lat``,
-``pkt_first``, ``pkt_last``, ``desc_last``), bank rotation, beat count
+``copy``, ``pkt_first``, ``pkt_last``, ``desc_last``), bank rotation, beat count
 ``ceil((first_lane + bytes) / DATA_BYTES)`` (0 for a null burst), consume-list and
-landing-list successor, first failing code, written-beat count and ready bit.
+landing-list successor, first failing code, written-beat count, ready bit and pool charge.
 
 Per channel (flops): consume list head, tail and count (every slot of the channel in
 allocation order, null slots included); landing list head (the slot landing next), tail,
@@ -137,49 +194,213 @@ count, beat counter, its bank and beat count (non-null slots only); bank phase.
 
 - Allocation (cycle of ``rd_lbuf_alloc_valid``): the free-list head ``lbuf_rd_alloc_slot``
   (from flops) is linked at the tail of the channel's consume list and, if not null, of its
-  landing list; metadata, rotation and beat count are written; code ERR_OK, written count 0;
-  a null slot's ready bit is set (visible the next cycle).
+  landing list; metadata, rotation, beat count and pool charge are written; code ERR_OK,
+  written count 0; a null slot's ready bit is set (visible the next cycle).
 - Landing (cycle of ``rd_lbuf_land_valid``): the beat goes to the channel's landing slot and
   beat counter (``land_bank`` and ``land_word`` are a per-channel look-up of flops); after the
   slot's last beat the landing list advances to the next slot (or to a slot allocated in the
   same cycle). No search: every step follows a pointer.
 - Cancel (cycle of ``rd_lbuf_cancel_valid``): the landing slot of ``rd_lbuf_cancel_chan``
   gets no beats (its command was cancelled by a drain in the read engine). The landing list
-  advances as after a last beat (successor ``lnext`` of that slot), and the slot's ready
-  bit is set, visible the next cycle: ready and empty, its code ERR_OK. The read engine
-  reports only while the channel drains, has no burst outstanding and no beat in its
-  landing register, so no landing beat of the channel meets a cancel, the named slot has no
-  beat written, and the reported slots are the channel's youngest landing slots in their
-  order.
+  advances as after a last beat (successor ``lnext`` of that slot), the channel's bank phase
+  drops by the slot's beat count, and the slot's ready bit is set, visible the next cycle:
+  ready and empty, its code ERR_OK. The read engine reports only while the channel drains,
+  has no burst outstanding and no beat in its landing register, so no landing beat of the
+  channel meets a cancel, the named slot has no beat written, and the reported slots are the
+  channel's youngest landing slots in their order.
 - Ready: the written-beat count counts the writes performed in the array (up to one per bank
   per cycle); the slot is ready in the cycle after its last beat is in the array, not when it
   is queued. A slot with a queued write is therefore never ready, never read and never freed.
 - First failing code: the first landing beat of the slot with a response other than OKAY
   sets the code (DECERR: ERR_RD_DECODE; SLVERR or EXOKAY: ERR_RD_SLAVE); later beats do not
   change it. The code is complete before the slot is ready.
-- Head register: ``lbuf_pack_head`` (present = consume count not zero, ready, slot,
-  metadata with the code) is a register. In every cycle it is loaded with the head slot of
-  the channel ``pack_lbuf_chan`` names (the packer's channel of the next cycle) as the table
-  will be after this cycle's allocation, pop, drain free, landing and writes, so it equals a
-  look-up of the table in the next cycle: a pop in cycle X shows the next slot in X+1, a
-  slot whose last beat is written in T+1 shows ready in T+2, a null slot allocated in A
-  shows ready in A+1. The candidates (the channel's current head, its successor, the slot
-  allocated now) are looked up from flops; the cycle's pop or drain free of that channel only
-  selects among them. The head's bank rotation is registered with it.
-- Read address: the consumer read's bank is ``(beat + rot(slot)) mod LBUF_BANKS``; reads
-  are of the head slot, so ``rot`` comes from the head register.
-- Pop: frees the consume-list head of ``pack_lbuf_pop_chan`` unless the channel drains.
+- Head registers: ``lbuf_pack_head`` (egress) and ``lbuf_cp_head`` (copy), one register each
+  (present = consume count not zero, ready, slot, metadata with the code, and the rotation
+  ``rot``).
+  In every cycle each is loaded with the head slot of the channel its consumer names
+  (``pack_lbuf_chan``, ``cp_lbuf_chan``: the consumer's channel of the next cycle) as the
+  table will be after this cycle's allocation, pops of both consumers, drain free, landing and
+  writes, so it equals a look-up of the table in the next cycle: a pop in cycle X shows the
+  next slot in X+1, a slot whose last beat is written in T+1 shows ready in T+2, a null slot
+  allocated in A shows ready in A+1. The candidates (the channel's current head, its
+  successor, the slot allocated now) are looked up from flops; the cycle's pop or drain free
+  of that channel only selects among them. Both registers follow the same rules; they may
+  name the same channel (the head of a channel the other consumer does not read is simply not
+  used).
+- Read addresses: a consumer read's bank is ``(beat + rot(slot)) mod LBUF_BANKS`` and its
+  word ``{slot, beat} >> log2(LBUF_BANKS)``; reads are of the consumer's head slot, so
+  ``rot`` comes from its head register. The bank must equal the consumer's phase (asserted).
+- Pops: each consumer's pop frees the consume-list head of its ``*_pop_chan`` unless the
+  channel drains. The two consumers never pop the same channel in a cycle (asserted), and a
+  drain free never names a channel that is popped (pops of a draining channel are ignored),
+  so each channel loses at most one slot per cycle.
 
 Free list: a flop FIFO of slot indices (``LBUF_SLOTS`` entries, full after reset with slots
-0 to ``LBUF_SLOTS - 1``), one allocation and two frees per cycle (a pop and a drain free), a
-freed slot allocatable from the next cycle.
+0 to ``LBUF_SLOTS - 1``), one allocation and three frees per cycle (the egress pop, the copy
+pop and a drain free, written at the write pointer and the next two positions: one 2-bit add
+on the pointer each), a freed slot allocatable from the next cycle.
 
-Storage (flops): chiplet-io 32 slots x 50 bits, 16 channels x 43 bits, free list 32 x 5 bits;
-link-bringup 16 slots x 36 bits, 2 channels x 35 bits, free list 16 x 4 bits. Head register:
-present, ready, slot, metadata and rotation (chiplet-io 44 bits, link-bringup 33 bits).
+Storage (flops): chiplet-io 32 slots x 53 bits, 16 channels x 43 bits, free list 32 x 5 bits;
+link-bringup 16 slots x 39 bits, 2 channels x 35 bits, free list 16 x 4 bits. Head registers,
+each: present, ready, slot, metadata and rotation (chiplet-io 39 bits, link-bringup 28
+bits). Pool counts: three counts of ``SLOT_W + 1`` bits.
+
+Landing-slot pools
+------------------
+
+The slots are counted in three pools (:doc:`../interfaces`, copy path), by count, not by
+slot index: the latency reserve (``LAT_SLOTS``: 2 in chiplet-io, 1 in link-bringup), the copy
+pool (``LBUF_CP_SLOTS``: 10 and 4) and the egress pool (``LBUF_EG_SLOTS``, the rest: 20 and
+11). At allocation the slot is charged to a pool, and the charge (2 bits, ``pool_e``) is kept
+with the slot. The choice uses the free counts at the start of the cycle (a slot freed in the
+same cycle counts from the next cycle) and the head marks that the buffer shows the
+scheduler (``lbuf_sched_head``, ``lbuf_sched_lat_head``, below), with ``HR`` =
+``HEAD_RESERVE``:
+
+- a latency-class burst (``meta.lat``) to the latency reserve when the reserve has more
+  than ``HR`` free slots, or at least one and the burst is of an egress channel with the
+  latency head mark, or at least one and its consumer's pools have none (the copy pool for a
+  copy burst, the egress and the copy pool for an egress burst); otherwise as a bulk burst;
+- a copy burst to the copy pool;
+- an egress burst to the egress pool when it has more than ``HR`` free slots, or at least
+  one and the channel has the bulk head mark, or when the copy pool has no free slot;
+  otherwise to the copy pool (lent to egress, below).
+
+When a slot is freed (a pop of either consumer or a drain free) its charge returns to its
+pool. Per pool a held count (flops) takes this cycle's allocation and up to three frees; the
+pool's free count is its size less its held slots, and the three free counts add up to the
+free list's count (asserted). The charge needs no search: the freed slot's charge is a
+look-up by the freed slot index, which the pop or drain free already has.
+
+The charge agrees with the scheduler's grant rules (:doc:`sched`): the status includes every
+event up to the previous cycle, the scheduler subtracts every grant in flight from every
+pool, and a head mark does not change between a grant's decision and its allocation (it
+changes only by an allocation of its own channel, which is granted at most once in three
+cycles, by a pop of its packet's entry, which comes only after the packet's last burst, or
+by a drain of the channel, whose grant the sequencer then drops). So a burst granted on a
+pool's rule finds that pool with a slot at its allocation, and with more than ``HR`` free
+slots unless it had that pool's head mark; the charge above then picks that pool or one
+that also has a slot. The last clause of each choice (the other pools are full) keeps every
+count within its pool size whatever the marks. An allocation always finds a free slot in
+the pool it is charged to (asserted).
+
+*Head marks.* ``lbuf_sched_head`` (bulk egress order) and ``lbuf_sched_cp_head`` (copy
+order) mark the channel ``h`` whose only entry in that order is its live head and which is
+between its ``pkt_first`` and ``pkt_last`` allocations. ``lbuf_sched_lat_head`` does the
+same for the egress latency order and, while that order is empty, marks the channel of the
+last push into it, as long as that channel has pushed no packet into another order since and
+has not drained: such a channel is between packets, so its next burst is a ``pkt_first``
+burst that becomes the head of the empty order at its allocation. So a lone latency-class
+channel is marked before each packet's first burst, and a packet of one burst (the
+single-beat latency-class descriptor) may take the reserve's last slot: with ``LAT_SLOTS``
+= 1 (link-bringup) and ``HR`` = 1 no burst without the mark can take the reserve at all. All
+three vectors are registered from the next-state values, at most one bit each, and never
+name one channel twice (asserted). A latency-class copy descriptor is never marked in the
+latency order (it is in the copy order).
+
+*Lending.* While no channel's direction is MM2MM (``regs_all_cfg[c].dir``, a shadow loaded
+while the channel is stopped) the scheduler lets an egress burst take any copy-pool slot
+(``free_copy - n > 0``, with or without a head mark, :doc:`sched`): the copy pool's head
+reserve is for the copy order's head, and there is no copy channel. The buffer needs no
+input for this: an egress burst goes to the copy pool only when the egress pool has no more
+than ``HR`` free slots and the burst has no bulk head mark, which happens only for a burst
+granted on the lent copy pool; such a burst finds a copy slot at its allocation (its rule
+counts every allocation before it), so it never falls back to the egress pool's last ``HR``
+slots by the clause of a full copy pool. So the egress consumer can hold every slot outside
+the reserve (chiplet-io: 30 egress bursts and the 2 reserve slots, 32 in flight), and only
+the egress pool's last ``HR`` slots are kept for the head packet. A borrowed
+slot keeps its copy-pool charge until the egress consumer frees it. When a channel becomes
+MM2MM, lending stops at once in the scheduler; the slots still borrowed return to the copy
+pool only as the egress consumer frees them, and until then the copy path has that many
+fewer slots (``free_copy`` is exact: it counts them as held). If the egress sink stalls, the
+copy path waits for them: lending is for configurations without copy traffic, and the first
+MM2MM channel of a run may wait up to the time the egress consumer takes to free
+``LBUF_CP_SLOTS`` slots.
+
+*Deadlock freedom, per order and pool.* A slot is freed only by its consumer, in its
+consumer's order, or by a drain. The head marks keep the last ``HR`` free slots of each pool
+for the packet at the head of the order that pool serves:
+
+- Egress pool and bulk egress order. Only a burst with the bulk head mark takes one of the
+  egress pool's last ``HR`` slots: bursts without it are charged to the egress pool only
+  while it has more than ``HR`` free slots (or to the copy pool, lent; or, as shown above,
+  never to a full copy pool unless granted on the egress rule, which leaves ``HR``). The
+  head packet's slots are freed by the egress consumer as they become ready (which needs
+  nothing but the memory), so the head packet always finds a slot and cannot be blocked by
+  slots of other packets. While lending, the lent copy pool is a second pool of the same
+  order without a head reserve of its own: the head packet needs none there, since the
+  egress pool's last ``HR`` slots are free or held by the head (or by a former head the
+  consumer is finishing) whatever the lent pool holds, and the lent slots are freed by the
+  egress consumer in its order like the egress pool's. Lending does not change the egress
+  pool's own reserve, so when lending stops the head still finds the egress pool's last
+  ``HR`` slots; the copy path then waits only for the egress consumer to free the borrowed
+  slots. The copy
+  consumer holds no egress-pool slot, so a stalled copy path never stops the egress path.
+- Latency reserve and egress latency order. Let ``H`` be the packet at the head of the
+  latency order while it still has bursts to issue (its entry is popped only when its
+  ``pkt_last`` slot is at the head, see :doc:`pack`). A reserve slot is charged to a burst
+  without the latency head mark only while the reserve has more than ``HR`` free slots
+  (shown above for the clause of full pools), and a marked burst belongs to ``H`` or to the
+  packet that becomes ``H`` at that allocation. So the reserve slots held by egress
+  latency-class packets behind ``H`` in the order never exceed ``LAT_SLOTS - HR``: they grow
+  only by an allocation that leaves ``HR`` free, and a new head takes its slots out of that
+  set. The other ``HR`` or more reserve slots are free or held by ``H``, by the packet the
+  consumer is finishing (popped, every burst issued), by copy descriptors (freed by the copy
+  consumer, which never waits for egress) or by a draining channel (freed by the drain): all
+  are freed without ``H``'s next burst. Once one is free, only ``H``'s channel may take it,
+  and the egress consumer, which reaches ``H`` after the packet it is in (that packet
+  finishes by its own order's rule), frees ``H``'s slots as they land. Two grants made
+  while the order looked empty (a marked one behind an unmarked one still in flight) keep
+  the bound: the unmarked one took a reserve slot only with more than ``HR`` free. The
+  argument uses ``HR`` = 1 and ``LAT_SLOTS`` at most 2, the values of both configurations;
+  a general ``HR`` needs the mark to count the slots its head packet holds.
+- Copy pool and copy order: the same as the egress pool with the copy order and
+  ``lbuf_sched_cp_head``. Every copy descriptor is its own packet and the copy order has no
+  latency order beside it, so the copy consumer always works on the copy order's head. A
+  latency-class copy descriptor is never marked in the latency order, so it takes a reserve
+  slot only while more than ``HR`` are free (in link-bringup never: it uses the copy pool),
+  and those slots are freed by the copy consumer. Slots borrowed by egress bursts are freed
+  by the egress consumer (above); while any channel is MM2MM no new slot is lent.
+
+The deadlock that the reserve had without its head rule (the egress consumer in one
+latency-class packet, the reserve held by a younger latency-class packet behind it, the
+egress pool at its last ``HR`` slots) cannot arise: the younger packet could take the last
+reserve slot only with the latency head mark, which only the older packet has.
+
+Scheduler status
+----------------
+
+Registered, from the next-state counts, so each includes every allocation, pop and drain
+free up to the previous cycle:
+
+- ``free_lat`` = ``LAT_SLOTS`` less the slots charged to the reserve;
+- ``free_bulk`` = ``LBUF_EG_SLOTS`` less the slots charged to the egress pool;
+- ``free_copy`` = ``LBUF_CP_SLOTS`` less the slots charged to the copy pool;
+- each capped by its consumer's packet-order room (below): ``free_bulk`` at most
+  ``R_eg + HEAD_RESERVE``, ``free_copy`` at most ``R_cp + HEAD_RESERVE``, ``free_lat`` at most
+  ``min(R_eg, R_cp)`` (a latency-class burst may push into an egress order or into the copy
+  order). Every grant except one of a head packet needs ``free_lat - n > 0`` or
+  ``free_bulk - n > HEAD_RESERVE`` (egress) or ``free_copy - n > HEAD_RESERVE`` (copy), with
+  ``n`` every grant in flight (:doc:`sched`), hence at most ``R_eg`` pushes into the egress
+  orders and ``R_cp`` into the copy order; the caps bind only while dead entries wait in an
+  order. An egress grant on the lent copy pool needs only ``free_copy - n > 0``, which the
+  copy order's room caps, not ``R_eg``: while lending, dead entries of repeated drains and
+  restarts behind a stalled egress head can therefore exceed the egress orders' room (not
+  built: the lent rule would also need the egress orders' room, which the status does not
+  show; the same held with the copy pool's head rule on the lent pool);
+- ``lbuf_sched_held[c]`` = slots in ``c``'s consume list (the count flops);
+- ``lbuf_sched_head``: at most one bit, the bulk egress head channel ``h`` when ``h`` has
+  exactly one bulk entry, that entry is live, and ``h`` is between a ``pkt_first`` and its
+  ``pkt_last`` allocation;
+- ``lbuf_sched_lat_head``: the same for the egress latency order, or, with that order empty,
+  the channel of its last push (Landing-slot pools, head marks);
+- ``lbuf_sched_cp_head``: the same for the copy order (a copy channel issuing the descriptor
+  at the head of the copy order).
 
 Pipeline and latency
 --------------------
+
+The same for both consumers (``pack_*`` and ``cp_*`` signals):
 
 =====================================================  =======================================
 Event                                                  Cycle
@@ -188,180 +409,206 @@ allocation (``rd_lbuf_alloc_valid``)                   A; a null slot is ready i
 R handshake of a burst's last beat (read engine)       T
 landing of that beat (``rd_lbuf_land_valid``)          T+1; written in T+1 unless it waits
 slot ready (``lbuf_pack_head.ready``)                  T+2 when the write did not wait
-consumer read (``pack_lbuf_rd_valid``)                 R: the bank is read in R
+consumer read (``pack_lbuf_rd_valid``)                 R, a cycle whose bank
+                                                       (``lbuf_pack_rd_bank``) is the beat's
+                                                       bank: the bank is read in R
 read data (``lbuf_pack_rdata_valid``)                  R+2 (bank output registered in R+1)
 pop (``pack_lbuf_pop_valid``)                          X; head shows the next slot in X+1,
                                                        the slot is allocatable from X+1
+bank phase (``lbuf_pack_rd_bank``)                     steps every cycle; the bank of a given
+                                                       beat comes every ``LBUF_BANKS`` cycles
 =====================================================  =======================================
 
 A read in the cycle of the pop of its slot still returns the slot's data: the bank is read in
-that cycle and the slot cannot be allocated, let alone written, before X+1.
+that cycle and the slot cannot be allocated, let alone written, before X+1. A write that
+waits behind reads is written within ``2 * WQ_BOUND`` cycles of its arrival (its bank is free
+in every other cycle and at most ``WQ_BOUND - 1`` older writes of the bank are before it), so
+the slot is ready at most that much later.
 
-Packet order
-------------
+Packet orders
+-------------
 
-Two orders, bulk and latency class, each a head register with a ``ut_fifo`` of
-``LBUF_SLOTS + HEAD_RESERVE`` entries behind it. An allocation with ``pkt_first`` pushes
-``{chan}`` into the order ``meta.lat`` selects; a push into an empty order is the head in the
-next cycle. The head registers hold ``lbuf_pack_pkt`` and ``lbuf_pack_lat_pkt``; a pop
-removes the head and the next entry is the head in the next cycle. Per channel: the number of
-entries in each order, the number of dead entries in each order, and whether the channel is
-between a ``pkt_first`` and its ``pkt_last`` allocation (cleared while it drains).
+Three orders: egress bulk, egress latency class and copy, each a head register with a
+``ut_fifo`` of ``LBUF_SLOTS + HEAD_RESERVE`` entries behind it. An allocation with
+``pkt_first`` pushes ``{chan}`` into one order: the copy order when ``meta.copy`` (latency
+class or not; every copy descriptor is its own packet), else the order ``meta.lat`` selects.
+The egress orders take only ``copy = 0`` allocations. A push into an empty order is the head
+in the next cycle. The head registers hold ``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt`` and
+``lbuf_cp_pkt``; a pop (``pack_lbuf_pkt_pop``, ``pack_lbuf_lat_pkt_pop``,
+``cp_lbuf_pkt_pop``) removes the head and the next entry is the head in the next cycle. Per
+channel: the number of entries in each order, the number of dead entries in each order, and
+whether the channel is between a ``pkt_first`` and its ``pkt_last`` allocation (one flag for
+all orders, as a channel has one direction while it runs; cleared while it drains).
 
 *Dead entries.* While ``c`` drains, every entry of ``c`` in an order is dead: the dead count
 takes the entry count in every drain cycle. The order is not searched: the orders keep their
 order, so the dead entries of ``c`` are its oldest entries there, and a head whose channel has
 dead entries in that order is dead. A channel that starts again pushes live entries behind
 its dead ones; the dead count falls by one as each dead head leaves. A head that is dead, or
-whose channel drains, is hidden from the packer (``valid`` low; a function of flops: the
+whose channel drains, is hidden from its consumer (``valid`` low; a function of flops: the
 head register, the drain level and the per-channel dead count) and popped by the buffer in
-the same cycle. The packer pops only the heads it sees, and the head of its current packet
-when the packet is dropped in the first cycle of its channel's drain (hidden then, not yet
-dead): that pop and the buffer's are one pop. So a drained channel's entry behind another
-channel's packet is no work of the channel (busy vector) and leaves as soon as it reaches the
-head, whatever the packet ahead of it waits for.
+the same cycle. Each consumer pops only the heads it sees, and the head of its current
+packet when the packet is dropped in the first cycle of its channel's drain (hidden then,
+not yet dead): that pop and the buffer's are one pop. So a drained channel's entry behind
+another channel's packet is no work of the channel (busy vector) and leaves as soon as it
+reaches the head, whatever the packet ahead of it waits for. The copy order follows the
+same rules as the egress orders.
 
-*Order room.* A dead entry holds no slot, so the slots alone no longer bound the entries of an
-order (repeated drains and restarts behind a stalled head packet could add entries without
-end). The scheduler status therefore includes the room of the fuller order: ``LBUF_SLOTS``
-less its entries behind the head after this cycle (``order_room``, see below). Every entry
-behind a head that is not dead holds at least its first slot, so without dead entries the room
-is at least the free slots and changes nothing; with them it keeps the entries behind a head
-at most ``LBUF_SLOTS``, plus at most ``HEAD_RESERVE`` bursts of the bulk head packet that the
+*Order rooms.* A dead entry holds no slot, so the slots alone no longer bound the entries of
+an order (repeated drains and restarts behind a stalled head packet could add entries without
+end). The scheduler status is therefore capped by the room of each consumer's orders:
+``LBUF_SLOTS`` less the entries behind the head after this cycle, ``R_eg`` for the fuller
+egress order and ``R_cp`` for the copy order (see Scheduler status). Every entry behind a
+head that is not dead holds at least its first slot, so without dead entries the room is at
+least the free slots and changes nothing; with them it keeps the entries behind a head at
+most ``LBUF_SLOTS``, plus at most ``HEAD_RESERVE`` bursts of the head packet that the
 scheduler may grant without that room (they push no entry while the packet is open; the
 ``HEAD_RESERVE`` extra FIFO entries cover a grant made on a head-vector bit one cycle old).
 
-Scheduler status
-----------------
-
-Registered, from the next-state values, so each includes every allocation, pop and drain
-free up to the previous cycle:
-
-- ``free_lat`` = the free part of the latency reserve: ``min(free slots, LAT_SLOTS - slots
-  held by latency-class bursts)``;
-- ``free_bulk`` = free slots minus the latency reserve not in use, that is
-  ``max(0, LAT_SLOTS - slots held by latency-class bursts)``, not below 0 (a slot counts as
-  held by a latency-class burst from its allocation to its free);
-- both capped by the packet-order room ``R`` (above): ``free_lat`` at most ``R``,
-  ``free_bulk`` at most ``R + HEAD_RESERVE``. Every grant except one of the bulk head packet
-  needs ``free_lat - n > 0`` or ``free_bulk - n > HEAD_RESERVE`` (:doc:`sched`, with ``n``
-  every grant in flight), hence at most ``R`` pushes; the cap binds only while dead entries
-  wait in an order;
-- ``lbuf_sched_held[c]`` = slots in ``c``'s consume list (the count flops);
-- ``lbuf_sched_head``: at most one bit, the bulk head channel ``h`` when ``h`` has exactly one
-  bulk entry, that entry is live, and ``h`` is between a ``pkt_first`` and its ``pkt_last``
-  allocation.
+Storage (flops): chiplet-io three FIFOs of 33 x 4 bits and three head registers, per channel
+six counts of 6 bits and the open flag; link-bringup three FIFOs of 17 x 1 bits, per channel
+six counts of 5 bits. Both: three head vectors of ``NUM_CH`` bits and the latency order's
+last pusher (a valid bit and a channel index).
 
 Flow control
 ------------
 
-The buffer has no backpressure on any input: the scheduler only grants a burst when a slot
-is free (``free_lat``, ``free_bulk``), R beats are always written or queued, and consumer
-reads are always served. Allocation without a free slot, a read of a slot that is not a
-ready head and a pop of an absent head are errors of the neighbouring units and asserted.
+The buffer has no backpressure on any input: the scheduler only grants a burst when its pool
+has a free slot (``free_lat``, ``free_bulk``, ``free_copy``), R beats are always written or
+queued, and consumer reads are always served. Allocation without a free slot in its pool, a
+read of a slot that is not the consumer's ready head, a read outside the consumer's bank
+phase and a pop of an absent head are errors of the neighbouring units and asserted.
 
 Drain, halt, abort
 ------------------
 
-While ``ctl_all_cmd[c].drain`` is high, pops of ``c`` are ignored and the buffer frees
-``c``'s consume-list slots itself, head first, each once it is ready: a ready slot at once, a
-slot still landing in the cycle after its last beat is written, a slot of a cancelled
-command (never issued on AR, see :doc:`rd`) once its cancel has made it ready. R beats of
-``c`` are still written (they never wait). Among draining channels with a ready head a round-robin arbiter
-(``ut_rr_arb``) picks one free per cycle, in the same cycle as a consumer pop of another
-channel (the free list takes both). Halt and ``ring_reset`` change nothing here; abort acts
-through its drain.
+While ``ctl_all_cmd[c].drain`` is high, pops of ``c`` (from either consumer) are ignored and
+the buffer frees ``c``'s consume-list slots itself, head first, each once it is ready: a
+ready slot at once, a slot still landing in the cycle after its last beat is written, a slot
+of a cancelled command (never issued on AR, see :doc:`rd`) once its cancel has made it ready.
+R beats of ``c`` are still written (they never wait). Among draining channels with a ready
+head a round-robin arbiter (``ut_rr_arb``) picks one free per cycle, in the same cycle as
+pops of both consumers of other channels (the free list takes all three). The entries of
+``c`` in every order, the copy order included, are dead (Packet orders). So a drain of a copy
+channel discards its landed data and leaves every other channel untouched. Halt and
+``ring_reset`` change nothing here; abort acts through its drain.
 
 Busy vector
 -----------
 
 ``lbuf_ctl_busy[c]``: ``c``'s consume list is not empty (slots of cancelled commands
-included, until freed), or ``c`` has live (not dead) entries in a packet order, or a consumer
-read of ``c`` is in the two-cycle read pipeline. Queued writes of ``c``
-belong to a slot that is not ready, which is in ``c``'s consume list, so they are covered.
-All terms are flops.
+included, until freed), or ``c`` has live (not dead) entries in a packet order (the copy
+order included), or a read of ``c`` by either consumer is in that consumer's two-cycle read
+pipeline (the channel of the head slot read, registered with the read). Queued writes of
+``c`` belong to a slot that is not ready, which is in ``c``'s consume list, so they are
+covered. All terms are flops.
 
 Assertions
 ----------
 
 - ``ut_lbuf_free_chk``: allocation only with a free slot (count and a shadow set of free
   slots); occupancy at most ``LBUF_SLOTS``; no double free (a freed slot must not be free,
-  the two frees of a cycle differ); count equal to the shadow set.
-- ``ut_lbuf_slots_chk``: a read names a ready slot at the head of its channel's consume list
-  and a beat of the burst; a pop of a channel not draining names a present, ready head; a
-  landing beat finds a landing slot; a burst has at most ``BURST_BEATS`` beats; slots in the
-  consume lists plus free slots equal ``LBUF_SLOTS``; the drain grant is one-hot or zero and
-  never frees the slot a pop frees; ``free_lat <= LAT_SLOTS`` and
-  ``free_bulk + free_lat <= LBUF_SLOTS``; a cancel names a draining channel with a landing
-  slot that has no beat landed or written, and meets no landing beat of that channel; the
-  head register equals the table's head of the channel named in the previous cycle (present,
-  slot, ready, code, every metadata field, rotation), and a read names the registered head.
+  the three frees of a cycle are distinct); count equal to the shadow set.
+- ``ut_lbuf_slots_chk``: per consumer, a read names a ready slot at the head of its
+  channel's consume list, of that consumer (``copy`` flag), and a beat of the burst; a pop of
+  a channel not draining names a present, ready head of that consumer; the head register
+  equals the table's head of the channel named in the previous cycle (present, slot, ready,
+  code, every metadata field, rotation, the ``rot`` it shows), and a read names the
+  registered head; a pop and the
+  drain free never free one slot. The two consumers never pop one channel in a cycle; a
+  landing beat finds a landing slot and lies in the bank after the channel's previous landed
+  beat (the rotation); a burst has at most ``BURST_BEATS`` beats; slots in the consume lists
+  plus free slots equal ``LBUF_SLOTS``, and the pools' held slots equal the slots in the
+  consume lists (so held plus free slots of the pools is ``LBUF_SLOTS``); each pool holds at
+  most its size, and an allocation is charged only to a pool with a free slot; the drain
+  grant is one-hot or zero; ``free_lat <= LAT_SLOTS``, ``free_bulk <= LBUF_EG_SLOTS``,
+  ``free_copy <= LBUF_CP_SLOTS`` and their sum at most ``LBUF_SLOTS``; a cancel names a
+  draining channel with a landing slot that has no beat landed or written, and meets no
+  landing beat of that channel.
 - ``ut_lbuf_banks_chk``: at most one write arrives per cycle; every queued write finds a free
-  pool entry and room in its bank queue; pending writes at most ``WQ_BOUND``; at most one
-  access per bank and cycle; read data exactly ``LBUF_RD_LAT`` cycles after each read.
-- ``ut_lbuf_pkt_chk``: head vector one-hot or zero, only the bulk head's channel, never one
-  with a dead bulk head; consumer pops only with a head entry and never of a dead one; a
-  visible head is live and its channel not draining; order FIFOs never written when full;
-  order room at most ``LBUF_SLOTS``; entry counts within range, dead entries at most the
-  entries, all entries dead the cycle after a drain cycle.
-- ``ut_lbuf_chk``: no consumer read of a channel with dead packet entries (a drained
-  channel's packets are never read).
+  pool entry and room in its bank queue; pending writes of each bank at most ``WQ_BOUND`` and
+  of all banks at most ``POOL_BOUND``; the two phases half the banks apart, stepping every
+  cycle; at most one access per bank and cycle; each consumer's read data exactly
+  ``LBUF_RD_LAT`` cycles after each of its reads, and only then.
+- ``ut_lbuf_pkt_chk``: each head vector (egress bulk, latency, copy) one-hot or zero, only
+  its order head's channel, never one with a dead head there (the latency vector with its
+  order empty only the channel of the last push, which then has no entry in any order);
+  consumer pops of each order only with a head entry and never of a dead one; a visible
+  head is live and its channel not draining; no channel has live entries in an egress order
+  and in the copy order at once; order FIFOs
+  never written when full; order room at most ``LBUF_SLOTS``; entry counts within range,
+  dead entries at most the entries, all entries dead the cycle after a drain cycle.
+- ``ut_lbuf_chk``: each consumer reads only in its bank phase (the beat's bank from its head
+  register equals ``lbuf_pack_rd_bank`` or ``lbuf_cp_rd_bank``); no consumer read of a
+  channel with dead packet entries; no two of the three head vectors name one channel.
 
 What was run
 ------------
 
-Dead entries and the head register: lint (Verilator ``-Wall``, slang) of the whole design
-with the checkers, both configurations, no warning; the unit bench below (both
-configurations, three seeds each) and the top-level tests ``drain*``, ``abort``, ``mm2s*``,
-``req_*``, ``perf_egress`` and ``cov_*`` pass, among them ``drain_queued_ar`` (a drained
-channel reports STOPPED while another channel's packet heads the order and its ARREADY is
-held low). The order-room cap has not been driven to its limit by a test (repeated drains and
-restarts behind a stalled head packet until an order is full): only its value without dead
-entries is compared (the status comparisons below).
+Runs of this design (two consumers, bank phases, pools, copy order), all outside the
+project's suite:
 
-Synthesis of ``ut_lbuf`` alone (``make synth UNIT=ut_lbuf CONFIG=chiplet-io``; the unit's
-ports constrained as the top's, 600 ps of external input delay), with the dead entries and
-the head register: worst slack -126.4 ps (31 levels) from the input ``ctl_all_cmd`` (the
-drain level) through the drain-free arbitration, the free count and the order-room cap into
-``sched_slots``; four endpoints fail, all of that group. In the top level ``ctl_all_cmd``
-comes from flops of the channel controller, not 600 ps into the cycle. The head register
-ends paths with at least 144.1 ps of slack (from ``ctl_all_cmd``); paths from the packer's
-inputs have at least 538.7 ps (``pack_lbuf_pop_chan`` to ``sched_held``). The top level
-was not synthesized again.
+- Lint of ``ut_lbuf`` as top with the package, common and landing-buffer files, both
+  configurations: Verilator ``-Wall`` without the checkers, no warning; Verilator ``-Wall``
+  with the checkers, no warning but ``SYNCASYNCNET`` on the unit's reset port (the checkers'
+  ``disable iff`` on a top-level reset; the single-consumer unit gives the same warning when
+  linted alone); slang with the checkers, no warning. Verible format verified on every file.
+- The bank array alone (a directed bench): all channels land one beat each in one bank in
+  consecutive cycles, then in the next bank, and so on, with both consumers reading in every
+  cycle of their phase: the writes pending in one bank reached ``WQ_BOUND`` (8 in
+  chiplet-io, 1 in link-bringup) and never more, at most 8 (1) in all banks, every read and
+  every write order compared with a model of the array; 200,000 cycles of random channels
+  and read rates (at most 3 and 1 pending); with the rotation broken on purpose (every beat
+  in bank 0) the queue assertion fired. The total bound ``POOL_BOUND`` was not reached.
+- A private copy of the unit bench of the read engine and the buffer (``dv/unit/lbuf``), in a
+  version with the copy consumer (egress and copy consumers reading in their phases, MM2S and MM2MM
+  channels, pool and status models, drains, ARREADY-held drains, stalls of each consumer,
+  both reserve phases, a bank stress), with four local changes to that copy: the bank
+  rotation leaves out the beats of cancelled slots, a reserve slot freed in a cycle counts for
+  a charge from the next cycle (both as specified above), a stale candidate queue of its
+  stress phase cleared, a switch to skip its copy reserve phase. Seeds 1 to 20 in each
+  configuration: link-bringup 18 pass; seed 3 fails on the bench's model of a drain free (it
+  expects a latency-class burst charged to the copy pool in the cycle after the buffer freed a
+  reserve slot by a drain) and seed 9 on the bench's own coverage (no dead entry removed).
+  chiplet-io 13 pass; seeds 9, 11, 12 and 16 hang in the latency-reserve deadlock described
+  under Landing-slot pools (two egress latency-class channels: the consumer in one latency
+  packet, the reserve held by the other); seeds 3 and 7 miss the bench's target for its bank
+  stress (3 writes pending in a bank, aimed at 8); seed 19 misses a bench threshold (the
+  egress consumer read 9 slots, not 10, while the copy consumer stalled on a full pool). In
+  seeds 9 and 11, after the hang, the bench's bank stress gave channels that still held
+  slots the other direction, and ``a_read_own`` fired (the egress consumer read a slot of a
+  copy burst); no other assertion of the buffer or the read engine fired in these runs.
+- Top-level tests on a private copy of the design with this buffer, a version of the egress
+  packer that reads in its bank phase, ``slot_head_t`` with the ``rot`` field (and its
+  hookup in the head registers) and the copy ports tied off: all ``mm2s_*`` (62 runs),
+  ``perf_*`` (14; ``perf_egress``: 1,024 beats in 1,024 cycles at read latency 100 with at
+  most 20 bursts in flight), ``req_*`` (10), the tests with ``drain`` in their name (14,
+  ``drain_queued_ar`` among them), ``s2mm_abort``, ``lat_class_lb``,
+  ``desc_read_error_late`` and ``cov_keyhole``, ``cov_resp_pos``, ``cov_rows``,
+  ``cov_sink_modes`` pass in both configurations. ``cov_inflight`` fails in chiplet-io (3
+  seeds): it expects every landing slot to hold an MM2S read (32 in flight, 16 channels),
+  but MM2S bursts now take at most the egress pool and the reserve (at most 22 bursts and 12
+  channels seen); in link-bringup it passes. With the final files of this unit,
+  ``mm2s_r*`` (16 runs) and the ``drain`` tests (14) were run again and pass.
 
-Earlier runs, before the dead entries and the head register: lint (Verilator ``-Wall`` and
-slang) of the whole design with the checkers, both configurations: no warning in this unit.
-Yosys elaboration (``read_slang``, ``proc``,
-``check -assert``, latch count) of the whole design in both configurations, chiplet-io with
-the RAM macros read as blackboxes: no problem. Private simulations (not part of the
-project's suite), both configurations, assertions on, random initial state, many seeds:
+Lint of that private copy of the whole design with the checkers (Verilator ``-Wall``,
+slang), both configurations: no warning but the empty pins of its copy-port tie-offs.
 
-- the read engine and the buffer with an AXI read slave model (random latency, out-of-order
-  and beat-interleaved return across IDs, random error responses) and an in-order consumer
-  that follows the packet orders like the egress packer, with random read gaps; bursts of
-  random address and length (many of one beat), FIXED and null bursts, a latency-class
-  channel; random drains. (This bench is now ``dv/unit/lbuf`` in ``make test``; it also
-  drains channels while ARREADY is held low with their commands queued behind the AR
-  register, expects those commands cancelled from the specification, fails any AR of one of
-  them, and counts the read engine's cancels per drain. Its packet-order model marks every
-  entry of a draining channel dead, expects a dead head hidden and removed by the buffer in
-  the cycle it heads its order, and does not count dead entries as work of the channel; a run
-  fails when no dead entry was removed.) Checked against models written in
-  the test: every beat read, the
-  metadata and first failing code of every slot, the packet-order heads, the head vector,
-  ``free_lat``, ``free_bulk`` and ``lbuf_sched_held``, all slots free and all queues empty
-  at the end, RREADY never low with RVALID high. Writes did queue behind reads (hundreds of
-  times per run), and pops coincided with drain frees;
-- the bank array alone, hammering one bank with a read and a write in every cycle until
-  ``WQ_BOUND`` writes were pending (16 and 2), including repeated writes of one word, mixed
-  with random traffic; every read compared with a model of the array. With one write more
-  than the bound, the queue assertion fired as intended.
+Latency-reserve head rule and lending (this version of the charge and of
+``lbuf_sched_lat_head``): lint of ``ut_lbuf`` as top, both configurations, Verilator ``-Wall``
+with and without the checkers and slang with them, and Verible format. The charge and the
+marks as the scheduler sees them are modelled in the scheduler's formal harness and proved
+there (:doc:`sched`: every charge within its pool, the last reserve and egress slots only to
+a marked burst, the copy pool to egress only while lent). No simulation of this version of
+the unit was run: neither the unit bench of the buffer nor a top-level test (the deadlock
+seeds and ``cov_inflight`` above were not run again), and the deadlock argument above is
+reasoned, not proved by a tool.
+
+Not run: synthesis of the unit (the figures of the single-consumer unit no longer apply),
+elaboration with Yosys, the whole design with the lead's copy wiring, the copy consumer at
+the top level, the order-room caps at their limit.
 
 Not in this release
 -------------------
 
-- A second consumer (the copy packer and its copy descriptor order): the buffer serves the
-  egress consumer only.
 - ECC on the banks and queues (next release).
-- The write-queue bound assumes the consumer reads each slot's beats in order, once each; no
-  assertion checks the read order itself (the bound is asserted).

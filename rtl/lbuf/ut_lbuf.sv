@@ -1,20 +1,22 @@
 // ut_lbuf: landing buffer: banked one-port SRAM, slot allocator, per-channel in-order
-// slot lists, per-burst ready tracking, egress packet order.
-// R beats never wait: a write that meets a consumer read in its bank waits in a per-bank
-// queue. Consumer reads return data LBUF_RD_LAT cycles after the request.
-// Allocation: lbuf_rd_alloc_slot is the free-list head (from flops); the slot is linked
-// at the channel's tails in the cycle of rd_lbuf_alloc_valid, and a pkt_first burst
-// pushes its packet into the bulk or latency order. Landing: each registered R beat is
-// written at its channel's landing slot and beat; a slot is ready the cycle after its
-// last beat is in the array. Consumer: lbuf_pack_head is a register, the head slot of
-// the channel pack_lbuf_chan named in the previous cycle (with every event of that
-// cycle); a pop frees it (the head after a pop in X is shown in X+1). Drain: pops of a
-// draining channel are ignored and its ready head slots are freed here; a slot the read engine
-// cancels (rd_lbuf_cancel_valid: the channel's next landing slot gets no beats) is ready and empty
-// the next cycle and freed like the others.
-// Scheduler status and the head vector are registered; lbuf_ctl_busy is from flops.
-// Submodules: ut_lbuf_slots (slot table), ut_lbuf_banks (bank array and write queues),
-// ut_lbuf_pkt (packet order).
+// slot lists, per-burst ready tracking, slot pools, egress packet orders and copy order.
+// Two consumers, the egress packer (pack_*) and the copy packer (cp_*), each read one beat
+// per cycle in the bank of its fixed phase (lbuf_pack_rd_bank, lbuf_cp_rd_bank,
+// registered); R beats never wait: a write that meets a read in its bank waits in a
+// per-bank queue. Reads return data LBUF_RD_LAT cycles after the request.
+// Allocation: lbuf_rd_alloc_slot is the free-list head (from flops); the slot is linked at
+// the channel's tails and charged to a pool (by the head marks; the copy pool is lent to
+// egress bursts that find only the egress head reserve) in the cycle of
+// rd_lbuf_alloc_valid; a pkt_first burst pushes its packet into the copy order
+// (meta.copy) or the bulk or latency order. Landing: each registered R beat is written at
+// its channel's landing slot and beat; a slot is ready the cycle after its last beat is in
+// the array. Consumers: lbuf_pack_head / lbuf_cp_head are registers, the head slot of the
+// channel pack_lbuf_chan / cp_lbuf_chan named in the previous cycle; a pop frees it (the
+// head after a pop in X is shown in X+1). Drain: pops of a draining channel are ignored
+// and its ready head slots are freed here, cancelled slots (rd_lbuf_cancel_valid) alike.
+// Scheduler status and the three head vectors are registered; lbuf_ctl_busy is from flops.
+// Submodules: ut_lbuf_slots (slot table, pools), ut_lbuf_banks (bank array, phases and
+// write queues), ut_lbuf_pkt (packet orders).
 module ut_lbuf
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -34,6 +36,8 @@ module ut_lbuf
     // scheduler
     output slot_status_t lbuf_sched_slots,
     output logic [NUM_CH-1:0] lbuf_sched_head,
+    output logic [NUM_CH-1:0] lbuf_sched_lat_head,  // latency order head channel (<= 1 bit)
+    output logic [NUM_CH-1:0] lbuf_sched_cp_head,  // copy order head channel (<= 1 bit)
     output logic [NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held,
     // egress consumer
     output pkt_head_t lbuf_pack_pkt,  // bulk packet order head
@@ -48,9 +52,26 @@ module ut_lbuf
     output logic [DATA_W-1:0] lbuf_pack_rdata,
     input logic pack_lbuf_pop_valid,  // free the head slot
     input logic [CH_W-1:0] pack_lbuf_pop_chan,
+    output logic [LBANK_W-1:0] lbuf_pack_rd_bank,  // bank the egress consumer may read now
+    // copy consumer
+    output pkt_head_t lbuf_cp_pkt,  // copy order head
+    input logic cp_lbuf_pkt_pop,
+    input logic [CH_W-1:0] cp_lbuf_chan,  // channel whose head to show next cycle
+    output slot_head_t lbuf_cp_head,
+    input logic cp_lbuf_rd_valid,
+    input lbuf_rd_t cp_lbuf_rd,
+    output logic lbuf_cp_rdata_valid,
+    output logic [DATA_W-1:0] lbuf_cp_rdata,
+    input logic cp_lbuf_pop_valid,
+    input logic [CH_W-1:0] cp_lbuf_pop_chan,
+    output logic [LBANK_W-1:0] lbuf_cp_rd_bank,  // bank the copy consumer may read now
     // status
     output logic [NUM_CH-1:0] lbuf_ctl_busy
 );
+
+  if (LBANK_W != BANK_W) begin : g_chk_bank_w
+    $fatal(1, "ut_lbuf: LBANK_W and the bank index width differ");
+  end
 
   // ---------------------------------------------------------------- channel commands
   // Only drain changes the landing buffer; accept, halt and ring_reset do not.
@@ -62,15 +83,54 @@ module ut_lbuf
     end
   end
 
+  // ---------------------------------------------------------------- consumer ports
+  // Index CONS_EG is the egress packer, CONS_CP the copy packer.
+  logic       [CONS-1:0][  CH_W-1:0] cons_chan;
+  slot_head_t [CONS-1:0]             cons_head;
+  logic       [CONS-1:0]             cons_rd_valid;
+  lbuf_rd_t   [CONS-1:0]             cons_rd;
+  logic       [CONS-1:0]             cons_rdata_valid;
+  logic       [CONS-1:0][DATA_W-1:0] cons_rdata;
+  logic       [CONS-1:0]             cons_pop_valid;
+  logic       [CONS-1:0][  CH_W-1:0] cons_pop_chan;
+  logic       [CONS-1:0][BANK_W-1:0] cons_phase;
+
+  always_comb begin
+    cons_chan[CONS_EG]      = pack_lbuf_chan;
+    cons_chan[CONS_CP]      = cp_lbuf_chan;
+    cons_rd_valid[CONS_EG]  = pack_lbuf_rd_valid;
+    cons_rd_valid[CONS_CP]  = cp_lbuf_rd_valid;
+    cons_rd[CONS_EG]        = pack_lbuf_rd;
+    cons_rd[CONS_CP]        = cp_lbuf_rd;
+    cons_pop_valid[CONS_EG] = pack_lbuf_pop_valid;
+    cons_pop_valid[CONS_CP] = cp_lbuf_pop_valid;
+    cons_pop_chan[CONS_EG]  = pack_lbuf_pop_chan;
+    cons_pop_chan[CONS_CP]  = cp_lbuf_pop_chan;
+  end
+
+  assign lbuf_pack_head        = cons_head[CONS_EG];
+  assign lbuf_cp_head          = cons_head[CONS_CP];
+  assign lbuf_pack_rdata_valid = cons_rdata_valid[CONS_EG];
+  assign lbuf_cp_rdata_valid   = cons_rdata_valid[CONS_CP];
+  assign lbuf_pack_rdata       = cons_rdata[CONS_EG];
+  assign lbuf_cp_rdata         = cons_rdata[CONS_CP];
+  assign lbuf_pack_rd_bank     = cons_phase[CONS_EG];
+  assign lbuf_cp_rd_bank       = cons_phase[CONS_CP];
+
   // ---------------------------------------------------------------- slot table
   logic [    BANK_W-1:0]             land_bank;
   logic [    WORD_W-1:0]             land_word;
   logic [LBUF_BANKS-1:0]             wr_done;
   logic [LBUF_BANKS-1:0][WORD_W-1:0] wr_done_word;
-  logic [    BANK_W-1:0]             rd_bank;
-  logic [    WORD_W-1:0]             rd_word;
+  // The bank of each read from its head's rotation: compared with the consumer's phase in
+  // the checker (the array selects the bank by the phase).
+  // verilator lint_off UNUSEDSIGNAL
+  logic [      CONS-1:0][BANK_W-1:0] rd_bank;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [      CONS-1:0][WORD_W-1:0] rd_word;
   logic [    NUM_CH-1:0]             list_busy;
-  logic [      SLOT_W:0]             order_room;
+  logic [      SLOT_W:0]             room_eg;
+  logic [      SLOT_W:0]             room_cp;
 
   ut_lbuf_slots u_slots (
       .clk         (clk),
@@ -88,15 +148,18 @@ module ut_lbuf
       .cancel_chan (rd_lbuf_cancel_chan),
       .wr_done     (wr_done),
       .wr_done_word(wr_done_word),
-      .head_chan   (pack_lbuf_chan),
-      .head        (lbuf_pack_head),
-      .rd_valid    (pack_lbuf_rd_valid),
-      .rd          (pack_lbuf_rd),
+      .head_chan   (cons_chan),
+      .head        (cons_head),
+      .rd_valid    (cons_rd_valid),
+      .rd          (cons_rd),
       .rd_bank     (rd_bank),
       .rd_word     (rd_word),
-      .pop_valid   (pack_lbuf_pop_valid),
-      .pop_chan    (pack_lbuf_pop_chan),
-      .order_room  (order_room),
+      .pop_valid   (cons_pop_valid),
+      .pop_chan    (cons_pop_chan),
+      .mark_bulk   (lbuf_sched_head),
+      .mark_lat    (lbuf_sched_lat_head),
+      .room_eg     (room_eg),
+      .room_cp     (room_cp),
       .sched_slots (lbuf_sched_slots),
       .sched_held  (lbuf_sched_held),
       .list_busy   (list_busy)
@@ -117,11 +180,11 @@ module ut_lbuf
   ut_lbuf_banks u_banks (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rd_valid    (pack_lbuf_rd_valid),
-      .rd_bank     (rd_bank),
+      .rd_phase    (cons_phase),
+      .rd_valid    (cons_rd_valid),
       .rd_word     (rd_word),
-      .rdata_valid (lbuf_pack_rdata_valid),
-      .rdata       (lbuf_pack_rdata),
+      .rdata_valid (cons_rdata_valid),
+      .rdata       (cons_rdata),
       .wr_valid    (rd_lbuf_land_valid),
       .wr_bank     (land_bank),
       .wr_word     (land_word),
@@ -131,7 +194,7 @@ module ut_lbuf
       .pool_used   (pool_used)
   );
 
-  // ---------------------------------------------------------------- packet order
+  // ---------------------------------------------------------------- packet orders
   logic [NUM_CH-1:0] pkt_busy;
   // Channels with dead packet entries: observed by verification only (ut_lbuf_chk).
   // verilator lint_off UNUSEDSIGNAL
@@ -145,36 +208,45 @@ module ut_lbuf
       .alloc_valid    (rd_lbuf_alloc_valid),
       .alloc_chan     (rd_lbuf_alloc.chan),
       .alloc_lat      (rd_lbuf_alloc.lat),
+      .alloc_copy     (rd_lbuf_alloc.copy),
       .alloc_pkt_first(rd_lbuf_alloc.pkt_first),
       .alloc_pkt_last (rd_lbuf_alloc.pkt_last),
       .head_bulk      (lbuf_pack_pkt),
       .head_lat       (lbuf_pack_lat_pkt),
       .pop_bulk       (pack_lbuf_pkt_pop),
       .pop_lat        (pack_lbuf_lat_pkt_pop),
+      .head_cp        (lbuf_cp_pkt),
+      .pop_cp         (cp_lbuf_pkt_pop),
       .sched_head     (lbuf_sched_head),
+      .sched_lat_head (lbuf_sched_lat_head),
+      .sched_cp_head  (lbuf_sched_cp_head),
       .pkt_busy       (pkt_busy),
-      .order_room     (order_room),
+      .room_eg        (room_eg),
+      .room_cp        (room_cp),
       .pkt_dead       (pkt_dead)
   );
 
   // ---------------------------------------------------------------- reads in flight
-  // The channel of each read in the two-cycle read pipeline, for the busy vector.
-  logic            rd_s1_valid_q;
-  logic [CH_W-1:0] rd_s1_chan_q;
-  logic            rd_s2_valid_q;
-  logic [CH_W-1:0] rd_s2_chan_q;
+  // The channel of each read in the two read pipelines, for the busy vector: the channel
+  // of the head slot read (reads are of the registered head, asserted).
+  logic [CONS-1:0]           rd_s1_valid_q;
+  logic [CONS-1:0][CH_W-1:0] rd_s1_chan_q;
+  logic [CONS-1:0]           rd_s2_valid_q;
+  logic [CONS-1:0][CH_W-1:0] rd_s2_chan_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_s1_valid_q <= 1'b0;
+      rd_s1_valid_q <= '0;
       rd_s1_chan_q  <= '0;
-      rd_s2_valid_q <= 1'b0;
+      rd_s2_valid_q <= '0;
       rd_s2_chan_q  <= '0;
     end else begin
-      rd_s1_valid_q <= pack_lbuf_rd_valid;
+      rd_s1_valid_q <= cons_rd_valid;
       rd_s2_valid_q <= rd_s1_valid_q;
-      if (pack_lbuf_rd_valid) rd_s1_chan_q <= pack_lbuf_chan;
-      if (rd_s1_valid_q) rd_s2_chan_q <= rd_s1_chan_q;
+      for (int i = 0; i < CONS; i++) begin
+        if (cons_rd_valid[i]) rd_s1_chan_q[i] <= cons_head[i].meta.chan;
+        if (rd_s1_valid_q[i]) rd_s2_chan_q[i] <= rd_s1_chan_q[i];
+      end
     end
   end
 
@@ -183,9 +255,12 @@ module ut_lbuf
   // list: list_busy covers the write queues.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      lbuf_ctl_busy[c] = list_busy[c] || pkt_busy[c] ||
-                         (rd_s1_valid_q && (rd_s1_chan_q == CH_W'(c))) ||
-                         (rd_s2_valid_q && (rd_s2_chan_q == CH_W'(c)));
+      lbuf_ctl_busy[c] = list_busy[c] || pkt_busy[c];
+      for (int i = 0; i < CONS; i++) begin
+        lbuf_ctl_busy[c] = lbuf_ctl_busy[c] ||
+                           (rd_s1_valid_q[i] && (rd_s1_chan_q[i] == CH_W'(c))) ||
+                           (rd_s2_valid_q[i] && (rd_s2_chan_q[i] == CH_W'(c)));
+      end
     end
   end
 

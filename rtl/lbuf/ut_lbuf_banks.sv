@@ -1,13 +1,18 @@
 // ut_lbuf_banks: bank array of the landing buffer with its write queues.
-// LBUF_BANKS one-port banks (ut_ram_1p, BANK_WORDS x DATA_W). Per bank and cycle: a
-// consumer read has priority; else the oldest queued write of the bank; else the
-// arriving R write. An arriving write that meets a read in its bank, or finds older
-// writes of its bank queued, waits: its data and word go to a shared pool of flops and
-// the pool index to the bank's in-order queue (ut_fifo). R writes never wait at the
-// input; pending writes stay at or below WQ_BOUND (proof in the landing buffer page).
+// LBUF_BANKS one-port banks (ut_ram_1p, BANK_WORDS x DATA_W). Two consumer reads per
+// cycle at fixed bank phases: a phase counter steps every cycle; the egress consumer may
+// read bank rd_phase[CONS_EG] (the counter), the copy consumer bank rd_phase[CONS_CP] (the
+// counter plus LBUF_BANKS / 2), both registered, so the reads never meet and every bank is
+// free of reads at least every other cycle. Per bank and cycle: a consumer read has
+// priority; else the oldest queued write of the bank; else the arriving R write. An
+// arriving write that meets a read in its bank, or finds older writes of its bank queued,
+// waits: its data and word go to a shared pool of flops and the pool index to the bank's
+// in-order queue (ut_fifo). R writes never wait at the input; pending writes stay at or
+// below WQ_BOUND per bank and POOL_BOUND in all (proof in the landing buffer page).
 // wr_done reports each write performed in the cycle (at most one per bank).
-// Read latency LBUF_RD_LAT = 2: the bank is read in the request cycle, the selected bank
-// output is registered in the next, rdata_valid and rdata are visible in the one after.
+// Read latency LBUF_RD_LAT = 2 for each consumer: the bank is read in the request cycle,
+// the bank output is registered in the next, rdata_valid and rdata are visible in the one
+// after.
 module ut_lbuf_banks
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -15,12 +20,12 @@ module ut_lbuf_banks
 (
     input  logic                              clk,
     input  logic                              rst_n,
-    // consumer read
-    input  logic                              rd_valid,
-    input  logic [    BANK_W-1:0]             rd_bank,
-    input  logic [    WORD_W-1:0]             rd_word,
-    output logic                              rdata_valid,
-    output logic [    DATA_W-1:0]             rdata,
+    // consumer reads (egress, copy), each of the bank of its phase
+    output logic [      CONS-1:0][BANK_W-1:0] rd_phase,      // bank each may read now
+    input  logic [      CONS-1:0]             rd_valid,
+    input  logic [      CONS-1:0][WORD_W-1:0] rd_word,
+    output logic [      CONS-1:0]             rdata_valid,
+    output logic [      CONS-1:0][DATA_W-1:0] rdata,
     // R write
     input  logic                              wr_valid,
     input  logic [    BANK_W-1:0]             wr_bank,
@@ -36,8 +41,9 @@ module ut_lbuf_banks
   localparam int RD_PIPE = 2;
 
   // ---------------------------------------------------------------- parameter checks
-  if (LBUF_BANKS < 2 || (LBUF_BANKS & (LBUF_BANKS - 1)) != 0) begin : g_chk_banks
-    $fatal(1, "ut_lbuf_banks: LBUF_BANKS must be a power of two of at least 2");
+  // With fewer than four banks the two phases would leave no bank free of reads.
+  if (LBUF_BANKS < 4 || (LBUF_BANKS & (LBUF_BANKS - 1)) != 0) begin : g_chk_banks
+    $fatal(1, "ut_lbuf_banks: LBUF_BANKS must be a power of two of at least 4");
   end
   if (BURST_BEATS < LBUF_BANKS) begin : g_chk_beats
     $fatal(1, "ut_lbuf_banks: a slot must have at least one beat in every bank");
@@ -69,31 +75,56 @@ module ut_lbuf_banks
     end
   end
 
+  // ---------------------------------------------------------------- bank phases
+  // Registered, stepping every cycle; the copy phase is the egress phase plus half the
+  // banks (its own register, so both outputs come straight from flops).
+  localparam logic [BANK_W-1:0] HALF_BANKS = BANK_W'(LBUF_BANKS / 2);
+
+  logic [CONS-1:0][BANK_W-1:0] phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q[CONS_EG] <= '0;
+      phase_q[CONS_CP] <= HALF_BANKS;
+    end else begin
+      phase_q[CONS_EG] <= phase_q[CONS_EG] + 1'b1;
+      phase_q[CONS_CP] <= phase_q[CONS_CP] + 1'b1;
+    end
+  end
+
+  assign rd_phase = phase_q;
+
   // ---------------------------------------------------------------- banks
-  logic [LBUF_BANKS-1:0]             rd_k;
-  logic [LBUF_BANKS-1:0]             arr_k;
-  logic [LBUF_BANKS-1:0]             serve_k;  // queued write goes to the bank
-  logic [LBUF_BANKS-1:0]             direct_k;  // arriving write goes to the bank
-  logic [LBUF_BANKS-1:0]             enq_k;  // arriving write is queued
-  logic [LBUF_BANKS-1:0][DATA_W-1:0] ram_rdata;
-  logic [LBUF_BANKS-1:0][POOL_N-1:0] rel_k;  // pool entry each bank releases
-  logic [LBUF_BANKS-1:0]             wq_ready;  // the bank's queue has room
+  logic [LBUF_BANKS-1:0]               rd_k;  // a consumer reads the bank
+  logic [LBUF_BANKS-1:0]               rd_cp_k;  // ... and it is the copy consumer
+  logic [LBUF_BANKS-1:0]               arr_k;
+  logic [LBUF_BANKS-1:0]               serve_k;  // queued write goes to the bank
+  logic [LBUF_BANKS-1:0]               direct_k;  // arriving write goes to the bank
+  logic [LBUF_BANKS-1:0]               enq_k;  // arriving write is queued
+  logic [LBUF_BANKS-1:0][  DATA_W-1:0] ram_rdata;
+  logic [LBUF_BANKS-1:0][  POOL_N-1:0] rel_k;  // pool entry each bank releases
+  logic [LBUF_BANKS-1:0]               wq_ready;  // the bank's queue has room
+  // Writes queued per bank: observed by verification only (bound asserted in the checker).
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LBUF_BANKS-1:0][WQ_LVL_W-1:0] wq_level;
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar k = 0; k < LBUF_BANKS; k++) begin : g_bank
-    logic                            q_valid;
-    logic [              POOL_W-1:0] q_idx;
-    logic                            ram_en;
-    logic                            ram_we;
-    logic [              WORD_W-1:0] ram_addr;
-    logic [              DATA_W-1:0] ram_wdata;
-    logic [              WORD_W-1:0] q_word;
-    // The queue level is not needed: the pool counts the pending writes.
-    // verilator lint_off UNUSEDSIGNAL
-    logic [$clog2(WQ_BOUND + 1)-1:0] q_level;
-    // verilator lint_on UNUSEDSIGNAL
+    logic              q_valid;
+    logic [POOL_W-1:0] q_idx;
+    logic              ram_en;
+    logic              ram_we;
+    logic [WORD_W-1:0] ram_addr;
+    logic [WORD_W-1:0] rd_addr;
+    logic [DATA_W-1:0] ram_wdata;
+    logic [WORD_W-1:0] q_word;
 
+    // The bank selection of a read is a decode of the phase flops; the consumer's bank
+    // is asserted to be its phase (ut_lbuf_chk).
     always_comb begin
-      rd_k[k]     = rd_valid && (rd_bank == BANK_W'(k));
+      rd_cp_k[k]  = rd_valid[CONS_CP] && (phase_q[CONS_CP] == BANK_W'(k));
+      rd_k[k]     = (rd_valid[CONS_EG] && (phase_q[CONS_EG] == BANK_W'(k))) || rd_cp_k[k];
+      rd_addr     = rd_cp_k[k] ? rd_word[CONS_CP] : rd_word[CONS_EG];
       arr_k[k]    = wr_valid && (wr_bank == BANK_W'(k));
       serve_k[k]  = !rd_k[k] && q_valid;
       direct_k[k] = arr_k[k] && !rd_k[k] && !q_valid;
@@ -114,13 +145,13 @@ module ut_lbuf_banks
         .rd_valid(q_valid),
         .rd_ready(serve_k[k]),
         .rd_data (q_idx),
-        .level   (q_level)
+        .level   (wq_level[k])
     );
 
     always_comb begin
       ram_en    = rd_k[k] || serve_k[k] || direct_k[k];
       ram_we    = !rd_k[k];
-      ram_addr  = rd_k[k] ? rd_word : (serve_k[k] ? q_word : wr_word);
+      ram_addr  = rd_k[k] ? rd_addr : (serve_k[k] ? q_word : wr_word);
       ram_wdata = serve_k[k] ? pool_data_q[q_idx] : wr_data;
     end
 
@@ -195,28 +226,31 @@ module ut_lbuf_banks
     end
   end
 
-  // ---------------------------------------------------------------- read pipeline
-  logic              rd_s1_valid_q;
-  logic [BANK_W-1:0] rd_s1_bank_q;
-  logic              rd_s2_valid_q;
-  logic [DATA_W-1:0] rd_s2_data_q;
+  // ---------------------------------------------------------------- read pipelines
+  // One per consumer; the bank read is the consumer's phase of the request cycle.
+  logic [CONS-1:0]             rd_s1_valid_q;
+  logic [CONS-1:0][BANK_W-1:0] rd_s1_bank_q;
+  logic [CONS-1:0]             rd_s2_valid_q;
+  logic [CONS-1:0][DATA_W-1:0] rd_s2_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_s1_valid_q <= 1'b0;
-      rd_s2_valid_q <= 1'b0;
+      rd_s1_valid_q <= '0;
+      rd_s2_valid_q <= '0;
     end else begin
       rd_s1_valid_q <= rd_valid;
       rd_s2_valid_q <= rd_s1_valid_q;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rd_valid) rd_s1_bank_q <= rd_bank;
-  end
+  for (genvar i = 0; i < CONS; i++) begin : g_rd
+    always_ff @(posedge clk) begin
+      if (rd_valid[i]) rd_s1_bank_q[i] <= phase_q[i];
+    end
 
-  always_ff @(posedge clk) begin
-    if (rd_s1_valid_q) rd_s2_data_q <= ram_rdata[rd_s1_bank_q];
+    always_ff @(posedge clk) begin
+      if (rd_s1_valid_q[i]) rd_s2_data_q[i] <= ram_rdata[rd_s1_bank_q[i]];
+    end
   end
 
   assign rdata_valid = rd_s2_valid_q;

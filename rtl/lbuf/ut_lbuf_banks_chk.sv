@@ -1,29 +1,35 @@
 // ut_lbuf_banks_chk: assertions of the landing-buffer bank array (ut_lbuf_banks), bound
 // below. The write queues never overflow: a queued write always finds a free pool entry
-// and room in its bank's queue, and the pending writes of all banks never exceed
-// WQ_BOUND (the bound proved in the unit document). At most one write arrives per cycle;
-// each bank does at most one access per cycle; read data returns LBUF_RD_LAT cycles
-// after the read.
+// and room in its bank's queue; the writes pending in one bank never exceed WQ_BOUND and
+// those of all banks never exceed POOL_BOUND (the bounds proved in the unit document). The
+// two bank phases are half the banks apart and step every cycle, so the two consumer reads
+// of a cycle are of different banks. At most one write arrives per cycle; each bank does
+// at most one access per cycle; each consumer's read data returns LBUF_RD_LAT cycles after
+// its read.
 module ut_lbuf_banks_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import ut_lbuf_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  rd_valid,
-    input logic                  rdata_valid,
-    input logic [LBUF_BANKS-1:0] rd_k,
-    input logic [LBUF_BANKS-1:0] arr_k,
-    input logic [LBUF_BANKS-1:0] serve_k,
-    input logic [LBUF_BANKS-1:0] direct_k,
-    input logic [LBUF_BANKS-1:0] enq_k,
-    input logic [LBUF_BANKS-1:0] wq_ready,
-    input logic                  pool_enq,
-    input logic [    POOL_N-1:0] pool_busy_q,
-    input logic [    POOL_W-1:0] pool_free_idx,
-    input logic [POOL_CNT_W-1:0] pool_used
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [      CONS-1:0][  BANK_W-1:0] phase_q,
+    input logic [      CONS-1:0]               rd_valid,
+    input logic [      CONS-1:0]               rdata_valid,
+    input logic [LBUF_BANKS-1:0]               rd_k,
+    input logic [LBUF_BANKS-1:0]               arr_k,
+    input logic [LBUF_BANKS-1:0]               serve_k,
+    input logic [LBUF_BANKS-1:0]               direct_k,
+    input logic [LBUF_BANKS-1:0]               enq_k,
+    input logic [LBUF_BANKS-1:0]               wq_ready,
+    input logic [LBUF_BANKS-1:0][WQ_LVL_W-1:0] wq_level,
+    input logic                                pool_enq,
+    input logic [    POOL_N-1:0]               pool_busy_q,
+    input logic [    POOL_W-1:0]               pool_free_idx,
+    input logic [POOL_CNT_W-1:0]               pool_used
 );
+
+  localparam logic [BANK_W-1:0] HALF_BANKS = BANK_W'(LBUF_BANKS / 2);
 
   a_one_arrival :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arr_k))
@@ -34,13 +40,30 @@ module ut_lbuf_banks_chk
   else $error("ut_lbuf: write queue overflow (no free pool entry)");
 
   a_pool_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(pool_used) <= WQ_BOUND)
-  else $error("ut_lbuf: pending R writes above the proved bound");
+  assert property (@(posedge clk) disable iff (!rst_n) int'(pool_used) <= POOL_BOUND)
+  else $error("ut_lbuf: pending R writes of all banks above the proved bound");
+
+  a_phase_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phase_q[CONS_CP] == phase_q[CONS_EG] + HALF_BANKS)
+  else $error("ut_lbuf: bank phases not half the banks apart");
+
+  a_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (phase_q[CONS_EG] == $past(
+      phase_q[CONS_EG]
+  ) + 1'b1))
+  else $error("ut_lbuf: bank phase did not step");
 
   for (genvar k = 0; k < LBUF_BANKS; k++) begin : g_bank
     a_queue_room :
     assert property (@(posedge clk) disable iff (!rst_n) enq_k[k] |-> wq_ready[k])
     else $error("ut_lbuf: write queue of bank %0d overflows", k);
+
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(wq_level[k]) <= WQ_BOUND)
+    else $error("ut_lbuf: pending R writes of bank %0d above the proved bound", k);
 
     a_one_access :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -49,19 +72,25 @@ module ut_lbuf_banks_chk
     else $error("ut_lbuf: more than one access to bank %0d", k);
   end
 
-  a_rd_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> ##LBUF_RD_LAT rdata_valid)
-  else $error("ut_lbuf: read data not returned after LBUF_RD_LAT cycles");
+  for (genvar i = 0; i < CONS; i++) begin : g_cons
+    a_rd_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid[i] |-> ##LBUF_RD_LAT rdata_valid[i])
+    else $error("ut_lbuf: read data of consumer %0d not returned after LBUF_RD_LAT cycles", i);
 
-  a_rd_data_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) rdata_valid |-> $past(rd_valid, LBUF_RD_LAT))
-  else $error("ut_lbuf: read data without a read");
+    a_rd_data_cause :
+    assert property (@(posedge clk) disable iff (!rst_n) rdata_valid[i] |-> $past(
+        rd_valid[i], LBUF_RD_LAT
+    ))
+    else $error("ut_lbuf: read data of consumer %0d without a read", i);
+  end
 
 endmodule
 
 bind ut_lbuf_banks ut_lbuf_banks_chk u_lbuf_banks_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .phase_q      (phase_q),
     .rd_valid     (rd_valid),
     .rdata_valid  (rdata_valid),
     .rd_k         (rd_k),
@@ -70,6 +99,7 @@ bind ut_lbuf_banks ut_lbuf_banks_chk u_lbuf_banks_chk (
     .direct_k     (direct_k),
     .enq_k        (enq_k),
     .wq_ready     (wq_ready),
+    .wq_level     (wq_level),
     .pool_enq     (pool_enq),
     .pool_busy_q  (pool_busy_q),
     .pool_free_idx(pool_free_idx),

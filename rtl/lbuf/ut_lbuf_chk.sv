@@ -1,33 +1,69 @@
-// ut_lbuf_chk: assertions of the landing buffer at its consumer interface (ut_lbuf), bound
-// below. A consumer read is never of a channel with dead packet entries: a drained
-// channel's packets are never read, and its live packets start only after its dead
-// entries have left the order.
+// ut_lbuf_chk: assertions of the landing buffer at its consumer interfaces (ut_lbuf),
+// bound below. Each consumer reads only in the bank its phase allows (the beat's bank from
+// the head's rotation equals lbuf_pack_rd_bank or lbuf_cp_rd_bank); a consumer read is
+// never of a channel with dead packet entries (a drained channel's packets are never read,
+// and its live packets start only after its dead entries have left the order); the
+// three head vectors (bulk egress, latency, copy) never name one channel.
 module ut_lbuf_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
+  import ut_lbuf_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    pack_lbuf_rd_valid,
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic       [  CONS-1:0]             cons_rd_valid,
+    input logic       [  CONS-1:0][BANK_W-1:0] rd_bank,
+    input logic       [  CONS-1:0][BANK_W-1:0] cons_phase,
     // Only the channel of the head slot is checked.
     // verilator lint_off UNUSEDSIGNAL
-    input slot_head_t              lbuf_pack_head,
+    input slot_head_t [  CONS-1:0]             cons_head,
     // verilator lint_on UNUSEDSIGNAL
-    input logic       [NUM_CH-1:0] pkt_dead
+    input logic       [NUM_CH-1:0]             pkt_dead,
+    input logic       [NUM_CH-1:0]             lbuf_sched_head,
+    input logic       [NUM_CH-1:0]             lbuf_sched_lat_head,
+    input logic       [NUM_CH-1:0]             lbuf_sched_cp_head
 );
 
-  a_read_live :
+  for (genvar i = 0; i < CONS; i++) begin : g_cons
+    a_read_in_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cons_rd_valid[i] |-> (rd_bank[i] == cons_phase[i]))
+    else
+      $error(
+          "ut_lbuf: consumer %0d reads bank %0d in the phase of bank %0d",
+          i,
+          rd_bank[i],
+          cons_phase[i]
+      );
+
+    a_read_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cons_rd_valid[i] |-> !pkt_dead[cons_head[i].meta.chan])
+    else
+      $error(
+          "ut_lbuf: consumer %0d reads channel %0d, which has dead packet entries",
+          i,
+          cons_head[i].meta.chan
+      );
+  end
+
+  a_head_vectors_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pack_lbuf_rd_valid |-> !pkt_dead[lbuf_pack_head.meta.chan])
-  else
-    $error("ut_lbuf: read of channel %0d, which has dead packet entries", lbuf_pack_head.meta.chan);
+    ((lbuf_sched_head & lbuf_sched_cp_head) == '0) &&
+    ((lbuf_sched_lat_head & (lbuf_sched_head | lbuf_sched_cp_head)) == '0))
+  else $error("ut_lbuf: two head vectors name the same channel");
 
 endmodule
 
 bind ut_lbuf ut_lbuf_chk u_lbuf_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .pack_lbuf_rd_valid(pack_lbuf_rd_valid),
-    .lbuf_pack_head    (lbuf_pack_head),
-    .pkt_dead          (pkt_dead)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cons_rd_valid      (cons_rd_valid),
+    .rd_bank            (rd_bank),
+    .cons_phase         (cons_phase),
+    .cons_head          (cons_head),
+    .pkt_dead           (pkt_dead),
+    .lbuf_sched_head    (lbuf_sched_head),
+    .lbuf_sched_lat_head(lbuf_sched_lat_head),
+    .lbuf_sched_cp_head (lbuf_sched_cp_head)
 );

@@ -1,8 +1,8 @@
 // ut_lbuf_free_chk: assertions of the landing-buffer free list (ut_lbuf_free), bound
 // below. Allocation only with a free slot; occupancy never above LBUF_SLOTS; no double
 // free: a shadow set of free slots kept here must hold every allocated head and none of
-// the freed slots, the two frees of a cycle name different slots, and the count matches
-// the shadow set.
+// the freed slots, the three frees of a cycle name different slots, and the count
+// matches the shadow set.
 module ut_lbuf_free_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -16,6 +16,8 @@ module ut_lbuf_free_chk
     input logic [    SLOT_W-1:0] free_a_slot,
     input logic                  free_b_valid,
     input logic [    SLOT_W-1:0] free_b_slot,
+    input logic                  free_c_valid,
+    input logic [    SLOT_W-1:0] free_c_slot,
     input logic [FREE_CNT_W-1:0] count
 );
 
@@ -28,6 +30,7 @@ module ut_lbuf_free_chk
       if (alloc) is_free_q[head] <= 1'b0;
       if (free_a_valid) is_free_q[free_a_slot] <= 1'b1;
       if (free_b_valid) is_free_q[free_b_slot] <= 1'b1;
+      if (free_c_valid) is_free_q[free_c_slot] <= 1'b1;
     end
   end
 
@@ -41,15 +44,21 @@ module ut_lbuf_free_chk
 
   a_no_double_free_a :
   assert property (@(posedge clk) disable iff (!rst_n) free_a_valid |-> !is_free_q[free_a_slot])
-  else $error("ut_lbuf_free: pop frees a slot that is already free");
+  else $error("ut_lbuf_free: egress pop frees a slot that is already free");
 
   a_no_double_free_b :
   assert property (@(posedge clk) disable iff (!rst_n) free_b_valid |-> !is_free_q[free_b_slot])
+  else $error("ut_lbuf_free: copy pop frees a slot that is already free");
+
+  a_no_double_free_c :
+  assert property (@(posedge clk) disable iff (!rst_n) free_c_valid |-> !is_free_q[free_c_slot])
   else $error("ut_lbuf_free: drain frees a slot that is already free");
 
-  a_two_frees_differ :
+  a_frees_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (free_a_valid && free_b_valid) |-> (free_a_slot != free_b_slot))
+    !(free_a_valid && free_b_valid && (free_a_slot == free_b_slot)) &&
+    !(free_a_valid && free_c_valid && (free_a_slot == free_c_slot)) &&
+    !(free_b_valid && free_c_valid && (free_b_slot == free_c_slot)))
   else $error("ut_lbuf_free: one slot freed twice in a cycle");
 
   a_count_shadow :
@@ -67,5 +76,7 @@ bind ut_lbuf_free ut_lbuf_free_chk u_lbuf_free_chk (
     .free_a_slot (free_a_slot),
     .free_b_valid(free_b_valid),
     .free_b_slot (free_b_slot),
+    .free_c_valid(free_c_valid),
+    .free_c_slot (free_c_slot),
     .count       (count)
 );

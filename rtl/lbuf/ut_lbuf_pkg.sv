@@ -1,7 +1,8 @@
 // ut_lbuf_pkg: sizes, types and address functions shared by the landing-buffer modules.
 // Beat b of slot s lies in bank (b + rot(s)) mod LBUF_BANKS at word
 // s * (BURST_BEATS / LBUF_BANKS) + b / LBUF_BANKS of that bank, where rot(s) is the
-// slot's bank rotation (landing buffer page, Bank access and write queues). No logic.
+// slot's bank rotation (landing buffer page, array organization). Consumers, write-queue
+// bounds, packet orders and landing-slot pools. No logic.
 package ut_lbuf_pkg;
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -14,24 +15,44 @@ package ut_lbuf_pkg;
   localparam int NBEATS_W = $clog2(BURST_BEATS + 1);  // beats of a slot, 0..BURST_BEATS
   localparam int SPAN_W = BBYTES_W;  // first_lane + bytes - 1
 
+  // ---------------------------------------------------------------- consumers
+  // The egress packer and the copy packer each read one beat per cycle, in the bank of
+  // their fixed phase (egress: the phase counter; copy: the counter plus LBUF_BANKS / 2).
+  localparam int CONS = 2;
+  localparam int CONS_EG = 0;
+  localparam int CONS_CP = 1;
+
   // ---------------------------------------------------------------- write queues
-  // Pending R writes (bank busy with a consumer read, or older writes queued) never
-  // exceed WQ_BOUND in one bank nor in all banks together (proof in the landing buffer page).
-  // The shared data pool has one entry more, as an entry freed in a cycle is reused
-  // from the next cycle on.
-  localparam int WQ_BOUND = NUM_CH;
-  localparam int POOL_N = WQ_BOUND + 1;
+  // Each bank is read in at most every other cycle, and each channel's landing beats visit
+  // the banks in rotation, so the R writes pending in one bank never exceed WQ_BOUND, and
+  // those of all banks never exceed POOL_BOUND (proof in the landing buffer page). The
+  // shared data pool has one entry more, as an entry freed in a cycle is reused from the
+  // next cycle on.
+  localparam int WQ_BOUND = (NUM_CH + 1) / 2;
+  localparam int POOL_BOUND = 2 * WQ_BOUND;
+  localparam int POOL_N = POOL_BOUND + 1;
   localparam int POOL_W = $clog2(POOL_N);
   localparam int POOL_CNT_W = $clog2(POOL_N + 1);
+  localparam int WQ_LVL_W = $clog2(WQ_BOUND + 1);
 
-  // ---------------------------------------------------------------- packet order
+  // ---------------------------------------------------------------- packet orders
   // Every entry but the head of an order holds at least its first slot, so an order
   // never holds more than LBUF_SLOTS + 1 entries.
   localparam int PKT_DEPTH = LBUF_SLOTS + 1;
   localparam int PKT_CNT_W = $clog2(PKT_DEPTH + 1);
-  localparam int ORDER_BULK = 0;
-  localparam int ORDER_LAT = 1;
-  localparam int ORDERS = 2;
+  localparam int ORDER_BULK = 0;  // egress, bulk
+  localparam int ORDER_LAT = 1;  // egress, latency class
+  localparam int ORDER_CP = 2;  // copy descriptors, latency class or not
+  localparam int ORDERS = 3;
+
+  // ---------------------------------------------------------------- landing-slot pools
+  // The pool a slot is charged to at allocation, kept with the slot until it is freed.
+  typedef enum logic [1:0] {
+    POOL_LAT = 2'd0,  // latency reserve (LAT_SLOTS)
+    POOL_EG  = 2'd1,  // egress pool (LBUF_EG_SLOTS)
+    POOL_CP  = 2'd2   // copy pool (LBUF_CP_SLOTS)
+  } pool_e;
+  localparam int POOLS = 3;
 
   // ---------------------------------------------------------------- slot table
   localparam int FREE_CNT_W = SLOT_W + 1;  // free slots, 0..LBUF_SLOTS

@@ -1,16 +1,21 @@
-// ut_lbuf_pkt: egress packet order of the landing buffer.
-// Two orders, bulk and latency class: one entry {chan} per packet, pushed in the cycle
-// its pkt_first burst is allocated (meta.lat selects the order). Each order is a head
-// register with a FIFO (ut_fifo) behind it; a push into an empty order is the head the
-// next cycle; a pop removes the head, the next entry is the head the cycle after. Per
-// channel and order: entries, and dead entries (while the channel drains every entry of
-// it is dead; they are its oldest entries, so a head of a channel with dead entries is
-// dead). A dead head, or a head whose channel drains, is hidden from the consumer
-// (head_bulk/head_lat valid low, a function of flops) and popped here in the same cycle;
-// the consumer pops the others. Dead entries are no work of the channel (pkt_busy).
-// sched_head (registered, at most one bit): the bulk head channel h when h has exactly
-// one bulk entry, live, and is in the middle of allocating it (from the next-state
-// values, so visible the cycle after an allocation or pop).
+// ut_lbuf_pkt: packet orders of the landing buffer.
+// Three orders: egress bulk, egress latency class, and the copy order. One entry {chan}
+// per packet, pushed in the cycle its pkt_first burst is allocated: meta.copy selects the
+// copy order (latency class or not; every copy descriptor is its own packet), else
+// meta.lat selects the egress order. Each order is a head register with a FIFO (ut_fifo)
+// behind it; a push into an empty order is the head the next cycle; a pop removes the
+// head, the next entry is the head the cycle after. Per channel and order: entries, and
+// dead entries (while the channel drains every entry of it is dead; they are its oldest
+// entries, so a head of a channel with dead entries is dead). A dead head, or a head whose
+// channel drains, is hidden from its consumer (valid low, a function of flops) and popped
+// here in the same cycle; the consumers pop the others. Dead entries are no work of the
+// channel (pkt_busy). sched_head / sched_lat_head / sched_cp_head (registered, at most one
+// bit each): the bulk / latency / copy head channel h when h has exactly one entry in that
+// order, live, and is in the middle of allocating it (from the next-state values, so
+// visible the cycle after an allocation or pop); sched_lat_head also names, while the
+// latency order is empty, the channel of its last push (its next packet will be the head).
+// room_eg / room_cp: next-state room of the egress orders (the fuller one) and of the copy
+// order.
 module ut_lbuf_pkt
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -23,23 +28,31 @@ module ut_lbuf_pkt
     input  logic                   alloc_valid,
     input  logic      [  CH_W-1:0] alloc_chan,
     input  logic                   alloc_lat,
+    input  logic                   alloc_copy,
     input  logic                   alloc_pkt_first,
     input  logic                   alloc_pkt_last,
-    // consumer
+    // egress consumer
     output pkt_head_t              head_bulk,
     output pkt_head_t              head_lat,
     input  logic                   pop_bulk,
     input  logic                   pop_lat,
+    // copy consumer
+    output pkt_head_t              head_cp,
+    input  logic                   pop_cp,
     // status
     output logic      [NUM_CH-1:0] sched_head,
+    output logic      [NUM_CH-1:0] sched_lat_head,   // latency order head (or next head)
+    output logic      [NUM_CH-1:0] sched_cp_head,
     output logic      [NUM_CH-1:0] pkt_busy,
-    output logic      [  SLOT_W:0] order_room,       // next-state room of the fuller order FIFO
+    output logic      [  SLOT_W:0] room_eg,          // next-state room of the fuller egress FIFO
+    output logic      [  SLOT_W:0] room_cp,          // next-state room of the copy FIFO
     output logic      [NUM_CH-1:0] pkt_dead          // the channel has dead entries (checker only)
 );
 
   // LBUF_SLOTS entries hold every live entry behind the head; the scheduler sees the room
-  // of LBUF_SLOTS (order_room), and HEAD_RESERVE entries more cover the head packet's
+  // of LBUF_SLOTS (room_eg, room_cp), and HEAD_RESERVE entries more cover the head packet's
   // grants, which the scheduler may make without that room (they push no entry, see below).
+  // The same holds for the copy order and its head packet.
   localparam int FIFO_DEPTH = PKT_DEPTH - 1 + HEAD_RESERVE;
   localparam int FIFO_LVL_W = $clog2(FIFO_DEPTH + 1);
   localparam int ROOM_W = SLOT_W + 1;
@@ -60,10 +73,12 @@ module ut_lbuf_pkt
   // dead or draining, per channel and order: from flops (defined with the counts below)
   logic [NUM_CH-1:0][ORDERS-1:0] chan_skip;
 
-  assign push_o[ORDER_BULK]  = alloc_valid && alloc_pkt_first && !alloc_lat;
-  assign push_o[ORDER_LAT]   = alloc_valid && alloc_pkt_first && alloc_lat;
+  assign push_o[ORDER_BULK]  = alloc_valid && alloc_pkt_first && !alloc_copy && !alloc_lat;
+  assign push_o[ORDER_LAT]   = alloc_valid && alloc_pkt_first && !alloc_copy && alloc_lat;
+  assign push_o[ORDER_CP]    = alloc_valid && alloc_pkt_first && alloc_copy;
   assign pop_req[ORDER_BULK] = pop_bulk;
   assign pop_req[ORDER_LAT]  = pop_lat;
+  assign pop_req[ORDER_CP]   = pop_cp;
 
   // A dead head leaves by itself; a consumer pop of the same head in this cycle (the
   // drop of a current packet in the first cycle of its channel's drain) is the same pop.
@@ -137,12 +152,15 @@ module ut_lbuf_pkt
   assign head_bulk.chan = head_chan_q[ORDER_BULK];
   assign head_lat.valid = head_valid_q[ORDER_LAT] && !head_dead[ORDER_LAT];
   assign head_lat.chan = head_chan_q[ORDER_LAT];
+  assign head_cp.valid = head_valid_q[ORDER_CP] && !head_dead[ORDER_CP];
+  assign head_cp.chan = head_chan_q[ORDER_CP];
 
   // Dead entries hold no slot, so the slots alone no longer bound the entries: the
-  // scheduler also sees the order room. Without dead entries every entry behind a head
+  // scheduler also sees the order rooms. Without dead entries every entry behind a head
   // holds a slot, the room is at least the free slots and changes nothing.
-  assign order_room = (room_o[ORDER_BULK] < room_o[ORDER_LAT]) ? room_o[ORDER_BULK] :
-                                                                 room_o[ORDER_LAT];
+  assign room_eg = (room_o[ORDER_BULK] < room_o[ORDER_LAT]) ? room_o[ORDER_BULK] :
+                                                              room_o[ORDER_LAT];
+  assign room_cp = room_o[ORDER_CP];
 
   // The FIFOs cannot fill (see FIFO_DEPTH); the checker asserts it.
   // verilator lint_off UNUSEDSIGNAL
@@ -159,6 +177,42 @@ module ut_lbuf_pkt
   logic [NUM_CH-1:0]                            open_q;  // pkt_first seen, pkt_last not
   logic [NUM_CH-1:0]                            sched_head_d;
   logic [NUM_CH-1:0]                            sched_head_q;
+  logic [NUM_CH-1:0]                            sched_cp_head_d;
+  logic [NUM_CH-1:0]                            sched_cp_head_q;
+  logic [NUM_CH-1:0]                            sched_lat_head_d;
+  logic [NUM_CH-1:0]                            sched_lat_head_q;
+
+  // Channel of the last push into the latency order, while that channel has pushed no other
+  // packet since and has not drained: with the order empty, its next packet (a pkt_first
+  // burst, as the channel is not in a packet) becomes the head of the latency order at its
+  // allocation. So a lone latency-class channel is marked before its first burst, and a
+  // packet of one burst can take the last reserve slot.
+  logic                                         lat_last_valid_q;
+  logic                                         lat_last_valid_d;
+  logic [  CH_W-1:0]                            lat_last_chan_q;
+  logic [  CH_W-1:0]                            lat_last_chan_d;
+
+  always_comb begin
+    lat_last_valid_d = lat_last_valid_q;
+    lat_last_chan_d  = lat_last_chan_q;
+    if (push_o[ORDER_LAT]) begin
+      lat_last_valid_d = 1'b1;
+      lat_last_chan_d  = alloc_chan;
+    end else if ((push_o[ORDER_BULK] || push_o[ORDER_CP]) && (alloc_chan == lat_last_chan_q)) begin
+      lat_last_valid_d = 1'b0;
+    end
+    if (chan_drain[lat_last_chan_d]) lat_last_valid_d = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lat_last_valid_q <= 1'b0;
+      lat_last_chan_q  <= '0;
+    end else begin
+      lat_last_valid_q <= lat_last_valid_d;
+      lat_last_chan_q  <= lat_last_chan_d;
+    end
+  end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
     logic                             alloc_c;
@@ -181,7 +235,8 @@ module ut_lbuf_pkt
       end
     end
 
-    // A draining channel is not in the middle of a packet.
+    // A draining channel is not in the middle of a packet. A channel has one direction
+    // while it runs, so one flag serves the egress and the copy orders.
     always_comb begin
       open_d = open_q[c];
       if (chan_drain[c] || (alloc_c && alloc_pkt_last)) begin
@@ -195,6 +250,19 @@ module ut_lbuf_pkt
                              (head_chan_d[ORDER_BULK] == CH_W'(c)) &&
                              (cnt_d[ORDER_BULK] == ONE_ENTRY) && (dead_d[ORDER_BULK] == '0) &&
                              open_d;
+
+    // The latency order: as the bulk order, or, with the order empty, its last pusher.
+    assign sched_lat_head_d[c] = (head_valid_d[ORDER_LAT] &&
+                                  (head_chan_d[ORDER_LAT] == CH_W'(c)) &&
+                                  (cnt_d[ORDER_LAT] == ONE_ENTRY) &&
+                                  (dead_d[ORDER_LAT] == '0) && open_d) ||
+                                 (!head_valid_d[ORDER_LAT] && lat_last_valid_d &&
+                                  (lat_last_chan_d == CH_W'(c)));
+
+    assign sched_cp_head_d[c] = head_valid_d[ORDER_CP] &&
+                                (head_chan_d[ORDER_CP] == CH_W'(c)) &&
+                                (cnt_d[ORDER_CP] == ONE_ENTRY) && (dead_d[ORDER_CP] == '0) &&
+                                open_d;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -215,19 +283,30 @@ module ut_lbuf_pkt
     end
 
     // Dead entries are not work of the channel.
-    assign pkt_busy[c] = (cnt_q[c][ORDER_BULK] != dead_q[c][ORDER_BULK]) ||
-                         (cnt_q[c][ORDER_LAT] != dead_q[c][ORDER_LAT]);
-    assign pkt_dead[c] = (dead_q[c][ORDER_BULK] != '0) || (dead_q[c][ORDER_LAT] != '0);
+    always_comb begin
+      pkt_busy[c] = 1'b0;
+      pkt_dead[c] = 1'b0;
+      for (int o = 0; o < ORDERS; o++) begin
+        pkt_busy[c] = pkt_busy[c] || (cnt_q[c][o] != dead_q[c][o]);
+        pkt_dead[c] = pkt_dead[c] || (dead_q[c][o] != '0);
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_head_q <= '0;
+      sched_head_q     <= '0;
+      sched_lat_head_q <= '0;
+      sched_cp_head_q  <= '0;
     end else begin
-      sched_head_q <= sched_head_d;
+      sched_head_q     <= sched_head_d;
+      sched_lat_head_q <= sched_lat_head_d;
+      sched_cp_head_q  <= sched_cp_head_d;
     end
   end
 
-  assign sched_head = sched_head_q;
+  assign sched_head     = sched_head_q;
+  assign sched_lat_head = sched_lat_head_q;
+  assign sched_cp_head  = sched_cp_head_q;
 
 endmodule

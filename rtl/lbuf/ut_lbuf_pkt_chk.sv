@@ -1,9 +1,11 @@
-// ut_lbuf_pkt_chk: assertions of the landing-buffer packet order (ut_lbuf_pkt), bound
-// below. The head vector has at most one bit set, only the bulk head's channel, never a
-// channel with dead entries; a consumer pop only of an order with a head entry, never of
-// a dead head; a visible head is live and its channel not draining; the order FIFOs are
-// never written when full; per channel the entry counts stay within range, dead entries
-// at most the entries, and all of them the cycle after a drain cycle.
+// ut_lbuf_pkt_chk: assertions of the landing-buffer packet orders (ut_lbuf_pkt), bound
+// below. Each head vector (egress bulk, latency, copy) has at most one bit set, only its
+// order head's channel (the latency vector with its order empty: the channel of the last
+// push), never a channel with dead entries there; a consumer pop only of an order
+// with a head entry, never of a dead head; a visible head is live and its channel not
+// draining; no channel has entries in an egress order and the copy order at once; the
+// order FIFOs are never written when full; per channel the entry counts stay within range,
+// dead entries at most the entries, and all of them the cycle after a drain cycle.
 module ut_lbuf_pkt_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -17,20 +19,62 @@ module ut_lbuf_pkt_chk
     input logic      [NUM_CH-1:0][ORDERS-1:0][PKT_CNT_W-1:0] dead_q,
     input logic                                              pop_bulk,
     input logic                                              pop_lat,
+    input logic                                              pop_cp,
     input pkt_head_t                                         head_bulk,
     input logic                                              head_lat_valid,
+    input logic                                              head_cp_valid,
     input logic      [ORDERS-1:0][  SLOT_W:0]                room_o,
     input logic      [ORDERS-1:0]                            fifo_wr_valid,
     input logic      [ORDERS-1:0]                            fifo_wr_ready,
     input logic      [NUM_CH-1:0][ORDERS-1:0][PKT_CNT_W-1:0] cnt_q,
-    input logic      [NUM_CH-1:0]                            sched_head
+    input logic      [NUM_CH-1:0]                            sched_head,
+    input logic      [NUM_CH-1:0]                            sched_lat_head,
+    input logic      [NUM_CH-1:0]                            sched_cp_head,
+    input logic                                              lat_last_valid_q,
+    input logic      [  CH_W-1:0]                            lat_last_chan_q
 );
+
+  a_lat_head_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_lat_head))
+  else $error("ut_lbuf: more than one bit in the latency head vector");
+
+  // With entries in the latency order only its live head's channel; with none only the
+  // channel of the last push, which then is in no packet (its next burst starts one).
+  a_lat_head_is_lat_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sched_lat_head != '0) |->
+      (head_valid_q[ORDER_LAT] ? (sched_lat_head[head_chan_q[ORDER_LAT]] &&
+                                  (dead_q[head_chan_q[ORDER_LAT]][ORDER_LAT] == '0)) :
+                                 (lat_last_valid_q && sched_lat_head[lat_last_chan_q] &&
+                                  (cnt_q[lat_last_chan_q] == '0))))
+  else $error("ut_lbuf: latency head vector names a channel that is not the latency order head");
 
   a_head_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_head))
   else $error("ut_lbuf: more than one bit in the head vector");
 
   // Registered from the next-state values: one cycle behind a drain that hides the head.
+  a_cp_head_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_cp_head))
+  else $error("ut_lbuf: more than one bit in the copy head vector");
+
+  a_cp_head_is_cp_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sched_cp_head != '0) |-> (head_valid_q[ORDER_CP] && sched_cp_head[head_chan_q[ORDER_CP]] &&
+                               (dead_q[head_chan_q[ORDER_CP]][ORDER_CP] == '0)))
+  else $error("ut_lbuf: copy head vector names a channel that is not the live copy order head");
+
+  a_pop_cp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_cp |-> head_valid_q[ORDER_CP] && (dead_q[head_chan_q[ORDER_CP]][ORDER_CP] == '0))
+  else $error("ut_lbuf: consumer pop of an empty copy order or of a dead entry");
+
+  a_head_live_cp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_cp_valid |-> !chan_drain[head_chan_q[ORDER_CP]] &&
+                      (dead_q[head_chan_q[ORDER_CP]][ORDER_CP] == '0))
+  else $error("ut_lbuf: copy order shows a dead head or one of a draining channel");
+
   a_head_is_bulk_head :
   assert property (@(posedge clk) disable iff (!rst_n)
     (sched_head != '0) |-> (head_valid_q[ORDER_BULK] && sched_head[head_chan_q[ORDER_BULK]]))
@@ -82,16 +126,24 @@ module ut_lbuf_pkt_chk
   end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
-    a_cnt_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (int'(cnt_q[c][ORDER_BULK]) <= PKT_DEPTH) && (int'(cnt_q[c][ORDER_LAT]) <= PKT_DEPTH))
-    else $error("ut_lbuf: packet entry count of channel %0d out of range", c);
+    for (genvar o = 0; o < ORDERS; o++) begin : g_ord
+      a_cnt_range :
+      assert property (@(posedge clk) disable iff (!rst_n) int'(cnt_q[c][o]) <= PKT_DEPTH)
+      else $error("ut_lbuf: packet entry count of channel %0d, order %0d out of range", c, o);
 
-    a_dead_range :
+      a_dead_range :
+      assert property (@(posedge clk) disable iff (!rst_n) dead_q[c][o] <= cnt_q[c][o])
+      else $error("ut_lbuf: more dead packet entries than entries, channel %0d, order %0d", c, o);
+    end
+
+    // Live entries only: a drained channel may change direction before its dead entries
+    // have left.
+    a_one_direction :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (dead_q[c][ORDER_BULK] <= cnt_q[c][ORDER_BULK]) &&
-      (dead_q[c][ORDER_LAT] <= cnt_q[c][ORDER_LAT]))
-    else $error("ut_lbuf: more dead packet entries than entries, channel %0d", c);
+      !(((cnt_q[c][ORDER_BULK] != dead_q[c][ORDER_BULK]) ||
+         (cnt_q[c][ORDER_LAT] != dead_q[c][ORDER_LAT])) &&
+        (cnt_q[c][ORDER_CP] != dead_q[c][ORDER_CP])))
+    else $error("ut_lbuf: channel %0d has live entries in an egress order and the copy order", c);
 
     a_dead_all :
     assert property (@(posedge clk) disable iff (!rst_n) drain_q[c] |-> (dead_q[c] == cnt_q[c]))
@@ -101,19 +153,25 @@ module ut_lbuf_pkt_chk
 endmodule
 
 bind ut_lbuf_pkt ut_lbuf_pkt_chk u_lbuf_pkt_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .chan_drain    (chan_drain),
-    .head_valid_q  (head_valid_q),
-    .head_chan_q   (head_chan_q),
-    .dead_q        (dead_q),
-    .pop_bulk      (pop_bulk),
-    .pop_lat       (pop_lat),
-    .head_bulk     (head_bulk),
-    .head_lat_valid(head_lat.valid),
-    .room_o        (room_o),
-    .fifo_wr_valid (fifo_wr_valid),
-    .fifo_wr_ready (fifo_wr_ready),
-    .cnt_q         (cnt_q),
-    .sched_head    (sched_head)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .chan_drain      (chan_drain),
+    .head_valid_q    (head_valid_q),
+    .head_chan_q     (head_chan_q),
+    .dead_q          (dead_q),
+    .pop_bulk        (pop_bulk),
+    .pop_lat         (pop_lat),
+    .pop_cp          (pop_cp),
+    .head_bulk       (head_bulk),
+    .head_lat_valid  (head_lat.valid),
+    .head_cp_valid   (head_cp.valid),
+    .room_o          (room_o),
+    .fifo_wr_valid   (fifo_wr_valid),
+    .fifo_wr_ready   (fifo_wr_ready),
+    .cnt_q           (cnt_q),
+    .sched_head      (sched_head),
+    .sched_lat_head  (sched_lat_head),
+    .sched_cp_head   (sched_cp_head),
+    .lat_last_valid_q(lat_last_valid_q),
+    .lat_last_chan_q (lat_last_chan_q)
 );

@@ -1,20 +1,20 @@
 // ut_lbuf_slots: slot table of the landing buffer.
-// Free list (ut_lbuf_free), per-slot metadata, first failing code, bank rotation, beat
-// count, written-beat count and ready bit, and per channel two in-order lists over
-// next-pointer arrays: the consume list (every slot, allocation order) and the landing
-// list (non-null slots, with the beat counter). Pointers only, no search.
+// Free list (ut_lbuf_free), per-slot metadata, pool charge, first failing code, bank
+// rotation, beat count, written-beat count and ready bit, and per channel two in-order
+// lists over next-pointer arrays: the consume list (every slot, allocation order) and the
+// landing list (non-null slots, with the beat counter). Pointers only, no search.
 // Allocation: the free-list head is linked at the channel's tails in the cycle of
-// alloc_valid. Landing: land_bank and land_word (from flops, per channel) address the
-// arriving beat. Ready: the cycle after the last beat is written to the array (a null
-// slot the cycle after allocation). Head: a register loaded with the head slot of
-// head_chan as the table will be in the next cycle (head_chan names the consumer's next
-// channel); the read's bank rotation comes with it. Pops of a draining channel are
-// ignored; a draining channel's ready head slots are freed here, one per cycle (round robin among
-// draining channels), in the same cycle as a consumer pop of another channel. Cancel
-// (cancel_valid): the named channel's next
-// landing slot will get no beats (its command was cancelled by a drain); it leaves the
-// landing list as if its last beat had landed and is ready, empty, the next cycle.
-// Scheduler status is registered.
+// alloc_valid and charged to a pool. Landing: land_bank and land_word (from flops, per
+// channel) address the arriving beat. Ready: the cycle after the last beat is written to
+// the array (a null slot the cycle after allocation). Heads: one register per consumer
+// (egress, copy), loaded with the head slot of its head_chan as the table will be in the
+// next cycle; the read's bank rotation comes with it. Pops of a draining channel are
+// ignored; a draining channel's ready head slots are freed here, one per cycle (round
+// robin among draining channels), in the same cycle as pops of both consumers. Cancel
+// (cancel_valid): the named channel's next landing slot will get no beats (its command
+// was cancelled by a drain); it leaves the landing list as if its last beat had landed
+// and is ready, empty, the next cycle. Scheduler status (per-pool free counts) is
+// registered.
 module ut_lbuf_slots
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -39,25 +39,33 @@ module ut_lbuf_slots
     // writes performed in the bank array in this cycle
     input  logic         [LBUF_BANKS-1:0]               wr_done,
     input  logic         [LBUF_BANKS-1:0][  WORD_W-1:0] wr_done_word,
-    // consumer
-    input  logic         [      CH_W-1:0]               head_chan,
-    output slot_head_t                                  head,
-    input  logic                                        rd_valid,
-    input  lbuf_rd_t                                    rd,
-    output logic         [    BANK_W-1:0]               rd_bank,
-    output logic         [    WORD_W-1:0]               rd_word,
-    input  logic                                        pop_valid,
-    input  logic         [      CH_W-1:0]               pop_chan,
+    // consumers (index CONS_EG: egress packer, CONS_CP: copy packer)
+    input  logic         [      CONS-1:0][    CH_W-1:0] head_chan,
+    output slot_head_t   [      CONS-1:0]               head,
+    input  logic         [      CONS-1:0]               rd_valid,
+    input  lbuf_rd_t     [      CONS-1:0]               rd,
+    output logic         [      CONS-1:0][  BANK_W-1:0] rd_bank,
+    output logic         [      CONS-1:0][  WORD_W-1:0] rd_word,
+    input  logic         [      CONS-1:0]               pop_valid,
+    input  logic         [      CONS-1:0][    CH_W-1:0] pop_chan,
+    // head marks of the packet orders (registered, as shown to the scheduler)
+    input  logic         [    NUM_CH-1:0]               mark_bulk,     // bulk egress order head
+    input  logic         [    NUM_CH-1:0]               mark_lat,      // latency order head
     // status
-    input  logic         [      SLOT_W:0]               order_room,    // packet-order room
+    input  logic         [      SLOT_W:0]               room_eg,       // egress orders' room
+    input  logic         [      SLOT_W:0]               room_cp,       // copy order's room
     output slot_status_t                                sched_slots,
     output logic         [    NUM_CH-1:0][CREDIT_W-1:0] sched_held,
     output logic         [    NUM_CH-1:0]               list_busy
 );
 
-  localparam int LAT_W = SLOT_W + 1;
-  localparam logic [LAT_W-1:0] LAT_RESERVE = LAT_W'(LAT_SLOTS);
+  localparam int PCNT_W = SLOT_W + 1;  // slots of a pool, 0..LBUF_SLOTS
   localparam logic [CREDIT_W-1:0] ONE_SLOT = CREDIT_W'(1);
+
+  // ---------------------------------------------------------------- parameter checks
+  if (LAT_SLOTS < 1 || LBUF_CP_SLOTS < 1 || LBUF_EG_SLOTS < 1) begin : g_chk_pools
+    $fatal(1, "ut_lbuf_slots: every landing-slot pool needs at least one slot");
+  end
 
   // ---------------------------------------------------------------- per-slot state
   slot_info_t [LBUF_SLOTS-1:0]               info_q;  // metadata without the code
@@ -70,6 +78,7 @@ module ut_lbuf_slots
   logic       [LBUF_SLOTS-1:0]               rdy_q;  // every beat is in the array
   logic       [LBUF_SLOTS-1:0]               rdy_nx;  // next-state ready bit
   err_e       [LBUF_SLOTS-1:0]               err_nx;  // next-state code
+  pool_e      [LBUF_SLOTS-1:0]               pool_q;  // pool the slot is charged to
 
   // ---------------------------------------------------------------- per-channel state
   logic       [    NUM_CH-1:0][  SLOT_W-1:0] chead_q;  // consume list: head (next to consume)
@@ -84,31 +93,38 @@ module ut_lbuf_slots
   logic       [    NUM_CH-1:0][  BANK_W-1:0] phase_q;  // bank after the last allocated beat
 
   // ---------------------------------------------------------------- free list
-  logic                                      pop_do;
-  logic       [    SLOT_W-1:0]               pop_slot;
+  logic       [      CONS-1:0]               pop_do;
+  logic       [      CONS-1:0][  SLOT_W-1:0] pop_slot;
   logic                                      drain_do;
   logic       [    SLOT_W-1:0]               drain_slot;
   logic       [FREE_CNT_W-1:0]               free_cnt;
-  logic       [FREE_CNT_W-1:0]               free_cnt_d;
 
   ut_lbuf_free u_free (
       .clk         (clk),
       .rst_n       (rst_n),
       .alloc       (alloc_valid),
       .head        (alloc_slot),
-      .free_a_valid(pop_do),
-      .free_a_slot (pop_slot),
-      .free_b_valid(drain_do),
-      .free_b_slot (drain_slot),
-      .count       (free_cnt),
-      .count_next  (free_cnt_d)
+      .free_a_valid(pop_do[CONS_EG]),
+      .free_a_slot (pop_slot[CONS_EG]),
+      .free_b_valid(pop_do[CONS_CP]),
+      .free_b_slot (pop_slot[CONS_CP]),
+      .free_c_valid(drain_do),
+      .free_c_slot (drain_slot),
+      .count       (free_cnt)
   );
 
   // ---------------------------------------------------------------- allocation
-  logic       [    CH_W-1:0] a_chan;
-  logic       [NBEATS_W-1:0] a_nb;
-  logic       [  BANK_W-1:0] a_rot;
-  slot_info_t                a_info;
+  logic [CH_W-1:0] a_chan;
+  logic [NBEATS_W-1:0] a_nb;
+  logic [BANK_W-1:0] a_rot;
+  slot_info_t a_info;
+  pool_e a_pool;  // pool the slot is charged to
+  logic [PCNT_W-1:0] free_lat_q;  // free slots of each pool at the start of the cycle
+  logic [PCNT_W-1:0] free_eg_q;
+  logic [PCNT_W-1:0] free_cp_q;
+  logic a_lat_take;  // a latency-class burst takes the reserve
+  logic a_eg_take;  // an egress burst takes the egress pool
+  logic [POOLS-1:0][PCNT_W-1:0] held_q;  // slots charged to each pool
 
   always_comb begin
     a_chan            = alloc_meta.chan;
@@ -123,6 +139,31 @@ module ut_lbuf_slots
     a_info.pkt_first  = alloc_meta.pkt_first;
     a_info.pkt_last   = alloc_meta.pkt_last;
     a_info.desc_last  = alloc_meta.desc_last;
+  end
+
+  // Pool charge, from the counts at the start of the cycle (frees of this cycle count from
+  // the next) and the head marks the scheduler decided on (stable from the decision to the
+  // allocation: a mark changes only by its own channel's allocation, a pop of its packet
+  // after its last burst, or its drain, which drops the grant). The last HEAD_RESERVE
+  // free slots of the reserve go only to the latency order's head (mark_lat, egress
+  // bursts only), those of the egress pool only to the bulk egress head (mark_bulk); an
+  // egress burst that finds only the egress pool's last slots otherwise takes a copy-pool
+  // slot (lent to egress, every slot of it, while no channel is MM2MM: the scheduler
+  // granted it on a free copy-pool slot). The last clause of each choice (the other pools
+  // have no slot) keeps every count within its pool whatever the marks: the scheduler
+  // granted the burst on a rule whose pool has a slot for it.
+  always_comb begin
+    free_lat_q = PCNT_W'(LAT_SLOTS) - held_q[POOL_LAT];
+    free_eg_q = PCNT_W'(LBUF_EG_SLOTS) - held_q[POOL_EG];
+    free_cp_q = PCNT_W'(LBUF_CP_SLOTS) - held_q[POOL_CP];
+    a_lat_take = alloc_meta.lat && (free_lat_q != '0) &&
+                 ((int'(free_lat_q) > HEAD_RESERVE) || (!alloc_meta.copy && mark_lat[a_chan]) ||
+                  (free_cp_q == '0 && (alloc_meta.copy || free_eg_q == '0)));
+    a_eg_take  = (int'(free_eg_q) > HEAD_RESERVE) || (mark_bulk[a_chan] && (free_eg_q != '0)) ||
+                 (free_cp_q == '0);
+    if (a_lat_take) a_pool = POOL_LAT;
+    else if (alloc_meta.copy || !a_eg_take) a_pool = POOL_CP;
+    else a_pool = POOL_EG;
   end
 
   // The code is filled in as the beats land; the read engine allocates with ERR_OK.
@@ -158,13 +199,16 @@ module ut_lbuf_slots
   assign x_slot = lhead_q[cancel_chan];
   assign x_next = lnext_q[x_slot];
 
-  // ---------------------------------------------------------------- consumer pop
-  logic [SLOT_W-1:0] pop_next;
+  // ---------------------------------------------------------------- consumer pops
+  // The two consumers never pop one channel (a channel has one direction; asserted).
+  logic [CONS-1:0][SLOT_W-1:0] pop_next;
 
   always_comb begin
-    pop_slot = chead_q[pop_chan];
-    pop_next = cnext_q[pop_slot];
-    pop_do   = pop_valid && !chan_drain[pop_chan] && (ccnt_q[pop_chan] != '0);
+    for (int i = 0; i < CONS; i++) begin
+      pop_slot[i] = chead_q[pop_chan[i]];
+      pop_next[i] = cnext_q[pop_slot[i]];
+      pop_do[i]   = pop_valid[i] && !chan_drain[pop_chan[i]] && (ccnt_q[pop_chan[i]] != '0);
+    end
   end
 
   // ---------------------------------------------------------------- drain free
@@ -199,8 +243,9 @@ module ut_lbuf_slots
   end
 
   // ---------------------------------------------------------------- per-channel lists
-  // Consume list: one append (allocation) and one removal (pop or drain free) per cycle
-  // and channel; a pop and a drain free never name the same channel. Landing list: one
+  // Consume list: one append (allocation) and one removal (a pop of either consumer or a
+  // drain free) per cycle and channel; the pops and the drain free of a cycle never name
+  // the same channel. Landing list: one
   // append and one advance (last beat landed, or the slot cancelled). When a list of one
   // slot loses it in the cycle a slot is appended, the appended slot becomes the head.
   logic              cn_we;  // write the consume-list successor of the tail
@@ -212,7 +257,8 @@ module ut_lbuf_slots
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
     logic                add;
-    logic                rm_pop;
+    logic                rm_pop_eg;
+    logic                rm_pop_cp;
     logic                rm_drain;
     logic                rm;
     logic [  SLOT_W-1:0] rm_next;
@@ -228,13 +274,15 @@ module ut_lbuf_slots
     logic [  BEAT_W-1:0] lbeat_d;
     logic [  BANK_W-1:0] lbank_d;
     logic [NBEATS_W-1:0] lnb_d;
+    logic [  BANK_W-1:0] phase_d;
 
     always_comb begin
       add       = alloc_valid && (a_chan == CH_W'(c));
-      rm_pop    = pop_do && (pop_chan == CH_W'(c));
+      rm_pop_eg = pop_do[CONS_EG] && (pop_chan[CONS_EG] == CH_W'(c));
+      rm_pop_cp = pop_do[CONS_CP] && (pop_chan[CONS_CP] == CH_W'(c));
       rm_drain  = drain_grant[c];
-      rm        = rm_pop || rm_drain;
-      rm_next   = rm_pop ? pop_next : drain_next;
+      rm        = rm_pop_eg || rm_pop_cp || rm_drain;
+      rm_next   = rm_pop_eg ? pop_next[CONS_EG] : (rm_pop_cp ? pop_next[CONS_CP] : drain_next);
       ladd      = add && (a_nb != '0);
       lput      = land_valid && (land_chan == CH_W'(c));
       lcan      = cancel_valid && (cancel_chan == CH_W'(c));
@@ -242,6 +290,19 @@ module ut_lbuf_slots
       ladv_next = lcan ? x_next : l_next;
       c_keep[c] = !(rm && (ccnt_q[c] == ONE_SLOT)) && (ccnt_q[c] != '0);
       l_keep[c] = !(ladv && (lcnt_q[c] == ONE_SLOT)) && (lcnt_q[c] != '0);
+    end
+
+    // Bank phase: the beats of every slot allocated, less those of the cancelled slots.
+    // A cancelled slot gets no beats, so the channel's landed beats, counted across its
+    // slots, keep visiting the banks in strict rotation through a drain (the premise of
+    // the write-queue bound; asserted in the checker). Cancels come only while the
+    // channel has no burst outstanding, and every slot allocated after the first cancel of
+    // a drain is cancelled too, so the phase is the bank after the last landed beat once the
+    // drain has cancelled its last slot.
+    always_comb begin
+      phase_d = phase_q[c];
+      if (add) phase_d = phase_d + a_nb[BANK_W-1:0];
+      if (lcan) phase_d = phase_d - nb_q[x_slot][BANK_W-1:0];
     end
 
     // consume list
@@ -303,10 +364,8 @@ module ut_lbuf_slots
         lbeat_q[c] <= lbeat_d;
         lbank_q[c] <= lbank_d;
         lnb_q[c]   <= lnb_d;
-        if (add) begin
-          ctail_q[c] <= alloc_slot;
-          phase_q[c] <= phase_q[c] + a_nb[BANK_W-1:0];
-        end
+        if (add) ctail_q[c] <= alloc_slot;
+        phase_q[c] <= phase_d;
         if (ladd) ltail_q[c] <= alloc_slot;
       end
     end
@@ -386,6 +445,15 @@ module ut_lbuf_slots
       end
     end
 
+    // The pool charge is control state: it returns the slot to its pool when freed.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pool_q[s] <= POOL_EG;
+      end else if (alloc_s) begin
+        pool_q[s] <= a_pool;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (cn_we && (cn_addr == SLOT_W'(s))) cnext_q[s] <= alloc_slot;
     end
@@ -395,146 +463,175 @@ module ut_lbuf_slots
     end
   end
 
-  // ---------------------------------------------------------------- consumer head register
-  // head is a register: the head slot of head_chan (the consumer's channel of the next
-  // cycle) as it is after this cycle's allocation, pop, drain free, landing and writes, so
-  // it equals a look-up of the table in the next cycle. The candidates (current head, its
-  // successor, the slot allocated now) are looked up from flops; this cycle's removal
-  // (pop or drain free of head_chan) only selects among them.
-  logic                    h_add;  // head_chan allocates in this cycle
-  logic                    h_rm;  // head_chan loses its head in this cycle
-  logic       [SLOT_W-1:0] h_cur;
-  logic       [SLOT_W-1:0] h_succ;
-  logic       [SLOT_W-1:0] h_pick;  // cur or succ
-  logic                    h_take_new;  // the head is the slot allocated now
-  slot_head_t              head_d;
-  logic       [BANK_W-1:0] head_rot_d;
-  logic       [BANK_W-1:0] head_rot_q;  // bank rotation of the head slot
+  // ---------------------------------------------------------------- consumer head registers
+  // head[i] is a register: the head slot of head_chan[i] (consumer i's channel of the next
+  // cycle) as it is after this cycle's allocation, pops, drain free, landing and writes,
+  // so it equals a look-up of the table in the next cycle. The candidates (current head,
+  // its successor, the slot allocated now) are looked up from flops; this cycle's removal
+  // (a pop or drain free of head_chan[i]) only selects among them.
+  logic [CONS-1:0][BANK_W-1:0] head_rot_q;  // bank rotation of each head slot
 
-  always_comb begin
-    h_cur      = chead_q[head_chan];
-    h_succ     = cnext_q[h_cur];
-    h_add      = alloc_valid && (a_chan == head_chan);
-    h_rm       = (pop_do && (pop_chan == head_chan)) || (drain_do && (drain_chan == head_chan));
-    h_pick     = h_rm ? h_succ : h_cur;
-    // empty list, or its only slot leaves: the slot allocated now (if any) is the head
-    h_take_new = (ccnt_q[head_chan] == '0) || (h_rm && (ccnt_q[head_chan] == ONE_SLOT));
-    head_d     = '0;
-    head_rot_d = '0;
-    if (h_take_new) begin
-      head_d.present         = h_add;
-      head_d.ready           = (a_nb == '0);
-      head_d.slot            = alloc_slot;
-      head_d.meta.chan       = a_info.chan;
-      head_d.meta.first_lane = a_info.first_lane;
-      head_d.meta.bytes      = a_info.bytes;
-      head_d.meta.fixed      = a_info.fixed;
-      head_d.meta.lat        = a_info.lat;
-      head_d.meta.copy       = a_info.copy;
-      head_d.meta.pkt_first  = a_info.pkt_first;
-      head_d.meta.pkt_last   = a_info.pkt_last;
-      head_d.meta.desc_last  = a_info.desc_last;
-      head_d.meta.err        = ERR_OK;
-      head_rot_d             = a_rot;
-    end else begin
-      head_d.present         = 1'b1;
-      head_d.ready           = rdy_nx[h_pick];
-      head_d.slot            = h_pick;
-      head_d.meta.chan       = info_q[h_pick].chan;
-      head_d.meta.first_lane = info_q[h_pick].first_lane;
-      head_d.meta.bytes      = info_q[h_pick].bytes;
-      head_d.meta.fixed      = info_q[h_pick].fixed;
-      head_d.meta.lat        = info_q[h_pick].lat;
-      head_d.meta.copy       = info_q[h_pick].copy;
-      head_d.meta.pkt_first  = info_q[h_pick].pkt_first;
-      head_d.meta.pkt_last   = info_q[h_pick].pkt_last;
-      head_d.meta.desc_last  = info_q[h_pick].desc_last;
-      head_d.meta.err        = err_nx[h_pick];
-      head_rot_d             = rot_q[h_pick];
+  for (genvar i = 0; i < CONS; i++) begin : g_head
+    logic                    h_add;  // head_chan allocates in this cycle
+    logic                    h_rm;  // head_chan loses its head in this cycle
+    logic       [  CH_W-1:0] h_chan;
+    logic       [SLOT_W-1:0] h_cur;
+    logic       [SLOT_W-1:0] h_succ;
+    logic       [SLOT_W-1:0] h_pick;  // cur or succ
+    logic                    h_take_new;  // the head is the slot allocated now
+    slot_head_t              head_d;
+
+    always_comb begin
+      h_chan = head_chan[i];
+      h_cur = chead_q[h_chan];
+      h_succ = cnext_q[h_cur];
+      h_add = alloc_valid && (a_chan == h_chan);
+      h_rm       = (pop_do[CONS_EG] && (pop_chan[CONS_EG] == h_chan)) ||
+                   (pop_do[CONS_CP] && (pop_chan[CONS_CP] == h_chan)) ||
+                   (drain_do && (drain_chan == h_chan));
+      h_pick = h_rm ? h_succ : h_cur;
+      // empty list, or its only slot leaves: the slot allocated now (if any) is the head
+      h_take_new = (ccnt_q[h_chan] == '0) || (h_rm && (ccnt_q[h_chan] == ONE_SLOT));
+      head_d = '0;
+      if (h_take_new) begin
+        head_d.present         = h_add;
+        head_d.ready           = (a_nb == '0);
+        head_d.slot            = alloc_slot;
+        head_d.meta.chan       = a_info.chan;
+        head_d.meta.first_lane = a_info.first_lane;
+        head_d.meta.bytes      = a_info.bytes;
+        head_d.meta.fixed      = a_info.fixed;
+        head_d.meta.lat        = a_info.lat;
+        head_d.meta.copy       = a_info.copy;
+        head_d.meta.pkt_first  = a_info.pkt_first;
+        head_d.meta.pkt_last   = a_info.pkt_last;
+        head_d.meta.desc_last  = a_info.desc_last;
+        head_d.meta.err        = ERR_OK;
+        head_d.rot             = a_rot;
+      end else begin
+        head_d.present         = 1'b1;
+        head_d.ready           = rdy_nx[h_pick];
+        head_d.slot            = h_pick;
+        head_d.meta.chan       = info_q[h_pick].chan;
+        head_d.meta.first_lane = info_q[h_pick].first_lane;
+        head_d.meta.bytes      = info_q[h_pick].bytes;
+        head_d.meta.fixed      = info_q[h_pick].fixed;
+        head_d.meta.lat        = info_q[h_pick].lat;
+        head_d.meta.copy       = info_q[h_pick].copy;
+        head_d.meta.pkt_first  = info_q[h_pick].pkt_first;
+        head_d.meta.pkt_last   = info_q[h_pick].pkt_last;
+        head_d.meta.desc_last  = info_q[h_pick].desc_last;
+        head_d.meta.err        = err_nx[h_pick];
+        head_d.rot             = rot_q[h_pick];
+      end
+    end
+
+    // present and ready are control state; the rest is qualified by present.
+    logic                    head_present_q;
+    logic                    head_ready_q;
+    logic       [SLOT_W-1:0] head_slot_q;
+    slot_meta_t              head_meta_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_present_q <= 1'b0;
+        head_ready_q   <= 1'b0;
+      end else begin
+        head_present_q <= head_d.present;
+        head_ready_q   <= head_d.ready;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      head_slot_q   <= head_d.slot;
+      head_meta_q   <= head_d.meta;
+      head_rot_q[i] <= head_d.rot;
+    end
+
+    always_comb begin
+      head[i].present = head_present_q;
+      head[i].ready   = head_ready_q;
+      head[i].slot    = head_slot_q;
+      head[i].meta    = head_meta_q;
+      head[i].rot     = head_rot_q[i];
+    end
+
+    // Read address of a consumer read: reads are of the head slot (asserted), so its
+    // rotation comes from the head register. The bank is the consumer's phase (the array
+    // selects the bank by the phase); rd_bank is compared with it in the checker.
+    always_comb begin
+      rd_bank[i] = BANK_W'(rd[i].beat) + head_rot_q[i];
+      rd_word[i] = slot_word(rd[i].slot, rd[i].beat);
     end
   end
 
-  // present and ready are control state; the rest is qualified by present.
-  logic                    head_present_q;
-  logic                    head_ready_q;
-  logic       [SLOT_W-1:0] head_slot_q;
-  slot_meta_t              head_meta_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_present_q <= 1'b0;
-      head_ready_q   <= 1'b0;
-    end else begin
-      head_present_q <= head_d.present;
-      head_ready_q   <= head_d.ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    head_slot_q <= head_d.slot;
-    head_meta_q <= head_d.meta;
-    head_rot_q  <= head_rot_d;
-  end
-
-  always_comb begin
-    head.present = head_present_q;
-    head.ready   = head_ready_q;
-    head.slot    = head_slot_q;
-    head.meta    = head_meta_q;
-  end
-
-  // Read address of a consumer read: reads are of the head slot (asserted), so its
-  // rotation comes from the head register. rd_valid only qualifies the read in the banks.
+  // rd_valid only qualifies the reads in the banks.
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_rd_valid;
+  logic [CONS-1:0] unused_rd_valid;
   // verilator lint_on UNUSEDSIGNAL
   assign unused_rd_valid = rd_valid;
 
+  // ---------------------------------------------------------------- pools
+  // Slots held per pool, from the charges of this cycle's allocation and frees. Each
+  // pool's free count is its size less its held slots; the three free counts add up to
+  // the free list's count (asserted).
+  localparam logic [POOLS-1:0][PCNT_W-1:0] POOL_SIZE = {
+    PCNT_W'(LBUF_CP_SLOTS), PCNT_W'(LBUF_EG_SLOTS), PCNT_W'(LAT_SLOTS)
+  };
+
+  logic [POOLS-1:0][PCNT_W-1:0] held_d;
+  logic [POOLS-1:0][PCNT_W-1:0] free_d;  // free slots of each pool after this cycle
+
   always_comb begin
-    rd_bank = BANK_W'(rd.beat) + head_rot_q;
-    rd_word = slot_word(rd.slot, rd.beat);
+    for (int p = 0; p < POOLS; p++) begin
+      logic [1:0] n_rel;
+      n_rel = 2'(pop_do[CONS_EG] && (pool_q[pop_slot[CONS_EG]] == pool_e'(p))) +
+              2'(pop_do[CONS_CP] && (pool_q[pop_slot[CONS_CP]] == pool_e'(p))) +
+              2'(drain_do && (pool_q[drain_slot] == pool_e'(p)));
+      held_d[p] = held_q[p] + PCNT_W'(alloc_valid && (a_pool == pool_e'(p))) - PCNT_W'(n_rel);
+      free_d[p] = POOL_SIZE[p] - held_d[p];
+    end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_d;
+    end
+  end
+
+
   // ---------------------------------------------------------------- scheduler status
-  // Slots held by latency-class bursts, and the latency reserve not in use.
-  logic         [ LAT_W-1:0] lat_held_q;
-  logic         [ LAT_W-1:0] lat_held_d;
-  logic         [ LAT_W-1:0] lat_unused_d;
-  logic         [  SLOT_W:0] free_lat_s;  // before the packet-order cap
-  logic         [  SLOT_W:0] free_bulk_s;
-  logic         [SLOT_W+1:0] bulk_cap_s;
+  // Registered, from the next-state counts. Order-room caps: every grant but one of a head
+  // packet (which pushes no entry) needs free_lat - n > 0, or free_bulk / free_copy - n >
+  // HEAD_RESERVE, with n every grant in flight, so capping free_lat at the room of every
+  // order it may push into (egress and copy), free_bulk at the egress room plus
+  // HEAD_RESERVE and free_copy at the copy room plus HEAD_RESERVE keeps the pushes into
+  // each order within its room. The caps bind only while dead entries (a drained
+  // channel's) wait in an order.
+  logic         [PCNT_W-1:0] room_lat_s;  // room of both consumers' orders
+  logic         [  PCNT_W:0] cap_eg_s;
+  logic         [  PCNT_W:0] cap_cp_s;
   slot_status_t              status_d;
   slot_status_t              status_q;
 
   always_comb begin
-    lat_held_d = lat_held_q + LAT_W'(alloc_valid && alloc_meta.lat)
-                 - LAT_W'(pop_do && info_q[pop_slot].lat)
-                 - LAT_W'(drain_do && info_q[drain_slot].lat);
-    lat_unused_d = (lat_held_d < LAT_RESERVE) ? LAT_RESERVE - lat_held_d : '0;
-    // Latency-class bursts take the unused reserve first; beyond it they compete for bulk
-    // slots under the head-reserve rule (never the last bulk slots of the head packet).
-    free_lat_s = ((SLOT_W + 1)'(free_cnt_d) < (SLOT_W + 1)'(lat_unused_d)) ?
-                 (SLOT_W + 1)'(free_cnt_d) : (SLOT_W + 1)'(lat_unused_d);
-    free_bulk_s = ((SLOT_W + 1)'(free_cnt_d) > (SLOT_W + 1)'(lat_unused_d)) ?
-                  (SLOT_W + 1)'(free_cnt_d) - (SLOT_W + 1)'(lat_unused_d) : '0;
-    // Packet-order room: every grant but one of the bulk head packet (which pushes no
-    // entry) needs free_* - n > 0 (latency class) or > HEAD_RESERVE, so capping free_lat
-    // at the room and free_bulk at the room plus HEAD_RESERVE keeps the pushes within the
-    // room. It binds only while dead entries (a drained channel's) wait in an order.
-    bulk_cap_s = (SLOT_W + 2)'(order_room) + (SLOT_W + 2)'(HEAD_RESERVE);
-    status_d.free_lat = (free_lat_s < order_room) ? free_lat_s : order_room;
-    status_d.free_copy = '0;  // no copy consumer yet
-    status_d.free_bulk = ((SLOT_W + 2)'(free_bulk_s) < bulk_cap_s) ? free_bulk_s :
-                         (SLOT_W + 1)'(bulk_cap_s);
+    room_lat_s = (room_eg < room_cp) ? room_eg : room_cp;
+    cap_eg_s = (PCNT_W + 1)'(room_eg) + (PCNT_W + 1)'(HEAD_RESERVE);
+    cap_cp_s = (PCNT_W + 1)'(room_cp) + (PCNT_W + 1)'(HEAD_RESERVE);
+    status_d.free_lat = (free_d[POOL_LAT] < room_lat_s) ? free_d[POOL_LAT] : room_lat_s;
+    status_d.free_bulk = ((PCNT_W + 1)'(free_d[POOL_EG]) < cap_eg_s) ? free_d[POOL_EG] :
+                         PCNT_W'(cap_eg_s);
+    status_d.free_copy = ((PCNT_W + 1)'(free_d[POOL_CP]) < cap_cp_s) ? free_d[POOL_CP] :
+                         PCNT_W'(cap_cp_s);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lat_held_q <= '0;
-      status_q   <= '0;
+      status_q <= '0;
     end else begin
-      lat_held_q <= lat_held_d;
-      status_q   <= status_d;
+      status_q <= status_d;
     end
   end
 

@@ -1,12 +1,16 @@
 // ut_lbuf_slots_chk: assertions of the landing-buffer slot table (ut_lbuf_slots), bound
-// below. A consumer read names a ready slot at the head of its channel's consume list and
-// a beat of the burst; a pop (of a channel not draining) names a present, ready head;
-// a landing beat finds a landing slot; a burst has at most BURST_BEATS beats; slots are
-// conserved (consume lists plus free list = LBUF_SLOTS); the drain grant is one-hot or
-// zero and never frees the slot a pop frees; the scheduler status is consistent; a cancel
-// names a draining channel whose next landing slot has no beat landed or written, and
-// meets no landing beat of that channel; the head register equals a look-up of the table
-// for the channel named in the previous cycle, and a read names its slot.
+// below. Per consumer: a read names a ready slot at the head of its channel's consume
+// list, of that consumer (copy flag), and a beat of the burst; a pop (of a channel not
+// draining) names a present, ready head of that consumer; the head register equals a
+// look-up of the table for the channel named in the previous cycle, and a read names its
+// slot. The two pops of a cycle name different channels; a landing beat finds a landing
+// slot and lies in the bank after the channel's previous landed beat (the rotation the
+// write-queue bound rests on); a burst has at most BURST_BEATS beats; slots are conserved
+// (consume lists plus free list = LBUF_SLOTS; the pools' held plus free slots =
+// LBUF_SLOTS); each pool's held slots within its size and an allocation finds room in its
+// pool; the drain grant is one-hot or zero and never frees a slot a pop frees; the
+// scheduler status is within the pools; a cancel names a draining channel whose next
+// landing slot has no beat landed or written, and meets no landing beat of that channel.
 module ut_lbuf_slots_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -17,24 +21,26 @@ module ut_lbuf_slots_chk
     input logic         [    NUM_CH-1:0]               chan_drain,
     input logic                                        alloc_valid,
     input logic         [  NBEATS_W-1:0]               a_nb,
+    input pool_e                                       a_pool,
     input logic                                        land_valid,
     input logic         [      CH_W-1:0]               land_chan,
+    input logic         [    BANK_W-1:0]               land_bank,
     input logic                                        cancel_valid,
     input logic         [      CH_W-1:0]               cancel_chan,
     input logic         [    SLOT_W-1:0]               x_slot,
     input logic         [LBUF_SLOTS-1:0][NBEATS_W-1:0] wcnt_q,
     input logic         [    NUM_CH-1:0][  BEAT_W-1:0] lbeat_q,
-    input logic                                        rd_valid,
-    input lbuf_rd_t                                    rd,
-    input logic         [      CH_W-1:0]               head_chan,
-    input slot_head_t                                  head_q,
-    input logic         [    BANK_W-1:0]               head_rot_q,
+    input logic         [      CONS-1:0]               rd_valid,
+    input lbuf_rd_t     [      CONS-1:0]               rd,
+    input logic         [      CONS-1:0][    CH_W-1:0] head_chan,
+    input slot_head_t   [      CONS-1:0]               head_q,
+    input logic         [      CONS-1:0][  BANK_W-1:0] head_rot_q,
     input logic         [LBUF_SLOTS-1:0][  BANK_W-1:0] rot_q,
     input err_e         [LBUF_SLOTS-1:0]               err_q,
-    input logic                                        pop_valid,
-    input logic         [      CH_W-1:0]               pop_chan,
-    input logic                                        pop_do,
-    input logic         [    SLOT_W-1:0]               pop_slot,
+    input logic         [      CONS-1:0]               pop_valid,
+    input logic         [      CONS-1:0][    CH_W-1:0] pop_chan,
+    input logic         [      CONS-1:0]               pop_do,
+    input logic         [      CONS-1:0][  SLOT_W-1:0] pop_slot,
     input logic                                        drain_do,
     input logic         [    SLOT_W-1:0]               drain_slot,
     input logic         [    NUM_CH-1:0]               drain_grant,
@@ -45,29 +51,25 @@ module ut_lbuf_slots_chk
     input logic         [    NUM_CH-1:0][CREDIT_W-1:0] ccnt_q,
     input logic         [    NUM_CH-1:0][CREDIT_W-1:0] lcnt_q,
     input logic         [FREE_CNT_W-1:0]               free_cnt,
+    input logic         [     POOLS-1:0][    SLOT_W:0] held_q,
     input slot_status_t                                sched_slots
 );
 
-  logic [CH_W-1:0] rd_chan;
-  int              held_sum;
+  localparam int POOL_SIZE[POOLS] = '{LAT_SLOTS, LBUF_EG_SLOTS, LBUF_CP_SLOTS};
 
-  assign rd_chan = info_q[rd.slot].chan;
+  int held_sum;
+  int pool_held_sum;
 
   always_comb begin
     held_sum = 0;
     for (int c = 0; c < NUM_CH; c++) held_sum += int'(ccnt_q[c]);
+    pool_held_sum = 0;
+    for (int p = 0; p < POOLS; p++) pool_held_sum += int'(held_q[p]);
   end
 
-  a_read_ready_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rd_valid |-> (rdy_q[rd.slot] && (ccnt_q[rd_chan] != '0) &&
-                  (chead_q[rd_chan] == rd.slot) &&
-                  (NBEATS_W'(rd.beat) < nb_q[rd.slot])))
-  else $error("ut_lbuf: read of a slot that is not a ready list head, or beat out of range");
-
   // The head register is the look-up the table gives now for last cycle's channel.
-  logic            hchk_valid_q;
-  logic [CH_W-1:0] hchk_chan_q;
+  logic                      hchk_valid_q;
+  logic [CONS-1:0][CH_W-1:0] hchk_chan_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,33 +81,95 @@ module ut_lbuf_slots_chk
     end
   end
 
-  a_head_reg :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hchk_valid_q |-> (head_q.present == (ccnt_q[hchk_chan_q] != '0)) &&
-      (!head_q.present ||
-       ((head_q.slot == chead_q[hchk_chan_q]) && (head_q.ready == rdy_q[head_q.slot]) &&
-        (head_q.meta.err == err_q[head_q.slot]) && (head_rot_q == rot_q[head_q.slot]) &&
-        (head_q.meta.chan == info_q[head_q.slot].chan) &&
-        (head_q.meta.first_lane == info_q[head_q.slot].first_lane) &&
-        (head_q.meta.bytes == info_q[head_q.slot].bytes) &&
-        (head_q.meta.fixed == info_q[head_q.slot].fixed) &&
-        (head_q.meta.lat == info_q[head_q.slot].lat) &&
-        (head_q.meta.pkt_first == info_q[head_q.slot].pkt_first) &&
-        (head_q.meta.pkt_last == info_q[head_q.slot].pkt_last) &&
-        (head_q.meta.desc_last == info_q[head_q.slot].desc_last))))
-  else
-    $error("ut_lbuf: head register differs from the slot table's head of channel %0d", hchk_chan_q);
+  for (genvar i = 0; i < CONS; i++) begin : g_cons
+    logic [CH_W-1:0] rd_chan;
+    logic            is_cp;
 
-  a_read_head_reg :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rd_valid |-> head_q.present && head_q.ready && (head_q.slot == rd.slot))
-  else $error("ut_lbuf: read of a slot other than the registered head");
+    assign rd_chan = info_q[rd[i].slot].chan;
+    assign is_cp   = (i == CONS_CP);
 
-  a_pop_present :
+    a_read_ready_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid[i] |-> (rdy_q[rd[i].slot] && (ccnt_q[rd_chan] != '0) &&
+                       (chead_q[rd_chan] == rd[i].slot) &&
+                       (NBEATS_W'(rd[i].beat) < nb_q[rd[i].slot])))
+    else
+      $error(
+          "ut_lbuf: consumer %0d reads a slot that is not a ready list head, or beat out of range",
+          i
+      );
+
+    a_read_own :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid[i] |-> (info_q[rd[i].slot].copy == is_cp))
+    else $error("ut_lbuf: consumer %0d reads a slot of the other consumer", i);
+
+    a_head_reg :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hchk_valid_q |-> (head_q[i].present == (ccnt_q[hchk_chan_q[i]] != '0)) &&
+        (!head_q[i].present ||
+         ((head_q[i].slot == chead_q[hchk_chan_q[i]]) &&
+          (head_q[i].ready == rdy_q[head_q[i].slot]) &&
+          (head_q[i].meta.err == err_q[head_q[i].slot]) &&
+          (head_rot_q[i] == rot_q[head_q[i].slot]) && (head_q[i].rot == head_rot_q[i]) &&
+          (head_q[i].meta.chan == info_q[head_q[i].slot].chan) &&
+          (head_q[i].meta.first_lane == info_q[head_q[i].slot].first_lane) &&
+          (head_q[i].meta.bytes == info_q[head_q[i].slot].bytes) &&
+          (head_q[i].meta.fixed == info_q[head_q[i].slot].fixed) &&
+          (head_q[i].meta.lat == info_q[head_q[i].slot].lat) &&
+          (head_q[i].meta.copy == info_q[head_q[i].slot].copy) &&
+          (head_q[i].meta.pkt_first == info_q[head_q[i].slot].pkt_first) &&
+          (head_q[i].meta.pkt_last == info_q[head_q[i].slot].pkt_last) &&
+          (head_q[i].meta.desc_last == info_q[head_q[i].slot].desc_last))))
+    else
+      $error(
+          "ut_lbuf: head register %0d differs from the slot table's head of channel %0d",
+          i,
+          hchk_chan_q[i]
+      );
+
+    a_read_head_reg :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid[i] |-> head_q[i].present && head_q[i].ready && (head_q[i].slot == rd[i].slot))
+    else $error("ut_lbuf: consumer %0d reads a slot other than its registered head", i);
+
+    a_pop_present :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (pop_valid[i] && !chan_drain[pop_chan[i]]) |->
+        ((ccnt_q[pop_chan[i]] != '0) && rdy_q[chead_q[pop_chan[i]]] &&
+         (info_q[chead_q[pop_chan[i]]].copy == is_cp)))
+    else
+      $error("ut_lbuf: consumer %0d pops a channel with no present, ready head slot of its own", i);
+
+    a_drain_pop_differ :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (pop_do[i] && drain_do) |-> (pop_slot[i] != drain_slot))
+    else $error("ut_lbuf: a pop of consumer %0d and the drain free the same slot", i);
+  end
+
+  a_pops_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pop_valid && !chan_drain[pop_chan]) |->
-      ((ccnt_q[pop_chan] != '0) && rdy_q[chead_q[pop_chan]]))
-  else $error("ut_lbuf: pop of a channel with no present, ready head slot");
+    (pop_valid[CONS_EG] && pop_valid[CONS_CP]) |-> (pop_chan[CONS_EG] != pop_chan[CONS_CP]))
+  else $error("ut_lbuf: both consumers pop channel %0d", pop_chan[CONS_EG]);
+
+  // Rotation of each channel's landed beats: the bank after the previous landed beat.
+  logic [NUM_CH-1:0]             landed_q;
+  logic [NUM_CH-1:0][BANK_W-1:0] last_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed_q    <= '0;
+      last_bank_q <= '0;
+    end else if (land_valid) begin
+      landed_q[land_chan]    <= 1'b1;
+      last_bank_q[land_chan] <= land_bank;
+    end
+  end
+
+  a_land_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (land_valid && landed_q[land_chan]) |-> (land_bank == last_bank_q[land_chan] + 1'b1))
+  else $error("ut_lbuf: landing beat of channel %0d out of bank rotation", land_chan);
 
   a_land_slot :
   assert property (@(posedge clk) disable iff (!rst_n) land_valid |-> (lcnt_q[land_chan] != '0))
@@ -132,14 +196,28 @@ module ut_lbuf_slots_chk
   ) && (drain_do == (drain_grant != '0)))
   else $error("ut_lbuf: drain grant not one-hot");
 
-  a_drain_pop_differ :
+  // Held slots of the pools are the slots of the consume lists; with the free list's
+  // slots they are every slot, so the pools' free counts add up to the free list's count.
+  a_pools_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pop_do && drain_do) |-> (pop_slot != drain_slot))
-  else $error("ut_lbuf: pop and drain free the same slot");
+    (pool_held_sum == held_sum) && (pool_held_sum + int'(free_cnt) == LBUF_SLOTS))
+  else $error("ut_lbuf: pool counts, slot lists and free list do not add up");
+
+  for (genvar p = 0; p < POOLS; p++) begin : g_pool
+    a_pool_range :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(held_q[p]) <= POOL_SIZE[p])
+    else $error("ut_lbuf: pool %0d holds more slots than its size", p);
+
+    a_pool_alloc_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_valid && (a_pool == pool_e'(p))) |-> (int'(held_q[p]) < POOL_SIZE[p]))
+    else $error("ut_lbuf: allocation charged to pool %0d, which has no free slot", p);
+  end
 
   a_status :
   assert property (@(posedge clk) disable iff (!rst_n)
     (int'(sched_slots.free_lat) <= LAT_SLOTS) &&
+    (int'(sched_slots.free_bulk) <= LBUF_EG_SLOTS) &&
     (int'(sched_slots.free_copy) <= LBUF_CP_SLOTS) &&
     (int'(sched_slots.free_bulk) + int'(sched_slots.free_lat) + int'(sched_slots.free_copy)
      <= LBUF_SLOTS))
@@ -153,8 +231,10 @@ bind ut_lbuf_slots ut_lbuf_slots_chk u_lbuf_slots_chk (
     .chan_drain  (chan_drain),
     .alloc_valid (alloc_valid),
     .a_nb        (a_nb),
+    .a_pool      (a_pool),
     .land_valid  (land_valid),
     .land_chan   (land_chan),
+    .land_bank   (land_bank),
     .cancel_valid(cancel_valid),
     .cancel_chan (cancel_chan),
     .x_slot      (x_slot),
@@ -181,5 +261,6 @@ bind ut_lbuf_slots ut_lbuf_slots_chk u_lbuf_slots_chk (
     .ccnt_q      (ccnt_q),
     .lcnt_q      (lcnt_q),
     .free_cnt    (free_cnt),
+    .held_q      (held_q),
     .sched_slots (sched_slots)
 );

@@ -1,46 +1,58 @@
-// tb_lbuf_cons: egress consumer of the lbuf unit bench, in place of the egress packer.
-// Follows the packet orders (latency class first at a packet boundary), looks at the
-// current packet's channel, reads the beats of its ready head slot in read_pct percent of
-// the cycles and pops the slot, sometimes in the cycle of its last read; after the pkt_last
-// slot it pops the packet entry. While stall is set it reads nothing. The current packet
-// of a draining channel is dropped: its entry is popped unread; pops of draining channels
-// are sent at random (the buffer must ignore them). Every entry of a draining channel is
-// dead; the buffer hides a dead head (or one of a draining channel) and removes it
-// itself in that cycle, which the bench's order follows. Checks, against tb_lbuf_pkg:
-// both packet order heads (a dead one hidden), the head look-up (present
-// exactly when the bench's next slot was allocated, the slot index, every metadata field,
-// ready only after the last beat landed, a null burst ready at once, the first failing
-// code), and every data beat on its valid lanes against the memory pattern, returned
-// exactly LBUF_RD_LAT cycles after its read. Outputs change on the falling edge; returned
-// data is checked on the rising edge.
+// tb_lbuf_cons: a consumer of the lbuf unit bench, in place of a packer. COPY = 0: the
+// egress consumer (egress packer), following the egress bulk and latency-class orders
+// (latency class first at a packet boundary); COPY = 1: the copy consumer (copy packer),
+// following the copy order, one copy descriptor per packet, with no latency-class order.
+// It looks at the current packet's channel and reads the beats of its ready head slot in
+// order, a beat only in a cycle whose bank (rd_bank, registered by the buffer) is the
+// beat's bank, (beat + rotation) mod LBUF_BANKS with the slot's rotation from the bench's
+// model of the channel's bank phase, and then only in read_pct percent of those cycles; it
+// pops the slot, sometimes in the cycle of its last read; after the pkt_last slot it pops
+// the packet entry. While stall is set it reads nothing. The current packet of a draining
+// channel is dropped: its entry is popped unread; pops of draining channels are sent at
+// random (the buffer must ignore them). Every entry of a draining channel is dead; the
+// buffer hides a dead head (or one of a draining channel) and removes it itself in that
+// cycle, which the bench's order follows. Checks, against tb_lbuf_pkg: its packet order
+// heads in every cycle (a dead one hidden), the head look-up (present exactly when the
+// bench's next slot was allocated, the slot index, every metadata field, the bank
+// rotation, ready only after the last beat landed and after the array model wrote it, and
+// at most 2 * WQ_BOUND + 1 cycles after the last beat landed, a null burst ready at once,
+// the first failing code), and every data beat on its valid lanes against the memory
+// pattern, returned exactly LBUF_RD_LAT cycles after its read. Outputs change on the
+// falling edge; returned data is checked on the rising edge.
 module tb_lbuf_cons
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import tb_lbuf_pkg::*;
-(
-    input  logic                     clk,
-    input  logic                     rst_n,
+#(
+    parameter bit COPY = 1'b0  // the copy consumer
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
     // knobs
-    input  int unsigned              read_pct,
-    input  bit                       stall,
+    input  int unsigned               read_pct,
+    input  bit                        stall,
+    // bank this consumer may read in this cycle
+    input  logic        [LBANK_W-1:0] rd_bank,
     // consumer interface of the landing buffer
-    input  pkt_head_t                lbuf_pack_pkt,
-    input  pkt_head_t                lbuf_pack_lat_pkt,
-    output logic                     pack_lbuf_pkt_pop,
-    output logic                     pack_lbuf_lat_pkt_pop,
-    output logic        [  CH_W-1:0] pack_lbuf_chan,
-    input  slot_head_t               lbuf_pack_head,
-    output logic                     pack_lbuf_rd_valid,
-    output lbuf_rd_t                 pack_lbuf_rd,
-    input  logic                     lbuf_pack_rdata_valid,
-    input  logic        [DATA_W-1:0] lbuf_pack_rdata,
-    output logic                     pack_lbuf_pop_valid,
-    output logic        [  CH_W-1:0] pack_lbuf_pop_chan,
+    input  pkt_head_t                 lbuf_pack_pkt,
+    input  pkt_head_t                 lbuf_pack_lat_pkt,
+    output logic                      pack_lbuf_pkt_pop,
+    output logic                      pack_lbuf_lat_pkt_pop,
+    output logic        [   CH_W-1:0] pack_lbuf_chan,
+    input  slot_head_t                lbuf_pack_head,
+    output logic                      pack_lbuf_rd_valid,
+    output lbuf_rd_t                  pack_lbuf_rd,
+    input  logic                      lbuf_pack_rdata_valid,
+    input  logic        [ DATA_W-1:0] lbuf_pack_rdata,
+    output logic                      pack_lbuf_pop_valid,
+    output logic        [   CH_W-1:0] pack_lbuf_pop_chan,
     // no packet being consumed
-    output bit                       idle
+    output bit                        idle
 );
 
   localparam int ORDER_SLACK = 2;  // cycles a pushed packet entry may take to show
+  localparam int MAIN = COPY ? ORD_CP : ORD_BULK;  // the consumer's (first) order
+  localparam string NAME = COPY ? "copy" : "egress";
 
   typedef struct {
     bit                    valid;
@@ -66,10 +78,10 @@ module tb_lbuf_cons
   task automatic pop_pkt(input bit lat);
     if (lat) begin
       pack_lbuf_lat_pkt_pop = 1'b1;
-      void'(pkt_lat_q.pop_front());
+      void'(pkt_q[ORD_LAT].pop_front());
     end else begin
       pack_lbuf_pkt_pop = 1'b1;
-      void'(pkt_bulk_q.pop_front());
+      void'(pkt_q[MAIN].pop_front());
     end
     last_pkt_pop_cyc = cyc;
     last_event_cyc   = cyc;
@@ -80,6 +92,8 @@ module tb_lbuf_cons
     if (h.valid) begin
       if (q.size() == 0)
         fail($sformatf("%s order head valid (channel %0d), order empty", name, h.chan));
+      else if (q[0].push_cyc >= cyc)
+        fail($sformatf("%s order head valid in the cycle of its push", name));
       else if (int'(h.chan) != q[0].chan) begin
         fail($sformatf("%s order head channel %0d, expected %0d", name, h.chan, q[0].chan));
       end else if (q[0].dead || chan_drain[q[0].chan]) begin
@@ -114,19 +128,21 @@ module tb_lbuf_cons
            ));
     end
     if (m.chan != k.chan || m.bytes != k.bytes || m.fixed != k.fixed || m.lat != k.lat ||
-        m.pkt_first != k.pkt_first || m.pkt_last != k.pkt_last || m.desc_last != k.desc_last)
-    begin
+        m.copy != k.copy || m.pkt_first != k.pkt_first || m.pkt_last != k.pkt_last ||
+        m.desc_last != k.desc_last) begin
       fail($sformatf(
            {
-             "channel %0d head metadata chan %0d bytes %0d fixed %0b lat %0b ",
-             "first %0b last %0b desc_last %0b, expected %0d %0d %0b %0b %0b %0b %0b",
+             "%s: channel %0d head metadata chan %0d bytes %0d fixed %0b lat %0b copy %0b ",
+             "first %0b last %0b desc_last %0b, expected %0d %0d %0b %0b %0b %0b %0b %0b",
              " (command %0d)"
            },
+           NAME,
            cur_chan,
            m.chan,
            m.bytes,
            m.fixed,
            m.lat,
+           m.copy,
            m.pkt_first,
            m.pkt_last,
            m.desc_last,
@@ -134,6 +150,7 @@ module tb_lbuf_cons
            k.bytes,
            k.fixed,
            k.lat,
+           k.copy,
            k.pkt_first,
            k.pkt_last,
            k.desc_last,
@@ -142,6 +159,19 @@ module tb_lbuf_cons
     end
     if (k.bytes != 0) begin
       logic [LANE_W-1:0] lane;
+      // the bank rotation shown with the head: the channel's bank phase at allocation
+      if (int'(lbuf_pack_head.rot) != cmds[ring(s)].rot) begin
+        fail($sformatf(
+             "%s: channel %0d head rotation %0d, expected %0d (command %0d)",
+             NAME,
+             cur_chan,
+             lbuf_pack_head.rot,
+             cmds[ring(
+                 s
+             )].rot,
+             s
+             ));
+      end
       lane = k.fixed ? '0 : k.addr[LANE_W-1:0];
       if (m.first_lane != lane) begin
         fail($sformatf(
@@ -157,6 +187,21 @@ module tb_lbuf_cons
       if (k.bytes != 0 && (cmds[ring(s)].land_cyc < 0 || cmds[ring(s)].land_cyc >= cyc)) begin
         fail($sformatf(
              "channel %0d head slot ready before its last beat landed (command %0d)", cur_chan, s));
+      end else if (k.bytes != 0 && (cmds[ring(s)].wr_cyc < 0 || cmds[ring(s)].wr_cyc >= cyc)) begin
+        fail($sformatf(
+             {
+               "channel %0d head slot ready before the array model wrote its last beat",
+               " (command %0d, %0d of %0d beats written)"
+             },
+             cur_chan,
+             s,
+             cmds[ring(
+                 s
+             )].wr_beats,
+             cmds[ring(
+                 s
+             )].beats
+             ));
       end
       if (m.err != cmds[ring(s)].r_err) begin
         fail($sformatf(
@@ -169,6 +214,21 @@ module tb_lbuf_cons
              s
              ));
       end
+    end else if (k.bytes != 0 && cmds[ring(
+            s
+        )].land_cyc >= 0 && cyc > cmds[ring(
+            s
+        )].land_cyc + 2 * WQ_BANK_BOUND + 1) begin
+      // a queued write is written within 2 * WQ_BOUND cycles of its arrival
+      fail($sformatf(
+           "%s: channel %0d head slot not ready %0d cycles after its last beat landed (%0d)",
+           NAME,
+           cur_chan,
+           cyc - cmds[ring(
+               s
+           )].land_cyc,
+           s
+           ));
     end else if (k.bytes == 0 && cyc - cmds[ring(s)].alloc_cyc > 2) begin
       fail($sformatf(
            "channel %0d null burst not ready %0d cycles after allocation",
@@ -200,11 +260,18 @@ module tb_lbuf_cons
   task automatic drain_edges();
     for (int c = 0; c < NUM_CH; c++) begin
       if (chan_drain[c]) begin
-        foreach (pkt_bulk_q[i]) if (pkt_bulk_q[i].chan == c) pkt_bulk_q[i].dead = 1'b1;
-        foreach (pkt_lat_q[i]) if (pkt_lat_q[i].chan == c) pkt_lat_q[i].dead = 1'b1;
+        foreach (pkt_q[MAIN][i]) if (pkt_q[MAIN][i].chan == c) pkt_q[MAIN][i].dead = 1'b1;
+        if (!COPY) begin
+          foreach (pkt_q[ORD_LAT][i])
+          if (pkt_q[ORD_LAT][i].chan == c) pkt_q[ORD_LAT][i].dead = 1'b1;
+        end
       end
     end
     for (int c = 0; c < NUM_CH; c++) begin
+      if (chan_copy[c] != COPY) begin
+        drain_seen[c] = chan_drain[c];
+        continue;
+      end
       if (chan_drain[c] && !drain_seen[c]) begin
         foreach (slot_q[c][i]) begin
           int sl;
@@ -225,15 +292,15 @@ module tb_lbuf_cons
   // The buffer removes a dead head itself (one per order and cycle); a pop of the same
   // head by the consumer in this cycle is the same pop.
   task automatic dead_pops();
-    if (!pack_lbuf_lat_pkt_pop && pkt_lat_q.size() > 0 &&
-        (pkt_lat_q[0].dead || chan_drain[pkt_lat_q[0].chan])) begin
-      void'(pkt_lat_q.pop_front());
+    if (!COPY && !pack_lbuf_lat_pkt_pop && pkt_q[ORD_LAT].size() > 0 &&
+        (pkt_q[ORD_LAT][0].dead || chan_drain[pkt_q[ORD_LAT][0].chan])) begin
+      void'(pkt_q[ORD_LAT].pop_front());
       last_pkt_pop_cyc = cyc;
       n_dead_pops++;
     end
-    if (!pack_lbuf_pkt_pop && pkt_bulk_q.size() > 0 &&
-        (pkt_bulk_q[0].dead || chan_drain[pkt_bulk_q[0].chan])) begin
-      void'(pkt_bulk_q.pop_front());
+    if (!pack_lbuf_pkt_pop && pkt_q[MAIN].size() > 0 &&
+        (pkt_q[MAIN][0].dead || chan_drain[pkt_q[MAIN][0].chan])) begin
+      void'(pkt_q[MAIN].pop_front());
       last_pkt_pop_cyc = cyc;
       n_dead_pops++;
     end
@@ -244,7 +311,7 @@ module tb_lbuf_cons
     int c;
     if (pack_lbuf_pop_valid || $urandom_range(3) != 0) return;
     c = $urandom_range(NUM_CH - 1);
-    if (!chan_drain[c]) return;
+    if (!chan_drain[c] || chan_copy[c] != COPY) return;
     pack_lbuf_pop_valid = 1'b1;
     pack_lbuf_pop_chan  = CH_W'(c);
     n_ignored_pops++;
@@ -252,19 +319,17 @@ module tb_lbuf_cons
 
   // ---------------------------------------------------------------- packet start
   task automatic start_pkt();
-    check_order(lbuf_pack_lat_pkt, pkt_lat_q, "latency-class");
-    check_order(lbuf_pack_pkt, pkt_bulk_q, "bulk");
-    if (lbuf_pack_lat_pkt.valid && pkt_lat_q.size() > 0) begin
+    if (!COPY && lbuf_pack_lat_pkt.valid && pkt_q[ORD_LAT].size() > 0) begin
       if (!stall) begin
         active   = 1'b1;
         cur_lat  = 1'b1;
-        cur_chan = pkt_lat_q[0].chan;
+        cur_chan = pkt_q[ORD_LAT][0].chan;
       end
-    end else if (lbuf_pack_pkt.valid && pkt_bulk_q.size() > 0) begin
+    end else if (lbuf_pack_pkt.valid && pkt_q[MAIN].size() > 0) begin
       if (!stall) begin
         active   = 1'b1;
         cur_lat  = 1'b0;
-        cur_chan = pkt_bulk_q[0].chan;
+        cur_chan = pkt_q[MAIN][0].chan;
       end
     end
     if (active) begin
@@ -295,7 +360,13 @@ module tb_lbuf_cons
     check_head(s);
     if (!lbuf_pack_head.ready || stall) return;
     read_now = 1'b0;
-    if (next_beat < cmds[ring(s)].beats && $urandom_range(99) < read_pct) begin
+    if (next_beat < cmds[ring(
+            s
+        )].beats && beat_bank(
+            cmds[ring(s)].rot, next_beat
+        ) == rd_bank && $urandom_range(
+            99
+        ) < read_pct) begin
       pack_lbuf_rd_valid = 1'b1;
       pack_lbuf_rd.slot  = SLOT_W'(cmds[ring(s)].slot);
       pack_lbuf_rd.beat  = BEAT_W'(next_beat);
@@ -314,11 +385,11 @@ module tb_lbuf_cons
       pack_lbuf_pop_chan  = CH_W'(cur_chan);
       void'(slot_q[cur_chan].pop_front());
       slot_owner[cmds[ring(s)].slot] = -1;
-      held[cur_chan]--;
-      if (cur_lat) held_lat--;
+      pop_release(s);
       last_event_cyc = cyc;
       next_beat      = 0;
       n_slots_read++;
+      if (COPY) n_cp_slots_read++;
       if (cmds[ring(s)].r_err != ERR_OK) n_err_slots++;
       if (cmds[ring(s)].cmd.pkt_last) begin
         active = 1'b0;
@@ -352,6 +423,9 @@ module tb_lbuf_cons
       last_pkt_pop_cyc = -100;
       for (int c = 0; c < NUM_CH; c++) drain_seen[c] = 1'b0;
     end else begin
+      // order heads as the buffer shows them in this cycle
+      check_order(lbuf_pack_pkt, pkt_q[MAIN], COPY ? "copy" : "bulk");
+      if (!COPY) check_order(lbuf_pack_lat_pkt, pkt_q[ORD_LAT], "latency-class");
       drain_edges();
       if (pkt_pop_due) begin
         pop_pkt(pkt_pop_due_lat);
@@ -376,13 +450,15 @@ module tb_lbuf_cons
       e = pipe[LBUF_RD_LAT-1];
       if (lbuf_pack_rdata_valid != e.valid) begin
         fail($sformatf(
-             "read data valid %0b, expected %0b (%0d cycles after the read)",
+             "%s read data valid %0b, expected %0b (%0d cycles after the read)",
+             NAME,
              lbuf_pack_rdata_valid,
              e.valid,
              LBUF_RD_LAT
              ));
       end else if (e.valid) begin
         n_beats_read++;
+        if (COPY) n_cp_beats_read++;
         for (int j = 0; j < DATA_BYTES; j++) begin
           if (e.lanes[j] && lbuf_pack_rdata[8*j+:8] !== e.word[8*j+:8]) begin
             fail($sformatf(

@@ -1,15 +1,28 @@
 // tb_lbuf_mon: bus and interface checks of the lbuf unit bench, on the rising edge.
 // Allocation: rd_lbuf_alloc_valid equals seq_rd_valid, its metadata matches the command,
-// the slot is free (a slot of a drained burst only after its last beat landed). AR: the
+// the slot is free (a slot of a drained burst only after its last beat landed); the slot is
+// charged to a pool as the specification says (copy path: a latency-class burst to the
+// latency reserve while it has a slot left, else to its consumer's pool; a bulk burst to
+// its consumer's pool), and no allocation finds its pool without a free slot. AR: the
 // payload holds while ARVALID waits; each channel's ARs come in command order with ID,
 // address, LEN, SIZE, BURST, LOCK, CACHE, PROT and QOS as computed here from the command;
 // no burst crosses 4 KB; at most RD_BURSTS bursts outstanding and at most RD_BURSTS
 // commands in the read engine. R: RREADY never low while RVALID; the first failing code of
 // each burst is recorded. Landing: every R beat is passed on unchanged one cycle after its
-// handshake. Status: the head vector has at most one bit set; when nothing has changed for
-// three cycles and no drain is pending, free_bulk, free_lat, lbuf_sched_held and the head
-// vector equal the values computed from the bench's slot count; in every cycle the free
-// slots and rd_sched_room are at most what the allocations up to the previous cycle leave.
+// handshake. Status: each head vector has at most one bit set; when nothing has changed for
+// three cycles and no drain is pending, free_lat, free_bulk (egress pool), free_copy,
+// lbuf_sched_held and the three head vectors (bulk, latency with the mark of an empty
+// latency order, copy) equal the values computed from the bench's pool counts and orders;
+// in every cycle each pool's free count, their sum and rd_sched_room are at most what the
+// allocations up to the previous cycle leave. Bank phases: the egress
+// consumer's bank steps by one every cycle, the copy consumer's is it plus LBUF_BANKS / 2.
+// Array model: the bank accesses of the specification (a consumer read of the bank, else
+// the oldest queued write of the bank, else the arriving write; an arriving write that
+// meets a read of its bank or older writes of its bank is queued), from the reads the
+// consumers make and the banks of the landing beats (bench rotation); it gives the cycle a
+// slot's last beat is in the array (a slot must not be ready before the cycle after) and
+// the most writes pending in one bank and in all (reported, and within the bounds of the
+// landing buffer page).
 // Busy: a channel with a command, slot, landing beat or packet entry in the two units
 // shows busy in one of them. Drain (specification, read engine): in every cycle a channel
 // drains, its commands not yet presented on AR (ARVALID) are cancelled: removed from the
@@ -46,6 +59,13 @@ module tb_lbuf_mon
     input  logic         [CREDIT_W-1:0]               rd_sched_room,
     input  slot_status_t                              lbuf_sched_slots,
     input  logic         [  NUM_CH-1:0]               lbuf_sched_head,
+    input  logic         [  NUM_CH-1:0]               lbuf_sched_cp_head,
+    input  logic         [  NUM_CH-1:0]               lbuf_sched_lat_head,
+    input  logic         [ LBANK_W-1:0]               lbuf_pack_rd_bank,
+    input  logic         [ LBANK_W-1:0]               lbuf_cp_rd_bank,
+    // consumer reads (array model)
+    input  logic                                      pack_rd_valid,
+    input  logic                                      cp_rd_valid,
     input  logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held,
     input  logic         [  NUM_CH-1:0]               rd_ctl_busy,
     input  logic         [  NUM_CH-1:0]               lbuf_ctl_busy,
@@ -58,11 +78,14 @@ module tb_lbuf_mon
   localparam int STABLE = 3;  // cycles without a change before the status is compared
 
   int unsigned outstanding;
-  bit          ar_wait;
-  axi_ax_t     ar_hold;
-  bit          r_prev;
-  axi_r_t      r_prev_beat;
-  int unsigned ar_seen     [NUM_CH];  // AR handshakes per channel
+  bit ar_wait;
+  axi_ax_t ar_hold;
+  bit r_prev;
+  axi_r_t r_prev_beat;
+  int unsigned ar_seen[NUM_CH];  // AR handshakes per channel
+  int unsigned bank_q[LBUF_BANKS][$];  // array model: queued writes (serials)
+  bit bank_prev_v;
+  logic [LBANK_W-1:0] bank_prev;
 
   // ---------------------------------------------------------------- allocation
   task automatic check_alloc();
@@ -79,7 +102,7 @@ module tb_lbuf_mon
     if (rd_lbuf_alloc.chan != k.chan || rd_lbuf_alloc.bytes != k.bytes ||
         rd_lbuf_alloc.fixed != k.fixed || rd_lbuf_alloc.lat != k.lat ||
         rd_lbuf_alloc.pkt_first != k.pkt_first || rd_lbuf_alloc.pkt_last != k.pkt_last ||
-        rd_lbuf_alloc.desc_last != k.desc_last ||
+        rd_lbuf_alloc.desc_last != k.desc_last || rd_lbuf_alloc.copy != k.copy ||
         (k.bytes != 0 && rd_lbuf_alloc.first_lane != (k.fixed ? '0 : k.addr[LANE_W-1:0])))
     begin
       fail($sformatf(
@@ -96,8 +119,7 @@ module tb_lbuf_mon
       if (slot_drained[sl] &&
           (cmds[o].null_burst || (cmds[o].land_cyc >= 0) || cmds[o].cancelled)) begin
         // the buffer freed a drained slot
-        held[cmds[o].cmd.chan]--;
-        if (cmds[o].cmd.lat) held_lat--;
+        release_slot(slot_owner[sl]);
       end else begin
         fail($sformatf(
              "slot %0d allocated to command %0d while held by command %0d",
@@ -112,9 +134,82 @@ module tb_lbuf_mon
     cmds[i].slot      = sl;
     cmds[i].alloc_cyc = cyc;
     held[k.chan]++;
-    if (k.lat) held_lat++;
+    cmds[i].pool = charge(k);
+    if (k.lat && cmds[i].pool != POOL_LAT) n_lat_overflow++;
+    if (!k.copy && cmds[i].pool == POOL_CP) n_lent++;
+    if (pool_used_now(cmds[i].pool) - freeable(cmds[i].pool) >= int'(pool_size(cmds[i].pool))) begin
+      fail($sformatf(
+           "allocation of command %0d (channel %0d) in pool %0d, which has %0d of %0d slots held",
+           issue_serial,
+           k.chan,
+           cmds[i].pool,
+           pool_used_now(
+               cmds[i].pool
+           ) - freeable(
+               cmds[i].pool
+           ),
+           pool_size(
+               cmds[i].pool
+           )
+           ));
+    end
+    pool_used[cmds[i].pool]++;
     last_event_cyc = cyc;
   endtask
+
+  // Pool charge (specification, copy path; landing buffer page, landing-slot pools) from the
+  // free counts at the start of the cycle (a slot popped in this cycle is free only from
+  // the next) and the head marks the buffer shows the scheduler in this cycle: a
+  // latency-class burst to the reserve when it has more than HEAD_RESERVE free slots, or one
+  // for an egress channel with the latency head mark, or one when its consumer's pools have
+  // none; else a copy burst to the copy pool, an egress burst to the egress pool when it has
+  // more than HEAD_RESERVE free slots, or one with the bulk head mark, or when the copy pool
+  // has none, else to the copy pool (lent). The reserve's count is exact (the bench issues
+  // no latency-class burst while a drained reserve slot may be free, tb_lbuf_seq); the
+  // consumer pools count drained slots the buffer may have freed as free, which the grant
+  // rules of the bench make immaterial.
+  function automatic int charge(input rd_cmd_t k);
+    int fl;
+    int fe;
+    int fc;
+    fl = LAT_SLOTS - pool_used_now(POOL_LAT);
+    fe = LBUF_EG_SLOTS - (pool_used_now(POOL_EG) - freeable(POOL_EG));
+    fc = LBUF_CP_SLOTS - (pool_used_now(POOL_CP) - freeable(POOL_CP));
+    if (k.lat && (fl > HEAD_RESERVE || (fl >= 1 && !k.copy && lbuf_sched_lat_head[k.chan]) ||
+                  (fl >= 1 && (k.copy ? fc == 0 : (fe == 0 && fc == 0))))) begin
+      return POOL_LAT;
+    end
+    if (k.copy) return POOL_CP;
+    if (fe > HEAD_RESERVE || (fe >= 1 && lbuf_sched_head[k.chan]) || fc == 0) return POOL_EG;
+    return POOL_CP;
+  endfunction
+
+  // Slots of a pool held by drained bursts that the buffer may already have freed.
+  function automatic int freeable(input int p);
+    int n;
+    n = 0;
+    for (int sl = 0; sl < LBUF_SLOTS; sl++) begin
+      if (slot_drained[sl] && slot_owner[sl] >= 0) begin
+        int unsigned o;
+        o = ring(slot_owner[sl]);
+        if (cmds[o].pool == p &&
+            (cmds[o].null_burst || cmds[o].land_cyc >= 0 || cmds[o].cancelled)) begin
+          n++;
+        end
+      end
+    end
+    return n;
+  endfunction
+
+  // Slots of a pool held, not counting drained ones (upper bound of the buffer's count).
+  function automatic int held_nd_pool(input int p);
+    int n;
+    n = pool_used[p];
+    for (int sl = 0; sl < LBUF_SLOTS; sl++) begin
+      if (slot_drained[sl] && slot_owner[sl] >= 0 && cmds[ring(slot_owner[sl])].pool == p) n--;
+    end
+    return n;
+  endfunction
 
   // ---------------------------------------------------------------- AR
   task automatic check_ar();
@@ -201,6 +296,11 @@ module tb_lbuf_mon
           void'(land_q[c].pop_back());
         end
         cmds[ring(s)].cancelled = 1'b1;
+        // a cancelled slot gets no beats and its beats leave the channel's bank phase
+        // (landing buffer page, array organization): the channel's landed beats keep
+        // visiting the banks in strict rotation through a drain
+        bank_phase[c] = (bank_phase[c] + LBUF_BANKS - (cmds[ring(s)].beats % LBUF_BANKS)) %
+            LBUF_BANKS;
         n_cancel++;
         cancel_exp[c]++;
       end
@@ -250,6 +350,82 @@ module tb_lbuf_mon
     end
   endtask
 
+  // ---------------------------------------------------------------- array model
+  // Banks the consumers read in this cycle; one write per other bank that has one queued.
+  bit          rd_bank_busy                                         [LBUF_BANKS];
+  bit          arrived_q;  // this cycle's arriving write was queued
+  int          arrived_bank;
+  int unsigned arrived_serial;
+
+  task automatic array_cycle_start();
+    for (int b = 0; b < LBUF_BANKS; b++) rd_bank_busy[b] = 1'b0;
+    if (pack_rd_valid) rd_bank_busy[lbuf_pack_rd_bank] = 1'b1;
+    if (cp_rd_valid) rd_bank_busy[lbuf_cp_rd_bank] = 1'b1;
+    arrived_bank = -1;
+  endtask
+
+  function automatic void beat_written(input int unsigned s);
+    int unsigned i;
+    i = ring(s);
+    cmds[i].wr_beats++;
+    if (cmds[i].wr_beats == cmds[i].beats) cmds[i].wr_cyc = cyc;
+  endfunction
+
+  // The arriving write of this cycle (bank b): queued behind a read of its bank or an older
+  // write of its bank, else written now.
+  task automatic array_write(input int unsigned s, input int unsigned b);
+    if (rd_bank_busy[b] || bank_q[b].size() > 0) begin
+      arrived_bank   = b;
+      arrived_serial = s;
+      n_wr_queued++;
+    end else begin
+      beat_written(s);
+      rd_bank_busy[b] = 1'b1;
+    end
+  endtask
+
+  task automatic array_cycle_end();
+    int pend;
+    for (int b = 0; b < LBUF_BANKS; b++) begin
+      if (!rd_bank_busy[b] && bank_q[b].size() > 0) beat_written(bank_q[b].pop_front());
+    end
+    if (arrived_bank >= 0) bank_q[arrived_bank].push_back(arrived_serial);
+    pend = 0;
+    for (int b = 0; b < LBUF_BANKS; b++) begin
+      pend += bank_q[b].size();
+      if (bank_q[b].size() > max_bank_q) max_bank_q = bank_q[b].size();
+      if (bank_q[b].size() > WQ_BANK_BOUND) begin
+        fail($sformatf(
+             "array model: %0d writes pending in bank %0d, above the bound %0d",
+             bank_q[b].size(),
+             b,
+             WQ_BANK_BOUND
+             ));
+      end
+    end
+    if (pend > max_all_q) max_all_q = pend;
+    if (pend > WQ_ALL_BOUND) begin
+      fail($sformatf("array model: %0d writes pending, above the bound %0d", pend, WQ_ALL_BOUND));
+    end
+  endtask
+
+  // Registered bank phases: the egress bank steps every cycle, the copy bank is half a turn on.
+  task automatic check_banks();
+    if (lbuf_cp_rd_bank != LBANK_W'((int'(lbuf_pack_rd_bank) + LBUF_BANKS / 2) % LBUF_BANKS)) begin
+      fail($sformatf(
+           "copy consumer bank %0d, egress consumer bank %0d", lbuf_cp_rd_bank, lbuf_pack_rd_bank));
+    end
+    if (bank_prev_v && lbuf_pack_rd_bank != LBANK_W'((int'(bank_prev) + 1) % LBUF_BANKS)) begin
+      fail($sformatf(
+           "egress consumer bank %0d after %0d: the phase must step by one",
+           lbuf_pack_rd_bank,
+           bank_prev
+           ));
+    end
+    bank_prev_v = 1'b1;
+    bank_prev   = lbuf_pack_rd_bank;
+  endtask
+
   task automatic check_land();
     int unsigned i;
     int unsigned s;
@@ -266,6 +442,7 @@ module tb_lbuf_mon
       if (int'(r_prev_beat.id) < NUM_CH && land_q[r_prev_beat.id].size() > 0) begin
         s = land_q[r_prev_beat.id][0];
         i = ring(s);
+        array_write(s, beat_bank(cmds[i].rot, cmds[i].land_beats));
         cmds[i].land_beats++;
         if (cmds[i].land_beats == cmds[i].beats) begin
           cmds[i].land_cyc = cyc;
@@ -278,42 +455,58 @@ module tb_lbuf_mon
   endtask
 
   // ---------------------------------------------------------------- status
+  // Head vector of an order: its head channel h when h has exactly one entry there, that
+  // entry is live and h is issuing it (between its pkt_first and pkt_last allocations).
+  function automatic logic [NUM_CH-1:0] head_vec(input int o);
+    logic [NUM_CH-1:0] v;
+    v = '0;
+    if (pkt_q[o].size() > 0) begin
+      int unsigned h;
+      h = pkt_q[o][0].chan;
+      if (count_chan(pkt_q[o], h) == 1 && pkt_open[h] && !pkt_q[o][0].dead && !chan_drain[h])
+        v[h] = 1'b1;
+    end
+    return v;
+  endfunction
+
   task automatic check_status();
-    int                total;
     int                free_lat;
     int                free_bulk;
+    int                free_copy;
     logic [NUM_CH-1:0] head;
+    logic [NUM_CH-1:0] cp_head;
+    logic [NUM_CH-1:0] lat_head;
     bit                quiet;
     if (!$onehot0(lbuf_sched_head)) begin
       fail($sformatf("lbuf_sched_head %b has more than one bit set", lbuf_sched_head));
+    end
+    if (!$onehot0(lbuf_sched_cp_head)) begin
+      fail($sformatf("lbuf_sched_cp_head %b has more than one bit set", lbuf_sched_cp_head));
+    end
+    if (!$onehot0(lbuf_sched_lat_head)) begin
+      fail($sformatf("lbuf_sched_lat_head %b has more than one bit set", lbuf_sched_lat_head));
     end
     quiet = (cyc - last_event_cyc >= STABLE);
     for (int c = 0; c < NUM_CH; c++) quiet &= !chan_drain[c];
     for (int sl = 0; sl < LBUF_SLOTS; sl++) quiet &= !slot_drained[sl];
     if (!quiet) return;
     n_status_checks++;
-    total = 0;
-    for (int c = 0; c < NUM_CH; c++) total += held[c];
-    free_lat  = (LAT_SLOTS > held_lat) ? LAT_SLOTS - held_lat : 0;
-    free_bulk = LBUF_SLOTS - total - free_lat;
-    // The packet-order room caps both (it binds only while dead entries wait).
-    begin
-      int behind;
-      int room;
-      behind = (pkt_bulk_q.size() > 1) ? pkt_bulk_q.size() - 1 : 0;
-      if (pkt_lat_q.size() > 1 && pkt_lat_q.size() - 1 > behind) behind = pkt_lat_q.size() - 1;
-      room = (LBUF_SLOTS > behind) ? LBUF_SLOTS - behind : 0;
-      if (free_lat > room) free_lat = room;
-      if (free_bulk > room + HEAD_RESERVE) free_bulk = room + HEAD_RESERVE;
-    end
+    free_lat  = LAT_SLOTS - pool_used[POOL_LAT];
+    free_bulk = LBUF_EG_SLOTS - pool_used[POOL_EG];
+    free_copy = LBUF_CP_SLOTS - pool_used[POOL_CP];
+    // The packet-order room caps them (it binds only while dead entries wait).
+    order_room_cap(free_lat, free_bulk, free_copy);
     if (int'(lbuf_sched_slots.free_bulk) != free_bulk ||
-        int'(lbuf_sched_slots.free_lat) != free_lat) begin
+        int'(lbuf_sched_slots.free_lat) != free_lat ||
+        int'(lbuf_sched_slots.free_copy) != free_copy) begin
       fail($sformatf(
-           "slot status free_bulk %0d free_lat %0d, expected %0d %0d",
+           "slot status free_bulk %0d free_lat %0d free_copy %0d, expected %0d %0d %0d",
            lbuf_sched_slots.free_bulk,
            lbuf_sched_slots.free_lat,
+           lbuf_sched_slots.free_copy,
            free_bulk,
-           free_lat
+           free_lat,
+           free_copy
            ));
     end
     for (int c = 0; c < NUM_CH; c++) begin
@@ -321,16 +514,43 @@ module tb_lbuf_mon
         fail($sformatf("lbuf_sched_held[%0d] %0d, expected %0d", c, lbuf_sched_held[c], held[c]));
       end
     end
-    head = '0;
-    if (pkt_bulk_q.size() > 0) begin
-      int unsigned h;
-      h = pkt_bulk_q[0].chan;
-      if (count_chan(pkt_bulk_q, h) == 1 && pkt_open[h] && !pkt_bulk_q[0].dead && !chan_drain[h])
-        head[h] = 1'b1;
+    head     = head_vec(ORD_BULK);
+    cp_head  = head_vec(ORD_CP);
+    lat_head = head_vec(ORD_LAT);
+    // with the latency order empty: the channel of its last push (tb_lbuf_seq)
+    if (pkt_q[ORD_LAT].size() == 0 && lat_last_push >= 0 && !chan_drain[lat_last_push])
+      lat_head[lat_last_push] = 1'b1;
+    if (lbuf_sched_lat_head != lat_head) begin
+      fail($sformatf("lbuf_sched_lat_head %b, expected %b", lbuf_sched_lat_head, lat_head));
     end
     if (lbuf_sched_head != head) begin
       fail($sformatf("lbuf_sched_head %b, expected %b", lbuf_sched_head, head));
     end
+    if (lbuf_sched_cp_head != cp_head) begin
+      fail($sformatf("lbuf_sched_cp_head %b, expected %b", lbuf_sched_cp_head, cp_head));
+    end
+  endtask
+
+  // Order-room caps of the pool counts (landing buffer, scheduler status and order rooms):
+  // R_eg is LBUF_SLOTS less the entries behind the head of the fuller egress order, R_cp the
+  // same for the copy order; free_bulk at most R_eg + HEAD_RESERVE, free_copy at most
+  // R_cp + HEAD_RESERVE, free_lat at most min(R_eg, R_cp).
+  function automatic int order_room(input int o);
+    int behind;
+    behind = (pkt_q[o].size() > 1) ? pkt_q[o].size() - 1 : 0;
+    return (LBUF_SLOTS > behind) ? LBUF_SLOTS - behind : 0;
+  endfunction
+
+  task automatic order_room_cap(inout int free_lat, inout int free_bulk, inout int free_copy);
+    int r_eg;
+    int r_cp;
+    r_eg = order_room(ORD_BULK);
+    if (order_room(ORD_LAT) < r_eg) r_eg = order_room(ORD_LAT);
+    r_cp = order_room(ORD_CP);
+    if (free_bulk > r_eg + HEAD_RESERVE) free_bulk = r_eg + HEAD_RESERVE;
+    if (free_copy > r_cp + HEAD_RESERVE) free_copy = r_cp + HEAD_RESERVE;
+    if (free_lat > r_eg) free_lat = r_eg;
+    if (free_lat > r_cp) free_lat = r_cp;
   endtask
 
   // Upper bounds that hold in every cycle: the registered status includes every allocation
@@ -352,13 +572,40 @@ module tb_lbuf_mon
     held_nd = 0;
     for (int c = 0; c < NUM_CH; c++) held_nd += held[c];
     for (int sl = 0; sl < LBUF_SLOTS; sl++) held_nd -= int'(slot_drained[sl]);
-    if (int'(lbuf_sched_slots.free_bulk) + int'(lbuf_sched_slots.free_lat) >
-        LBUF_SLOTS - held_nd) begin
+    if (int'(lbuf_sched_slots.free_bulk) + int'(lbuf_sched_slots.free_lat) +
+        int'(lbuf_sched_slots.free_copy) > LBUF_SLOTS - held_nd) begin
       fail($sformatf(
-           "slot status free_bulk %0d free_lat %0d with %0d slots held",
+           "slot status free_bulk %0d free_lat %0d free_copy %0d with %0d slots held",
            lbuf_sched_slots.free_bulk,
            lbuf_sched_slots.free_lat,
+           lbuf_sched_slots.free_copy,
            held_nd
+           ));
+    end
+    if (int'(lbuf_sched_slots.free_lat) > LAT_SLOTS - held_nd_pool(
+            POOL_LAT
+        ) || int'(lbuf_sched_slots.free_bulk) > LBUF_EG_SLOTS - held_nd_pool(
+            POOL_EG
+        ) || int'(lbuf_sched_slots.free_copy) > LBUF_CP_SLOTS - held_nd_pool(
+            POOL_CP
+        )) begin
+      fail($sformatf(
+           {
+             "slot status free_lat %0d free_bulk %0d free_copy %0d above the pools' free",
+             " slots %0d %0d %0d"
+           },
+           lbuf_sched_slots.free_lat,
+           lbuf_sched_slots.free_bulk,
+           lbuf_sched_slots.free_copy,
+           LAT_SLOTS - held_nd_pool(
+               POOL_LAT
+           ),
+           LBUF_EG_SLOTS - held_nd_pool(
+               POOL_EG
+           ),
+           LBUF_CP_SLOTS - held_nd_pool(
+               POOL_CP
+           )
            ));
     end
   endtask
@@ -386,13 +633,11 @@ module tb_lbuf_mon
         why = "has beats to land";
       end
       // dead entries (of a drained channel) are no work of the channel
-      foreach (pkt_bulk_q[i]) begin
-        if (pkt_bulk_q[i].chan == c && pkt_bulk_q[i].push_cyc < cyc && !pkt_bulk_q[i].dead)
-          why = "has a packet entry";
-      end
-      foreach (pkt_lat_q[i]) begin
-        if (pkt_lat_q[i].chan == c && pkt_lat_q[i].push_cyc < cyc && !pkt_lat_q[i].dead)
-          why = "has a packet entry";
+      for (int o = 0; o < N_ORD; o++) begin
+        foreach (pkt_q[o][i]) begin
+          if (pkt_q[o][i].chan == c && pkt_q[o][i].push_cyc < cyc && !pkt_q[o][i].dead)
+            why = "has a packet entry";
+        end
       end
       if (why != "" && !rd_ctl_busy[c] && !lbuf_ctl_busy[c]) begin
         fail($sformatf("channel %0d %s but neither unit shows it busy", c, why));
@@ -408,7 +653,9 @@ module tb_lbuf_mon
       n_status_checks = 0;
       ar_wait         = 1'b0;
       r_prev          = 1'b0;
+      bank_prev_v     = 1'b0;
       for (int c = 0; c < NUM_CH; c++) ar_seen[c] = 0;
+      for (int b = 0; b < LBUF_BANKS; b++) bank_q[b].delete();
     end else begin
       int in_engine;
       check_bounds();
@@ -416,7 +663,10 @@ module tb_lbuf_mon
       check_ar();
       check_cancel();
       check_r();
+      array_cycle_start();
       check_land();
+      array_cycle_end();
+      check_banks();
       check_status();
       check_busy();
       in_engine = 0;

@@ -4,13 +4,30 @@
 // bits; a keyhole (FIFO window) returns a different word on every beat. Expected values are
 // computed here from the burst commands the bench issues and from the responses its memory
 // model returns, never from the design. Every burst command gets a serial number; its
-// record lives in a ring of records indexed by the serial. No logic.
+// record lives in a ring of records indexed by the serial. Channels are MM2S (egress
+// consumer) or MM2MM (copy consumer); the three packet orders (egress bulk, egress latency
+// class, copy), the three landing-slot pools (latency reserve, egress pool, copy pool:
+// specification, copy path) and each channel's bank phase are modelled here. No logic.
 package tb_lbuf_pkg;
   import ut_cfg_pkg::*;
   import ut_pkg::*;
 
   localparam int CMD_RING = 4096;  // records kept; far above the bursts alive at once
   localparam int MAX_PRINT = 10;  // error lines printed
+  // packet orders
+  localparam int ORD_BULK = 0;  // egress bulk order
+  localparam int ORD_LAT = 1;  // egress latency-class order
+  localparam int ORD_CP = 2;  // copy order (copy descriptors, latency class or not)
+  localparam int N_ORD = 3;
+  // landing-slot pools a slot is charged to at allocation
+  localparam int POOL_LAT = 0;  // latency reserve
+  localparam int POOL_EG = 1;  // egress pool
+  localparam int POOL_CP = 2;  // copy pool
+  localparam int N_POOL = 3;
+  // Write-queue bounds of the landing buffer page (write-queue bound): R writes pending in
+  // one bank, and in all banks together.
+  localparam int WQ_BANK_BOUND = (NUM_CH + 1) / 2;
+  localparam int WQ_ALL_BOUND = 2 * WQ_BANK_BOUND;
 
   // One burst command and what the bench has seen of it.
   typedef struct {
@@ -28,6 +45,10 @@ package tb_lbuf_pkg;
     int unsigned land_beats;  // beats passed to the landing buffer
     longint      land_cyc;    // cycle the last beat was passed (-1 before)
     bit          cancelled;   // cancelled by a drain before its AR: no AR, no beats
+    int unsigned rot;         // bank rotation: the channel's bank phase at allocation
+    int          pool;        // pool charged at allocation (-1 before)
+    longint      wr_cyc;      // cycle the array model wrote the last beat (-1 before)
+    int unsigned wr_beats;    // beats the array model has written
   } cmd_rec_t;
 
   // A packet order entry of the bench's model. An entry of a channel that drains is dead:
@@ -48,11 +69,18 @@ package tb_lbuf_pkg;
   int unsigned ar_q[NUM_CH][$];  // serials waiting for their AR
   int unsigned r_q[NUM_CH][$];  // serials waiting for R beats
   int unsigned land_q[NUM_CH][$];  // serials waiting for landing beats
-  pkt_rec_t pkt_bulk_q[$];
-  pkt_rec_t pkt_lat_q[$];
+  pkt_rec_t pkt_q[N_ORD][$];  // the packet orders (ORD_*)
   bit pkt_open[NUM_CH];  // pkt_first issued, pkt_last not yet
+  bit chan_copy[NUM_CH];  // MM2MM channel: its bursts carry copy = 1
   int held[NUM_CH];  // slots held, by the bench's count
-  int held_lat;  // slots held by latency-class bursts
+  int pool_used[N_POOL];  // slots charged to each pool, by the bench's count
+  int unsigned bank_phase[NUM_CH];  // beats allocated to the channel, modulo LBUF_BANKS
+  int lat_last_push = -1;  // channel of the last push into the latency order (head mark)
+  int unsigned stress_quota[NUM_CH];  // bank stress: packets the channel may still start
+  bit stress_stream[NUM_CH];  // bank stress: the channel sends long packets
+  int unsigned stress_bursts[NUM_CH];  // bursts of such a packet (0: STREAM_BURSTS)
+  longint pop_cyc = -1;  // cycle of the pops counted in popped_now
+  int popped_now[N_POOL];  // slots of each pool popped in cycle pop_cyc
   int slot_owner[LBUF_SLOTS];  // serial holding the slot, -1 when free
   bit slot_drained[LBUF_SLOTS];  // held by a drained burst, freed by the buffer
   longint last_event_cyc;  // last allocation, pop or packet pop
@@ -60,6 +88,18 @@ package tb_lbuf_pkg;
   int unsigned n_issued;  // burst commands issued
   int unsigned n_slots_read;  // slots consumed with all beats checked
   int unsigned n_beats_read;
+  int unsigned n_cp_slots_read;  // of those, by the copy consumer
+  int unsigned n_cp_beats_read;
+  int unsigned n_cp_issued;  // copy bursts issued
+  int unsigned n_cp_lat;  // copy bursts of the latency class
+  int unsigned n_cp_head_res;  // copy bursts issued on the copy head reserve
+  int unsigned n_lat_overflow;  // latency-class bursts charged to a consumer pool
+  int unsigned n_lent;  // egress bursts charged to the copy pool (lent)
+  int unsigned n_one_beat;  // one-beat bursts
+  int unsigned n_cp_drains;  // drains of copy channels
+  int unsigned n_wr_queued;  // R writes queued by the array model (behind a read or a write)
+  int unsigned max_bank_q;  // most writes pending in one bank (array model)
+  int unsigned max_all_q;  // most writes pending in all banks (array model)
   int unsigned n_err_slots;  // consumed slots with a failing code
   int unsigned n_null;
   int unsigned n_fixed;
@@ -133,6 +173,55 @@ package tb_lbuf_pkg;
 
   function automatic int unsigned ring(input int unsigned serial);
     return serial % CMD_RING;
+  endfunction
+
+  function automatic int unsigned pool_size(input int p);
+    case (p)
+      POOL_LAT: return LAT_SLOTS;
+      POOL_EG:  return LBUF_EG_SLOTS;
+      default:  return LBUF_CP_SLOTS;
+    endcase
+  endfunction
+
+  // Bank of beat b of a slot with rotation rot (landing buffer, array organization).
+  function automatic int unsigned beat_bank(input int unsigned rot, input int unsigned b);
+    return (rot + b) % LBUF_BANKS;
+  endfunction
+
+  // A slot leaves the channel's list: its pool charge returns.
+  function automatic void release_slot(input int unsigned serial);
+    int unsigned i;
+    i = ring(serial);
+    held[cmds[i].cmd.chan]--;
+    if (cmds[i].pool >= 0) pool_used[cmds[i].pool]--;
+  endfunction
+
+  // A consumer pop in this cycle: the slot is free from the next cycle on, so an allocation
+  // in this cycle still finds it charged (pop_cyc, popped_now).
+  function automatic void pop_release(input int unsigned serial);
+    int unsigned i;
+    i = ring(serial);
+    if (pop_cyc != cyc) begin
+      pop_cyc = cyc;
+      for (int p = 0; p < N_POOL; p++) popped_now[p] = 0;
+    end
+    if (cmds[i].pool >= 0) popped_now[cmds[i].pool]++;
+    release_slot(serial);
+  endfunction
+
+  // Slots charged to pool p as an allocation in this cycle sees them.
+  function automatic int pool_used_now(input int p);
+    return pool_used[p] + ((pop_cyc == cyc) ? popped_now[p] : 0);
+  endfunction
+
+  // A drained slot charged to the latency reserve is not yet known to be freed: the charge
+  // of a new latency-class burst (reserve or consumer pool) would be ambiguous.
+  function automatic bit lat_charge_unknown();
+    for (int sl = 0; sl < LBUF_SLOTS; sl++) begin
+      if (slot_drained[sl] && slot_owner[sl] >= 0 && cmds[ring(slot_owner[sl])].pool == POOL_LAT)
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic int count_chan(input pkt_rec_t q[$], input int unsigned chan);

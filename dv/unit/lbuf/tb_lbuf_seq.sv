@@ -4,16 +4,33 @@
 // is split into bursts that stay inside one burst-length block (so never cross 4 KB), at
 // random addresses (anywhere, next to a 4 KB boundary, at the top of the address space),
 // with random lengths, random shorter burst limits, keyhole (FIXED) descriptors and null
-// bursts closing a packet. A burst is issued only under the scheduler's rules: read-engine
-// room and landing-slot room from the registered status less the bench's own commands of
-// the last two cycles, the head-reserve rule with lbuf_sched_head, latency-class bursts on
-// the reserve, a per-channel slot credit, and at most one command of a channel every three
-// cycles (grant, stage 1, stage 2). With only_chan set, only that channel and the latency
-// class issue; long_pkt makes the bulk packets longer than the buffer, so that the head
-// reserve is used, and lets latency-class packets start at any time. Every command is
-// recorded in tb_lbuf_pkg. A draining channel issues nothing and drops its open packet.
-// With stop set, channels only finish their open packets; idle rises when none is open.
-// Outputs change on the falling edge.
+// bursts closing a packet. An MM2MM channel (tb_lbuf_pkg chan_copy) issues copy
+// descriptors instead: each is its own packet (pkt_first on its first burst, pkt_last and
+// desc_last on its last), copy = 1, never a null burst (specification, copy path). A burst
+// is issued only under the scheduler's rules: read-engine room and the pool rules of the
+// landing-slot status (specification, copy path: a latency-class burst on free_lat above
+// HEAD_RESERVE, or above 0 for an egress channel with the latency head mark, else under its
+// consumer's pool rule; egress pool free_bulk and copy pool free_copy, each above
+// HEAD_RESERVE or above 0 for the channel its head vector marks; with lend set, which the
+// bench sets only while no channel is MM2MM, an egress burst also on free_copy above 0),
+// always less the
+// bench's own commands of the last two cycles (every grant in flight, of every kind), a
+// per-channel slot credit, and at most one command of a channel every three cycles (grant,
+// stage 1, stage 2). With only_chan set, only that channel, the latency-class channels of
+// its consumer (with only_lat) and the bulk channels of the other consumer issue; long_pkt
+// makes the bulk packets (copy descriptors) of only_chan's consumer longer than the buffer,
+// so that the head reserve is used, and lets latency-class packets start at any time. With
+// stress set, a channel starts a packet only while its stress_quota (tb_lbuf_pkg) is not
+// zero; a streaming channel (stress_stream) sends packets of STREAM_BURSTS (or
+// stress_bursts) whole bursts, which its consumer reads one beat per cycle, the hot bank
+// (bank 0) included; every packet of any other channel is one burst: a one-beat burst when
+// the channel's bank phase is the hot bank, else a filler of the beats that bring the phase
+// back to it; channels whose phase is the hot bank are served first, so that runs of
+// one-beat bursts of many channels land in one bank. Every command is recorded in
+// tb_lbuf_pkg (with its bank rotation, the channel's bank phase, less the beats of its
+// cancelled slots). A draining channel issues nothing and drops its open packet. With stop
+// set, channels only finish their open packets; idle rises when none is open. Outputs
+// change on the falling edge.
 module tb_lbuf_seq
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -28,12 +45,17 @@ module tb_lbuf_seq
     input int unsigned issue_pct,
     input bit stop,
     input int only_chan,  // >= 0: only it and latency class
-    input bit long_pkt,  // new bulk packets are long
+    input bit only_lat,  // with only_chan: the latency class of its consumer runs too
+    input bit long_pkt,  // new bulk packets of only_chan's consumer are long
+    input bit stress,  // one-burst packets aimed at the hot bank
+    input bit lend,  // no channel is MM2MM: the copy pool is lent to egress bursts
     output bit idle,
     // scheduler status of the units
     input logic [CREDIT_W-1:0] rd_sched_room,
     input slot_status_t lbuf_sched_slots,
     input logic [NUM_CH-1:0] lbuf_sched_head,
+    input logic [NUM_CH-1:0] lbuf_sched_cp_head,
+    input logic [NUM_CH-1:0] lbuf_sched_lat_head,
     // burst commands
     output logic seq_rd_valid,
     output rd_cmd_t seq_rd_cmd,
@@ -47,6 +69,8 @@ module tb_lbuf_seq
   localparam int MAX_DESC = 4;
   localparam int LAT_START_PM = 8;  // per mille of the cycles a latency-class packet may start
   localparam int BLOCK_LOG = $clog2(BURST_BYTES);
+  localparam int HOT_BANK = 0;  // bank the stress aims at
+  localparam int STREAM_BURSTS = 3;  // bursts of a streaming channel's packet in the stress
 
   // Per-channel script state.
   typedef struct {
@@ -115,7 +139,39 @@ module tb_lbuf_seq
     st[c].first_due = 1'b1;
     st[c].attr      = axi_attr_t'($urandom);
     new_desc(c);
-    if (long_pkt && !chan_lat[c]) begin
+    // a copy descriptor is a packet of its own, never closed by a null burst
+    if (chan_copy[c]) begin
+      st[c].desc_left = 0;
+      st[c].null_end  = 1'b0;
+    end
+    if (stress) begin
+      int unsigned        k;
+      logic        [63:0] blk;
+      st[c].desc_left = 0;
+      st[c].null_end  = 1'b0;
+      st[c].fixed     = 1'b0;
+      st[c].blk_log   = BLOCK_LOG;
+      k               = (HOT_BANK + LBUF_BANKS - bank_phase[c]) % LBUF_BANKS;
+      blk             = {$urandom, $urandom} & ADDR_TOP & ~64'(BURST_BYTES - 1);
+      if (blk > ADDR_TOP - 64'(BURST_BYTES)) blk = 64'd0;
+      if (stress_quota[c] > 0) stress_quota[c]--;
+      if (stress_stream[c]) begin
+        // a streaming channel: whole bursts, read by its consumer one beat per cycle, so that
+        // the consumer reads the hot bank in every turn of its phase
+        st[c].addr = blk;
+        st[c].rem  = longint'(((stress_bursts[c] > 0) ? stress_bursts[c] : STREAM_BURSTS) *
+                              BURST_BYTES);
+      end else if (k == 0) begin
+        // one beat in the hot bank
+        st[c].addr = blk + 64'($urandom_range(DATA_BYTES - 1));
+        st[c].rem  = longint'($urandom_range(DATA_BYTES - int'(st[c].addr[LANE_W-1:0]), 1));
+      end else begin
+        // k whole beats from the start of a burst block: the phase returns to the hot bank
+        st[c].addr = blk;
+        st[c].rem  = longint'(k * DATA_BYTES);
+      end
+    end
+    if (long_pkt && !chan_lat[c] && only_chan >= 0 && chan_copy[c] == chan_copy[only_chan]) begin
       // one descriptor of more bursts than the buffer has slots
       st[c].desc_left = 0;
       st[c].null_end  = 1'b0;
@@ -135,6 +191,7 @@ module tb_lbuf_seq
     k           = '0;
     k.chan      = CH_W'(c);
     k.lat       = chan_lat[c];
+    k.copy      = chan_copy[c];
     k.attr      = st[c].attr;
     k.pkt_first = st[c].first_due;
     if (st[c].null_due) begin
@@ -148,7 +205,7 @@ module tb_lbuf_seq
     else room = blk - longint'(st[c].addr & 64'(blk - 1));
     n = (st[c].rem < room) ? st[c].rem : room;
     // rows and other splits end some bursts early
-    if (n > 1 && $urandom_range(99) < 8) n = longint'($urandom_range(int'(n - 1), 1));
+    if (!stress && n > 1 && $urandom_range(99) < 8) n = longint'($urandom_range(int'(n - 1), 1));
     k.addr      = ADDR_W'(st[c].addr);
     k.bytes     = BBYTES_W'(n);
     k.fixed     = st[c].fixed;
@@ -177,12 +234,19 @@ module tb_lbuf_seq
   endtask
 
   // ---------------------------------------------------------------- eligibility
+  // Pool rules of the scheduler (specification, copy path), n = every grant in flight.
   function automatic bit slot_ok(input int c, input int unsigned in_flight);
     int bulk;
     int lat;
+    int cp;
     bulk = int'(lbuf_sched_slots.free_bulk) - int'(in_flight);
     lat  = int'(lbuf_sched_slots.free_lat) - int'(in_flight);
-    if (chan_lat[c]) return (lat > 0) || (bulk > HEAD_RESERVE);
+    cp   = int'(lbuf_sched_slots.free_copy) - int'(in_flight);
+    if (chan_lat[c] && (lat > HEAD_RESERVE || (lat > 0 && !chan_copy[c] && lbuf_sched_lat_head[c])))
+      return 1'b1;
+    if (chan_copy[c]) return (cp > HEAD_RESERVE) || (cp > 0 && lbuf_sched_cp_head[c]);
+    // lending: any free copy-pool slot, marked or not
+    if (lend && cp > 0) return 1'b1;
     return (bulk > HEAD_RESERVE) || (bulk > 0 && lbuf_sched_head[c]);
   endfunction
 
@@ -200,6 +264,9 @@ module tb_lbuf_seq
     cmds[i].land_beats = 0;
     cmds[i].land_cyc   = -1;
     cmds[i].cancelled  = 1'b0;
+    cmds[i].pool       = -1;
+    cmds[i].wr_cyc     = -1;
+    cmds[i].wr_beats   = 0;
     cmds[i].word_addr  = 64'(k.addr) & ~64'(DATA_BYTES - 1);
     if (k.bytes == 0) begin
       cmds[i].beats  = 0;
@@ -212,20 +279,33 @@ module tb_lbuf_seq
       end else begin
         cmds[i].beats = (int'(k.addr[LANE_W-1:0]) + int'(k.bytes) + DATA_BYTES - 1) / DATA_BYTES;
       end
+      if (cmds[i].beats == 1) n_one_beat++;
       cmds[i].ar_seq = ar_cnt[c];
       ar_cnt[c]++;
       ar_q[c].push_back(serial);
       r_q[c].push_back(serial);
       land_q[c].push_back(serial);
     end
+    // the slot's rotation is the channel's bank phase: beats of its earlier slots
+    cmds[i].rot   = bank_phase[c];
+    bank_phase[c] = (bank_phase[c] + cmds[i].beats) % LBUF_BANKS;
     slot_q[c].push_back(serial);
     if (k.pkt_first) begin
       pkt_rec_t p;
       p.chan     = c;
       p.push_cyc = cyc;
       p.dead     = 1'b0;
-      if (k.lat) pkt_lat_q.push_back(p);
-      else pkt_bulk_q.push_back(p);
+      if (k.copy) pkt_q[ORD_CP].push_back(p);
+      else if (k.lat) pkt_q[ORD_LAT].push_back(p);
+      else pkt_q[ORD_BULK].push_back(p);
+      // the latency head mark of an empty latency order: the channel of its last push, until
+      // that channel pushes into another order
+      if (!k.copy && k.lat) lat_last_push = c;
+      else if (lat_last_push == c) lat_last_push = -1;
+    end
+    if (k.copy) begin
+      n_cp_issued++;
+      if (k.lat) n_cp_lat++;
     end
     pkt_open[c] = !k.pkt_last;
     n_issued++;
@@ -245,6 +325,7 @@ module tb_lbuf_seq
         st[c].last_cyc = -100;
         ar_cnt[c]      = 0;
         drain_seen[c]  = 1'b0;
+        bank_phase[c]  = 0;
       end
     end else begin
       int          cand      [$];
@@ -255,6 +336,7 @@ module tb_lbuf_seq
       // a drained channel drops its open packet
       for (int c = 0; c < NUM_CH; c++) begin
         if (chan_drain[c] && !drain_seen[c]) begin
+          if (lat_last_push == c) lat_last_push = -1;
           st[c].in_pkt   = 1'b0;
           st[c].null_due = 1'b0;
           pkt_open[c]    = 1'b0;
@@ -265,28 +347,51 @@ module tb_lbuf_seq
       room      = (int'(rd_sched_room) > int'(in_flight)) ? int'(rd_sched_room) - in_flight : 0;
       for (int c = 0; c < NUM_CH; c++) begin
         if (!chan_active[c] || chan_drain[c]) continue;
-        if (only_chan >= 0 && c != only_chan && !chan_lat[c]) continue;
+        // only_chan's consumer: only it and the latency class; the other consumer: bulk
+        if (only_chan >= 0 && c != only_chan) begin
+          if (chan_copy[c] == chan_copy[only_chan] ? !(chan_lat[c] && only_lat) : chan_lat[c])
+            continue;
+        end
         if (!st[c].in_pkt && stop) continue;
+        if (!st[c].in_pkt && stress && stress_quota[c] == 0) continue;
         // latency-class packets are rare, or bulk packets would wait behind them forever
         if (!st[c].in_pkt && chan_lat[c] && !long_pkt && $urandom_range(999) >= LAT_START_PM)
           continue;
         if (cyc - st[c].last_cyc < MIN_GAP) continue;
         if (held[c] >= int'(credit[c])) continue;
+        // the bench could not tell which pool the buffer charges (tb_lbuf_pkg)
+        if (chan_lat[c] && lat_charge_unknown()) continue;
         if (room == 0 || !slot_ok(c, in_flight)) continue;
         cand.push_back(c);
       end
       seq_rd_valid = 1'b0;
       hist_all[1]  = hist_all[0];
       hist_all[0]  = 0;
+      // stress: channels whose next beat is in the hot bank first
+      if (stress) begin
+        int hot[$];
+        hot.delete();
+        foreach (cand[i]) begin
+          if (!st[cand[i]].in_pkt && bank_phase[cand[i]] == HOT_BANK) hot.push_back(cand[i]);
+        end
+        if (hot.size() > 0) cand = hot;
+      end
       if (cand.size() > 0 && $urandom_range(99) < issue_pct) begin
         int      c;
         rd_cmd_t k;
+        int      fl;
         c = cand[$urandom_range(cand.size()-1)];
         if (!st[c].in_pkt) new_pkt(c);
-        k = next_cmd(c);
-        if (!chan_lat[c] && int'(lbuf_sched_slots.free_bulk) - int'(in_flight) <= HEAD_RESERVE)
-          n_head_res++;
-        if (chan_lat[c] && int'(lbuf_sched_slots.free_lat) - int'(in_flight) > 0) n_lat_res++;
+        k  = next_cmd(c);
+        fl = int'(lbuf_sched_slots.free_lat) - int'(in_flight);
+        fl = (fl > HEAD_RESERVE || (fl > 0 && !chan_copy[c] && lbuf_sched_lat_head[c])) ? fl : 0;
+        if (!(chan_lat[c] && fl > 0)) begin
+          if (!chan_copy[c] && int'(lbuf_sched_slots.free_bulk) - int'(in_flight) <= HEAD_RESERVE)
+            n_head_res++;
+          if (chan_copy[c] && int'(lbuf_sched_slots.free_copy) - int'(in_flight) <= HEAD_RESERVE)
+            n_cp_head_res++;
+        end
+        if (chan_lat[c] && fl > 0) n_lat_res++;
         record(c, k);
         advance(c, k);
         seq_rd_valid = 1'b1;
