@@ -1,25 +1,30 @@
-Egress packer (pack)
-====================
+Packer (pack)
+=============
 
 Function
 --------
 
-``ut_pack`` (egress instance ``u_pack_egr``) is the realigner and packer of the egress path.
-It follows the egress packet order, reads each packet's landing slots in order, one beat per
-cycle, rotates the valid bytes of every beat to the current fill position with the common
-``ut_byte_rotator``, merges them into an accumulator and emits lane-0 packed beats
-(``pkt_beat_t``) to the egress port: rows, bursts and the descriptors of a packet are joined
-without gaps, every beat is full except the packet's last, and ``last`` is set only there.
-The beat that holds a descriptor's last byte is held until it is known whether more bytes of
-the packet follow, so that a halt can still put ``last`` on that byte. Each beat carries the
-number of descriptors of its channel that end in it and their codes.
+``ut_pack`` is the realigner and packer of the landing buffer's two consumers. The egress
+instance (``COPY = 0``, ``u_pack_egr``) feeds the egress port; the copy instance
+(``COPY = 1``) feeds the copy writer of the write engine (see `Copy mode`_). Each follows its
+packet order, reads each packet's landing slots in order, one beat per cycle in its bank
+phase (see `Bank phase`_), rotates the valid bytes of every beat to the current fill position
+with the common ``ut_byte_rotator``, merges them into an accumulator and emits lane-0 packed
+beats (``pkt_beat_t``): rows, bursts and the descriptors of a packet are joined without gaps,
+every beat is full except the packet's last, and ``last`` is set only there. The beat that
+holds a descriptor's last byte is held until it is known whether more bytes of the packet
+follow, so that a halt can still put ``last`` on that byte. Each beat carries the number of
+descriptors of its channel that end in it, their codes, and the sticky read code ``err`` of
+its youngest descriptor.
 
 =================  ========================================================================
 Module             Content
 =================  ========================================================================
-ut_pack            wiring, drain filter at the output queue head, busy vector
-ut_pack_issue      packet order, slot reads and pops, per-beat decisions from the slot
-                   metadata, accumulator fill state, descriptor ends, output-queue credits
+ut_pack            wiring, drain filter at the output queue head, busy vector; parameter
+                   ``COPY`` (egress or copy instance)
+ut_pack_issue      packet order and next-packet look-up, bank phase, slot reads and pops,
+                   per-beat decisions from the slot metadata, accumulator fill state,
+                   descriptor ends and codes, sticky code, output-queue credits
 ut_pack_merge      read-latency delay line, ``ut_byte_rotator``, accumulator, beat assembly
 ut_pack_outq       output queue of ``OUTQ_DEPTH`` packed beats (flops)
 ut_pack_pkg        ``ROT_STAGES``, ``MERGE_LAT``, ``OUTQ_DEPTH``, the merge operation type
@@ -28,31 +33,89 @@ ut_pack_pkg        ``ROT_STAGES``, ``MERGE_LAT``, ``OUTQ_DEPTH``, the merge oper
 Interfaces
 ----------
 
-See :doc:`../interfaces` (landing buffer to egress packer; packer to egress port). Inputs:
-``ctl_all_cmd`` (``halt`` and ``drain``), ``seq_pack_idle``, ``lbuf_pack_pkt``,
-``lbuf_pack_lat_pkt``, ``lbuf_pack_head``, ``lbuf_pack_rdata_valid`` / ``lbuf_pack_rdata``,
-``egr_pack_ready``. Outputs: ``pack_lbuf_pkt_pop``, ``pack_lbuf_lat_pkt_pop``,
-``pack_lbuf_chan``, ``pack_lbuf_rd_valid`` / ``pack_lbuf_rd``, ``pack_lbuf_pop_valid`` /
-``pack_lbuf_pop_chan``, ``pack_egr_valid`` / ``pack_egr_beat``, ``pack_ctl_busy``.
+See :doc:`../interfaces` (landing buffer to egress packer; packer to egress port; copy path).
+Parameter ``COPY`` (``bit``, default 0). Inputs: ``ctl_all_cmd`` (``halt`` and ``drain``),
+``seq_pack_idle``, ``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt``, ``lbuf_pack_head`` (with the head
+slot's bank rotation ``rot``), ``lbuf_pack_rd_bank``, ``lbuf_pack_rdata_valid`` /
+``lbuf_pack_rdata``, ``egr_pack_ready``. Outputs: ``pack_lbuf_pkt_pop``,
+``pack_lbuf_lat_pkt_pop``, ``pack_lbuf_chan``, ``pack_lbuf_rd_valid`` / ``pack_lbuf_rd``,
+``pack_lbuf_pop_valid`` / ``pack_lbuf_pop_chan``, ``pack_egr_valid`` / ``pack_egr_beat``,
+``pack_ctl_busy``. The copy instance is wired to the landing buffer's copy-consumer ports
+(``lbuf_cp_pkt``, ``cp_lbuf_pkt_pop``, ``cp_lbuf_chan``, ``lbuf_cp_head``, ``cp_lbuf_rd_valid``
+/ ``cp_lbuf_rd``, ``lbuf_cp_rdata_valid`` / ``lbuf_cp_rdata``, ``cp_lbuf_pop_valid`` /
+``cp_lbuf_pop_chan``, ``lbuf_cp_rd_bank``), with ``lbuf_pack_lat_pkt`` tied to zero and
+``pack_lbuf_lat_pkt_pop`` unconnected; its ``pack_egr_valid`` / ``egr_pack_ready`` /
+``pack_egr_beat`` are ``cp_wr_valid`` / ``wr_cp_ready`` / ``cp_wr_beat``, and its busy vector
+is ORed with the egress instance's.
 
 ``seq_pack_idle[c]`` is taken as: channel ``c`` has no accepted descriptor with bursts left
 to issue and nothing in the sequencer's stage 1, and every burst issued so far is already
 visible as a slot in ``c``'s list (the slot is linked in the cycle of its allocation, the
 sequencer's context is cleared in the same cycle).
 
+Copy mode
+---------
+
+With ``COPY = 1`` the packer follows only the copy order (the instance's ``lbuf_pack_pkt``:
+one entry per copy descriptor, latency class or not); ``lbuf_pack_lat_pkt`` is ignored and
+``pack_lbuf_lat_pkt_pop`` is constant 0. Every copy descriptor is one packet: its first burst
+has ``pkt_first``, its last ``pkt_last`` and ``desc_last``, and no null burst is issued. Halt
+finishes the accepted descriptor, so a copy packet is never left open by a halt: the close
+operation is elaborated out, and the checker asserts that its condition (packet open, no
+slot present, halt, sequencer idle) never arises. Rows of a 3-D source are joined and a
+keyhole (FIXED) source is packed from lane 0 exactly as for egress; every beat is full but
+the descriptor's last, which has ``last`` = 1, ``desc_ends`` = 1 and ``desc_errs[0]`` = the
+descriptor's read code (equal to that beat's ``err``). The output handshake is the same
+valid/ready; the copy writer's ready may stay low for many cycles (the output queue holds the
+beats, see `Flow control`_). Drain, halt and the busy vector act as for egress
+(`Drain, halt, abort`_).
+
+Bank phase
+----------
+
+The landing buffer lets each consumer read one bank per cycle: ``lbuf_pack_rd_bank``
+(registered; the buffer steps it every cycle, the copy consumer's bank is half a turn from
+the egress consumer's). Beat ``b`` of a slot lies in bank ``(b + rot) mod LBUF_BANKS``, with
+``rot`` the slot's bank rotation (:doc:`lbuf`, array organization), shown in the head
+register. The issue stage reads beat ``b`` of the head slot only in a cycle where
+``(b + rot) mod LBUF_BANKS = lbuf_pack_rd_bank`` (an ``LBANK_W``-bit add and compare of
+flops); otherwise the slot waits. Since a channel's beats, counted across its slots, visit the
+banks in rotation, a read in every cycle keeps the next beat in phase: streaming one channel
+stays one beat per cycle, across slot and descriptor boundaries. A read that follows a cycle
+without a read of its beat's predecessor (the first read of a packet, a slot that was not yet
+ready, a null slot, a credit stall) waits up to ``LBUF_BANKS - 1`` cycles for its bank. A
+cycle in which a ready slot waits for its bank may send a full accumulator that ends no
+descriptor (spill).
+
 Packet order
 ------------
 
-At a packet boundary the issue stage takes the latency-class head if it is valid, else the
-bulk head, and makes it the current packet. ``pack_lbuf_chan`` names the channel of the
-next cycle's packet (``pkt_chan_d``: the selected channel in the cycle of the selection, else
-the current one), since the landing buffer registers that channel's head slot for the next
-cycle. The entry stays at the head of its order while the packet is current and is popped in
-the cycle the packet ends (last beat sent, null slot, close) or is dropped (drain). The
-landing buffer shows no head of a draining channel and none of a drained channel's dead
-entries (it pops those itself, see :doc:`lbuf`), so every head shown starts a packet.
-Because the heads are registered and a pop shows the next entry one cycle later, the next
-packet is selected in the cycle after a pop and read from the cycle after that.
+At a packet boundary the issue stage takes the latency-class head if it is valid (egress
+only), else the head of ``lbuf_pack_pkt``, and makes it the current packet. The landing buffer
+shows no head of a draining channel and none of a drained channel's dead entries (it pops
+those itself, see :doc:`lbuf`), so every head shown starts a packet.
+
+The current packet's entry is popped as soon as the head register shows the packet's
+``pkt_last`` slot (present, ready or not), or at its drop (first cycle of the drain) or close
+if that comes first; it is popped once. When the ``pkt_last`` slot is at the head every burst
+of the packet has its slot, so the head reserve (:doc:`../interfaces`, copy path) may pass to
+the next packet without risk for this one. Because the order heads are registered, the next
+entry is shown one cycle after the pop, normally well before the packet ends.
+
+``pack_lbuf_chan`` names the channel whose head the landing buffer registers for the next
+cycle: the current packet's channel, or, with no packet current, the head to be taken. In the
+cycle the current packet ends, if its entry was popped in an earlier cycle and a next head is
+shown, it names the next packet's channel and that packet is current from the next cycle, so
+its first read can follow the last read of the previous packet without an idle cycle. The end
+is predicted from shallow terms so that the named channel does not wait for the fill
+arithmetic: a register ``fin_q`` (set in the cycle before from the head register and the beat
+counter) says that the head is the ``pkt_last`` slot at its last beat, and the prediction is a
+drop, a flush, a close, a null ``pkt_last`` slot or a read with ``fin_q``. A read with
+``fin_q`` whose bytes need a flush ends the packet one cycle later; the flush needs no head,
+and the next packet is taken (again from the heads shown then) in the cycle of the flush.
+When the entry is popped in the packet's last cycle (a one-beat ``pkt_last`` slot read as soon
+as it is shown) or the prediction does not hold, the next packet is taken in the cycle after
+the end and read from the cycle after that, as in a packet start from idle.
 
 Beats of a slot
 ---------------
@@ -63,8 +126,9 @@ Both INCR and FIXED slots (``first_lane`` = 0 for FIXED) hold the bytes at lane 
 has its first valid lane at ``first_lane`` for ``k = 0`` (else 0) and its last at
 ``span mod DATA_BYTES`` for the last beat (else ``DATA_BYTES - 1``). A slot with
 ``bytes = 0`` (null slot) is not read. The issue stage reads the head slot of the current
-channel, one beat per cycle while it is present and ready, pops it in the cycle of its last
-read, and reads beat 0 of the next slot in the next cycle (the look-up then shows it).
+channel, one beat per cycle while it is present, ready and in its bank phase, pops it in the
+cycle of its last read, and reads beat 0 of the next slot in the next cycle (the look-up then
+shows it, and by the bank rotation its beat 0 is in the next cycle's bank).
 
 Per-beat decisions
 ------------------
@@ -88,9 +152,10 @@ otherwise                        keep the merged bytes (a beat that ends a descr
 ===============================  =====================================================
 
 When the packet ends with a beat of the first two cases, its last bytes are sent by a flush
-operation in the next cycle (no read in that cycle). In a cycle with no slot ready, a full
-accumulator that ends no descriptor is sent (spill). All of this depends on the slot
-metadata only, so it is decided at read-request time and travels with the read.
+operation in the next cycle (no read in that cycle). In a cycle with no read (no slot ready,
+or the slot waits for its bank), a full accumulator that ends no descriptor is sent (spill).
+All of this depends on the slot metadata only, so it is decided at read-request time and
+travels with the read.
 
 Held beat, null slot and close
 ------------------------------
@@ -117,6 +182,17 @@ up to ``PREFETCH`` descriptors (one packet has at most ``PREFETCH`` descriptors)
 carries ``desc_ends`` and ``desc_errs`` (oldest in index 0, zero beyond ``desc_ends``). A
 null slot ends no descriptor.
 
+``err`` (sticky code, both modes): the first code other than ERR_OK among the bursts of the
+beat's youngest descriptor (the descriptor of its last byte) that have bytes in this beat or
+in earlier beats of that descriptor; ERR_OK when there is none. It starts again at each
+descriptor, so a beat that ends descriptor A and starts B carries B's code so far. A slot's
+code is that of its whole burst (complete when the slot is ready), so the unit is the burst.
+The issue stage keeps it beside the fill: a read's bytes carry the descriptor's code
+including the head slot; the accumulator keeps the code of its youngest bytes; a beat sent
+from the accumulator alone (full accumulator before a read, flush, null slot, close, spill)
+carries the accumulator's code, any other sent beat the read's. The egress port does not use
+``err``; the copy writer passes it on as the beat's read code.
+
 Pipeline and latency
 --------------------
 
@@ -128,15 +204,25 @@ read data (``lbuf_pack_rdata_valid``)               R+2, into the rotator
 rotator output (``ROT_STAGES`` = 2)                 R+4: merge, output-queue write
 beat at the output-queue head (``pack_egr_valid``)  R+5
 TVALID at the egress port                           R+6 for the read that completes the beat
-last operation of a packet                          X (pop of the packet entry)
-next packet selected / first read                   X+1 / X+2
+packet entry popped, its ``pkt_last`` slot shown    P; next entry shown P+1
+last operation of a packet                          X
+next packet's first read, entry popped before X     X+1 (plus the bank-phase wait)
+next packet's first read, otherwise                 X+2 (plus the bank-phase wait)
 ==================================================  =========================================
 
 Throughput: one read and one output beat per cycle. A long aligned or unaligned transfer
 sends one beat per cycle; a partial first or last beat of a descriptor costs no cycle of its
 own unless two partial beats meet at a descriptor (or row) boundary whose bytes do not fill a
-beat, which takes one read more than output beats. Between packets the stream has one idle
-cycle, two when the packet's last bytes need the flush.
+beat, which takes one read more than output beats. Between packets whose next entry is shown
+before the end, the stream has no idle cycle of its own, one when the packet's last bytes need
+the flush; otherwise one idle cycle more. To that the next packet's first read adds its bank
+wait, 0 to ``LBUF_BANKS - 1`` cycles: none when its first beat is in the bank that follows the
+previous packet's last read (for example, packets of one channel whose slots are whole
+multiples of ``LBUF_BANKS`` beats). A gap in the slots of a packet (a slot not yet ready) is
+likewise rounded up by up to ``LBUF_BANKS - 1`` cycles. The egress target (a 64 KiB transfer
+at one beat per cycle, the cycles from the first to the last beat at most the beats plus 2)
+holds: the phase wait of the packet start lies before its first beat, and a channel whose
+slots land in time is read without a gap (``perf_egress``: 1,024 beats in 1,024 cycles).
 
 Flow control
 ------------
@@ -145,8 +231,13 @@ The landing buffer has no ready and its read data cannot wait, so the merge pipe
 stalls (the rotator's enable is tied high). Every operation that sends a beat reserves an
 output-queue entry at issue; the reservation returns when the beat leaves the queue. An
 operation is issued only while fewer than ``OUTQ_DEPTH`` entries are reserved or one leaves
-in the same cycle. The round trip is ``MERGE_LAT + 1`` = 5 cycles, so
-``OUTQ_DEPTH`` = 5 entries sustain one beat per cycle. The egress handshake is
+in the same cycle. The round trip is ``MERGE_LAT + 1`` = 5 cycles, so 5 entries would sustain
+one beat per cycle. After a ready stall that used every entry, the next read waits up to
+``LBUF_BANKS - 1`` cycles for its bank; so that the queue does not run dry meanwhile,
+``OUTQ_DEPTH = MERGE_LAT + LBUF_BANKS`` = 8: when the ready returns, the 8 reserved beats
+cover the pops until the beat of the first new read (issued at most 3 cycles later, at the
+queue head 5 cycles after its issue) arrives. A ready stall of ``n`` cycles therefore costs
+the stream ``n`` cycles; with 5 entries it would cost up to ``n + 3``. The handshake is
 ``pack_egr_valid`` / ``egr_pack_ready`` on the queue head (from flops).
 
 Ordering
@@ -159,13 +250,16 @@ Drain, halt, abort
 ------------------
 
 Drain of the current channel: no further read or pop of it (the landing buffer frees its
-slots), the accumulator state is cleared, the packet entry is popped (in the first cycle of
-the drain; the landing buffer hides that head and pops it too, one pop) and the packet order
-goes on. Operations of the channel still in the merge pipeline reach the output queue; a
-beat at the queue head whose channel has ``drain`` is not offered (``pack_egr_valid`` low)
-and leaves the queue unsent. Queued entries of a draining or drained channel never reach the
-packer: the landing buffer removes them when they reach the head of their order. Halt: accepted work finishes; the open packet is closed as above. Abort acts
-through its drain; ``ring_reset`` is not used.
+slots), the accumulator state is cleared, the packet entry is popped in the first cycle of
+the drain unless it was popped before (the landing buffer hides that head and pops it too, one
+pop) and the packet order goes on (the next packet may be named in that cycle). Operations of
+the channel still in the merge pipeline reach the output queue; a beat at the queue head
+whose channel has ``drain`` is not offered (``pack_egr_valid`` low) and leaves the queue
+unsent. Queued entries of a draining or drained channel never reach the packer: the landing
+buffer removes them when they reach the head of their order. Halt: accepted work finishes;
+an open egress packet is closed as above (a copy packet is never left open). Abort acts
+through its drain; ``ring_reset`` is not used. The copy instance acts in the same way on the
+copy channels.
 
 Busy vector
 -----------
@@ -179,40 +273,58 @@ current and waiting for its next slot.
 State and storage
 -----------------
 
-No RAM. Flops (Yosys count after techmap): chiplet-io 4,494, link-bringup 733. Main items in
-chiplet-io: output queue 5 x 543 bits, rotator 2 x (512 + 41) bits, accumulator 512 bits,
-read-latency delay line 2 x (40 + 6) bits, issue state about 45 bits (packet, beat counter,
-descriptor code, fill, descriptor ends and codes, flush, credits).
+No RAM. Flops (Yosys ``read_slang``, ``proc``, ``flatten``, ``techmap``, count of flop cells)
+per instance: chiplet-io 6,181 (``COPY = 0``) and 6,180 (``COPY = 1``), link-bringup 1,031
+and 1,030 (before this version: 4,494 and 733). Main
+items in chiplet-io: output queue 8 x 547 bits, rotator 2 x (512 + 45) bits, accumulator 512
+bits, read-latency delay line 2 x (44 + 6) bits, issue state about 55 bits (packet, entry
+popped, end prediction, beat counter, descriptor code, accumulator code, fill, descriptor
+ends and codes, flush, credits). The three output-queue entries for the bank phase cost about
+1,640 flops per instance in chiplet-io.
 
 Timing
 ------
 
 Every decision of the issue stage starts from flops: its own state and the landing
-buffer's head register (``lbuf_pack_head``) and packet-order heads. The deepest logic is a
-10-bit add (``first_lane + bytes - 1``), the last-beat compare and two 7-bit adds (beat
-count, fill), then the read, pop and packet-order pop into the landing buffer, where they
-select the next head register value among candidates looked up from flops (see
-:doc:`lbuf`). Before the head register, the look-up of the head slot (channel head, then the
-slot's ready bit and metadata) came first in the same cycle (:doc:`../synthesis`, worst paths
-of chiplet-io). The merge stage is one 2:1 lane mux after the rotator's output register.
+buffer's head register (``lbuf_pack_head``), bank register (``lbuf_pack_rd_bank``) and
+packet-order heads. The deepest logic is a 10-bit add (``first_lane + bytes - 1``), the
+last-beat compare and two 7-bit adds (beat count, fill), then the read, pop and packet-order
+pop into the landing buffer, where they select the next head register value among candidates
+looked up from flops (see :doc:`lbuf`). The bank test (a 2-bit add and compare) is in
+parallel with the slot decode and gates the read and the pop. ``pack_lbuf_chan``, the index of
+the landing buffer's look-up, is a 2:1 choice between the current and the next packet's
+channel under the end prediction, which uses ``fin_q`` instead of the last-beat compare: it
+sees the bank test, the credit and the slot's ready and null bits, not the adds. Before the
+head register, the look-up of the head slot (channel head, then the slot's ready bit and
+metadata) came first in the same cycle (:doc:`../synthesis`, worst paths of chiplet-io). The
+merge stage is one 2:1 lane mux after the rotator's output register. No synthesis was run on
+this version.
 
 Assertions
 ----------
 
-- ``ut_pack_chk``: reads only of the current channel's ready head slot, never of a draining
-  channel, in beat order and within the slot; pops only after all beats were read (a null
-  slot unread); packet-order pops only of a valid head and never both at once; read data
-  ``LBUF_RD_LAT`` cycles after its read; every sent beat leaves the merge stage
-  ``MERGE_LAT`` cycles after issue with its sideband; reserved entries at most
-  ``OUTQ_DEPTH``, no write into a full queue (packet-order pops also of the hidden head of a
-  current packet dropped by a drain); packed beats with count 1 to ``DATA_BYTES``,
-  full unless last, no code beyond ``desc_ends``; valid and payload held until ready unless
-  the channel drains; one packet at a time; the offered beat's channel busy.
+- ``ut_pack_chk``: reads only of the current packet's channel and its ready head slot, with
+  the head register of the channel named in the previous cycle, never of a draining channel,
+  in beat order and within the slot, and only in the bank phase
+  (``(beat + rot) mod LBUF_BANKS = lbuf_pack_rd_bank``); pops only after all beats were read
+  (a null slot unread); packet-order pops only of a valid head and never both at once; read
+  data ``LBUF_RD_LAT`` cycles after its read; every sent beat leaves the merge stage
+  ``MERGE_LAT`` cycles after issue with its sideband (``err`` included); reserved entries at
+  most ``OUTQ_DEPTH``, no write into a full queue (packet-order pops also of the hidden head
+  of a current packet dropped by a drain); packed beats with count 1 to ``DATA_BYTES``, full
+  unless last, no code beyond ``desc_ends``; valid and payload held until ready unless the
+  channel drains; one packet at a time; the offered beat's channel busy. Copy instance: no
+  latency-class pop, no null slot, ``desc_last`` equal to ``pkt_last`` on every slot read; a
+  beat has ``desc_ends`` = 1 exactly when it is last, and then ``err`` = ``desc_errs[0]``;
+  ``err`` of a packet, once not ERR_OK, stays the same to its end.
 - ``ut_pack_issue_chk``: one operation per cycle (one-hot select); no beat sent without a
   credit; fill, descriptor ends and credits within range; a packet starts only at a
-  boundary, never for a draining channel, and from the latency-class order when it has an
-  entry; ``pkt_first`` on the first slot of a packet only; pops only with a read or a null
-  slot.
+  boundary, never for a draining channel, and (egress) from the latency-class order when it
+  has an entry; the next packet follows without idle cycle only after the entry was popped;
+  every packet's entry popped once, by its end; a read with the end prediction ends the
+  packet; egress: close exactly on its condition; copy: never the latency-class order, and
+  the closing condition never arises; ``pkt_first`` on the first slot of a packet only; pops
+  only with a read or a null slot.
 - ``ut_pack_merge_chk``: rotator output valid and channel follow the channel tags; read data
   only with an operation.
 - ``ut_pack_outq_chk``: writes into free entries, pops of a valid head, valid entries exactly
@@ -221,31 +333,54 @@ Assertions
 What was run
 ------------
 
-With the registered head and the landing buffer's removal of dead entries: lint
-(Verilator ``-Wall``, slang) of the whole design with the checkers, both configurations, no
-warning; the unit bench below (four seeds per configuration, throughput cases included) and
-the top-level tests ``drain*``, ``abort``, ``mm2s*``, ``req_*``, ``perf_egress`` and ``cov_*``
-pass. The text below is from before these changes.
+For this version (bank phase, copy mode, ``err``, early entry pop and next-packet look-up),
+with the head slot's bank rotation ``rot`` added to ``slot_head_t`` and, for the runs that
+need the landing buffer, a stand-in phase counter for ``lbuf_pack_rd_bank`` (the landing
+buffer's own bank phase was not yet built):
 
-Lint (Verilator ``-Wall`` and slang) of the whole design with the checkers, both
-configurations: no warning in this unit. Verible format check of the unit's files: clean.
-Yosys elaboration of ``ut_pack`` (``read_slang``, ``proc``, ``flatten``, ``check -assert``,
-latch count) in both configurations: no problem. Private simulations (not part of the
-project's suite) of ``ut_pack`` with ``ut_egress``, both configurations, assertions on,
-random initial state, over a thousand runs on fixed seeds: a behavioral landing buffer
-(packet orders, per-channel slot lists, random slot readiness and allocation, drain frees, a
-latency-class channel), a sink with random and long-stalled TREADY, and a byte-level
-scoreboard built from the slot contents. Traffic: aligned and unaligned single descriptors,
-gather packets of up to ``PREFETCH`` descriptors, FIXED slots, multi-row descriptors, read
-error codes, null slots, halted channels whose last packet loses its last descriptors,
-drains of current and queued packets (also of halted and latency-class channels). Checked:
-every byte, TKEEP, TLAST, TID, the response after each beat that ends descriptors (count and
-codes), no beat of a draining channel except the one offered, busy clear at the end. In
-chiplet-io, 64 KiB in one descriptor took 1,024 cycles from the first to the last egress
-beat (1,024 beats), aligned and at lane offset 5; four unaligned 16 KiB descriptors in one
-packet took 1,027 cycles for 1,024 beats. Injected faults (missing ``last``, a held beat sent
-early, a wrong descriptor code, a wrong rotation, a missing close, a missing drain filter, an
-early slot pop) were each detected.
+- Lint of ``ut_pack`` alone with the package, common and packer files and checkers,
+  ``COPY`` = 0 and 1, both configurations: slang no warning; Verilator ``-Wall`` no warning
+  but ``SYNCASYNCNET`` on ``rst_n`` (asynchronous reset and the checkers' ``disable iff`` on
+  the same top-level input; the same warning appears for the previous version linted alone).
+  The whole design was not linted (the other units' new ports are not in place). Verible
+  format check of the unit's files: clean.
+- Yosys elaboration of ``ut_pack`` (``read_slang``, ``proc``, ``flatten``, latch check,
+  ``check -assert``, ``techmap``), ``COPY`` = 0 and 1, both configurations: no problem; flop
+  counts above.
+- A private copy of the unit bench, extended for this page (not part of the project's
+  suite): bank phase and rotation in the landing-buffer model (a slot's rotation from the
+  channel's beats allocated before it, a random phase at reset, every read checked to be in
+  phase), the early entry pop and the next-packet rule in its packet-order model, the
+  expected ``err`` of every beat from the byte stream (the code of each byte's descriptor up
+  to its burst), ``COPY = 1`` (one descriptor per packet, noise on the ignored latency-class
+  input, halts only between descriptors), a ready stall of 37 cycles in the middle of a
+  transfer, and back-to-back packets of one channel with no idle cycle. 16 seeds per
+  configuration and mode (64 runs): 63 pass; link-bringup copy seed 5 found no fault but
+  missed the bench's coverage goal of a dead entry removed by the landing-buffer model (with
+  the early entry pop and one-descriptor packets, no draining channel had a queued entry).
+  Chiplet-io, ready high: 64 KiB in one descriptor 1,024 beats in 1,024 cycles (aligned,
+  lane 5 and a random lane, keyhole), four unaligned rows 1,024 beats in 1,026 cycles,
+  egress gather of four unaligned descriptors 1,024 beats in 1,027 cycles; 128 beats with a
+  37-cycle stall in 165 cycles. Faults put into copies of the RTL (never into the product;
+  the first five on the version before the early entry pop), each detected: ``err`` forced
+  to ERR_OK; the accumulator's code replaced by the read's; the bank test removed (the
+  bench's own check and ``a_rd_phase``); an output queue of 5 entries (the stall case, 168
+  cycles); the copy packer taking the latency-class order (``a_cp_no_lat``); the next packet
+  taken before the entry pop (the bench's check and ``a_next_start``); the entry popped at
+  the first slot (the bench's check); the end prediction a cycle late (back-to-back case: 4
+  idle cycles). Taking the next packet on any end with the entry popped, instead of only on
+  a predicted end, was not detected: by reasoning, an end with the entry popped is always a
+  predicted end, so the two rules should not differ (not proved).
+- Top-level tests with this packer in the egress position (the copy instance is not wired
+  yet), both configurations, all runs of the lists except ``s2mm_*`` and ``selftest_*``: 182
+  runs pass, among them ``perf_egress`` (chiplet-io: 1,024 beats in 1,024 cycles; link-bringup
+  logged: 1,024 beats in 6,820 cycles), ``lat_class_lb`` and ``perf_lat_class`` (88 % R beats
+  per cycle in chiplet-io), ``drain*``, ``halt*``, ``req_*``, ``cov_*``, ``mm2s_*``. Without the
+  early entry pop (one idle cycle between packets plus the bank wait) ``lat_class_lb`` and
+  ``perf_lat_class`` failed in chiplet-io: one-burst packets of eight beats took 12 cycles
+  each, 61 to 67 % R beats.
+- The committed unit bench (``dv/unit/pack``) fails with this version, as expected (see
+  below).
 
 Unit bench
 ----------
@@ -253,37 +388,24 @@ Unit bench
 ``dv/unit/pack`` (``tb_pack``, runs in ``dv/unit/unit.list``, part of ``make test``) is
 written from this page and :doc:`../interfaces`, not from the RTL. It models the landing
 buffer and sequencer side (packet orders with dead entries hidden and removed by the model,
-the head register of the channel named in the cycle before, read data ``LBUF_RD_LAT``
-cycles after a read, pops, drain frees, the sequencer idle signal) and drives the egress ready with
+the head register of the channel named in the cycle before, read data ``LBUF_RD_LAT`` cycles
+after a read, pops, drain frees, the sequencer idle signal) and drives the egress ready with
 random and long stalls; an independent byte-queue model per channel predicts every packed
 beat (data, count, last, channel, descriptor ends and codes), compared beat by beat. Cases:
 every first lane with six lengths each, gather of 1 to ``PREFETCH`` descriptors including
 1 to 3-byte descriptors, multi-row and FIXED slots, read error codes, null slots, a
 latency-class channel overtaking, halts that hold back the last burst of a cut packet (the
-close must wait for the sequencer's idle signal) and drains of the current packet. A run
-fails when one of these cases never occurred. Throughput with ready high and slots ready:
-the bench predicts the cycle count of each case from the per-beat rules above and compares
-(chiplet-io: 64 KiB in 1,024 cycles; four unaligned gather descriptors 1,024 beats in 1,027
-cycles). Two deliberate test bugs, each applied to a copy of ``ut_pack_issue.sv`` and never
-to the product, were caught:
-
-=====================================================  ============================================
-Old text / new text                                    Result
-=====================================================  ============================================
-``desc_code = (desc_err_q != ERR_OK) ? desc_err_q :    seeds 1 and 2 fail: desc_errs[0] 0,
-head_meta.err;`` / ``desc_code = head_meta.err;``      expected 2
-``op_close = ... && cur_halt && cur_seq_idle;`` /      seeds 1 to 4 fail: packet popped before its
-``op_close = ... && cur_halt;``                        end (halt 1 idle 0)
-=====================================================  ============================================
-
-Not covered by the bench: reset in the middle of traffic; the copy-path instance.
+close must wait for the sequencer's idle signal) and drains of the current packet, and
+throughput cases with ready high. The bench as committed was written before the bank phase,
+the copy mode, ``err`` and the early entry pop of this page: it does not drive
+``lbuf_pack_rd_bank`` or ``rot``, it expects the packet entry to be popped at the packet's
+end and one idle cycle between packets, and it does not check ``err`` or ``COPY = 1``. It
+must follow this page before it can pass again.
 
 Not in this release
 -------------------
 
-- The copy-path instance (copy descriptor order, packed stream to the write side): the write
-  side is not in this release.
-- Selecting the next packet in the cycle of the previous packet's end: there is one idle
-  stream cycle between packets.
 - More than one landing-buffer read per cycle: two partial beats at a descriptor or row
   boundary that do not fill a beat cost one cycle.
+- A packet whose entry is popped in its last cycle (a one-beat ``pkt_last`` slot read as soon
+  as it is shown) is followed by one idle cycle.

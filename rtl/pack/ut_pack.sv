@@ -1,43 +1,48 @@
-// ut_pack: egress realigner and packer.
-// Follows the egress packet order (latency class first at a packet boundary), reads each
-// packet's ready landing slots in order, one beat per cycle, rotates the valid bytes to
-// the fill position (ut_byte_rotator) and emits full lane-0 packed beats, joining rows,
-// bursts and the descriptors of a packet without gaps. Holds the beat with a descriptor's
-// last byte until the next bytes or the packet end are known; closes a packet left open by
-// a halt with last on its last byte; drops the packet of a draining channel.
-// Structure: issue stage (ut_pack_issue), merge pipeline (ut_pack_merge), output queue
-// (ut_pack_outq). Latency: read request to output-queue head LBUF_RD_LAT + ROT_STAGES + 1
-// cycles, one beat per cycle sustained. Handshakes: landing-buffer reads without ready;
-// pack_egr_valid/egr_pack_ready to the egress port, the beat from flops of the queue head;
-// a head beat of a draining channel is withdrawn and discarded.
+// ut_pack: realigner and packer; egress instance (COPY = 0) or copy instance (COPY = 1).
+// Follows its packet order (egress: latency class first at a packet boundary; copy: the
+// copy order, each copy descriptor one packet), reads each packet's ready landing slots in
+// order, one beat per cycle in the consumer's bank phase (lbuf_pack_rd_bank), rotates the
+// valid bytes to the fill position (ut_byte_rotator) and emits full lane-0 packed beats,
+// joining rows, bursts and descriptors without gaps; each beat carries its descriptor's
+// sticky read code (err). Holds the beat with a descriptor's last byte until the next bytes
+// or the packet end are known; egress: closes a packet left open by a halt. Drops the
+// packet of a draining channel. Structure: issue stage (ut_pack_issue), merge pipeline
+// (ut_pack_merge), output queue (ut_pack_outq). Latency: read request to output-queue head
+// LBUF_RD_LAT + ROT_STAGES + 1 cycles, one beat per cycle sustained. Handshakes: landing-
+// buffer reads without ready; pack_egr_valid/egr_pack_ready to the egress port or the copy
+// writer, the beat from flops of the queue head; a head beat of a draining channel is
+// withdrawn and discarded.
 module ut_pack
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import ut_pack_pkg::*;
-(
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  chan_cmd_t  [NUM_CH-1:0] ctl_all_cmd,
-    input  logic       [NUM_CH-1:0] seq_pack_idle,          // no burst of the channel left to issue
+#(
+    parameter bit COPY = 1'b0  // copy packer: copy order only (lbuf_pack_lat_pkt ignored)
+) (
+    input logic clk,
+    input logic rst_n,
+    input chan_cmd_t [NUM_CH-1:0] ctl_all_cmd,
+    input logic [NUM_CH-1:0] seq_pack_idle,  // no burst of the channel left to issue
     // landing buffer
-    input  pkt_head_t               lbuf_pack_pkt,
-    input  pkt_head_t               lbuf_pack_lat_pkt,
-    output logic                    pack_lbuf_pkt_pop,
-    output logic                    pack_lbuf_lat_pkt_pop,
-    output logic       [  CH_W-1:0] pack_lbuf_chan,
-    input  slot_head_t              lbuf_pack_head,
-    output logic                    pack_lbuf_rd_valid,
-    output lbuf_rd_t                pack_lbuf_rd,
-    input  logic                    lbuf_pack_rdata_valid,
-    input  logic       [DATA_W-1:0] lbuf_pack_rdata,
-    output logic                    pack_lbuf_pop_valid,
-    output logic       [  CH_W-1:0] pack_lbuf_pop_chan,
-    // packed beats to the egress port
-    output logic                    pack_egr_valid,
-    input  logic                    egr_pack_ready,
-    output pkt_beat_t               pack_egr_beat,
+    input pkt_head_t lbuf_pack_pkt,
+    input pkt_head_t lbuf_pack_lat_pkt,
+    output logic pack_lbuf_pkt_pop,
+    output logic pack_lbuf_lat_pkt_pop,
+    output logic [CH_W-1:0] pack_lbuf_chan,
+    input slot_head_t lbuf_pack_head,
+    input logic [LBANK_W-1:0] lbuf_pack_rd_bank,  // bank this consumer may read now
+    output logic pack_lbuf_rd_valid,
+    output lbuf_rd_t pack_lbuf_rd,
+    input logic lbuf_pack_rdata_valid,
+    input logic [DATA_W-1:0] lbuf_pack_rdata,
+    output logic pack_lbuf_pop_valid,
+    output logic [CH_W-1:0] pack_lbuf_pop_chan,
+    // packed beats to the egress port (copy: to the copy writer)
+    output logic pack_egr_valid,
+    input logic egr_pack_ready,
+    output pkt_beat_t pack_egr_beat,
     // status
-    output logic       [NUM_CH-1:0] pack_ctl_busy
+    output logic [NUM_CH-1:0] pack_ctl_busy
 );
 
   // ---------------------------------------------------------------- internal signals
@@ -55,7 +60,9 @@ module ut_pack
   logic      [NUM_CH-1:0] outq_busy;
 
   // ---------------------------------------------------------------- issue stage
-  ut_pack_issue u_issue (
+  ut_pack_issue #(
+      .COPY(COPY)
+  ) u_issue (
       .clk                  (clk),
       .rst_n                (rst_n),
       .ctl_all_cmd          (ctl_all_cmd),
@@ -66,6 +73,7 @@ module ut_pack
       .pack_lbuf_lat_pkt_pop(pack_lbuf_lat_pkt_pop),
       .pack_lbuf_chan       (pack_lbuf_chan),
       .lbuf_pack_head       (lbuf_pack_head),
+      .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
       .pack_lbuf_rd_valid   (pack_lbuf_rd_valid),
       .pack_lbuf_rd         (pack_lbuf_rd),
       .pack_lbuf_pop_valid  (pack_lbuf_pop_valid),

@@ -1,55 +1,62 @@
 // ut_pack_chk: assertions on the ports and the internal handoffs of ut_pack.
-// Landing buffer: reads only of the current channel's ready head slot, in beat order and
-// within the slot; a slot popped only after all its beats were read (a null slot unread);
-// packet-order pops only of a valid head (or the hidden head of a draining current packet),
-// never both orders at once; read data returns
-// LBUF_RD_LAT cycles after its read. Merge: every beat sent by the issue stage leaves the
-// merge stage MERGE_LAT cycles later with the same sideband (rotator sideband consistent);
-// output-queue writes only into free entries; reserved entries never exceed the queue.
-// Packed beats: count 1..DATA_BYTES and full unless last, no descriptor code beyond
-// desc_ends, valid and payload held until ready unless the channel drains, one packet at a
-// time (chan constant inside a packet), busy while a beat of the channel is offered.
+// Landing buffer: reads only of the current channel's ready head slot, in beat order, within
+// the slot and in the bank phase ((beat + rot) mod LBUF_BANKS = lbuf_pack_rd_bank); a slot
+// popped only after all its beats were read (a null slot unread); packet-order pops only of
+// a valid head (or the hidden head of a draining current packet), once the packet's pkt_last
+// slot is at the head (or at a drop or close), never both orders at once; read data returns
+// LBUF_RD_LAT cycles after its read. Merge: each beat sent by the issue stage leaves the
+// merge stage MERGE_LAT cycles later with the same sideband; output-queue writes only into
+// free entries; reserved entries never exceed the queue. Packed beats: count 1..DATA_BYTES
+// and full unless last, no descriptor code beyond desc_ends, valid and payload held until
+// ready unless the channel drains, one packet at a time, busy while a beat is offered.
+// Copy (COPY = 1): no latency-class pop, no null slot, every slot's descriptor ends with its
+// packet; a beat ends a descriptor exactly when it is last, with err equal to that code; err
+// sticky within a packet.
 module ut_pack_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import ut_pack_pkg::*;
-(
-    input logic                    clk,
-    input logic                    rst_n,
-    input chan_cmd_t  [NUM_CH-1:0] ctl_all_cmd,
+#(
+    parameter bit COPY = 1'b0
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input chan_cmd_t  [ NUM_CH-1:0] ctl_all_cmd,
+    input logic       [ NUM_CH-1:0] seq_pack_idle,
     // Only some fields of this struct are checked.
     // verilator lint_off UNUSEDSIGNAL
-    input pkt_head_t               lbuf_pack_pkt,
+    input pkt_head_t                lbuf_pack_pkt,
     // verilator lint_on UNUSEDSIGNAL
     // Only some fields of this struct are checked.
     // verilator lint_off UNUSEDSIGNAL
-    input pkt_head_t               lbuf_pack_lat_pkt,
+    input pkt_head_t                lbuf_pack_lat_pkt,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                    pack_lbuf_pkt_pop,
-    input logic                    pack_lbuf_lat_pkt_pop,
-    input logic       [  CH_W-1:0] pack_lbuf_chan,
-    input slot_head_t              lbuf_pack_head,
-    input logic                    pack_lbuf_rd_valid,
-    input lbuf_rd_t                pack_lbuf_rd,
-    input logic                    lbuf_pack_rdata_valid,
-    input logic                    pack_lbuf_pop_valid,
-    input logic       [  CH_W-1:0] pack_lbuf_pop_chan,
-    input logic                    pack_egr_valid,
-    input logic                    egr_pack_ready,
-    input pkt_beat_t               pack_egr_beat,
-    input logic       [NUM_CH-1:0] pack_ctl_busy,
-    input logic                    issue_merge_valid,
+    input logic                     pack_lbuf_pkt_pop,
+    input logic                     pack_lbuf_lat_pkt_pop,
+    input logic       [   CH_W-1:0] pack_lbuf_chan,
+    input slot_head_t               lbuf_pack_head,
+    input logic       [LBANK_W-1:0] lbuf_pack_rd_bank,
+    input logic                     pack_lbuf_rd_valid,
+    input lbuf_rd_t                 pack_lbuf_rd,
+    input logic                     lbuf_pack_rdata_valid,
+    input logic                     pack_lbuf_pop_valid,
+    input logic       [   CH_W-1:0] pack_lbuf_pop_chan,
+    input logic                     pack_egr_valid,
+    input logic                     egr_pack_ready,
+    input pkt_beat_t                pack_egr_beat,
+    input logic       [ NUM_CH-1:0] pack_ctl_busy,
+    input logic                     issue_merge_valid,
     // Only some fields of this struct are checked.
     // verilator lint_off UNUSEDSIGNAL
-    input pack_op_t                issue_merge_op,
+    input pack_op_t                 issue_merge_op,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                    merge_outq_valid,
+    input logic                     merge_outq_valid,
     // Only some fields of this struct are checked.
     // verilator lint_off UNUSEDSIGNAL
-    input pkt_beat_t               merge_outq_beat,
+    input pkt_beat_t                merge_outq_beat,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                    outq_valid,
-    input logic                    outq_pop
+    input logic                     outq_valid,
+    input logic                     outq_pop
 );
 
   localparam int SPAN_W = BBYTES_W + 1;
@@ -66,19 +73,24 @@ module ut_pack_chk
   logic [SPAN_W-1:0] reads_q;  // beats of the current head slot read so far
   logic [  CH_W-1:0] reads_chan_q;  // channel they belong to
   logic [SPAN_W-1:0] reads;  // the same, zero after a change of channel
+  logic [  CH_W-1:0] named_q;  // channel named in the previous cycle: the head shown now
+  logic [  CH_W-1:0] rd_chan;  // channel of the reads and pops (the current packet's)
 
   assign head_span  = SPAN_W'(lbuf_pack_head.meta.first_lane) +
                       SPAN_W'(lbuf_pack_head.meta.bytes) + SPAN_W'(DATA_BYTES - 1);
   assign head_beats = head_span >> LANE_W;
-  assign reads = (pack_lbuf_chan == reads_chan_q) ? reads_q : '0;
+  assign rd_chan = pack_lbuf_pop_chan;
+  assign reads = (rd_chan == reads_chan_q) ? reads_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads_q      <= '0;
       reads_chan_q <= '0;
+      named_q      <= '0;
     end else begin
-      reads_chan_q <= pack_lbuf_chan;
-      if (pack_lbuf_pop_valid || ctl_all_cmd[pack_lbuf_chan].drain) begin
+      reads_chan_q <= rd_chan;
+      named_q      <= pack_lbuf_chan;
+      if (pack_lbuf_pop_valid || ctl_all_cmd[rd_chan].drain) begin
         reads_q <= '0;
       end else begin
         reads_q <= reads + SPAN_W'(pack_lbuf_rd_valid);
@@ -91,12 +103,18 @@ module ut_pack_chk
     pack_lbuf_rd_valid |-> lbuf_pack_head.present && lbuf_pack_head.ready &&
                            (lbuf_pack_head.meta.bytes != '0) &&
                            (pack_lbuf_rd.slot == lbuf_pack_head.slot) &&
-                           (lbuf_pack_head.meta.chan == pack_lbuf_chan))
+                           (lbuf_pack_head.meta.chan == rd_chan) && (named_q == rd_chan))
   else $error("ut_pack: read of a slot that is not the ready head slot");
+
+  a_rd_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_lbuf_rd_valid |->
+      (LBANK_W'(pack_lbuf_rd.beat) + lbuf_pack_head.rot == lbuf_pack_rd_bank))
+  else $error("ut_pack: read of a beat outside its bank phase");
 
   a_rd_no_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pack_lbuf_rd_valid |-> !ctl_all_cmd[pack_lbuf_chan].drain)
+    pack_lbuf_rd_valid |-> !ctl_all_cmd[rd_chan].drain)
   else $error("ut_pack: read of a draining channel");
 
   a_rd_in_order :
@@ -107,7 +125,7 @@ module ut_pack_chk
   a_pop_after_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
     pack_lbuf_pop_valid |->
-      (pack_lbuf_pop_chan == pack_lbuf_chan) && lbuf_pack_head.present &&
+      (pack_lbuf_pop_chan == named_q) && lbuf_pack_head.present &&
       lbuf_pack_head.ready &&
       (((lbuf_pack_head.meta.bytes == '0) && !pack_lbuf_rd_valid) ||
        ((lbuf_pack_head.meta.bytes != '0) && pack_lbuf_rd_valid &&
@@ -126,6 +144,15 @@ module ut_pack_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     pack_lbuf_lat_pkt_pop |-> lbuf_pack_lat_pkt.valid || ctl_all_cmd[pack_lbuf_pop_chan].drain)
   else $error("ut_pack: pop of an empty latency-class packet order");
+
+  // An entry is popped when its packet's pkt_last slot is shown (every burst of the packet
+  // has its slot), at a drop, or at a close (halt, sequencer idle, no slot).
+  a_pkt_pop_when :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pack_lbuf_pkt_pop || pack_lbuf_lat_pkt_pop) && !ctl_all_cmd[rd_chan].drain |->
+      (lbuf_pack_head.present && lbuf_pack_head.meta.pkt_last && (named_q == rd_chan)) ||
+      (!lbuf_pack_head.present && ctl_all_cmd[rd_chan].halt && seq_pack_idle[rd_chan]))
+  else $error("ut_pack: packet entry popped before its pkt_last slot is at the head");
 
   a_pkt_pop_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -173,7 +200,8 @@ module ut_pack_chk
       (merge_outq_beat.last == side_dly_q[MERGE_LAT-1].last) &&
       (merge_outq_beat.chan == side_dly_q[MERGE_LAT-1].chan) &&
       (merge_outq_beat.desc_ends == side_dly_q[MERGE_LAT-1].desc_ends) &&
-      (merge_outq_beat.desc_errs == side_dly_q[MERGE_LAT-1].desc_errs))
+      (merge_outq_beat.desc_errs == side_dly_q[MERGE_LAT-1].desc_errs) &&
+      (merge_outq_beat.err == side_dly_q[MERGE_LAT-1].err))
   else $error("ut_pack: rotator sideband does not match its operation");
 
   // ---------------------------------------------------------------- output queue credits
@@ -280,6 +308,43 @@ module ut_pack_chk
       (pack_egr_beat.chan == open_chan_q))
   else $error("ut_pack: beat of another channel inside an open packet");
 
+  // ---------------------------------------------------------------- copy packer
+  if (COPY) begin : g_copy
+    err_e open_err_q;  // err of the packet's last accepted beat
+
+    always_ff @(posedge clk) begin
+      if (pack_egr_valid && egr_pack_ready) open_err_q <= pack_egr_beat.err;
+    end
+
+    a_cp_no_lat_pop :
+    assert property (@(posedge clk) disable iff (!rst_n) !pack_lbuf_lat_pkt_pop)
+    else $error("ut_pack: copy packer popped the latency-class order");
+
+    a_cp_no_null :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pack_lbuf_pop_valid |-> (lbuf_pack_head.meta.bytes != '0))
+    else $error("ut_pack: null slot in the copy order");
+
+    a_cp_desc_pkt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pack_lbuf_rd_valid |-> (lbuf_pack_head.meta.desc_last == lbuf_pack_head.meta.pkt_last))
+    else $error("ut_pack: copy slot whose descriptor does not end with its packet");
+
+    a_cp_beat_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pack_egr_valid |->
+        (pack_egr_beat.last ? ((pack_egr_beat.desc_ends == DEND_W'(1)) &&
+                               (pack_egr_beat.err == err_e'(pack_egr_beat.desc_errs[0]))) :
+                              (pack_egr_beat.desc_ends == '0)))
+    else $error("ut_pack: copy beat whose descriptor end or code does not match last");
+
+    a_cp_err_sticky :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pack_egr_valid && open_q && !ctl_all_cmd[open_chan_q].drain && (open_err_q != ERR_OK) |->
+        (pack_egr_beat.err == open_err_q))
+    else $error("ut_pack: copy beat code not sticky within its descriptor");
+  end
+
 endmodule
 
-bind ut_pack ut_pack_chk u_pack_chk (.*);
+bind ut_pack ut_pack_chk #(.COPY(COPY)) u_pack_chk (.*);

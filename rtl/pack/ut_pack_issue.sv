@@ -1,47 +1,50 @@
-// ut_pack_issue: issue stage of the egress packer.
-// Takes packets in the egress packet order (latency class first at a packet boundary),
-// reads the current channel's ready head slot one beat per cycle, pops the slot with its
-// last read and goes on with the next slot without a bubble. From the slot metadata alone
-// it decides per beat the rotation, the fill position and every output beat (count, last,
-// descriptor ends and codes), keeping the accumulator fill as it will be once all issued
-// operations are merged. A beat holding a descriptor's last byte stays in the accumulator
-// until the next slot of the packet is ready (more bytes follow), the slot ends the packet,
-// a null slot closes it, or a halt closes it (closing beat with last). A draining channel's
-// packet is dropped (its entry popped); the landing buffer removes its queued entries.
-// Latency: a read and its operation leave in the same cycle. One cycle between packets.
-// The head slot (lbuf_pack_head) is a register of the landing buffer, loaded for the channel
-// pack_lbuf_chan names (the next cycle's packet channel): every decision starts from flops.
-// Flow control: an operation that sends a beat reserves an output-queue entry; any
-// operation waits while all entries are reserved and none leaves in this cycle.
+// ut_pack_issue: issue stage of the packer (egress, or copy with COPY = 1).
+// Takes packets in the packet order (egress: latency class first at a packet boundary;
+// copy: the copy order only, one descriptor per packet, no close), reads the current
+// channel's ready head slot one beat per cycle, each beat only in the cycle its bank is the
+// consumer's bank phase (lbuf_pack_rd_bank), pops the slot with its last read and goes on
+// with the next slot. From the slot metadata alone it decides per beat the rotation, the
+// fill position and every output beat (count, last, descriptor ends and codes, sticky code
+// err), keeping the accumulator state as it will be once all issued operations merge. A
+// beat with a descriptor's last byte stays until more bytes follow, the slot ends the
+// packet, a null slot or (egress) a halt closes it. A draining channel's packet is dropped.
+// Latency: a read and its operation leave in the same cycle; the order entry is popped once
+// the packet's pkt_last slot is at the head, so the next packet follows without an idle
+// cycle; a read after a cycle without one waits up to LBUF_BANKS - 1 cycles for its bank.
+// Head slot and bank are registers of the landing buffer: every decision starts from flops.
+// Flow control: an operation that sends a beat reserves an output-queue entry.
 module ut_pack_issue
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import ut_pack_pkg::*;
-(
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  chan_cmd_t  [NUM_CH-1:0] ctl_all_cmd,
-    input  logic       [NUM_CH-1:0] seq_pack_idle,
+#(
+    parameter bit COPY = 1'b0  // copy packer: copy order only, no close
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  chan_cmd_t  [ NUM_CH-1:0] ctl_all_cmd,
+    input  logic       [ NUM_CH-1:0] seq_pack_idle,
     // egress packet order
-    input  pkt_head_t               lbuf_pack_pkt,
-    input  pkt_head_t               lbuf_pack_lat_pkt,
-    output logic                    pack_lbuf_pkt_pop,
-    output logic                    pack_lbuf_lat_pkt_pop,
+    input  pkt_head_t                lbuf_pack_pkt,
+    input  pkt_head_t                lbuf_pack_lat_pkt,
+    output logic                     pack_lbuf_pkt_pop,
+    output logic                     pack_lbuf_lat_pkt_pop,
     // head slot of the current channel, reads and pops
-    output logic       [  CH_W-1:0] pack_lbuf_chan,
-    input  slot_head_t              lbuf_pack_head,
-    output logic                    pack_lbuf_rd_valid,
-    output lbuf_rd_t                pack_lbuf_rd,
-    output logic                    pack_lbuf_pop_valid,
-    output logic       [  CH_W-1:0] pack_lbuf_pop_chan,
+    output logic       [   CH_W-1:0] pack_lbuf_chan,
+    input  slot_head_t               lbuf_pack_head,
+    input  logic       [LBANK_W-1:0] lbuf_pack_rd_bank,      // bank this consumer may read now
+    output logic                     pack_lbuf_rd_valid,
+    output lbuf_rd_t                 pack_lbuf_rd,
+    output logic                     pack_lbuf_pop_valid,
+    output logic       [   CH_W-1:0] pack_lbuf_pop_chan,
     // operations to the merge pipeline
-    output logic                    issue_merge_valid,
-    output pack_op_t                issue_merge_op,
-    output logic       [LANE_W-1:0] issue_merge_rot,
+    output logic                     issue_merge_valid,
+    output pack_op_t                 issue_merge_op,
+    output logic       [ LANE_W-1:0] issue_merge_rot,
     // output queue: an entry left in this cycle
-    input  logic                    outq_issue_pop,
+    input  logic                     outq_issue_pop,
     // status: the current packet's channel
-    output logic       [NUM_CH-1:0] issue_busy
+    output logic       [ NUM_CH-1:0] issue_busy
 );
 
   localparam logic [CNT_W-1:0] BEAT_FULL = CNT_W'(DATA_BYTES);
@@ -58,13 +61,19 @@ module ut_pack_issue
   if ((DATA_BYTES & (DATA_BYTES - 1)) != 0) begin : g_chk_lanes
     $fatal(1, "ut_pack_issue: DATA_BYTES must be a power of two");
   end
+  if ((LBUF_BANKS != (1 << LBANK_W)) || (BURST_BEATS < LBUF_BANKS)) begin : g_chk_banks
+    $fatal(1, "ut_pack_issue: LBUF_BANKS must be a power of two, at most BURST_BEATS");
+  end
 
   // ---------------------------------------------------------------- state
   logic                        pkt_active_q;  // a packet is current
   logic       [      CH_W-1:0] pkt_chan_q;  // its channel
   logic                        pkt_lat_q;  // it came from the latency-class order
+  logic                        popped_q;  // its order entry is popped (pkt_last slot seen)
+  logic                        fin_q;  // the head is its pkt_last slot, at the last beat
   logic       [    BEAT_W-1:0] beat_q;  // beats of the head slot read so far
   err_e                        desc_err_q;  // first failing code of the descriptor's slots
+  err_e                        acc_err_q;  // code of the accumulator's youngest descriptor
   logic       [     CNT_W-1:0] fill_q;  // accumulator bytes once issued operations merge
   logic       [    DEND_W-1:0] ends_q;  // descriptors that end in the accumulator
   err_list_t                   errs_q;  // their codes, oldest first
@@ -86,17 +95,18 @@ module ut_pack_issue
   assign head_meta    = lbuf_pack_head.meta;
 
   // ---------------------------------------------------------------- packet selection
-  // At a packet boundary: the latency-class head first, else the bulk head. The landing
-  // buffer shows no head of a draining channel or of a drained channel's dead entry (it
-  // pops those itself), so every head shown starts a packet.
+  // At a packet boundary: the latency-class head first, else the bulk head; the copy packer
+  // has only the copy order (its latency-class input is ignored). The landing buffer shows
+  // no head of a draining channel or of a drained channel's dead entry (it pops those
+  // itself), so every head shown starts a packet.
   logic            sel_lat;
   logic [CH_W-1:0] sel_chan;
   logic            pkt_start;
 
   always_comb begin
-    sel_lat   = lbuf_pack_lat_pkt.valid;
+    sel_lat   = !COPY && lbuf_pack_lat_pkt.valid;
     sel_chan  = sel_lat ? lbuf_pack_lat_pkt.chan : lbuf_pack_pkt.chan;
-    pkt_start = !pkt_active_q && (lbuf_pack_lat_pkt.valid || lbuf_pack_pkt.valid);
+    pkt_start = !pkt_active_q && (sel_lat || lbuf_pack_pkt.valid);
   end
 
   // ---------------------------------------------------------------- beat of the head slot
@@ -112,7 +122,8 @@ module ut_pack_issue
   logic [ CNT_W-1:0] beat_cnt;  // valid bytes of the beat
   logic              desc_end;  // the beat holds its descriptor's last byte
   logic              pkt_end;  // the beat holds the packet's last byte
-  err_e              desc_code;  // the descriptor's code if it ends in this beat
+  err_e              desc_code;  // the descriptor's code up to and including this slot
+  logic              bank_ok;  // the beat's bank is this cycle's bank phase
 
   always_comb begin
     span_m1    = SPAN_W'(head_meta.first_lane) + head_meta.bytes - 1'b1;
@@ -125,6 +136,8 @@ module ut_pack_issue
     desc_end   = last_beat && head_meta.desc_last;
     pkt_end    = last_beat && head_meta.pkt_last;
     desc_code  = (desc_err_q != ERR_OK) ? desc_err_q : head_meta.err;
+    // (beat + rot) mod LBUF_BANKS: a LBANK_W-bit add and compare of flops
+    bank_ok    = ((LBANK_W'(beat_q) + lbuf_pack_head.rot) == lbuf_pack_rd_bank);
   end
 
   // ---------------------------------------------------------------- operation select
@@ -133,9 +146,10 @@ module ut_pack_issue
   logic op_go;  // the current packet may issue an operation in this cycle
   logic op_flush;  // send the packet's last bytes (they did not fit the last read)
   logic slot_go;
-  logic op_read;  // read one beat of the head slot and merge it
+  logic op_read;  // read one beat of the head slot (in its bank phase) and merge it
   logic op_null;  // pop a null slot; with pkt_last it closes the packet
-  logic op_close;  // halt, sequencer idle, no slot left: close the packet
+  logic close_cond;  // halt, sequencer idle, no slot left
+  logic op_close;  // egress: close the packet on close_cond (never needed for copy)
   logic op_spill;  // send a full accumulator that ends no descriptor (idle cycle)
   logic op_send_acc;
   logic acc_full;
@@ -146,14 +160,16 @@ module ut_pack_issue
   assign acc_empty = (fill_q == '0);
 
   always_comb begin
-    op_drop  = pkt_active_q && cur_drain;
-    op_go    = pkt_active_q && !cur_drain && credit_ok;
+    op_drop = pkt_active_q && cur_drain;
+    op_go = pkt_active_q && !cur_drain && credit_ok;
     op_flush = op_go && flush_q;
-    slot_go  = op_go && !flush_q && lbuf_pack_head.present && lbuf_pack_head.ready;
-    op_read  = slot_go && !slot_null;
-    op_null  = slot_go && slot_null;
-    op_close = op_go && !flush_q && !lbuf_pack_head.present && cur_halt && cur_seq_idle;
-    op_spill = op_go && !flush_q && !slot_go && !op_close && acc_full && (ends_q == '0);
+    slot_go = op_go && !flush_q && lbuf_pack_head.present && lbuf_pack_head.ready;
+    op_read = slot_go && !slot_null && bank_ok;
+    op_null = slot_go && slot_null;
+    close_cond = op_go && !flush_q && !lbuf_pack_head.present && cur_halt && cur_seq_idle;
+    op_close = !COPY && close_cond;
+    // also while a ready slot waits for its bank
+    op_spill = op_go && !flush_q && !op_read && !op_null && !op_close && acc_full && (ends_q == '0);
   end
 
   // Operations that send the accumulator as it is (no read).
@@ -194,9 +210,11 @@ module ut_pack_issue
   logic                   read_last;
   logic      [DEND_W-1:0] read_out_ends;
   err_list_t              read_out_errs;
+  err_e                   read_out_err;
   logic      [ CNT_W-1:0] read_fill;
   logic      [DEND_W-1:0] read_ends;
   err_list_t              read_errs;
+  err_e                   read_err;
   logic                   read_flush;
   logic                   read_done;
 
@@ -209,17 +227,20 @@ module ut_pack_issue
     read_last     = 1'b0;
     read_out_ends = ends_q;
     read_out_errs = errs_q;
+    read_out_err  = desc_code;
     read_fill     = fill_q;
     read_ends     = ends_q;
     read_errs     = errs_q;
+    read_err      = desc_code;
     read_flush    = 1'b0;
     read_done     = 1'b0;
     if (acc_full || (read_sum > SUM_FULL)) begin
-      read_send  = 1'b1;
-      read_fill  = acc_full ? beat_cnt : read_sum[CNT_W-1:0] - BEAT_FULL;
-      read_ends  = ends_new;
-      read_errs  = errs_new;
-      read_flush = pkt_end;
+      read_send    = 1'b1;
+      read_out_err = acc_full ? acc_err_q : desc_code;
+      read_fill    = acc_full ? beat_cnt : read_sum[CNT_W-1:0] - BEAT_FULL;
+      read_ends    = ends_new;
+      read_errs    = errs_new;
+      read_flush   = pkt_end;
     end else begin
       read_keep = 1'b1;
       if (pkt_end) begin
@@ -231,12 +252,14 @@ module ut_pack_issue
         read_fill     = '0;
         read_ends     = '0;
         read_errs     = '0;
+        read_err      = ERR_OK;
         read_done     = 1'b1;
       end else if ((read_sum == SUM_FULL) && !desc_end) begin
         read_send = 1'b1;
         read_fill = '0;
         read_ends = '0;
         read_errs = '0;
+        read_err  = ERR_OK;
       end else begin
         read_fill = read_sum[CNT_W-1:0];
         read_ends = ends_app;
@@ -253,6 +276,41 @@ module ut_pack_issue
   assign pkt_stop = op_drop || op_flush || op_close || (op_null && head_meta.pkt_last) ||
                     (op_read && read_done);
 
+  // ---------------------------------------------------------------- next packet
+  // The packet's order entry is popped as soon as its pkt_last slot is at the head (every
+  // burst of the packet then has its slot, so the head reserve may pass to the next
+  // packet), or at its drop or close. The next entry is then shown before the packet ends,
+  // and the next packet can follow without an idle cycle: in the cycle the packet ends, the
+  // look-up names the next packet's channel, whose head is shown in the next cycle. The end
+  // is predicted from shallow terms (fin_q replaces the last-beat compare), so the named
+  // channel does not wait for the fill arithmetic. The prediction also holds in a read that
+  // leaves a flush: the flush needs no head, the next packet starts after it.
+  logic pred_stop;  // the packet ends in this cycle, or only its flush is left
+  logic nxt_ok;  // a next packet can follow without an idle cycle
+  logic name_next;  // the look-up names the next packet's channel
+  logic pkt_next;  // the packet ends, the next one (named now) is current from the next cycle
+  logic ord_pop;  // pop of the current packet's order entry
+  logic fin_d;
+
+  always_comb begin
+    pred_stop = op_drop || op_flush || op_close || (op_null && head_meta.pkt_last) ||
+                (op_read && fin_q);
+    nxt_ok = popped_q && (sel_lat || lbuf_pack_pkt.valid);
+    name_next = pred_stop && nxt_ok;
+    pkt_next = pkt_stop && name_next;
+    ord_pop   = pkt_active_q && !popped_q &&
+                (cur_drain || op_close || (lbuf_pack_head.present && head_meta.pkt_last));
+  end
+
+  // In the next cycle the head is still this slot, of the pkt_last slot, at its last beat.
+  always_comb begin
+    fin_d = 1'b0;
+    if (pkt_active_q && !flush_q && !pkt_stop && !name_next && !pack_lbuf_pop_valid &&
+        lbuf_pack_head.present && head_meta.pkt_last && !slot_null) begin
+      fin_d = op_read ? ({1'b0, beat_q} + 1'b1 == span_m1[SPAN_W-1:LANE_W]) : last_beat;
+    end
+  end
+
   always_comb begin
     issue_merge_valid        = op_read || (op_send_acc && !acc_empty);
     issue_merge_rot          = '0;
@@ -268,6 +326,7 @@ module ut_pack_issue
       issue_merge_op.side.last      = read_last;
       issue_merge_op.side.desc_ends = read_out_ends;
       issue_merge_op.side.desc_errs = read_out_errs;
+      issue_merge_op.side.err       = read_out_err;
     end else begin
       issue_merge_op.acc_all        = 1'b1;
       issue_merge_op.send           = 1'b1;
@@ -275,6 +334,7 @@ module ut_pack_issue
       issue_merge_op.side.last      = !op_spill;
       issue_merge_op.side.desc_ends = ends_q;
       issue_merge_op.side.desc_errs = errs_q;
+      issue_merge_op.side.err       = acc_err_q;
     end
   end
 
@@ -284,28 +344,33 @@ module ut_pack_issue
 
   // ---------------------------------------------------------------- landing buffer
   // The landing buffer registers the head of the channel named here for the next cycle,
-  // so the look-up names the next packet's channel; reads and pops are of pkt_chan_q.
-  assign pack_lbuf_chan        = pkt_chan_d;
+  // so the look-up names the next cycle's packet channel; reads and pops are of pkt_chan_q.
+  assign pack_lbuf_chan        = (!pkt_active_q || name_next) ? sel_chan : pkt_chan_q;
   assign pack_lbuf_rd_valid    = op_read;
   assign pack_lbuf_rd.slot     = lbuf_pack_head.slot;
   assign pack_lbuf_rd.beat     = beat_q;
   assign pack_lbuf_pop_valid   = (op_read && last_beat) || op_null;
   assign pack_lbuf_pop_chan    = pkt_chan_q;
-  assign pack_lbuf_pkt_pop     = pkt_stop && !pkt_lat_q;
-  assign pack_lbuf_lat_pkt_pop = pkt_stop && pkt_lat_q;
+  assign pack_lbuf_pkt_pop     = ord_pop && !pkt_lat_q;
+  assign pack_lbuf_lat_pkt_pop = !COPY && ord_pop && pkt_lat_q;
 
   // ---------------------------------------------------------------- next state: packet
+
+  logic popped_d;
 
   always_comb begin
     pkt_active_d = pkt_active_q;
     pkt_chan_d   = pkt_chan_q;
     pkt_lat_d    = pkt_lat_q;
-    if (pkt_start) begin
+    popped_d     = popped_q || ord_pop;
+    if (pkt_start || pkt_next) begin
       pkt_active_d = 1'b1;
       pkt_chan_d   = sel_chan;
       pkt_lat_d    = sel_lat;
+      popped_d     = 1'b0;
     end else if (pkt_stop) begin
       pkt_active_d = 1'b0;
+      popped_d     = 1'b0;
     end
   end
 
@@ -329,23 +394,27 @@ module ut_pack_issue
   logic      [ CNT_W-1:0] fill_d;
   logic      [DEND_W-1:0] ends_d;
   err_list_t              errs_d;
+  err_e                   acc_err_d;
   logic                   flush_d;
 
   always_comb begin
-    fill_d  = fill_q;
-    ends_d  = ends_q;
-    errs_d  = errs_q;
-    flush_d = flush_q;
+    fill_d    = fill_q;
+    ends_d    = ends_q;
+    errs_d    = errs_q;
+    acc_err_d = acc_err_q;
+    flush_d   = flush_q;
     if (op_drop || op_send_acc) begin
-      fill_d  = '0;
-      ends_d  = '0;
-      errs_d  = '0;
-      flush_d = 1'b0;
+      fill_d    = '0;
+      ends_d    = '0;
+      errs_d    = '0;
+      acc_err_d = ERR_OK;
+      flush_d   = 1'b0;
     end else if (op_read) begin
-      fill_d  = read_fill;
-      ends_d  = read_ends;
-      errs_d  = read_errs;
-      flush_d = read_flush;
+      fill_d    = read_fill;
+      ends_d    = read_ends;
+      errs_d    = read_errs;
+      acc_err_d = read_err;
+      flush_d   = read_flush;
     end
   end
 
@@ -367,8 +436,11 @@ module ut_pack_issue
       pkt_active_q <= 1'b0;
       pkt_chan_q   <= '0;
       pkt_lat_q    <= 1'b0;
+      popped_q     <= 1'b0;
+      fin_q        <= 1'b0;
       beat_q       <= '0;
       desc_err_q   <= ERR_OK;
+      acc_err_q    <= ERR_OK;
       fill_q       <= '0;
       ends_q       <= '0;
       errs_q       <= '0;
@@ -378,8 +450,11 @@ module ut_pack_issue
       pkt_active_q <= pkt_active_d;
       pkt_chan_q   <= pkt_chan_d;
       pkt_lat_q    <= pkt_lat_d;
+      popped_q     <= popped_d;
+      fin_q        <= fin_d;
       beat_q       <= beat_d;
       desc_err_q   <= desc_err_d;
+      acc_err_q    <= acc_err_d;
       fill_q       <= fill_d;
       ends_q       <= ends_d;
       errs_q       <= errs_d;

@@ -1,15 +1,18 @@
-// ut_pack_issue_chk: assertions on the issue stage of the egress packer.
+// ut_pack_issue_chk: assertions on the issue stage of the packer (egress and copy instances).
 // At most one operation per cycle (one-hot select); accumulator fill at most one beat,
 // descriptor ends at most PREFETCH and only with bytes held; reserved output-queue entries
 // at most the queue depth; no operation while all entries are reserved and none leaves;
 // a packet starts only at a boundary, never with a draining channel, and from the
-// latency-class order whenever it has an entry; its first slot carries pkt_first and no
-// later slot does.
+// latency-class order whenever it has an entry (egress); its first slot carries pkt_first
+// and no later slot does. Copy (COPY = 1): never from the latency-class order, and the
+// closing condition (halt, sequencer idle, no slot, packet open) never arises.
 module ut_pack_issue_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import ut_pack_pkg::*;
-(
+#(
+    parameter bit COPY = 1'b0
+) (
     input logic                        clk,
     input logic                        rst_n,
     input chan_cmd_t  [    NUM_CH-1:0] ctl_all_cmd,
@@ -19,10 +22,17 @@ module ut_pack_issue_chk
     input logic                        first_beat,
     input logic                        op_null,
     input logic                        op_close,
+    input logic                        close_cond,
     input logic                        op_spill,
     input logic                        op_send,
     input logic                        credit_ok,
     input logic                        pkt_start,
+    input logic                        pkt_next,
+    input logic                        pkt_stop,
+    input logic                        popped_q,
+    input logic                        ord_pop,
+    input logic                        fin_q,
+    input logic                        last_beat,
     input logic                        pkt_active_q,
     input logic       [      CH_W-1:0] sel_chan,
     input logic                        sel_lat,
@@ -77,10 +87,45 @@ module ut_pack_issue_chk
     pkt_start |-> !pkt_active_q && !ctl_all_cmd[sel_chan].drain)
   else $error("ut_pack_issue: packet started inside a packet or for a draining channel");
 
-  a_lat_first :
+  if (COPY) begin : g_copy
+    a_cp_no_lat :
+    assert property (@(posedge clk) disable iff (!rst_n) !sel_lat)
+    else $error("ut_pack_issue: copy packer selected the latency-class order");
+
+    // Every copy descriptor is a whole packet and halt finishes it: a closing beat is never
+    // needed.
+    a_cp_no_close :
+    assert property (@(posedge clk) disable iff (!rst_n) !close_cond)
+    else $error("ut_pack_issue: copy packet open with no slot left to come");
+  end else begin : g_egr
+    a_lat_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pkt_start && lbuf_pack_lat_pkt.valid |-> sel_lat)
+    else $error("ut_pack_issue: bulk packet taken while a latency-class packet waits");
+
+    a_close_cond :
+    assert property (@(posedge clk) disable iff (!rst_n) op_close == close_cond)
+    else $error("ut_pack_issue: egress packet not closed on its closing condition");
+  end
+
+  // ---------------------------------------------------------------- packet order entry
+  a_next_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pkt_start && lbuf_pack_lat_pkt.valid |-> sel_lat)
-  else $error("ut_pack_issue: bulk packet taken while a latency-class packet waits");
+    pkt_next |-> popped_q && !ctl_all_cmd[sel_chan].drain)
+  else $error("ut_pack_issue: next packet started before the entry was popped, or draining");
+
+  a_entry_popped :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_stop |-> popped_q || ord_pop)
+  else $error("ut_pack_issue: packet ended with its order entry not popped");
+
+  a_entry_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ord_pop |-> pkt_active_q && !popped_q)
+  else $error("ut_pack_issue: order entry popped twice or outside a packet");
+
+  a_fin_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_read && fin_q |-> last_beat && lbuf_pack_head.meta.pkt_last)
+  else $error("ut_pack_issue: predicted packet end on a beat that does not end the packet");
 
   // The first slot taken after a packet start has pkt_first; later slots do not (checked at
   // the first beat of each slot).
@@ -89,7 +134,7 @@ module ut_pack_issue_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_q <= 1'b0;
-    end else if (pkt_start) begin
+    end else if (pkt_start || pkt_next) begin
       fresh_q <= 1'b1;
     end else if (op_read || op_null) begin
       fresh_q <= 1'b0;
@@ -107,4 +152,4 @@ module ut_pack_issue_chk
 
 endmodule
 
-bind ut_pack_issue ut_pack_issue_chk u_pack_issue_chk (.*);
+bind ut_pack_issue ut_pack_issue_chk #(.COPY(COPY)) u_pack_issue_chk (.*);

@@ -1,4 +1,4 @@
-// ut_pack_merge: merge pipeline of the egress packer.
+// ut_pack_merge: merge pipeline of the packer (egress and copy instances).
 // Delays each operation of the issue stage by the landing-buffer read latency so that it
 // meets its read data, rotates the data to the fill position in ut_byte_rotator (the
 // operation travels as the rotator's sideband) and assembles the output beat from the
@@ -151,7 +151,7 @@ module ut_pack_merge
     merge_outq_beat.chan      = rot_op.side.chan;
     merge_outq_beat.desc_ends = rot_op.side.desc_ends;
     merge_outq_beat.desc_errs = rot_op.side.desc_errs;
-    merge_outq_beat.err       = ERR_OK;  // used by the copy writer only
+    merge_outq_beat.err       = rot_op.side.err;
   end
 
   // ---------------------------------------------------------------- status

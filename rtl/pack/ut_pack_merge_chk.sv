@@ -1,4 +1,4 @@
-// ut_pack_merge_chk: assertions on the merge pipeline of the egress packer.
+// ut_pack_merge_chk: assertions on the merge pipeline of the packer (egress and copy instances).
 // The rotator (never stalled) returns each operation ROT_STAGES cycles later: its output
 // valid and channel match the channel tags kept beside it (the sideband is defined only
 // with valid); read data enters the rotator only with an operation.

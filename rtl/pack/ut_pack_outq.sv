@@ -1,4 +1,4 @@
-// ut_pack_outq: output queue of the egress packer.
+// ut_pack_outq: output queue of the packer (egress and copy instances).
 // DEPTH packed beats in separate registers (circular buffer). A written beat is at the
 // head the next cycle; the head (valid and beat) comes from flops. Writes have no ready:
 // the issue stage reserved an entry for every beat it sends, so a write never finds the

@@ -1,4 +1,4 @@
-// ut_pack_outq_chk: assertions on the output queue of the egress packer.
+// ut_pack_outq_chk: assertions on the output queue of the packer (egress and copy instances).
 // A write finds a free entry (the issue stage reserved it), a pop finds a valid head, and
 // the valid entries are exactly those between the read and the write pointer.
 module ut_pack_outq_chk

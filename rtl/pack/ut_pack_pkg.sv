@@ -1,8 +1,8 @@
-// ut_pack_pkg: local parameters and the merge operation of the egress packer (ut_pack).
-// The issue stage decides, from the slot metadata alone, one operation per cycle: merge a
-// read beat into the accumulator, or send the accumulator's bytes. The operation travels
-// with the read data through the landing-buffer read latency and the byte rotator and is
-// carried out by the merge stage. No logic.
+// ut_pack_pkg: local parameters and the merge operation of the packer (ut_pack, egress and
+// copy instances). The issue stage decides, from the slot metadata alone, one operation per
+// cycle: merge a read beat into the accumulator, or send the accumulator's bytes. The
+// operation travels with the read data through the landing-buffer read latency and the
+// byte rotator and is carried out by the merge stage. No logic.
 package ut_pack_pkg;
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -13,8 +13,10 @@ package ut_pack_pkg;
   localparam int MERGE_LAT = LBUF_RD_LAT + ROT_STAGES;
   // Output queue entries. An operation that sends a beat reserves one at issue, and the
   // entry returns when the beat leaves the queue, at the earliest MERGE_LAT + 1 cycles
-  // later: this many entries sustain one beat per cycle.
-  localparam int OUTQ_DEPTH = MERGE_LAT + 1;
+  // later: that many entries sustain one beat per cycle. After a stall of the ready that
+  // used every entry, the next read waits up to LBUF_BANKS - 1 cycles for its bank phase;
+  // LBUF_BANKS - 1 entries more keep the queue from running dry meanwhile.
+  localparam int OUTQ_DEPTH = MERGE_LAT + LBUF_BANKS;
   localparam int OUTQ_CNT_W = $clog2(OUTQ_DEPTH + 1);
 
   // Fields of an output beat other than its data, decided at issue.
@@ -24,6 +26,7 @@ package ut_pack_pkg;
     logic [CH_W-1:0]                chan;
     logic [DEND_W-1:0]              desc_ends;  // descriptors that end in the beat
     logic [PREFETCH-1:0][ERR_W-1:0] desc_errs;  // their codes, oldest in index 0
+    err_e                           err;        // code of the beat's descriptor so far
   } pack_side_t;
 
   // Merge operation. Lane i of the assembled beat comes from the accumulator when acc_all

@@ -1,18 +1,32 @@
-// tb_pack: self-checking unit bench of the egress packer (ut_pack).
+// tb_pack: self-checking unit bench of the packer (ut_pack), egress instance (COPY = 0) or,
+// with +UT_PACK_COPY, copy instance (COPY = 1). Both instances are built; the one not under
+// test gets no packet and must stay idle (no read, pop, beat or busy bit).
 // tb_pack_lbuf plays the landing buffer and the sequencer (posts the bursts of accepted
-// descriptors, packet orders, head look-up, read data, pops, drain frees, seq_pack_idle),
-// tb_pack_sink the egress port (random TREADY with long stalls, beat-by-beat comparison
-// with the byte-queue model of tb_pack_pkg). This module drives the channel commands and
-// accepts descriptors as the sequencer would: a descriptor becomes its bursts, split at the
-// burst length limit and at row ends; keyhole descriptors give FIXED slots from lane 0.
-// Phases: every first lane with lengths of 1 byte to several beats; gather packets of 1 to
-// PREFETCH descriptors at every lane; random traffic on several channels with a
+// descriptors, packet orders, head look-up with the bank rotation, bank phase, read data,
+// pops, drain frees, seq_pack_idle), tb_pack_sink the output port (random ready with
+// stalls, beat-by-beat comparison with the byte-queue model of tb_pack_pkg). This module
+// drives the channel commands and accepts descriptors as the sequencer would: a descriptor
+// becomes its bursts, split at the burst length limit and at row ends; keyhole descriptors
+// give FIXED slots from lane 0. The packer may read a beat only in its bank's phase and
+// must pop a packet's entry as soon as the head shows its pkt_last slot (tb_pack_lbuf).
+// Phases, egress: every first lane with lengths of 1 byte to several beats; gather packets
+// of 1 to PREFETCH descriptors at every lane; random traffic on several channels with a
 // latency-class channel, read error codes, early-error descriptors (null slots), halts
 // between descriptor acceptances (closing beat) and drains (half of them of the current
-// packet); throughput with TREADY high and the data ready (cycles from first to last beat,
-// idle cycles between packets); the end (nothing missing, busy clear, orders empty).
-// Knobs come from the seed (+UT_SEED). Ends with one line "RESULT: PASS pack" or
-// "RESULT: FAIL pack: <reason>"; a cycle watchdog fails a hung run.
+// packet, the others preferably of a channel with entries queued behind another packet),
+// with one output stall of LONG_STALL cycles; throughput with the ready high and the data
+// ready (cycles from first to last beat, a case with an output stall of TPUT_STALL cycles
+// that must cost exactly that, idle cycles between packets); the end (nothing missing, busy
+// clear, orders empty). Copy: each copy descriptor is one packet (pkt_first on its first
+// burst, pkt_last and desc_last on its last); every first lane; 3-D descriptors (planes of
+// rows) at every lane; random traffic of copy descriptors (3-D rows, keyhole sources,
+// unaligned, read error codes on some bursts, a latency-class channel in the same order)
+// with halts at descriptor boundaries, drains and the long output stall; throughput; the
+// end. In both modes every beat's err (the sticky read code) is checked; some seeds add
+// random output stalls of thousands of cycles.
+// Knobs come from the seed (+UT_SEED). Ends with one line "RESULT: PASS pack" (with
+// "(copy instance)" for the copy instance) or "RESULT: FAIL pack: <reason>"; a cycle
+// watchdog fails a hung run.
 module tb_pack;
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -28,15 +42,22 @@ module tb_pack;
   localparam int SEEK_WAIT = 3000;  // cycles a command waits for a suitable moment
   localparam int TPUT_BYTES = 65536;  // throughput transfer
   localparam int B2B_PKTS = 8;  // back-to-back packets of the gap measure
-  localparam int MAX_IDLE_B2B = 1;  // idle stream cycles between packets (specification)
+  // idle stream cycles between packets of whole slots of LBUF_BANKS beats whose entry is
+  // popped before their end (specification: packer, pipeline and latency)
+  localparam int MAX_IDLE_B2B = 0;
+  localparam int LONG_STALL = 3000;  // cycles of the long output stall in the random traffic
+  localparam int TPUT_STALL = 100;  // cycles of the output stall in a throughput case
+  localparam int DEAD_STALL = 1000;  // cycles of the output stall in the dead-entry case
 
   typedef struct {
-    int unsigned lane;    // lane of the first byte
-    int unsigned len;     // bytes per row
-    int unsigned rows;
-    int unsigned stride;  // row pitch in bytes, at least len
-    bit          fixed;   // keyhole source
-    bit          early;   // early error: no bus access
+    int unsigned lane;     // lane of the first byte
+    int unsigned len;      // bytes per row
+    int unsigned rows;     // rows per plane
+    int unsigned stride;   // row pitch in bytes, at least len
+    int unsigned planes;   // planes (3-D descriptors)
+    int unsigned pstride;  // plane pitch in bytes, at least rows x stride
+    bit          fixed;    // keyhole source
+    bit          early;    // early error: no bus access
   } dspec_t;
 
   logic                     clk = 1'b0;
@@ -51,29 +72,95 @@ module tb_pack;
   int                       halt_after  [NUM_CH];  // descriptor after which a halt cuts
   int unsigned              n_halts;
   int unsigned              n_drain_cur;
+  int unsigned              seed;
 
   always #(HALF) clk = ~clk;
   always @(posedge clk) cyc <= cyc + 1;
 
   // ---------------------------------------------------------------- DUT signals
-  chan_cmd_t  [NUM_CH-1:0] ctl_all_cmd;
-  logic       [NUM_CH-1:0] seq_pack_idle;
-  pkt_head_t               lbuf_pack_pkt;
-  pkt_head_t               lbuf_pack_lat_pkt;
-  logic                    pack_lbuf_pkt_pop;
-  logic                    pack_lbuf_lat_pkt_pop;
-  logic       [  CH_W-1:0] pack_lbuf_chan;
-  slot_head_t              lbuf_pack_head;
-  logic                    pack_lbuf_rd_valid;
-  lbuf_rd_t                pack_lbuf_rd;
-  logic                    lbuf_pack_rdata_valid;
-  logic       [DATA_W-1:0] lbuf_pack_rdata;
-  logic                    pack_lbuf_pop_valid;
-  logic       [  CH_W-1:0] pack_lbuf_pop_chan;
-  logic                    pack_egr_valid;
-  logic                    egr_pack_ready;
-  pkt_beat_t               pack_egr_beat;
-  logic       [NUM_CH-1:0] pack_ctl_busy;
+  chan_cmd_t  [ NUM_CH-1:0] ctl_all_cmd;
+  logic       [ NUM_CH-1:0] seq_pack_idle;
+  pkt_head_t                lbuf_pack_pkt;
+  pkt_head_t                lbuf_pack_lat_pkt;
+  logic                     pack_lbuf_pkt_pop;
+  logic                     pack_lbuf_lat_pkt_pop;
+  logic       [   CH_W-1:0] pack_lbuf_chan;
+  slot_head_t               lbuf_pack_head;
+  logic                     pack_lbuf_rd_valid;
+  lbuf_rd_t                 pack_lbuf_rd;
+  logic                     lbuf_pack_rdata_valid;
+  logic       [ DATA_W-1:0] lbuf_pack_rdata;
+  logic                     pack_lbuf_pop_valid;
+  logic       [   CH_W-1:0] pack_lbuf_pop_chan;
+  logic                     pack_egr_valid;
+  logic                     egr_pack_ready;
+  pkt_beat_t                pack_egr_beat;
+  logic       [ NUM_CH-1:0] pack_ctl_busy;
+  logic       [LBANK_W-1:0] lbuf_pack_rd_bank;
+  // the two instances: egress (eg_*) and copy (cp_*); the one under test is muxed to the
+  // bench, the other gets no packet
+  pkt_head_t                eg_pkt;
+  pkt_head_t                eg_lat_pkt;
+  logic                     eg_rdata_valid;
+  logic                     eg_ready;
+  logic                     eg_pkt_pop;
+  logic                     eg_lat_pkt_pop;
+  logic       [   CH_W-1:0] eg_chan;
+  logic                     eg_rd_valid;
+  lbuf_rd_t                 eg_rd;
+  logic                     eg_pop_valid;
+  logic       [   CH_W-1:0] eg_pop_chan;
+  logic                     eg_valid;
+  pkt_beat_t                eg_beat;
+  logic       [ NUM_CH-1:0] eg_busy;
+  pkt_head_t                cp_pkt;
+  logic                     cp_rdata_valid;
+  logic                     cp_ready;
+  logic                     cp_pkt_pop;
+  logic                     cp_lat_pkt_pop;  // not connected in the design
+  logic       [   CH_W-1:0] cp_chan;
+  logic                     cp_rd_valid;
+  lbuf_rd_t                 cp_rd;
+  logic                     cp_pop_valid;
+  logic       [   CH_W-1:0] cp_pop_chan;
+  logic                     cp_valid;
+  pkt_beat_t                cp_beat;
+  logic       [ NUM_CH-1:0] cp_busy;
+
+  initial copy_mode = $test$plusargs("UT_PACK_COPY");
+
+  always_comb begin
+    eg_pkt                = copy_mode ? '0 : lbuf_pack_pkt;
+    eg_lat_pkt            = copy_mode ? '0 : lbuf_pack_lat_pkt;
+    eg_rdata_valid        = !copy_mode && lbuf_pack_rdata_valid;
+    eg_ready              = !copy_mode && egr_pack_ready;
+    cp_pkt                = copy_mode ? lbuf_pack_pkt : '0;
+    cp_rdata_valid        = copy_mode && lbuf_pack_rdata_valid;
+    cp_ready              = copy_mode && egr_pack_ready;
+    pack_lbuf_pkt_pop     = copy_mode ? cp_pkt_pop : eg_pkt_pop;
+    pack_lbuf_lat_pkt_pop = copy_mode ? 1'b0 : eg_lat_pkt_pop;
+    pack_lbuf_chan        = copy_mode ? cp_chan : eg_chan;
+    pack_lbuf_rd_valid    = copy_mode ? cp_rd_valid : eg_rd_valid;
+    pack_lbuf_rd          = copy_mode ? cp_rd : eg_rd;
+    pack_lbuf_pop_valid   = copy_mode ? cp_pop_valid : eg_pop_valid;
+    pack_lbuf_pop_chan    = copy_mode ? cp_pop_chan : eg_pop_chan;
+    pack_egr_valid        = copy_mode ? cp_valid : eg_valid;
+    pack_egr_beat         = copy_mode ? cp_beat : eg_beat;
+    pack_ctl_busy         = copy_mode ? cp_busy : eg_busy;
+  end
+
+  // the instance not under test stays idle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (copy_mode ? (eg_pkt_pop || eg_lat_pkt_pop || eg_rd_valid || eg_pop_valid || eg_valid ||
+                       eg_busy != '0) :
+          (cp_pkt_pop || cp_rd_valid || cp_pop_valid || cp_valid || cp_busy != '0)) begin
+        fail($sformatf("the %s instance, not under test, is not idle", copy_mode ? "egress" : "copy"
+             ));
+      end
+      if (cp_lat_pkt_pop) fail("the copy instance pops the latency-class order");
+    end
+  end
 
   // channel commands, registered
   always @(posedge clk) begin
@@ -85,28 +172,58 @@ module tb_pack;
     end
   end
 
-  // ---------------------------------------------------------------- unit under test
-  ut_pack u_dut (
+  // ---------------------------------------------------------------- units under test
+  ut_pack #(
+      .COPY(1'b0)
+  ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
       .ctl_all_cmd          (ctl_all_cmd),
       .seq_pack_idle        (seq_pack_idle),
-      .lbuf_pack_pkt        (lbuf_pack_pkt),
-      .lbuf_pack_lat_pkt    (lbuf_pack_lat_pkt),
-      .pack_lbuf_pkt_pop    (pack_lbuf_pkt_pop),
-      .pack_lbuf_lat_pkt_pop(pack_lbuf_lat_pkt_pop),
-      .pack_lbuf_chan       (pack_lbuf_chan),
+      .lbuf_pack_pkt        (eg_pkt),
+      .lbuf_pack_lat_pkt    (eg_lat_pkt),
+      .pack_lbuf_pkt_pop    (eg_pkt_pop),
+      .pack_lbuf_lat_pkt_pop(eg_lat_pkt_pop),
+      .pack_lbuf_chan       (eg_chan),
       .lbuf_pack_head       (lbuf_pack_head),
-      .pack_lbuf_rd_valid   (pack_lbuf_rd_valid),
-      .pack_lbuf_rd         (pack_lbuf_rd),
-      .lbuf_pack_rdata_valid(lbuf_pack_rdata_valid),
+      .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
+      .pack_lbuf_rd_valid   (eg_rd_valid),
+      .pack_lbuf_rd         (eg_rd),
+      .lbuf_pack_rdata_valid(eg_rdata_valid),
       .lbuf_pack_rdata      (lbuf_pack_rdata),
-      .pack_lbuf_pop_valid  (pack_lbuf_pop_valid),
-      .pack_lbuf_pop_chan   (pack_lbuf_pop_chan),
-      .pack_egr_valid       (pack_egr_valid),
-      .egr_pack_ready       (egr_pack_ready),
-      .pack_egr_beat        (pack_egr_beat),
-      .pack_ctl_busy        (pack_ctl_busy)
+      .pack_lbuf_pop_valid  (eg_pop_valid),
+      .pack_lbuf_pop_chan   (eg_pop_chan),
+      .pack_egr_valid       (eg_valid),
+      .egr_pack_ready       (eg_ready),
+      .pack_egr_beat        (eg_beat),
+      .pack_ctl_busy        (eg_busy)
+  );
+
+  // copy instance, wired as the design wires it: no latency-class order, its pop open
+  ut_pack #(
+      .COPY(1'b1)
+  ) u_dut_cp (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctl_all_cmd          (ctl_all_cmd),
+      .seq_pack_idle        (seq_pack_idle),
+      .lbuf_pack_pkt        (cp_pkt),
+      .lbuf_pack_lat_pkt    ('0),
+      .pack_lbuf_pkt_pop    (cp_pkt_pop),
+      .pack_lbuf_lat_pkt_pop(cp_lat_pkt_pop),
+      .pack_lbuf_chan       (cp_chan),
+      .lbuf_pack_head       (lbuf_pack_head),
+      .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
+      .pack_lbuf_rd_valid   (cp_rd_valid),
+      .pack_lbuf_rd         (cp_rd),
+      .lbuf_pack_rdata_valid(cp_rdata_valid),
+      .lbuf_pack_rdata      (lbuf_pack_rdata),
+      .pack_lbuf_pop_valid  (cp_pop_valid),
+      .pack_lbuf_pop_chan   (cp_pop_chan),
+      .pack_egr_valid       (cp_valid),
+      .egr_pack_ready       (cp_ready),
+      .pack_egr_beat        (cp_beat),
+      .pack_ctl_busy        (cp_busy)
   );
 
   // ---------------------------------------------------------------- bench components
@@ -126,7 +243,8 @@ module tb_pack;
       .lbuf_pack_rdata_valid(lbuf_pack_rdata_valid),
       .lbuf_pack_rdata      (lbuf_pack_rdata),
       .pack_lbuf_pop_valid  (pack_lbuf_pop_valid),
-      .pack_lbuf_pop_chan   (pack_lbuf_pop_chan)
+      .pack_lbuf_pop_chan   (pack_lbuf_pop_chan),
+      .lbuf_pack_rd_bank    (lbuf_pack_rd_bank)
   );
 
   tb_pack_sink u_sink (
@@ -142,7 +260,8 @@ module tb_pack;
   // ---------------------------------------------------------------- reporting
   task automatic finish_test();
     if (err_count == 0) begin
-      $display("RESULT: PASS pack");
+      if (copy_mode) $display("RESULT: PASS pack (copy instance)");
+      else $display("RESULT: PASS pack");
       $finish;
       return;
     end
@@ -171,8 +290,9 @@ module tb_pack;
     int unsigned lim;
     int unsigned lane;
     lim = k_blim * DATA_BYTES;
-    for (int unsigned r = 0; r < d.rows; r++) begin
-      addr = 64'(d.lane) + 64'(r) * 64'(d.stride);
+    if (d.planes > 1) n_planes++;
+    for (int unsigned r = 0; r < d.rows * d.planes; r++) begin
+      addr = 64'(d.lane) + 64'(r % d.rows) * 64'(d.stride) + 64'(r / d.rows) * 64'(d.pstride);
       rem  = d.len;
       while (rem > 0) begin
         if (d.fixed) begin
@@ -193,7 +313,7 @@ module tb_pack;
         b.meta.err        = rand_err();
         addr += n;
         rem -= n;
-        b.meta.desc_last = (rem == 0) && (r == d.rows - 1);
+        b.meta.desc_last = (rem == 0) && (r == d.rows * d.planes - 1);
         b.meta.pkt_last  = b.meta.desc_last && eop;
         for (int k = 0; k < BURST_BEATS; k++) b.data[k] = rand_word();
         b.land_dly = (k_land_max == 0) ? 0 : $urandom_range(k_land_max);
@@ -261,11 +381,13 @@ module tb_pack;
   function automatic dspec_t rand_desc(input bit allow_early);
     dspec_t d;
     int     r;
-    d.lane  = ($urandom_range(3) == 0) ? 0 : $urandom_range(DATA_BYTES - 1);
-    d.rows  = 1;
-    d.fixed = $urandom_range(99) < k_fixed_pct;
-    d.early = allow_early && ($urandom_range(999) < k_early_pm);
-    r       = $urandom_range(99);
+    d.lane   = ($urandom_range(3) == 0) ? 0 : $urandom_range(DATA_BYTES - 1);
+    d.rows   = 1;
+    d.planes = 1;
+    d.fixed  = $urandom_range(99) < k_fixed_pct;
+    // a copy descriptor with an early code takes no burst: it never reaches the packer
+    d.early  = allow_early && !copy_mode && ($urandom_range(999) < k_early_pm);
+    r        = $urandom_range(99);
     if (r < 30) d.len = $urandom_range(DATA_BYTES, 1);
     else if (r < 40) d.len = $urandom_range(3, 1);
     else if (r < 65) d.len = $urandom_range(4 * DATA_BYTES, DATA_BYTES);
@@ -275,15 +397,22 @@ module tb_pack;
       d.len  = $urandom_range(2 * DATA_BYTES, 1);
       d.rows = $urandom_range(3, 2);
     end
+    // copy descriptors: 3-D (planes of rows) in a tenth
+    if (copy_mode && $urandom_range(9) == 0) begin
+      d.len    = $urandom_range(2 * DATA_BYTES, 1);
+      d.rows   = $urandom_range(3, 1);
+      d.planes = $urandom_range(3, 2);
+    end
     if (d.fixed) d.lane = 0;
-    d.stride = d.len + $urandom_range(2 * DATA_BYTES);
+    d.stride  = d.len + $urandom_range(2 * DATA_BYTES);
+    d.pstride = d.rows * d.stride + $urandom_range(3 * DATA_BYTES);
     return d;
   endfunction
 
   task automatic rand_packet(input int c);
     dspec_t ds[$];
     int     n;
-    n = $urandom_range(PREFETCH, 1);
+    n = copy_mode ? 1 : $urandom_range(PREFETCH, 1);
     for (int i = 0; i < n; i++) ds.push_back(rand_desc(1'b1));
     send_packet(c, ds, 1'b1);
   endtask
@@ -295,7 +424,7 @@ module tb_pack;
       if (halt_req[c]) halt_on[c] = 1'b1;
       if (halt_on[c]) continue;
       if (!traffic_on || !k_active[c] || drain_flag[c]) continue;
-      if (halt_after[c] >= 0) begin
+      if (halt_after[c] >= 0 && !copy_mode) begin
         // the packet a halt cuts after descriptor halt_after[c]
         dspec_t ds[$];
         int     n;
@@ -329,8 +458,8 @@ module tb_pack;
     $display("  busy %0b, halt %0b, drain %0b, idle %0b, truncation %0d, packer channel %0d",
              pack_ctl_busy[c], halt_on[c], drain_flag[c], seq_pack_idle[c], trunc_pending[c],
              pack_lbuf_chan);
-    $display("  selected order %0d, current packet %0d, bulk order %p, latency order %p",
-             u_lbuf.sel, u_lbuf.cur_pkt(), bulk_q, lat_q);
+    $display("  current packet %0d (%0d), bulk order %p, latency order %p", u_lbuf.cur_id,
+             u_lbuf.cur_pkt(), bulk_q, lat_q);
     if (exp_pkts[c].size() > 0) begin
       $display("  oldest expected packet %0d: %0d of %0d bytes sent, end known %0b",
                exp_pkts[c][0].id, sent[c] - exp_pkts[c][0].start, exp_pkts[c][0].size,
@@ -388,7 +517,8 @@ module tb_pack;
   endtask
 
   // Pick a channel for a command: the current packet's channel when cur is set and there
-  // is one with beats already sent, else an active channel inside a packet, else any.
+  // is one with beats already sent, else an active channel with order entries queued behind
+  // another channel's packet, or (after a while) one inside a packet, else any.
   task automatic pick_chan(input bit cur, output int c);
     int n;
     int cp;
@@ -403,7 +533,19 @@ module tb_pack;
       end else if (!cur) begin
         int i;
         i = $urandom_range(NUM_CH - 1);
-        if (k_active[i] && in_pkt[i]) c = i;
+        // best a channel with entries queued behind another channel's packet (they die),
+        // else one inside a packet
+        if (k_active[i] && (count_chan(
+                bulk_q, i
+            ) + count_chan(
+                lat_q, i
+            )) > 0 && !(cp >= 0 && ents.exists(
+                cp
+            ) && ents[cp].chan == i)) begin
+          c = i;
+        end else if (k_active[i] && in_pkt[i] && n >= SEEK_WAIT / 2) begin
+          c = i;
+        end
       end
       if (c < 0) @(negedge clk);
       n++;
@@ -427,7 +569,8 @@ module tb_pack;
         n_d++;
       end else begin
         pick_chan(1'b0, c);
-        halt_chan(c, n_h % 2 == 0);
+        // a copy packet is one descriptor: halts come at descriptor boundaries only
+        halt_chan(c, n_h % 2 == 0 && !copy_mode);
         n_h++;
       end
     end
@@ -451,7 +594,16 @@ module tb_pack;
       foreach (lens[i]) begin
         dspec_t ds[$];
         do c = $urandom_range(NUM_CH - 1); while (!k_active[c]);
-        d = '{lane: lane, len: lens[i], rows: 1, stride: lens[i], fixed: 1'b0, early: 1'b0};
+        d = '{
+            lane: lane,
+            len: lens[i],
+            rows: 1,
+            stride: lens[i],
+            planes: 1,
+            pstride: 0,
+            fixed: 1'b0,
+            early: 1'b0
+        };
         ds.push_back(d);
         send_packet(c, ds, 1'b0);
       end
@@ -482,6 +634,30 @@ module tb_pack;
     wait_all_quiet("gather phase");
   endtask
 
+  // Copy descriptors of 2 or 3 planes of 1 to 3 rows at every first lane, some of them with
+  // a keyhole source.
+  task automatic plane_phase();
+    int c;
+    for (int unsigned lane = 0; lane < DATA_BYTES; lane++) begin
+      for (int n = 0; n < 2; n++) begin
+        dspec_t ds[$];
+        dspec_t d;
+        do c = $urandom_range(NUM_CH - 1); while (!k_active[c]);
+        d = rand_desc(1'b0);
+        d.len = (n == 0) ? $urandom_range(2 * DATA_BYTES, 1) : $urandom_range(3 * BURST_BYTES, 1);
+        d.rows = $urandom_range(3, 1);
+        d.planes = $urandom_range(3, 2);
+        d.fixed = $urandom_range(4) == 0;
+        d.lane = d.fixed ? 0 : lane;
+        d.stride = d.len + $urandom_range(2 * DATA_BYTES);
+        d.pstride = d.rows * d.stride + $urandom_range(3 * DATA_BYTES);
+        ds.push_back(d);
+        send_packet(c, ds, 1'b0);
+      end
+    end
+    wait_all_quiet("plane phase");
+  endtask
+
   // Slots of a packet as (first lane, bytes, descriptor end), split as push_desc does.
   function automatic void pkt_slots(input dspec_t ds[$], output int unsigned lanes[$],
                                     output int unsigned nbytes[$], output bit dlast[$]);
@@ -491,9 +667,10 @@ module tb_pack;
     int unsigned lim;
     lim = k_blim * DATA_BYTES;
     foreach (ds[i]) begin
-      for (int unsigned r = 0; r < ds[i].rows; r++) begin
-        addr = 64'(ds[i].lane) + 64'(r) * 64'(ds[i].stride);
-        rem  = ds[i].len;
+      for (int unsigned r = 0; r < ds[i].rows * ds[i].planes; r++) begin
+        addr = 64'(ds[i].lane) + 64'(r % ds[i].rows) * 64'(ds[i].stride) +
+            64'(r / ds[i].rows) * 64'(ds[i].pstride);
+        rem = ds[i].len;
         while (rem > 0) begin
           if (ds[i].fixed) begin
             lanes.push_back(0);
@@ -506,7 +683,7 @@ module tb_pack;
           nbytes.push_back(n);
           addr += n;
           rem -= n;
-          dlast.push_back(rem == 0 && r == ds[i].rows - 1);
+          dlast.push_back(rem == 0 && r == ds[i].rows * ds[i].planes - 1);
         end
       end
     end
@@ -585,15 +762,26 @@ module tb_pack;
   // operation per cycle (pkt_shape); a single descriptor of one row sends one beat per
   // cycle, and no transfer exceeds its beats by more than 2 cycles (specification: latency
   // budgets and throughput) unless it has more than one row boundary.
-  task automatic tput_case(input string name, input dspec_t ds[$]);
+  // With stall > 0 the output ready drops for stall cycles once half the beats are out: the
+  // stall costs the stream exactly stall cycles (specification: packer, flow control).
+  task automatic tput_case(input string name, input dspec_t ds[$], input int unsigned stall = 0);
     int unsigned id;
     int unsigned beats;
     int unsigned span_exp;
     int          i;
     longint      span;
+    int unsigned out0;
     id = next_pkt_id;
     pkt_shape(ds, beats, span_exp);
-    send_packet(0, ds, 1'b0);
+    span_exp += stall;
+    out0 = n_beats_out;
+    fork
+      send_packet(0, ds, 1'b0);
+      if (stall > 0) begin
+        while (n_beats_out < out0 + beats / 2) @(negedge clk);
+        force_stall = stall;
+      end
+    join
     wait_quiet(0, name);
     i = find_done(id);
     if (i < 0) begin
@@ -610,11 +798,11 @@ module tb_pack;
       fail($sformatf(
            "throughput %s: %0d beats took %0d cycles, %0d expected", name, beats, span, span_exp));
     end
-    if (ds.size() == 1 && ds[0].rows == 1 && span_exp != beats) begin
+    if (ds.size() == 1 && ds[0].rows == 1 && span_exp != beats + stall) begin
       fail($sformatf(
            "throughput %s: bench model gives %0d cycles for %0d beats", name, span_exp, beats));
     end
-    if (span_exp > beats + 2 && ds.size() * ds[0].rows <= 2) begin
+    if (span_exp > beats + stall + 2 && ds.size() * ds[0].rows <= 2) begin
       fail($sformatf(
            "throughput %s: bench model gives %0d cycles for %0d beats", name, span_exp, beats));
     end
@@ -628,18 +816,30 @@ module tb_pack;
     int          j;
     k_ready_pct  = 100;
     k_stall_pm   = 0;
+    k_long_pm    = 0;
     k_post_pct   = 100;
     k_land_max   = 0;
     k_err_pm     = 0;
     k_blim       = BURST_BEATS;
     k_trace_gaps = 1'b1;
     wait_cycles(4);
-    d  = '{lane: 0, len: TPUT_BYTES, rows: 1, stride: TPUT_BYTES, fixed: 1'b0, early: 1'b0};
+    d = '{
+        lane: 0,
+        len: TPUT_BYTES,
+        rows: 1,
+        stride: TPUT_BYTES,
+        planes: 1,
+        pstride: 0,
+        fixed: 1'b0,
+        early: 1'b0
+    };
     ds = '{d};
     tput_case("aligned single descriptor", ds);
     d.lane = 5;
     ds     = '{d};
     tput_case("single descriptor at lane 5", ds);
+    tput_case($sformatf("single descriptor at lane 5, output stall of %0d cycles", TPUT_STALL), ds,
+              TPUT_STALL);
     d.lane = $urandom_range(DATA_BYTES - 1, 1);
     ds     = '{d};
     tput_case($sformatf("single descriptor at lane %0d", d.lane), ds);
@@ -650,29 +850,51 @@ module tb_pack;
           len: TPUT_BYTES / PREFETCH - 3,
           rows: 1,
           stride: TPUT_BYTES,
+          planes: 1,
+          pstride: 0,
           fixed: 1'b0,
           early: 1'b0
       };
       ds.push_back(d);
     end
-    tput_case("unaligned gather", ds);
+    if (!copy_mode) tput_case("unaligned gather", ds);
     d = '{
         lane: 3,
         len: TPUT_BYTES / 4 - 7,
         rows: 4,
         stride: TPUT_BYTES / 4 + 13,
+        planes: 1,
+        pstride: 0,
         fixed: 1'b0,
         early: 1'b0
     };
     ds = '{d};
     tput_case("four unaligned rows", ds);
-    d  = '{lane: 0, len: TPUT_BYTES, rows: 1, stride: 0, fixed: 1'b1, early: 1'b0};
+    d = '{
+        lane: 0,
+        len: TPUT_BYTES,
+        rows: 1,
+        stride: 0,
+        planes: 1,
+        pstride: 0,
+        fixed: 1'b1,
+        early: 1'b0
+    };
     ds = '{d};
     tput_case("keyhole", ds);
     // back-to-back aligned packets of whole beats: one idle cycle between packets
     id0 = next_pkt_id;
     for (int k = 0; k < B2B_PKTS; k++) begin
-      d  = '{lane: 0, len: 4 * DATA_BYTES, rows: 1, stride: 0, fixed: 1'b0, early: 1'b0};
+      d = '{
+          lane: 0,
+          len: 4 * DATA_BYTES,
+          rows: 1,
+          stride: 0,
+          planes: 1,
+          pstride: 0,
+          fixed: 1'b0,
+          early: 1'b0
+      };
       ds = '{d};
       send_packet(0, ds, 1'b0);
     end
@@ -692,6 +914,59 @@ module tb_pack;
              ));
       end
     end
+  endtask
+
+  // ---------------------------------------------------------------- dead entries
+  // The output stalls while channel a's long packet is current; channel b's packets queue
+  // in their order behind it; b is drained: its entries die and the landing-buffer model
+  // must hide and remove them (the packer never takes them). The drain is not one of the
+  // DRAINS of the random traffic.
+  task automatic dead_case();
+    int          a;
+    int          b;
+    int          n;
+    int unsigned d0;
+    dspec_t      ds [$];
+    dspec_t      d;
+    do a = $urandom_range(NUM_CH - 1); while (!k_active[a] || k_lat[a]);
+    do b = $urandom_range(NUM_CH - 1); while (!k_active[b] || b == a);
+    d0          = n_dead_pops;
+    force_stall = DEAD_STALL;
+    d           = rand_desc(1'b0);
+    d.len       = 4 * BURST_BYTES;
+    d.rows      = 1;
+    d.planes    = 1;
+    ds          = '{d};
+    send_packet(a, ds, 1'b0);
+    n = 0;
+    while (!(u_lbuf.cur_id >= 0 && ents.exists(
+        u_lbuf.cur_id
+    ) && ents[u_lbuf.cur_id].chan == a) && n < SEEK_WAIT) begin
+      @(negedge clk);
+      n++;
+    end
+    for (int k = 0; k < 2; k++) begin
+      ds = '{rand_desc(1'b0)};
+      send_packet(b, ds, 1'b0);
+    end
+    n = 0;
+    while (count_chan(
+        bulk_q, b
+    ) + count_chan(
+        lat_q, b
+    ) == 0 && n < SEEK_WAIT) begin
+      @(negedge clk);
+      n++;
+    end
+    if (count_chan(bulk_q, b) + count_chan(lat_q, b) == 0) begin
+      fail($sformatf("dead-entry case: no entry of channel %0d queued", b));
+    end
+    drain_flag[b] = 1'b1;
+    drain_epoch[b]++;
+    wait_quiet(b, "dead-entry case");
+    drain_flag[b] = 1'b0;
+    if (n_dead_pops == d0) fail($sformatf("dead-entry case: no entry of channel %0d removed", b));
+    wait_quiet(a, "dead-entry case");
   endtask
 
   // ---------------------------------------------------------------- end checks
@@ -727,6 +1002,7 @@ module tb_pack;
     next_pkt_id  = 1;
     traffic_on   = 1'b0;
     n_halts      = 0;
+    force_stall  = 0;
     n_drain_cur  = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       halt_req[c]        = 1'b0;
@@ -751,9 +1027,12 @@ module tb_pack;
     for (int i = 0; i <= PREFETCH; i++) gather_seen[i] = 1'b0;
     // knobs
     k_ready_pct = ($urandom_range(2) == 0) ? 100 : $urandom_range(95, 30);
-    k_stall_pm = $urandom_range(1) ? 0 : $urandom_range(3, 1);
-    k_post_pct = ($urandom_range(1) == 0) ? 100 : $urandom_range(90, 30);
-    k_land_max = ($urandom_range(2) == 0) ? 0 : $urandom_range(24, 2);
+    k_stall_pm  = $urandom_range(1) ? 0 : $urandom_range(3, 1);
+    k_long_pm   = $urandom_range(1) ? 0 : $urandom_range(8, 2);
+    k_post_pct  = ($urandom_range(1) == 0) ? 100 : $urandom_range(90, 30);
+    // slots ready at once in a third of the seeds, after a random landing time otherwise
+    if (!$value$plusargs("UT_SEED=%d", seed)) seed = 0;
+    k_land_max = (seed % 3 == 0) ? 0 : $urandom_range(24, 2);
     k_err_pm = $urandom_range(60, 10);
     k_blim = $urandom_range(1) ? BURST_BEATS : BURST_BEATS >> $urandom_range($clog2(BURST_BEATS));
     k_gap_max = ($urandom_range(1) == 0) ? 0 : $urandom_range(40, 1);
@@ -768,9 +1047,11 @@ module tb_pack;
     k_active[0] = 1'b1;
     k_lat       = '0;
     k_lat[lc]   = 1'b1;
-    $display("tb_pack: %s, channels %b, latency class %b", CFG_NAME, k_active, k_lat);
-    $display("tb_pack: ready %0d%%, stalls %0d per mille, posting %0d%%, landing 0..%0d",
-             k_ready_pct, k_stall_pm, k_post_pct, k_land_max);
+    $display("tb_pack: %s, %s instance, channels %b, latency class %b", CFG_NAME,
+             copy_mode ? "copy" : "egress", k_active, k_lat);
+    $display("%s", $sformatf({"tb_pack: ready %0d%%, stalls %0d per mille, long stalls %0d per",
+                              " 100000, posting %0d%%, landing 0..%0d"}, k_ready_pct, k_stall_pm,
+                               k_long_pm, k_post_pct, k_land_max));
     $display("tb_pack: burst limit %0d beats, errors %0d per mille, gaps 0..%0d, early %0d pm",
              k_blim, k_err_pm, k_gap_max, k_early_pm);
     $display("tb_pack: %0d slots per channel", k_credit);
@@ -789,15 +1070,27 @@ module tb_pack;
     end
     lanes_phase();
     $display("tb_pack: lane phase done at cycle %0d, %0d packets", cyc, n_pkts_done);
-    gather_phase();
-    $display("tb_pack: gather phase done at cycle %0d, %0d packets", cyc, n_pkts_done);
+    if (copy_mode) begin
+      plane_phase();
+      $display("tb_pack: plane phase done at cycle %0d, %0d packets", cyc, n_pkts_done);
+    end else begin
+      gather_phase();
+      $display("tb_pack: gather phase done at cycle %0d, %0d packets", cyc, n_pkts_done);
+    end
     traffic_on = 1'b1;
     fork
       wait_cycles(RUN_CYC);
       commands(RUN_CYC);
+      begin
+        // the output ready low for a long stretch in the middle of the traffic
+        wait_cycles(RUN_CYC / 3);
+        force_stall = LONG_STALL;
+      end
     join
     traffic_on = 1'b0;
     end_checks("after random traffic");
+    dead_case();
+    end_checks("after the dead-entry case");
     $display("tb_pack: random phase done at cycle %0d, %0d packets, %0d beats out", cyc,
              n_pkts_done, n_beats_out);
     tput_phase();
@@ -812,21 +1105,34 @@ module tb_pack;
                                n_multi_end, n_null, n_halts, n_closes, n_drains, n_drain_cur,
                                n_drop_pops, n_overtakes));
     $display("tb_pack: %0d dead packet entries removed by the landing-buffer model", n_dead_pops);
+    $display("%s", $sformatf({"tb_pack: %0d beats with a read code, %0d clean beats after a",
+                              " failing descriptor in the beat, %0d cycles waiting for the bank",
+                              " phase, %0d long output stalls, %0d 3-D descriptors"}, n_err_beats,
+                               n_err_clean, n_bank_waits, n_long_stalls, n_planes));
     // a run that exercised nothing cannot pass
     for (int i = 0; i < DATA_BYTES; i++) begin
       if (!lane_seen[i]) fail($sformatf("coverage: no packet started at lane %0d", i));
     end
-    for (int i = 1; i <= PREFETCH; i++) begin
-      if (!gather_seen[i]) fail($sformatf("coverage: no packet of %0d descriptors", i));
+    if (!copy_mode) begin
+      for (int i = 1; i <= PREFETCH; i++) begin
+        if (!gather_seen[i]) fail($sformatf("coverage: no packet of %0d descriptors", i));
+      end
+      if (n_multi_end == 0) fail("coverage: no beat ended several descriptors");
+      if (n_null == 0) fail("coverage: no packet ended by a null slot");
+      if (n_closes == 0) fail("coverage: no packet closed after a halt");
+      if (n_overtakes == 0) fail("coverage: no latency-class packet overtook a bulk one");
+      if (n_err_clean == 0) fail("coverage: no clean beat after a failing descriptor");
+    end else begin
+      if (n_planes == 0) fail("coverage: no 3-D descriptor");
+      if (n_closes != 0 || n_null != 0) fail("copy packets closed by a halt or a null slot");
     end
-    if (n_multi_end == 0) fail("coverage: no beat ended several descriptors");
-    if (n_null == 0) fail("coverage: no packet ended by a null slot");
-    if (n_closes == 0) fail("coverage: no packet closed after a halt");
     if (n_drains != DRAINS || n_drain_cur == 0 || n_dead_pops == 0) fail("coverage: drains");
     if (n_halts != HALTS) fail("coverage: halts");
-    if (n_overtakes == 0) fail("coverage: no latency-class packet overtook a bulk one");
     if (n_fixed == 0) fail("coverage: no keyhole slot");
-    if (n_err_ends == 0) fail("coverage: no descriptor end with a code");
+    if (n_err_ends == 0 || n_err_beats == 0)
+      fail("coverage: no descriptor end or beat with a code");
+    if (n_bank_waits == 0) fail("coverage: the packer never waited for its bank phase");
+    if (n_long_stalls == 0) fail("coverage: no long output stall");
     finish_test();
   end
 
@@ -835,9 +1141,9 @@ module tb_pack;
     if ($test$plusargs("UT_DEBUG")) begin
       forever begin
         wait_cycles(2000);
-        $display("debug %0d: free %0d, out %0d, read %0d, order %0d+%0d, sel %0d, channel %0d",
+        $display("debug %0d: free %0d, out %0d, read %0d, order %0d+%0d, current %0d, channel %0d",
                  cyc, free_q.size(), n_beats_out, n_beats_read, bulk_q.size(), lat_q.size(),
-                 u_lbuf.sel, pack_lbuf_chan);
+                 u_lbuf.cur_id, pack_lbuf_chan);
         for (int c = 0; c < NUM_CH; c++) begin
           if (k_active[c]) begin
             $display("  channel %0d: pending %0d, slots %0d, expected %0d, halt %0b drain %0b", c,

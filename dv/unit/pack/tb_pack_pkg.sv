@@ -1,10 +1,12 @@
-// tb_pack_pkg: shared state and helper functions of the unit bench of the egress packer
+// tb_pack_pkg: shared state and helper functions of the unit bench of the packer
 // (tb_pack).
 // The bench posts bursts (landing slots with metadata and data) as the sequencer, read
 // engine and landing buffer would; every posted slot also extends the expected byte stream
-// of its channel, its descriptor ends and codes, and its packet's record. The expected
-// packed beats follow from that byte stream alone (specification: egress packer, packer to
-// egress port), never from the design. No logic.
+// of its channel, the sticky read code of each byte's descriptor up to that byte, its
+// descriptor ends and codes, and its packet's record. The expected packed beats follow from
+// that byte stream alone (specification: packer, packer to egress port, copy path), never
+// from the design. copy_mode selects the copy packer (ut_pack with COPY = 1): one copy
+// descriptor per packet in the copy order, no latency-class order. No logic.
 package tb_pack_pkg;
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -28,6 +30,7 @@ package tb_pack_pkg;
     int unsigned                        pkt_id;
     slot_meta_t                         meta;
     logic [BURST_BEATS-1:0][DATA_W-1:0] data;
+    logic [LBANK_W-1:0]                 rot;         // bank of beat 0 (channel's bank phase)
     longint                             ready_cyc;   // first cycle the slot shows ready
     int unsigned                        nbeats;
     int unsigned                        beats_read;
@@ -40,6 +43,7 @@ package tb_pack_pkg;
     int unsigned n_linked;     // slots of the packet posted
     int unsigned n_popped;     // slots of the packet popped
     bit          last_popped;  // the pkt_last slot was popped
+    bit          popped;       // the entry was popped from its order (before the packet ends)
     bit          dead;         // its channel drained: hidden at the head, removed by the buffer
   } ent_t;
 
@@ -85,6 +89,7 @@ package tb_pack_pkg;
   ent_t ents[int unsigned];
   exp_pkt_t exp_pkts[NUM_CH][$];
   logic [7:0] exp_bytes[NUM_CH][$];
+  err_e exp_err[NUM_CH][$];  // per expected byte: its descriptor's code up to that byte
   dend_t dend_q[NUM_CH][$];
   longint posted[NUM_CH];  // bytes posted (absolute stream index)
   longint sent[NUM_CH];  // bytes accepted by the sink
@@ -99,8 +104,11 @@ package tb_pack_pkg;
   bit in_pkt[NUM_CH];  // the channel's sender is inside a packet
   int unsigned hold_left[NUM_CH];  // cycles of no posting left once no slot is posted
   int unsigned next_pkt_id;
+  bit copy_mode;  // the copy packer is under test (+UT_PACK_COPY)
   // knobs
   int unsigned k_ready_pct;  // sink ready probability
+  int unsigned k_long_pm;  // per 100,000 cycles: a sink stall of thousands of cycles
+  int unsigned force_stall;  // the test asks the sink for a stall of this many cycles
   int unsigned k_stall_pm;  // per mille of cycles starting a long sink stall
   int unsigned k_post_pct;  // probability of a posting in a cycle
   int unsigned k_land_max;  // cycles from allocation to ready, at most
@@ -124,6 +132,11 @@ package tb_pack_pkg;
   int unsigned n_multi_end;  // beats ending two descriptors or more
   int unsigned n_err_ends;  // descriptor ends with a code other than ERR_OK
   int unsigned n_desc_ends;
+  int unsigned n_err_beats;  // beats with a sticky code other than ERR_OK
+  int unsigned n_err_clean;  // beats with ERR_OK after a failing slot of another descriptor
+  int unsigned n_long_stalls;  // sink stalls of thousands of cycles
+  int unsigned n_bank_waits;  // cycles a ready head beat was not in the consumer's bank
+  int unsigned n_planes;  // descriptors of more than one plane
   bit lane_seen[DATA_BYTES];  // first lanes of first slots of packets
   bit gather_seen[PREFETCH + 1];  // packets of n descriptors with slots
 

@@ -1,11 +1,16 @@
-// tb_pack_sink: egress side of the egress packer unit bench: drives egr_pack_ready
-// (registered, random with long stalls) and checks every accepted packed beat against the
-// expected byte stream of its channel (tb_pack_pkg, filled by tb_pack_lbuf as slots are
-// posted).
+// tb_pack_sink: output side of the packer unit bench (the egress port, or the copy writer
+// for the copy packer): drives egr_pack_ready (registered, random with stalls of 50 to 400
+// cycles and, at k_long_pm or when the test sets force_stall, stalls of thousands of
+// cycles) and checks every accepted
+// packed beat against the expected byte stream of its channel (tb_pack_pkg, filled by
+// tb_pack_lbuf as slots are posted).
 // Expected beat: DATA_BYTES bytes and last = 0 unless the packet's end is known and at most
 // DATA_BYTES bytes remain, then those bytes and last = 1; data on lanes 0 to count-1;
 // desc_ends and desc_errs of the descriptors whose last byte is in the beat, oldest first,
-// zero beyond. A beat ending a descriptor on its last lane must wait until more bytes of the
+// zero beyond; err, the sticky read code of the descriptor of the beat's last byte up to
+// that byte (specification: packed stream, copy path: the first failing code of the
+// descriptor up to and including the beat's bytes). A beat ending a descriptor on its
+// last lane must wait until more bytes of the
 // packet were posted. Also checks one packet at a time, valid and payload held until ready
 // (unless the channel drains), no beat of a draining channel accepted, the offered beat's
 // channel busy. Beats are taken at the rising edge and compared at the falling edge; what
@@ -46,8 +51,17 @@ module tb_pack_sink
   always @(posedge clk) begin
     if (!rst_n) begin
       egr_pack_ready <= 1'b0;
+    end else if (force_stall > 0) begin
+      stall_left  = force_stall - 1;
+      force_stall = 0;
+      n_long_stalls++;
+      egr_pack_ready <= 1'b0;
     end else if (stall_left > 0) begin
       stall_left--;
+      egr_pack_ready <= 1'b0;
+    end else if (k_long_pm != 0 && $urandom_range(99999) < k_long_pm) begin
+      stall_left = $urandom_range(4000, 1000);
+      n_long_stalls++;
       egr_pack_ready <= 1'b0;
     end else if (k_stall_pm != 0 && $urandom_range(999) < k_stall_pm) begin
       stall_left = $urandom_range(400, 50);
@@ -213,8 +227,26 @@ module tb_pack_sink
            exp_pkts[c][0].beats
            ));
     end
+    // sticky read code of the descriptor of the beat's last byte
+    begin
+      err_e e;
+      e = (exp_cnt > 0 && exp_err[c].size() >= exp_cnt) ? exp_err[c][exp_cnt-1] : ERR_OK;
+      if (b.err != e) begin
+        fail($sformatf(
+             "channel %0d packet %0d beat %0d: err %0d, expected %0d",
+             c,
+             exp_pkts[c][0].id,
+             exp_pkts[c][0].beats,
+             b.err,
+             e
+             ));
+      end
+      if (e != ERR_OK) n_err_beats++;
+      else if (exp_err[c].size() > 0 && exp_err[c][0] != ERR_OK) n_err_clean++;
+    end
     // consume
     for (int j = 0; j < exp_cnt && exp_bytes[c].size() > 0; j++) void'(exp_bytes[c].pop_front());
+    for (int j = 0; j < exp_cnt && exp_err[c].size() > 0; j++) void'(exp_err[c].pop_front());
     sent[c] += exp_cnt;
     n_beats_out++;
     if (k_trace_gaps && exp_pkts[c][0].beats > 0 && hcyc != exp_pkts[c][0].last_cyc + 1) begin
