@@ -12,9 +12,12 @@ only when it is complete, so W streams the burst without a gap; AWID is the chan
 channel's B responses return in order; the descriptor's response (bytes, EOP, first failing
 code) goes to the completion writer after its last B.
 
-This release has the ingress writer: the aligner instance fed by the ingress port (S2MM).
-The copy writer (a second aligner instance fed by the copy packer, with its own share of the
-write buffer) comes with MM2MM.
+There are two writers, each an aligner instance with its own share of the write buffer: the
+ingress writer, fed by the ingress port, for S2MM channels (slots 0 to WBUF_IN_SLOTS-1), and
+the copy writer, fed by the copy packer, for MM2MM channels (slots WBUF_IN_SLOTS to
+WBUF_SLOTS-1). From the complete slots on, the two are one engine: one AW arbiter over all
+channels, one W stream that reads either share, one B tracking; an MM2MM descriptor is
+written, answered and ended as an S2MM descriptor.
 
 =================  ========================================================================
 Module             Content
@@ -22,9 +25,11 @@ Module             Content
 ut_wr_eng          instances and wiring of the blocks below, busy vector
 ut_wr_pkg          sizes, internal types and code functions of the blocks below
 ut_wr_align        write aligner: packed beats and plans in, slot beats out; descriptor
-                   ends, early packet ends, halt cuts, drain (one instance per writer)
-ut_wr_buf          write buffer: one ``ut_ram_1r1w`` per writer share, slot free lists,
-                   per-channel lists of complete slots, slots held per channel (credits)
+                   ends, early packet ends, halt cuts, slot codes, drain (one instance per
+                   writer: ``COPY`` = 0 ingress, ``COPY`` = 1 copy)
+ut_wr_buf          write buffer: one ``ut_ram_1r1w`` and one free list per writer share,
+                   per-channel lists of complete slots (both writers), slots held per
+                   channel (credits)
 ut_wr_issue        AW arbitration (``ut_sched_wr``), AW register, W queue, W read pipeline
                    and W output register
 ut_wr_btrack       bursts awaiting B per channel, first failing code per descriptor, the
@@ -40,17 +45,20 @@ Interfaces
 ----------
 
 See :doc:`../interfaces` (write side). Inputs: ``regs_all_cfg`` (``lat_class``, ``prio``,
-``weight``, ``wr_credits``, ``attr``), ``ctl_all_cmd`` (``halt``, ``drain``), the ingress
-beats ``ingr_wr_valid`` / ``ingr_wr_beat``, the plans ``seq_wr_plan_valid`` /
-``seq_wr_plan`` and ``seq_wr_desc``, the data port's AWREADY, WREADY and B. Outputs:
-``wr_ingr_ready``, ``wr_ingr_desc``, ``wr_seq_plan_pop``, ``wr_seq_cut`` /
+``weight``, ``wr_credits``, ``attr``, ``dir``), ``ctl_all_cmd`` (``halt``, ``drain``), the
+ingress beats ``ingr_wr_valid`` / ``ingr_wr_beat``, the copy beats ``cp_wr_valid`` /
+``cp_wr_beat`` (``pkt_beat_t``), the plans ``seq_wr_plan_valid`` / ``seq_wr_plan`` and
+``seq_wr_desc``, the data port's AWREADY, WREADY and B. Outputs: ``wr_ingr_ready``,
+``wr_ingr_desc``, ``wr_cp_ready`` (a function of the copy aligner's and the buffer's flops
+and of ``cp_wr_beat.chan``, never of ``cp_wr_valid``), ``wr_seq_plan_pop``, ``wr_seq_cut`` /
 ``wr_seq_cut_tag``, the data port's AW and W (from flops) and BREADY (high out of reset),
 ``wr_cpl_rsp_valid`` / ``wr_cpl_rsp``, ``wr_ctl_busy``.
 
 Write aligner
 -------------
 
-Microarchitecture: :doc:`wr_align`.
+Microarchitecture: :doc:`wr_align`. This section gives the rules of the ingress writer; the
+copy writer is the same aligner with the differences of the next section.
 
 Input: one packed beat per cycle (``in_beat_t``: ``count`` bytes in lanes 0 to count-1, any
 count from 0 to DATA_BYTES on any beat, TLAST, channel, ``keep_err``). The ingress writer
@@ -126,37 +134,104 @@ completed for it and no response is given). The drain also ends the channel's op
 in the aligner, so that the next beat, after the ingress port has discarded the rest of the
 packet, may be of another channel.
 
+Copy writer
+-----------
+
+Microarchitecture: :doc:`wr_align` (instance ``u_cp_align``, ``COPY`` = 1).
+
+Input: the copy packer's beats (``pkt_beat_t``), mapped to ``in_beat_t``: data, count, last,
+channel, ``keep_err`` = 0, ``src_err`` = the beat's ``err`` (the first failing read code of
+the descriptor up to and including the beat's bytes, sticky); ``desc_ends`` and
+``desc_errs`` are not used. Each copy descriptor is its own packet: its beats come together
+in the copy order, ``last`` on the beat with its last byte. The bytes of a copy descriptor
+are exactly the bytes of its plans (same ``x_len``, ``y_count``, ``z_count`` on both sides),
+so ``last`` falls on the last byte of the descriptor's last plan: the copy writer makes no
+trimmed slot, no cut and no null slot, and each descriptor ends by the completion of its
+``desc_last`` plan with its full byte count (asserted in ``ut_wr_align_chk``). EOP on that
+slot is 1; the completion writer uses the descriptor's EOP flag for MM2MM, not ``eop`` of the
+response.
+
+Plans. Both writers take the plans from the one per-channel plan interface: the engine masks
+``seq_wr_plan_valid`` and ``seq_wr_desc`` per writer with the channel's direction
+(``regs_all_cfg[c].dir``: S2MM to the ingress writer, MM2MM to the copy writer), so each
+writer sees, pops, cuts and null-ends only its own channels. The pop and cut vectors of the
+two are ORed into ``wr_seq_plan_pop`` and ``wr_seq_cut`` (the cut tag is the copy writer's
+where it cuts); ``ut_wr_eng_chk`` asserts that the two never pop or cut the same channel in
+one cycle and that each pops only its direction. The direction is a shadow loaded while the
+channel is stopped, so it does not change while a channel has plans or slots.
+
+Errors. The data of a failing read beat is written (the read channel delivers it). A slot's
+``pre_err`` is the first non-OK code of the beats that place bytes into it (:doc:`wr_align`,
+slot codes): the read code of its bytes, which comes before the slot's own write response.
+The B tracking merges, per descriptor in burst order, each slot's ``pre_err`` and then its
+B code, so the descriptor's code is the first failing event in transfer order: a read error
+of bytes in an earlier or the same slot wins over a write error of that slot, a write error
+of an earlier slot wins over a later read error. The precision is the packed beat: a beat
+whose bytes straddle two slots gives its code to both.
+
+Readiness: ``wr_cp_ready`` as ``wr_ingr_ready`` for the copy aligner, without halt null
+slots (a halted copy channel keeps taking the beats of its accepted descriptors).
+
+Halt, drain, abort. Halt has no effect in the copy writer: the channel's accepted
+descriptors are finished with their bytes. Drain of a copy channel: its open slot is
+completed with ``drop = 1``, its operations in the aligner pipeline are discarded, and its
+context (packet, descriptor, plan in use, held beat, slot code) is closed in the first cycle
+of the drain although no further beat of the channel arrives (the copy packer discards the
+drained channel's data); its complete slots not yet issued are freed without AW as they
+reach the AW side; bursts already issued finish their W beats and B; no response is given.
+Abort acts through drain and touches no other channel.
+
 Write buffer
 ------------
 
-One ``ut_ram_1r1w`` per writer, WBUF_IN_SLOTS slots of one burst (BURST_BEATS words of
-DATA_W bits, 64 x 512 in chiplet-io) for the ingress writer (slot numbers 0 to
-WBUF_IN_SLOTS-1) and, with MM2MM, WBUF_CP_SLOTS for the copy writer, so each writer has its
-reserved share and one write per cycle on each RAM; the W reader reads one of them per
-cycle. WSTRB is not stored: it is computed at W issue from the slot metadata (the bytes of a
-burst are contiguous from its first byte). Word ``b`` of slot ``s`` is RAM word
-``s x BURST_BEATS + b`` of its share (a concatenation, both are powers of two).
+Size: WBUF_BYTES = 8 KiB in chiplet-io (16 slots of one 512-byte burst), 256 bytes in
+link-bringup (8 slots of 32 bytes), in two equal shares: the ingress share (WBUF_IN_SLOTS,
+slot numbers 0 to WBUF_IN_SLOTS-1) and the copy share (WBUF_CP_SLOTS, slot numbers
+WBUF_IN_SLOTS to WBUF_SLOTS-1). The top bit of a slot number selects the share, the other
+bits are the slot's index in its share (``ut_wr_buf`` checks at elaboration that the shares
+are halves of a power of two).
+
+RAMs: one ``ut_ram_1r1w`` per share, WBUF_IN_SLOTS x BURST_BEATS (resp. WBUF_CP_SLOTS x
+BURST_BEATS) words of DATA_W bits: 64 x 512 each in chiplet-io, 16 x 64 each in link-bringup.
+The ingress RAM is written only by the ingress aligner and the copy RAM only by the copy
+aligner, one word per cycle each; the W reader reads one word per cycle from the RAM of the
+slot it reads (read enable by the slot's share bit), and the share bit is registered with
+the read to select the returning word, so consecutive reads may alternate between the
+shares with no gap (W bursts of both shares follow each other back to back). WSTRB is not
+stored: it is computed at W issue from the slot metadata (the bytes of a burst are
+contiguous from its first byte). Word ``b`` of slot ``s`` is RAM word ``index(s) x
+BURST_BEATS + b`` of its share (a concatenation, both are powers of two).
 
 - Free list per share (``ut_wr_free``: a FIFO of slot numbers in flops, full after reset);
-  ``buf_wal_free`` and ``buf_wal_slot`` are its flops and include every allocation up to the
-  previous cycle. It takes two frees per cycle: a popped null or drop slot and a data slot
-  whose last word was read; a freed slot is allocated at the earliest in the next cycle.
+  ``buf_wal_free`` / ``buf_wal_slot`` (ingress) and ``buf_cal_free`` / ``buf_cal_slot``
+  (copy) are their flops and include every allocation up to the previous cycle. The two
+  frees of a cycle (a popped null or drop slot, a data slot whose last word was read) go to
+  the free list of each slot's share, so either list may take both; a freed slot is
+  allocated at the earliest in the next cycle.
 - Slots held per channel, from allocation to free (counters in flops, the channel of a slot
   kept from its allocation); ``buf_wal_credit[c]`` is the registered compare of the next
   count with ``wr_credits`` (the QoS field, shadowed at idle), so a channel may allocate
   while it holds fewer than its credits. A channel with ``wr_credits`` = 0 never allocates.
+  A channel writes through one writer (its direction), so one counter per channel serves
+  both shares: it takes the allocations of both writers (never of one channel in one cycle,
+  asserted) and the two frees, and its credit flag goes to both writers.
 - Complete slots are linked, per channel, in completion order (which is the address-walk
   order of the channel's plans): head, tail and count per channel, a successor pointer per
   slot, all flops; a completion appends in its cycle, the list shows it from the next cycle
   (``buf_iss_ready``), and the head's null and drop flags are flops selected by the head.
-  The AW side takes them in that order. With the copy writer a second completion per cycle
-  is of another channel (a channel has one direction), so each list still takes one append.
+  The AW side takes them in that order. The two writers may complete a slot each in one
+  cycle; the two are of different channels (a channel has one direction, asserted), so each
+  list takes at most one append per cycle, and a channel's list holds only slots of its
+  writer's share (so the successor written at an append is in that share, asserted).
 - The slot metadata (``wslot_meta_t``) is written at completion and read at the pop.
 - A slot is freed when its last word has been read for W (the beats are then in the W
   output queue), or when it is popped as a null or drop slot.
 
 AW and W issue
 --------------
+
+The issue side does not know the writers: slots of both shares, of S2MM and MM2MM
+channels, are granted, popped, written and answered alike (the slot number names the RAM).
 
 Requests: a channel whose list of complete slots is not empty. The AW arbiter
 (``ut_sched_wr``) grants among channels with a complete head slot: latency-class channels
@@ -165,7 +240,8 @@ each, as the read scheduler (:doc:`sched`); it works at burst granularity, so a
 latency-class channel wins the next AW. A granted channel's head slot is popped:
 
 - a slot with data (``bytes > 0``, not ``drop``): needs a free B-tracking entry (at most
-  WR_BURSTS bursts between AW and B) and room in the W queue; the AW register loads
+  WR_BURSTS bursts between AW and B, less the latency reserve below for a bulk channel) and
+  room in the W queue; the AW register loads
   ``AWID`` = channel, ``AWADDR`` = the slot's address (the word address for FIXED),
   ``AWLEN`` = beats - 1 (INCR: from the first lane and the bytes; FIXED: the bytes rounded
   up to beats), ``AWSIZE`` of the data width, ``AWBURST`` INCR or FIXED, ``AWCACHE``,
@@ -173,6 +249,48 @@ latency-class channel wins the next AW. A granted channel's head slot is popped:
   channel's B order;
 - a null slot: no AW; it enters the channel's B order as already answered;
 - a drop slot, or any slot of a channel with ``drain``: freed, nothing else.
+
+Latency reserve. While at least one channel is in the latency class (``lat_class`` of any
+channel; a QoS shadow loaded while that channel is stopped), a pop of a bulk channel must
+leave ``WR_LAT_RESERVE`` = 1 B-tracking entry free, and a bulk data pop must also leave
+``WR_LAT_RESERVE`` data bursts below WR_BURSTS (bulk bursts never hold more than
+WR_BURSTS - 1 = 15 of 16 bursts, 1 of 2 in link-bringup). A latency-class pop needs only
+one free entry (and one burst below WR_BURSTS): it may take the last. So the last entry and
+the last burst are only ever taken by a latency-class pop, and a latency-class slot never
+waits for a B because bulk bursts hold the entries: it waits for a B only when
+latency-class bursts themselves hold the last free one. Without the reserve, bulk bursts
+could hold all WR_BURSTS bursts and a latency-class burst waited for the next B (about the
+write response latency; 2 to 153 cycles in the bench run below, where with the reserve it
+is granted in the first cycle its slot is visible unless its own earlier bursts hold the
+last entry).
+
+The reserve is kept whatever the latency class holds, unlike the read side, which gives its
+reserve entry to bulk bursts while a latency-class burst holds one (:doc:`sched`). Two
+reasons: the later bursts of a latency-class descriptor, or of a second latency-class
+descriptor, wait at most for the next B after the class itself took the last entry, and that
+B's entry is theirs (under the read side's rule, bulk bursts may take every entry a return
+frees while a latency-class burst holds one, and the second latency-class burst waits for
+another); and the AW side needs no per-channel held vector from the B tracking (the rule
+reads only the two counts it already has). Its cost is one burst of bulk traffic while a channel is in the
+latency class, plus one per burst the latency class holds. This keeps the figures: the copy
+figure needs about 7 bursts in flight at 40 cycles of write latency (above), 15 of 16 cover
+one 8-beat burst per 8 cycles up to about 100 cycles of write latency; link-bringup has no
+write throughput figure (its two bursts already limit it, see below), and with a channel
+in the latency class its bulk traffic has one burst in flight. With no channel in the latency class there is
+no reserve and bulk traffic keeps all WR_BURSTS bursts (as the read side, whose reserve
+without a latency-class channel cost throughput in link-bringup).
+
+What the reserve does not cover: the AW queue. A latency-class burst still needs AW queue
+room (AW_QUEUE = 4 bursts popped and not taken by AWREADY) and leaves behind the bursts
+already in it, in pop order; a reserved queue place would not let it overtake them, and the
+queue empties at the AWREADY rate, not at the write latency. Nor the write buffer: a
+latency-class slot is filled only when its writer's share has a free slot and the channel
+its credit (:doc:`wr_align`; the buffer has no latency reserve), and an S2MM packet arrives
+behind the packets ahead of it on the ingress port. The arbitration order then gives the
+grant: a latency-class channel whose head slot is complete requests whenever a bulk data
+burst could (a bulk pop needs the reserve beyond what a latency-class pop needs), and the
+AW arbiter grants latency-class requesters first (:doc:`sched`, AW arbitration), so no bulk
+burst is granted ahead of it.
 
 W: slots leave in AW order; the W reader reads one RAM word per cycle into a small output
 queue that counts reads in flight, so WVALID, WDATA, WSTRB and WLAST come from flops and
@@ -190,7 +308,12 @@ register is masked in the requests. A request counts, from flops, the resources 
 slot needs: nothing for a drop slot or a draining channel, a free B-tracking entry for a
 null slot, and for a data slot also fewer than WR_BURSTS data bursts before their B and room
 in the AW queue; the grant in the grant register is counted as taking one of each, so a pop
-never waits and a grant is never lost. AWLEN is ``(first lane + bytes - 1) >> log2(DATA_BYTES)``
+never waits and a grant is never lost. For a bulk channel, with a channel in the latency
+class, the need is one more entry and one more burst (the reserve). The counts are flops
+(``bt_iss_free``, ``bt_iss_outst`` from the B tracking, the AW queue count); each rule is
+one compare of a count with a two-bit need (grant in flight plus reserve), computed once for
+the latency class and once for bulk; per channel, ``lat_class`` selects between the two, an
+AND-OR beside the list flags, and the OR of the 16 ``lat_class`` bits is quasi-static. AWLEN is ``(first lane + bytes - 1) >> log2(DATA_BYTES)``
 (a 10-bit add and a shift, first lane 0 for FIXED); the last lane is the low bits of the
 same sum.
 
@@ -224,6 +347,47 @@ read cycle: all ones, masked by ``ones << first_lane`` on beat 0 and ``ones >> (
 1 - last_lane)`` on the last beat (FIXED has first lane 0, so its last beat keeps lanes 0 to
 ``(bytes - 1) mod DATA_BYTES``). W beats may be offered before their AW is taken (the AXI
 rule allows it); normally they follow AWVALID by two cycles.
+
+Checks of the reserve and the order (``ut_wr_issue_chk``): every pop finds its entry (and a
+data pop its burst below WR_BURSTS) in the counts (``a_pop_entry``); while a channel was in
+the latency class in the request cycle, a bulk pop leaves ``WR_LAT_RESERVE`` entries free
+(``a_lat_reserve_entry``) and a bulk data pop ``WR_LAT_RESERVE`` bursts below WR_BURSTS
+(``a_lat_reserve_burst``); a latency-class channel with a complete data head slot, not in
+the grant register and not drained, is never followed by a grant of a bulk data burst
+(``a_lat_ahead``).
+
+Latency reserve, what was run. Verilator ``-Wall`` (with ``lint/verilator.vlt`` and
+``-Wno-SYNCASYNCNET``) and slang of ``ut_wr_eng`` alone, with ``rtl/pkg``, ``rtl/common``,
+``ut_sched_arb``, ``ut_sched_wrr``, ``ut_sched_wr``, ``rtl/wr/wr.f`` and every checker, both
+configurations: clean; Verible format ``--verify`` clean. The smoke bench of ``ut_wr_eng``
+described under verification status (not part of the repository; its B model was corrected
+first: it could answer one burst twice and skip another) with a new mode: one
+latency-class channel (S2MM or MM2MM) among bulk channels of both writers that saturate the
+write side (long write latency, every tenth descriptor the latency-class channel's, of at
+most DATA_BYTES bytes), all checkers bound, measuring per latency-class slot the cycles from
+its list showing it to its grant and the bulk data bursts granted in between. Chiplet-io,
+write latency 40, 100 and 200 cycles, latency-class channel S2MM and MM2MM (6 runs of 600
+descriptors, 65 latency-class slots each; all bytes and responses correct): no bulk burst
+ever granted ahead of a waiting latency-class slot; every slot granted in the cycle after
+its list shows it (the minimum) unless the latency class itself held a burst before B
+(between 26 and 55 of 65 slots found one, and between 16 and 55 found WR_BURSTS - 1 or more
+bursts before B, the bulk saturation); with AWREADY and WREADY at 85 % and 70 % (two runs)
+the same. Link-bringup, latency 40 and 100, both channels as the latency class (4 runs): the
+same, the only waits behind the class's own burst. The bench's mixed mode (chiplet-io at
+40 and 100 cycles, link-bringup at 40) and its copy throughput mode (chiplet-io, no channel
+in the latency class, 40 descriptors: 2,583 W beats in 2,638 cycles, 0.98 per cycle) pass. Broken
+copies of ``ut_wr_issue`` in the same bench: the reserve removed fails
+``a_lat_reserve_burst`` and, with the checkers left out, the bench's own measure (latency
+40 and 200: in each run 8 of 65 slots waited more than one cycle while the class held no
+burst, waits of up to 9 and 153 cycles; 6 and 8 of 65 granted at once); the two class rules swapped fails ``a_lat_reserve_burst``; the latency
+class held to a stricter rule than bulk fails ``a_lat_ahead``. Top-level tests, on the
+committed design with this ``ut_wr_issue`` and its checker (the copy writer is not yet in the
+top level), seeds of the test lists, both configurations: every ``s2mm_`` test (50 runs),
+``perf_s2mm`` (2), ``mixed_random`` (6), ``perf_lat_class`` and ``lat_class_lb`` (4): all
+pass (run before the last edit, which changed comments and the elaboration check only;
+``s2mm_wbuf_full``, 6 runs, passes again on the final files). None of them has write traffic while a channel is in the latency class, so no
+top-level test has yet exercised the reserve (the copy-path latency-class tests need the
+integrated copy path).
 
 B tracking and responses
 ------------------------
@@ -268,14 +432,22 @@ descriptor, and the first failing code of the open descriptor.
 Latency and throughput
 ----------------------
 
-Ingress beat accepted by the aligner to its slot complete: the rotator stages plus one
-cycle. Slot complete to AWVALID: three cycles (list, grant register, AW register); first
+Ingress or copy beat accepted by its aligner to its slot complete: the rotator stages plus
+one cycle. Slot complete to AWVALID: three cycles (list, grant register, AW register); first
 W beat two cycles after AWVALID. Last B of a descriptor to its response: visible in the next
 cycle when its entry is the channel's oldest. The ingress writer sustains one beat per cycle
 into the buffer for full beats and one plan per burst; a write burst occupies its slot for
 its fill, the AW arbitration and the read of its W beats (about 20 cycles), so the ingress
 share of 8 slots holds a burst being filled and the bursts waiting for W, and WR_BURSTS (16)
 bursts between AW and B cover a 100-cycle write response latency at one burst per 8 cycles.
+
+The copy writer sustains the same one beat per cycle into its own share, in parallel with
+the ingress writer (separate RAM write ports, separate free lists, per-channel lists with one
+append per cycle each); the W port takes one beat per cycle from either share, so the write
+side as a whole moves one beat per cycle for the two together. For the copy figure of the
+requirements (unaligned copy at 40-cycle write latency, at least 0.9 write beats per cycle)
+a burst needs its slot for about 20 cycles and its B-tracking entry for about 12 + 40
+cycles: 8 copy slots and 16 entries cover one 8-beat burst per 8 cycles.
 
 A data burst takes its B-tracking entry from its pop to its B, about 12 cycles plus the B
 latency for an 8-beat burst; 16 entries at 100 cycles of B latency allow one burst per about
@@ -290,13 +462,20 @@ State and storage
 =============================  =============================================================
 Store                          Size and implementation (chiplet-io; link-bringup)
 =============================  =============================================================
+write buffer                   WBUF_BYTES: 8 KiB = 16 slots of 512 bytes; 256 bytes = 8
+                               slots of 32 bytes, two equal shares
 ingress share RAM              ``WBUF_IN_SLOTS x BURST_BEATS`` words of DATA_W bits,
-                               ``ut_ram_1r1w``: 64 x 512 (fakeregfile_64x64 macros in
-                               synthesis); 16 x 64 (flops)
-free lists                     slot numbers of the share (8 x 4 bits; 4 x 3), B-tracking
-                               entry numbers (20 x 5 bits; 6 x 3), pointers and counts
-slot table                     per slot: metadata (118 bits; 95 bits), channel, null and drop
-                               flags, list successor
+                               ``ut_ram_1r1w`` ``u_share[0].u_ram``: 64 x 512
+                               (fakeregfile_64x64 macros in synthesis); 16 x 64 (flops)
+copy share RAM                 ``WBUF_CP_SLOTS x BURST_BEATS`` words of DATA_W bits,
+                               ``ut_ram_1r1w`` ``u_share[1].u_ram``: 64 x 512
+                               (fakeregfile_64x64 macros); 16 x 64 (flops)
+free lists                     slot numbers of each share (2 x 8 x 4 bits; 2 x 4 x 3),
+                               B-tracking entry numbers (20 x 5 bits; 6 x 3), pointers and
+                               counts
+read select                    one flop: the share of the W read in flight
+slot table                     per slot of both shares (16; 8): metadata (118 bits; 95 bits),
+                               channel, null and drop flags, list successor
 complete lists, per channel    head, tail, count, slots held, credit flag
 AW queue                       AW register and a 3-entry ``ut_fifo`` of ``axi_ax_t``
 W queue                        ``WBUF_SLOTS`` entries (16 x 19 bits; 8 x 11), ``ut_fifo``
@@ -314,14 +493,16 @@ Drain, halt, abort and busy
 
 Drain: the channel's open slot is dropped, its complete slots are freed without AW as they
 reach the AW side, bursts already on the bus (AW handshaken, or in the AW register) finish
-their W beats and their B, no response is given. Halt acts in the aligner (above). Abort
-acts through drain. ``wr_ctl_busy[c]``: the aligner's open descriptor, open slot or rotator
-stages hold ``c``, a slot of ``c`` is held in the buffer, the AW register or W queue holds
-``c``, a burst of ``c`` awaits its B, or the response register holds ``c``.
+their W beats and their B, no response is given; for a copy channel the copy writer's
+context is closed as well (copy writer, above). Halt acts in the ingress aligner (above) and
+not in the copy writer, which finishes the accepted copy descriptors. Abort acts through
+drain. ``wr_ctl_busy[c]``: either aligner's open descriptor, open slot or rotator stages hold
+``c``, a slot of ``c`` is held in the buffer, the AW register or W queue holds ``c``, a burst
+of ``c`` awaits its B, or the response register holds ``c``.
 
 A burst popped before the drain rose (in the AW queue, or its W beats not yet read) is
 written and its B retires its entry; a slot completed or popped while the channel drains
-never gets an AW. The busy vector is the OR of the aligner's busy vector, the slots held per
+never gets an AW. The busy vector is the OR of the two aligners' busy vectors, the slots held per
 channel (allocation to free) and the B-tracking entries per channel (pop to retire) or the
 response register: a data slot holds its B-tracking entry from the cycle after its pop while
 it is still held, and a null slot's entry appears on the edge where its slot is freed, so no
@@ -333,8 +514,11 @@ Error handling
 
 Write response errors give WR_DECODE or WR_SLAVE (first failing burst of the descriptor);
 the data of later bursts is still written. STREAM_FORMAT comes from the ingress port's
-``keep_err``. Early codes (zero length, destination beyond the address space) never reach
-this unit: such a descriptor has no plans and its record carries the early code.
+``keep_err``, RD_SLAVE and RD_DECODE of a copy descriptor from the copy beats' ``err``
+(carried into ``pre_err`` of the slots of those bytes, which are still written); the first
+failing event in transfer order decides (copy writer, above). Early codes (zero length,
+source or destination beyond the address space) never reach this unit: such a descriptor
+has no plans and no beats, and its record carries the early code.
 
 Checkers
 --------
@@ -343,12 +527,14 @@ Bound checker modules (``rtl/wr/wr_chk.f``), besides the aligner's:
 
 - ``ut_wr_free_chk``: allocation only while an index is free, count never above the entries
   and equal to a shadow set of free indices, no double free, the two frees of a cycle differ.
-- ``ut_wr_buf_chk``: a shadow state per slot (free, open, listed, popped): beat writes and
+- ``ut_wr_buf_chk``: a shadow state per slot of both shares (free, open, listed, popped):
+  each writer allocates, writes and completes only slots of its own share, beat writes and
   completion only of an open slot, pops only of listed slots in completion order per channel
   (shadow queues), frees only of popped slots, W reads only of popped slots; allocation only
-  with a free slot and the channel's credit; slots held per channel never above its
-  ``wr_credits``; held slots and the free list add up to the share; slot bytes within one
-  burst.
+  with a free slot and the channel's credit; the two writers never allocate or complete for
+  one channel in one cycle; an append only behind a slot of the writer's share; slots held
+  per channel never above its ``wr_credits``; held slots and the two free lists add up to the
+  buffer; slot bytes within one burst.
 - ``ut_wr_issue_chk``: AW and W valid held until ready with a stable payload; WVALID never
   drops from the first to the last beat of a burst; W beats per AWLEN with WLAST only on the
   last (AW lengths and W bursts paired in order); AW ID, size, lock, burst type and length;
@@ -363,18 +549,48 @@ Bound checker modules (``rtl/wr/wr_chk.f``), besides the aligner's:
   channel that drained in the retire cycle.
 - ``ut_wr_eng_chk``: counted from the port handshakes, a B only for an ID with a burst whose
   AW was taken, AW handshakes less B handshakes never above WR_BURSTS, AWID a channel,
-  BREADY high after reset.
+  BREADY high after reset; the two aligners never pop or cut plans of one channel in one
+  cycle, and each pops only plans of its direction.
+- ``ut_wr_align_chk`` (both instances, see :doc:`wr_align`), for the copy writer also: no
+  null or trimmed slot, descriptor ends only on the full ``desc_last`` plan with the byte
+  count of the descriptor's plans.
 
 Verification status
 -------------------
 
-Lint: Verilator ``-Wall`` and slang of ``ut_wr_eng`` with the aligner, ``ut_sched_wr``
-and every checker, in both configurations, clean (Verilator run with ``-Wno-SYNCASYNCNET``,
-which a unit linted alone reports for ``disable iff`` on its top-level reset, as it does for
-the other units). Formatted with Verible. Yosys (``read_slang``, ``proc``, ``flatten``, no
-latch, ``check -assert``) elaborates the same set without checkers in both configurations.
+This version (two writers):
 
-Before integration, ``ut_wr_eng`` was simulated (Verilator 5.052 with assertions, random
+- Lint: Verilator ``-Wall`` (with ``lint/verilator.vlt`` and ``-Wno-SYNCASYNCNET``, which a
+  unit linted alone reports for ``disable iff`` on its top-level reset, as it does for the
+  other units) and slang of ``ut_wr_eng`` alone with ``rtl/pkg``, ``rtl/common``,
+  ``ut_sched_wrr``, ``ut_sched_arb``, ``ut_sched_wr``, ``rtl/wr/wr.f`` and every checker
+  (``rtl/common/common_chk.f``, the two scheduler checkers, ``rtl/wr/wr_chk.f``), in both
+  configurations: clean. Formatted with Verible (``--verify`` clean). Yosys
+  (``read_slang``, ``hierarchy -check``, ``proc``, ``flatten``, no latch, ``check -assert``)
+  elaborates ``ut_wr_eng`` (the same set without checkers) in both configurations. The
+  whole-design lint was not run (the top level does not yet connect the copy ports).
+- The unit bench of the aligner, ``dv/unit/wr_align``, with both instances (results in
+  :doc:`wr_align`): 6 of 6 runs pass.
+- A smoke bench of ``ut_wr_eng`` (not part of the repository; Verilator 5.052 with every
+  checker bound, random initial state, both configurations): even channels S2MM fed by
+  ingress packets, odd channels MM2MM fed by copy beats at the same time, each descriptor one
+  packet of one row of 1 to 3 x BURST_BYTES bytes at a random lane offset (TLAST or last at its end,
+  a quarter of the copy descriptors with a sticky read code from a random beat on), plans
+  from a model split at 4 KB and at burst boundaries, an AXI slave with 85 % AWREADY and
+  WREADY, B 40 cycles after WLAST, a memory image. Checked: every destination byte, no WSTRB
+  outside a descriptor, WLAST, each response (bytes, code) in order per channel, busy low at
+  the end. Chiplet-io: 600 descriptors, 469,074 bytes, all correct, 39 cycles with two
+  completions, 29 with two allocations and 458 back-to-back W reads that switch shares.
+  Link-bringup: 300 descriptors correct. Copy throughput (chiplet-io, two MM2MM channels
+  at destination lane offsets 20 and 46, descriptors of up to 8 KiB, ready always high, B
+  40 cycles after WLAST, the copy beats offered one per cycle): 39,910 W beats in 40,039
+  cycles from the first AW to the last B, 0.997 beats per cycle. Two faults injected into a
+  copy of ``ut_wr_buf`` were detected: the read-share select not registered with the read
+  (wrong bytes in memory) and the copy writer's completions appended with the ingress
+  writer's slot number (``a_pop_complete`` of ``ut_wr_issue_chk``). Not covered by it:
+  drains, halts, cuts, keyholes, B errors, latency class, 3-D plans.
+
+Before the copy writer, ``ut_wr_eng`` was simulated (Verilator 5.052 with assertions, random
 initial state) with a stand-in aligner driven by the bench, in both configurations, with
 the stand-in replaced by ``ut_sched_wr`` and with a round-robin stand-in arbiter that skips
 grants at random. The bench allocates, fills and completes slots of random channels (INCR at

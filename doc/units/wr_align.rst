@@ -4,17 +4,21 @@ Write aligner (wr_align)
 Function
 --------
 
-``ut_wr_align`` is the write aligner of one writer of the write engine (:doc:`wr`): the
-ingress writer now (fed by the ingress port), the copy writer later (a second instance fed by
-the copy packer, ``SLOT_BASE`` = ``WBUF_IN_SLOTS``, ``SLOTS`` = ``WBUF_CP_SLOTS``). It takes
-lane-0 packed beats (``in_beat_t``), follows the write burst plans of the sequencer
-(``wr_cmd_t``, one plan per write burst) and writes each plan's bytes into one write-buffer
-slot at their destination lanes: INCR plans at any first lane, FIXED (keyhole) plans from
-lane 0. It carries the descriptor ends (``desc_end``, ``desc_eop``, ``desc_bytes``) and the
-STREAM_FORMAT code on the slot metadata, trims the open slot at an early packet end and cuts
-the rest of the descriptor, ends descriptors without bytes by null slots (empty last beats,
-halts) and drops the open slot of a draining channel. The rules it implements are those of
-the "Write aligner" section of :doc:`wr`; this page gives the microarchitecture.
+``ut_wr_align`` is the write aligner of one writer of the write engine (:doc:`wr`). The
+engine has two instances: the ingress writer (``COPY`` = 0, ``SLOT_BASE`` = 0, ``SLOTS`` =
+``WBUF_IN_SLOTS``, fed by the ingress port, S2MM channels) and the copy writer (``COPY`` = 1,
+``SLOT_BASE`` = ``WBUF_IN_SLOTS``, ``SLOTS`` = ``WBUF_CP_SLOTS``, fed by the copy packer,
+MM2MM channels). It takes lane-0 packed beats (``in_beat_t``), follows the write burst plans
+of the sequencer (``wr_cmd_t``, one plan per write burst) and writes each plan's bytes into
+one write-buffer slot at their destination lanes: INCR plans at any first lane, FIXED
+(keyhole) plans from lane 0. It carries the descriptor ends (``desc_end``, ``desc_eop``,
+``desc_bytes``) and the slot's code known before the write (``pre_err``: STREAM_FORMAT from
+the ingress port's ``keep_err``, or the copy beats' read code ``src_err``) on the slot
+metadata, trims the open slot at an early packet end and cuts the rest of the descriptor,
+ends descriptors without bytes by null slots (empty last beats, and halts in the ingress
+writer) and drops the open slot of a draining channel. The rules it implements are those of
+the "Write aligner" and "Copy writer" sections of :doc:`wr`; this page gives the
+microarchitecture.
 
 =====================  ====================================================================
 Module                 Content
@@ -31,8 +35,12 @@ ut_wr_align_chk        assertions, bound to ``ut_wr_align``
 ut_wr_align_dp_chk     assertions, bound to ``ut_wr_align_dp``
 =====================  ====================================================================
 
-Compile order: ``ut_wr_align_pkg``, ``ut_wr_align_ctl``, ``ut_wr_align_dp``, ``ut_wr_align``;
-checkers ``ut_wr_align_dp_chk``, ``ut_wr_align_chk``.
+Compile order: ``ut_wr_pkg`` (``first_err``), ``ut_wr_align_pkg``, ``ut_wr_align_ctl``,
+``ut_wr_align_dp``, ``ut_wr_align``; checkers ``ut_wr_align_dp_chk``, ``ut_wr_align_chk``.
+
+Parameters: ``SLOT_BASE`` and ``SLOTS`` (the writer's share, checked at elaboration to lie
+inside the buffer) and ``COPY`` (the copy writer: no halt null slots, ``wal_src_desc``
+independent of halt, the copy source's assertions).
 
 Interfaces
 ----------
@@ -44,8 +52,15 @@ See :doc:`../interfaces` (write side) and the fixed ports of ``ut_wr_align``. In
 ``wal_seq_pop``, ``wal_seq_cut`` / ``wal_seq_cut_tag`` (registered), ``wal_buf_alloc`` /
 ``wal_buf_alloc_chan``, ``wal_buf_wr_valid`` / ``wal_buf_wr``, ``wal_buf_done_valid`` /
 ``wal_buf_done``, ``wal_busy``. In the write engine the ingress instance connects ``src_wal_*``
-to ``ingr_wr_*``, ``wal_src_*`` to ``wr_ingr_*`` and the plan ports to ``seq_wr_*`` /
-``wr_seq_*``.
+to ``ingr_wr_*`` and ``wal_src_*`` to ``wr_ingr_*``; the copy instance connects
+``src_wal_valid`` to ``cp_wr_valid``, ``src_wal_beat`` to the copy beat mapped to
+``in_beat_t`` (data, count, last, channel, ``keep_err`` = 0, ``src_err`` = the beat's ``err``)
+and ``wal_src_ready`` to ``wr_cp_ready`` (its ``wal_src_desc`` is not used). Both take their
+plan ports from ``seq_wr_*``, with ``seq_wr_plan_valid`` and ``seq_wr_desc`` masked to the
+writer's channels (S2MM for the ingress writer, MM2MM for the copy writer, from
+``regs_all_cfg[c].dir``), so each writer pops, cuts and null-ends only plans of its own
+channels; the engine ORs the pop and cut vectors (cut tags selected by the copy writer's
+cut) into ``wr_seq_*``.
 
 Byte placement
 --------------
@@ -75,7 +90,7 @@ byte in its last word):
 ===============================  ===========================================================
 Case                             Operation
 ===============================  ===========================================================
-``rem`` = 0, no TLAST            nothing but the format flag (no pipeline operation)
+``rem`` = 0, no TLAST            nothing but the slot code (no pipeline operation)
 ``rem`` = 0, TLAST, no plan in   null slot of the shown plan: allocated and done, 0 bytes,
 use                              descriptor end with EOP 1 and the descriptor's bytes so far
 ``rem`` <= ``cap``               the bytes join the word; the word is written when it is
@@ -144,8 +159,9 @@ a broken source contract); a drain of its channel ends it (below). A packet whos
 far end exactly at the end of the channel's last descriptor stays open with no descriptor:
 its next beat waits at the source until the channel has a descriptor.
 
-Halt. A channel with ``halt``, no packet context of its own (no open packet, descriptor, plan
-or held beat) and a shown plan (no cut visible) requests a null slot; one request is granted
+Halt (ingress writer; the copy writer issues no halt null slot, see below). A channel with
+``halt``, no packet context of its own (no open packet, descriptor, plan or held beat) and a
+shown plan (no cut visible) requests a null slot; one request is granted
 per cycle (round-robin, ``ut_rr_arb``), before the offered beat (``wal_src_ready`` is low in
 that cycle). The null slot has 0 bytes, ``desc_end`` with EOP 0 and ``desc_bytes`` 0; the plan
 is popped when it is ``desc_last``, else the descriptor is cut. So each accepted descriptor
@@ -160,7 +176,7 @@ descriptor or plan of ``c`` is open in the aligner, or ``seq_wal_desc[c]`` and (
 halted or a packet of ``c`` in progress).
 
 Drain. The control stage forgets the channel's packet, descriptor, plan in use, held beat and
-format flag (no pop, no cut: the sequencer drops the plans), in the first cycle of the drain;
+slot code (no pop, no cut: the sequencer drops the plans), in the first cycle of the drain;
 no beat of the channel is taken while it drains. In the output stage the channel's open slot
 is completed with ``drop`` = 1 in the first cycle of the drain, and every operation of the
 channel still in the pipeline is discarded (no allocation, write or done). The drop has the
@@ -170,10 +186,34 @@ nothing, completes nothing and gives no response. The ingress port discards the 
 drained packet, so the next beat offered may be of another channel; the packet context is
 already forgotten then.
 
-STREAM_FORMAT. ``keep_err`` of a beat marks every slot that receives its bytes
-(``pre_err`` = ERR_STREAM_FORMAT); a beat without bytes marks the open slot, or the next slot
-of the packet (data, trimmed or null) when none is open. The flag (``plan_err_q``) is cleared
-by the done of the slot that takes it.
+Slot codes. The code of a beat is ERR_STREAM_FORMAT when it has ``keep_err``, else its
+``src_err`` (ERR_OK from the ingress port, asserted; the copy packer's read code, with
+``keep_err`` = 0, asserted). A slot's ``pre_err`` is the first non-OK code, in byte order,
+of the beats that place bytes into it; a beat without bytes marks the open slot, or the next
+slot of the packet (data, trimmed or null) when none is open. A beat whose bytes span two
+slots gives its code to both (the code's precision is the packed beat). The register
+(``plan_code_q``) holds the code of the open slot's bytes so far; it takes the beat's code at
+a look-ahead continuation (the next plan receives the beat's bytes), is cleared by the done
+of the slot that takes it, and a held beat's code is applied again by the operation that
+places its rest. The descriptor's code is formed later in burst order by the B tracking of
+:doc:`wr` (a slot's ``pre_err``, then its B, after every earlier slot of the descriptor), so
+the first failing event in transfer order decides. For a copy descriptor the packer's
+``err`` is sticky (the first failing read code of the descriptor up to the beat's bytes),
+so a slot's code also covers every earlier byte of the descriptor.
+
+Copy writer (``COPY`` = 1). The copy packer gives each copy descriptor as its own packet:
+``last`` on the beat with the descriptor's last byte, and the bytes of a copy descriptor are
+exactly the bytes of its plans (source and destination have the same ``x_len``,
+``y_count``, ``z_count``). So ``last`` falls on the last byte of the descriptor's last plan:
+no slot is trimmed, no cut and no null slot is made, and every descriptor ends by its
+``desc_last`` plan with EOP 1 and its full byte count (asserted, see below; the completion
+writer takes the descriptor's EOP flag for MM2MM, not ``desc_eop``). Halt: no null slot is
+requested (``null_req`` is zero), so a halted copy channel finishes its accepted descriptors
+with their bytes, which the read side still delivers; ``wal_src_desc`` does not depend on
+halt. Drain: as above, in the first cycle of the drain the context of the channel (packet,
+descriptor, plan in use, held beat, slot code) is forgotten and its open slot dropped,
+although no further beat of the channel arrives (the copy packer discards the drained
+channel's data), so the next copy descriptor, of any channel, starts from a closed context.
 
 Pipeline and latency
 --------------------
@@ -205,7 +245,8 @@ operation in stage 2 allocates and either is low, the whole pipeline stalls (``d
 a function of flops, the rotator's enable and every stage's load enable). At most one
 allocation, one write and one done per cycle; a slot's writes come before or with its done.
 
-``wal_src_ready`` = no stall, no held beat, no halt null request, the beat's channel not
+``wal_src_ready`` (``wr_cp_ready`` for the copy writer) = no stall, no held beat, no halt null
+request, the beat's channel not
 draining, no open packet (or descriptor, plan, held beat) of another channel, and the
 channel's plan in use or its next plan shown (no cut visible): flops and
 ``src_wal_beat.chan`` only.
@@ -238,12 +279,14 @@ State and storage
 -----------------
 
 All flops, no RAM. Control (reset): packet, descriptor, plan-in-use, held-beat and stage valid
-flags, word, fill lane, plan byte count, held byte count, format flag, cut pulses and tags,
+flags, word, fill lane, plan byte count, held byte count, slot code (4 bits), cut pulses and tags,
 descriptor byte count (48 bits), open slot number and channel, the null arbiter pointer.
 Datapath (enables, no reset): the plan in use (``wr_cmd_t``), the held beat (``in_beat_t``),
 two operation registers, the rotator stages and the residue (``DATA_W`` bits each). In
-chiplet-io 2,570 flop bits after Yosys elaboration, 2,048 of them the held beat's data, the
-two rotator stages and the residue.
+chiplet-io 2,570 flop bits per instance after Yosys elaboration of the unit before the slot
+codes (the code adds 3 bits to the context and to each of the two operation registers;
+this version was not elaborated), 2,048 of them the held beat's data, the two rotator stages
+and the residue. The write engine has two instances.
 
 Timing
 ------
@@ -252,10 +295,12 @@ Not measured (no synthesis run of this unit). By construction, per stage: stage 
 16-to-1 select of the shown plan by the beat's channel, two 7-bit compares of the remaining
 bytes against the word capacity and the next-state select, and, in the rotator's first stage,
 the rotate amount (6-bit subtract) driving three 2:1 levels after the hold/source select;
-stage 1 holds the 48-bit descriptor count add and the rotator's second three levels; stage 2
-holds the residue/rotated lane select of the output word and the stall (allocation check,
-16-to-1 credit select). ``wal_src_ready`` depends on the stall, so the buffer's
-``buf_wal_free`` and credit flops reach the source ready through a few gates.
+the slot code (a 4-bit test for ERR_OK and a select, after the channel select of the
+context) runs beside the word compares; stage 1 holds the 48-bit descriptor count add and the
+rotator's second three levels; stage 2 holds the residue/rotated lane select of the output
+word and the stall (allocation check, 16-to-1 credit select). ``wal_src_ready`` depends on
+the stall, so the buffer's ``buf_wal_free`` and credit flops reach the source ready through
+a few gates.
 
 Assertions
 ----------
@@ -279,6 +324,13 @@ Assertions
   ``desc_bytes`` at least the slot's bytes; EOP only with ``desc_end``; a channel is busy
   while it holds a slot (a slot left without its done while the channel reports idle fails),
   while a plan it popped for bytes has no slot yet, and while its cut is visible.
+  Ingress writer: a partial beat before TLAST has ``keep_err``; ``src_err`` is ERR_OK. Copy
+  writer (``COPY``): no ``keep_err``, a last beat holds at least one byte, an offer is held
+  until taken unless its channel drains; no null slot (``a_cp_no_null``); every data slot
+  holds all the bytes of its plan (``a_cp_full``: the last beat did not come before the plan
+  end); a descriptor end only on its ``desc_last`` plan, with EOP (``a_cp_end``: the last
+  beat ends on the last byte of the descriptor's last plan); ``desc_bytes`` equal to the sum
+  of the bytes of the descriptor's plans, summed at the pops (``a_cp_desc_bytes``).
 - ``ut_wr_align_dp_chk`` (bound to ``ut_wr_align_dp``): the rotator output valid equals the
   stage-2 valid; a stalled operation stays in place; a drop only for an open slot.
 - ``ut_byte_rotator_chk`` (bound to the rotator): every rotated beat against a reference.
@@ -286,92 +338,74 @@ Assertions
 What was run
 ------------
 
-Lint: Verilator ``-Wall`` of ``ut_wr_align`` with ``lint/verilator.vlt``, ``rtl/pkg/pkg.f`` and
-``rtl/common/common.f``, both configurations: clean; with the checkers (and
-``rtl/common/common_chk.f``), clean except SYNCASYNCNET on ``rst_n`` (the same warning as any
-unit linted alone with its checkers, e.g. ``ut_pack``). slang with the checkers, both
-configurations: clean; slang of ``ut_wr_align`` inside ``ut_wr_eng`` (``rtl/wr/wr.f`` and
-``wr_chk.f``): clean. Verible format check of the unit's files: clean. Yosys elaboration of
-``ut_wr_align`` (``read_slang``, ``proc``, ``flatten``, latch count, ``check -assert``), both
-configurations: no problem. The whole-design lint was not run with this unit (the write
-engine is not yet in the top level).
+This version (both writers, slot codes, ``COPY``):
 
-Private bench (not part of the project's suite), Verilator with assertions, random initial
-state, both configurations: a sequencer model (per channel, plans from an independent model of
-the destination walk: rows with signed strides, 4 KB and aligned burst-limit splits at a
-random limit per run, keyhole plans of up to the limit from lane 0; ``WPLAN_DEPTH``-style head
-shown from flops with random delays, next plan one cycle after a pop at the earliest, cuts
-remove the named descriptor's plans and fail when it is not the one at the head); a write
-buffer model (free list, slot numbers and credits from flops with per-channel credit limits of
-1 to ``SLOTS``, a memory image per slot, frees 0 to 30 cycles after done); a packed-beat
-source that behaves as the ingress port (random gaps, TLAST beats of 0 to ``DATA_BYTES``
-bytes, partial and empty beats with ``keep_err``, packets of 1 to 200 beats, one packet at a
-time, the offer withdrawn while ``wal_src_desc`` of its channel is low and when the channel
-drains, the rest of a drained packet discarded); a reference model that assigns the packet
-bytes to the descriptors' plans and predicts every slot (channel, address, FIXED, bytes,
-``desc_end``, ``desc_eop``, ``desc_bytes``, ``pre_err`` and every byte at its slot, beat and
-lane); halt phases at packet boundaries and in the middle of a packet (the remaining
-descriptors must end by null slots); drains in the middle of packets (only a drop, no other
-done of the channel, no slot left without a done); a quarter of the phases with descriptors
-of whole beats and no partial beat before TLAST, so that descriptor ends fall at beat ends;
-a watchdog (a packet with plans posted must move within 200 cycles).
+- Lint of ``ut_wr_eng`` alone (the aligner's two instances inside it) with ``rtl/pkg``,
+  ``rtl/common``, ``ut_sched_wrr``, ``ut_sched_arb``, ``ut_sched_wr``, ``rtl/wr/wr.f`` and
+  every checker (``rtl/common/common_chk.f``, the two scheduler checkers, ``rtl/wr/wr_chk.f``),
+  both configurations: Verilator ``-Wall`` with ``lint/verilator.vlt`` (and
+  ``-Wno-SYNCASYNCNET``, the warning any unit linted alone with its checkers gives on
+  ``rst_n``) clean; slang clean. Verible format check of ``rtl/wr`` and ``dv/unit/wr_align``:
+  clean. No Yosys elaboration and no whole-design lint were run on this version.
+- The unit bench ``dv/unit/wr_align`` (``scripts/run_tests.py --only wr_align``, the three
+  seeds of each configuration in ``dv/unit/unit.list``): 6 of 6 pass. The bench instantiates
+  both writers (``COPY`` = 0 with ``SLOT_BASE`` = 0, ``COPY`` = 1 with ``SLOT_BASE`` =
+  ``WBUF_IN_SLOTS``); its sequencer, buffer and source models serve one at a time. Ingress
+  phases (unchanged, with ``src_err`` = ERR_OK on every beat): random packets, halts and
+  drains, the directed halt and drain cases, the throughput case. Copy phases, written from
+  the copy-path section of :doc:`../interfaces`: 120,000 cycles of random copy traffic (each
+  packet one descriptor of full beats with the rest in its last beat, last on the
+  descriptor's last byte, offered once its descriptor is loaded and held until taken; in 20
+  to 60 % of the descriptors a read code, RD_SLAVE or RD_DECODE, on every beat from a random
+  beat on) with 16 halts and 16 drains in the middle of descriptors; the reference model
+  predicts every slot, its ``pre_err`` as the first non-OK code of the beats that placed
+  bytes in it, and reports any null slot of the copy writer; a directed halt (a copy
+  descriptor loaded, the halt raised, its beats offered only then: it must end with all its
+  bytes while halted); the 64 KiB throughput case at lane offsets 0, 1, 37 and 63 (modulo
+  the data width), at most beats + 2 cycles. Per seed in chiplet-io 9,273 to 13,774 copy
+  packets, 5,571 to 10,775 slots with a read code, 19 to 28 copy descriptors ended while
+  halted, 6 to 10 copy drop slots; link-bringup 7,448 to 9,507 packets, 5,691 to 7,974 slots
+  with a code, 22 to 27 ended while halted, 2 to 6 drops. Copy throughput: chiplet-io 1,024
+  beats in 1,024 cycles, link-bringup 8,192 beats in 8,192 cycles, at every lane offset.
+- Faults injected into a copy of the RTL (never into the product), each run on the six
+  listed runs: the copy beat's ``src_err`` ignored (all six fail: wrong slot codes); halt null
+  slots in the copy writer (all six fail: ``a_cp_no_null``); the slot code not carried into
+  the next plan at a look-ahead continuation (all six fail: wrong STREAM_FORMAT codes);
+  the copy writer's context not closed by a drain (all six fail: the drained channel stays
+  busy and never becomes quiet).
 
-Starve phases (a quarter): the channel's descriptors are posted only in part, so a packet
-runs out of descriptors (with the rest of the beat held in the aligner, or the next beat
-waiting at the source), half of them with a halt (set in the packet's last descriptors or
-when the channel has run out). Once out of descriptors, ``wal_busy[c]`` must fall (within 400
-cycles, the operations and slots of the channel being done) and then stay low for 20 cycles,
-with ``wal_src_desc[c]`` low and no allocation or done of the channel; then either a drain
-(30 %: no drop, no allocation, no done, busy stays low; the packet's rest is discarded and
-the next beats, of any channel, are taken), or a RUN (halt released, the withheld
-descriptors posted two cycles later: the remainder goes into the next descriptor as the
-reference model predicts), or, for the phase's last packet while halted, the withheld
-descriptors posted without a RUN (descriptors accepted before the halt: the open packet
-continues into them, the rest are null-ended).
-
-Seeds 1 to 20 with 60 phases per channel in each configuration: all 40 runs pass.
-Chiplet-io: 23,000 to 36,000 beats and 7,600 to 30,000 slots per seed; in all 20 seeds
-3,729 times out of descriptors (1,260 with the packet open in the aligner, 779 of them with
-a held beat, 38 a held TLAST beat; 1,892 halted, 653 halted with the packet open), 1,126
-of them drained, 2,603 resumed (167 still halted); 2,554 null slots, 35,892 cuts, 2,119
-halts, 5,869 drains. Link-bringup: 2,000 to 4,500 beats per seed; 470 times out of
-descriptors (218 packet open, 126 held beats, 4 held TLAST beats, 114 halted with the
-packet open), 130 drained, 340 resumed (35 still halted). Throughput: 64 KiB in one
-descriptor and one packet of full beats, plans shown in time, 8 slots freed 0 to 20 cycles
-after done: chiplet-io 1,024 beats from the first to the last accepted beat in 1,024 cycles
-at lane offsets 0, 5, 37 and 63; link-bringup 8,192 beats in 8,192 cycles at lane offsets 0
-and 5 with frees up to 8 cycles after done (4 slots of 4 beats do not cover a longer free
-delay). A source that gives up the rest of an open packet and starts one of another channel
-(``+bad``, both configurations) is reported by ``a_src_one_packet``.
-
-Faults injected into copies of the present RTL (never into the product), each run on two
-seeds with 40 phases: a held beat past its descriptor counted as busy (detected: busy never
-falls), halt null slots for a halted channel whose packet is open without a descriptor
-(detected: wrong slots), ``wal_src_desc`` low for a halted channel with an open packet
-(detected by the watchdog: the packet cannot continue into its accepted descriptors), the
-held beat not discarded by a drain, the open packet not forgotten by a drain (both detected:
-wrong bytes or slots never done). Not detected, as expected: a beat of another channel taken
-while a packet without a descriptor is open (unreachable from a source that keeps the
-contract; ``a_src_one_packet`` reports the source).
-
-Earlier fault injections, run on the unit before the present busy rule and source select
-(the rest of the logic is unchanged) and not repeated: a wrong rotation for ``keep_err``
-beats, no look-ahead (throughput only), an in-plan continuation without the last-word check,
-the format flag of beats without bytes ignored, no cut at an empty TLAST, EOP on a
-descriptor that ends before the TLAST byte, the residue reloaded without the written lanes,
-no pop of a halt null slot's last plan, no drain drop, no credit check, no new descriptor
-count across the look-ahead, a held TLAST beat given up, no discard of a draining channel's
-operations, no cut block of the shown plan, a wrong plan byte count: all detected. Ignoring
-the channel in the ``desc_first`` term was not detected; it is equivalent (a beat of another
-channel is taken only when no packet is open).
+Earlier runs, on the unit before the copy writer and the slot codes (not repeated on this
+version except as the ingress phases above): a private bench (the forerunner of
+``dv/unit/wr_align``) on seeds 1 to 20 with 60 phases per channel in both configurations,
+starve phases (packets running out of descriptors, halts, drains and resumes), the
+``+bad`` source that breaks the one-packet rule (reported by ``a_src_one_packet``), Yosys
+elaboration of the unit in both configurations, and fault injections (busy of a held beat,
+halt nulls of an open packet, ``wal_src_desc`` under halt, drain of the held beat and of the
+open packet, wrong rotation for ``keep_err`` beats, no look-ahead, in-plan continuation
+without the last-word check, the format flag of empty beats, no cut at an empty TLAST, EOP
+before the TLAST byte, the residue reload, the halt null pop, no drain drop, no credit
+check, the descriptor count across the look-ahead, a held TLAST beat, no discard of a
+draining channel's operations, no cut block of the shown plan, a wrong plan byte count):
+all detected then, except ignoring the channel in the ``desc_first`` term (equivalent) and
+a beat of another channel taken while a packet without a descriptor is open (unreachable
+from a source that keeps the contract).
 
 Not covered
 -----------
 
-- Reset in the middle of traffic; the copy-writer instance (``SLOT_BASE`` /= 0).
-- The ingress port itself: the bench's source follows the port's rules as written in
-  :doc:`stream` (one packet at a time, offers withdrawn while ``wal_src_desc`` is low or the
-  channel drains, whole-packet drops); the two together have not run.
+- Reset in the middle of traffic.
+- The ingress port and the copy packer themselves: the bench's source follows their rules as
+  written in :doc:`stream` and in the copy path of :doc:`../interfaces` (one packet at a
+  time; ingress offers withdrawn while ``wal_src_desc`` is low or the channel drains,
+  whole-packet drops; copy offers held, each descriptor one packet of full beats); neither
+  has run with the aligner in this bench. Copy beats with fewer than ``DATA_BYTES`` bytes
+  before the last (the aligner takes them, the bench does not make them) and keyhole
+  sources (the packer's business) are not in the copy phases.
+- Both instances active in the same cycle: the bench drives one at a time (the two together
+  run only inside the write engine, see :doc:`wr`).
+- A source that breaks the copy contract (last before or after the plan end): only the
+  assertions ``a_cp_full``, ``a_cp_end`` and ``a_cp_desc_bytes`` cover it; no bench case
+  drives it.
 - That ``wal_busy`` is high whenever the aligner holds work is checked only through the
   checker (held slots, popped plans without their slot, visible cuts); an open descriptor
   between two plans (``desc_open_q`` without a plan in use) is not checked as busy by the

@@ -1,9 +1,10 @@
-// ut_wr_align: write aligner of one writer (the ingress port, or the copy packer).
+// ut_wr_align: write aligner of one writer (the ingress port, or the copy packer: COPY).
 // Turns the writer's lane-0 packed beats into destination-aligned words of write-buffer
 // slots, one slot per write burst plan of the sequencer (INCR at any first lane, FIXED
 // from lane 0): control stage ut_wr_align_ctl (plans, descriptor ends, packet-end trims
-// and cuts, halt null slots, held beats), then ut_wr_align_dp (two-stage byte rotator,
-// residue merge, slot allocation, writes and completions, drain drops).
+// and cuts, halt null slots, held beats, slot codes), then ut_wr_align_dp (two-stage byte
+// rotator, residue merge, slot allocation, writes and completions, drain drops). The copy
+// writer issues no halt null slots; its beats end at descriptor ends.
 // Latency: a beat taken in cycle t is written into its slot in cycle t+2 (the word it
 // completes); a slot completes with its last write.
 // Handshakes: src valid/ready with wal_src_ready a function of flops and
@@ -16,8 +17,9 @@ module ut_wr_align
   import ut_pkg::*;
   import ut_wr_align_pkg::*;
 #(
-    parameter int SLOT_BASE = 0,             // first slot number of the writer's share
-    parameter int SLOTS     = WBUF_IN_SLOTS  // slots of the share
+    parameter int SLOT_BASE = 0,              // first slot number of the writer's share
+    parameter int SLOTS     = WBUF_IN_SLOTS,  // slots of the share
+    parameter bit COPY      = 1'b0            // copy writer (source: the copy packer)
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -64,7 +66,9 @@ module ut_wr_align
   logic    [NUM_CH-1:0] ctl_busy;
   logic    [NUM_CH-1:0] dp_busy;
 
-  ut_wr_align_ctl u_ctl (
+  ut_wr_align_ctl #(
+      .COPY(COPY)
+  ) u_ctl (
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_all_cmd       (ctl_all_cmd),
@@ -110,10 +114,12 @@ module ut_wr_align
 
   // ---------------------------------------------------------------- descriptor and busy
   // A beat of c is taken once there is room: the aligner is inside a descriptor of c, or
-  // the sequencer holds one and c is not halted, or is halted inside a packet.
+  // the sequencer holds one and c is not halted, or is halted inside a packet. A halted
+  // copy channel finishes its accepted descriptors: halt does not matter there.
   for (genvar c = 0; c < NUM_CH; c++) begin : g_desc
     assign wal_src_desc[c] = ctl_desc_inside[c] ||
-                             (seq_wal_desc[c] && (!ctl_all_cmd[c].halt || ctl_pkt_open[c]));
+                             (seq_wal_desc[c] && (COPY || !ctl_all_cmd[c].halt ||
+                                                  ctl_pkt_open[c]));
   end
 
   assign wal_busy = ctl_busy | dp_busy;

@@ -12,14 +12,19 @@
 // only at a packet end; a done slot holds exactly the beats of its bytes; a null slot is
 // allocated and done in one cycle without a write; a drop only for a draining channel;
 // a channel holding a slot, a popped plan without its slot or a visible cut is busy.
-// Simulation only.
+// Copy writer (COPY): beats without keep_err, a last beat with bytes, the offer held
+// unless the channel drains; no null slot, no trimmed slot, every descriptor end on the
+// full last plan of its descriptor with EOP (the copy beat's last on the plan's last
+// byte), and its byte count equal to the bytes of the descriptor's plans. Ingress writer:
+// src_err is ERR_OK. Simulation only.
 module ut_wr_align_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import ut_wr_align_pkg::*;
 #(
     parameter int SLOT_BASE = 0,
-    parameter int SLOTS     = WBUF_IN_SLOTS
+    parameter int SLOTS     = WBUF_IN_SLOTS,
+    parameter bit COPY      = 1'b0
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -93,9 +98,10 @@ module ut_wr_align_chk
   // The ingress port reclassifies its waiting beat every cycle: it withdraws an offer when
   // the channel drains (the beat is discarded) or when wal_src_desc of the channel falls
   // (a halt ended the channel's descriptors before the packet's first beat was taken).
+  // The copy packer withdraws an offer only when its channel drains.
   a_src_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wait_q && !ctl_all_cmd[wait_chan_q].drain && wal_src_desc[wait_chan_q] |->
+    wait_q && !ctl_all_cmd[wait_chan_q].drain && (COPY || wal_src_desc[wait_chan_q]) |->
       src_wal_valid && (src_wal_beat == wait_beat_q))
   else $error("ut_wr_align: source beat withdrawn or changed before ready");
 
@@ -134,12 +140,27 @@ module ut_wr_align_chk
     src_wal_valid && wal_src_ready |-> !ctl_all_cmd[src_wal_beat.chan].drain)
   else $error("ut_wr_align: beat of a draining channel taken");
 
-  a_src_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    src_wal_valid |-> (src_wal_beat.count <= CNT_W'(DATA_BYTES)) &&
-                      (src_wal_beat.last || src_wal_beat.keep_err ||
-                       (src_wal_beat.count == CNT_W'(DATA_BYTES))))
-  else $error("ut_wr_align: source beat count above the beat, or partial without keep_err");
+  if (!COPY) begin : g_src_ingr
+    a_src_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      src_wal_valid |-> (src_wal_beat.count <= CNT_W'(DATA_BYTES)) &&
+                        (src_wal_beat.last || src_wal_beat.keep_err ||
+                         (src_wal_beat.count == CNT_W'(DATA_BYTES))))
+    else $error("ut_wr_align: source beat count above the beat, or partial without keep_err");
+
+    a_src_no_code :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      src_wal_valid |-> (src_wal_beat.src_err == ERR_OK))
+    else $error("ut_wr_align: ingress beat with a read code");
+  end else begin : g_src_copy
+    // A copy descriptor's last beat holds its last byte; an empty last beat would end the
+    // next descriptor.
+    a_src_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      src_wal_valid |-> (src_wal_beat.count <= CNT_W'(DATA_BYTES)) && !src_wal_beat.keep_err &&
+                        (!src_wal_beat.last || (src_wal_beat.count != '0)))
+    else $error("ut_wr_align: copy beat above the beat, with keep_err, or an empty last beat");
+  end
 
   a_src_chan :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -423,9 +444,73 @@ module ut_wr_align_chk
       wal_buf_done.meta.desc_end)
   else $error("ut_wr_align: the last plan of a descriptor completed without its end");
 
+  // ---------------------------------------------------------------- copy writer
+  // The bytes of a copy descriptor are exactly the bytes of its plans and its last beat
+  // ends on the last byte of its last plan: no null or trimmed slot, every descriptor end
+  // on a full desc_last plan with EOP, with the byte count of the descriptor's plans
+  // (summed here per channel at the pops, in order).
+  if (COPY) begin : g_copy
+    longint unsigned psum_q[NUM_CH];  // plan bytes of the channel's open descriptor
+    longint unsigned dsum_q[NUM_CH][$];  // plan bytes of descriptors whose plans are popped
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int c = 0; c < NUM_CH; c++) begin
+          psum_q[c] <= 0;
+          dsum_q[c].delete();
+        end
+      end else begin
+        for (int c = 0; c < NUM_CH; c++) begin
+          if (ctl_all_cmd[c].drain) begin
+            psum_q[c] <= 0;
+            dsum_q[c].delete();
+          end else if (wal_seq_pop[c]) begin
+            if (seq_wal_plan[c].desc_last) begin
+              dsum_q[c].push_back(psum_q[c] + longint'(seq_wal_plan[c].bytes));
+              psum_q[c] <= 0;
+            end else begin
+              psum_q[c] <= psum_q[c] + longint'(seq_wal_plan[c].bytes);
+            end
+          end
+        end
+        if (wal_buf_done_valid && !wal_buf_done.meta.drop && wal_buf_done.meta.desc_end &&
+            !ctl_all_cmd[wal_buf_done.meta.chan].drain) begin
+          if (dsum_q[wal_buf_done.meta.chan].size() != 0) begin
+            void'(dsum_q[wal_buf_done.meta.chan].pop_front());
+          end
+        end
+      end
+    end
+
+    a_cp_no_null :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wal_buf_done_valid && !wal_buf_done.meta.drop |-> (wal_buf_done.meta.bytes != '0))
+    else $error("ut_wr_align: null slot in the copy writer");
+
+    a_cp_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wal_buf_done_valid && !wal_buf_done.meta.drop |->
+        done_plan_ok && (wal_buf_done.meta.bytes == done_plan.bytes))
+    else $error("ut_wr_align: copy slot short of its plan (the last beat before the plan end)");
+
+    a_cp_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wal_buf_done_valid && !wal_buf_done.meta.drop && wal_buf_done.meta.desc_end |->
+        done_plan.desc_last && wal_buf_done.meta.desc_eop)
+    else $error("ut_wr_align: copy descriptor end not on the last byte of its last plan");
+
+    a_cp_desc_bytes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wal_buf_done_valid && !wal_buf_done.meta.drop && wal_buf_done.meta.desc_end |->
+        (dsum_q[wal_buf_done.meta.chan].size() != 0) &&
+        (longint'(wal_buf_done.meta.desc_bytes) == dsum_q[wal_buf_done.meta.chan][0]))
+    else $error("ut_wr_align: copy descriptor bytes differ from the bytes of its plans");
+  end
+
 endmodule
 
 bind ut_wr_align ut_wr_align_chk #(
     .SLOT_BASE(SLOT_BASE),
-    .SLOTS    (SLOTS)
+    .SLOTS    (SLOTS),
+    .COPY     (COPY)
 ) u_wr_align_chk (.*);

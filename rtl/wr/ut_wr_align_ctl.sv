@@ -8,7 +8,9 @@
 // that crosses a plan end at a word boundary continue without a cycle. A beat that crosses
 // a plan end with a new lane offset (row or descriptor end), or holds a packet's last
 // bytes past a word end, is held and finished in the next cycle. Halted channels without
-// an open packet end their descriptors by null slots.
+// an open packet end their descriptors by null slots (not in the copy writer, COPY = 1,
+// whose halted channels finish their accepted descriptors). Each operation carries the
+// code of its slot's bytes so far: STREAM_FORMAT for keep_err, else the beats' src_err.
 // Latency: the operation and the rotator input leave in the cycle the beat is taken.
 // Handshakes: wal_src_ready depends on flops and src_wal_beat.chan only; pops only of
 // shown plans; wal_seq_cut is a registered one-cycle pulse; nothing moves while
@@ -17,7 +19,10 @@ module ut_wr_align_ctl
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import ut_wr_align_pkg::*;
-(
+  import ut_wr_pkg::first_err;
+#(
+    parameter bit COPY = 1'b0  // copy writer: no halt null slots
+) (
     input  logic                   clk,
     input  logic                   rst_n,
     input  chan_cmd_t [NUM_CH-1:0] ctl_all_cmd,
@@ -63,7 +68,7 @@ module ut_wr_align_ctl
   logic     [BEAT_W-1:0] word_q;  // the word being filled
   logic     [LANE_W-1:0] fill_q;  // the lane of the word's next byte
   logic     [SPAN_W-1:0] plan_cnt_q;  // bytes placed into the plan
-  logic                  plan_err_q;  // STREAM_FORMAT for the open or next slot
+  err_e                  plan_code_q;  // code of the open (or next) slot's bytes so far
   logic                  hold_valid_q;  // a beat taken but not all of its bytes placed
   in_beat_t              hold_q;  // that beat
   logic     [ CNT_W-1:0] hold_k_q;  // its bytes already placed
@@ -123,7 +128,8 @@ module ut_wr_align_ctl
   logic                 plan_avail;
   logic                 chan_free;
   logic                 sel_drain;
-  logic                 err_pend;  // the context's format flag, for its own channel
+  err_e                 err_pend;  // the context's slot code, for its own channel
+  err_e                 beat_code;  // code of the selected beat's bytes
 
   assign ctx_drain  = ctl_all_cmd[pkt_chan_q].drain;
   assign hold_plan  = cur_valid_q || (seq_wal_plan_valid[pkt_chan_q] && !cut_q[pkt_chan_q]);
@@ -139,7 +145,10 @@ module ut_wr_align_ctl
   assign plan_avail = use_cur || head_ok;
   assign chan_free  = !ctx_open || own;
   assign sel_drain  = ctl_all_cmd[sel_chan].drain;
-  assign err_pend   = plan_err_q && own;
+  assign err_pend   = own ? plan_code_q : ERR_OK;
+  // keep_err (ingress) and src_err (copy) never come together: the ingress port gives
+  // src_err = ERR_OK and the copy packer keep_err = 0.
+  assign beat_code  = beat.keep_err ? ERR_STREAM_FORMAT : beat.src_err;
 
   // ---------------------------------------------------------------- halt null slots
   // A halted channel without a packet in progress ends each descriptor shown by the
@@ -162,7 +171,7 @@ module ut_wr_align_ctl
     logic own_ctx;
 
     assign own_ctx = ctx_open && (pkt_chan_q == CH_W'(c));
-    assign null_req[c] = ctl_all_cmd[c].halt && !ctl_all_cmd[c].drain &&
+    assign null_req[c] = !COPY && ctl_all_cmd[c].halt && !ctl_all_cmd[c].drain &&
                          seq_wal_plan_valid[c] && !cut_q[c] && !own_ctx;
   end
 
@@ -284,7 +293,7 @@ module ut_wr_align_ctl
     beat_op.fixed         = plan.fixed;
     beat_op.desc_end      = d_null || (d_fit && beat.last) || (plan_full && plan.desc_last);
     beat_op.desc_eop      = (d_null || d_fit) && beat.last;
-    beat_op.fmt_err       = err_pend || beat.keep_err;
+    beat_op.pre_err       = first_err(err_pend, beat_code);
     beat_op.plan_base     = use_cur ? plan_cnt_q : '0;
     beat_op.d_cur         = (d_fit || d_over_in) ? rem : (d_null ? '0 : cap);
     beat_op.d_next        = d_look ? ovf : '0;
@@ -398,21 +407,23 @@ module ut_wr_align_ctl
     end
   end
 
-  // STREAM_FORMAT of the open or next slot: set by a beat with keep_err, taken by the
-  // slot that completes; a beat continued in the next plan marks that plan too.
+  // Code of the open or next slot: the first non-OK code of the beats that placed bytes
+  // in it (or, without bytes, were taken while it was open or next), in byte order; taken
+  // by the slot that completes; a beat continued in the next plan marks that plan too. A
+  // held beat's code is applied again by the operation that places its rest.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      plan_err_q <= 1'b0;
+      plan_code_q <= ERR_OK;
     end else if (beat_go) begin
       if (d_look) begin
-        plan_err_q <= beat.keep_err;
+        plan_code_q <= beat_code;
       end else if (plan_done || d_null || d_hold_end) begin
-        plan_err_q <= 1'b0;
+        plan_code_q <= ERR_OK;
       end else begin
-        plan_err_q <= err_pend || beat.keep_err;
+        plan_code_q <= first_err(err_pend, beat_code);
       end
     end else if (ctx_drain) begin
-      plan_err_q <= 1'b0;
+      plan_code_q <= ERR_OK;
     end
   end
 

@@ -111,7 +111,7 @@ module ut_wr_align_dp
     out_s1.meta.desc_end   = op_q1.desc_end;
     out_s1.meta.desc_eop   = op_q1.desc_end && op_q1.desc_eop;
     out_s1.meta.desc_bytes = op_q1.desc_end ? desc_bytes : '0;
-    out_s1.meta.pre_err    = op_q1.fmt_err ? ERR_STREAM_FORMAT : ERR_OK;
+    out_s1.meta.pre_err    = op_q1.pre_err;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -24,7 +24,8 @@ package ut_wr_align_pkg;
     logic                fixed;
     logic                desc_end;       // the slot ends its descriptor
     logic                desc_eop;       // with desc_end: the descriptor ended a packet
-    logic                fmt_err;        // a beat with bytes in the slot had keep_err
+    err_e                pre_err;        // first code of the slot's bytes (keep_err as
+                                         // STREAM_FORMAT, else the beats' src_err)
     logic [BBYTES_W-1:0] plan_base;      // bytes of the plan placed before this operation
     logic [CNT_W-1:0]    d_cur;          // bytes placed into this plan by this operation
     logic [CNT_W-1:0]    d_next;         // bytes placed into the next plan (residue)

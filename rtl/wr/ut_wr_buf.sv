@@ -1,16 +1,21 @@
-// ut_wr_buf: write buffer: the ingress share's RAM (ut_ram_1r1w, WBUF_IN_SLOTS slots of
-// BURST_BEATS words of DATA_W bits), its free list (ut_wr_free), slots held per channel
-// against the channel's wr_credits, slot metadata and per-channel lists of complete slots
-// in completion order (next pointers in flops, no search).
-// Writer side: buf_wal_free, buf_wal_slot and buf_wal_credit come from flops and include
-// every allocation up to the previous cycle; one allocation, one beat write and one slot
-// completion per cycle. A completed slot is in its channel's list from the next cycle.
+// ut_wr_buf: write buffer: one RAM per writer share (ut_ram_1r1w, BURST_BEATS words of
+// DATA_W bits per slot: the ingress share, slots 0 to WBUF_IN_SLOTS - 1, written by the
+// ingress aligner; the copy share, slots WBUF_IN_SLOTS and up, written by the copy
+// aligner), a free list per share (ut_wr_free), slots held per channel against the
+// channel's wr_credits, slot metadata and per-channel lists of complete slots in
+// completion order (next pointers in flops, no search).
+// Writer side, per share: free, slot and credit come from flops and include every
+// allocation up to the previous cycle; one allocation, one beat write and one slot
+// completion per cycle and share. The two completions of a cycle are of different
+// channels (a channel has one direction, so one writer), so each channel's list takes one
+// append per cycle; a completed slot is in its channel's list from the next cycle.
 // Issue side: list status and head flags per channel from flops; the head slot and its
 // metadata of iss_buf_pop_chan are looked up combinationally; a pop takes the head in that
 // cycle. Frees: a popped null or drop slot, and a data slot after its last W beat is read
-// (two per cycle); a freed slot can be allocated from the next cycle. W reads: rd_data
-// the cycle after rd_en. The copy share adds a second RAM and free list (slot numbers
-// WBUF_IN_SLOTS and up) and a read select registered with the read.
+// (two per cycle, each to its share's free list); a freed slot can be allocated from the
+// next cycle. W reads: by slot number from the share's RAM, rd_data the cycle after rd_en
+// (the share select is registered with the read), so reads of both shares follow each
+// other without a gap.
 module ut_wr_buf
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -32,6 +37,16 @@ module ut_wr_buf
     input  wbuf_wr_t                  wal_buf_wr,
     input  logic                      wal_buf_done_valid,
     input  wslot_done_t               wal_buf_done,
+    // copy writer (aligner) share
+    output logic                      buf_cal_free,
+    output logic        [WSLOT_W-1:0] buf_cal_slot,
+    output logic        [ NUM_CH-1:0] buf_cal_credit,
+    input  logic                      cal_buf_alloc,
+    input  logic        [   CH_W-1:0] cal_buf_alloc_chan,
+    input  logic                      cal_buf_wr_valid,
+    input  wbuf_wr_t                  cal_buf_wr,
+    input  logic                      cal_buf_done_valid,
+    input  wslot_done_t               cal_buf_done,
     // complete-slot lists, issue side
     output logic        [ NUM_CH-1:0] buf_iss_ready,        // the list is not empty
     output logic        [ NUM_CH-1:0] buf_iss_null,         // its head slot is null
@@ -55,91 +70,139 @@ module ut_wr_buf
 );
 
   // ---------------------------------------------------------------- sizes
-  // Slots managed now: the ingress share (slot numbers 0 to WBUF_IN_SLOTS - 1).
-  localparam int LSLOTS = WBUF_IN_SLOTS;
-  localparam int LS_W = $clog2(LSLOTS);
-  localparam int RAM_DEPTH = LSLOTS * BURST_BEATS;
+  localparam int NW = 2;  // writers: 0 ingress, 1 copy
+  localparam int SHARE = WBUF_IN_SLOTS;  // slots of each share
+  localparam int LS_W = WSHARE_W;
+  localparam int RAM_DEPTH = SHARE * BURST_BEATS;
   localparam int RAM_AW = LS_W + BEAT_W;
-  localparam int FREE_CNT_W = $clog2(LSLOTS + 1);
+  localparam int FREE_CNT_W = $clog2(SHARE + 1);
   localparam int CMP_W = ((WBUF_CNT_W > CREDIT_W) ? WBUF_CNT_W : CREDIT_W) + 1;
   localparam logic [WBUF_CNT_W-1:0] ONE = WBUF_CNT_W'(1);
 
-  if (LSLOTS < 2 || (LSLOTS & (LSLOTS - 1)) != 0) begin : g_chk_slots
+  if (SHARE < 2 || (SHARE & (SHARE - 1)) != 0) begin : g_chk_slots
     $fatal(1, "ut_wr_buf: WBUF_IN_SLOTS must be a power of two, at least 2");
+  end
+  if (WBUF_CP_SLOTS != SHARE || WBUF_SLOTS != 2 * SHARE) begin : g_chk_shares
+    $fatal(1, "ut_wr_buf: the two shares must be halves of the buffer");
+  end
+  if (WBUF_IN_BASE != 0 || WBUF_CP_BASE != SHARE) begin : g_chk_base
+    $fatal(1, "ut_wr_buf: the ingress share starts at slot 0, the copy share after it");
   end
   if ((BURST_BEATS & (BURST_BEATS - 1)) != 0 || BURST_BEATS < 2) begin : g_chk_beats
     $fatal(1, "ut_wr_buf: BURST_BEATS must be a power of two, at least 2");
   end
-  if (WBUF_IN_BASE != 0 || LSLOTS > WBUF_SLOTS) begin : g_chk_share
-    $fatal(1, "ut_wr_buf: the ingress share must start at slot 0 and fit the buffer");
-  end
 
-  // Index of a slot of the ingress share in the per-slot arrays (the high bit of a slot
-  // number selects the copy share, which is not built yet).
+  // Share of a slot (its top bit) and its index inside the share.
+  function automatic logic shr(logic [WSLOT_W-1:0] slot);
+    return slot[WSLOT_W-1];
+  endfunction
+
+  // The share bit is not part of the index.
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [LS_W-1:0] sidx(logic [WSLOT_W-1:0] slot);
     return slot[LS_W-1:0];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // ---------------------------------------------------------------- RAM of the ingress share
-  logic [RAM_AW-1:0] ram_wr_addr;
-  logic [RAM_AW-1:0] ram_rd_addr;
+  // ---------------------------------------------------------------- writer ports
+  logic        [NW-1:0]              w_alloc;
+  logic        [NW-1:0][   CH_W-1:0] w_alloc_chan;
+  logic        [NW-1:0]              w_wr_valid;
+  wbuf_wr_t    [NW-1:0]              w_wr;
+  logic        [NW-1:0]              w_done_valid;
+  wslot_done_t [NW-1:0]              w_done;
+  logic        [NW-1:0]              w_free;
+  logic        [NW-1:0][WSLOT_W-1:0] w_slot;
+  logic        [NW-1:0][ DATA_W-1:0] w_rd_data;
+  logic        [NW-1:0]              w_rd_en;
 
-  assign ram_wr_addr = {sidx(wal_buf_wr.slot), wal_buf_wr.beat};
-  assign ram_rd_addr = {sidx(iss_buf_rd_slot), iss_buf_rd_beat};
+  assign w_alloc      = {cal_buf_alloc, wal_buf_alloc};
+  assign w_alloc_chan = {cal_buf_alloc_chan, wal_buf_alloc_chan};
+  assign w_wr_valid   = {cal_buf_wr_valid, wal_buf_wr_valid};
+  assign w_wr         = {cal_buf_wr, wal_buf_wr};
+  assign w_done_valid = {cal_buf_done_valid, wal_buf_done_valid};
+  assign w_done       = {cal_buf_done, wal_buf_done};
+  assign buf_wal_free = w_free[0];
+  assign buf_wal_slot = w_slot[0];
+  assign buf_cal_free = w_free[1];
+  assign buf_cal_slot = w_slot[1];
 
-  ut_ram_1r1w #(
-      .WIDTH(DATA_W),
-      .DEPTH(RAM_DEPTH)
-  ) u_ram_in (
-      .clk    (clk),
-      .wr_en  (wal_buf_wr_valid),
-      .wr_addr(ram_wr_addr),
-      .wr_data(wal_buf_wr.data),
-      .rd_en  (iss_buf_rd_en),
-      .rd_addr(ram_rd_addr),
-      .rd_data(buf_iss_rd_data)
-  );
+  // ---------------------------------------------------------------- RAMs and free lists
+  // Share w: its writer's beat writes, the W reads of its slots, the frees of its slots.
+  logic [NW-1:0][FREE_CNT_W-1:0] free_cnt;
 
-  // ---------------------------------------------------------------- free list
-  logic [FREE_CNT_W-1:0] free_cnt;
+  for (genvar w = 0; w < NW; w++) begin : g_share
+    logic [RAM_AW-1:0] ram_wr_addr;
+    logic [RAM_AW-1:0] ram_rd_addr;
+    logic              free_a;
+    logic              free_b;
 
-  ut_wr_free #(
-      .N    (LSLOTS),
-      .BASE (WBUF_IN_BASE),
-      .IDX_W(WSLOT_W)
-  ) u_free_in (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .alloc       (wal_buf_alloc),
-      .head        (buf_wal_slot),
-      .avail       (buf_wal_free),
-      .free_a_valid(iss_buf_free_valid),
-      .free_a_idx  (iss_buf_free_slot),
-      .free_b_valid(iss_buf_wfree_valid),
-      .free_b_idx  (iss_buf_wfree_slot),
-      .count       (free_cnt)
-  );
+    assign ram_wr_addr = {sidx(w_wr[w].slot), w_wr[w].beat};
+    assign ram_rd_addr = {sidx(iss_buf_rd_slot), iss_buf_rd_beat};
+    assign w_rd_en[w]  = iss_buf_rd_en && (shr(iss_buf_rd_slot) == 1'(w));
+    assign free_a      = iss_buf_free_valid && (shr(iss_buf_free_slot) == 1'(w));
+    assign free_b      = iss_buf_wfree_valid && (shr(iss_buf_wfree_slot) == 1'(w));
+
+    ut_ram_1r1w #(
+        .WIDTH(DATA_W),
+        .DEPTH(RAM_DEPTH)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (w_wr_valid[w]),
+        .wr_addr(ram_wr_addr),
+        .wr_data(w_wr[w].data),
+        .rd_en  (w_rd_en[w]),
+        .rd_addr(ram_rd_addr),
+        .rd_data(w_rd_data[w])
+    );
+
+    ut_wr_free #(
+        .N    (SHARE),
+        .BASE (w * SHARE),
+        .IDX_W(WSLOT_W)
+    ) u_free (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .alloc       (w_alloc[w]),
+        .head        (w_slot[w]),
+        .avail       (w_free[w]),
+        .free_a_valid(free_a),
+        .free_a_idx  (iss_buf_free_slot),
+        .free_b_valid(free_b),
+        .free_b_idx  (iss_buf_wfree_slot),
+        .count       (free_cnt[w])
+    );
+  end
+
+  // W read data: the share of the read, registered with it (RAM data the next cycle), so
+  // consecutive reads may alternate between the shares.
+  logic rd_sel_q;
+
+  always_ff @(posedge clk) begin
+    if (iss_buf_rd_en) rd_sel_q <= shr(iss_buf_rd_slot);
+  end
+
+  assign buf_iss_rd_data = rd_sel_q ? w_rd_data[1] : w_rd_data[0];
 
   // ---------------------------------------------------------------- per-slot state
-  logic        [ LSLOTS-1:0][   CH_W-1:0] slot_chan_q;  // channel holding the slot
-  wslot_meta_t [ LSLOTS-1:0]              meta_q;  // metadata, written at completion
-  logic        [ LSLOTS-1:0]              null_q;  // bytes = 0
-  logic        [ LSLOTS-1:0]              drop_q;
-  logic        [ LSLOTS-1:0][WSLOT_W-1:0] next_q;  // successor in the channel's list
+  logic        [WBUF_SLOTS-1:0][   CH_W-1:0] slot_chan_q;  // channel holding the slot
+  wslot_meta_t [WBUF_SLOTS-1:0]              meta_q;  // metadata, written at completion
+  logic        [WBUF_SLOTS-1:0]              null_q;  // bytes = 0
+  logic        [WBUF_SLOTS-1:0]              drop_q;
+  logic        [WBUF_SLOTS-1:0][WSLOT_W-1:0] next_q;  // successor in the channel's list
 
-  logic                                   done_null;
-  logic        [   CH_W-1:0]              done_chan;
-  logic        [WSLOT_W-1:0]              done_slot;
+  logic        [        NW-1:0][   CH_W-1:0] done_chan;
+  logic        [        NW-1:0][WSLOT_W-1:0] done_slot;
 
-  assign done_null = (wal_buf_done.meta.bytes == '0);
-  assign done_chan = wal_buf_done.meta.chan;
-  assign done_slot = wal_buf_done.slot;
+  for (genvar w = 0; w < NW; w++) begin : g_done
+    assign done_chan[w] = w_done[w].meta.chan;
+    assign done_slot[w] = w_done[w].slot;
+  end
 
   // ---------------------------------------------------------------- per-channel lists
-  // One append (completion) and one removal (pop) per cycle and channel. When a list of
-  // one slot loses it in the cycle a slot is appended, the appended slot becomes the head.
+  // One append (completion, of either writer: a channel has one writer) and one removal
+  // (pop) per cycle and channel. When a list of one slot loses it in the cycle a slot is
+  // appended, the appended slot becomes the head.
   logic [ NUM_CH-1:0][   WSLOT_W-1:0] head_q;
   logic [ NUM_CH-1:0][   WSLOT_W-1:0] tail_q;
   logic [ NUM_CH-1:0][WBUF_CNT_W-1:0] cnt_q;  // complete slots listed
@@ -152,14 +215,16 @@ module ut_wr_buf
   logic [   CH_W-1:0]                 free_b_chan;
 
   assign pop_slot    = head_q[iss_buf_pop_chan];
-  assign pop_next    = next_q[sidx(pop_slot)];
-  assign free_a_chan = slot_chan_q[sidx(iss_buf_free_slot)];
-  assign free_b_chan = slot_chan_q[sidx(iss_buf_wfree_slot)];
+  assign pop_next    = next_q[pop_slot];
+  assign free_a_chan = slot_chan_q[iss_buf_free_slot];
+  assign free_b_chan = slot_chan_q[iss_buf_wfree_slot];
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
+    logic [        NW-1:0] add_w;
     logic                  add;
+    logic [   WSLOT_W-1:0] add_slot;
     logic                  rm;
-    logic                  hold_add;
+    logic [        NW-1:0] hold_add;
     logic                  hold_rm_a;
     logic                  hold_rm_b;
     logic [WBUF_CNT_W-1:0] cnt_d;
@@ -167,27 +232,32 @@ module ut_wr_buf
     logic [WBUF_CNT_W-1:0] held_d;
 
     always_comb begin
-      add     = wal_buf_done_valid && (done_chan == CH_W'(c));
-      rm      = iss_buf_pop && (iss_buf_pop_chan == CH_W'(c));
-      keep[c] = (cnt_q[c] != '0) && !(rm && (cnt_q[c] == ONE));
+      for (int w = 0; w < NW; w++) begin
+        add_w[w]    = w_done_valid[w] && (done_chan[w] == CH_W'(c));
+        hold_add[w] = w_alloc[w] && (w_alloc_chan[w] == CH_W'(c));
+      end
+      add      = |add_w;
+      add_slot = add_w[1] ? done_slot[1] : done_slot[0];
+      rm       = iss_buf_pop && (iss_buf_pop_chan == CH_W'(c));
+      keep[c]  = (cnt_q[c] != '0) && !(rm && (cnt_q[c] == ONE));
     end
 
     always_comb begin
       cnt_d  = cnt_q[c] + WBUF_CNT_W'(add) - WBUF_CNT_W'(rm);
       head_d = head_q[c];
       if (rm) begin
-        head_d = (cnt_q[c] == ONE) ? done_slot : pop_next;
+        head_d = (cnt_q[c] == ONE) ? add_slot : pop_next;
       end else if (cnt_q[c] == '0) begin
-        head_d = done_slot;
+        head_d = add_slot;
       end
     end
 
-    // Slots held: allocation adds, the two frees remove.
+    // Slots held: allocations of either writer add, the two frees remove.
     always_comb begin
-      hold_add = wal_buf_alloc && (wal_buf_alloc_chan == CH_W'(c));
       hold_rm_a = iss_buf_free_valid && (free_a_chan == CH_W'(c));
       hold_rm_b = iss_buf_wfree_valid && (free_b_chan == CH_W'(c));
-      held_d = held_q[c] + WBUF_CNT_W'(hold_add) - WBUF_CNT_W'(hold_rm_a) - WBUF_CNT_W'(hold_rm_b);
+      held_d = held_q[c] + WBUF_CNT_W'(hold_add[0]) + WBUF_CNT_W'(hold_add[1])
+               - WBUF_CNT_W'(hold_rm_a) - WBUF_CNT_W'(hold_rm_b);
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -202,58 +272,69 @@ module ut_wr_buf
         cnt_q[c]    <= cnt_d;
         held_q[c]   <= held_d;
         credit_q[c] <= (CMP_W'(held_d) < CMP_W'(regs_all_cfg[c].wr_credits));
-        if (add) tail_q[c] <= done_slot;
+        if (add) tail_q[c] <= add_slot;
       end
     end
 
     assign buf_iss_ready[c] = (cnt_q[c] != '0);
-    assign buf_iss_null[c]  = null_q[sidx(head_q[c])];
-    assign buf_iss_drop[c]  = drop_q[sidx(head_q[c])];
+    assign buf_iss_null[c]  = null_q[head_q[c]];
+    assign buf_iss_drop[c]  = drop_q[head_q[c]];
     assign buf_busy[c]      = (held_q[c] != '0);
   end
 
+  // A channel writes through one writer only (its direction), so one credit flag per
+  // channel serves both shares.
   assign buf_wal_credit = credit_q;
+  assign buf_cal_credit = credit_q;
 
   // ---------------------------------------------------------------- per-slot updates
-  logic               next_we;  // write the successor of the completing channel's tail
-  logic [WSLOT_W-1:0] next_addr;
+  // A slot is allocated, written and completed by its share's writer; the tail of a
+  // channel completing in writer w is a slot of share w (the channel's list holds only
+  // slots of its writer), so the successor write of writer w stays in share w.
+  logic [NW-1:0]              next_we;  // write the successor of the completing tail
+  logic [NW-1:0][WSLOT_W-1:0] next_addr;
 
-  assign next_we   = wal_buf_done_valid && keep[done_chan];
-  assign next_addr = tail_q[done_chan];
+  for (genvar w = 0; w < NW; w++) begin : g_next
+    assign next_we[w]   = w_done_valid[w] && keep[done_chan[w]];
+    assign next_addr[w] = tail_q[done_chan[w]];
+  end
 
-  for (genvar s = 0; s < LSLOTS; s++) begin : g_slot
+  for (genvar s = 0; s < WBUF_SLOTS; s++) begin : g_slot
+    localparam int W = s / SHARE;  // share of the slot
     logic alloc_s;
     logic done_s;
+    logic next_s;
 
-    assign alloc_s = wal_buf_alloc && (sidx(buf_wal_slot) == LS_W'(s));
-    assign done_s  = wal_buf_done_valid && (sidx(done_slot) == LS_W'(s));
+    assign alloc_s = w_alloc[W] && (w_slot[W] == WSLOT_W'(s));
+    assign done_s  = w_done_valid[W] && (done_slot[W] == WSLOT_W'(s));
+    assign next_s  = next_we[W] && (next_addr[W] == WSLOT_W'(s));
 
     // Datapath fields: written at allocation, completion or the append of a successor;
     // read only while the slot is held or listed.
     always_ff @(posedge clk) begin
-      if (alloc_s) slot_chan_q[s] <= wal_buf_alloc_chan;
+      if (alloc_s) slot_chan_q[s] <= w_alloc_chan[W];
     end
 
     always_ff @(posedge clk) begin
       if (done_s) begin
-        meta_q[s] <= wal_buf_done.meta;
-        null_q[s] <= done_null;
-        drop_q[s] <= wal_buf_done.meta.drop;
+        meta_q[s] <= w_done[W].meta;
+        null_q[s] <= (w_done[W].meta.bytes == '0);
+        drop_q[s] <= w_done[W].meta.drop;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (next_we && (sidx(next_addr) == LS_W'(s))) next_q[s] <= done_slot;
+      if (next_s) next_q[s] <= done_slot[W];
     end
   end
 
   // ---------------------------------------------------------------- issue look-up
   assign buf_iss_head_slot = pop_slot;
-  assign buf_iss_head_meta = meta_q[sidx(pop_slot)];
+  assign buf_iss_head_meta = meta_q[pop_slot];
 
   // free_cnt is read by the checker only.
   // verilator lint_off UNUSEDSIGNAL
-  logic [FREE_CNT_W-1:0] unused_free_cnt;
+  logic [NW-1:0][FREE_CNT_W-1:0] unused_free_cnt;
   // verilator lint_on UNUSEDSIGNAL
   assign unused_free_cnt = free_cnt;
 

@@ -1,13 +1,15 @@
-// ut_wr_eng: write engine: instances and wiring of the ingress write aligner
-// (ut_wr_align, slots 0 to WBUF_IN_SLOTS - 1), the write buffer (ut_wr_buf), the AW and W
-// issue (ut_wr_issue, with the AW arbiter ut_sched_wr) and the B tracking (ut_wr_btrack),
-// and the busy vector.
+// ut_wr_eng: write engine: instances and wiring of the two write aligners (ut_wr_align:
+// the ingress writer, slots 0 to WBUF_IN_SLOTS - 1, for S2MM channels; the copy writer,
+// COPY = 1, slots WBUF_IN_SLOTS and up, for MM2MM channels), the write buffer (ut_wr_buf,
+// one RAM per share), the AW and W issue (ut_wr_issue, with the AW arbiter ut_sched_wr)
+// and the B tracking (ut_wr_btrack), and the busy vector. Both writers share the plan
+// interface: each sees and pops only the plans of its own channels (by direction).
 // Latency: a slot completed in cycle D is listed in D+1, granted in D+2 (AW register
 // loaded), AWVALID in D+3; its first W beat is visible in D+5 (two cycles after AWVALID). The
 // descriptor's response is visible in the cycle after the B handshake of its last burst
 // (after a null slot reached the head of the channel's B order, one cycle later).
-// Handshakes: ingress beat valid/ready (ready from the aligner's and the buffer's flops
-// and the beat's channel), plan pop and cut strobes, AW and W valid/ready from flops,
+// Handshakes: ingress and copy beats valid/ready (each ready from its aligner's and the
+// buffer's flops and the beat's channel), plan pop and cut strobes, AW and W from flops,
 // BREADY a flop high after reset, the response a registered pulse with no ready.
 module ut_wr_eng
   import ut_cfg_pkg::*;
@@ -24,6 +26,10 @@ module ut_wr_eng
     input  in_beat_t               ingr_wr_beat,
     output logic                   wr_ingr_ready,
     output logic      [NUM_CH-1:0] wr_ingr_desc,
+    // copy packer
+    input  logic                   cp_wr_valid,
+    input  pkt_beat_t              cp_wr_beat,
+    output logic                   wr_cp_ready,
     // sequencer write burst plans
     input  logic      [NUM_CH-1:0] seq_wr_plan_valid,
     input  wr_cmd_t   [NUM_CH-1:0] seq_wr_plan,
@@ -48,7 +54,19 @@ module ut_wr_eng
     output logic      [NUM_CH-1:0] wr_ctl_busy
 );
 
-  // ---------------------------------------------------------------- aligner to buffer
+  // ---------------------------------------------------------------- writers' channels
+  // A channel writes through the writer of its direction (a shadow, stable while the
+  // channel is not stopped): each writer sees the plans and descriptors of its channels
+  // only, so it pops, cuts and null-ends nothing of the other's.
+  logic [NUM_CH-1:0] in_chan;
+  logic [NUM_CH-1:0] cp_chan;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_dir
+    assign in_chan[c] = (regs_all_cfg[c].dir == DIR_S2MM);
+    assign cp_chan[c] = (regs_all_cfg[c].dir == DIR_MM2MM);
+  end
+
+  // ---------------------------------------------------------------- ingress aligner
   logic                      buf_wal_free;
   logic        [WSLOT_W-1:0] buf_wal_slot;
   logic        [ NUM_CH-1:0] buf_wal_credit;
@@ -59,10 +77,14 @@ module ut_wr_eng
   logic                      wal_buf_done_valid;
   wslot_done_t               wal_buf_done;
   logic        [ NUM_CH-1:0] wal_busy;
+  logic        [ NUM_CH-1:0] wal_seq_pop;
+  logic        [ NUM_CH-1:0] wal_seq_cut;
+  logic        [ NUM_CH-1:0] wal_seq_cut_tag;
 
   ut_wr_align #(
       .SLOT_BASE(WBUF_IN_BASE),
-      .SLOTS    (WBUF_IN_SLOTS)
+      .SLOTS    (WBUF_IN_SLOTS),
+      .COPY     (1'b0)
   ) u_align (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -71,12 +93,12 @@ module ut_wr_eng
       .src_wal_beat      (ingr_wr_beat),
       .wal_src_ready     (wr_ingr_ready),
       .wal_src_desc      (wr_ingr_desc),
-      .seq_wal_plan_valid(seq_wr_plan_valid),
+      .seq_wal_plan_valid(seq_wr_plan_valid & in_chan),
       .seq_wal_plan      (seq_wr_plan),
-      .seq_wal_desc      (seq_wr_desc),
-      .wal_seq_pop       (wr_seq_plan_pop),
-      .wal_seq_cut       (wr_seq_cut),
-      .wal_seq_cut_tag   (wr_seq_cut_tag),
+      .seq_wal_desc      (seq_wr_desc & in_chan),
+      .wal_seq_pop       (wal_seq_pop),
+      .wal_seq_cut       (wal_seq_cut),
+      .wal_seq_cut_tag   (wal_seq_cut_tag),
       .buf_wal_free      (buf_wal_free),
       .buf_wal_slot      (buf_wal_slot),
       .buf_wal_credit    (buf_wal_credit),
@@ -88,6 +110,85 @@ module ut_wr_eng
       .wal_buf_done      (wal_buf_done),
       .wal_busy          (wal_busy)
   );
+
+  // ---------------------------------------------------------------- copy aligner
+  // The copy beat as a source beat: last is the descriptor's last byte, src_err the
+  // descriptor's read code up to this beat's bytes (sticky in the packer); no keep error.
+  in_beat_t                  cp_beat;
+  logic                      buf_cal_free;
+  logic        [WSLOT_W-1:0] buf_cal_slot;
+  logic        [ NUM_CH-1:0] buf_cal_credit;
+  logic                      cal_buf_alloc;
+  logic        [   CH_W-1:0] cal_buf_alloc_chan;
+  logic                      cal_buf_wr_valid;
+  wbuf_wr_t                  cal_buf_wr;
+  logic                      cal_buf_done_valid;
+  wslot_done_t               cal_buf_done;
+  logic        [ NUM_CH-1:0] cal_busy;
+  logic        [ NUM_CH-1:0] cal_seq_pop;
+  logic        [ NUM_CH-1:0] cal_seq_cut;
+  logic        [ NUM_CH-1:0] cal_seq_cut_tag;
+  // The copy packer does not wait on descriptors: the copy writer's descriptor view is
+  // not used.
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [ NUM_CH-1:0] cal_src_desc;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    cp_beat          = '0;
+    cp_beat.data     = cp_wr_beat.data;
+    cp_beat.count    = cp_wr_beat.count;
+    cp_beat.last     = cp_wr_beat.last;
+    cp_beat.chan     = cp_wr_beat.chan;
+    cp_beat.keep_err = 1'b0;
+    cp_beat.src_err  = cp_wr_beat.err;
+  end
+
+  // The descriptor ends and their codes of a copy beat are for the egress response path;
+  // the write side ends descriptors at last and takes the code from err.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_cp_ends;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_cp_ends = ^{cp_wr_beat.desc_ends, cp_wr_beat.desc_errs};
+
+  ut_wr_align #(
+      .SLOT_BASE(WBUF_CP_BASE),
+      .SLOTS    (WBUF_CP_SLOTS),
+      .COPY     (1'b1)
+  ) u_cp_align (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_all_cmd       (ctl_all_cmd),
+      .src_wal_valid     (cp_wr_valid),
+      .src_wal_beat      (cp_beat),
+      .wal_src_ready     (wr_cp_ready),
+      .wal_src_desc      (cal_src_desc),
+      .seq_wal_plan_valid(seq_wr_plan_valid & cp_chan),
+      .seq_wal_plan      (seq_wr_plan),
+      .seq_wal_desc      (seq_wr_desc & cp_chan),
+      .wal_seq_pop       (cal_seq_pop),
+      .wal_seq_cut       (cal_seq_cut),
+      .wal_seq_cut_tag   (cal_seq_cut_tag),
+      .buf_wal_free      (buf_cal_free),
+      .buf_wal_slot      (buf_cal_slot),
+      .buf_wal_credit    (buf_cal_credit),
+      .wal_buf_alloc     (cal_buf_alloc),
+      .wal_buf_alloc_chan(cal_buf_alloc_chan),
+      .wal_buf_wr_valid  (cal_buf_wr_valid),
+      .wal_buf_wr        (cal_buf_wr),
+      .wal_buf_done_valid(cal_buf_done_valid),
+      .wal_buf_done      (cal_buf_done),
+      .wal_busy          (cal_busy)
+  );
+
+  // Pops and cuts of the two writers are of disjoint channels (ut_wr_eng_chk).
+  always_comb begin
+    wr_seq_plan_pop = wal_seq_pop | cal_seq_pop;
+    wr_seq_cut      = wal_seq_cut | cal_seq_cut;
+    for (int c = 0; c < NUM_CH; c++) begin
+      wr_seq_cut_tag[c] = cal_seq_cut[c] ? cal_seq_cut_tag[c] : wal_seq_cut_tag[c];
+    end
+  end
 
   // ---------------------------------------------------------------- write buffer
   logic        [ NUM_CH-1:0] buf_iss_ready;
@@ -120,6 +221,15 @@ module ut_wr_eng
       .wal_buf_wr         (wal_buf_wr),
       .wal_buf_done_valid (wal_buf_done_valid),
       .wal_buf_done       (wal_buf_done),
+      .buf_cal_free       (buf_cal_free),
+      .buf_cal_slot       (buf_cal_slot),
+      .buf_cal_credit     (buf_cal_credit),
+      .cal_buf_alloc      (cal_buf_alloc),
+      .cal_buf_alloc_chan (cal_buf_alloc_chan),
+      .cal_buf_wr_valid   (cal_buf_wr_valid),
+      .cal_buf_wr         (cal_buf_wr),
+      .cal_buf_done_valid (cal_buf_done_valid),
+      .cal_buf_done       (cal_buf_done),
       .buf_iss_ready      (buf_iss_ready),
       .buf_iss_null       (buf_iss_null),
       .buf_iss_drop       (buf_iss_drop),
@@ -196,10 +306,10 @@ module ut_wr_eng
   );
 
   // ---------------------------------------------------------------- busy
-  // A channel's work passes from the aligner (open descriptor, slot, rotator) to the
+  // A channel's work passes from its aligner (open descriptor, slot, rotator) to the
   // slots it holds in the buffer (allocation to free), to its B-tracking entries (pop to
   // retire) and to the response register; each part rises on or before the edge where the
   // previous one falls, and the AW register and W queue hold only slots with an entry.
-  assign wr_ctl_busy = wal_busy | buf_busy | bt_busy;
+  assign wr_ctl_busy = wal_busy | cal_busy | buf_busy | bt_busy;
 
 endmodule

@@ -3,7 +3,9 @@
 // whose B has not returned; AW handshakes less B handshakes never above WR_BURSTS; BREADY
 // high from the first cycle after reset; the response only as a one-cycle pulse per
 // retire (a valid with the same payload in two cycles is two responses and allowed only
-// for two descriptors, so only the channel range is checked here).
+// for two descriptors, so only the channel range is checked here). The two aligners pop
+// and cut plans of disjoint channels: never the same channel in one cycle, and a channel
+// only of its writer's direction.
 module ut_wr_eng_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -17,7 +19,13 @@ module ut_wr_eng_chk
     input logic                wr_mb_ready,
     input logic [AXI_ID_W-1:0] mb_id,
     input logic                wr_cpl_rsp_valid,
-    input logic [    CH_W-1:0] rsp_chan
+    input logic [    CH_W-1:0] rsp_chan,
+    input logic [  NUM_CH-1:0] in_chan,
+    input logic [  NUM_CH-1:0] cp_chan,
+    input logic [  NUM_CH-1:0] wal_seq_pop,
+    input logic [  NUM_CH-1:0] cal_seq_pop,
+    input logic [  NUM_CH-1:0] wal_seq_cut,
+    input logic [  NUM_CH-1:0] cal_seq_cut
 );
 
   localparam int OUT_W = $clog2(WR_BURSTS + 2);
@@ -72,6 +80,19 @@ module ut_wr_eng_chk
     wr_cpl_rsp_valid |-> (int'(rsp_chan) < NUM_CH))
   else $error("ut_wr_eng: response channel out of range");
 
+  a_pop_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (wal_seq_pop & cal_seq_pop) == '0)
+  else $error("ut_wr_eng: both aligners popped a plan of one channel in one cycle");
+
+  a_cut_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (wal_seq_cut & cal_seq_cut) == '0)
+  else $error("ut_wr_eng: both aligners cut a descriptor of one channel in one cycle");
+
+  a_pop_dir :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((wal_seq_pop & ~in_chan) == '0) && ((cal_seq_pop & ~cp_chan) == '0))
+  else $error("ut_wr_eng: a plan popped by the aligner of another direction");
+
 endmodule
 
 bind ut_wr_eng ut_wr_eng_chk u_wr_eng_chk (
@@ -84,5 +105,11 @@ bind ut_wr_eng ut_wr_eng_chk u_wr_eng_chk (
     .wr_mb_ready     (wr_mb_ready),
     .mb_id           (mb.id),
     .wr_cpl_rsp_valid(wr_cpl_rsp_valid),
-    .rsp_chan        (wr_cpl_rsp.chan)
+    .rsp_chan        (wr_cpl_rsp.chan),
+    .in_chan         (in_chan),
+    .cp_chan         (cp_chan),
+    .wal_seq_pop     (wal_seq_pop),
+    .cal_seq_pop     (cal_seq_pop),
+    .wal_seq_cut     (wal_seq_cut),
+    .cal_seq_cut     (cal_seq_cut)
 );

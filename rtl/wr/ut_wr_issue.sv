@@ -2,7 +2,9 @@
 // Request (cycle G-1): a channel whose list of complete slots is not empty, with the
 // resources its head slot needs (none for a drop slot or a draining channel; a B-tracking
 // entry for a null slot; for a data slot also a burst below WR_BURSTS and AW queue room),
-// each counted with the grant in flight; a channel in the grant register is masked.
+// each counted with the grant in flight; a channel in the grant register is masked. While
+// a channel is in the latency class, a bulk channel's pop must leave WR_LAT_RESERVE
+// entries and bursts free for the latency class.
 // ut_sched_wr registers one grant. Pop (cycle G, the grant cycle): the granted channel's
 // head slot is popped; a drop slot or a slot of a draining channel is freed; a null slot
 // is freed and enters the B order; a data slot loads the AW register (or the AW FIFO
@@ -65,6 +67,9 @@ module ut_wr_issue
 
   localparam logic [AWQ_CNT_W-1:0] AWQ_FULL = AWQ_CNT_W'(AW_QUEUE);
   localparam logic [WOUT_CNT_W-1:0] WOUT_FULL = WOUT_CNT_W'(WOUT_CAP);
+  // Data bursts and B-tracking entries a bulk pop leaves free while a channel is in the
+  // latency class (need_bulk below holds it in two bits).
+  localparam int WR_LAT_RESERVE = 1;
 
   if (NUM_CH > (1 << AXI_ID_W)) begin : g_chk_id
     $fatal(1, "ut_wr_issue: the channels do not fit the AXI ID");
@@ -74,6 +79,9 @@ module ut_wr_issue
   end
   if (WR_BURSTS < 1) begin : g_chk_bursts
     $fatal(1, "ut_wr_issue: WR_BURSTS must be at least 1");
+  end
+  if (WR_LAT_RESERVE < 1 || WR_LAT_RESERVE > 2 || WR_LAT_RESERVE >= WR_BURSTS) begin : g_chk_res
+    $fatal(1, "ut_wr_issue: WR_LAT_RESERVE must be 1 or 2 and below WR_BURSTS");
   end
 
   // ---------------------------------------------------------------- grant register
@@ -91,20 +99,62 @@ module ut_wr_issue
   // ---------------------------------------------------------------- requests
   // Resource counts are flops that include every pop up to the previous cycle; the pop of
   // the grant register in this cycle is counted as taking one of each.
+  //
+  // Latency reserve: while at least one channel is in the latency class, a bulk pop (data
+  // or null) leaves WR_LAT_RESERVE B-tracking entries free, and a bulk data pop also leaves
+  // WR_LAT_RESERVE data bursts below WR_BURSTS, whatever the latency class holds; a
+  // latency-class pop may take the last entry and the last burst. So an entry or a burst
+  // runs out only through a latency-class pop, and a latency-class burst never waits for a
+  // B because bulk bursts hold the entries (only when latency-class bursts hold the last
+  // one). The reserve is kept whatever the latency class holds (the read side drops it
+  // while a latency-class burst holds an entry), so an entry freed by a B after the class
+  // took the last one goes to the class's next burst, not to bulk, and the write side
+  // needs no held vector from the B tracking; its cost is one burst of bulk traffic
+  // while a channel is in the latency class (15 of 16, 1 of 2 in link-bringup) and one
+  // more per burst the latency class holds. With no channel in the latency class there is
+  // no reserve. The AW queue has no reserve: its order is the pop order, so a reserved
+  // place would not let a latency-class burst overtake, and it empties at the AWREADY
+  // rate, not the B latency.
   logic [AWQ_CNT_W-1:0] awq_cnt_q;  // AW register and FIFO entries
-  logic                 entry_ok;
-  logic                 data_ok;
+  logic                 lat_any;  // a channel is in the latency class
+  logic [          1:0] need_bulk;  // entries a bulk pop must find beyond the grant's
+  logic                 awq_ok;  // AW queue room after the grant in flight
+  logic                 entry_lat_ok;  // a B-tracking entry after the grant in flight
+  logic                 entry_bulk_ok;  // ... and the reserve beyond it
+  logic                 data_lat_ok;  // entry, burst below WR_BURSTS and AW queue room
+  logic                 data_bulk_ok;  // ... with the reserve of entries and bursts
   logic [   NUM_CH-1:0] kill_head;  // head slot freed without AW nor B order
   logic [   NUM_CH-1:0] sched_ready;
   logic [   NUM_CH-1:0] sched_req;
 
   always_comb begin
-    entry_ok = (RES_W'(bt_iss_free) > RES_W'(grant.valid));
-    data_ok  = entry_ok && ((RES_W'(bt_iss_outst) + RES_W'(grant.valid)) < RES_W'(WR_BURSTS))
-               && ((awq_cnt_q + AWQ_CNT_W'(grant.valid)) < AWQ_FULL);
+    lat_any = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) lat_any = lat_any || regs_all_cfg[c].lat_class;
+    need_bulk = 2'(grant.valid) + (lat_any ? 2'(WR_LAT_RESERVE) : 2'd0);
+  end
+
+  // Registered counts against the one- or two-bit need of the grant in flight and the
+  // reserve: one small add and a compare each.
+  always_comb begin
+    awq_ok = ((awq_cnt_q + AWQ_CNT_W'(grant.valid)) < AWQ_FULL);
+    entry_lat_ok = (RES_W'(bt_iss_free) > RES_W'(grant.valid));
+    entry_bulk_ok = (RES_W'(bt_iss_free) > RES_W'(need_bulk));
+    data_lat_ok = entry_lat_ok && awq_ok
+        && ((RES_W'(bt_iss_outst) + RES_W'(grant.valid)) < RES_W'(WR_BURSTS));
+    data_bulk_ok = entry_bulk_ok && awq_ok
+        && ((RES_W'(bt_iss_outst) + RES_W'(need_bulk)) < RES_W'(WR_BURSTS));
+  end
+
+  always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       kill_head[c] = buf_iss_drop[c] || drain[c];
-      sched_ready[c] = buf_iss_ready[c] && (kill_head[c] || (buf_iss_null[c] ? entry_ok : data_ok));
+      if (kill_head[c]) begin
+        sched_ready[c] = buf_iss_ready[c];
+      end else if (regs_all_cfg[c].lat_class) begin
+        sched_ready[c] = buf_iss_ready[c] && (buf_iss_null[c] ? entry_lat_ok : data_lat_ok);
+      end else begin
+        sched_ready[c] = buf_iss_ready[c] && (buf_iss_null[c] ? entry_bulk_ok : data_bulk_ok);
+      end
     end
     sched_req = sched_ready & ~in_grant;
   end

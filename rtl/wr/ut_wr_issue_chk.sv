@@ -5,42 +5,57 @@
 // channel, data size, no lock, INCR or FIXED, at most BURST_BEATS beats, FIXED at the word
 // address, no INCR burst across 4 KB). Grant: at most one channel, requested in the
 // previous cycle, never a masked one; the popped slot is a complete head slot of the
-// granted channel. Queues: no write into a full AW FIFO, W queue or W FIFO; the queue
-// counts match the registers and FIFO levels; reads in flight never above WOUT_CAP.
+// granted channel; a pop finds its B-tracking entry (and a data pop its burst below
+// WR_BURSTS); latency reserve: while a channel was in the latency class in the request
+// cycle, a bulk pop leaves WR_LAT_RESERVE entries free and a bulk data pop WR_LAT_RESERVE
+// bursts below WR_BURSTS; a latency-class channel with a complete data head slot, not in
+// the grant register, lets no bulk data burst take the next grant. Queues: no write into a
+// full AW FIFO, W queue or W FIFO; the queue counts match the registers and FIFO levels;
+// reads in flight never above WOUT_CAP.
 module ut_wr_issue_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import ut_wr_pkg::*;
 #(
-    parameter int AWF_LVL_W = 2,
-    parameter int WOF_LVL_W = 2
+    parameter int AWF_LVL_W      = 2,
+    parameter int WOF_LVL_W      = 2,
+    parameter int WR_LAT_RESERVE = 1
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     wr_maw_valid,
-    input logic                     maw_ready,
-    input axi_ax_t                  wr_maw,
-    input logic                     wr_mw_valid,
-    input logic                     mw_ready,
-    input axi_w_t                   wr_mw,
-    input grant_t                   grant,
-    input logic    [    NUM_CH-1:0] sched_req,
-    input logic    [    NUM_CH-1:0] in_grant,
-    input logic    [    NUM_CH-1:0] buf_iss_ready,
-    input logic    [      CH_W-1:0] head_chan,
-    input logic                     pop_data,
-    input logic                     awf_wr_valid,
-    input logic                     awf_wr_ready,
-    input logic                     wq_wr_ready,
-    input logic                     wof_wr_valid,
-    input logic                     wof_wr_ready,
-    input logic                     aw_valid_q,
-    input logic    [ AWF_LVL_W-1:0] awf_level,
-    input logic    [ AWQ_CNT_W-1:0] awq_cnt_q,
-    input logic                     rd_valid_q,
-    input logic                     w_valid_q,
-    input logic    [ WOF_LVL_W-1:0] wof_level,
-    input logic    [WOUT_CNT_W-1:0] wocc_q
+    input logic                       clk,
+    input logic                       rst_n,
+    // Only lat_class of the configuration is read.
+    // verilator lint_off UNUSEDSIGNAL
+    input chan_cfg_t [    NUM_CH-1:0] regs_all_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic      [  BT_CNT_W-1:0] bt_iss_free,
+    input logic      [    BOUT_W-1:0] bt_iss_outst,
+    input logic                       pop_kill,
+    input logic                       wr_maw_valid,
+    input logic                       maw_ready,
+    input axi_ax_t                    wr_maw,
+    input logic                       wr_mw_valid,
+    input logic                       mw_ready,
+    input axi_w_t                     wr_mw,
+    input grant_t                     grant,
+    input logic      [    NUM_CH-1:0] sched_req,
+    input logic      [    NUM_CH-1:0] in_grant,
+    input logic      [    NUM_CH-1:0] buf_iss_ready,
+    input logic      [    NUM_CH-1:0] buf_iss_null,
+    input logic      [    NUM_CH-1:0] kill_head,
+    input logic      [      CH_W-1:0] head_chan,
+    input logic                       pop_data,
+    input logic                       awf_wr_valid,
+    input logic                       awf_wr_ready,
+    input logic                       wq_wr_ready,
+    input logic                       wof_wr_valid,
+    input logic                       wof_wr_ready,
+    input logic                       aw_valid_q,
+    input logic      [ AWF_LVL_W-1:0] awf_level,
+    input logic      [ AWQ_CNT_W-1:0] awq_cnt_q,
+    input logic                       rd_valid_q,
+    input logic                       w_valid_q,
+    input logic      [ WOF_LVL_W-1:0] wof_level,
+    input logic      [WOUT_CNT_W-1:0] wocc_q
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -111,6 +126,73 @@ module ut_wr_issue_chk
     grant.valid |-> (buf_iss_ready[grant.chan] && (head_chan == grant.chan)))
   else $error("ut_wr_issue: pop of a channel without a complete slot");
 
+  // ---------------------------------------------------------------- B-tracking resources
+  // The counts include every pop up to the previous cycle, so a pop in this cycle must
+  // find its own entry (and burst) beyond them; the reserve applies when a channel was in
+  // the latency class in the request cycle (the class is a shadow of stopped channels).
+  logic lat_any;
+  logic lat_any_q;
+  logic pop_entry;  // the pop takes a B-tracking entry (data or null)
+  logic pop_bulk;  // ... of a channel outside the latency class
+
+  always_comb begin
+    lat_any = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) lat_any = lat_any || regs_all_cfg[c].lat_class;
+    pop_entry = grant.valid && !pop_kill;
+    pop_bulk  = pop_entry && !regs_all_cfg[grant.chan].lat_class;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lat_any_q <= 1'b0;
+    end else begin
+      lat_any_q <= lat_any;
+    end
+  end
+
+  a_pop_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_entry |-> ((bt_iss_free != '0) && (!pop_data || (int'(bt_iss_outst) < WR_BURSTS))))
+  else $error("ut_wr_issue: pop without a free B-tracking entry or burst");
+
+  a_lat_reserve_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pop_bulk && lat_any_q) |-> (int'(bt_iss_free) > WR_LAT_RESERVE))
+  else $error("ut_wr_issue: bulk pop took a B-tracking entry of the latency reserve");
+
+  a_lat_reserve_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pop_bulk && pop_data && lat_any_q) |->
+      (int'(bt_iss_outst) + 1 + WR_LAT_RESERVE <= WR_BURSTS))
+  else $error("ut_wr_issue: bulk burst took a burst of the latency reserve");
+
+  // A latency-class channel whose head is a complete data slot (not in the grant register,
+  // not freed without AW) requests whenever a bulk data burst could (a bulk pop needs the
+  // reserve beyond a latency-class pop's resources), so the next grant is never a bulk data
+  // burst: the latency class wins the next AW burst boundary.
+  logic [NUM_CH-1:0] lat_data_head;
+  logic              lat_data_wait_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      lat_data_head[c] = regs_all_cfg[c].lat_class && buf_iss_ready[c] && !buf_iss_null[c]
+          && !kill_head[c] && !in_grant[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lat_data_wait_q <= 1'b0;
+    end else begin
+      lat_data_wait_q <= (lat_data_head != '0);
+    end
+  end
+
+  a_lat_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lat_data_wait_q |-> !(pop_data && !regs_all_cfg[grant.chan].lat_class))
+  else $error("ut_wr_issue: bulk burst granted while a latency-class data slot waited");
+
   // ---------------------------------------------------------------- queues
   a_awf_room :
   assert property (@(posedge clk) disable iff (!rst_n) awf_wr_valid |-> awf_wr_ready)
@@ -154,11 +236,16 @@ module ut_wr_issue_chk
 endmodule
 
 bind ut_wr_issue ut_wr_issue_chk #(
-    .AWF_LVL_W(AWF_LVL_W),
-    .WOF_LVL_W(WOF_LVL_W)
+    .AWF_LVL_W     (AWF_LVL_W),
+    .WOF_LVL_W     (WOF_LVL_W),
+    .WR_LAT_RESERVE(WR_LAT_RESERVE)
 ) u_wr_issue_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .regs_all_cfg (regs_all_cfg),
+    .bt_iss_free  (bt_iss_free),
+    .bt_iss_outst (bt_iss_outst),
+    .pop_kill     (pop_kill),
     .wr_maw_valid (wr_maw_valid),
     .maw_ready    (maw_ready),
     .wr_maw       (wr_maw),
@@ -169,6 +256,8 @@ bind ut_wr_issue ut_wr_issue_chk #(
     .sched_req    (sched_req),
     .in_grant     (in_grant),
     .buf_iss_ready(buf_iss_ready),
+    .buf_iss_null (buf_iss_null),
+    .kill_head    (kill_head),
     .head_chan    (buf_iss_head_meta.chan),
     .pop_data     (pop_data),
     .awf_wr_valid (awf_wr_valid),

@@ -1,6 +1,6 @@
 // ut_wr_pkg: sizes, internal types and functions shared by the write-engine blocks
-// (ut_wr_buf, ut_wr_issue, ut_wr_btrack, ut_wr_eng). The types between the write engine
-// and other units are in ut_pkg. No logic.
+// (ut_wr_align_ctl, ut_wr_buf, ut_wr_issue, ut_wr_btrack, ut_wr_eng). The types between
+// the write engine and other units are in ut_pkg. No logic.
 package ut_wr_pkg;
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -8,6 +8,10 @@ package ut_wr_pkg;
   // ---------------------------------------------------------------- write buffer
   localparam int WBUF_CNT_W = WSLOT_W + 1;  // slots of a share or of a channel, 0..WBUF_SLOTS
   localparam int WBUF_IN_BASE = 0;  // first slot number of the ingress share
+  localparam int WBUF_CP_BASE = WBUF_IN_SLOTS;  // first slot number of the copy share
+  // Slot numbers: the top bit selects the share (both shares are WBUF_SLOTS / 2, checked
+  // in ut_wr_buf), the other bits are the slot's index in its share's RAM and free list.
+  localparam int WSHARE_W = WSLOT_W - 1;
 
   // ---------------------------------------------------------------- AW and W issue
   localparam int AWF_DEPTH = 3;  // AW entries behind the AW register

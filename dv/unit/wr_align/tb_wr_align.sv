@@ -18,6 +18,13 @@
 // a channel with an open slot (one drop slot); the throughput of 64 KiB of full beats
 // in one descriptor at lane offsets 0, 1, 37 and 63 (modulo the data width), at most beats
 // + 2 cycles from the first to the last beat taken. Knobs come from the seed (+UT_SEED).
+// Copy phases (the copy-writer instance, COPY = 1, SLOT_BASE = WBUF_IN_SLOTS, under test from
+// then on through the same bench components, written from the copy-path specification):
+// random copy packets (each one descriptor of full beats, last on the descriptor's last
+// byte, sticky read codes from a random beat on) on several channels with drains in the
+// middle of descriptors and halts that must finish the loaded descriptors with their
+// bytes (no null slot); every slot's code is the first read code of its bytes; the same
+// throughput figure at lane offsets 0, 1, 37 and 63.
 // Ends with one line "RESULT: PASS wr_align" or "RESULT: FAIL wr_align: <reason>"; a cycle
 // watchdog fails a hung run.
 module tb_wr_align;
@@ -30,6 +37,9 @@ module tb_wr_align;
   localparam int RUN_CYC = 250000;  // random traffic
   localparam int HALTS = 40;
   localparam int DRAINS = 30;
+  localparam int CP_RUN_CYC = 120000;  // random copy traffic
+  localparam int CP_HALTS = 16;
+  localparam int CP_DRAINS = 16;
   localparam int QUIET_WAIT = 20000;  // cycles for a channel to finish its work
   localparam int SEEK_WAIT = 2000;  // cycles a command waits for a suitable moment
   localparam int TPUT_BYTES = 65536;
@@ -75,6 +85,46 @@ module tb_wr_align;
   wslot_done_t               wal_buf_done;
   logic        [ NUM_CH-1:0] wal_busy;
 
+  // Outputs of the two instances; the bench components see the one under test (cp_mode),
+  // the other gets no beat, plan or descriptor.
+  logic                      in_src_ready;
+  logic        [ NUM_CH-1:0] in_src_desc;
+  logic        [ NUM_CH-1:0] in_seq_pop;
+  logic        [ NUM_CH-1:0] in_seq_cut;
+  logic        [ NUM_CH-1:0] in_seq_cut_tag;
+  logic                      in_buf_alloc;
+  logic        [   CH_W-1:0] in_buf_alloc_chan;
+  logic                      in_buf_wr_valid;
+  wbuf_wr_t                  in_buf_wr;
+  logic                      in_buf_done_valid;
+  wslot_done_t               in_buf_done;
+  logic        [ NUM_CH-1:0] in_busy;
+  logic                      cp_src_ready;
+  logic        [ NUM_CH-1:0] cp_src_desc;
+  logic        [ NUM_CH-1:0] cp_seq_pop;
+  logic        [ NUM_CH-1:0] cp_seq_cut;
+  logic        [ NUM_CH-1:0] cp_seq_cut_tag;
+  logic                      cp_buf_alloc;
+  logic        [   CH_W-1:0] cp_buf_alloc_chan;
+  logic                      cp_buf_wr_valid;
+  wbuf_wr_t                  cp_buf_wr;
+  logic                      cp_buf_done_valid;
+  wslot_done_t               cp_buf_done;
+  logic        [ NUM_CH-1:0] cp_busy;
+
+  assign wal_src_ready      = cp_mode ? cp_src_ready : in_src_ready;
+  assign wal_src_desc       = cp_mode ? cp_src_desc : in_src_desc;
+  assign wal_seq_pop        = cp_mode ? cp_seq_pop : in_seq_pop;
+  assign wal_seq_cut        = cp_mode ? cp_seq_cut : in_seq_cut;
+  assign wal_seq_cut_tag    = cp_mode ? cp_seq_cut_tag : in_seq_cut_tag;
+  assign wal_buf_alloc      = cp_mode ? cp_buf_alloc : in_buf_alloc;
+  assign wal_buf_alloc_chan = cp_mode ? cp_buf_alloc_chan : in_buf_alloc_chan;
+  assign wal_buf_wr_valid   = cp_mode ? cp_buf_wr_valid : in_buf_wr_valid;
+  assign wal_buf_wr         = cp_mode ? cp_buf_wr : in_buf_wr;
+  assign wal_buf_done_valid = cp_mode ? cp_buf_done_valid : in_buf_done_valid;
+  assign wal_buf_done       = cp_mode ? cp_buf_done : in_buf_done;
+  assign wal_busy           = cp_mode ? cp_busy : in_busy;
+
   // channel commands, registered
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
@@ -85,34 +135,65 @@ module tb_wr_align;
     end
   end
 
-  // ---------------------------------------------------------------- unit under test
+  // ---------------------------------------------------------------- units under test
   ut_wr_align #(
       .SLOT_BASE(SHARE_BASE),
-      .SLOTS    (SHARE_SLOTS)
+      .SLOTS    (SHARE_SLOTS),
+      .COPY     (1'b0)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_all_cmd       (ctl_all_cmd),
-      .src_wal_valid     (src_wal_valid),
+      .src_wal_valid     (src_wal_valid && !cp_mode),
       .src_wal_beat      (src_wal_beat),
-      .wal_src_ready     (wal_src_ready),
-      .wal_src_desc      (wal_src_desc),
-      .seq_wal_plan_valid(seq_wal_plan_valid),
+      .wal_src_ready     (in_src_ready),
+      .wal_src_desc      (in_src_desc),
+      .seq_wal_plan_valid(cp_mode ? '0 : seq_wal_plan_valid),
       .seq_wal_plan      (seq_wal_plan),
-      .seq_wal_desc      (seq_wal_desc),
-      .wal_seq_pop       (wal_seq_pop),
-      .wal_seq_cut       (wal_seq_cut),
-      .wal_seq_cut_tag   (wal_seq_cut_tag),
+      .seq_wal_desc      (cp_mode ? '0 : seq_wal_desc),
+      .wal_seq_pop       (in_seq_pop),
+      .wal_seq_cut       (in_seq_cut),
+      .wal_seq_cut_tag   (in_seq_cut_tag),
       .buf_wal_free      (buf_wal_free),
       .buf_wal_slot      (buf_wal_slot),
       .buf_wal_credit    (buf_wal_credit),
-      .wal_buf_alloc     (wal_buf_alloc),
-      .wal_buf_alloc_chan(wal_buf_alloc_chan),
-      .wal_buf_wr_valid  (wal_buf_wr_valid),
-      .wal_buf_wr        (wal_buf_wr),
-      .wal_buf_done_valid(wal_buf_done_valid),
-      .wal_buf_done      (wal_buf_done),
-      .wal_busy          (wal_busy)
+      .wal_buf_alloc     (in_buf_alloc),
+      .wal_buf_alloc_chan(in_buf_alloc_chan),
+      .wal_buf_wr_valid  (in_buf_wr_valid),
+      .wal_buf_wr        (in_buf_wr),
+      .wal_buf_done_valid(in_buf_done_valid),
+      .wal_buf_done      (in_buf_done),
+      .wal_busy          (in_busy)
+  );
+
+  ut_wr_align #(
+      .SLOT_BASE(CP_SHARE_BASE),
+      .SLOTS    (CP_SHARE_SLOTS),
+      .COPY     (1'b1)
+  ) u_cp_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_all_cmd       (ctl_all_cmd),
+      .src_wal_valid     (src_wal_valid && cp_mode),
+      .src_wal_beat      (src_wal_beat),
+      .wal_src_ready     (cp_src_ready),
+      .wal_src_desc      (cp_src_desc),
+      .seq_wal_plan_valid(cp_mode ? seq_wal_plan_valid : '0),
+      .seq_wal_plan      (seq_wal_plan),
+      .seq_wal_desc      (cp_mode ? seq_wal_desc : '0),
+      .wal_seq_pop       (cp_seq_pop),
+      .wal_seq_cut       (cp_seq_cut),
+      .wal_seq_cut_tag   (cp_seq_cut_tag),
+      .buf_wal_free      (buf_wal_free),
+      .buf_wal_slot      (buf_wal_slot),
+      .buf_wal_credit    (buf_wal_credit),
+      .wal_buf_alloc     (cp_buf_alloc),
+      .wal_buf_alloc_chan(cp_buf_alloc_chan),
+      .wal_buf_wr_valid  (cp_buf_wr_valid),
+      .wal_buf_wr        (cp_buf_wr),
+      .wal_buf_done_valid(cp_buf_done_valid),
+      .wal_buf_done      (cp_buf_done),
+      .wal_busy          (cp_busy)
   );
 
   // ---------------------------------------------------------------- bench components
@@ -230,15 +311,19 @@ module tb_wr_align;
         if (quiet_cnt[c] == BUSY_QUIET && wal_busy[c]) begin
           fail($sformatf("channel %0d: busy with nothing held for %0d cycles", c, BUSY_QUIET));
         end
-        // wal_src_desc: high while the sequencer holds a descriptor of a running channel
-        if (seq_wal_desc[c] && !halt && !drain) desc_hi_cnt[c]++;
+        // wal_src_desc: high while the sequencer holds a descriptor of a running channel (of
+        // any channel in copy mode: a halted copy channel finishes its descriptors)
+        if (seq_wal_desc[c] && (cp_mode || !halt) && !drain) desc_hi_cnt[c]++;
         else desc_hi_cnt[c] = 0;
         if (desc_hi_cnt[c] > DESC_LAG && !wal_src_desc[c]) begin
           fail($sformatf("channel %0d: wal_src_desc low while a descriptor is shown", c));
           desc_hi_cnt[c] = 0;
         end
         // low when no descriptor is open in the aligner and none may be used
-        if (!drain && (!seq_wal_desc[c] || halt) && !(halt && src_in_pkt[c]) && model_idle(c))
+        if (!drain && (!seq_wal_desc[c] || (halt && !cp_mode)) && !(halt && src_in_pkt[c]) &&
+            model_idle(
+                c
+            ))
           desc_lo_cnt[c]++;
         else desc_lo_cnt[c] = 0;
         if (desc_lo_cnt[c] > DESC_LAG + 2 && wal_src_desc[c]) begin
@@ -285,7 +370,7 @@ module tb_wr_align;
       if (traffic_on && pkt_q.size() < 3) begin
         int c;
         do c = $urandom_range(NUM_CH - 1); while (!k_active[c]);
-        if (!drain_on[c]) pkt_q.push_back(new_pkt(c));
+        if (!drain_on[c]) pkt_q.push_back(cp_mode ? new_cp_pkt(c) : new_pkt(c));
       end
     end
   end
@@ -383,7 +468,7 @@ module tb_wr_align;
   // descriptors left end by null slots.
   task automatic halt_chan(input int c);
     clone_ins[c] = 0;
-    drop_mode[c] = $urandom_range(2) == 0;
+    drop_mode[c] = !cp_mode && ($urandom_range(2) == 0);
     halt_on[c]   = 1'b1;
     wait_cycles(2);
     if (src_in_pkt[c]) n_halt_inpkt++;
@@ -413,15 +498,15 @@ module tb_wr_align;
     n_drains++;
   endtask
 
-  task automatic commands(input int span);
+  task automatic commands(input int span, input int halts, input int drains);
     int c;
     int n_h;
     int n_d;
     n_h = 0;
     n_d = 0;
-    while (n_h < HALTS || n_d < DRAINS) begin
-      wait_cycles($urandom_range(span / (HALTS + DRAINS), span / (4 * (HALTS + DRAINS))));
-      if (n_d < DRAINS && (n_h >= HALTS || $urandom_range(1))) begin
+    while (n_h < halts || n_d < drains) begin
+      wait_cycles($urandom_range(span / (halts + drains), span / (4 * (halts + drains))));
+      if (n_d < drains && (n_h >= halts || $urandom_range(1))) begin
         pick_chan($urandom_range(1) ? 3 : (($urandom_range(3) != 0) ? 1 : 0), 1'b0, c);
         drain_chan(c);
         n_d++;
@@ -482,8 +567,8 @@ module tb_wr_align;
              ));
       end
     end
-    if (u_buf.free_q.size() != SHARE_SLOTS) begin
-      fail($sformatf("%s: %0d of %0d slots free", when, u_buf.free_q.size(), SHARE_SLOTS));
+    if (u_buf.free_q.size() != share_slots) begin
+      fail($sformatf("%s: %0d of %0d slots free", when, u_buf.free_q.size(), share_slots));
     end
   endtask
 
@@ -611,6 +696,7 @@ module tb_wr_align;
     p.first_cyc    = -1;
     p.last_cyc     = -1;
     p.kind         = PK_DESC_END;
+    p.desc_id      = d.id;
     make_beats(p, TPUT_BYTES, 1'b0, 1'b1);
     beats = p.beats.size();
     supply_q[c].push_back(d.id);
@@ -640,9 +726,112 @@ module tb_wr_align;
     k_plan_dly  = 0;
     k_load_pct  = 100;
     k_free_hold = 0;
-    for (int i = 0; i < NUM_CH; i++) credit_lim[i] = SHARE_SLOTS;
+    for (int i = 0; i < NUM_CH; i++) credit_lim[i] = share_slots;
     wait_cycles(8);
     foreach (lanes[i]) tput_case(c, lanes[i] % DATA_BYTES);
+  endtask
+
+  // ---------------------------------------------------------------- copy writer cases
+  // A copy descriptor loaded before a halt is finished with its bytes while the channel is
+  // halted: its beats, offered after the halt rose, go into slots (no null slot, which the
+  // model reports), and the channel becomes quiet with the descriptor ended.
+  task automatic cp_halt_case(input int c);
+    tb_pkt       p;
+    tb_desc      d;
+    int unsigned done0;
+    int          n;
+    done0       = n_cp_halt_done;
+    p           = new();
+    p.id        = next_pkt_id++;
+    p.chan      = c;
+    p.next      = 0;
+    p.first_cyc = -1;
+    p.last_cyc  = -1;
+    p.kind      = PK_DESC_END;
+    d           = new_desc(c, p.id);
+    p.desc_id   = d.id;
+    cp_beats(p, d.total);
+    supply_q[c].push_back(d.id);
+    n = 0;
+    while (!d.loaded && n < SEEK_WAIT) begin
+      @(negedge clk);
+      n++;
+    end
+    if (!d.loaded)
+      fail($sformatf("copy halt case: descriptor %0d of channel %0d not loaded", d.id, c));
+    halt_on[c] = 1'b1;
+    wait_cycles(4);
+    pkt_q.push_back(p);
+    n_cp_pkts++;
+    wait_quiet(c, "copy halt");
+    if (pkt_q.size() != 0 || d.got != d.total) begin
+      fail($sformatf(
+           "copy halt case: channel %0d: descriptor %0d received %0d of %0d bytes while halted",
+           c,
+           d.id,
+           d.got,
+           d.total
+           ));
+    end
+    if (n_cp_halt_done == done0) fail("copy halt case: the descriptor did not end while halted");
+    halt_on[c] = 1'b0;
+    wait_cycles(4);
+  endtask
+
+  // Random knobs of a traffic phase.
+  task automatic random_knobs();
+    k_src_pct   = ($urandom_range(2) == 0) ? 100 : $urandom_range(95, 40);
+    k_plan_dly  = ($urandom_range(2) == 0) ? 0 : $urandom_range(8, 1);
+    k_load_pct  = ($urandom_range(2) == 0) ? 100 : $urandom_range(90, 30);
+    k_rel_max   = ($urandom_range(3) == 0) ? $urandom_range(2) : $urandom_range(40, 3);
+    k_free_hold = $urandom_range(1) ? 0 : $urandom_range(30, 5);
+    for (int c = 0; c < NUM_CH; c++) begin
+      credit_lim[c] = ($urandom_range(2) == 0) ? share_slots : $urandom_range(share_slots, 1);
+    end
+  endtask
+
+  // The copy-writer instance under test: random copy traffic with halts and drains, the
+  // directed halt, the throughput figure.
+  task automatic copy_phases();
+    int unsigned drops0;
+    int unsigned halts0;
+    int unsigned drains0;
+    int          c;
+    cp_mode     = 1'b1;
+    share_base  = CP_SHARE_BASE;
+    share_slots = CP_SHARE_SLOTS;
+    random_knobs();
+    k_cp_err_pct = $urandom_range(60, 20);
+    drops0       = n_drops;
+    halts0       = n_halts;
+    drains0      = n_drains;
+    wait_cycles(8);
+    $display("tb_wr_align: copy writer, share of %0d slots from slot %0d, read codes in %0d%%",
+             share_slots, share_base, k_cp_err_pct);
+    traffic_on = 1'b1;
+    fork
+      wait_cycles(CP_RUN_CYC);
+      commands(CP_RUN_CYC, CP_HALTS, CP_DRAINS);
+    join
+    end_traffic("after random copy traffic");
+    end_checks("after random copy traffic");
+    do c = $urandom_range(NUM_CH - 1); while (!k_active[c]);
+    cp_halt_case(c);
+    end_traffic("after the copy halt case");
+    tput_phase();
+    end_traffic("after the copy throughput phase");
+    end_checks("at the end of the copy phases");
+    $display("%s", $sformatf({"tb_wr_align: copy: %0d packets, slots by code: OK %0d, RD_SLAVE ",
+                              "%0d, RD_DECODE %0d; %0d descriptors ended while halted; %0d halts, ",
+                              "%0d drains, %0d drops"}, n_cp_pkts, n_cp_code[ERR_OK],
+                               n_cp_code[ERR_RD_SLAVE], n_cp_code[ERR_RD_DECODE], n_cp_halt_done,
+                               n_halts - halts0, n_drains - drains0, n_drops - drops0));
+    if (n_cp_code[ERR_OK] == 0 || n_cp_code[ERR_RD_SLAVE] == 0 ||
+        n_cp_code[ERR_RD_DECODE] == 0) begin
+      fail("coverage: copy slots of each read code");
+    end
+    if (n_cp_halt_done < 2) fail("coverage: copy descriptors finished while halted");
+    if (n_drops == drops0) fail("coverage: no drop slot of a draining copy channel");
   endtask
 
   // ---------------------------------------------------------------- test sequence
@@ -651,7 +840,13 @@ module tb_wr_align;
     int n_act;
     if (!$value$plusargs("UT_SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_n        = 1'b0;
+    rst_n          = 1'b0;
+    cp_mode        = 1'b0;
+    share_base     = SHARE_BASE;
+    share_slots    = SHARE_SLOTS;
+    n_cp_pkts      = 0;
+    n_cp_halt_done = 0;
+    foreach (n_cp_code[i]) n_cp_code[i] = 0;
     cyc          = 0;
     err_count    = 0;
     first_err    = "";
@@ -702,7 +897,7 @@ module tb_wr_align;
     traffic_on = 1'b1;
     fork
       wait_cycles(RUN_CYC);
-      commands(RUN_CYC);
+      commands(RUN_CYC, HALTS, DRAINS);
     join
     end_traffic("after random traffic");
     end_checks("after random traffic");
@@ -734,10 +929,10 @@ module tb_wr_align;
                                n_halts, n_halt_inpkt, n_halt_wait, n_halt_drain, n_drains,
                                n_drain_inpkt, n_drain_open, n_dropped_pkts, n_drained_pkts,
                                n_clones));
-    $display({"tb_wr_align: packets early %0d, plan end %0d, descriptor end %0d, span %0d, ",
-              "empty %0d, other %0d"}, n_pkt_kind[PK_EARLY], n_pkt_kind[PK_PLAN_END],
-               n_pkt_kind[PK_DESC_END], n_pkt_kind[PK_SPAN], n_pkt_kind[PK_EMPTY],
-               n_pkt_kind[PK_RANDOM]);
+    $display("%s", $sformatf({"tb_wr_align: packets early %0d, plan end %0d, descriptor end ",
+                              "%0d, span %0d, empty %0d, other %0d"}, n_pkt_kind[PK_EARLY],
+                               n_pkt_kind[PK_PLAN_END], n_pkt_kind[PK_DESC_END],
+                               n_pkt_kind[PK_SPAN], n_pkt_kind[PK_EMPTY], n_pkt_kind[PK_RANDOM]));
     // a run that exercised nothing cannot pass
     for (int i = 0; i < DATA_BYTES; i++) begin
       if (!lane_seen[i]) fail($sformatf("coverage: no INCR slot began at lane %0d", i));
@@ -754,6 +949,7 @@ module tb_wr_align;
     if (n_eop0 == 0 || n_eop1 == 0) fail("coverage: descriptor ends");
     if (k_part_pct > 0 && n_fmt_bytes == 0) fail("coverage: no STREAM_FORMAT slot from bytes");
     if (n_fmt_empty == 0) fail("coverage: no STREAM_FORMAT slot from an empty beat");
+    copy_phases();
     finish_test();
   end
 

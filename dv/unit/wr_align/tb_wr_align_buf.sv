@@ -13,7 +13,9 @@
 // cycle without a write; a drop only for a draining channel, other completions never while
 // the channel drains; the completion's channel is the allocation's. A channel that holds an
 // open slot (allocated in an earlier cycle, not completed) is busy. Completions go to the
-// reference model (tb_wr_align_pkg ev_q) with the slot image.
+// reference model (tb_wr_align_pkg ev_q) with the slot image. The share is the one of the
+// instance under test (share_base, share_slots); when the bench switches instances (cp_mode,
+// with every slot free) the free list is rebuilt from the new share.
 module tb_wr_align_buf
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -43,9 +45,10 @@ module tb_wr_align_buf
   rel_t        rel_q                                                          [$];
   int unsigned n_allocs;
   int unsigned n_stall_cyc;  // cycles with no free slot shown or a credit low
+  bit          mode_q;  // cp_mode the free list was built for
 
   function automatic bit in_share(input int unsigned s);
-    return s >= SHARE_BASE && s < SHARE_BASE + SHARE_SLOTS;
+    return s >= share_base && s < share_base + share_slots;
   endfunction
 
   task automatic do_alloc();
@@ -203,9 +206,10 @@ module tb_wr_align_buf
         slots[s].alloc = 1'b0;
         slots[s].done  = 1'b0;
       end
-      for (int s = SHARE_BASE; s < SHARE_BASE + SHARE_SLOTS; s++) order.push_back(s);
+      for (int s = share_base; s < share_base + share_slots; s++) order.push_back(s);
       order.shuffle();
       free_q = order;
+      mode_q = cp_mode;
       for (int c = 0; c < NUM_CH; c++) held[c] = 0;
       n_allocs    = 0;
       n_stall_cyc = 0;
@@ -213,8 +217,21 @@ module tb_wr_align_buf
       buf_wal_slot   <= WSLOT_W'($urandom);
       buf_wal_credit <= '0;
     end else begin
+      // a switch of the instance under test: the new share's slots are free
+      if (mode_q != cp_mode) begin
+        int unsigned order[$];
+        if (rel_q.size() != 0 || free_q.size() != SHARE_SLOTS) begin
+          fail("buffer model: instance switched with slots held");
+        end
+        order.delete();
+        for (int s = share_base; s < share_base + share_slots; s++) order.push_back(s);
+        order.shuffle();
+        free_q = order;
+        rel_q.delete();
+        mode_q = cp_mode;
+      end
       // an open slot from an earlier cycle keeps its channel busy
-      for (int s = SHARE_BASE; s < SHARE_BASE + SHARE_SLOTS; s++) begin
+      for (int s = share_base; s < share_base + share_slots; s++) begin
         if (slots[s].alloc && !slots[s].done && slots[s].alloc_cyc < cyc &&
             !wal_busy[slots[s].chan]) begin
           fail($sformatf(

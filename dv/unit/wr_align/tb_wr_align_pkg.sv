@@ -6,16 +6,23 @@
 // aligner): it keeps, per channel, the beats the aligner took, the descriptors in load order
 // and the plan in use, and predicts each completed slot lazily from that byte stream when the
 // slot's completion is seen (bytes, address, FIXED, descriptor end, EOP, descriptor bytes,
-// STREAM_FORMAT, every byte at its beat and lane, and the address of every byte against the
+// slot code, every byte at its beat and lane, and the address of every byte against the
 // descriptor's walk), with the pop or cut that the slot implies. Halt null slots are placed
-// by the pop or cut that carries them. Nothing is taken from the design. No logic.
+// by the pop or cut that carries them. Copy mode (cp_mode, the copy-writer instance): each
+// packet is exactly one descriptor of full beats with its last beat on the descriptor's
+// last byte, beats carry a sticky read code from a random beat on, and a slot's code is
+// the first non-OK code of the beats that place bytes in it (keep_err as STREAM_FORMAT,
+// else src_err); a copy writer never makes a null slot. Nothing is taken from the design.
+// No logic.
 package tb_wr_align_pkg;
   import ut_cfg_pkg::*;
   import ut_pkg::*;
 
   localparam int MAX_PRINT = 12;  // error lines printed
-  localparam int SHARE_BASE = 0;  // SLOT_BASE of the instance under test
-  localparam int SHARE_SLOTS = WBUF_IN_SLOTS;  // SLOTS of the instance under test
+  localparam int SHARE_BASE = 0;  // SLOT_BASE of the ingress-writer instance
+  localparam int SHARE_SLOTS = WBUF_IN_SLOTS;  // SLOTS of the ingress-writer instance
+  localparam int CP_SHARE_BASE = WBUF_IN_SLOTS;  // SLOT_BASE of the copy-writer instance
+  localparam int CP_SHARE_SLOTS = WBUF_CP_SLOTS;  // SLOTS of the copy-writer instance
   localparam longint ADDR_MASK = (64'd1 << ADDR_W) - 1;
   localparam int EV_WAIT = 4;  // cycles a completion may wait for its pop or cut record
 
@@ -41,8 +48,9 @@ package tb_wr_align_pkg;
     bit          keyhole;
     int unsigned blim;  // write burst limit in beats
     longint      total;  // X_LEN x Y_COUNT x Z_COUNT
-    plan_t       plans                               [$];
+    plan_t       plans                                    [$];
     bit          tag;  // given at load
+    bit          loaded;  // loaded by the sequencer model
     longint      got;  // bytes received (model)
   endclass
 
@@ -55,6 +63,7 @@ package tb_wr_align_pkg;
     longint      first_cyc;  // cycle of its first taken beat, -1 before
     longint      last_cyc;
     int unsigned kind;  // how its end was placed (PK_*)
+    int unsigned desc_id;  // copy mode: the packet's one descriptor
   endclass
 
   localparam int PK_EARLY = 0;  // inside its first descriptor
@@ -133,6 +142,14 @@ package tb_wr_align_pkg;
   bit drop_mode[NUM_CH];
   bit halt_on[NUM_CH];
   bit drain_on[NUM_CH];
+  // copy mode: the copy-writer instance is under test (its share, its source rules)
+  bit cp_mode;
+  int unsigned share_base;
+  int unsigned share_slots;
+  int unsigned k_cp_err_pct;  // copy descriptors with a read code from a random beat on
+  int unsigned n_cp_code[16];  // copy slots per code
+  int unsigned n_cp_pkts;
+  int unsigned n_cp_halt_done;  // copy descriptors completed with bytes while halted
   // knobs
   int unsigned k_src_pct;  // probability that a new beat is offered in a cycle
   int unsigned k_part_pct;  // partial beats before TLAST (keep_err)
@@ -344,10 +361,11 @@ package tb_wr_align_pkg;
       else cnt = DATA_BYTES;
       if (cnt > rem) cnt = int'(rem);
       rem -= cnt;
-      b.data  = rand_word();
-      b.count = CNT_W'(cnt);
-      b.chan  = CH_W'(p.chan);
-      b.last  = (rem == 0) && !tail;
+      b.data    = rand_word();
+      b.count   = CNT_W'(cnt);
+      b.chan    = CH_W'(p.chan);
+      b.last    = (rem == 0) && !tail;
+      b.src_err = ERR_OK;
       if (b.last) b.keep_err = (cnt < DATA_BYTES) && ($urandom_range(99) < k_holes_pct);
       else b.keep_err = (cnt < DATA_BYTES);
       p.beats.push_back(b);
@@ -358,6 +376,7 @@ package tb_wr_align_pkg;
       b.chan     = CH_W'(p.chan);
       b.last     = 1'b1;
       b.keep_err = $urandom_range(99) < 25;
+      b.src_err  = ERR_OK;
       p.beats.push_back(b);
     end
   endfunction
@@ -432,6 +451,50 @@ package tb_wr_align_pkg;
     foreach (ds[i]) supply_q[c].push_back(ds[i].id);
     n_pkt_kind[p.kind]++;
     return p;
+  endfunction
+
+  // Beats of a copy descriptor of len bytes: full beats, the rest in the last, no keep_err.
+  function automatic void cp_beats(input tb_pkt p, input longint len);
+    make_beats(p, len, 1'b0, 1'b1);
+    foreach (p.beats[i]) p.beats[i].keep_err = 1'b0;
+  endfunction
+
+  // A copy packet for channel c (specification: copy path, copy packer to write engine):
+  // one descriptor, its bytes in full beats with the rest in the last beat, last on the
+  // descriptor's last byte, no keep_err; from a random beat on (k_cp_err_pct of the
+  // descriptors) every beat carries one read code (sticky, as the packer's err).
+  function automatic tb_pkt new_cp_pkt(input int unsigned c);
+    tb_pkt  p;
+    tb_desc d;
+    err_e   code;
+    int     k;
+    p           = new();
+    p.id        = next_pkt_id++;
+    p.chan      = c;
+    p.next      = 0;
+    p.first_cyc = -1;
+    p.last_cyc  = -1;
+    p.kind      = PK_DESC_END;
+    d           = new_desc(c, p.id);
+    p.desc_id   = d.id;
+    cp_beats(p, d.total);
+    if ($urandom_range(99) < k_cp_err_pct) begin
+      code = $urandom_range(1) ? ERR_RD_SLAVE : ERR_RD_DECODE;
+      k    = $urandom_range(p.beats.size() - 1);
+      for (int i = k; i < p.beats.size(); i++) p.beats[i].src_err = code;
+    end
+    supply_q[c].push_back(d.id);
+    n_cp_pkts++;
+    return p;
+  endfunction
+
+  // Code of a beat's bytes: keep_err as STREAM_FORMAT, else the beat's read code.
+  function automatic err_e beat_code(input in_beat_t b);
+    return b.keep_err ? ERR_STREAM_FORMAT : b.src_err;
+  endfunction
+
+  function automatic err_e first_code(input err_e older, input err_e newer);
+    return (older != ERR_OK) ? older : newer;
   endfunction
 
   function automatic int find_pkt(input int unsigned id);
@@ -616,6 +679,7 @@ package tb_wr_align_pkg;
     bit                pkt_end;
     bit                flag;
     bit                flag_bytes;
+    err_e              code;
     bit                short_stream;
     bit                exp_end;
     bit                need_pop;
@@ -633,6 +697,9 @@ package tb_wr_align_pkg;
     end
     d = desc_tab[loaded_q[c][0]];
     p = d.plans[cur_plan[c]];
+    if (cp_mode && m.bytes == 0) begin
+      fail($sformatf("channel %0d: null slot %0d of the copy writer: %s", c, ev.slot, meta_str(m)));
+    end
     if (m.bytes == 0 && !m.desc_eop) return match_halt_null(ev, late);
     // walk the taken byte stream for the plan in use
     bi           = 0;
@@ -641,6 +708,7 @@ package tb_wr_align_pkg;
     pkt_end      = 1'b0;
     flag         = 1'b0;
     flag_bytes   = 1'b0;
+    code         = ERR_OK;
     short_stream = 1'b0;
     forever begin
       in_beat_t    b;
@@ -652,6 +720,7 @@ package tb_wr_align_pkg;
       b = taken_q[c][bi].beat;
       if (int'(b.count) == 0) begin
         if (b.keep_err) flag = 1'b1;
+        code = first_code(code, beat_code(b));
         bi++;
         off = 0;
         if (b.last) begin
@@ -670,6 +739,7 @@ package tb_wr_align_pkg;
         flag       = 1'b1;
         flag_bytes = 1'b1;
       end
+      if (n > 0) code = first_code(code, beat_code(b));
       take += n;
       off += n;
       if (off == int'(b.count)) begin
@@ -718,7 +788,7 @@ package tb_wr_align_pkg;
     // metadata
     if (int'(m.bytes) != take || m.desc_end != exp_end || m.desc_eop != pkt_end ||
         (exp_end && m.desc_bytes != BYTES_W'(d.got + take)) ||
-        m.pre_err != (flag ? ERR_STREAM_FORMAT : ERR_OK) ||
+        m.pre_err != code ||
         (take > 0 && (m.addr != ADDR_W'(p.addr) || m.fixed != p.fixed))) begin
       fail($sformatf(
            {
@@ -736,7 +806,7 @@ package tb_wr_align_pkg;
            exp_end,
            pkt_end,
            d.got + take,
-           flag ? ERR_STREAM_FORMAT : ERR_OK,
+           code,
            d.id,
            cur_plan[c],
            d.plans.size()
@@ -843,6 +913,10 @@ package tb_wr_align_pkg;
       if (d.got > 0) n_tail_null++;
       else n_zero_null++;
     end
+    if (cp_mode) n_cp_code[int'(m.pre_err)]++;
+    if (cp_mode && take > 0 && exp_end && halt_lo[c] >= 0 && halt_hi[c] >= cyc - 2) begin
+      n_cp_halt_done++;
+    end
     if (flag_bytes) n_fmt_bytes++;
     else if (flag) n_fmt_empty++;
     if (p.fixed && take > 0) n_fixed++;
@@ -889,7 +963,7 @@ package tb_wr_align_pkg;
 
   // The channel holds a slot allocated and not yet completed.
   function automatic bit chan_open_slot(input int unsigned c);
-    for (int s = SHARE_BASE; s < SHARE_BASE + SHARE_SLOTS; s++) begin
+    for (int s = share_base; s < share_base + share_slots; s++) begin
       if (slots[s].alloc && !slots[s].done && slots[s].chan == c) return 1'b1;
     end
     return 1'b0;

@@ -117,13 +117,14 @@ module tb_wr_align_seq
                 99
             ) < k_load_pct) begin
           int unsigned id;
-          id               = supply_q[c].pop_front();
-          tag_q[c]         = !tag_q[c];
-          desc_tab[id].tag = tag_q[c];
-          ctx_valid[c]     = 1'b1;
-          ctx_desc[c]      = id;
-          ctx_next[c]      = 0;
-          next_gen[c]      = cyc + 1;
+          id                  = supply_q[c].pop_front();
+          tag_q[c]            = !tag_q[c];
+          desc_tab[id].tag    = tag_q[c];
+          desc_tab[id].loaded = 1'b1;
+          ctx_valid[c]        = 1'b1;
+          ctx_desc[c]         = id;
+          ctx_next[c]         = 0;
+          next_gen[c]         = cyc + 1;
           loaded_q[c].push_back(id);
         end
         // the context gives its next plan

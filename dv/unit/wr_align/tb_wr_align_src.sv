@@ -9,7 +9,10 @@
 // Drain: the packets of a draining channel are discarded (the rest of an open one up to its
 // TLAST, and those not begun). Drop mode (set by the bench during halts): a packet whose
 // first beat finds wal_src_desc low is dropped whole. Each taken beat goes to the reference
-// model (taken_q) with its cycle.
+// model (taken_q) with its cycle. Copy mode (cp_mode), as the copy packer: a packet's
+// beats are offered only once its descriptor is loaded by the sequencer (the copy packer
+// has bytes only of accepted descriptors), whatever wal_src_desc says, and stay offered
+// until taken unless the channel drains; no drop mode.
 module tb_wr_align_src
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -31,7 +34,16 @@ module tb_wr_align_src
   int unsigned n_withdrawn;
 
   assign src_wal_beat = beat_q;
-  assign src_wal_valid = have_q && gap_ok_q && wal_src_desc[beat_q.chan] &&
+  logic cp_ok;  // copy mode: the head packet's descriptor is loaded
+
+  always_comb begin
+    cp_ok = 1'b0;
+    if (pkt_q.size() > 0) begin
+      if (desc_tab.exists(pkt_q[0].desc_id)) cp_ok = desc_tab[pkt_q[0].desc_id].loaded;
+    end
+  end
+
+  assign src_wal_valid = have_q && gap_ok_q && (cp_mode ? cp_ok : wal_src_desc[beat_q.chan]) &&
       !ctl_all_cmd[beat_q.chan].drain;
 
   task automatic take_beat();
@@ -82,7 +94,7 @@ module tb_wr_align_src
         pkt_q.delete(i);
       end
       // drop mode: a first beat that finds no descriptor drops its packet
-      while (pkt_q.size() > 0 && pkt_q[0].next == 0 && drop_mode[pkt_q[0].chan] &&
+      while (!cp_mode && pkt_q.size() > 0 && pkt_q[0].next == 0 && drop_mode[pkt_q[0].chan] &&
              !wal_src_desc[pkt_q[0].chan]) begin
         unsupply(pkt_q[0].chan, pkt_q[0].id);
         n_dropped_pkts++;
