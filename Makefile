@@ -68,8 +68,9 @@ mutants:
 
 # ------------------------------------------------------------------ formal
 # SymbiYosys proofs of dv/formal/*/ (and each proof shown to fail on a broken copy).
+# FORMAL_ARGS selects blocks, e.g. FORMAL_ARGS=ut_sched.
 formal:
-	@python3 scripts/formal.py
+	@python3 scripts/formal.py $(FORMAL_ARGS)
 
 # ------------------------------------------------------------------ elab
 elab:

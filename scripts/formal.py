@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 """Run the SymbiYosys tasks of dv/formal/<block>/<block>.sby into build/formal/.
 
-Every task that 'sby --dumptaskinfo' lists runs in build/formal/<block>/<task>. A task
+Every task that 'sby --dumptaskinfo' lists runs in build/formal/<block>/<task> (--build
+names another folder in place of build/formal; block names select blocks). A task
 passes only when sby exits 0 and the task's status file says PASS: a failed, undecided
 (UNKNOWN) or timed-out proof, a cover that is not reached, a tool error or a missing status
 file is not a pass. Then each deliberate test bug of BUGS is applied to a copy of its RTL
-file in build/formal/bugs/<block>/ and every prove task of the block runs on the copy:
+file in build/formal/bugs/<block>_<n>/ and every prove task of the block runs on the copy:
 there a pass is a counterexample (status FAIL), or for k-induction also an induction that
 no longer closes (status UNKNOWN), which shows that the proof can fail.
 Prints one line per task and 'formal: N passed, N failed' last; exits non-zero on any task
@@ -66,8 +67,29 @@ BUGS = [
      "< CMP_W'(regs_all_cfg[c].rd_credits));",
      "<= CMP_W'(regs_all_cfg[c].rd_credits));"),
     ("ut_sched", "rtl/sched/ut_sched.sv",
-     "slot_ok[c] = lat_slot_ok || bulk_slot_ok;",
-     "slot_ok[c] = lat_slot_ok || head_slot_ok;"),
+     "slot_ok[c] = lat_ok[c] || pool_ok[c];",
+     "slot_ok[c] = lat_ok[c] || eg_head_ok;"),
+    ("ut_sched", "rtl/sched/ut_sched.sv",
+     "lat_res_ok   = (CMP_W'(lbuf_sched_slots.free_lat) > CMP_W'(n_flight) + CMP_W'(HEAD_RESERVE));",
+     "lat_res_ok   = lat_slot_ok;"),
+    ("ut_sched", "rtl/sched/ut_sched.sv",
+     "if (lend) pool_ok[c] = pool_ok[c] || cp_head_ok;",
+     "if (lend) pool_ok[c] = pool_ok[c] || (lbuf_sched_slots.free_copy != '0);"),
+    ("ut_sched", "rtl/sched/ut_sched.sv",
+     "lat_ok[c] = lat_res_ok || (!copy[c] && lbuf_sched_lat_head[c] && lat_slot_ok);",
+     "lat_ok[c] = lat_res_ok || (lbuf_sched_lat_head[c] && lat_slot_ok);"),
+    ("ut_sched", "rtl/sched/ut_sched.sv",
+     "lend    = lend && !copy[c];",
+     "lend    = 1'b1;"),
+    ("ut_sched", "rtl/sched/ut_sched.sv",
+     "pool_ok[c] = eg_slot_ok || (lbuf_sched_head[c] && eg_head_ok);",
+     "pool_ok[c] = eg_head_ok;"),
+    ("ut_sched", "rtl/sched/ut_sched.sv",
+     "pool_ok[c] = cp_slot_ok || (lbuf_sched_cp_head[c] && cp_head_ok);",
+     "pool_ok[c] = cp_slot_ok || (lbuf_sched_head[c] && cp_head_ok);"),
+    ("ut_sched", "rtl/sched/ut_sched.sv",
+     "copy[c] = (regs_all_cfg[c].dir == DIR_MM2MM);",
+     "copy[c] = 1'b0;"),
     ("ut_sched", "rtl/sched/ut_sched.sv",
      "room_bulk_ok = (CMP_W'(rd_sched_room) > CMP_W'(n_flight) + rd_reserve);",
      "room_bulk_ok = (CMP_W'(rd_sched_room) > CMP_W'(n_flight));"),
@@ -83,6 +105,9 @@ BUGS = [
     ("ut_sched_wr", "rtl/sched/ut_sched_wr.sv",
      "grant_q <= grant_d;",
      "grant_q <= grant_d.valid ? grant_d : grant_q;"),
+    ("ut_sched_wr", "rtl/sched/ut_sched_arb.sv",
+     "if (lat_valid) begin",
+     "if (lat_valid && !lvl_valid[NUM_PRIO-1]) begin"),
 ]
 
 
@@ -161,13 +186,15 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=2, help="tasks run at once")
     parser.add_argument("--timeout", type=int, default=TASK_TIMEOUT_S, help="seconds a task")
     parser.add_argument("--no-bugs", action="store_true", help="skip the deliberate bugs")
+    parser.add_argument("--build", default="build/formal",
+                        help="work folder, relative to the repository (default build/formal)")
     parser.add_argument("blocks", nargs="*", help="block names (default: all)")
     args = parser.parse_args()
 
     results = []
     if shutil.which("sby") is None:
         results.append(("sby", "ERROR", "sby not found on PATH", 0.0))
-    build_dir = ROOT / "build" / "formal"
+    build_dir = ROOT / args.build
     sby_files = sorted(ROOT.glob("dv/formal/*/*.sby"))
     if args.blocks:
         sby_files = [f for f in sby_files if f.stem in args.blocks]

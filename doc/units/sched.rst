@@ -7,9 +7,12 @@ Function
 ``ut_sched`` grants one channel per cycle for one read burst. Latency-class channels go
 first, round-robin among them; then priority levels 3 to 0, weighted round-robin inside each
 level. A channel is eligible only when it has a burst to issue, is not in the sequencer's
-pipeline, has a read credit, and read-engine room and a landing slot are left under the
-reservation rules (landing slots and one read-engine entry for the latency class), counting
-the grants still in flight.
+pipeline, has a read credit, and read-engine room and a landing slot of its pool are left
+under the reservation rules (the latency reserve, keeping its last slots for the head of the
+egress latency order, and one read-engine entry for the latency class; the egress pool for
+MM2S and the copy pool for MM2MM channels, each keeping its last slots for the head of its
+consumer's order; the whole copy pool lent to MM2S while no channel is MM2MM), counting the
+grants still in flight.
 
 ``ut_sched_wr`` is the write engine's AW arbiter (section "Write side: AW arbitration"
 below): the same order over the channels whose head write-buffer slot is complete. Both
@@ -34,10 +37,12 @@ Interfaces
 ----------
 
 See :doc:`../interfaces` (sequencer, scheduler, completion entries; scheduler inputs).
-Inputs: ``regs_all_cfg`` (``prio``, ``weight``, ``lat_class``, ``rd_credits``),
-``seq_sched_pending``, ``seq_sched_busy``, ``lbuf_sched_slots`` (``free_bulk``,
-``free_lat``), ``lbuf_sched_head``, ``lbuf_sched_held``, ``rd_sched_room``,
-``rd_sched_held``. Output:
+Inputs: ``regs_all_cfg`` (``dir``, ``prio``, ``weight``, ``lat_class``, ``rd_credits``),
+``seq_sched_pending``, ``seq_sched_busy``, ``lbuf_sched_slots`` (``free_lat``,
+``free_bulk`` of the egress pool, ``free_copy`` of the copy pool), ``lbuf_sched_head``
+(head of the egress order), ``lbuf_sched_lat_head`` (head of the egress latency order),
+``lbuf_sched_cp_head`` (head of the copy order),
+``lbuf_sched_held``, ``rd_sched_room``, ``rd_sched_held``. Output:
 ``sched_seq_grant`` (registered).
 
 Eligibility
@@ -59,15 +64,54 @@ these grants in flight (0 to 2) and ``f[c]`` those of channel ``c``:
   ``r = 0`` with no channel in the class (``RD_LAT_RESERVE`` = 1 entry in every
   configuration, a constant of ``ut_sched``, checked at elaboration: for one entry ``r`` is
   1 exactly when no latency-class channel holds an entry, so a bit per channel suffices);
-- landing slot: latency-class channel ``free_lat - n > 0`` (a free slot of the latency
-  reserve) or ``free_bulk - n > HEAD_RESERVE`` (a bulk slot outside the head reserve, never
-  the last ones: the packer turns to the latency order only at a packet boundary, so the
-  bulk head packet must always be able to finish); bulk channel
-  ``free_bulk - n > HEAD_RESERVE``, or ``> 0`` when ``lbuf_sched_head[c]``.
+- landing slot, by pool (:doc:`../interfaces`, copy path). The pool of a channel is the
+  copy pool (``free_copy``, head mark ``lbuf_sched_cp_head[c]``) when ``dir`` is MM2MM and
+  the egress pool (``free_bulk``, head mark ``lbuf_sched_head[c]``) otherwise. The pool's
+  rule: ``free - n > HEAD_RESERVE``, or ``free - n > 0`` when the channel's head mark is
+  set. While no channel is MM2MM (``lend``, an AND over the directions) an MM2S channel
+  also passes with any slot of the copy pool, ``free_copy - n > 0``, marked or not (the
+  copy pool is lent to egress whole, below). A bulk channel needs its pool's rule; a
+  latency-class channel needs a slot of the latency reserve under the reserve's head rule,
+  ``free_lat - n > HEAD_RESERVE`` or
+  ``free_lat - n > 0`` when ``lbuf_sched_lat_head[c]`` marks it (MM2S channels only: a
+  latency-class copy descriptor is never marked), or else its pool's rule. The reserve's
+  last slots are thus kept for the packet at the head of the egress latency order, which
+  the egress consumer is in or reaches next, so a younger latency-class packet can no
+  longer hold the reserve while the head packet waits (:doc:`lbuf`, landing-slot pools). A
+  lone latency-class channel is marked before its packet's first burst too (the mark names
+  the last pusher of an empty latency order), so its single-beat descriptor may take any
+  reserve slot: with ``LAT_SLOTS`` = 1 in link-bringup, only marked bursts use the reserve.
+  An
+  egress latency-class packet is in the latency order and never at the head of the bulk
+  egress order, so its channel's ``lbuf_sched_head`` bit is never set and it never takes the
+  last egress slots (the packer turns to the latency order only at a packet boundary, so
+  the bulk head packet must always be able to finish); a latency-class copy descriptor is in
+  the one copy order and may be its head, and then takes the last copy slots as a bulk copy
+  head does.
 
-For a bulk channel every grant in flight is subtracted, the latency-class ones too: a
-latency-class burst whose reserve is already held takes a bulk slot, so subtracting only the
-bulk grants could promise the same slot twice.
+Lending keeps one head reserve, that of the egress pool. The copy pool's head reserve keeps
+slots for the head of the copy order, and while lending there is no copy channel, so an egress
+burst may take the copy pool's last slots. The landing buffer charges an egress burst without
+the head mark to the copy pool whenever the egress pool has no more than ``HEAD_RESERVE``
+free slots (:doc:`lbuf`, landing-slot pools); a burst granted on the lent pool finds a copy
+slot at its allocation (``free_copy - n > 0`` counts every allocation before it), so it never
+falls back to the egress pool's last slots. Those stay free or held by the egress head packet
+(or by a former head the consumer is finishing), which is what deadlock freedom needs, also
+after lending stops: the egress head then finds them whatever egress bursts still hold of the
+copy pool, and the copy path waits only for the egress consumer to free its borrowed slots.
+With the copy pool's head reserve also kept, egress bursts outside the head packet left two
+slots free instead of one: in chiplet-io at most 31 read bursts in flight where the egress
+path may hold all 32 (30 outside the reserve and the 2 reserve slots).
+
+Every grant in flight is subtracted from every pool's count, the latency-class ones and
+those of the other consumer too (``n`` counts them all): a latency-class burst whose reserve
+is already taken takes a slot of its consumer's pool, so subtracting only that pool's bulk
+grants could promise the same slot twice. Subtracting the other consumer's grants as well
+costs at most two slots of margin for two cycles and keeps one count ``n`` for all rules.
+The pool terms are six comparisons of registered counts with ``n`` (each of the three pools
+with and without the head reserve), computed once; per channel the direction selects the
+pool's pair and the head mark, and ``lend`` and the latency head mark add an AND-OR beside
+the existing credit and room terms.
 
 The read-engine reserve works like the landing-slot reserve: bulk bursts never take the
 read-engine entry of the reserve while no latency-class burst holds one, so a latency-class
@@ -173,9 +217,18 @@ Assertions
 ``ut_sched_chk`` recomputes eligibility from the ports with the rules above and checks that
 every grant went to a channel that was eligible in the cycle before; that the next grant
 never names a channel in the grant register or in stage 1; that the winner select is one-hot
-and matches the grant; that the accounting never goes negative (``free_lat``,
-``rd_sched_room`` at least the grants in flight, ``free_bulk`` at least the bulk grants in
-flight, ``lbuf_sched_held[c]`` plus ``c``'s grants in flight at most ``rd_credits[c]``); that
+and matches the grant; that the accounting never goes negative (the three pools together at
+least the grants in flight; ``free_lat`` plus ``free_bulk`` at least the egress channels'
+grants in flight and ``free_lat`` plus ``free_copy`` at least the copy channels'; ``free_bulk``
+at least the bulk egress grants in flight and ``free_copy`` at least the bulk copy grants;
+each pool's count at most its size; ``rd_sched_room`` at least the grants in flight;
+while the copy pool is lent (or was, in the decision cycle of a grant in flight) the egress
+counts include ``free_copy``; the head marks as the pool rules take them, at most one per
+order (``a_lat_head_mark`` for the latency mark, which may stay on a channel whose class or
+direction changed while it was stopped and is read only for latency-class MM2S channels),
+``lbuf_sched_head`` only on a bulk MM2S channel and ``lbuf_sched_cp_head`` only on an MM2MM channel
+(``a_head_marks``, an assertion on the landing buffer's outputs);
+``lbuf_sched_held[c]`` plus ``c``'s grants in flight at most ``rd_credits[c]``); that
 a bulk grant in its first visible cycle leaves the read-engine reserve of its decision cycle
 (``a_room_reserve``: ``rd_sched_room`` minus the grants in flight at least the reserve of
 the cycle before: a drain may turn a latency-class channel's queued commands into cancelled
@@ -207,6 +260,28 @@ down to 0, inside a level a turn of max(``weight``, 1) consecutive grants while 
 stays ready; while the holder is masked the level offers no candidate and lower levels may
 take the cycle. The AW arbiter works at burst granularity, so a latency-class channel wins
 the next AW after its head slot is complete, whatever the bulk channels do.
+
+MM2MM channels take part exactly as S2MM channels: the engine's request vector has one bit
+per channel, whose head slot may have been filled by the ingress writer or by the copy
+writer (a channel has one direction), and the arbiter reads no direction. So the rule "the
+latency class also wins the next AW burst boundary on the write side" holds for copy and
+S2MM traffic together: while a latency-class channel requests, the next grant goes to a
+latency-class channel (``a_lat_first`` of ``ut_sched_wr_chk``, proved by the ``lb_pdr`` and
+``cio_kind`` tasks below with a free request vector, so for any mix of directions). The
+request vector is the engine's: a channel requests only when its head slot is complete and
+the resources it needs are free (:doc:`wr`, AW and W issue). The engine keeps a write-side
+latency reserve in those resources: while any channel is in the latency class, a bulk pop
+leaves ``WR_LAT_RESERVE`` = 1 B-tracking entry and one of the ``WR_BURSTS`` bursts free,
+whatever the latency class holds, and a latency-class pop may take the last. A bulk data
+burst thus needs strictly more than a latency-class one, so a latency-class channel with a
+complete data head slot requests in every cycle in which a bulk data burst could, and by
+``a_lat_first`` no bulk burst is granted ahead of it (``a_lat_ahead`` of
+``ut_wr_issue_chk``). It still waits when the latency class's own bursts hold the last
+entry, when the AW queue is full (the queue keeps pop order) and, before its slot is
+complete, for write-buffer space (no latency reserve there). The read side's reserve is
+given to bulk traffic while a latency-class burst holds an entry; the write side keeps it
+always so that later bursts of the latency class find it too, and needs no held vector (the
+reasons and the cost are in :doc:`wr`).
 
 =====================================================  ======================================
 Event                                                  Cycle
@@ -245,6 +320,16 @@ NUM_CH - 1 grants before it (latency class), or the other channels of its level 
 ``c``); fairness by cycles (``g_fair[c].a_fair_cycles``): ``c`` is granted within NUM_CH x 16
 x 3 cycles in which it requests and no latency-class or higher-level channel requests, given
 the engine's mask of two cycles after each grant (a longer mask is reported).
+
+Run with the write-side latency reserve (the arbiter itself is unchanged): ``python3
+scripts/formal.py ut_sched_wr`` (private work folder): the four tasks pass, and the two
+deliberate bugs of the script's list for this block are found in both prove tasks
+(``formal: 8 passed, 0 failed``); the new one puts level 3 ahead of the latency class in the
+core's level select (``ut_sched_arb``) and fails ``a_lat_first`` in lb_pdr (counterexample)
+and cio_kind (no longer closes). The engine side of the order (a latency-class channel with
+a complete data head slot requests whenever a bulk data burst could) is not in this harness,
+whose request vector is free: it is asserted by ``a_lat_ahead`` of ``ut_wr_issue_chk`` and
+was run in simulation only (:doc:`wr`, AW and W issue).
 
 What was run
 ------------
@@ -301,6 +386,100 @@ chiplet-io round, 4 in link-bringup), ``qos_share`` (2), ``perf_`` (12, includin
 configurations; ``perf_egress`` 1,025 and 6,821 cycles as before), ``lat_class_lb`` (2;
 link-bringup worst 4 cycles, 3 bursts of the other channel in flight), ``mm2s_random`` (6),
 ``mm2s_all_channels`` (6) and ``burst_limits`` (6): all pass.
+
+Landing-slot pools (``ut_sched``, ``ut_sched_chk``, formal harness, this version of the
+page). The harness's abstract landing buffer now charges each allocation to a pool as the
+interfaces page says (a latency-class burst to the reserve while it has a slot, else to its
+consumer's pool; a bulk burst to its consumer's pool), frees any number of slots of each
+pool per cycle, takes the direction as part of the free constant configuration and both
+head marks as free inputs. Added or changed: the reference eligibility with the pool rules
+(``a_elig_exact``, ``a_grant_eligible``), ``a_alloc_slot`` (the pool an allocation is
+charged to has a slot), ``a_alloc_lat``, ``a_alloc_bulk`` and ``a_alloc_head_reserve`` on
+the consumer's pool and its head mark, ``a_slot_bound`` per pool, ``a_flight_pools`` (the
+checker's per-pool accounting), the induction invariants ``i_slots``, ``i_alloc_*`` and
+``i_next_*`` per pool, and the covers ``c_copy_head_last`` (the copy order's head takes the
+last copy slot), ``c_lat_copy_overflow`` (a latency-class copy burst goes to the copy pool
+with the reserve used) and ``c_copy_egress_full`` (a copy burst allocates while the egress
+pool is empty, step 25; the ``lb_cover`` depth went from 24 to 40 for it). Run with
+``python3 scripts/formal.py ut_sched ut_sched_wr`` (in a private work folder with
+``--build``): the nine tasks of both harnesses pass, and the ten deliberate bugs of the
+script's list for these blocks are found in every prove task of their block (29 runs;
+``formal: 38 passed, 0 failed``); the new entries
+are the latency class taking the last egress slots without the head mark, the egress pool
+without its head reserve, the copy pool with the egress head mark and MM2MM channels
+counted on the egress pool. On a private copy of the harness without ``a_elig_exact``, in
+``lb_pdr``: the last egress slots without the head reserve fail ``a_alloc_head_reserve``,
+the other three new bugs fail ``a_grant_eligible``; the reserve kept whatever the latency
+class holds is found by no other property, as before. ``ut_sched_chk`` is not part of the
+formal harness; the harness (it also builds in the simulator) was run in Verilator with
+random inputs and the checker bound (a private bench, not in the project's suite): random
+pending, busy and drop bits, head marks that keep the contract (at most one per order, the
+egress mark on a bulk MM2S channel, the copy mark on an MM2MM channel, checked by the new
+``a_head_marks``), random directions, classes, levels, weights and credits, and phases of
+5,000 cycles with free, slow and no releases so that the pools fill. 200,000 cycles, seeds 1
+to 3, both configurations (for example chiplet-io seed 1: 67,902 grants, 38,630 of copy
+channels): no assertion of the checker or of the harness. With the harness's assertions
+made covers, the checker's ``a_elig_exact`` fired on the egress pool without its head
+reserve and on MM2MM channels counted on the egress pool. Lint: Verilator ``-Wall`` and
+slang of the scheduler files alone, both configurations, with the checkers bound: clean. No
+top-level test has run the pool rules (they need the integrated copy path).
+
+Latency-reserve head rule and lending (``ut_sched``, ``ut_sched_chk``, formal harness, this
+version of the page). The harness's abstract landing buffer now charges as the landing
+buffer does, with the head marks of each grant's decision cycle (the reserve above
+``HEAD_RESERVE`` or with the latency head mark; the egress pool above ``HEAD_RESERVE`` or
+with the bulk head mark; else the copy pool, lent while no channel is MM2MM), takes
+``lbuf_sched_lat_head`` as a free input and the direction, hence ``lend``, as part of the
+free constant configuration. Added or changed: the reference eligibility with both rules
+(``a_elig_exact``, ``a_grant_eligible``), ``a_alloc_lat``, ``a_alloc_bulk``,
+``a_alloc_head_reserve`` and the invariants ``i_alloc_*``, ``i_next_*`` with the reserve's
+head rule and the lent copy pool, ``a_flight_pools`` with the lent pool, and new:
+``a_res_head`` (the reserve's last ``HEAD_RESERVE`` slots only to a marked MM2S burst),
+``a_eg_head`` (the egress pool's last ones only to the bulk head), ``a_lend_only`` (an
+egress burst takes a copy slot only while lent), covers ``c_lat_head_last``,
+``c_lat_res_kept`` and ``c_lend`` (reached). ``python3 scripts/formal.py`` with
+``--build`` and ``-j 3`` on ``ut_sched``: the five tasks pass; eight of the nine deliberate
+bugs of the script's list for ``ut_sched`` are found in every prove task; the ninth (the
+latency class taking the last egress slots) quotes a line that changed and is reported by
+the script as an error (``formal: 29 passed, 1 failed``) until its entry follows the new
+line. That bug on the new line and five new ones (the reserve without its head rule, the
+lent pool without its head reserve, the latency mark read for copy channels, lending while
+a channel is MM2MM, no lending), each applied to a private copy of ``ut_sched`` and run in
+lb_pdr, lb_kind and cio_kind the way the script does: all six fail lb_pdr (counterexample on
+``a_elig_exact`` or ``a_grant_eligible``) and no longer close in lb_kind and cio_kind. Not
+run: ``ut_sched_chk`` in simulation with the new rules, any top-level test
+(``cov_inflight``, ``perf_lat_class``); a change of direction while the copy pool is lent
+is not modelled (the configuration is constant in the harness).
+
+Whole copy pool lent (``ut_sched``, ``ut_sched_chk``, formal harness, this version of the
+page). With the copy pool lent under its own head rule, ``cov_inflight`` in chiplet-io saw at
+most 31 read bursts in flight instead of 32, and ``qos_levels`` in link-bringup gave the
+level-0 channel 9 of 24 reads instead of 12 (within 2): its packet waits behind the level-3
+channel's, so its slots are not freed, and it stopped at the egress pool's and the copy pool's
+head reserves. The lent rule is now ``free_copy - n > 0`` for every MM2S burst (the
+reference eligibility of the checker and of the harness, the harness's ``pool_ok_at`` used
+by ``a_alloc_*`` and the invariants ``i_alloc_*``, ``i_next_*``; its abstract landing buffer
+already charged as the landing buffer does); new cover ``c_lend_last`` (an egress burst
+without the head mark takes the last copy-pool slot). The entry of the script's list that
+planted this rule as a bug (the lent pool without its head reserve, a bug of the previous
+rule) now plants the lent pool without the grants in flight (``free_copy != 0``): lb_pdr
+fails ``a_alloc_slot``, ``a_alloc_bulk``, ``a_alloc_head_reserve``, ``a_eg_head`` and
+``a_flight_pools`` (two lent grants in flight and one copy slot: the third burst falls back
+to the egress pool's last slot without the head mark), lb_kind and cio_kind no longer close.
+The previous rule put back into a private copy of ``ut_sched`` fails lb_pdr on the new
+harness (counterexample; ``a_lat_first`` in the trace found).
+``python3 scripts/formal.py --build <private folder> -j 3 ut_sched``: the five tasks pass
+(lb_cover reaches ``c_lend_last``) and each of the 13 deliberate bugs of the script's list
+for ``ut_sched`` is found in lb_pdr, lb_kind and cio_kind (``formal: 44 passed, 0 failed``).
+Top-level tests, both configurations, the seeds of the test lists, with the checkers, on a
+snapshot of the working tree with the integrated copy path: ``cov_inflight`` (6 runs, 32 read
+bursts in flight in every chiplet-io round), ``qos_levels`` (2; link-bringup levels 3 and 0:
+14 and 10 of 24), ``perf_lat_class`` (2), ``lat_class_lb`` (2), ``lat_class_both`` (2),
+``perf_copy*`` (6), ``mixed_random`` (6) and the 18 runs of the tests named ``*drain*``
+pass; of the 8 runs named ``*abort*``, ``mm2mm_abort`` in link-bringup fails (an ingress beat
+waits 20,000 cycles for TREADY) with this rule and with the previous one alike. Lint of the
+scheduler files alone (Verilator ``-Wall``, slang), both configurations: clean. Not run: the
+random Verilator bench of the harness with the new rule.
 
 AW arbiter (``ut_sched_wr``, ``ut_sched_wr_chk``): Verilator ``-Wall`` and slang lint of the
 scheduler files alone, both configurations, clean; Yosys elaboration alone: no latch, no

@@ -5,15 +5,17 @@ Function
 --------
 
 ``ut_xfer_seq`` accepts descriptors from the fetcher, writes one completion transfer entry
-per accepted descriptor and keeps, per channel, one read context (MM2S) and one write
-context (S2MM). The read-side address generator turns each scheduler grant into at most one
-read burst command for the read engine; the write-side address generator turns each write
-context into write burst plans, queued per channel for the write engine (:doc:`wr`). Both
-walk the 3-D block of a descriptor (rows, planes, signed strides) on their side (the source
-for reads, the destination for writes) and split it at 4 KB boundaries, at burst-limit
-boundaries and at row ends; a keyhole side gives FIXED bursts at its word address. The read
-side also issues the null burst that closes an open packet when an early-coded EOP
-descriptor arrives.
+per accepted descriptor and keeps, per channel, one read context (MM2S and MM2MM) and one
+write context (S2MM and MM2MM). The read-side address generator turns each scheduler grant
+into at most one read burst command for the read engine; the write-side address generator
+turns each write context into write burst plans, queued per channel for the write engine
+(:doc:`wr`). Both walk the 3-D block of a descriptor (rows, planes, signed strides) on their
+side (the source for reads, the destination for writes) and split it at 4 KB boundaries, at
+burst-limit boundaries and at row ends; a keyhole side gives FIXED bursts at its word
+address. The read side also issues the null burst that closes an open packet when an
+early-coded EOP descriptor arrives. An MM2MM descriptor uses both: its source walk gives
+copy read bursts (``rd_cmd_t.copy``) for the copy packer, its destination walk gives the
+write plans of the copy writer.
 
 ====================  =====================================================================
 Module                Content
@@ -21,8 +23,8 @@ Module                Content
 ut_xfer_seq           acceptance, completion entry register, pending, busy and idle vectors
 ut_seq_rd_agen        per-channel read contexts, stage 1 (burst length), stage 2 (command,
                       context update), packet-open flags
-ut_seq_wr_agen        per-channel write contexts and plan queues, round-robin pick, stage 1
-                      (plan length), stage 2 (queue push, context update)
+ut_seq_wr_agen        per-channel write contexts, next entries and plan queues, round-robin
+                      pick, stage 1 (plan length), stage 2 (queue push, context update)
 ut_seq_burst          burst-limit register and the stage-1 burst length (4 KB, burst-limit
                       and row-end terms, keyhole), one instance in each generator
 ut_seq_pkg            the walk fields of a context, their load at acceptance and their
@@ -46,10 +48,13 @@ write side). Inputs: ``regs_all_cfg`` (``dir``, ``lat_class``, ``attr``), ``regs
 Acceptance
 ----------
 
-``seq_fetch_ready[c]`` = ``accept``, ``cpl_seq_room[c]`` and the context of the channel's
-direction free: the read context for ``dir == DIR_MM2S``, the write context for
-``dir == DIR_S2MM`` (see "Write context free" below). It stays low for MM2MM. It is a
-function of flops only and does not depend on ``fetch_seq_valid``. A descriptor is accepted
+``seq_fetch_ready[c]`` = ``accept``, ``cpl_seq_room[c]`` and the contexts of the channel's
+direction: the read context free for ``dir == DIR_MM2S``; the write context free for
+``dir == DIR_S2MM`` (``agen_acc_ctx_free``, see "Write context free" below); for
+``dir == DIR_MM2MM`` the read context free and the write side's next entry empty
+(``agen_acc_copy_free``: the descriptor loads the write context at once if it can, else waits
+in the next entry, see "Next entry" below). It is a function of flops only and does not
+depend on ``fetch_seq_valid``. A descriptor is accepted
 in a cycle with ``fetch_seq_valid`` and ``seq_fetch_ready[fetch_seq_desc.chan]``. The
 acceptance terms are evaluated per channel (decoded channel number AND that channel's own
 flags), so no channel multiplexer lies on the path to the scheduler.
@@ -58,12 +63,27 @@ flags), so no channel multiplexer lies on the path to the scheduler.
   index, phase, user tag, EOP, IRQ, early code, and ``bytes`` = ``desc_t.bytes``, or 0 for
   an early code), visible in the next cycle with ``seq_cpl_xfer_valid``.
 - An MM2S descriptor without an early code loads the channel's read context in the same
-  edge; an S2MM descriptor without an early code loads the channel's write context.
+  edge; an S2MM descriptor without an early code loads the channel's write context; an
+  MM2MM descriptor without an early code loads both in that edge, or the read context and
+  the write side's next entry: the read context from SRC_ADDR, the source strides and
+  SRC_KEYHOLE, the write context (or next entry) from DST_ADDR, the destination strides and
+  DST_KEYHOLE. Both sides walk the same X_LEN, Y_COUNT and
+  Z_COUNT, so the bytes the copy bursts read are exactly the bytes of the write plans.
 - An early-coded descriptor loads no context, except an MM2S EOP one that arrives while the
   channel's packet is open (a burst was issued since the last ``pkt_last``): it loads a
-  read context that only carries a null burst. An early-coded S2MM descriptor gives no plan;
-  its completion entry carries the code (the write engine never sees it).
-- An S2MM descriptor never raises ``seq_sched_pending`` (it needs no read burst).
+  read context that only carries a null burst. An early-coded S2MM or MM2MM descriptor
+  loads no context and gives no burst, slot or plan; its completion entry carries the code
+  (the write engine never sees it).
+- An S2MM descriptor never raises ``seq_sched_pending`` (it needs no read burst); an MM2MM
+  descriptor raises it through the bypass in its acceptance cycle as an MM2S one does.
+- An MM2MM descriptor posted behind another of its channel waits for the read context,
+  which frees at the previous descriptor's last read burst, and for the next entry, which
+  empties into the write context when the previous descriptor's last plan leaves stage 2.
+  So the next copy's reads follow the previous copy's last read burst while that copy's
+  data is still landing, packed and written: the read latency is hidden at descriptor
+  boundaries on one channel. Without the next entry the acceptance waited for the write
+  context, that is until the previous copy's data was within about ``WPLAN_DEPTH`` + 1
+  write bursts of its end at the writer.
 
 Read context (per channel, flops)
 ---------------------------------
@@ -74,7 +94,11 @@ Field               Meaning
 valid               the context holds work (reset)
 null burst          only a null burst is due
 fixed               keyhole source: FIXED bursts, strides ignored
-eop                 the descriptor ends a packet
+copy                the channel is MM2MM: copy bursts (``rd_cmd_t.copy``), loaded from the
+                    channel's direction (a shadow, constant while the channel has work)
+eop                 the descriptor ends a packet; set for every copy descriptor (each copy
+                    descriptor is its own packet of the copy order, whatever its EOP flag,
+                    which only goes to the completion record)
 y_stride, z_stride  signed 32-bit strides, sign-extended to ADDR_W where added
 x_len, y_count      reload values of the row length and the row counter
 addr                next byte to read (the word address for a keyhole)
@@ -89,7 +113,10 @@ pkt_open            a burst was issued since the channel's last ``pkt_last`` (re
 
 The base of the current plane is not stored: only the precomputed next plane base is ever
 read. ``pkt_open`` persists across descriptors; it gives ``pkt_first = !pkt_open`` at each
-burst.
+burst. Since the context's ``eop`` is set for a copy descriptor, its last burst has
+``pkt_last`` with ``desc_last`` and clears ``pkt_open``: the next copy descriptor's first
+burst has ``pkt_first``. A copy channel's packet is therefore never open between
+descriptors, and no null burst is ever due for it.
 
 Read pipeline and latency
 -------------------------
@@ -106,7 +133,8 @@ G        Stage 1: the granted channel's context is read (multiplexer on the gran
          select gives the minimum. FIXED: the minimum of the limit and the bytes left in the
          descriptor, at the word address. Flags: ``desc_last`` when the burst ends the row
          in the last row of the last plane, ``pkt_last`` for such a burst of an EOP
-         descriptor, ``pkt_first = !pkt_open``, ``lat = lat_class``, ``attr``. Beside
+         descriptor (every copy descriptor), ``pkt_first = !pkt_open``, ``lat =
+         lat_class``, ``copy`` from the context, ``attr``. Beside
          them, two adds that need only the context: the next row base (row_base +
          Y_STRIDE) and the plane after next (plane_next + Z_STRIDE). Registered into the
          stage-1 registers with the context operands of stage 2. A grant whose channel has
@@ -125,7 +153,9 @@ Latency from an offered descriptor to its first command: the offer is accepted i
 it is visible (cycle 1 of the budget), ``seq_sched_pending`` rises in that cycle through the
 bypass, the grant is visible in cycle 2, the stage-1 registers and ``seq_rd_valid`` in cycle
 3; the read engine loads its AR register in that cycle (visible in cycle 4,
-:doc:`../interfaces`).
+:doc:`../interfaces`). An MM2MM descriptor takes the same path (the write context loads in
+the same edge and needs nothing on it): 4 cycles from the last descriptor beat to the data
+AR as for MM2S, given a grant in cycle 2 (the scheduler's copy-pool rule, below).
 
 The burst limit is 2**min(``max_rd_burst_log2``, log2 BURST_BEATS) beats of DATA_BYTES; it
 is registered once (bytes and mask) and used by stage 1, so a change applies to bursts
@@ -159,22 +189,25 @@ needs bursts is being accepted in this cycle.
 Null bursts
 -----------
 
-``bytes = 0``, ``pkt_last = 1``, ``desc_last = 0``, ``pkt_first = 0``, ``fixed = 0``; the
-address field is the descriptor's source address and carries no meaning. It is granted and
-counted like any burst.
+``bytes = 0``, ``pkt_last = 1``, ``desc_last = 0``, ``pkt_first = 0``, ``fixed = 0``,
+``copy = 0``; the address field is the descriptor's source address and carries no meaning.
+It is granted and counted like any burst. Only MM2S channels have null bursts.
 
 Write context (per channel, flops)
 ----------------------------------
 
-``ut_seq_wr_agen`` keeps one write context per channel, loaded by an accepted S2MM
-descriptor without an early code. The walk is the read side's, on the destination fields.
+``ut_seq_wr_agen`` keeps one write context per channel, loaded by an accepted S2MM or
+MM2MM descriptor without an early code. The walk is the read side's, on the destination
+fields. The plans of an MM2MM channel are made exactly as those of an S2MM channel; the write
+engine routes them to its copy writer by the channel's direction (:doc:`wr`).
 
 ==================  ===========================================================================
 Field               Meaning
 ==================  ===========================================================================
 valid               the context holds a descriptor with plans still to compute (reset)
-tag                 the tag of the channel's last loaded descriptor; flips at each load, so
-                    the first descriptor after reset has tag 0; a drain does not change it,
+tag                 the tag of the descriptor last loaded into the context; flips at each
+                    context load (from the acceptance or the next entry), so the first
+                    descriptor after reset has tag 0; a drain does not change it,
                     ``ring_reset`` returns it to its reset value (reset)
 fixed               keyhole destination (DST_KEYHOLE): FIXED plans, strides ignored
 y_stride, z_stride  DST_Y_STRIDE, DST_Z_STRIDE, signed 32-bit, sign-extended to ADDR_W where
@@ -190,16 +223,46 @@ planes_left         planes from the current one on (keyhole: 1)
 ==================  ===========================================================================
 
 Write context free
-   ``agen_acc_ctx_free[c]`` (into ``seq_fetch_ready``, from flops) = (context not valid,
-   or its last plan is in stage 2) and the plan queue holds no plan of a descriptor older than the
-   context's last loaded one. The first term lets a descriptor posted ahead load in the
+   ``agen_acc_ctx_free[c]`` (into ``seq_fetch_ready`` for S2MM, from flops) = (context not
+   valid, or its last plan is in stage 2), the next entry empty, and the plan queue holds no
+   plan of a descriptor older than the context's (``q_prev`` low: no queued plan whose tag
+   differs from the context's). The first term lets a descriptor posted ahead load in the
    edge in which the previous context's last plan leaves stage 2, while the earlier plans
-   still wait in the queue. The second term keeps tags unique: the new descriptor takes the
-   tag of the descriptor before the previous one, so it waits until no plan of that one is
-   queued; the context and the queue then never hold two descriptors with one tag, and a cut
-   names exactly one descriptor. With ``WPLAN_DEPTH`` = 2 the second term holds a load back
-   only when the queue still has the last plan of the descriptor before the previous one,
-   that is, after descriptors of one plan each.
+   still wait in the queue. The last term keeps tags unique (below). An S2MM descriptor is
+   accepted only under this rule, so it always loads the context in its acceptance edge and
+   never uses the next entry.
+
+Next entry (per channel, flops)
+   One descriptor's write-context load values (the fixed fields and the walk fields of the
+   table above, as the acceptance computes them) and a valid flag (reset). Only an MM2MM
+   descriptor uses it: ``agen_acc_copy_free[c]`` (into ``seq_fetch_ready`` for MM2MM, from
+   flops) = next entry empty. An accepted MM2MM descriptor loads the context in its
+   acceptance edge when the context may load (as for S2MM), else it is written into the next
+   entry. The context loads from the next entry, in the edge in which the context frees (its
+   last plan leaves stage 2, a cut names it, or it is already empty), provided ``q_prev`` is
+   low; the load is a 2:1 multiplexer per field selected by the next entry's valid flag (a
+   flop), so the next descriptor's first pick is in the cycle after the previous
+   descriptor's last plan left stage 2, as for a descriptor loaded at acceptance (one plan
+   every two cycles across the boundary, no lost cycle). Descriptor order is kept: the next
+   entry is older than any descriptor being accepted, and is never full when one is
+   accepted.
+
+Why the 1-bit tag stays unambiguous
+   A descriptor gets its tag when it loads into the context (``tag`` flips there), not at
+   acceptance; a descriptor in the next entry has no tag yet and has shown no plan. A
+   context load gives the tag of the descriptor before the context's, and happens only
+   while ``q_prev`` is low, that is while no plan of that older descriptor is queued; stage
+   1 only ever holds a plan of the context's descriptor. So at any time the tagged
+   descriptors of a channel's write side are at most two, the context's (its plans in stage
+   1 and in the queue) and the one before it (its last plans in the queue), with different
+   tags, and the next entry holds at most one untagged descriptor. The writer cuts a
+   descriptor only by the tag of a plan it holds or is shown that is not the descriptor's
+   last (:doc:`wr`), so that descriptor still has plans in the queue or the context: a cut
+   names exactly one descriptor, and never the next entry's. For S2MM (the only direction
+   that is cut) the next entry is never used, so its cut rules are those of the previous
+   version. The copy writer never cuts (every copy descriptor ends on its last plan), and an
+   MM2MM plan's tag is only its descriptor's name. With ``WPLAN_DEPTH`` = 2, ``q_prev`` holds
+   a context load back only after descriptors of one plan each.
 
 Write plans
 -----------
@@ -252,11 +315,11 @@ value (stage 1, after the 16-input arbiter and the 16-to-1 multiplexer).
 - Latency: a descriptor accepted in cycle A (the context visible in A+1) has its first
   plan at the queue head in A+3.
 - One channel: one plan every two cycles, also across descriptor boundaries when the next
-  descriptor is offered as soon as the write context is free (it loads in the cycle of the
-  previous last plan's stage 2). A writer needs one plan per burst (BURST_BEATS beats at
-  one beat per cycle), so this rate and the queue of ``WPLAN_DEPTH`` = 2 keep the next
-  plan shown while the current burst fills; the room is counted from flops, so a pop
-  frees its entry for a pick in the next cycle.
+  descriptor is offered as soon as the write context is free or is waiting in the next entry
+  (it loads in the cycle of the previous last plan's stage 2). A writer needs one plan per
+  burst (BURST_BEATS beats at one beat per cycle), so this rate and the queue of
+  ``WPLAN_DEPTH`` = 2 keep the next plan shown while the current burst fills; the room is
+  counted from flops, so a pop frees its entry for a pick in the next cycle.
 - Several channels: one plan per cycle overall.
 
 Plan queue and writer handshake
@@ -267,8 +330,8 @@ Per channel ``WPLAN_DEPTH`` entries in flops, entry 0 the head, valid bits in or
 the configuration). ``wr_seq_plan_pop[c]`` removes the head in this cycle; the entries that
 stay move down and the plan of stage 2 goes behind them, so after a pop in cycle X the next
 plan is shown in X+1 if it was queued. There is no ready on the plans: the room is counted
-at the pick. ``seq_wr_desc[c]`` = context valid or queue not empty (flops); a plan in stage 1
-belongs to a valid context, so it is covered.
+at the pick. ``seq_wr_desc[c]`` = context valid, next entry valid or queue not empty (flops);
+a plan in stage 1 belongs to a valid context, so it is covered.
 
 Cut
 ---
@@ -276,7 +339,8 @@ Cut
 ``wr_seq_cut[c]`` with ``wr_seq_cut_tag[c]`` (registered pulse, visible in cycle X): at the
 edge that ends X the queue entries of ``c`` with that tag are dropped (a compare on each of
 the ``WPLAN_DEPTH`` entries), a plan of ``c`` with that tag in stage 2 does not enter the
-queue, and the context is freed if its tag is the cut's; the pick of cycle X skips the
+queue, and the context is freed if its tag is the cut's (it then loads from the next entry if that
+is full and ``q_prev`` is low); the pick of cycle X skips the
 channel when the cut names the context's tag. From X+1 no plan of that descriptor is shown,
 computed or queued, and the context, if it held it, is free. A cut whose tag names nothing
 of the channel changes nothing. The writer does not pop ``c`` in cycle X (checked); if it
@@ -287,8 +351,9 @@ Error handling
 
 The sequencer makes no bus accesses for early-coded descriptors; their entry carries the code
 with 0 bytes. An early-coded S2MM descriptor (zero length, destination extent beyond the
-address space, format) loads no write context and gives no plan. Read and write errors are
-not seen here.
+address space, format) loads no write context and gives no plan; an early-coded MM2MM
+descriptor (zero length, source or destination extent, format) loads neither context and
+gives no burst and no plan. Read and write errors are not seen here.
 
 Drain, halt and abort
 ---------------------
@@ -302,23 +367,33 @@ Drain, halt and abort
   while ``halt`` is high, the packet-open flag is cleared, because the packer then closes the
   open packet with its closing beat; the next burst after a resume starts a new packet.
 - Abort: the drain behaviour; ``ring_reset`` also clears the packet-open flag.
-- Write side, drain: while ``drain`` is high the channel's write context and plan queue are
-  cleared at every edge, a plan of the channel in stage 2 does not enter the queue and the
-  channel is not picked; from the cycle after the first drain cycle ``seq_wr_plan_valid[c]``
-  and ``seq_wr_desc[c]`` are low. The tag register keeps its value through a drain;
-  ``ring_reset`` (the end of an abort, the channel idle) returns it to its reset value, so
-  the first descriptor after an abort has tag 0 as after reset. Halt: nothing is accepted;
-  the writer ends or cuts the accepted descriptors (:doc:`wr`), the plans of a descriptor
-  the writer has not cut stay shown.
+- Write side, drain: while ``drain`` is high the channel's write context, next entry and
+  plan queue are cleared at every edge, a plan of the channel in stage 2 does not enter the
+  queue and the channel is not picked; from the cycle after the first drain cycle
+  ``seq_wr_plan_valid[c]`` and ``seq_wr_desc[c]`` are low. The tag register keeps its value
+  through a drain; ``ring_reset`` (the end of an abort, the channel idle) returns it to its
+  reset value, so the first descriptor after an abort has tag 0 as after reset. Halt:
+  nothing is accepted; the writer ends or cuts the accepted descriptors (:doc:`wr`), the
+  plans of a descriptor the writer has not cut stay shown.
+- MM2MM: both rules apply to the channel's two contexts. A drain drops the read context,
+  the write context, the next entry and the plan queue; bursts already issued complete
+  downstream and their data is discarded there. A halt accepts nothing and lets the
+  accepted copy descriptors finish (up to two: one in the write context, or whose last
+  plans are queued, and one in the read context and the next entry): their read bursts are
+  still granted, the next entry still loads into the context and their plans stay shown
+  until the writer pops them.
 
 Busy and idle
 -------------
 
-``seq_ctl_busy[c]`` = read context valid, or the read stage 1 holds ``c``, or the
-completion entry register holds ``c``, or the write context is valid, or the write stage 1
-holds ``c``, or the plan queue of ``c`` is not empty. ``seq_pack_idle[c]`` = no read
-context and the read stage 1 does not hold ``c``. ``seq_sched_busy[c]`` = the read stage 1
-holds ``c``. All are functions of flops.
+``seq_ctl_busy[c]`` = read context valid, or the read stage 1 holds ``c``, or the completion
+entry register holds ``c``, or the write context is valid, or the next entry is valid, or
+the write stage 1 holds ``c``, or the plan queue of ``c`` is not empty. ``seq_pack_idle[c]`` =
+no read context and the read stage 1 does not hold ``c``. ``seq_sched_busy[c]`` = the read
+stage 1 holds ``c``. ``seq_wr_desc[c]`` = write context valid, next entry valid or plan
+queue not empty. All are functions of flops and do not depend on the direction, so for an
+MM2MM channel they cover both contexts: ``seq_pack_idle`` and ``seq_sched_busy`` the source
+side, ``seq_wr_desc`` the destination side, ``seq_ctl_busy`` both.
 
 State and storage
 -----------------
@@ -335,41 +410,106 @@ context fields above (datapath flops with load enables, no reset: 337 bits in ch
 ``WPLAN_DEPTH`` queue valid bits (reset) and entries (61 bits each in chiplet-io: address,
 bytes, fixed, desc_last, tag; enables). Stage-1 registers: a valid flag (reset) and the plan
 with the stage-2 operands (enable). The arbiter's pointer and the write burst-limit
-register (reset). Counted from the RTL for chiplet-io: about 7,800 flops (the write side has
-not been synthesized).
+register (reset). Next entry per channel: a valid flag (reset) and the context's load values
+(the fixed fields and the walk fields, datapath flops with a load enable, no reset: 337 bits
+in chiplet-io, 289 in link-bringup), 5,408 flops for the sixteen channels of chiplet-io. Counted
+from the RTL for chiplet-io: about 13,200 flops with the next entries (the write side has not
+been synthesized). The next entry keeps the full walk fields, although the address could
+be rebuilt from the row base, so that the context load stays a plain multiplexer.
 
 Assertions
 ----------
 
-``ut_xfer_seq_chk``: ready exactly when ``accept``, room and the context of the channel's
-direction is free (read context for MM2S, write context for S2MM, never MM2MM); an MM2S
+``ut_xfer_seq_chk``: ready exactly when ``accept``, room and the contexts of the channel's
+direction allow it (read context free for MM2S, write context free for S2MM, read context
+free and next entry empty for MM2MM); the S2MM write rule implies the MM2MM one
+(``a_ctx_free_copy_free``); an MM2S
 descriptor without an early code loads the read context and not the write one; an S2MM
 descriptor never loads the read context and loads the write context exactly when it has no
-early code; no context load without an acceptance of that direction; pending only with a
-read context or an MM2S load; one completion entry per acceptance, in the next cycle, with
-the descriptor's channel, code and bytes; the pending bypass (MM2S); stage-1 status
-one-hot; no command without the grant of its channel in the previous cycle; no INCR burst
-across 4 KB; bytes within the burst limit (computed from the configuration two cycles
-earlier) and beats within the limit; bytes 0 only for a null burst; FIXED exactly for the
-bursts of keyhole descriptors (the keyhole flag of each channel's accepted MM2S descriptor
-is tracked in the checker) and only at a word address.
+early code; an MM2MM descriptor loads both contexts exactly when it has no early code
+(``a_load_mm2mm``); no read-context load without an MM2S or MM2MM acceptance, no
+write-context load without an S2MM or MM2MM acceptance without an early code; pending only
+with a read context or a read-context load; one completion entry per acceptance, in the
+next cycle, with the descriptor's channel, code and bytes; the pending bypass (MM2S and
+MM2MM); stage-1 status one-hot; no command without the grant of its channel in the
+previous cycle; no INCR burst across 4 KB; bytes within the burst limit (computed from the
+configuration two cycles earlier) and beats within the limit; bytes 0 only for a null burst;
+FIXED exactly for the bursts of keyhole descriptors (the keyhole flag of each channel's
+accepted MM2S or MM2MM descriptor is tracked in the checker) and only at a word address.
+Copy bursts: ``copy`` exactly for the bursts of MM2MM channels (``a_copy_dir``), never a
+null burst (``a_copy_no_null``), ``pkt_last`` exactly with ``desc_last``
+(``a_copy_pkt_last``), ``pkt_first`` exactly on a descriptor's first burst, from a
+per-channel flag the checker keeps from the commands (``a_copy_pkt_first``).
 
-``ut_seq_wr_agen_chk``: shown plans have 1 to BURST_BYTES bytes, no INCR plan crosses
-4 KB, FIXED plans are at a word address, a queue shows only its own channel; a pop only of a
-shown plan and never in a cut cycle; queue valid bits in order and no push into a full
-queue (at most ``WPLAN_DEPTH`` plans); at most one load per cycle, only into a free context.
-Each plan entering a queue is checked against a walk of the loaded descriptor kept in the
-checker (row and plane bases computed with multiplies from DST_ADDR and the strides,
-contiguous addresses inside a row, bytes within the row and within the write burst limit
-configured two cycles earlier, beats within the limit, FIXED exactly for keyhole
-descriptors, the tag of the channel's current descriptor, ``desc_last`` exactly on the plan
-that completes X_LEN x Y_COUNT x Z_COUNT bytes, so once per descriptor that is not cut);
-a load only after the previous descriptor ended, was cut or drained; after a cut no plan of
-that tag is shown or queued until a descriptor with that tag loads again; after a drain
-nothing is shown.
+``ut_seq_wr_agen_chk``: shown plans have 1 to BURST_BYTES bytes, no INCR plan crosses 4 KB,
+FIXED plans are at a word address, a queue shows only its own channel; a pop only of a shown
+plan and never in a cut cycle; queue valid bits in order and no push into a full queue (at
+most ``WPLAN_DEPTH`` plans); the queue holds exactly the plans pushed and not popped or cut,
+counted per tag in the checker (``a_queue_count``), and shows the older descriptor's plans
+first (``a_head_order``); ``seq_wr_desc`` exactly when a descriptor or a plan is held
+(``a_wr_desc``). Loads: at most one acceptance per cycle, only with the next entry empty
+(``a_load_free``), never with a descriptor already waiting (``a_load_two``); the checker
+keeps the accepted descriptors in order (current, at most one waiting) and makes the next
+one current when the design's context loads: only after the current one ended and in
+acceptance order (``a_promote_order``), with a tag of which no plan stays queued
+(``a_tag_unique``), at once for a descriptor accepted under the S2MM rule
+(``a_ctx_free_direct``), and in the edge the current one ends unless a plan of the tag it
+would get is queued (``a_next_prompt``, the no-lost-cycle rule); no ring reset with a
+descriptor waiting. Each plan entering a queue is checked against a walk of the current
+descriptor kept in the checker (row and plane bases computed with multiplies from DST_ADDR
+and the strides, contiguous addresses inside a row, bytes within the row and within the
+write burst limit configured two cycles earlier, beats within the limit, FIXED exactly for
+keyhole descriptors, the tag of the channel's current descriptor, ``desc_last`` exactly on
+the plan that completes X_LEN x Y_COUNT x Z_COUNT bytes, so once per descriptor that is not
+cut); after a cut no plan of that tag is shown or queued until a descriptor with that tag
+loads again; after a drain nothing is shown.
 
 What was run
 ------------
+
+This version (write-side next entry, MM2MM acceptance with the next entry):
+
+- Verilator ``--lint-only -Wall`` (with ``lint/verilator.vlt``) and slang on ``ut_xfer_seq``
+  alone with its submodules (``rtl/pkg/pkg.f``, ``rtl/common/common.f``, ``rtl/seq/seq.f``),
+  both configurations, without and with both checkers bound (with the checkers, Verilator's
+  SYNCASYNCNET on ``rst_n``, which only appears when the unit is the top, turned off): no
+  warning. Verible format check of the four changed files. The whole design was not linted.
+- A stand-alone bench of ``ut_xfer_seq`` with both checkers bound (outside the repository):
+  one MM2MM channel, 16 descriptors offered back to back, a scheduler stub granting while
+  fewer than ``LBUF_CP_SLOTS`` bursts are held (issued and not yet written), a read model
+  landing each burst's bytes 40 cycles after its command at one beat per cycle, a writer
+  model popping the head plan with its first landed byte and writing up to DATA_BYTES of
+  it per cycle. Every read command was compared with a walk of the source block, every
+  popped plan with an independent walk of the destination block (address, bytes,
+  ``desc_last``, the tag alternating 0, 1, 0, ... per descriptor, plan order). Four shapes
+  (4 KiB aligned, 4 KiB unaligned, 3-D 1000 x 2 x 2 unaligned, 1 KiB aligned), seeds 1 and
+  2, both configurations: 16 runs, no mismatch, no assertion. In every run each
+  descriptor's first read command came before the previous descriptor's last write.
+  Chiplet-io, seed 1, descriptors 1 to 14 (the steady part): 4 KiB aligned 1.00 write beats
+  per cycle, unaligned 0.985, 3-D 0.94, 1 KiB 0.90; the first read of a descriptor came on
+  average 70, 63, 47 and 40 cycles before the previous one's last write. The same bench on
+  the version before the next entry: 0.77, 0.73, 0.67 and 0.60, and 64, 66, 39 and 23 cycles
+  from a descriptor's last read command to the next one's first (new version: 8, 4, 4 and
+  15, bounded by the bench's copy-pool count). In link-bringup the bench gave 0.33 to 0.34
+  in both versions: four copy-pool slots of 4 beats cover 16 beats of a 40-cycle latency,
+  so the pool, not the sequencer, bounds one channel there. These are figures of this
+  bench's models, not of the engine.
+- The earlier random bench of ``ut_xfer_seq`` (MM2S, S2MM and MM2MM channels, random
+  offers with early codes, withdrawn offers, random ``accept``, completion room, grants and
+  pops; read commands against an independent walk; ready per direction checked against
+  the next-entry flag and the S2MM rule), both configurations, seeds 1 to 3, three
+  direction mixes: 18 runs, no mismatch, no assertion, nothing left at the end.
+- One fault found by the benches and fixed: the checker's model missed a descriptor
+  accepted into the next entry in the edge the current one ended. Found on the way: a
+  form of the context load that rebuilt the address from the row base gave a wrong row
+  base in Verilator 5.052 at its default optimization but not at ``-O0`` (same RTL, same
+  stimulus); the next entry keeps the full walk fields instead.
+- Not run for this version: the stand-alone bench of ``ut_seq_wr_agen`` with cuts and
+  drains and the planted faults (below, run on the version before the next entry), no
+  bench drove cuts, drains or ring resets with a descriptor in the next entry, no top-level
+  test, no synthesis.
+
+Earlier versions (run on the RTL before the next entry, not repeated):
 
 - Verilator ``--lint-only -Wall`` and slang on the whole design in both configurations with
   the sequencer's new ports tied off at the top level, and on ``ut_xfer_seq`` alone: no
@@ -400,10 +540,39 @@ What was run
 - Not run: the top-level S2MM tests (the write side is not yet integrated at the top level);
   synthesis of the write side.
 
+MM2MM acceptance and copy bursts (the version before the next entry): Verilator
+``--lint-only -Wall`` and slang on ``ut_xfer_seq`` alone with its submodules, both
+configurations, without and with both checkers bound: no warning (with the checkers bound,
+Verilator's SYNCASYNCNET on ``rst_n``, which only appears when the unit is the top and which
+the unit had before, was turned off). Verible format check of the changed files. A
+stand-alone bench of ``ut_xfer_seq`` with both checkers bound (outside the repository), both
+configurations, seeds 1 and 2, three direction mixes (MM2S, S2MM and MM2MM channels; all
+MM2MM; random): random offers (1-D to 3-D, rows of 1 byte to about 9 KB, signed strides,
+keyhole sides, starts just before a 4 KB boundary, INTERNAL early codes on S2MM and MM2MM
+offers), withdrawn offers, random ``accept`` and completion room, a scheduler stub granting
+a random pending channel that is neither in its grant register nor busy, random plan pops,
+20,000 cycles of offers then 20,000 to finish. Every read command was compared with an
+independent walk of the accepted source block (address of the next byte from the strides,
+bytes within the row, FIXED and the word address for a keyhole, ``copy``, ``lat``,
+``pkt_first`` from a packet-open flag kept by the bench, ``desc_last`` on the byte that
+completes the block, ``pkt_last`` with ``desc_last`` for every copy descriptor and for an
+EOP one otherwise, no null burst); at the end no descriptor was left, ``seq_ctl_busy`` and
+``seq_wr_desc`` were zero. 12 runs, no mismatch and no assertion (for example chiplet-io
+seed 1, all MM2MM: 583 descriptors, 18,457 copy bursts, 9,616 plans popped). Acceptance to
+the first copy command was 2 cycles when the stub granted at once (the budget of "Read
+pipeline and latency"). Five faults planted one at a time in copies (the copy descriptor's
+packet end taken from EOP only, ready without the write-context term, the write context not
+loaded for MM2MM, the copy flag held at 0, an early-coded MM2MM descriptor loading the read
+context) were each caught by the checkers (``a_copy_pkt_last``; ``a_load_free`` of the
+write-side checker; ``a_load_mm2mm`` twice; ``a_copy_dir``). The top-level MM2MM tests need
+the integrated copy path and were not run.
+
 Not in this release
 -------------------
 
-- MM2MM: ``seq_fetch_ready`` stays low for MM2MM channels. An MM2MM descriptor will load
-  both contexts (the read side for the copy packer, the write side for the copy writer).
 - The source side of an S2MM descriptor and the destination side of an MM2S descriptor are
   not used.
+- One next entry per channel: an MM2MM channel's next descriptor is accepted only once the
+  previous one's reads are all issued and it has loaded the write context; a write side
+  holds at most two tagged descriptors (1-bit tag), so a series of descriptors of one plan
+  each can still wait for ``q_prev`` at the context load.

@@ -3,19 +3,20 @@
 // inside a level (arbitration core ut_sched_arb). Eligible: a burst to issue, not in the
 // grant register nor in the sequencer's stage 1, read credit, read-engine room (while a
 // channel is in the latency class, a bulk burst leaves it the RD_LAT_RESERVE entry unless
-// a latency-class channel holds one, rd_sched_held) and a landing slot under the
-// reservation rules, counting the grants still in flight (the grant register and the
-// previous grant, which the sequencer's stage 1 holds). Resource terms come from
-// registered inputs and own flops only; seq_sched_pending passes an AND, the arbiters and
-// the level select into the grant register. Latency: pending in cycle X, grant visible in
-// X+1.
+// a latency-class channel holds one, rd_sched_held) and a landing slot under the pool rules
+// (latency reserve, egress pool for MM2S, copy pool for MM2MM and lent whole to MM2S while
+// no channel is MM2MM; each pool keeps HEAD_RESERVE slots for the head of its order), counting
+// every grant still in flight (the grant register and the previous grant, in the
+// sequencer's stage 1). Resource terms come from registered inputs and own flops only;
+// seq_sched_pending passes an AND, the arbiters and the level select into the grant
+// register. Latency: pending in cycle X, grant visible in X+1.
 module ut_sched
   import ut_cfg_pkg::*;
   import ut_pkg::*;
 (
     input  logic                                      clk,
     input  logic                                      rst_n,
-    // Only prio, weight, lat_class and rd_credits of the configuration are read.
+    // Only dir, prio, weight, lat_class and rd_credits of the configuration are read.
     // verilator lint_off UNUSEDSIGNAL
     input  chan_cfg_t    [  NUM_CH-1:0]               regs_all_cfg,
     // verilator lint_on UNUSEDSIGNAL
@@ -25,10 +26,12 @@ module ut_sched
     output grant_t                                    sched_seq_grant,
     // landing buffer and read engine
     input  slot_status_t                              lbuf_sched_slots,
-    input  logic         [  NUM_CH-1:0]               lbuf_sched_head,
+    input  logic         [  NUM_CH-1:0]               lbuf_sched_head,      // egress order head
+    input  logic         [  NUM_CH-1:0]               lbuf_sched_lat_head,  // latency order head
+    input  logic         [  NUM_CH-1:0]               lbuf_sched_cp_head,   // copy order head
     input  logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held,
     input  logic         [CREDIT_W-1:0]               rd_sched_room,
-    input  logic         [  NUM_CH-1:0]               rd_sched_held       // c holds an entry
+    input  logic         [  NUM_CH-1:0]               rd_sched_held         // c holds an entry
 );
 
   // ---------------------------------------------------------------- constants
@@ -80,9 +83,11 @@ module ut_sched
   end
 
   // ---------------------------------------------------------------- resources
-  // Every grant in flight is subtracted from free_bulk as well: a latency-class burst that
-  // finds its reserve used takes a bulk slot, so counting only bulk grants could promise
-  // one slot twice. The read-engine room works alike: a bulk burst must leave rd_reserve
+  // Landing slots are counted in three pools: the latency reserve (free_lat), the egress
+  // pool (free_bulk) and the copy pool (free_copy). Every grant in flight is subtracted
+  // from each pool's count: a latency-class burst that finds the reserve used takes a slot
+  // of its consumer's pool, so counting only that pool's bulk grants could promise one slot
+  // twice. The read-engine room works alike: a bulk burst must leave rd_reserve
   // entries after every grant in flight (latency-class ones included), a latency-class burst
   // may take the last entry. The reserve is the one not held by latency-class bursts: while
   // a latency-class channel holds an entry (rd_sched_held, registered with the room, so both
@@ -97,9 +102,16 @@ module ut_sched
   logic [ CMP_W-1:0] rd_reserve;  // read-engine entries a bulk burst leaves
   logic              room_lat_ok;  // read-engine room left after the grants in flight
   logic              room_bulk_ok;  // ... with the latency reserve left over
-  logic              lat_slot_ok;  // a free latency-reserve slot
-  logic              bulk_slot_ok;  // a bulk slot outside the head reserve
-  logic              head_slot_ok;  // a bulk slot for the head packet
+  logic              lat_slot_ok;  // a free latency-reserve slot (for the latency head)
+  logic              lat_res_ok;  // a latency-reserve slot outside the head reserve
+  logic              eg_slot_ok;  // an egress-pool slot outside the head reserve
+  logic              eg_head_ok;  // an egress-pool slot for the head of the egress order
+  logic              cp_slot_ok;  // a copy-pool slot outside the head reserve
+  logic              cp_head_ok;  // a copy-pool slot for the copy head, or lent to egress
+  logic [NUM_CH-1:0] copy;  // channel c is MM2MM: its bursts go to the copy consumer
+  logic              lend;  // no channel is MM2MM: the copy pool is lent to egress bursts
+  logic [NUM_CH-1:0] lat_ok;  // a slot of the latency reserve for c under its head rule
+  logic [NUM_CH-1:0] pool_ok;  // a slot of c's consumer pool under its head rule
   logic [NUM_CH-1:0] credit_ok;
   logic [NUM_CH-1:0] slot_ok;
   logic [NUM_CH-1:0] room_ok;
@@ -119,8 +131,45 @@ module ut_sched
     room_lat_ok  = (CMP_W'(rd_sched_room) > CMP_W'(n_flight));
     room_bulk_ok = (CMP_W'(rd_sched_room) > CMP_W'(n_flight) + rd_reserve);
     lat_slot_ok  = (CMP_W'(lbuf_sched_slots.free_lat) > CMP_W'(n_flight));
-    bulk_slot_ok = (CMP_W'(lbuf_sched_slots.free_bulk) > CMP_W'(n_flight) + CMP_W'(HEAD_RESERVE));
-    head_slot_ok = (CMP_W'(lbuf_sched_slots.free_bulk) > CMP_W'(n_flight));
+    lat_res_ok   = (CMP_W'(lbuf_sched_slots.free_lat) > CMP_W'(n_flight) + CMP_W'(HEAD_RESERVE));
+    eg_slot_ok   = (CMP_W'(lbuf_sched_slots.free_bulk) > CMP_W'(n_flight) + CMP_W'(HEAD_RESERVE));
+    eg_head_ok   = (CMP_W'(lbuf_sched_slots.free_bulk) > CMP_W'(n_flight));
+    cp_slot_ok   = (CMP_W'(lbuf_sched_slots.free_copy) > CMP_W'(n_flight) + CMP_W'(HEAD_RESERVE));
+    cp_head_ok   = (CMP_W'(lbuf_sched_slots.free_copy) > CMP_W'(n_flight));
+  end
+
+  // The pool of a channel's consumer: the copy pool for MM2MM, the egress pool otherwise (an
+  // S2MM channel has no read work). A pool's last HEAD_RESERVE slots go only to the channel
+  // that issues the head entry of that consumer's order, so the head can always finish.
+  // While no channel is MM2MM the copy pool is lent to egress bursts, every slot of it: its
+  // head reserve is for the copy order's head and there is no copy channel, and the egress
+  // head keeps the egress pool's last HEAD_RESERVE slots (the landing buffer charges an
+  // egress burst to the copy pool only when the egress pool has no more than its head
+  // reserve and the burst has no head mark), which it needs when lending stops. The
+  // direction is a shadow loaded while the channel is stopped; when a channel becomes
+  // MM2MM, lending stops and the borrowed slots return as the egress consumer frees them.
+  always_comb begin
+    lend = 1'b1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      copy[c] = (regs_all_cfg[c].dir == DIR_MM2MM);
+      lend    = lend && !copy[c];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (copy[c]) begin
+        pool_ok[c] = cp_slot_ok || (lbuf_sched_cp_head[c] && cp_head_ok);
+      end else begin
+        pool_ok[c] = eg_slot_ok || (lbuf_sched_head[c] && eg_head_ok);
+        if (lend) pool_ok[c] = pool_ok[c] || cp_head_ok;
+      end
+      // The reserve's last HEAD_RESERVE slots go only to the packet at the head of the
+      // egress latency order (or the next head while that order is empty), so the packet
+      // the egress consumer is in can always finish; a latency-class copy descriptor is
+      // never marked (its consumer frees the reserve without waiting for egress).
+      lat_ok[c] = lat_res_ok || (!copy[c] && lbuf_sched_lat_head[c] && lat_slot_ok);
+    end
   end
 
   always_comb begin
@@ -128,16 +177,16 @@ module ut_sched
       credit_ok[c] = (CMP_W'(lbuf_sched_held[c]) + CMP_W'(in_grant[c]) + CMP_W'(in_s1[c])
                       < CMP_W'(regs_all_cfg[c].rd_credits));
       if (regs_all_cfg[c].lat_class) begin
-        // A latency-class burst takes a free reserve slot, or a bulk slot outside the head
-        // reserve: never the last bulk slots, which the bulk head packet needs to finish
-        // before the packer turns to the latency order.
-        slot_ok[c] = lat_slot_ok || bulk_slot_ok;
+        // A latency-class burst takes a reserve slot under the reserve's head rule, or else
+        // a slot of its consumer's pool under that pool's rule. An egress latency-class
+        // packet is never at the head of the bulk egress order, so it never takes the last
+        // egress slots, which the bulk head packet needs to finish before the packer turns
+        // to the latency order; a latency-class copy descriptor is in the copy order and may
+        // be its head.
+        slot_ok[c] = lat_ok[c] || pool_ok[c];
         room_ok[c] = room_lat_ok;
-      end else if (lbuf_sched_head[c]) begin
-        slot_ok[c] = head_slot_ok;
-        room_ok[c] = room_bulk_ok;
       end else begin
-        slot_ok[c] = bulk_slot_ok;
+        slot_ok[c] = pool_ok[c];
         room_ok[c] = room_bulk_ok;
       end
       res_ok[c] = credit_ok[c] && slot_ok[c] && room_ok[c];

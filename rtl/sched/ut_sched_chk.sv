@@ -2,9 +2,11 @@
 // Recomputes eligibility from the ports and the rules of the specification (pending, not
 // in the grant register, not busy, read credit, read-engine room with the latency reserve
 // while a channel is in the latency class and no latency-class channel holds an entry,
-// landing slot with the reservation rules, grants in flight) and checks that every grant
-// went to a channel eligible in the cycle before and that the design's eligible vector is
-// the same; the one-hot select; that the slot, room and credit accounting never goes
+// landing slot under the pool rules: the reserve's head rule, the consumer's pool, the whole
+// copy pool lent to egress while no channel is MM2MM; grants in flight) and
+// checks that every grant went to a channel eligible in the cycle before and that the
+// design's eligible vector is the same; the one-hot select; that the slot accounting of the
+// three pools (latency reserve, egress pool, copy pool), the room and the credits never go
 // negative and a new bulk grant leaves the read-engine reserve of its decision cycle; and a
 // fairness bound: a channel that stays eligible while no channel of a higher class or level
 // is eligible is granted within FAIR_BOUND cycles. No design state is used except the
@@ -15,7 +17,7 @@ module ut_sched_chk
 (
     input logic                                      clk,
     input logic                                      rst_n,
-    // Only prio, weight, lat_class and rd_credits of the configuration are read.
+    // Only dir, prio, weight, lat_class and rd_credits of the configuration are read.
     // verilator lint_off UNUSEDSIGNAL
     input chan_cfg_t    [  NUM_CH-1:0]               regs_all_cfg,
     // verilator lint_on UNUSEDSIGNAL
@@ -24,6 +26,8 @@ module ut_sched_chk
     input grant_t                                    sched_seq_grant,
     input slot_status_t                              lbuf_sched_slots,
     input logic         [  NUM_CH-1:0]               lbuf_sched_head,
+    input logic         [  NUM_CH-1:0]               lbuf_sched_lat_head,
+    input logic         [  NUM_CH-1:0]               lbuf_sched_cp_head,
     input logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held,
     input logic         [CREDIT_W-1:0]               rd_sched_room,
     input logic         [  NUM_CH-1:0]               rd_sched_held,
@@ -46,7 +50,10 @@ module ut_sched_chk
   // ---------------------------------------------------------------- reference eligibility
   grant_t              prev_grant_q;  // grant visible in the previous cycle
   int                  n_flight;
-  int                  n_bulk_flight;
+  int                  n_eg_flight;  // grants in flight of egress (MM2S) channels
+  int                  n_cp_flight;  // ... of copy (MM2MM) channels
+  int                  n_eg_bulk_flight;  // ... of egress channels not in the latency class
+  int                  n_cp_bulk_flight;  // ... of copy channels not in the latency class
   logic   [NUM_CH-1:0] elig_ref;
   logic   [NUM_CH-1:0] elig_ref_q;
 
@@ -87,25 +94,77 @@ module ut_sched_chk
     end
   end
 
+  logic [NUM_CH-1:0] is_copy;  // MM2MM channel: its bursts go to the copy consumer
+  logic              lend;  // no MM2MM channel: the copy pool is lent to egress bursts
+  logic              lend_q;  // ... in the previous cycle
+  logic              lend_qq;  // ... two cycles ago (the decision of the oldest grant)
+  logic              lent;  // a grant in flight may have been made on the lent copy pool
+
   always_comb begin
-    n_flight = int'(sched_seq_grant.valid) + int'(prev_grant_q.valid);
-    n_bulk_flight = int'(sched_seq_grant.valid
-                         && !regs_all_cfg[sched_seq_grant.chan].lat_class)
-                  + int'(prev_grant_q.valid && !regs_all_cfg[prev_grant_q.chan].lat_class);
+    for (int c = 0; c < NUM_CH; c++) is_copy[c] = (regs_all_cfg[c].dir == DIR_MM2MM);
+    lend = (is_copy == '0);
+    lent = lend || lend_q || lend_qq;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lend_q  <= 1'b0;
+      lend_qq <= 1'b0;
+    end else begin
+      lend_q  <= lend;
+      lend_qq <= lend_q;
+    end
+  end
+
+  always_comb begin
+    grant_t g[2];
+    g[0]             = sched_seq_grant;
+    g[1]             = prev_grant_q;
+    n_flight         = 0;
+    n_eg_flight      = 0;
+    n_cp_flight      = 0;
+    n_eg_bulk_flight = 0;
+    n_cp_bulk_flight = 0;
+    for (int i = 0; i < 2; i++) begin
+      if (g[i].valid) begin
+        n_flight++;
+        if (is_copy[g[i].chan]) begin
+          n_cp_flight++;
+          if (!regs_all_cfg[g[i].chan].lat_class) n_cp_bulk_flight++;
+        end else begin
+          n_eg_flight++;
+          if (!regs_all_cfg[g[i].chan].lat_class) n_eg_bulk_flight++;
+        end
+      end
+    end
     for (int c = 0; c < NUM_CH; c++) begin
       int   fl_c;
       logic slot;
+      int   pool_free;  // free slots of c's consumer pool
+      logic pool_head;  // c issues the head entry of its consumer's order
       int   room_min;  // read-engine entries that must be left after the grants in flight
       fl_c = int'(sched_seq_grant.valid && sched_seq_grant.chan == CH_W'(c))
            + int'(prev_grant_q.valid && prev_grant_q.chan == CH_W'(c));
       room_min = regs_all_cfg[c].lat_class ? 0 : rd_reserve;
-      if (regs_all_cfg[c].lat_class) begin
-        slot = (int'(lbuf_sched_slots.free_lat) - n_flight > 0)
-            || (int'(lbuf_sched_slots.free_bulk) - n_flight > HEAD_RESERVE);
-      end else if (lbuf_sched_head[c]) begin
-        slot = int'(lbuf_sched_slots.free_bulk) - n_flight > 0;
+      if (is_copy[c]) begin
+        pool_free = int'(lbuf_sched_slots.free_copy);
+        pool_head = lbuf_sched_cp_head[c];
       end else begin
-        slot = int'(lbuf_sched_slots.free_bulk) - n_flight > HEAD_RESERVE;
+        pool_free = int'(lbuf_sched_slots.free_bulk);
+        pool_head = lbuf_sched_head[c];
+      end
+      // the pool's rule; an egress burst may take any slot of the lent copy pool (no copy
+      // order head to keep it for); a latency-class burst may take a reserve slot instead,
+      // one of the last HEAD_RESERVE only with the latency head mark (egress channels only)
+      slot = (pool_free - n_flight > HEAD_RESERVE) || (pool_head && (pool_free - n_flight > 0));
+      if (!is_copy[c] && lend && (int'(lbuf_sched_slots.free_copy) - n_flight > 0)) begin
+        slot = 1'b1;
+      end
+      if (regs_all_cfg[c].lat_class &&
+          ((int'(lbuf_sched_slots.free_lat) - n_flight > HEAD_RESERVE) ||
+           (!is_copy[c] && lbuf_sched_lat_head[c] &&
+            (int'(lbuf_sched_slots.free_lat) - n_flight > 0)))) begin
+        slot = 1'b1;
       end
       elig_ref[c] = seq_sched_pending[c] && !seq_sched_busy[c]
                  && !(sched_seq_grant.valid && sched_seq_grant.chan == CH_W'(c))
@@ -143,23 +202,78 @@ module ut_sched_chk
     sched_seq_grant.valid |-> (int'(sched_seq_grant.chan) < NUM_CH))
   else $error("ut_sched: granted channel out of range");
 
+  // ---------------------------------------------------------------- head marks
+  // The landing buffer marks at most one head per order, the egress one only for a bulk
+  // egress channel (latency-class packets are in the latency order) and the copy one only
+  // for a copy channel: the pool rules above rely on both.
+  logic [NUM_CH-1:0] lat_cfg;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) lat_cfg[c] = regs_all_cfg[c].lat_class;
+  end
+
+  a_head_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      lbuf_sched_head
+  ) && $onehot0(
+      lbuf_sched_cp_head
+  ) && ((lbuf_sched_head & (is_copy | lat_cfg)) == '0) && ((lbuf_sched_cp_head & ~is_copy) == '0))
+  else
+    $error(
+        "ut_sched: head marks %h / %h not of one bulk egress / one copy channel",
+        lbuf_sched_head,
+        lbuf_sched_cp_head
+    );
+
+  // The latency mark may stay on a channel whose class or direction changed while it was
+  // stopped (the channel of the last push into an empty latency order): the rules read it
+  // only for latency-class egress channels, so only its one-hot property is required.
+  a_lat_head_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lbuf_sched_lat_head))
+  else $error("ut_sched: latency head mark %h names more than one channel", lbuf_sched_lat_head);
+
   // ---------------------------------------------------------------- accounting
-  // Latency-class grants take a reserve slot or a bulk slot: every grant in flight is
-  // covered by the free slots of both kinds together.
+  // A bulk grant takes a slot of its consumer's pool; a latency-class grant a reserve slot
+  // or one of its consumer's pool. Every grant in flight is covered by the pools it may
+  // take, and the pool counts stay within the pool sizes.
   a_slots_all_nonneg :
   assert property (@(posedge clk) disable iff (!rst_n)
-    int'(lbuf_sched_slots.free_lat) + int'(lbuf_sched_slots.free_bulk) >= n_flight)
+    int'(lbuf_sched_slots.free_lat) + int'(lbuf_sched_slots.free_bulk)
+      + int'(lbuf_sched_slots.free_copy) >= n_flight)
   else $error("ut_sched: more grants in flight than free landing slots");
+
+  // While the copy pool is lent (or was, when a grant in flight was decided) egress grants
+  // may be covered by it too.
+  int lent_copy;
+
+  assign lent_copy = lent ? int'(lbuf_sched_slots.free_copy) : 0;
+
+  a_slots_eg_nonneg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(lbuf_sched_slots.free_lat) + int'(lbuf_sched_slots.free_bulk) + lent_copy >= n_eg_flight)
+  else $error("ut_sched: more egress grants in flight than free reserve and egress slots");
+
+  a_slots_cp_nonneg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(lbuf_sched_slots.free_lat) + int'(lbuf_sched_slots.free_copy) >= n_cp_flight)
+  else $error("ut_sched: more copy grants in flight than free reserve and copy slots");
 
   a_slots_bulk_nonneg :
   assert property (@(posedge clk) disable iff (!rst_n)
-    int'(lbuf_sched_slots.free_bulk) >= n_bulk_flight)
-  else $error("ut_sched: more bulk grants in flight than free bulk slots");
+    int'(lbuf_sched_slots.free_bulk) + lent_copy >= n_eg_bulk_flight)
+  else $error("ut_sched: more bulk egress grants in flight than free egress-pool slots");
 
-  a_slots_copy_range :
+  a_slots_copy_nonneg :
   assert property (@(posedge clk) disable iff (!rst_n)
-    int'(lbuf_sched_slots.free_copy) <= LBUF_CP_SLOTS)
-  else $error("ut_sched: copy pool status above the pool size");
+    int'(lbuf_sched_slots.free_copy) >= n_cp_bulk_flight)
+  else $error("ut_sched: more bulk copy grants in flight than free copy-pool slots");
+
+  a_slots_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(lbuf_sched_slots.free_lat) <= LAT_SLOTS
+      && int'(lbuf_sched_slots.free_bulk) <= LBUF_EG_SLOTS
+      && int'(lbuf_sched_slots.free_copy) <= LBUF_CP_SLOTS)
+  else $error("ut_sched: a pool's free count above the pool size");
 
   a_room_nonneg :
   assert property (@(posedge clk) disable iff (!rst_n) int'(rd_sched_room) >= n_flight)
@@ -233,18 +347,20 @@ module ut_sched_chk
 endmodule
 
 bind ut_sched ut_sched_chk u_sched_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .regs_all_cfg     (regs_all_cfg),
-    .seq_sched_pending(seq_sched_pending),
-    .seq_sched_busy   (seq_sched_busy),
-    .sched_seq_grant  (sched_seq_grant),
-    .lbuf_sched_slots (lbuf_sched_slots),
-    .lbuf_sched_head  (lbuf_sched_head),
-    .lbuf_sched_held  (lbuf_sched_held),
-    .rd_sched_room    (rd_sched_room),
-    .rd_sched_held    (rd_sched_held),
-    .elig             (elig),
-    .grant_d          (grant_d),
-    .win_1h           (win_1h)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .regs_all_cfg       (regs_all_cfg),
+    .seq_sched_pending  (seq_sched_pending),
+    .seq_sched_busy     (seq_sched_busy),
+    .sched_seq_grant    (sched_seq_grant),
+    .lbuf_sched_slots   (lbuf_sched_slots),
+    .lbuf_sched_head    (lbuf_sched_head),
+    .lbuf_sched_lat_head(lbuf_sched_lat_head),
+    .lbuf_sched_cp_head (lbuf_sched_cp_head),
+    .lbuf_sched_held    (lbuf_sched_held),
+    .rd_sched_room      (rd_sched_room),
+    .rd_sched_held      (rd_sched_held),
+    .elig               (elig),
+    .grant_d            (grant_d),
+    .win_1h             (win_1h)
 );

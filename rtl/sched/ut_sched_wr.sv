@@ -1,7 +1,9 @@
 // ut_sched_wr: AW arbiter of the write engine: one registered grant per cycle among the
-// channels with a complete head slot. Latency class first (round-robin among its
-// requesters), then priority levels 3 to 0, weighted round-robin inside a level with the
-// read scheduler's turn rule (arbitration core ut_sched_arb: ut_rr_arb and ut_sched_wrr).
+// channels with a complete head slot (S2MM and MM2MM channels alike: the request vector
+// does not depend on the direction or on the writer that filled the slot). Latency class
+// first (round-robin among its requesters), then priority levels 3 to 0, weighted
+// round-robin inside a level with the read scheduler's turn rule (arbitration core
+// ut_sched_arb: ut_rr_arb and ut_sched_wrr).
 // wr_sched_req is the engine's eligibility (it masks a channel while it is in the grant
 // register or in its pop stage); wr_sched_ready is the same without that mask, so a turn
 // survives its holder's masked cycles. Every grant goes to a channel that requested in the

@@ -5,7 +5,8 @@
 // takes the word address and the minimum of the burst limit and the bytes left. Stage 2
 // (cycle G+1) drives seq_rd_valid/seq_rd_cmd from the stage-1 registers and updates the
 // context (visible in G+2). Grant to command: one cycle; no ready (the scheduler counted
-// the room). A grant that finds no context, or a draining channel, is dropped.
+// the room). A grant that finds no context, or a draining channel, is dropped. A context of
+// an MM2MM channel gives copy bursts (rd_cmd.copy): each descriptor is its own packet.
 module ut_seq_rd_agen
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -15,6 +16,7 @@ module ut_seq_rd_agen
     input logic rst_n,
     // configuration and control
     input logic [NUM_CH-1:0] regs_agen_lat_class,  // channel is latency class
+    input logic [NUM_CH-1:0] regs_agen_copy,  // channel is MM2MM (copy consumer)
     input axi_attr_t [NUM_CH-1:0] regs_agen_attr,  // AXI attributes
     input logic [BURST_LOG_W-1:0] regs_agen_burst_log2,  // read burst limit, log2 beats
     input logic [NUM_CH-1:0] ctl_agen_drain,
@@ -51,7 +53,8 @@ module ut_seq_rd_agen
   typedef struct packed {
     logic                null_burst;  // only a null burst is due
     logic                fixed;       // keyhole source: FIXED bursts, strides ignored
-    logic                eop;
+    logic                copy;        // MM2MM: copy bursts
+    logic                eop;         // the descriptor ends a packet (always for a copy)
     logic [STRIDE_W-1:0] y_stride;    // signed
     logic [STRIDE_W-1:0] z_stride;    // signed
     logic [XLEN_W-1:0]   x_len;
@@ -68,6 +71,7 @@ module ut_seq_rd_agen
     logic [BBYTES_W-1:0] bytes;
     logic                fixed;
     logic                lat;
+    logic                copy;
     logic                pkt_first;
     logic                pkt_last;
     logic                desc_last;
@@ -89,6 +93,7 @@ module ut_seq_rd_agen
   ctx_walk_t [NUM_CH-1:0] ctx_walk_q;
 
   ctx_desc_t              load_desc;
+  ctx_desc_t [NUM_CH-1:0] load_desc_ch;  // with the channel's direction
   ctx_walk_t              load_walk;
   logic      [NUM_CH-1:0] load_en;
 
@@ -105,11 +110,23 @@ module ut_seq_rd_agen
   always_comb begin
     load_desc.null_burst = acc_agen_load_null;
     load_desc.fixed      = acc_agen_load_desc.src_keyhole;
+    load_desc.copy       = 1'b0;
     load_desc.eop        = acc_agen_load_desc.eop;
     load_desc.y_stride   = acc_agen_load_desc.src_y_stride;
     load_desc.z_stride   = acc_agen_load_desc.src_z_stride;
     load_desc.x_len      = acc_agen_load_desc.x_len;
     load_desc.y_count    = acc_agen_load_desc.y_count;
+  end
+
+  // The direction is a shadow, constant while the channel has work: taken per channel at
+  // the load (no channel multiplexer). A copy descriptor is a whole packet of the copy order
+  // (pkt_last with desc_last), whatever its EOP flag, which only goes to the record.
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      load_desc_ch[c]      = load_desc;
+      load_desc_ch[c].copy = regs_agen_copy[c];
+      load_desc_ch[c].eop  = load_desc.eop || regs_agen_copy[c];
+    end
   end
 
   always_comb begin
@@ -163,7 +180,7 @@ module ut_seq_rd_agen
 
     always_ff @(posedge clk) begin
       if (load_en[c]) begin
-        ctx_desc_q[c] <= load_desc;
+        ctx_desc_q[c] <= load_desc_ch[c];
       end
     end
 
@@ -222,6 +239,7 @@ module ut_seq_rd_agen
     s1_d.addr        = g_walk.addr;
     s1_d.fixed       = g_desc.fixed && !g_desc.null_burst;
     s1_d.lat         = regs_agen_lat_class[sched_seq_grant.chan];
+    s1_d.copy        = g_desc.copy;
     s1_d.attr        = regs_agen_attr[sched_seq_grant.chan];
     s1_d.pkt_first   = !pkt_open_q[sched_seq_grant.chan];
     s1_d.row_end     = s1_row_end;
@@ -274,7 +292,7 @@ module ut_seq_rd_agen
     seq_rd_cmd.bytes     = s1_q.bytes;
     seq_rd_cmd.fixed     = s1_q.fixed;
     seq_rd_cmd.lat       = s1_q.lat;
-    seq_rd_cmd.copy      = 1'b0;  // no MM2MM descriptor is accepted yet
+    seq_rd_cmd.copy      = s1_q.copy;
     seq_rd_cmd.pkt_first = s1_q.pkt_first;
     seq_rd_cmd.pkt_last  = s1_q.pkt_last;
     seq_rd_cmd.desc_last = s1_q.desc_last;

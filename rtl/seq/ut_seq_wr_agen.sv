@@ -1,5 +1,8 @@
 // ut_seq_wr_agen: write-side 3-D address generator of the transfer sequencer.
-// One destination context and one plan queue of WPLAN_DEPTH entries per channel (flops).
+// One destination context, one next entry (a copy descriptor accepted behind the context's)
+// and one plan queue of WPLAN_DEPTH entries per channel (flops). The context loads from the
+// next entry, else from the acceptance, in the edge it frees (a 2:1 multiplexer); the tag
+// flips at each context load, once no plan of the tag it gives is queued.
 // A round-robin arbiter picks, each cycle, one channel with a valid context, room in its
 // queue and no plan in stage 1. Stage 1 (the pick cycle) reads that context and computes
 // one write burst plan: bytes = minimum of the bytes to the next 4 KB boundary, to the next
@@ -8,7 +11,8 @@
 // channel's queue (shown the next cycle) and updates the context. Load to first plan shown:
 // 3 cycles. seq_wr_plan_valid/seq_wr_plan are the queue heads (flops, no ready: the writer
 // pops with wr_seq_plan_pop). wr_seq_cut (registered pulse) drops the plans of one
-// descriptor and frees the context if it holds it; a drain drops the context and the plans.
+// descriptor and frees the context if it holds it; a drain drops the context, the next
+// entry and the plans. At most two tagged descriptors per channel (1-bit tag).
 module ut_seq_wr_agen
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -22,12 +26,13 @@ module ut_seq_wr_agen
     input  logic      [     NUM_CH-1:0] ctl_agen_drain,
     input  logic      [     NUM_CH-1:0] ctl_agen_ring_reset,
     // context load from the acceptance logic
-    input  logic      [     NUM_CH-1:0] acc_agen_load,         // accepted S2MM descriptor of c
+    input  logic      [     NUM_CH-1:0] acc_agen_load,         // S2MM or MM2MM descriptor of c
     // Source, completion and packet fields of the descriptor are not used here.
     // verilator lint_off UNUSEDSIGNAL
     input  desc_t                       acc_agen_load_desc,
     // verilator lint_on UNUSEDSIGNAL
-    output logic      [     NUM_CH-1:0] agen_acc_ctx_free,     // a descriptor of c may load
+    output logic      [     NUM_CH-1:0] agen_acc_ctx_free,     // the context may load (S2MM)
+    output logic      [     NUM_CH-1:0] agen_acc_copy_free,    // context or next entry (MM2MM)
     output logic      [     NUM_CH-1:0] agen_ctl_busy,         // c has a context or plans
     // write burst plans to the writers
     output logic      [     NUM_CH-1:0] seq_wr_plan_valid,
@@ -66,6 +71,12 @@ module ut_seq_wr_agen
   // Context fields the walk updates: ut_seq_pkg.
   typedef seq_walk_t ctx_walk_t;
 
+  // Next entry: the load values of a context.
+  typedef struct packed {
+    ctx_desc_t desc;
+    ctx_walk_t walk;
+  } nxt_t;
+
   // One queued plan. The channel number and the attributes are added at the queue head
   // (the channel is the queue's, the attributes are a shadow that is constant while the
   // channel has work).
@@ -95,9 +106,11 @@ module ut_seq_wr_agen
 
   // ---------------------------------------------------------------- state
   logic      [NUM_CH-1:0]         ctx_valid_q;
-  logic      [NUM_CH-1:0]         tag_q;  // tag of the channel's last loaded descriptor
+  logic      [NUM_CH-1:0]         tag_q;  // tag of the descriptor last loaded into the context
   ctx_desc_t [NUM_CH-1:0]         ctx_desc_q;
   ctx_walk_t [NUM_CH-1:0]         ctx_walk_q;
+  logic      [NUM_CH-1:0]         nxt_valid_q;  // the next entry holds a descriptor (no tag yet)
+  nxt_t      [NUM_CH-1:0]         nxt_q;
   logic      [NUM_CH-1:0][QD-1:0] q_valid_q;  // thermometer: entries 0..n-1 hold plans
   plan_t     [NUM_CH-1:0][QD-1:0] q_plan_q;  // entry 0 is the head
 
@@ -112,6 +125,11 @@ module ut_seq_wr_agen
   logic      [NUM_CH-1:0]         s2_push;  // the plan in stage 2 enters c's queue
   logic      [NUM_CH-1:0]         q_room;  // the queue has a free entry
   logic      [NUM_CH-1:0]         q_prev;  // the queue holds plans of an older descriptor
+  logic      [NUM_CH-1:0]         ctx_frees;  // the context may load in this edge
+  logic      [NUM_CH-1:0]         ctx_from_nxt;  // the context loads from the next entry
+  logic      [NUM_CH-1:0]         ctx_from_acc;  // the context loads from the acceptance
+  logic      [NUM_CH-1:0]         nxt_from_acc;  // the next entry loads from the acceptance
+  logic      [NUM_CH-1:0]         ctx_load;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
@@ -128,15 +146,34 @@ module ut_seq_wr_agen
     end
   end
 
-  // The context may load while its last plan is in stage 2 (the plan leaves the context in
-  // that edge), so a descriptor posted ahead gets its first plan three cycles after the
-  // previous descriptor's last one. The next descriptor takes the tag of the one before
-  // the previous: it waits until the queue holds no plan of that older descriptor, so the
-  // context and the queue never hold two descriptors with one tag and a cut names one
-  // descriptor only.
+  // A descriptor gets its tag when it loads into the context: the tag of the descriptor
+  // before the context's, so the context loads only while the queue holds no plan of that
+  // older descriptor (q_prev low); the context and the queue then never hold two
+  // descriptors with one tag, and a cut names one descriptor only. The context may load
+  // while its last plan is in stage 2 (the plan leaves the context in that edge), so a
+  // descriptor posted ahead gets its first plan three cycles after the previous
+  // descriptor's last one. An S2MM descriptor (cut by tag) is accepted only when it loads
+  // into the context at once; an MM2MM one (never cut) is accepted whenever the next entry
+  // is empty and waits there, untagged, if the context cannot take it. Both from flops.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      agen_acc_ctx_free[c] = (!ctx_valid_q[c] || s2_end[c]) && !q_prev[c];
+      agen_acc_ctx_free[c]  = (!ctx_valid_q[c] || s2_end[c]) && !nxt_valid_q[c] && !q_prev[c];
+      agen_acc_copy_free[c] = !nxt_valid_q[c];
+    end
+  end
+
+  // Load routing. The context frees when it is empty, its last plan leaves stage 2 or a cut
+  // names it, and may load then if no plan of the tag it would give is queued. It takes the
+  // next entry if that is full (acceptance order: the next entry is older than any
+  // descriptor being accepted, and is never full when one is accepted), else the accepted
+  // descriptor, which otherwise goes to the next entry. A drain overrides all of them.
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      ctx_frees[c]    = (!ctx_valid_q[c] || s2_end[c] || cut_ctx[c]) && !q_prev[c];
+      ctx_from_nxt[c] = nxt_valid_q[c] && ctx_frees[c];
+      ctx_from_acc[c] = acc_agen_load[c] && !nxt_valid_q[c] && ctx_frees[c];
+      nxt_from_acc[c] = acc_agen_load[c] && !ctx_from_acc[c];
+      ctx_load[c]     = ctx_from_nxt[c] || ctx_from_acc[c];
     end
   end
 
@@ -169,9 +206,12 @@ module ut_seq_wr_agen
   );
 
   // ---------------------------------------------------------------- context load and update
-  ctx_desc_t load_desc;
-  ctx_walk_t load_walk;
-  ctx_walk_t s2_walk;
+  ctx_desc_t              load_desc;
+  ctx_walk_t              load_walk;
+  nxt_t                   load_nxt;  // the next entry's value from the acceptance
+  ctx_desc_t [NUM_CH-1:0] ctx_desc_d;  // context load: next entry or acceptance
+  ctx_walk_t [NUM_CH-1:0] ctx_walk_d;
+  ctx_walk_t              s2_walk;
 
   // Load values. Non-keyhole: the first row starts at DST_ADDR and the next plane at
   // DST_ADDR + DST_Z_STRIDE (one add, from the fetcher's output flops). Keyhole: the word
@@ -194,19 +234,30 @@ module ut_seq_wr_agen
       acc_agen_load_desc.bytes,
       acc_agen_load_desc.dst_keyhole
     );
+    load_nxt.desc = load_desc;
+    load_nxt.walk = load_walk;
   end
 
-  // Valid flag: a drain drops the context, a load takes it (also in the edge where the
-  // previous context's last plan leaves stage 2), a cut of its tag or its last plan frees it.
-  // The tag flips at each load; a ring reset (end of an abort, the channel idle) returns it
-  // to its reset value, so the first descriptor after an abort has tag 0 as after reset.
+  // The context load is a 2:1 multiplexer selected by the next entry's valid flag (a flop):
+  // the next entry's fields or the acceptance's.
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_load
+    assign ctx_desc_d[c] = nxt_valid_q[c] ? nxt_q[c].desc : load_desc;
+    assign ctx_walk_d[c] = nxt_valid_q[c] ? nxt_q[c].walk : load_walk;
+  end
+
+  // Valid flags: a drain drops the context and the next entry; the context loads (also in
+  // the edge where its last plan leaves stage 2), or a cut of its tag or its last plan frees
+  // it; the next entry fills from an acceptance and empties into the context. The tag flips
+  // at each context load (the descriptor's tag is given there); a ring reset (end
+  // of an abort, the channel idle) returns it to its reset value, so the first descriptor
+  // after an abort has tag 0 as after reset.
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ctx
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ctx_valid_q[c] <= 1'b0;
       end else if (ctl_agen_drain[c]) begin
         ctx_valid_q[c] <= 1'b0;
-      end else if (acc_agen_load[c]) begin
+      end else if (ctx_load[c]) begin
         ctx_valid_q[c] <= 1'b1;
       end else if (cut_ctx[c] || s2_end[c]) begin
         ctx_valid_q[c] <= 1'b0;
@@ -215,24 +266,43 @@ module ut_seq_wr_agen
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        nxt_valid_q[c] <= 1'b0;
+      end else if (ctl_agen_drain[c]) begin
+        nxt_valid_q[c] <= 1'b0;
+      end else if (nxt_from_acc[c]) begin
+        nxt_valid_q[c] <= 1'b1;
+      end else if (ctx_from_nxt[c]) begin
+        nxt_valid_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         tag_q[c] <= TAG_RESET;
       end else if (ctl_agen_ring_reset[c]) begin
         tag_q[c] <= TAG_RESET;
-      end else if (acc_agen_load[c] && !ctl_agen_drain[c]) begin
+      end else if (ctx_load[c] && !ctl_agen_drain[c]) begin
         tag_q[c] <= !tag_q[c];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (acc_agen_load[c]) begin
-        ctx_desc_q[c] <= load_desc;
+      if (nxt_from_acc[c]) begin
+        nxt_q[c] <= load_nxt;
       end
     end
 
-    // The update of a plan that a cut or a drain drops is harmless: the context is freed.
     always_ff @(posedge clk) begin
-      if (acc_agen_load[c]) begin
-        ctx_walk_q[c] <= load_walk;
+      if (ctx_load[c]) begin
+        ctx_desc_q[c] <= ctx_desc_d[c];
+      end
+    end
+
+    // The update of a plan that a cut or a drain drops is harmless: the context is freed or
+    // reloaded.
+    always_ff @(posedge clk) begin
+      if (ctx_load[c]) begin
+        ctx_walk_q[c] <= ctx_walk_d[c];
       end else if (s1_hold[c] && !s1_q.plan.desc_last) begin
         ctx_walk_q[c] <= s2_walk;
       end
@@ -408,8 +478,8 @@ module ut_seq_wr_agen
       seq_wr_plan[c].desc_last = q_plan_q[c][0].desc_last;
       seq_wr_plan[c].tag       = q_plan_q[c][0].tag;
       seq_wr_plan[c].attr      = regs_agen_attr[c];
-      seq_wr_desc[c]           = ctx_valid_q[c] || q_valid_q[c][0];
-      agen_ctl_busy[c]         = ctx_valid_q[c] || s1_hold[c] || q_valid_q[c][0];
+      seq_wr_desc[c]           = ctx_valid_q[c] || nxt_valid_q[c] || q_valid_q[c][0];
+      agen_ctl_busy[c]         = ctx_valid_q[c] || nxt_valid_q[c] || s1_hold[c] || q_valid_q[c][0];
     end
   end
 

@@ -1,13 +1,15 @@
 // ut_xfer_seq: transfer sequencer: descriptor acceptance, the read-side two-stage 3-D
 // address generator (grant to burst command) and the write-side one (write burst plans),
-// each with one context per channel.
+// each with one context per channel; the write side also has one next entry per channel.
 // Acceptance: a descriptor is taken when fetch_seq_valid and seq_fetch_ready[chan] are high
-// (ready from flops: accept, completion room, and a free read context for MM2S or a free
-// write context for S2MM). The completion transfer entry is registered and visible the next
-// cycle; the context loads in the same edge. seq_sched_pending has a combinational bypass
-// from an MM2S offer being accepted. Grant to burst command: stage 1 (length, cycle G) and
-// stage 2 (context update, command, cycle G+1). Write plans: see ut_seq_wr_agen (load to
-// first plan shown in 3 cycles). MM2MM channels are not accepted in this release.
+// (ready from flops: accept, completion room, and the channel's direction's contexts: the
+// read context free for MM2S, the write context free for S2MM, for MM2MM the read context
+// free and the write context or the next entry able to take it). The completion transfer
+// entry is registered and visible the next cycle; the contexts load in the same edge (an
+// MM2MM descriptor loads the read context and the write context or the next entry).
+// seq_sched_pending has a combinational bypass from an MM2S or MM2MM offer being accepted.
+// Grant to burst command: stage 1 (length, cycle G) and stage 2 (context update, command,
+// cycle G+1). Write plans: see ut_seq_wr_agen (load to first plan shown in 3 cycles).
 module ut_xfer_seq
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -52,6 +54,7 @@ module ut_xfer_seq
   // ---------------------------------------------------------------- configuration fields
   logic      [NUM_CH-1:0] cfg_mm2s;
   logic      [NUM_CH-1:0] cfg_s2mm;
+  logic      [NUM_CH-1:0] cfg_mm2mm;
   logic      [NUM_CH-1:0] regs_agen_lat_class;
   axi_attr_t [NUM_CH-1:0] regs_agen_attr;
   logic      [NUM_CH-1:0] ctl_agen_drain;
@@ -62,6 +65,7 @@ module ut_xfer_seq
     for (int c = 0; c < NUM_CH; c++) begin
       cfg_mm2s[c]            = (regs_all_cfg[c].dir == DIR_MM2S);
       cfg_s2mm[c]            = (regs_all_cfg[c].dir == DIR_S2MM);
+      cfg_mm2mm[c]           = (regs_all_cfg[c].dir == DIR_MM2MM);
       regs_agen_lat_class[c] = regs_all_cfg[c].lat_class;
       regs_agen_attr[c]      = regs_all_cfg[c].attr;
       ctl_agen_drain[c]      = ctl_all_cmd[c].drain;
@@ -79,35 +83,45 @@ module ut_xfer_seq
   logic [NUM_CH-1:0] acc_agen_load;  // and loads the read context of c
   logic [NUM_CH-1:0] acc_wagen_load;  // and loads the write context of c
   logic [NUM_CH-1:0] wagen_acc_ctx_free;  // the write context of c may load
+  logic [NUM_CH-1:0] wagen_acc_copy_free;  // the write context or the next entry may load
   logic [NUM_CH-1:0] wagen_ctl_busy;  // write context, stages or plan queue hold c
   logic              acc_take;  // the offered descriptor is accepted
   logic              acc_early;  // it carries an early code (no bus access)
   logic              acc_agen_load_null;  // the loaded context only carries a null burst
 
   // Ready never depends on fetch_seq_valid: it comes from flops and from the completion
-  // writer's room, which is an occupancy compare of that unit's pointers. The context is the
-  // one of the channel's direction; MM2MM channels are not accepted.
+  // writer's room, which is an occupancy compare of that unit's pointers. The contexts are
+  // those of the channel's direction: an MM2MM descriptor loads the read context (source)
+  // and, in the same edge, the write context or, while that still holds the previous copy
+  // descriptor, the write side's next entry (destination), so a copy's reads start while
+  // the previous copy's writes are pending. An S2MM descriptor needs the write context
+  // itself (the next entry is not used for S2MM, whose descriptors the writer cuts by tag).
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       seq_fetch_ready[c] = ctl_all_cmd[c].accept && cpl_seq_room[c]
                         && ((cfg_mm2s[c] && !agen_acc_ctx_valid[c])
-                         || (cfg_s2mm[c] && wagen_acc_ctx_free[c]));
+                         || (cfg_s2mm[c] && wagen_acc_ctx_free[c])
+                         || (cfg_mm2mm[c] && !agen_acc_ctx_valid[c] && wagen_acc_copy_free[c]));
     end
   end
 
   // Evaluated per channel (decoded channel AND the channel's own flags), so the pending
   // bypass to the scheduler has no channel multiplexer. An early-coded descriptor loads no
   // context, except an MM2S EOP one that arrives while the channel's packet is open: it
-  // loads a null burst that closes the packet. An S2MM descriptor loads the write context
-  // and never raises the read side's pending.
+  // loads a null burst that closes the packet. A copy descriptor is its own packet, so a
+  // copy channel's packet is never open between descriptors and an early-coded MM2MM
+  // descriptor loads nothing. An S2MM descriptor loads the write context and never raises
+  // the read side's pending; an MM2MM one loads both contexts.
   always_comb begin
     acc_early = (fetch_seq_desc.err != ERR_OK);
     for (int c = 0; c < NUM_CH; c++) begin
       acc_offer[c] = fetch_seq_valid && (fetch_seq_desc.chan == CH_W'(c));
       acc_take_ch[c] = acc_offer[c] && seq_fetch_ready[c];
-      acc_agen_load[c] = acc_take_ch[c] && cfg_mm2s[c]
-                      && (!acc_early || (fetch_seq_desc.eop && agen_acc_pkt_open[c]));
-      acc_wagen_load[c] = acc_take_ch[c] && cfg_s2mm[c] && !acc_early;
+      acc_agen_load[c] = acc_take_ch[c]
+                      && ((cfg_mm2s[c]
+                           && (!acc_early || (fetch_seq_desc.eop && agen_acc_pkt_open[c])))
+                       || (cfg_mm2mm[c] && !acc_early));
+      acc_wagen_load[c] = acc_take_ch[c] && (cfg_s2mm[c] || cfg_mm2mm[c]) && !acc_early;
     end
     acc_take           = (acc_take_ch != '0);
     acc_agen_load_null = acc_early;
@@ -151,6 +165,7 @@ module ut_xfer_seq
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_agen_lat_class (regs_agen_lat_class),
+      .regs_agen_copy      (cfg_mm2mm),
       .regs_agen_attr      (regs_agen_attr),
       .regs_agen_burst_log2(regs_all_glb.max_rd_burst_log2),
       .ctl_agen_drain      (ctl_agen_drain),
@@ -178,6 +193,7 @@ module ut_xfer_seq
       .acc_agen_load       (acc_wagen_load),
       .acc_agen_load_desc  (fetch_seq_desc),
       .agen_acc_ctx_free   (wagen_acc_ctx_free),
+      .agen_acc_copy_free  (wagen_acc_copy_free),
       .agen_ctl_busy       (wagen_ctl_busy),
       .seq_wr_plan_valid   (seq_wr_plan_valid),
       .seq_wr_plan         (seq_wr_plan),

@@ -1,14 +1,16 @@
 // ut_xfer_seq_chk: assertions of the transfer sequencer, bound to ut_xfer_seq.
-// Acceptance only for a ready channel (accept, completion room, and a free read context for
-// MM2S or a free write context for S2MM; never MM2MM), an S2MM descriptor loads the write
-// context unless it has an early code and never the read context nor the read side's
-// pending, one completion entry per acceptance in the next cycle, no command without the
-// grant of its
-// channel in the previous cycle (the grant the scheduler registered two cycles before the
-// command), no burst across 4 KB, bytes within the burst limit and above 0 except null
-// bursts, beats within the limit, FIXED only for keyhole descriptors and at a word
-// address, the pending bypass, stage-1 status one-hot. The burst limit and the keyhole
-// flag of each channel are tracked here from the ports.
+// Acceptance exactly for a ready channel (accept, completion room, and the contexts of its
+// direction: read free for MM2S, the write context itself free for S2MM, for MM2MM read
+// free and the write context or the write side's next entry able to take it, a rule never
+// stricter than the S2MM one); the contexts each
+// direction loads (S2MM the write context only, MM2MM both, none with an early code except
+// the null burst of MM2S); one completion entry per acceptance in the next cycle; no
+// command without the grant of its channel in the previous cycle; no burst across 4 KB;
+// bytes within the burst limit and above 0 except null bursts; beats within the limit;
+// FIXED only for keyhole descriptors and at a word address; the pending bypass; stage-1
+// status one-hot; copy bursts exactly for MM2MM channels, never null, each descriptor its
+// own packet (pkt_first on its first burst, pkt_last exactly with desc_last). The burst
+// limit, the keyhole flag and the open copy descriptor of each channel are tracked here.
 module ut_xfer_seq_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -21,13 +23,13 @@ module ut_xfer_seq_chk
     // Only the read burst limit of the global configuration is read (the write one is
     // checked in ut_seq_wr_agen_chk).
     input glb_cfg_t               regs_all_glb,
-    // Only accept of the commands is read.
+    // Only accept and drain of the commands are read.
     input chan_cmd_t [NUM_CH-1:0] ctl_all_cmd,
     // Only chan, src_keyhole, eop, bytes and err of the descriptor are read.
     input desc_t                  fetch_seq_desc,
     // Only chan, bytes and early_err of the completion entry are read.
     input cpl_xfer_t              seq_cpl_xfer,
-    // The AXI attributes and the latency flag of the command are not checked here.
+    // The AXI attributes, the address and the latency flag are not all checked here.
     input rd_cmd_t                seq_rd_cmd,
     // verilator lint_on UNUSEDSIGNAL
     input logic                   fetch_seq_valid,
@@ -41,6 +43,7 @@ module ut_xfer_seq_chk
     // design internals
     input logic      [NUM_CH-1:0] agen_acc_ctx_valid,
     input logic      [NUM_CH-1:0] wagen_acc_ctx_free,
+    input logic      [NUM_CH-1:0] wagen_acc_copy_free,
     input logic      [NUM_CH-1:0] acc_agen_load,
     input logic      [NUM_CH-1:0] acc_wagen_load
 );
@@ -56,6 +59,19 @@ module ut_xfer_seq_chk
   int                     cmd_beats;
   int                     cmd_lane;
   logic [     NUM_CH-1:0] keyhole_q;  // keyhole flag of the channel's descriptor
+  logic [     NUM_CH-1:0] cp_open_q;  // a copy burst of the channel's descriptor was issued
+  logic [     NUM_CH-1:0] dir_rd;  // the direction reads memory (MM2S, MM2MM)
+  logic [     NUM_CH-1:0] dir_ok;  // the contexts of the channel's direction are free
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      dir_rd[c] = (regs_all_cfg[c].dir == DIR_MM2S) || (regs_all_cfg[c].dir == DIR_MM2MM);
+      dir_ok[c] = ((regs_all_cfg[c].dir == DIR_MM2S) && !agen_acc_ctx_valid[c])
+               || ((regs_all_cfg[c].dir == DIR_S2MM) && wagen_acc_ctx_free[c])
+               || ((regs_all_cfg[c].dir == DIR_MM2MM) && !agen_acc_ctx_valid[c]
+                   && wagen_acc_copy_free[c]);
+    end
+  end
 
   assign acc = fetch_seq_valid && seq_fetch_ready[fetch_seq_desc.chan];
 
@@ -71,8 +87,23 @@ module ut_xfer_seq_chk
     end else begin
       glb_log2_q1 <= regs_all_glb.max_rd_burst_log2;
       glb_log2_q2 <= glb_log2_q1;
-      if (acc && regs_all_cfg[fetch_seq_desc.chan].dir == DIR_MM2S) begin
+      if (acc && dir_rd[fetch_seq_desc.chan]) begin
         keyhole_q[fetch_seq_desc.chan] <= fetch_seq_desc.src_keyhole;
+      end
+    end
+  end
+
+  // The design clears its packet-open flag on a drain before the command of that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_open_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (ctl_all_cmd[c].drain || ctl_all_cmd[c].ring_reset) begin
+          cp_open_q[c] <= 1'b0;
+        end else if (seq_rd_valid && seq_rd_cmd.copy && seq_rd_cmd.chan == CH_W'(c)) begin
+          cp_open_q[c] <= !seq_rd_cmd.desc_last;
+        end
       end
     end
   end
@@ -87,16 +118,12 @@ module ut_xfer_seq_chk
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
     a_ready_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_fetch_ready[c] |-> ctl_all_cmd[c].accept && cpl_seq_room[c]
-                             && ((regs_all_cfg[c].dir == DIR_MM2S && !agen_acc_ctx_valid[c])
-                              || (regs_all_cfg[c].dir == DIR_S2MM && wagen_acc_ctx_free[c])))
+      seq_fetch_ready[c] |-> ctl_all_cmd[c].accept && cpl_seq_room[c] && dir_ok[c])
     else $error("ut_xfer_seq: channel %0d ready without a free context and room", c);
 
     a_ready_full :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_all_cmd[c].accept && cpl_seq_room[c]
-      && ((regs_all_cfg[c].dir == DIR_MM2S && !agen_acc_ctx_valid[c])
-       || (regs_all_cfg[c].dir == DIR_S2MM && wagen_acc_ctx_free[c])) |-> seq_fetch_ready[c])
+      ctl_all_cmd[c].accept && cpl_seq_room[c] && dir_ok[c] |-> seq_fetch_ready[c])
     else $error("ut_xfer_seq: channel %0d not ready with a free context and room", c);
 
     a_load_s2mm :
@@ -113,17 +140,33 @@ module ut_xfer_seq_chk
         fetch_seq_desc.err == ERR_OK |-> acc_agen_load[c] && !acc_wagen_load[c])
     else $error("ut_xfer_seq: channel %0d MM2S descriptor loaded the wrong context", c);
 
+    // An MM2MM descriptor loads both contexts, or neither with an early code.
+    a_load_mm2mm :
+    assert property (@(posedge clk) disable iff (!rst_n) acc_take_c(
+        CH_W'(c)
+    ) && regs_all_cfg[c].dir == DIR_MM2MM |-> (acc_agen_load[c] == (fetch_seq_desc.err == ERR_OK))
+        && (acc_wagen_load[c] == (fetch_seq_desc.err == ERR_OK)))
+    else $error("ut_xfer_seq: channel %0d MM2MM descriptor loaded the wrong contexts", c);
+
     a_rd_load_taken :
     assert property (@(posedge clk) disable iff (!rst_n) acc_agen_load[c] |-> acc_take_c(
         CH_W'(c)
-    ) && regs_all_cfg[c].dir == DIR_MM2S)
-    else $error("ut_xfer_seq: channel %0d read context loaded without an MM2S acceptance", c);
+    ) && dir_rd[c])
+    else $error("ut_xfer_seq: channel %0d read context loaded without a read acceptance", c);
 
     a_wr_load_taken :
     assert property (@(posedge clk) disable iff (!rst_n) acc_wagen_load[c] |-> acc_take_c(
         CH_W'(c)
-    ) && regs_all_cfg[c].dir == DIR_S2MM && fetch_seq_desc.err == ERR_OK)
-    else $error("ut_xfer_seq: channel %0d write context loaded without an S2MM acceptance", c);
+    ) && (regs_all_cfg[c].dir == DIR_S2MM || regs_all_cfg[c].dir == DIR_MM2MM) &&
+        fetch_seq_desc.err == ERR_OK)
+    else $error("ut_xfer_seq: channel %0d write context loaded without a write acceptance", c);
+
+    // The S2MM rule (the context itself) is the stricter one: whatever may load the write
+    // context directly may also be taken by an MM2MM acceptance.
+    a_ctx_free_copy_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wagen_acc_ctx_free[c] |-> wagen_acc_copy_free[c])
+    else $error("ut_xfer_seq: channel %0d write context free but the write side refuses", c);
 
     a_pending_read_only :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,7 +197,7 @@ module ut_xfer_seq_chk
 
   a_pending_bypass :
   assert property (@(posedge clk) disable iff (!rst_n)
-    acc && fetch_seq_desc.err == ERR_OK && regs_all_cfg[fetch_seq_desc.chan].dir == DIR_MM2S
+    acc && fetch_seq_desc.err == ERR_OK && dir_rd[fetch_seq_desc.chan]
     |-> seq_sched_pending[fetch_seq_desc.chan])
   else $error("ut_xfer_seq: accepted descriptor not pending in its acceptance cycle");
 
@@ -208,27 +251,50 @@ module ut_xfer_seq_chk
     seq_rd_valid && seq_rd_cmd.fixed |-> seq_rd_cmd.addr[LANE_W-1:0] == '0)
   else $error("ut_xfer_seq: FIXED burst not at a word address");
 
+  // ---------------------------------------------------------------- copy bursts
+  // The direction is a shadow, constant while the channel has work.
+  a_copy_dir :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_rd_valid |-> seq_rd_cmd.copy == (regs_all_cfg[seq_rd_cmd.chan].dir == DIR_MM2MM))
+  else $error("ut_xfer_seq: copy flag of a burst differs from the channel's direction");
+
+  a_copy_no_null :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_rd_valid && seq_rd_cmd.copy |-> seq_rd_cmd.bytes != '0)
+  else $error("ut_xfer_seq: null burst of a copy channel");
+
+  a_copy_pkt_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_rd_valid && seq_rd_cmd.copy |-> seq_rd_cmd.pkt_last == seq_rd_cmd.desc_last)
+  else $error("ut_xfer_seq: copy burst with pkt_last not equal to desc_last");
+
+  a_copy_pkt_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_rd_valid && seq_rd_cmd.copy |-> seq_rd_cmd.pkt_first == !cp_open_q[seq_rd_cmd.chan])
+  else $error("ut_xfer_seq: pkt_first of a copy burst not on its descriptor's first burst");
+
 endmodule
 
 bind ut_xfer_seq ut_xfer_seq_chk u_xfer_seq_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .regs_all_cfg      (regs_all_cfg),
-    .regs_all_glb      (regs_all_glb),
-    .ctl_all_cmd       (ctl_all_cmd),
-    .fetch_seq_desc    (fetch_seq_desc),
-    .fetch_seq_valid   (fetch_seq_valid),
-    .seq_fetch_ready   (seq_fetch_ready),
-    .cpl_seq_room      (cpl_seq_room),
-    .seq_cpl_xfer_valid(seq_cpl_xfer_valid),
-    .seq_cpl_xfer      (seq_cpl_xfer),
-    .sched_seq_grant   (sched_seq_grant),
-    .seq_sched_pending (seq_sched_pending),
-    .seq_sched_busy    (seq_sched_busy),
-    .seq_rd_valid      (seq_rd_valid),
-    .seq_rd_cmd        (seq_rd_cmd),
-    .agen_acc_ctx_valid(agen_acc_ctx_valid),
-    .wagen_acc_ctx_free(wagen_acc_ctx_free),
-    .acc_agen_load     (acc_agen_load),
-    .acc_wagen_load    (acc_wagen_load)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .regs_all_cfg       (regs_all_cfg),
+    .regs_all_glb       (regs_all_glb),
+    .ctl_all_cmd        (ctl_all_cmd),
+    .fetch_seq_desc     (fetch_seq_desc),
+    .fetch_seq_valid    (fetch_seq_valid),
+    .seq_fetch_ready    (seq_fetch_ready),
+    .cpl_seq_room       (cpl_seq_room),
+    .seq_cpl_xfer_valid (seq_cpl_xfer_valid),
+    .seq_cpl_xfer       (seq_cpl_xfer),
+    .sched_seq_grant    (sched_seq_grant),
+    .seq_sched_pending  (seq_sched_pending),
+    .seq_sched_busy     (seq_sched_busy),
+    .seq_rd_valid       (seq_rd_valid),
+    .seq_rd_cmd         (seq_rd_cmd),
+    .agen_acc_ctx_valid (agen_acc_ctx_valid),
+    .wagen_acc_ctx_free (wagen_acc_ctx_free),
+    .wagen_acc_copy_free(wagen_acc_copy_free),
+    .acc_agen_load      (acc_agen_load),
+    .acc_wagen_load     (acc_wagen_load)
 );

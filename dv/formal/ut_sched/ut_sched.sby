@@ -10,7 +10,7 @@ pdr:   mode prove
 kind:  mode prove
 kind:  depth 3
 cover: mode cover
-deep:  depth 24
+deep:  depth 40
 shallow: depth 8
 
 [engines]
