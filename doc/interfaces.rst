@@ -114,9 +114,11 @@ Scheduler inputs
    by latency-class bursts); ``free_lat`` is the free part of that latency reserve. A bulk
    burst may take one of the last HEAD_RESERVE bulk slots only if ``lbuf_sched_head`` marks
    its channel. A latency-class burst takes a reserve slot (``free_lat`` less grants in
-   flight above 0), or else a bulk slot only while more than HEAD_RESERVE bulk slots remain:
-   it never takes the last bulk slots, since the packer turns to the latency order only at a
-   packet boundary and the bulk head packet must be able to finish.
+   flight above HEAD_RESERVE, or above 0 when ``lbuf_sched_lat_head`` marks its channel),
+   or else a bulk slot only while more than HEAD_RESERVE bulk slots remain: it never takes
+   the last bulk slots, since the packer turns to the latency order only at a packet
+   boundary and the bulk head packet must be able to finish. The pool rules of the copy
+   path (below) refine these rules.
 
 ``rd_sched_held[c]``
    Registered with ``rd_sched_room`` (from the same counts, so an allocation or a return
@@ -134,6 +136,15 @@ Scheduler inputs
    From flops, at most one bit set: the next burst of channel ``c`` belongs to the packet at
    the head of the egress packet order (the head entry is ``c``'s only entry in the order and
    ``c`` is in the middle of issuing it). Zero when the order is empty.
+
+``lbuf_sched_lat_head[c]``
+   From flops, at most one bit set: as ``lbuf_sched_head`` for the egress latency order (its
+   head entry is ``c``'s only entry in that order and ``c`` is between the ``pkt_first`` and
+   ``pkt_last`` allocations of that packet); while the latency order is empty, the channel of
+   the last push into it, unless that channel has since pushed into another order or
+   drained (its next packet becomes the order's head at its first allocation). Never a mark
+   of a copy descriptor. Only a marked channel's latency-class burst may take one of the
+   reserve's last HEAD_RESERVE slots.
 
 Read engine and landing buffer
 ------------------------------
@@ -157,7 +168,11 @@ Landing buffer to egress packer
    ``pack_lbuf_lat_pkt_pop`` remove the head entry. The head of a draining channel, and a
    drained channel's dead entries, are not shown (valid low, a function of flops) and are
    popped by the landing buffer itself; the packer pops the head of its current packet,
-   also in the first cycle of that channel's drain.
+   also in the first cycle of that channel's drain. It pops the entry as soon as the
+   packet's ``pkt_last`` slot is in its head register (or when it drops or closes the
+   packet), before the packet's last beat is read, and may name the next packet's channel
+   in ``pack_lbuf_chan`` in the cycle the current packet ends. The head reserve of a packet
+   ends at its ``pkt_last`` allocation, so the early pop changes no slot rule.
 
 ``pack_lbuf_chan``, ``lbuf_pack_head``
    ``lbuf_pack_head`` is a register: the head slot of the channel that ``pack_lbuf_chan``
@@ -221,7 +236,7 @@ Sequencer to write engine (write burst plans):
 
 ``seq_wr_desc[c]``
    From flops: the sequencer holds an accepted descriptor of ``c`` for the write side (the
-   write context is valid or the plan queue is not empty).
+   write context is valid, the next entry is full or the plan queue is not empty).
 
 Ingress port to write engine:
 
@@ -251,9 +266,12 @@ unit's (configuration and control, above).
 Copy path (MM2MM)
 -----------------
 
-Sequencer. A descriptor of an MM2MM channel is accepted when the channel's read context and
-write context are both free (and its transfer queue has room); acceptance loads both, the
-read context from the source fields and the write context from the destination fields.
+Sequencer. A descriptor of an MM2MM channel is accepted when the channel's read context is
+free and the write side's next entry is empty (and its transfer queue has room). It loads
+the read context from the source fields and, from the destination fields, the write context
+at once or the next entry, which loads the write context, in descriptor order, in the edge
+that frees it; a descriptor's tag is given at that load (:doc:`units/seq`). So a copy's
+reads start while the previous copy's writes are pending.
 A descriptor with an early code loads neither and takes no burst, slot or plan. Read
 bursts of an MM2MM channel carry ``rd_cmd_t.copy = 1``; every copy descriptor is its own
 packet: its first burst has ``pkt_first``, its last burst ``pkt_last`` and ``desc_last``.
@@ -265,24 +283,41 @@ bytes of its plans.
 Landing-slot pools (scheduler inputs). The slots form three pools by count (not by slot
 index): the latency reserve (``LAT_SLOTS``), the copy pool (``LBUF_CP_SLOTS``) and the
 egress pool (the rest, ``LBUF_EG_SLOTS``). At allocation the landing buffer charges the slot
-to a pool: a latency-class burst to the latency reserve while the reserve has a slot left,
-otherwise to its consumer's pool; a bulk burst to its consumer's pool (egress pool for
-MM2S, copy pool for MM2MM). The charge is kept with the slot and returned when it is freed.
+to a pool, from the free counts at the start of the cycle and the head marks it shows the
+scheduler: a latency-class burst to the latency reserve while the reserve has more than
+HEAD_RESERVE free slots, or one for a channel marked by ``lbuf_sched_lat_head`` (or when its
+consumer's pools are full), otherwise as a bulk burst; a copy burst to the copy pool; an
+egress burst to the egress pool while it has more than HEAD_RESERVE free slots, or one for
+the channel marked by ``lbuf_sched_head`` (or when the copy pool is full), otherwise to the
+copy pool (lent, below). The charge is kept with the slot and returned when it is freed.
 ``lbuf_sched_slots`` gives each pool's free count (``free_lat``, ``free_bulk`` for the egress
 pool, ``free_copy``), registered, each capped by the room of its consumer's packet orders
 (the order-room rule of :doc:`units/lbuf`). The scheduler grants a burst of channel ``c``
 only when, with ``n`` the grants in flight (all of them, of every kind):
 
-- latency-class burst: ``free_lat - n > 0``, or else the rule of its consumer's pool;
+- latency-class burst: ``free_lat - n > HEAD_RESERVE``, or ``free_lat - n > 0`` when
+  ``lbuf_sched_lat_head[c]`` (egress channels only), or else the rule of its consumer's
+  pool;
 - egress pool: ``free_bulk - n > HEAD_RESERVE``, or ``free_bulk - n > 0`` when
-  ``lbuf_sched_head[c]``;
+  ``lbuf_sched_head[c]``; while no channel is MM2MM also ``free_copy - n > 0``, marked or
+  not (the copy pool is lent to egress whole: its head reserve is for the copy order's head,
+  and there is no copy channel);
 - copy pool: ``free_copy - n > HEAD_RESERVE``, or ``free_copy - n > 0`` when
   ``lbuf_sched_cp_head[c]``.
 
-A pool holds only slots of its own consumer (and of that consumer's latency-class bursts
-that overflowed the reserve), so the deadlock argument of the architecture holds per pool:
-the head packet of each consumer order can always take one of its pool's last
-``HEAD_RESERVE`` slots, and the copy path never waits for a stalled egress sink.
+Lending: while no channel's ``regs_all_cfg[c].dir`` is MM2MM, egress bursts may hold every
+slot outside the reserve (chiplet-io: 30). Only the egress pool's last ``HEAD_RESERVE``
+slots stay for the head of the egress order: an egress burst without ``lbuf_sched_head`` is
+charged to the copy pool when the egress pool has no more than ``HEAD_RESERVE`` free (the
+charge above), so lending keeps one head reserve, not two. When a channel becomes MM2MM
+lending stops; the slots still borrowed return to the copy pool as the egress consumer
+frees them, and the copy path waits for them; the egress head still finds the egress pool's
+last ``HEAD_RESERVE`` slots. Outside lending a pool holds only slots of its own consumer
+(and of that consumer's latency-class bursts that overflowed the reserve), so the deadlock
+argument of the architecture holds per pool: the head packet of each consumer order can
+always take one of its pool's last ``HEAD_RESERVE`` slots, the head packet of the egress
+latency order one of the reserve's last ``HEAD_RESERVE`` slots, and the copy path never
+waits for a stalled egress sink (:doc:`units/lbuf`, landing-slot pools).
 
 ``lbuf_sched_cp_head[c]``
    From flops, at most one bit: as ``lbuf_sched_head`` for the copy order (the head entry is
@@ -309,8 +344,10 @@ Copy packer to write engine: ``cp_wr_valid``, ``cp_wr_beat`` (``pkt_beat_t``),
 of ``cp_wr_beat.chan`` (from the packer's flops), never of ``cp_wr_valid``. ``last`` marks
 the beat with the descriptor's last byte (``desc_ends = 1`` there, ``desc_errs[0]`` the
 descriptor's read code); ``err`` is the first failing read code of the descriptor up to
-and including this beat's bytes (sticky). The write engine maps the beat to ``in_beat_t``
-(``src_err = err``, ``keep_err = 0``) for its copy aligner. A copy beat's bytes are written
+and including this beat's bytes (sticky). The write engine shows each writer the plans of
+the channels of its direction only (S2MM to the ingress writer, MM2MM to the copy writer)
+and maps the beat to ``in_beat_t`` (``src_err = err``, ``keep_err = 0``) for its copy
+aligner. A copy beat's bytes are written
 whatever its code (the read channel delivers the data of a failing beat); the descriptor's
 code is the first failing one in transfer order: a write slot carries the read code of its
 bytes (``wslot_meta_t.pre_err``), which comes before the slot's own write response.

@@ -311,10 +311,11 @@ package ut_pkg;
 
   // Head slot of one channel's in-order list, as a consumer sees it.
   typedef struct packed {
-    logic              present;  // the list holds at least one slot
-    logic              ready;    // the head slot's last beat is in the array
-    logic [SLOT_W-1:0] slot;
-    slot_meta_t        meta;
+    logic               present;  // the list holds at least one slot
+    logic               ready;    // the head slot's last beat is in the array
+    logic [SLOT_W-1:0]  slot;
+    slot_meta_t         meta;
+    logic [LBANK_W-1:0] rot;      // bank of the slot's beat 0 (bank rotation)
   } slot_head_t;
 
   // Consumer read of one landing-buffer beat; data returns LBUF_RD_LAT cycles later.

@@ -144,6 +144,7 @@ module ut_ingress
     in_entry.beat.last     = s_axis_tlast;
     in_entry.beat.chan     = in_open_q ? in_chan_q : tdest_chan;
     in_entry.beat.keep_err = keep_err;
+    in_entry.beat.src_err  = ERR_OK;  // read codes come with copy beats only
     in_entry.bad           = in_open_q ? in_bad_q : tdest_bad;
   end
 

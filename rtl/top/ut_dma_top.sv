@@ -8,8 +8,9 @@
 // latencies are the units' (doorbell strobe to descriptor AR at most 4 cycles, last
 // descriptor R beat to data AR at most 4, last accepted egress beat or last write response
 // to record AWVALID at most 3 with batching off). Read side: fetcher, sequencer, scheduler,
-// read engine, landing buffer, packer, egress port; write side: ingress port, sequencer's
-// write address generator, write engine; completion writer for both.
+// read engine, landing buffer, egress packer, egress port; copy path: the landing buffer's
+// copy order, copy packer, copy writer of the write engine; write side: ingress port,
+// sequencer's write address generator, write engine; completion writer for all three.
 module ut_dma_top
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -163,6 +164,12 @@ module ut_dma_top
   if (LAT_SLOTS + HEAD_RESERVE >= LBUF_SLOTS) begin : g_chk_reserve
     $fatal(1, "reserved landing slots must leave bulk slots");
   end
+  if (LBUF_CP_SLOTS <= HEAD_RESERVE || LBUF_EG_SLOTS <= HEAD_RESERVE) begin : g_chk_pools
+    $fatal(1, "the copy and egress landing-slot pools must exceed the head reserve");
+  end
+  if (LBUF_BANKS < 2 || (LBUF_BANKS & (LBUF_BANKS - 1)) != 0) begin : g_chk_banks
+    $fatal(1, "two consumers need a power of two of at least 2 landing-buffer banks");
+  end
   if (PREFETCH < 1 || PREFETCH > 4 || FETCH_INFLIGHT < 2) begin : g_chk_prefetch
     $fatal(1, "PREFETCH must be 1 to 4 and FETCH_INFLIGHT at least 2");
   end
@@ -219,6 +226,8 @@ module ut_dma_top
   logic         [  NUM_CH-1:0]               rd_ctl_busy;
   logic         [  NUM_CH-1:0]               lbuf_ctl_busy;
   logic         [  NUM_CH-1:0]               pack_ctl_busy;
+  logic         [  NUM_CH-1:0]               pack_egr_busy;
+  logic         [  NUM_CH-1:0]               pack_cp_busy;
   logic         [  NUM_CH-1:0]               egr_ctl_busy;
   logic         [  NUM_CH-1:0]               wr_ctl_busy;
   logic         [  NUM_CH-1:0]               ingr_ctl_busy;
@@ -249,6 +258,8 @@ module ut_dma_top
   logic         [    CH_W-1:0]               rd_lbuf_cancel_chan;
   slot_status_t                              lbuf_sched_slots;
   logic         [  NUM_CH-1:0]               lbuf_sched_head;
+  logic         [  NUM_CH-1:0]               lbuf_sched_cp_head;
+  logic         [  NUM_CH-1:0]               lbuf_sched_lat_head;
   logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held;
   // landing buffer to egress packer
   pkt_head_t                                 lbuf_pack_pkt;
@@ -263,6 +274,23 @@ module ut_dma_top
   logic         [  DATA_W-1:0]               lbuf_pack_rdata;
   logic                                      pack_lbuf_pop_valid;
   logic         [    CH_W-1:0]               pack_lbuf_pop_chan;
+  logic         [ LBANK_W-1:0]               lbuf_pack_rd_bank;
+  // landing buffer to copy packer
+  pkt_head_t                                 lbuf_cp_pkt;
+  logic                                      cp_lbuf_pkt_pop;
+  logic         [    CH_W-1:0]               cp_lbuf_chan;
+  slot_head_t                                lbuf_cp_head;
+  logic                                      cp_lbuf_rd_valid;
+  lbuf_rd_t                                  cp_lbuf_rd;
+  logic                                      lbuf_cp_rdata_valid;
+  logic         [  DATA_W-1:0]               lbuf_cp_rdata;
+  logic                                      cp_lbuf_pop_valid;
+  logic         [    CH_W-1:0]               cp_lbuf_pop_chan;
+  logic         [ LBANK_W-1:0]               lbuf_cp_rd_bank;
+  // copy packer to write engine
+  logic                                      cp_wr_valid;
+  pkt_beat_t                                 cp_wr_beat;
+  logic                                      wr_cp_ready;
   // packer to egress port, egress port to completion writer
   logic                                      pack_egr_valid;
   logic                                      egr_pack_ready;
@@ -400,17 +428,19 @@ module ut_dma_top
 
   // ---------------------------------------------------------------- scheduler
   ut_sched u_sched (
-      .clk              (clk),
-      .rst_n            (core_rst_n),
-      .regs_all_cfg     (regs_all_cfg),
-      .seq_sched_pending(seq_sched_pending),
-      .seq_sched_busy   (seq_sched_busy),
-      .sched_seq_grant  (sched_seq_grant),
-      .lbuf_sched_slots (lbuf_sched_slots),
-      .lbuf_sched_head  (lbuf_sched_head),
-      .lbuf_sched_held  (lbuf_sched_held),
-      .rd_sched_room    (rd_sched_room),
-      .rd_sched_held    (rd_sched_held)
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .regs_all_cfg       (regs_all_cfg),
+      .seq_sched_pending  (seq_sched_pending),
+      .seq_sched_busy     (seq_sched_busy),
+      .sched_seq_grant    (sched_seq_grant),
+      .lbuf_sched_slots   (lbuf_sched_slots),
+      .lbuf_sched_head    (lbuf_sched_head),
+      .lbuf_sched_cp_head (lbuf_sched_cp_head),
+      .lbuf_sched_lat_head(lbuf_sched_lat_head),
+      .lbuf_sched_held    (lbuf_sched_held),
+      .rd_sched_room      (rd_sched_room),
+      .rd_sched_held      (rd_sched_held)
   );
 
   // ---------------------------------------------------------------- transfer sequencer
@@ -480,6 +510,8 @@ module ut_dma_top
       .rd_lbuf_cancel_chan  (rd_lbuf_cancel_chan),
       .lbuf_sched_slots     (lbuf_sched_slots),
       .lbuf_sched_head      (lbuf_sched_head),
+      .lbuf_sched_cp_head   (lbuf_sched_cp_head),
+      .lbuf_sched_lat_head  (lbuf_sched_lat_head),
       .lbuf_sched_held      (lbuf_sched_held),
       .lbuf_pack_pkt        (lbuf_pack_pkt),
       .lbuf_pack_lat_pkt    (lbuf_pack_lat_pkt),
@@ -493,11 +525,25 @@ module ut_dma_top
       .lbuf_pack_rdata      (lbuf_pack_rdata),
       .pack_lbuf_pop_valid  (pack_lbuf_pop_valid),
       .pack_lbuf_pop_chan   (pack_lbuf_pop_chan),
+      .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
+      .lbuf_cp_pkt          (lbuf_cp_pkt),
+      .cp_lbuf_pkt_pop      (cp_lbuf_pkt_pop),
+      .cp_lbuf_chan         (cp_lbuf_chan),
+      .lbuf_cp_head         (lbuf_cp_head),
+      .cp_lbuf_rd_valid     (cp_lbuf_rd_valid),
+      .cp_lbuf_rd           (cp_lbuf_rd),
+      .lbuf_cp_rdata_valid  (lbuf_cp_rdata_valid),
+      .lbuf_cp_rdata        (lbuf_cp_rdata),
+      .cp_lbuf_pop_valid    (cp_lbuf_pop_valid),
+      .cp_lbuf_pop_chan     (cp_lbuf_pop_chan),
+      .lbuf_cp_rd_bank      (lbuf_cp_rd_bank),
       .lbuf_ctl_busy        (lbuf_ctl_busy)
   );
 
   // ---------------------------------------------------------------- egress packer
-  ut_pack u_pack_egr (
+  ut_pack #(
+      .COPY(1'b0)
+  ) u_pack_egr (
       .clk                  (clk),
       .rst_n                (core_rst_n),
       .ctl_all_cmd          (ctl_all_cmd),
@@ -514,11 +560,47 @@ module ut_dma_top
       .lbuf_pack_rdata      (lbuf_pack_rdata),
       .pack_lbuf_pop_valid  (pack_lbuf_pop_valid),
       .pack_lbuf_pop_chan   (pack_lbuf_pop_chan),
+      .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
       .pack_egr_valid       (pack_egr_valid),
       .egr_pack_ready       (egr_pack_ready),
       .pack_egr_beat        (pack_egr_beat),
-      .pack_ctl_busy        (pack_ctl_busy)
+      .pack_ctl_busy        (pack_egr_busy)
   );
+
+  // ---------------------------------------------------------------- copy packer
+  // The copy consumer has one order (copy descriptors, latency class or not): its
+  // latency-order input is tied off and its latency pop is not used.
+  // verilator lint_off UNUSEDSIGNAL
+  logic cp_lbuf_lat_pkt_pop;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ut_pack #(
+      .COPY(1'b1)
+  ) u_pack_cp (
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .ctl_all_cmd          (ctl_all_cmd),
+      .seq_pack_idle        (seq_pack_idle),
+      .lbuf_pack_pkt        (lbuf_cp_pkt),
+      .lbuf_pack_lat_pkt    ('0),
+      .pack_lbuf_pkt_pop    (cp_lbuf_pkt_pop),
+      .pack_lbuf_lat_pkt_pop(cp_lbuf_lat_pkt_pop),
+      .pack_lbuf_chan       (cp_lbuf_chan),
+      .lbuf_pack_head       (lbuf_cp_head),
+      .pack_lbuf_rd_valid   (cp_lbuf_rd_valid),
+      .pack_lbuf_rd         (cp_lbuf_rd),
+      .lbuf_pack_rdata_valid(lbuf_cp_rdata_valid),
+      .lbuf_pack_rdata      (lbuf_cp_rdata),
+      .pack_lbuf_pop_valid  (cp_lbuf_pop_valid),
+      .pack_lbuf_pop_chan   (cp_lbuf_pop_chan),
+      .lbuf_pack_rd_bank    (lbuf_cp_rd_bank),
+      .pack_egr_valid       (cp_wr_valid),
+      .egr_pack_ready       (wr_cp_ready),
+      .pack_egr_beat        (cp_wr_beat),
+      .pack_ctl_busy        (pack_cp_busy)
+  );
+
+  assign pack_ctl_busy = pack_egr_busy | pack_cp_busy;
 
   // ---------------------------------------------------------------- egress stream port
   ut_egress u_egress (
@@ -606,6 +688,9 @@ module ut_dma_top
       .ingr_wr_beat     (ingr_wr_beat),
       .wr_ingr_ready    (wr_ingr_ready),
       .wr_ingr_desc     (wr_ingr_desc),
+      .cp_wr_valid      (cp_wr_valid),
+      .cp_wr_beat       (cp_wr_beat),
+      .wr_cp_ready      (wr_cp_ready),
       .seq_wr_plan_valid(seq_wr_plan_valid),
       .seq_wr_plan      (seq_wr_plan),
       .seq_wr_desc      (seq_wr_desc),
