@@ -1080,7 +1080,8 @@ Formats, ports and configurations
       WSTRB rules); ``ut_wr_align_chk``, ``ut_wr_buf_chk``, ``ut_wr_issue_chk``,
       ``ut_wr_btrack_chk``, ``ut_wr_eng_chk`` (all).
    :Status: top level for the write engine and S2MM (WR-01 to WR-07, with the limits stated
-      there). MM2MM: not built; the sequencer accepts no MM2MM descriptor.
+      there). MM2MM: see CP-01 to CP-05 (tests written, the copy path not in the build they
+      ran on).
 
 ``FEA-34``
    :Item: Next release: SEC-DED ECC with error injection, inline CRC32C, token-bucket regulators,
@@ -1746,8 +1747,8 @@ the write side of :doc:`interfaces`, the ingress port of :doc:`units/stream`, :d
 in ``ut_dma_top``, so every test below runs on the engine. ``dv/known_issues.list`` lists
 no run of these tests (it holds no run at all).
 
-The statuses below follow the test bodies. The MM2MM direction (copy packer, copy writer) is
-not built and has no test here.
+The statuses below follow the test bodies. The MM2MM direction has its own section
+(Memory-to-memory copy (MM2MM)) below.
 
 Bench parts of the write side:
 
@@ -1941,6 +1942,144 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
       last B to record AWVALID 3 cycles. In link-bringup, with 2 write bursts in flight, the
       figures are logged only.
 
+Memory-to-memory copy (MM2MM)
+-----------------------------
+
+Tests of the copy direction, listed in ``dv/tests/tests_cp.list`` (both configurations;
+``mm2mm_3d`` on seeds 1 to 3, the others on seed 1). They are written from the specification
+(:doc:`formats`, :doc:`registers`, the section "Copy path (MM2MM)" of :doc:`interfaces`), with
+expected values from the reference model and, for the destinations, from a byte walk of the
+specification's address formula in the test itself. The copy path (copy packer, copy writer)
+is not in the build these tests were run on: its sequencer accepts no MM2MM descriptor, so
+every test that needs the engine to copy waits for its first record and fails; only the bench
+self-test ``mm2mm_model`` passes there. ``dv/known_issues.list`` lists none of these runs.
+
+Bench parts of the copy direction:
+
+- Reference model (``ut_model``, methods listed in its header): per MM2MM descriptor the early
+  code (DESC_FORMAT, INTERNAL, RD_DECODE for the source extent, WR_DECODE for the destination
+  extent, in that order; record of 0 bytes, the descriptor's EOP flag, no bus access);
+  otherwise the source bytes as the memory holds them at prediction (3-D walk with signed
+  strides; a keyhole source reads its word in every beat, bytes from lane 0: the same word
+  over and over, or the successive words of a FIFO window), the destination burst plan as for
+  S2MM filled with those bytes in transfer order, and the code of the first failing event in
+  transfer order: destination bursts in address-walk order, for each first the read code of
+  its bytes (the first byte of a source beat answered DECERR: RD_DECODE; SLVERR or EXOKAY:
+  RD_SLAVE; the failing beat's data still written), then its own write response (WR_DECODE,
+  WR_SLAVE). The record has every byte, the descriptor's EOP flag and that code. The model
+  reports a copy whose source overlaps its own destination or a destination burst still
+  expected (the engine orders neither).
+- Memory scoreboard (``ut_mem_sb``): every destination burst against the plan as for S2MM
+  (AWADDR, AWLEN, FIXED or INCR, attributes, WSTRB exactly the burst's bytes, each byte, the
+  response); in addition every destination row of every copy (a keyhole destination: its
+  word) with a guard band of two words on each side is checked at the end of each test: each
+  guarded byte must hold its value from before the copy with only the committed writes that
+  matched the model applied, in the order the port committed them (a FIXED write without a
+  window keeps the last byte of each lane).
+- Completion scoreboard: a copy record only after the B of its last burst, AWVALID in a later
+  cycle; after a halt, a copy that wrote a byte must have its record.
+
+=========================  =====  =========  ==================================================
+Test                       Seeds  Watchdog   Stimulus and checks beyond the scoreboards
+=========================  =====  =========  ==================================================
+``mm2mm_model``            1      20,000     engine in reset: the copy model against cases
+                                             worked out by hand (1-D plan and bytes, 3-D with
+                                             negative strides, keyhole word and FIFO window,
+                                             four read/write error orders, early codes, the
+                                             overlap report); the guard and missing-burst
+                                             checks fire once each
+``mm2mm_aligned``          1      200,000    aligned copies of a beat, a burst, three bursts
+                                             and 4 KB on two channels, a two-descriptor chain
+                                             (record EOP 0 then 1)
+``mm2mm_offsets``          1      900,000    every source x destination lane offset pair, one
+                                             copy each over every channel, lengths 1 byte to
+                                             two words and 5 bytes
+``mm2mm_unaligned``        1      600,000    ten unaligned lengths at five lane pairs, AR, AW
+                                             and W stalls, read latency jitter
+``mm2mm_4k``               1      400,000    source, destination or both crossing 4 KB at six
+                                             distances; one copy over three pages
+``mm2mm_3d``               1-3    600,000    3-D source and another 3-D destination shape of
+                                             the same X_LEN, Y_COUNT, Z_COUNT: five directed
+                                             shapes, 24 random ones
+``mm2mm_keyhole_src``      1      500,000    keyhole sources (FIFO windows, a plain word),
+                                             six lengths; FIXED reads counted
+``mm2mm_keyhole_dst``      1      500,000    keyhole destinations (FIFO windows, a plain
+                                             word); FIXED writes counted
+``mm2mm_keyhole_both``     1      500,000    both sides keyhole, windows and plain words
+                                             crossed
+``mm2mm_rd_err``           1      500,000    SLVERR, DECERR, EXOKAY on the first, a middle and
+                                             the last source word; two failing words; keyhole
+                                             source word; every byte written; ERR_LOG;
+                                             error-halt and resume
+``mm2mm_wr_err``           1      500,000    SLVERR, DECERR, EXOKAY in the first, a middle and
+                                             the last destination burst; two failing bursts;
+                                             keyhole destination word; ERR_LOG; error-halt
+                                             and resume
+``mm2mm_err_order``        1      400,000    a read and a write error two or more bursts
+                                             apart, both orders, in the same burst, unaligned
+                                             sides, a keyhole source with a failing first
+                                             burst
+``mm2mm_err_order_tight``  1      400,000    the write error in the first destination burst,
+                                             the read error on the next bytes (same source
+                                             burst; same packed beat): WR_SLAVE; on its last
+                                             byte: RD_DECODE
+``mm2mm_early_err``        1      200,000    zero X/Y/Z, source or destination beyond the top
+                                             or below 0, both beyond, zero with both beyond,
+                                             reserved OPCODE, an early code with EOP 0; no
+                                             data-port burst of a failing copy
+``mm2mm_halt``             1      400,000    RUN = 0 at the first destination burst of eight
+                                             copies: 1 to 7 records, recorded ones answered,
+                                             the others neither read nor written; resume
+``mm2mm_drain``            1      400,000    DRAIN mid-copy: no record, a prefix of the plan
+                                             written and fewer bursts than the plan, nothing
+                                             after STOPPED; another channel's copy completes;
+                                             abort, next copy
+``mm2mm_abort``            1      500,000    ABORT mid-copy while MM2S and S2MM channels run
+                                             (link-bringup: channel 1 as MM2S, then S2MM):
+                                             their work strict; ring indexes 0; next copy
+``mm2mm_lat_class``        1      600,000    24 small copies on a latency-class channel beside
+                                             a bulk copy channel and (chiplet-io) an MM2S
+                                             channel, read latency 40, interleaving
+=========================  =====  =========  ==================================================
+
+``CP-01``
+   :Item: MM2MM bytes land at their destination (1-D, every lane offset pair, unaligned lengths,
+      4 KB on either side, 3-D with a different destination shape, keyhole source, keyhole
+      destination, both), nothing else is written
+   :Tests: ``mm2mm_aligned``, ``mm2mm_offsets``, ``mm2mm_unaligned``, ``mm2mm_4k``,
+      ``mm2mm_3d`` (1-3), ``mm2mm_keyhole_src``, ``mm2mm_keyhole_dst``, ``mm2mm_keyhole_both``.
+   :Assertions: ``ut_dv_axi_chk`` (data port) as for S2MM.
+   :Status: not built: the tests are written and compile; on the build they were run on the
+      sequencer accepts no MM2MM descriptor and they fail waiting for the first record.
+
+``CP-02``
+   :Item: Copy record: bytes of the descriptor, EOP = the descriptor's flag, written after the
+      last B
+   :Tests: ``mm2mm_aligned`` (chain), ``mm2mm_early_err`` (EOP 0 on an early code), every copy
+      test through the completion scoreboard.
+   :Status: not built (as CP-01).
+
+``CP-03``
+   :Item: Copy error codes: first failing event in transfer order (read before the write of the
+      same bytes; the data of a failing read is written); early INTERNAL, RD_DECODE, WR_DECODE
+      and DESC_FORMAT with no bus access; error-halt
+   :Tests: ``mm2mm_rd_err``, ``mm2mm_wr_err``, ``mm2mm_err_order``, ``mm2mm_err_order_tight``,
+      ``mm2mm_early_err``; the model's orders in ``mm2mm_model``.
+   :Status: not built (as CP-01). The model's code rule is checked by ``mm2mm_model``, which
+      passes in both configurations.
+
+``CP-04``
+   :Item: Halt, drain and abort of a copy channel (halt finishes accepted copies with records;
+      drain writes no record and only bytes of the range; abort leaves MM2S and S2MM channels
+      untouched); copy on a latency-class channel
+   :Tests: ``mm2mm_halt``, ``mm2mm_drain``, ``mm2mm_abort``, ``mm2mm_lat_class``.
+   :Status: not built (as CP-01).
+
+``CP-05``
+   :Item: The bench's copy model and guard check
+   :Tests: ``mm2mm_model`` (engine in reset).
+   :Status: top level (bench self-test): passes in both configurations.
+
 What was read and what was run
 ------------------------------
 
@@ -1952,6 +2091,18 @@ bench (``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the 
 of ``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
 and the pages :doc:`coverage`, :doc:`formal` and :doc:`dv_faults`, whose figures are quoted
 here as recorded there and were not run again for this plan.
+
+Run for the copy section (``tb_top`` built once per configuration from the committed sources
+with the bench files of the copy section on top, the suite's build and run options, seed as
+listed): ``mm2mm_model`` passed in both configurations; every other run of
+``dv/tests/tests_cp.list`` that was run failed, each waiting for its first copy record or its
+first copy write burst (the build's sequencer accepts no MM2MM descriptor): in link-bringup
+all 18 other runs; in chiplet-io ``mm2mm_aligned``, ``mm2mm_unaligned`` and ``mm2mm_4k``
+(the other chiplet-io runs were stopped before they ended and are not counted). Beside them,
+with the same binaries: every run of ``dv/tests/tests_wr.list`` (60 runs) and
+``selftest_model``, ``selftest_sb``, ``selftest_mem``, ``mm2s_smoke``, ``mm2s_aligned``,
+``mm2s_unaligned``, ``mm2s_keyhole``, ``mm2s_3d``, ``mm2s_read_errors`` and
+``mm2s_early_errors`` in both configurations on seed 1: 80 passed, 0 failed.
 
 Run for this plan, each test alone with the suite's build and run options (``tb_top`` built
 once per configuration from the current sources, ``+verilator+seed+1

@@ -85,8 +85,6 @@ module ut_dv_axi_chk #(
       wr_inflight <= 0;
       w_in_burst  <= 1'b0;
       w_beat      <= 0;
-      aw_len_q.delete();
-      w_ahead.delete();
     end else begin
       if (arvalid && arready && !(rvalid && rready && rlast)) rd_inflight <= rd_inflight + 1;
       if (!(arvalid && arready) && rvalid && rready && rlast) rd_inflight <= rd_inflight - 1;
@@ -99,11 +97,31 @@ module ut_dv_axi_chk #(
     end
   end
 
-  // WLAST against the length of the AW the beats belong to (W may run ahead of AW).
+  // WLAST against the length of the AW the beats belong to (W may run ahead of AW). Bursts
+  // pair in order: an AW takes the oldest W burst that ran ahead, else it waits in aw_len_q;
+  // a WLAST takes the oldest waiting AW, else it waits in w_ahead. At most one of the two
+  // queues holds entries. Same-cycle AW and WLAST: the AW is applied first. If W bursts ran
+  // ahead, the AW belongs to the oldest of them (older than the burst ending now), and the
+  // ending burst joins w_ahead; if AWs wait, the new AW goes behind them and the ending burst
+  // takes the oldest; if both queues are empty, the AW and the ending burst are the same burst.
   always @(posedge clk) begin
     int len;
-    if (rst_n) begin
-      if (awvalid && awready) aw_len_q.push_back(int'(awlen) + 1);
+    if (!rst_n) begin
+      aw_len_q.delete();
+      w_ahead.delete();
+    end else begin
+      if (awvalid && awready) begin
+        if (w_ahead.size() > 0) begin
+          len = w_ahead.pop_front();
+          if (len != int'(awlen) + 1) begin
+            ut_dv_report::error(
+                $sformatf(
+                "%s port: WLAST on beat %0d of a %0d-beat burst", PORT, len, int'(awlen) + 1));
+          end
+        end else begin
+          aw_len_q.push_back(int'(awlen) + 1);
+        end
+      end
       if (wvalid && wready && wlast) begin
         if (aw_len_q.size() > 0) begin
           len = aw_len_q.pop_front();
@@ -113,15 +131,6 @@ module ut_dv_axi_chk #(
           end
         end else begin
           w_ahead.push_back(w_beat + 1);
-        end
-      end
-      if (awvalid && awready && w_ahead.size() > 0) begin
-        len = w_ahead.pop_front();
-        void'(aw_len_q.pop_back());
-        if (len != int'(awlen) + 1) begin
-          ut_dv_report::error(
-              $sformatf("%s port: WLAST on beat %0d of a %0d-beat burst", PORT, len, int'(awlen) + 1
-              ));
         end
       end
     end

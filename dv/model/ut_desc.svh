@@ -34,6 +34,28 @@ class ut_desc;
     return d;
   endfunction
 
+  // A memory-to-memory copy descriptor (SOP = EOP = 1): x_len bytes per row, y rows, z
+  // planes, source and destination each with its own strides and keyhole flag.
+  static function ut_desc make_copy(longint unsigned src, longint unsigned dst,
+                                    longint unsigned x_len, int y = 1, int z = 1, int src_ys = 0,
+                                    int src_zs = 0, int dst_ys = 0, int dst_zs = 0,
+                                    bit src_kh = 1'b0, bit dst_kh = 1'b0);
+    ut_desc d;
+    d              = new();
+    d.src_addr     = src;
+    d.dst_addr     = dst;
+    d.x_len        = 32'(x_len);
+    d.y_count      = 16'(y);
+    d.z_count      = 16'(z);
+    d.src_y_stride = src_ys;
+    d.src_z_stride = src_zs;
+    d.dst_y_stride = dst_ys;
+    d.dst_z_stride = dst_zs;
+    d.src_keyhole  = src_kh;
+    d.dst_keyhole  = dst_kh;
+    return d;
+  endfunction
+
   function ut_desc copy();
     ut_desc d;
     d              = new();
@@ -108,7 +130,7 @@ class ut_desc;
     return $sformatf(
         {
           "desc sop=%0d eop=%0d irq=%0d kh=%0d/%0d op=%0d x=%0d y=%0d z=%0d ",
-          "src=0x%0h ys=%0d zs=%0d tag=0x%0h"
+          "src=0x%0h ys=%0d zs=%0d dst=0x%0h ys=%0d zs=%0d tag=0x%0h"
         },
         sop,
         eop,
@@ -122,6 +144,9 @@ class ut_desc;
         src_addr,
         src_y_stride,
         src_z_stride,
+        dst_addr,
+        dst_y_stride,
+        dst_z_stride,
         user_tag
     );
   endfunction

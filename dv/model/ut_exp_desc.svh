@@ -8,6 +8,11 @@
 // end: EOP = 1; buffer full: EOP = 0) and the code of the first failing burst. Until it
 // ends, its record is expected as the halt's null end (0 bytes, EOP = 0, OK). The memory
 // scoreboard counts the write responses of its bursts (wr_done, cycle of the last).
+// An MM2MM descriptor (copy, and wr when it has no early code) has all its bytes at
+// prediction: cp_data holds the source bytes in transfer order (what its destination
+// receives), its bursts are the whole destination plan, its record EOP is the
+// descriptor's flag; cp_rd_first is the first byte whose source beat the data port answers
+// with an error (-1: none) and cp_fail_burst the burst that decided the code (-1: none).
 
 class ut_exp_desc;
   int chan;
@@ -40,6 +45,12 @@ class ut_exp_desc;
   int wr_b_left;  // bursts of the ended descriptor without their write response
   bit wr_done;  // every burst answered (or none to answer)
   longint unsigned wr_done_cycle;
+  // memory-to-memory copy (MM2MM)
+  bit copy;
+  byte unsigned cp_data[$];  // source bytes in transfer order
+  longint cp_rd_first = -1;  // first byte of a failing source beat, or -1
+  err_e cp_rd_err;  // that beat's read code
+  int cp_fail_burst = -1;  // destination burst whose read or write event decided the code
 
   function ut_cpl_rec rec();
     ut_cpl_rec r;
@@ -63,7 +74,12 @@ class ut_exp_desc;
         err,
         rec_bytes,
         optional ? " optional" : "",
-        wr ? $sformatf(
+        copy ? $sformatf(
+            " MM2MM bursts=%0d first read error at byte %0d, deciding burst %0d",
+            bursts.size(),
+            cp_rd_first,
+            cp_fail_burst
+        ) : wr ? $sformatf(
             " S2MM %0s eop=%0d bursts=%0d", wr_ended ? "ended" : "open", rec_eop, bursts.size()
         ) : ""
     );

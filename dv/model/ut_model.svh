@@ -14,13 +14,51 @@
 // on (count = leading TKEEP ones, keep_err), misrouted ones counted (GERR.IN_ROUTE) and
 // discarded, in drop mode a packet whose first beat finds no descriptor dropped whole and
 // its beats counted (CNT_DROPS; a packet begun in a descriptor is never cut: its rest
-// waits for the next descriptor), and the bytes placed into the channel's descriptors in ring order: a packet that ends
-// first ends its descriptor with the bytes received and EOP = 1 (its burst trimmed), a
-// buffer that fills first ends it with EOP = 0 and the packet continues in the next one;
+// waits for the next descriptor), and the bytes placed into the channel's descriptors in
+// ring order: a packet that ends first ends its descriptor with the bytes received and
+// EOP = 1 (its burst trimmed), a buffer that fills first ends it with EOP = 0 and the
+// packet continues in the next one;
 // an empty last beat ends the descriptor in progress (0 bytes if none was received). The
 // code is that of the first burst in address-walk order that holds bytes of a beat with
 // keep_err (STREAM_FORMAT) or whose write the data port's error ranges answer with DECERR
-// (WR_DECODE) or SLVERR/EXOKAY (WR_SLAVE). MM2MM is not modeled.
+// (WR_DECODE) or SLVERR/EXOKAY (WR_SLAVE).
+// MM2MM (memory-to-memory copy), per descriptor at prediction (predict_mm2mm): the early
+// code (DESC_FORMAT, INTERNAL, RD_DECODE for the source extent, WR_DECODE for the
+// destination extent, in that order) gives a record of 0 bytes with no bus access;
+// otherwise the source bytes as the memory holds them now (3-D walk with signed strides;
+// a keyhole source reads its word in every beat, bytes from lane 0: the same word over and
+// over, or the successive words of a FIFO window), the destination burst plan (as for
+// S2MM, from the destination fields) filled with those bytes in transfer order, and the
+// code of the first failing event in transfer order: destination bursts in address-walk
+// order, and for each burst first the read code of its bytes (the first byte of a source
+// beat that the data port's error ranges answer with DECERR: RD_DECODE, SLVERR or EXOKAY:
+// RD_SLAVE; a failing beat's data is still written), then its own write response. The
+// record has every byte, the descriptor's EOP flag and that code, after the last B.
+//
+// Methods for tests (memory-to-memory copy):
+//   predict(c, index, phase, d)      through ut_sw_driver::post: the expectation of one
+//                                    descriptor; for MM2MM fields copy, wr, cp_data (bytes
+//                                    the destination receives, in transfer order),
+//                                    cp_rd_first / cp_rd_err (first failing source byte),
+//                                    cp_fail_burst, bursts (the destination plan), err,
+//                                    rec_bytes; the record is rec()
+//   copy_source(d, data)             the source bytes of d as the memory holds them now
+//                                    (no side effect on FIFO windows)
+//   copy_read_codes(d, codes)        per byte in transfer order, the read code of the
+//                                    source beat that carries it
+//   copy_code(e)                     the code of expectation e from its bursts and read
+//                                    codes (as predicted)
+//   dest_addr(d, k)                  the address that byte k of d's destination lands at
+//                                    (keyhole: the word's lane k mod DATA_BYTES)
+//   copy_beats(d, rd_beats, wr_beats) the data beats the copy reads and writes
+//   guard(lo, hi)                    add [lo, hi] to the guarded bytes (their value now,
+//                                    changed only by matched committed writes; checked by
+//                                    ut_mem_sb at the end); every MM2MM destination row
+//                                    (keyhole: its word) is guarded with guard_bytes on
+//                                    each side
+//   guard_bytes                      the guard band on each side of a destination row
+// A copy's source must not overlap a destination whose bursts are still expected (the
+// engine gives no order between a read and an earlier write): predict reports it.
 class ut_model;
   ut_mem mem;
   ut_axi_port_cfg dport_cfg;  // data port: its error ranges decide read codes
@@ -30,6 +68,9 @@ class ut_model;
   longint unsigned win_wr[int];  // bytes the model has appended to each FIFO window
   int max_wr_log2 = $clog2(BURST_BEATS);  // BURST.MAX_WR_LOG2 as software wrote it
   int route_errs;  // ingress packets with no S2MM channel (GERR.IN_ROUTE events)
+  // memory-to-memory copy: guarded bytes (value before any expected write), band width
+  byte unsigned guard_pre[longint unsigned];
+  int guard_bytes = 2 * DATA_BYTES;
 
   localparam longint unsigned WORD = 64'(DATA_BYTES);  // bytes of a data-port word
 
@@ -193,8 +234,12 @@ class ut_model;
     end
   endfunction
 
-  // Write side: S2MM descriptors; MM2MM is not modeled.
+  // Write side: S2MM and MM2MM descriptors.
   virtual function void predict_write_side(ut_model_chan m, ut_exp_desc e);
+    if (m.dir == DIR_MM2MM) begin
+      predict_mm2mm(m, e);
+      return;
+    end
     if (m.dir != DIR_S2MM) begin
       ut_dv_report::error($sformatf("model: direction %s is not modeled", m.dir.name()));
       return;
@@ -226,6 +271,243 @@ class ut_model;
     m.wq.push_back(e);
     count_irq(m, e);
     wr_advance(m);
+  endfunction
+
+  // ------------------------------------------------------------ memory-to-memory copy
+  // An MM2MM descriptor: early code (record of 0 bytes, no bus access, EOP = the
+  // descriptor's flag), else every byte from the source to the destination plan at once.
+  virtual function void predict_mm2mm(ut_model_chan m, ut_exp_desc e);
+    ut_desc       d;
+    err_e         codes[$];
+    ut_exp_wburst x;
+    longint       k;
+    d             = e.d;
+    e.copy        = 1'b1;
+    e.err         = early_code(m, d);
+    m.chain_open  = !d.eop && (d.sop || m.chain_open);
+    e.rec_eop_set = 1'b0;  // the record's EOP is the descriptor's flag
+    e.rec_bytes   = 0;
+    if (e.err != ERR_OK) begin
+      m.exp_q.push_back(e);
+      count_irq(m, e);
+      if (!m.cont_on_err) m.relax_after(e.seq);
+      return;
+    end
+    e.wr        = 1'b1;
+    e.rec_bytes = d.nbytes();
+    check_copy_overlap(e);
+    // source bytes now (a keyhole source consumes its FIFO window's words)
+    source_bytes(d, e.cp_data);
+    copy_read_codes(d, codes);
+    e.cp_rd_first = -1;
+    foreach (codes[i]) begin
+      if (codes[i] != ERR_OK) begin
+        e.cp_rd_first = i;
+        e.cp_rd_err   = codes[i];
+        break;
+      end
+    end
+    plan_bursts(m, e);
+    guard_dest(d);
+    k = 0;
+    foreach (e.plan[j]) begin
+      x = e.plan[j];
+      for (int i = 0; i < x.nbytes; i++) x.data.push_back(e.cp_data[k+i]);
+      x.fill = x.nbytes;
+      k += x.nbytes;
+      e.bursts.push_back(x);
+      close_burst(m, x);
+    end
+    if (k != longint'(d.nbytes())) begin
+      ut_dv_report::error($sformatf("model: MM2MM plan of %0d bytes for %s", k, d.sprint()));
+    end
+    e.wr_fill     = d.nbytes();
+    e.wr_plan_idx = e.plan.size();
+    e.plan.delete();
+    e.err       = copy_code(e);
+    e.wr_ended  = 1'b1;
+    e.wr_eop    = d.eop;
+    e.wr_b_left = e.bursts.size();
+    e.wr_done   = (e.bursts.size() == 0);
+    m.exp_q.push_back(e);
+    count_irq(m, e);
+    if (cov != null) cov.sample_wdesc(e, e.cp_fail_burst);
+    if (e.err != ERR_OK && !m.cont_on_err) m.relax_after(e.seq);
+  endfunction
+
+  // Read code of an access to data-port word w (its error ranges, on reads).
+  function err_e word_read_code(longint unsigned w);
+    logic [1:0] resp;
+    resp = dport_cfg.resp_of(w, w + WORD - 1, 1'b0);
+    if (resp == AXI_RESP_DECERR) return ERR_RD_DECODE;
+    if (resp == AXI_RESP_SLVERR || resp == AXI_RESP_EXOKAY) return ERR_RD_SLAVE;
+    return ERR_OK;
+  endfunction
+
+  // Per byte of d in transfer order: the read code of the source beat that carries it
+  // (a keyhole source reads its one word in every beat).
+  virtual function void copy_read_codes(ut_desc d, ref err_e codes[$]);
+    longint          start;
+    longint unsigned w;
+    longint unsigned last_w;
+    err_e            c;
+    codes.delete();
+    if (d.src_keyhole) begin
+      c = word_read_code(d.src_addr & ~(WORD - 1));
+      for (longint unsigned k = 0; k < d.nbytes(); k++) codes.push_back(c);
+      return;
+    end
+    last_w = '1;
+    c      = ERR_OK;
+    for (int p = 0; p < int'(d.z_count); p++) begin
+      for (int r = 0; r < int'(d.y_count); r++) begin
+        start = ut_addr_gen::row_addr(d.src_addr, p, r, d.src_y_stride, d.src_z_stride);
+        for (longint unsigned o = 0; o < longint'(d.x_len); o++) begin
+          w = (64'(start) + o) & ~(WORD - 1);
+          if (w != last_w) c = word_read_code(w);
+          last_w = w;
+          codes.push_back(c);
+        end
+      end
+    end
+  endfunction
+
+  // The code of copy expectation e: destination bursts in address-walk order; for each,
+  // a failing source beat among the bytes up to its last byte comes first (its read code),
+  // then its own write response.
+  virtual function err_e copy_code(ut_exp_desc e);
+    longint       pos;
+    ut_exp_wburst x;
+    pos             = 0;
+    e.cp_fail_burst = -1;
+    foreach (e.bursts[j]) begin
+      x = e.bursts[j];
+      pos += x.fill;
+      if (e.cp_rd_first >= 0 && e.cp_rd_first < pos) begin
+        e.cp_fail_burst = j;
+        return e.cp_rd_err;
+      end
+      if (x.resp == AXI_RESP_DECERR || x.resp == AXI_RESP_SLVERR || x.resp == AXI_RESP_EXOKAY) begin
+        e.cp_fail_burst = j;
+        return (x.resp == AXI_RESP_DECERR) ? ERR_WR_DECODE : ERR_WR_SLAVE;
+      end
+    end
+    return ERR_OK;
+  endfunction
+
+  // Source bytes of d as the memory holds them now, without consuming a FIFO window
+  // (a test's own reading of a case).
+  function void copy_source(ut_desc d, ref byte unsigned data[$]);
+    int              win;
+    longint unsigned saved;
+    bit              had;
+    win = d.src_keyhole ? mem.find_window(d.src_addr & ~(WORD - 1)) : -1;
+    had = (win >= 0) && win_rd.exists(win);
+    if (had) saved = win_rd[win];
+    source_bytes(d, data);
+    if (win >= 0) begin
+      if (had) win_rd[win] = saved;
+      else win_rd.delete(win);
+    end
+  endfunction
+
+  // Address at which byte k of d's destination lands (keyhole: lane k mod DATA_BYTES of
+  // its word; a FIFO window behind it is not followed).
+  static function longint unsigned dest_addr(ut_desc d, longint unsigned k);
+    longint unsigned row;
+    longint unsigned p;
+    longint unsigned r;
+    if (d.dst_keyhole) return (d.dst_addr & ~(WORD - 1)) + (k % WORD);
+    row = k / longint'(d.x_len);
+    p   = row / longint'(d.y_count);
+    r   = row % longint'(d.y_count);
+    return 64'(ut_addr_gen::row_addr(
+        d.dst_addr, int'(p), int'(r), d.dst_y_stride, d.dst_z_stride
+    )) + (k % longint'(d.x_len));
+  endfunction
+
+  // Data beats the copy d reads (AR side: every row from its first to its last word, or
+  // one word per beat for a keyhole) and writes (every destination burst of the plan at
+  // the current write burst limit); for throughput figures.
+  function void copy_beats(ut_desc d, output longint unsigned rd_beats,
+                           output longint unsigned wr_beats);
+    longint unsigned words   [$];
+    ut_exp_desc      t;
+    ut_model_chan    scratch;
+    if (d.src_keyhole) begin
+      rd_beats = (d.nbytes() + WORD - 1) / WORD;
+    end else begin
+      ut_addr_gen::row_words(d, DATA_BYTES, words);
+      rd_beats = 64'(words.size());
+    end
+    scratch = new(0);
+    t       = new();
+    t.d     = d;
+    plan_bursts(scratch, t);
+    wr_beats = 0;
+    foreach (t.plan[i]) begin
+      t.plan[i].fill = t.plan[i].nbytes;
+      wr_beats += 64'(t.plan[i].beats());
+    end
+  endfunction
+
+  // Guard the bytes [lo, hi]: the value they hold now is kept (first guard wins) and
+  // checked at the end against the committed writes that matched the model.
+  function void guard(longint unsigned lo, longint unsigned hi);
+    for (longint unsigned a = lo; a <= hi; a++) begin
+      if (!guard_pre.exists(a)) guard_pre[a] = mem.read_byte(a);
+    end
+  endfunction
+
+  // Guard every destination row of d (a keyhole: its word) with guard_bytes on each side.
+  virtual function void guard_dest(ut_desc d);
+    longint          start;
+    longint unsigned g;
+    g = 64'(guard_bytes);
+    if (d.dst_keyhole) begin
+      guard((d.dst_addr & ~(WORD - 1)) - g, (d.dst_addr & ~(WORD - 1)) + WORD - 1 + g);
+      return;
+    end
+    for (int p = 0; p < int'(d.z_count); p++) begin
+      for (int r = 0; r < int'(d.y_count); r++) begin
+        start = ut_addr_gen::row_addr(d.dst_addr, p, r, d.dst_y_stride, d.dst_z_stride);
+        guard(64'(start) - g, 64'(start) + 64'(d.x_len) - 1 + g);
+      end
+    end
+  endfunction
+
+  // A copy reads its source while earlier writes may still be in flight: its source must
+  // not overlap a destination burst still expected on any channel, nor its own
+  // destination plan (the engine orders neither). Reports a test that breaks the rule.
+  virtual function void check_copy_overlap(ut_exp_desc e);
+    longint lo;
+    longint hi;
+    longint dlo;
+    longint dhi;
+    ut_desc d;
+    d = e.d;
+    ut_addr_gen::extent(d.src_addr, longint'(d.x_len), int'(d.y_count), int'(d.z_count),
+                        d.src_y_stride, d.src_z_stride, d.src_keyhole, DATA_BYTES, lo, hi);
+    ut_addr_gen::extent(d.dst_addr, longint'(d.x_len), int'(d.y_count), int'(d.z_count),
+                        d.dst_y_stride, d.dst_z_stride, d.dst_keyhole, DATA_BYTES, dlo, dhi);
+    if (lo <= dhi && hi >= dlo) begin
+      ut_dv_report::error($sformatf("model: MM2MM source overlaps its destination: %s", d.sprint()
+                          ));
+    end
+    foreach (ch[c]) begin
+      foreach (ch[c].wb_q[i]) begin
+        dlo = longint'(ch[c].wb_q[i].addr);
+        dhi = dlo + longint'(ch[c].wb_q[i].fixed ? WORD : 64'(ch[c].wb_q[i].nbytes)) - 1;
+        if (lo <= dhi && hi >= dlo) begin
+          ut_dv_report::error($sformatf(
+                              "model: MM2MM source of %s overlaps a write still expected: %s",
+                              d.sprint(),
+                              ch[c].wb_q[i].sprint()
+                              ));
+          return;
+        end
+      end
+    end
   endfunction
 
   // Write burst limit in bytes (BURST.MAX_WR_LOG2, at most BURST_BEATS beats).

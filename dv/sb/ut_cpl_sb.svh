@@ -5,7 +5,8 @@
 // of a descriptor with egress bytes must be written after the sink accepted its last byte:
 // its AWVALID comes in a later cycle (the cycles in between are kept for the latency
 // measurement). Writes to a channel's MSI address go to the interrupt scoreboard; any other
-// write is unexpected.
+// write is unexpected. A write-side record (S2MM, MM2MM) comes after the B of its last
+// burst; after a halt, a copy descriptor that wrote a byte must have its record.
 class ut_cpl_sb extends ut_axi_observer;
   ut_model model;
   ut_irq_sb irq_sb;
@@ -188,6 +189,12 @@ class ut_cpl_sb extends ut_axi_observer;
     records[c] = 0;
   endfunction
 
+  // A burst of copy descriptor e has been seen on the data port.
+  static function bit copy_started(ut_exp_desc e);
+    foreach (e.bursts[i]) if (e.bursts[i].seen) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // End of test: no record may be half written; every expected record must be in unless
   // the channel's expectations were relaxed and it may be left out.
   function void end_check(int c);
@@ -202,6 +209,13 @@ class ut_cpl_sb extends ut_axi_observer;
     if (!m.all_optional(why)) ut_dv_report::error($sformatf("cpl: ch%0d %s", c, why));
     if (m.mode == UT_EXP_HALT) begin
       foreach (m.exp_q[i]) begin
+        // a halt finishes an accepted copy: one that wrote a byte has its record
+        if (m.exp_q[i].copy && copy_started(m.exp_q[i])) begin
+          ut_dv_report::error(
+              $sformatf(
+              "cpl: ch%0d index %0d copy wrote bytes, no record after a halt", c, m.exp_q[i].index
+              ));
+        end
         if (m.exp_q[i].egress_done) begin
           ut_dv_report::error(
               $sformatf("cpl: ch%0d index %0d sent its bytes but has no record", c, m.exp_q[i].index

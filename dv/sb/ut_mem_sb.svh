@@ -9,7 +9,12 @@
 // completion scoreboard. expect_byte() adds single expected bytes (writes without a plan,
 // self-tests). At the end: no expected burst of a descriptor that must complete is
 // missing, and the memory holds the bytes of every committed burst (OKAY, EXOKAY) while
-// the bytes of a failed burst (SLVERR, DECERR) keep their earlier value.
+// the bytes of a failed burst (SLVERR, DECERR) keep their earlier value. Guarded bytes
+// (the model's guard_pre: every MM2MM destination row with a guard band on each side) must
+// hold, at the end, their value from before the test's writes with only the committed
+// writes that matched the model applied on top, in the order the port committed them: a
+// byte written outside the plan, a byte of a failed burst that changed, or a destination
+// byte that never received its data fails.
 class ut_mem_sb extends ut_axi_observer;
   string port_name = "data";
   ut_model model;
@@ -21,6 +26,8 @@ class ut_mem_sb extends ut_axi_observer;
   int mismatches;
   ut_exp_wburst done_q[ut_cfg_pkg::NUM_CH][$];  // matched, B not yet seen
   ut_exp_wburst seen_q[$];  // matched bursts, for the image check
+  ut_exp_wburst commit_log[$];  // matched bursts the port committed, in commit order
+  int guard_checked;  // guarded bytes compared by the last end_check
   longint unsigned last_b_cycle[ut_cfg_pkg::NUM_CH];
   int b_count[ut_cfg_pkg::NUM_CH];
   int b_reorders;  // B handshakes whose ID differs from the oldest burst's
@@ -139,6 +146,7 @@ class ut_mem_sb extends ut_axi_observer;
     end
     if (bad) mismatches++;
     else bursts_ok++;
+    if (b.resp == AXI_RESP_OKAY || b.resp == AXI_RESP_EXOKAY) commit_log.push_back(x);
   endfunction
 
   virtual function void b_done(string port, ut_axi_burst b, longint unsigned cycle);
@@ -174,6 +182,8 @@ class ut_mem_sb extends ut_axi_observer;
     got.delete();
     foreach (done_q[c]) done_q[c].delete();
     seen_q.delete();
+    commit_log.delete();
+    if (model != null) model.guard_pre.delete();
   endfunction
 
   // Channel c starts over (abort): its matched bursts are no longer checked in the image.
@@ -212,6 +222,39 @@ class ut_mem_sb extends ut_axi_observer;
       end
     end
     image_check();
+    guard_check();
+  endfunction
+
+  // The guarded bytes: their earlier value, overwritten by the committed matched writes in
+  // commit order (a FIXED write without a window writes its word over and over: the last
+  // byte of each lane stays).
+  function void guard_check();
+    byte unsigned    want[longint unsigned];
+    longint unsigned a;
+    byte unsigned    v;
+    int              bad;
+    guard_checked = 0;
+    if (mem == null || model == null || model.guard_pre.num() == 0) return;
+    foreach (model.guard_pre[g]) want[g] = model.guard_pre[g];
+    foreach (commit_log[i]) begin
+      for (int k = 0; k < commit_log[i].fill; k++) begin
+        a = commit_log[i].byte_addr(mem, k);
+        if (want.exists(a)) want[a] = commit_log[i].data[k];
+      end
+    end
+    bad = 0;
+    foreach (want[g]) begin
+      v = mem.read_byte(g);
+      guard_checked++;
+      if (v != want[g]) begin
+        if (bad == 0) begin
+          ut_dv_report::error(
+              $sformatf("mem: guarded byte 0x%0h holds 0x%02h, expected 0x%02h", g, v, want[g]));
+        end
+        bad++;
+      end
+    end
+    if (bad > 1) ut_dv_report::info($sformatf("mem: %0d guarded bytes differ", bad));
   endfunction
 
   // The memory after the writes: committed bursts hold their bytes, failed ones the bytes

@@ -5,7 +5,8 @@
 // resets (also under traffic: agents, model and scoreboards forget what was in flight),
 // waits for quiet, and runs the end-of-test checks. The ingress source announces the beats
 // whose TKEEP it sends off the packed form on purpose (bound ingress checker); the memory
-// scoreboard checks the data-port writes against the model's write bursts.
+// scoreboard checks the data-port writes against the model's write bursts, and the guarded
+// bytes around every memory-to-memory copy destination at the end.
 class ut_env;
   virtual ut_sys_if  sys;
   virtual ut_apb_if  apb_vif;
@@ -305,6 +306,10 @@ class ut_env;
                          mem_sb.bursts_ok,
                          "matched the model"
                          ));
+    end
+    if (mem_sb.guard_checked > 0) begin
+      ut_dv_report::info($sformatf(
+                         "memory: %0d guarded destination bytes checked", mem_sb.guard_checked));
     end
   endfunction
 endclass
