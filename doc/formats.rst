@@ -59,7 +59,8 @@ Bits       Field
 =========  ================================================================================
 47:0       BYTES: bytes moved (0 for a descriptor that completed with an early code)
 48         PHASE: the lap parity of the descriptor, so that software can poll the ring
-49         EOP: the descriptor ended a packet (for S2MM: the ingress packet ended in it)
+49         EOP: the descriptor ended a packet (for S2MM: the ingress packet ended in it; for
+           MM2MM: the descriptor's EOP flag)
 53:50      ERR: error code (below)
 63:54      reserved, zero
 79:64      DESC_INDEX: ring slot of the descriptor
@@ -113,7 +114,13 @@ DESC_FORMAT, INTERNAL, RD_DECODE, WR_DECODE is the code. Within a transfer the f
 beat decides the code; on the write side the unit is the write burst: the first burst of the
 descriptor, in address-walk order, whose write response failed (DECERR: WR_DECODE; SLVERR or
 EXOKAY: WR_SLAVE) or which holds bytes of an ingress beat with a TKEEP that is not packed
-(STREAM_FORMAT) decides.
+(STREAM_FORMAT) decides. For an MM2MM descriptor both sides fail in one order, the order of
+the transfer: a read beat comes before the write of its bytes, so the first write burst of
+the descriptor, in destination-walk order, that holds bytes of a failing read beat (that
+beat's read code, or an earlier failing read beat's of the same descriptor) or whose write
+response failed (its write code) decides, and within one burst a read code comes before
+the burst's own write response. The bytes of a failing read beat are written as the read
+channel delivered them.
 
 S2MM descriptors. The packet boundaries of an S2MM channel come from the ingress stream, not
 from the descriptors: SOP and EOP of an S2MM descriptor have no effect on the transfer, but
@@ -121,6 +128,20 @@ the SOP/EOP sequence check applies to every direction, so software writes SOP = 
 every S2MM descriptor. The record's BYTES is the number of bytes received into the buffer,
 its EOP is 1 when the ingress packet ended in the descriptor (its TLAST beat was written into
 it), 0 when the buffer filled first (the packet continues in the next descriptor).
+
+MM2MM descriptors. Both sides are used: the source block (SRC_ADDR, SRC_Y_STRIDE,
+SRC_Z_STRIDE, SRC_KEYHOLE) is read and the destination block (DST_ADDR, DST_Y_STRIDE,
+DST_Z_STRIDE, DST_KEYHOLE) written; both have the shape X_LEN x Y_COUNT x Z_COUNT, so byte
+``k`` of the source block goes to byte ``k`` of the destination block, whatever the two
+sides' strides, keyholes and lane offsets. Each descriptor is a transfer of its own: SOP and
+EOP do not join descriptors and the fetcher does not hold MM2MM descriptors for a chain;
+the SOP/EOP sequence check applies as to every direction, so software writes SOP = EOP = 1
+on each copy descriptor (the driver's copy builder does) or a legal SOP ... EOP sequence,
+which then only sets the records' EOP. The record's BYTES is X_LEN x Y_COUNT x Z_COUNT (0 for an
+early code), its EOP the descriptor's EOP flag, its ERR the early code (DESC_FORMAT,
+INTERNAL, RD_DECODE for the source extent, WR_DECODE for the destination extent, in that
+order, with no bus access) or else the first failing event in transfer order (above). The
+record is written after the last write response of the descriptor.
 
 Descriptor read errors on the descriptor port and completion or MSI write errors write no
 record: a descriptor read error sets the channel's error log (RD_SLAVE or RD_DECODE and the

@@ -241,8 +241,10 @@ Bits     Field       Meaning
 1:0      PRIO        priority level, 3 is the highest; reset 0
 7:4      WEIGHT      weighted round-robin weight, bursts per turn (0 acts as 1); reset 1
 8        LAT_CLASS   1: the channel is in the latency class; reset 0
-21:16    RD_CREDITS  landing slots the channel may hold; reset LBUF_SLOTS (32, 16)
-29:24    WR_CREDITS  write-buffer slots the channel may hold; reset WBUF_SLOTS (16, 8)
+21:16    RD_CREDITS  landing slots the channel may hold (MM2S and MM2MM); reset LBUF_SLOTS
+                     (32, 16)
+29:24    WR_CREDITS  write-buffer slots the channel may hold (S2MM and MM2MM); reset
+                     WBUF_SLOTS (16, 8)
 =======  ==========  ============================================================================
 
 The credit fields implement CREDIT_W bits (6 in chiplet-io; 5 in link-bringup, where bits
@@ -334,16 +336,39 @@ the two HI values differ.
 Fields of units not in this release
 -----------------------------------
 
-Memory-to-memory copy (MM2MM: the copy packer and the copy writer) and the per-group
-register pages for virtual functions are not in this release:
+The per-group register pages for virtual functions are not in this release:
 
 ====================  ======================================================================
 Field or range        In this release
 ====================  ======================================================================
-CTRL.DIR = 2          stored; the sequencer accepts no descriptor of an MM2MM channel (the
-                      channel fetches, then waits), and an ingress packet whose TDEST names
-                      it is discarded (GERR.IN_ROUTE)
 0x4000 - 0xFFFF       unmapped (PSLVERR); no per-group pages
+====================  ======================================================================
+
+Memory-to-memory copy
+---------------------
+
+CTRL.DIR = 2 runs the channel as MM2MM (:doc:`formats`, "MM2MM descriptors"): each
+descriptor copies its source block to its destination block through the landing buffer,
+the copy packer and the copy writer of the write engine (:doc:`units/seq`,
+:doc:`units/wr`). The fields act on the copy path as follows:
+
+====================  ======================================================================
+Field                 Effect on an MM2MM channel
+====================  ======================================================================
+CTRL.DIR = 2          the sequencer accepts a descriptor when the channel's read and write
+                      contexts are both free; an ingress packet whose TDEST names the
+                      channel is discarded (GERR.IN_ROUTE), since only S2MM channels take
+                      ingress packets
+QOS.PRIO, WEIGHT,     the read scheduler's order for the copy's read bursts and the AW
+LAT_CLASS             arbiter's order for its write bursts, as for the other directions; a
+                      latency-class copy takes the latency reserve of landing slots
+QOS.RD_CREDITS        landing slots the channel may hold (they are counted in the copy pool
+                      of LBUF_CP_SLOTS slots, or the latency reserve)
+QOS.WR_CREDITS        write-buffer slots the channel may hold in the copy writer's share
+BURST.MAX_RD_LOG2,    the read and write burst limits, as for MM2S reads and S2MM writes
+BURST.MAX_WR_LOG2
+AXI_ATTR              the attributes of the channel's read and write bursts
+CTRL.DROP_MODE        no effect (ingress only)
 ====================  ======================================================================
 
 The write-side fields act on the ingress port, the write-side address generator and the

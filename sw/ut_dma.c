@@ -206,6 +206,41 @@ int ut_dma_post_rx(ut_dma_chan_t *ch, uint64_t dst, uint32_t len, uint32_t flags
   return ut_dma_post(ch, &x);
 }
 
+int ut_dma_post_copy(ut_dma_chan_t *ch, const ut_dma_side_t *src, const ut_dma_side_t *dst,
+                     uint32_t x_len, uint16_t y_count, uint16_t z_count, uint32_t flags,
+                     uint32_t user_tag)
+{
+  ut_dma_xfer_t x;
+  uint32_t dir;
+
+  if (ch == NULL || src == NULL || dst == NULL) {
+    return UT_DMA_E_ARG;
+  }
+  dir = (ch->ctrl & UT_DMA_CTRL_DIR_MASK) >> UT_DMA_CTRL_DIR_SHIFT;
+  if (dir != UT_DMA_DIR_MM2MM || (flags & ~UT_DMA_DESC_IRQ) != 0u || x_len == 0u ||
+      y_count == 0u || z_count == 0u) {
+    return UT_DMA_E_ARG;
+  }
+  x.src_addr = src->addr;
+  x.dst_addr = dst->addr;
+  x.x_len = x_len;
+  x.y_count = y_count;
+  x.z_count = z_count;
+  x.src_y_stride = src->y_stride;
+  x.src_z_stride = src->z_stride;
+  x.dst_y_stride = dst->y_stride;
+  x.dst_z_stride = dst->z_stride;
+  x.flags = flags | UT_DMA_DESC_SOP | UT_DMA_DESC_EOP;
+  if (src->keyhole) {
+    x.flags |= UT_DMA_DESC_SRC_KEYHOLE;
+  }
+  if (dst->keyhole) {
+    x.flags |= UT_DMA_DESC_DST_KEYHOLE;
+  }
+  x.user_tag = user_tag;
+  return ut_dma_post(ch, &x);
+}
+
 void ut_dma_set_drop_mode(ut_dma_chan_t *ch, int on)
 {
   if (on) {

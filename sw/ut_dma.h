@@ -87,6 +87,16 @@ typedef struct {
   uint32_t user_tag;
 } ut_dma_xfer_t;
 
+/* One side (source or destination) of an MM2MM copy. A keyhole side is a FIFO window: every
+ * beat uses the word address of addr (the low bits of the data width cleared) in FIXED
+ * bursts, the bytes are packed from lane 0, and the strides are ignored. */
+typedef struct {
+  uint64_t addr;           /* bus address of the first byte */
+  int32_t  y_stride;       /* signed byte distance between rows */
+  int32_t  z_stride;       /* signed byte distance between planes */
+  int      keyhole;        /* nonzero: keyhole side */
+} ut_dma_side_t;
+
 /* One polled completion. */
 typedef struct {
   uint64_t bytes;
@@ -119,9 +129,9 @@ typedef struct {
 int ut_dma_probe(void *dev);
 
 /* Sets up a stopped channel: zeroes both rings, writes the ring and completion bases and
- * the size, and CTRL with the direction and options (UT_DMA_CTRL_CONT_ON_ERR, _DROP_MODE,
- * _POLL_EN) and RUN = 0. ring must be 64-byte aligned, cpl 16-byte aligned, both with
- * 2**size_log2 entries. */
+ * the size, and CTRL with the direction (UT_DMA_DIR_MM2S, _S2MM or _MM2MM) and options
+ * (UT_DMA_CTRL_CONT_ON_ERR, _DROP_MODE, _POLL_EN) and RUN = 0. ring must be 64-byte aligned,
+ * cpl 16-byte aligned, both with 2**size_log2 entries. */
 int ut_dma_chan_init(ut_dma_chan_t *ch, void *dev, unsigned chan,
                      volatile ut_dma_desc_t *ring, uint64_t ring_bus,
                      volatile ut_dma_cpl_t *cpl, uint64_t cpl_bus,
@@ -147,6 +157,18 @@ int ut_dma_post(ut_dma_chan_t *ch, const ut_dma_xfer_t *x);
  * UT_DMA_DESC_IRQ and UT_DMA_DESC_DST_KEYHOLE. No doorbell. */
 int ut_dma_post_rx(ut_dma_chan_t *ch, uint64_t dst, uint32_t len, uint32_t flags,
                    uint32_t user_tag);
+
+/* MM2MM: posts one copy of a 3-D block of x_len bytes per row, y_count rows and z_count
+ * planes from src to dst (bus addresses). Both sides walk the same block shape with their
+ * own strides (or a keyhole). Every copy descriptor is a whole transfer: SOP and EOP are
+ * written 1, and the record's EOP is the descriptor's EOP (1). Its BYTES are the bytes of
+ * the block; its ERR is the first failing event in transfer order (a failing read comes
+ * before the write of its bytes; the bytes of a failing read are still written). flags may
+ * add UT_DMA_DESC_IRQ. UT_DMA_E_ARG when the channel's direction is not MM2MM, a count is
+ * 0 or flags has other bits. No doorbell. */
+int ut_dma_post_copy(ut_dma_chan_t *ch, const ut_dma_side_t *src, const ut_dma_side_t *dst,
+                     uint32_t x_len, uint16_t y_count, uint16_t z_count, uint32_t flags,
+                     uint32_t user_tag);
 
 /* S2MM drop mode (CTRL.DROP_MODE, reaches the ingress port at once): ingress beats that
  * find no buffer are dropped and counted in CNT_DROPS instead of holding the stream. */

@@ -73,6 +73,14 @@ when the response came from the write side; PHASE, DESC_INDEX and USER_TAG are t
 EOP is the entry's, or the write response's for an S2MM channel; ERR is the early code, else
 the response code. Reserved bits are zero.
 
+An MM2MM descriptor's response comes from the write side (the copy writer), after the B of
+its last write burst, as for S2MM: BYTES is then the response's count, which for a copy is
+the descriptor's byte count (every byte of the block is written, also the bytes of a
+failing read); EOP is the entry's, that is the descriptor's EOP flag (the direction selects
+the response's EOP for S2MM only); ERR is the response's code, the first failing event of
+the copy in transfer order (:doc:`../formats`), or the early code with no response. The
+unit has no other MM2MM rule: the direction only selects the EOP.
+
 Pipeline and latency
 --------------------
 

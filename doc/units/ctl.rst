@@ -94,7 +94,8 @@ The controller has no handshakes of its own: requests are pulses and commands ar
 Channels never interact. Error events come from the fetcher (descriptor read errors) and the
 completion writer (records with a code other than OK, of the read side and of the write
 side alike: WR_SLAVE, WR_DECODE and STREAM_FORMAT reach the controller through the S2MM
-records); they take effect in the cycle after the event.
+records, and every code of a copy, read or write, through the MM2MM records); they take
+effect in the cycle after the event.
 
 Drain, halt and abort
 ---------------------
@@ -103,6 +104,19 @@ Halt lets the units finish accepted work (``halt`` high, ``accept`` low); drain 
 discard (``drain`` high); abort is a drain followed by ``ring_reset``, on which the fetcher
 and the completion writer reset the channel's ring state; the other channels are untouched.
 STOPPED is entered only after the idle rule, so nothing of the channel is outstanding.
+
+An MM2MM channel takes the same commands; the units apply them to both sides of the copy.
+Halt: the sequencer accepts nothing more and the accepted copy descriptors finish (their
+reads, packing, writes and records). Drain: the sequencer drops both contexts and the plan
+queue, the landing buffer and the copy packer discard the landed copy data, issued reads
+and writes complete on the bus and no record is written. Abort: that drain, then
+``ring_reset``; the other channels, also those whose bursts share the read return or the
+write buffer with the copy, are untouched. The controller needs no copy rule of its own:
+the busy vectors of the copy path are in its nine inputs (the top level ORs the busy vector
+of the copy packer into ``pack_ctl_busy``; ``wr_ctl_busy`` covers both write aligners,
+``lbuf_ctl_busy`` both landing-buffer consumers), so STOPPED is reported only when both
+packers, both aligners, the landing buffer and the write engine hold nothing of the
+channel.
 
 Busy vector
 -----------

@@ -240,7 +240,9 @@ cycle 1 unless the bypass offer of that cycle is accepted.
   per cycle.
 - Hold until last-of-chain (MM2S): the head is released while an EOP descriptor is stored
   (the head's chain ends at the first stored EOP) or the chain is broken. Other directions
-  are not held.
+  are not held: an MM2MM descriptor is a transfer of its own and is offered as soon as it
+  is stored and ``seq_fetch_ready`` of its channel is high (the sequencer raises it when the
+  channel's read and write contexts are both free).
 - Chain breaks (MM2S): CHAIN_LENGTH when the store is full of one open chain; CHAIN_TIMEOUT
   when an open chain has been held, with the channel RUNNING, for ``chain_timeout`` ticks of
   16 cycles (0 = off; the first tick falls anywhere in the first 16 cycles), with one

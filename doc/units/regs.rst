@@ -225,12 +225,18 @@ CNT_DROPS with the model's count, and ``s2mm_qos`` writes QOS.WR_CREDITS, BURST.
 and AXI_ATTR of S2MM channels (:doc:`../testplan`, section "Write side (S2MM)"); they were
 not run for this page.
 
+The MM2MM direction: CTRL.DIR = 2 is stored and shadowed like the other directions and
+reaches the sequencer (acceptance into both contexts, copy bursts), the scheduler (the copy
+pool of landing slots), the write engine (the copy writer) and the completion writer (the
+record's EOP); QOS.RD_CREDITS and QOS.WR_CREDITS of an MM2MM channel apply to its landing
+slots and to its write-buffer slots in the copy writer's share (:doc:`../registers`, section
+"Memory-to-memory copy"). The register bank has no MM2MM rule of its own (read in the
+channel registers: DIR = 2 is stored and shadowed, only the reserved value 3 is refused),
+so it needed no change for the copy path.
+
 Not in this release
 -------------------
 
 - Per-group register pages (0x4000 - 0xFFFF) for channel groups of virtual functions.
-- The MM2MM direction: CTRL.DIR = 2 is stored and shadowed like the other directions, but
-  no unit moves data for it (:doc:`../registers`, section "Fields of units not in this
-  release").
 - An atomic snapshot of the 64-bit byte counter (software uses the HI, LO, HI read).
 - Registers of the next release's features (ECC, CRC, rate regulators).
