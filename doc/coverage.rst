@@ -77,13 +77,15 @@ engine and the ingress port) are not excluded: they are holes until those units 
 Results
 -------
 
-The run below is from before the write side went in; ``make coverage`` was not run again
-since (it also reads ``dv/tests/tests.list`` only, not ``tests_rd.list`` and
-``tests_wr.list``), so the write-side units have no coverage figure and the figures of the
-other units are those of the earlier revision.
+The run below is from before the write side went in, and so it also predates the copy path
+(the copy instance of the packer, the copy writer, the landing buffer's second consumer and
+pools); ``make coverage`` was not run again since (it also reads ``dv/tests/tests.list`` only,
+not ``tests_rd.list``, ``tests_wr.list``, ``tests_cp.list`` and ``tests_cpperf.list``), so the
+write-side units and the copy path have no coverage figure and the figures of the other units
+are those of the earlier revision.
 
 Run of ``scripts/coverage.py --report-only`` (the command of ``make coverage`` without the
-failure on a miss) on the current tree: every run of ``dv/tests/tests.list`` of each
+failure on a miss) on the tree of that revision: every run of ``dv/tests/tests.list`` of each
 configuration passed and was merged; the exclusion list matched in full.
 
 =========  ==================  ==================  ==================  ==================

@@ -664,9 +664,18 @@ What was run
 
 ``python3 scripts/formal.py -j 3`` ran 42 tasks (ut_fifo 17, ut_rr_arb 11, ut_sched 5,
 ut_sched_wr 4, ut_reg_slice 3, ut_cdc_handshake 2) and 51 deliberate-bug tasks, three at a
-time: ``formal: 93 passed, 0 failed``, 69 s wall time for the whole script; the last column
-of the table above is from this run. The per-task times in the sections above are from
-earlier runs of the same tasks. The Verilator unit benches of ``ut_fifo``, ``ut_reg_slice``,
-``ut_rr_arb`` and ``ut_cdc_handshake`` (see :doc:`units/common_tests`), which carry the
-bound checkers named above, and the top-level tests, which carry ``ut_sched_chk`` and
-``ut_sched_wr_chk``, run in ``make test``.
+time: ``formal: 93 passed, 0 failed``, 69 s wall time for the whole script; the last column of
+the table above is from this run. That run, the ut_sched property table and task times above
+and the ut_sched and ut_sched_wr rows of the deliberate-bug table predate the landing-slot
+pools, the latency-reserve head rule and the copy path. On the committed design with the copy
+path integrated, the two scheduler harnesses were run again alone:
+``python3 scripts/formal.py ut_sched`` gives ``formal: 44 passed, 0 failed`` (the five tasks
+and the 13 deliberate bugs of the script's list for ``ut_sched``, each in lb_pdr, lb_kind and
+cio_kind) and ``python3 scripts/formal.py ut_sched_wr`` gives ``formal: 8 passed, 0 failed``
+(the four tasks and its two deliberate bugs in both prove tasks); the properties, covers and
+bugs of that harness are listed in :doc:`units/sched` (What was run). The whole
+``make formal`` was not run again on this design. The per-task times in the sections above are
+from earlier runs of the same tasks. The Verilator unit benches of ``ut_fifo``,
+``ut_reg_slice``, ``ut_rr_arb`` and ``ut_cdc_handshake`` (see :doc:`units/common_tests`),
+which carry the bound checkers named above, and the top-level tests, which carry
+``ut_sched_chk`` and ``ut_sched_wr_chk``, run in ``make test``.

@@ -375,14 +375,15 @@ What was run and what was not
 -----------------------------
 
 * Not run again since the write side, the descriptor-port interleaving, the read cancel on
-  drain, the per-domain resets and the registered egress issue head went in: the units
-  ``wr`` and the write half of ``seq`` and ``stream`` were not part of the draw, and the old
-  text of 12 drawn lines is no longer on its recorded line (apb-idle-resp, apb-reset-wait,
-  apb-slverr-dropped, apb-slverr-on-ready, apb-pready-early, lbuf-status-frozen,
-  walk-fetch-is-cons, issue-seq-idle-stuck, pkt-bulk-valid-lat, issue-sel-while-active,
-  regs-strb-all-ones, pkt-head-chan-reset; for some it is gone): ``make mutants`` would
-  report them as invalid. The table below is that of the earlier revision; a new draw over
-  every unit is due.
+  drain, the per-domain resets, the registered egress issue head and the copy path (the copy
+  instance of the packer, the copy writer, the landing buffer's second consumer and pools, the
+  scheduler's pool rules) went in: the units ``wr`` and the write half of ``seq`` and
+  ``stream``, and the copy path, were not part of the draw, and the old text of 12 drawn lines
+  is no longer on its recorded line (apb-idle-resp, apb-reset-wait, apb-slverr-dropped,
+  apb-slverr-on-ready, apb-pready-early, lbuf-status-frozen, walk-fetch-is-cons,
+  issue-seq-idle-stuck, pkt-bulk-valid-lat, issue-sel-while-active, regs-strb-all-ones,
+  pkt-head-chan-reset; for some it is gone): ``make mutants`` would report them as invalid. The
+  table below is that of the earlier revision; a new draw over every unit is due.
 
 * Run: the draw above; ``scripts/mutants.py`` on revision 9f2713c (the table) and on revision
   205945e (the comparison above), each with its reference copy; after the ``equivalent``

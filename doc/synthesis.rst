@@ -50,6 +50,11 @@ their context walk was shared in ``ut_seq_pkg`` (which moved the write side's ro
 adds from stage 2 into stage 1, as on the read side); not synthesized again.
 link-bringup was synthesized from the same design.
 
+All figures on this page also predate the copy path (the copy instance of the packer, the
+copy writer in the write engine, the landing buffer's second consumer and its three pools,
+the scheduler's pool rules): no synthesis or layout figure of the design with the copy path
+is on this page.
+
 =================  ===============  ===============  ====================================
 Figure             link-bringup     chiplet-io       Note
 =================  ===============  ===============  ====================================
@@ -165,14 +170,15 @@ fixes apply as in chiplet-io.
 Layout (make pnr)
 -----------------
 
-The layout runs below were made before the write side went in; the write engine
-(``ut_wr_eng``) and the ingress port (``ut_ingress``) are not in the unit list below and
-were not laid out. link-bringup, the smallest configuration, synthesized then to 104,023
+The layout runs below were made before the write side went in, and so also before the copy
+path; the write engine (``ut_wr_eng``) and the ingress port (``ut_ingress``) are not in the
+unit list below and were not laid out, and the units that are were laid out in their versions
+before the copy path. link-bringup, the smallest configuration, synthesized then to 104,023
 cells as a whole (128,846 with the write side), past the 40,000 cells up to which the top
-level is laid out whole. It is therefore laid out unit by
-unit: each unit instanced in ``ut_dma_top`` is synthesized and laid out as its own top,
-all with the one link-bringup setting file (``syn/link-bringup/config.mk``) and the one
-SDC (``syn/ut_dma_top.sdc``). From the repository root:
+level is laid out whole. It is therefore laid out unit by unit: each unit instanced in
+``ut_dma_top`` is synthesized and laid out as its own top, all with the one link-bringup
+setting file (``syn/link-bringup/config.mk``) and the one SDC (``syn/ut_dma_top.sdc``). From
+the repository root:
 
 .. code-block:: sh
 
@@ -312,5 +318,7 @@ What a release layout still lacks:
   is no gate-level bench and no make target for it (the platform ships Verilog models of
   its RVT cells, which such a run would read). Both are part of the layout sign-off of the
   requirements; neither was run.
-- The write engine, the ingress port and the copy packer are not in the RTL yet, so they
-  are in no synthesis and no layout; the figures above are those of the design as it is.
+- The write engine and the ingress port are in the synthesis figures above (without the
+  copy writer) but in no layout; the copy path (the copy instance of the packer, the copy
+  writer, the landing buffer's second consumer and pools) is in no synthesis and no layout
+  of this page: the figures above predate it.

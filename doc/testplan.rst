@@ -25,15 +25,16 @@ top level         a run of ``tb_top`` on ``ut_dma_top`` checks it (a test check,
 unit only         only a unit bench of ``dv/unit`` checks it
 assertion only    only a concurrent assertion of a bound checker covers it; the assertion
                   runs in every test, but no test is written to reach the case
-not built         the function is not in this release (MM2MM: the copy packer and the copy
-                  writer; the per-group register pages; the features of the next release)
+not built         the function is not in this release (the per-group register pages; the
+                  features of the next release)
 not tested        built, and no test or assertion checks it
 ================  ==========================================================================
 
 Notation in the tables below: a test is written ``name`` (seeds). Every top-level test of
-``dv/tests/tests.list``, ``dv/tests/tests_rd.list`` and ``dv/tests/tests_wr.list`` runs in both
-configurations, chiplet-io and link-bringup; directed tests run on seed 1, random tests on
-seeds 1 to 3. A performance target is enforced in chiplet-io
+``dv/tests/tests.list``, ``dv/tests/tests_rd.list``, ``dv/tests/tests_wr.list``,
+``dv/tests/tests_cp.list`` and ``dv/tests/tests_cpperf.list`` runs in both configurations,
+chiplet-io and link-bringup; directed tests run on seed 1, random tests on seeds 1 to 3
+(``mixed3_random``: 1 to 4 in chiplet-io). A performance target is enforced in chiplet-io
 only; link-bringup logs the figure. Assertions are written ``checker.label``; a label of
 ``ut_dv_axi_chk`` applies to both the data port and the descriptor port instance unless a port
 is named. Cover points are written ``covergroup.coverpoint`` of ``ut_cov``.
@@ -163,35 +164,42 @@ line:
   ``ut_reset_sync``, ``ut_cdc_handshake``, ``ut_ram_1p``, ``ut_ram_1r1w``, ``ut_clock_gate``,
   ``ut_byte_rotator``): cycle models of each cell, seeds 1 and 2, built in chiplet-io only (the
   cells do not depend on the configuration). What each checks is in :doc:`units/common_tests`.
-- ``lbuf``: the read engine ``ut_rd_eng`` with the landing buffer ``ut_lbuf``, seeds 1 to 3 in
-  both configurations. A command source in place of the sequencer and scheduler (scheduler
-  rules, random shorter burst limits, keyhole and null bursts, latency-class bursts, per-channel
-  credits), an AXI read subordinate (random ARREADY, latency, gaps, out-of-order and interleaved
-  IDs, random SLVERR, DECERR and EXOKAY beats), a consumer in place of the egress packer
-  (packet orders, head look-up, every data beat against the memory pattern, first failing code)
-  and a monitor (allocation, AR fields, 4 KB, RD_BURSTS, RREADY, landing, slot status, busy).
-  Phases: random traffic with single-channel drains, a consumer stall of 4,000 cycles with reads
-  outstanding and one drain, more traffic to the end (every slot back, busy low, status at its
-  reset value), and one bulk packet longer than the buffer that must get the last bulk slot
-  through the head reserve.
+- ``lbuf``: the read engine ``ut_rd_eng`` with the landing buffer ``ut_lbuf``, seeds 1 to 7 in
+  chiplet-io and 1 to 5 in link-bringup, with an egress and a copy consumer (each reading in its
+  bank phase), MM2S and MM2MM channels (:doc:`units/lbuf`). A command source in place of the
+  sequencer and scheduler (scheduler rules, random shorter burst limits, keyhole and null
+  bursts, latency-class bursts, per-channel credits), an AXI read subordinate (random ARREADY,
+  latency, gaps, out-of-order and interleaved IDs, random SLVERR, DECERR and EXOKAY beats), two
+  consumers in place of the egress and copy packers (packet orders, head look-up, every data
+  beat against the memory pattern, first failing code) and a monitor (allocation, AR fields, 4
+  KB, RD_BURSTS, RREADY, landing, slot status, busy). Phases: random traffic of MM2S and MM2MM
+  channels with single-channel drains of both kinds; an egress and then a copy consumer stall of
+  4,000 cycles each with reads outstanding and one drain, while the other consumer must go on;
+  drains while ARREADY is held low (the drained channel's commands behind the AR register are
+  cancelled, none reaches the bus); drains of a channel whose packets wait in its order (dead
+  entries); more traffic to the end (every slot back, busy low, status at its reset value); one
+  bulk packet longer than the buffer with the egress consumer stalled that must get the last
+  egress-pool slot through the head vector, and the same for one copy descriptor; a bank stress
+  read by both consumers; in chiplet-io the two consumers coupled through the latency reserve;
+  with every channel MM2S, the copy pool lent to egress bursts.
 - ``wr_align``: the write aligner ``ut_wr_align``, seeds 1 to 3 in both configurations,
   written from its specification; what it checks is in :doc:`units/wr_align_tests`.
-- ``pack``: the egress packer ``ut_pack``, seeds 1 to 4 in both configurations, written from
-  the packer's specification (:doc:`units/pack`). A model of the landing buffer and the
-  sequencer side (packet orders, head look-up, read data, pops, drain frees, the sequencer's
-  idle signal) and an egress sink with random and long TREADY stalls; an independent
-  byte-queue model per channel predicts every packed beat (data, byte count, last, channel,
-  descriptor ends and their codes), compared beat by beat. Phases: every first lane with
-  lengths of 1 byte to several beats; gather packets of 1 to PREFETCH descriptors at every
-  lane, with 1 to 3-byte descriptors; random traffic on several channels with a
-  latency-class channel, multi-row and FIXED slots, read error codes and null slots (early
-  codes); 10 halts that cut a packet between descriptor acceptances (the closing beat must
-  wait for the sequencer's idle signal) and 8 drains, some of them of the packet in
-  progress; throughput with TREADY high and the data ready, against a cycle count the bench
-  predicts from the per-beat rules (chiplet-io: 64 KiB in 1,024 cycles); the end (nothing
-  missing, busy clear, orders empty). A run fails when one of these cases, among them a
-  closing beat after a halt, never occurred. Not covered by the bench: reset during traffic
-  and the copy-path instance (not built).
+- ``pack``: the packer ``ut_pack``, egress instance on seeds 1 to 4 and copy instance
+  (``+UT_PACK_COPY``) on seeds 11 to 14, in both configurations, written from the packer's
+  specification (:doc:`units/pack`). A model of the landing buffer and the sequencer side
+  (packet orders, head look-up, read data, pops, drain frees, the sequencer's idle signal) and
+  an egress sink with random and long TREADY stalls; an independent byte-queue model per channel
+  predicts every packed beat (data, byte count, last, channel, descriptor ends and their codes),
+  compared beat by beat. Phases: every first lane with lengths of 1 byte to several beats;
+  gather packets of 1 to PREFETCH descriptors at every lane, with 1 to 3-byte descriptors;
+  random traffic on several channels with a latency-class channel, multi-row and FIXED slots,
+  read error codes and null slots (early codes); 10 halts that cut a packet between descriptor
+  acceptances (the closing beat must wait for the sequencer's idle signal) and 8 drains, some of
+  them of the packet in progress; throughput with TREADY high and the data ready, against a
+  cycle count the bench predicts from the per-beat rules (chiplet-io: 64 KiB in 1,024 cycles);
+  the end (nothing missing, busy clear, orders empty). A run fails when one of these cases,
+  among them a closing beat after a halt, never occurred. The copy instance runs the copy phases
+  of :doc:`units/pack` (Unit bench). Not covered by the bench: reset during traffic.
 
 Test catalogue
 --------------
@@ -424,8 +432,13 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
 The tests from ``desc_interleave`` on are listed in ``dv/tests/tests_rd.list`` (both
 configurations; the random ones, marked 1-3, on seeds 1 to 3).
 
-Unit benches: the ten common cells on seeds 1 and 2 (chiplet-io build), ``lbuf`` and
-``wr_align`` on seeds 1 to 3 and ``pack`` on seeds 1 to 4 (both configurations).
+Unit benches: the ten common cells on seeds 1 and 2 (chiplet-io build), ``lbuf`` on seeds 1
+to 7 (chiplet-io) and 1 to 5 (link-bringup), ``wr_align`` on seeds 1 to 3 and ``pack`` on
+seeds 1 to 4 (egress instance) and 11 to 14 (copy instance) in both configurations.
+
+The tests of the copy direction (``tests_cp.list``) and of copy performance, three-direction
+traffic and the required cases with copy and S2MM traffic (``tests_cpperf.list``) are listed
+in section Memory-to-memory copy (MM2MM).
 
 Requirement test cases
 ----------------------
@@ -447,6 +460,8 @@ The five cases that the requirements name.
       closing beat); then RUN resumes the channel at descriptor k + 1 and the rest of the
       chain leaves as one new packet with its records. The second round ends with an abort
       and a restart; a complete packet ends the test.
+      With copy and S2MM traffic on the other channels: ``req_halt_gather_cp`` (1) (section
+      Memory-to-memory copy (MM2MM)).
    :Assertions: ``ut_pack_chk.a_one_packet``, ``ut_pack_issue_chk.a_start_boundary``,
       ``ut_dv_axis_chk.a_keep_full`` and ``a_keep_last`` (egress), ``ut_chan_ctl_chk`` (all).
    :Cover: none (the test checks that the window was hit).
@@ -462,6 +477,8 @@ The five cases that the requirements name.
       at STOPPED. Case 2: the packet was sent and its record is held by a stalled
       descriptor-port AW; after DRAIN only an in-order prefix of records may appear and both
       ports are idle at STOPPED. Each case ends with an abort and a clean transfer.
+      With copy and S2MM traffic on the other channels: ``req_drain_early_err_cp`` (1) (section
+      Memory-to-memory copy (MM2MM)).
    :Assertions: ``ut_cpl_chan_chk.a_rsp_has_entry``, ``ut_cpl_chan_chk.a_pop_complete``,
       ``ut_egress_chk.a_tvalid_hold``, ``ut_dv_axis_chk.a_hold`` (egress).
    :Cover: ``cg_shape.cp_early`` bins ``internal`` and ``rd_decode``.
@@ -484,6 +501,8 @@ The five cases that the requirements name.
       not been read. Checks: STOPPED; ERR_LOG; only the first record (RD_SLAVE); one packet
       with exactly the first descriptor's bytes; RUN resumes at the second descriptor. Each
       case ends with an abort; a clean packet ends the test.
+      With copy and S2MM traffic on the other channels: ``req_rderr_halt_cp`` (1) (section
+      Memory-to-memory copy (MM2MM)).
    :Assertions: ``ut_chan_ctl_chk.a_err_entry``, ``ut_chan_ctl_chk.a_stopped_state``,
       ``ut_pack_chk.a_beat_full``.
    :Cover: ``cg_resp.x_resp_pos`` (SLVERR on a middle beat), ``cg_chain.x_len_err``.
@@ -503,6 +522,8 @@ The five cases that the requirements name.
       latency-class packets and records intact and in order; then a complete channel-0
       packet. ``mm2s_drain_open`` (1) repeats the open-packet abort (and a drain) with the
       other channel's packets queued behind the open one.
+      With copy traffic, a latency-class copy channel and the abort of a copy channel:
+      ``req_abort_lat_cp`` (1) (section Memory-to-memory copy (MM2MM)).
    :Assertions: ``ut_dv_axis_chk.a_tid_in_pkt`` and the null-close check (egress),
       ``ut_egress_chk.a_one_packet``, ``a_tkeep_null_close``,
       ``ut_lbuf_slots_chk.a_drain_onehot``, ``ut_chan_ctl_chk.a_abort_end_resets``.
@@ -517,6 +538,8 @@ The five cases that the requirements name.
       beats during the stall, no read burst issued in the last 900 cycles of it, no cycle with
       RVALID waiting for RREADY, read bursts in flight at most RD_BURSTS, fewer than 64 bursts
       issued during the stall; the transfer completes intact.
+      With copy and S2MM traffic on the other channels: ``req_sink_stall_cp`` (1) (section
+      Memory-to-memory copy (MM2MM)).
    :Assertions: ``ut_dv_axi_chk.a_rready`` (data), ``ut_rd_eng_chk.a_rready``,
       ``ut_rd_eng_chk.a_outstanding``, ``ut_lbuf_free_chk.a_alloc_free_slot``.
    :Cover: ``cg_sink.x_mode_wait`` (``before_beat`` x ``thousands``).
@@ -881,11 +904,15 @@ Scheduler and sequencer
       stalled) and ``req_abort_lat`` (1) (48 bursts beside the latency class) at top level;
       ``cov_inflight`` (1-3) (chiplet-io: the bulk channels fill the bulk slots but the head
       reserve, and only the head packet's channel takes it, so every slot is in use; the
-      test checks the count in flight, the reservation rule is the checkers').
+      test checks the count in flight, the reservation rule is the checkers');
+      ``perf_copy_stall`` (1) (the MM2S channels, all but channel 0, post more one-packet
+      transfers than the landing buffer holds with TREADY low; the egress pool is checked
+      full, and once TREADY rises every packet and record must arrive).
    :Assertions: ``ut_lbuf_pkt_chk.a_head_onehot``, ``a_head_is_bulk_head``,
       ``ut_sched_chk.a_slots_bulk_nonneg``.
-   :Status: top level for one channel; several competing bulk packets with a stalled sink:
-      unit only.
+   :Status: top level for one channel, and for several competing bulk packets with a stalled
+      sink in ``perf_copy_stall``; that the head packet took the head reserve there is the
+      checkers', not the test's.
 
 ``FEA-15``
    :Item: Two-stage 3-D address generator: signed row and plane strides, unaligned heads and tails
@@ -1079,9 +1106,8 @@ Formats, ports and configurations
    :Assertions: ``ut_dv_axi_chk`` (data port: ``a_wr_inflight``, ``a_wvalid_in_burst``, the
       WSTRB rules); ``ut_wr_align_chk``, ``ut_wr_buf_chk``, ``ut_wr_issue_chk``,
       ``ut_wr_btrack_chk``, ``ut_wr_eng_chk`` (all).
-   :Status: top level for the write engine and S2MM (WR-01 to WR-07, with the limits stated
-      there). MM2MM: see CP-01 to CP-05 (tests written, the copy path not in the build they
-      ran on).
+   :Status: top level for the write engine, S2MM (WR-01 to WR-07, with the limits stated
+      there) and MM2MM (CP-01 to CP-06, with the known failure stated under CP-03).
 
 ``FEA-34``
    :Item: Next release: SEC-DED ECC with error injection, inline CRC32C, token-bucket regulators,
@@ -1222,12 +1248,29 @@ Performance figures
       the cycles from the first to the last egress beat exceed the beats by at most 2
    :Tests: ``perf_egress`` (1): ready sink, read latency 100, span checked in chiplet-io;
       link-bringup moves 8 KiB and logs the span.
-   :Status: top level.
+   :Status: top level. Suite run on the committed design: chiplet-io 1,024 beats in 1,024
+      cycles; link-bringup, logged, 1,024 beats in 6,820 cycles.
 
 ``PERF-02``
    :Item: Unaligned memory-to-memory copy sustains 0.9 read and 0.9 write beats per cycle at
       40-cycle latency
-   :Status: not built (MM2MM).
+   :Tests: ``perf_copy`` (1): 40-cycle read and write latency, memory never stalling; read
+      and write beats of the channel over the cycles from its first data-port AR to its last
+      B, checked against 0.9 each in chiplet-io on two single copies (128 KiB + 29 bytes from
+      lane 5 to lane 43; 96 KiB + 3 bytes from lane 61 to lane 2, the other rotation
+      direction); sixteen back-to-back copies at random offsets are logged; each measurement
+      also checks that exactly the source and destination words were read and written, the
+      record's AWVALID after the last B and every destination byte and its guard bytes.
+      ``perf_copy_stall`` (1): the same copies while the egress sink holds TREADY low and MM2S
+      channels hold the egress pool (checked full when each copy starts and ends), no egress
+      beat taken during the copies, the same 0.9 targets. link-bringup logs the figures.
+   :Status: top level in chiplet-io. Figures of the suite run on the committed design:
+      ``perf_copy`` 0.946 read and 0.947 write beats per cycle (131,101 bytes, lane 5 to 43)
+      and 0.932 and 0.932 (98,307 bytes, lane 61 to 2), sixteen descriptors back to back
+      0.936 and 0.937; ``perf_copy_stall`` 0.946 and 0.946, 0.931 and 0.931. link-bringup,
+      logged: ``perf_copy`` 0.162 and 0.162 (2 write bursts in flight and a 4-slot copy
+      pool). Not measured: a copy at other latencies than 40 cycles, and with data-port
+      stalls.
 
 ``PERF-03``
    :Item: A doorbell, from its core-domain write strobe, reaches its descriptor AR handshake
@@ -1253,17 +1296,36 @@ Performance figures
       fewer) held by the other channels, or R beats in at least 75 % of the cycles.
       ``lat_class_lb`` (1): the same stimulus with the 8-cycle target enforced in both
       configurations (one read-engine entry is reserved for the latency class).
-   :Status: top level with the read direction saturated. No test keeps the write direction
-      saturated while it measures (the S2MM tests do not run beside ``perf_lat_class``, and
-      MM2MM is not built), so "both directions" is not met. The saturation check accepts
-      half of the reads in flight or R beats in 75 % of the cycles; that every read-engine
-      entry is taken is not checked. The run recorded below was made before the read engine
+      ``lat_class_both`` (1): channel 0 in the latency class while the other channels
+      saturate both directions of the data port (chiplet-io: five MM2S, five S2MM and five
+      MM2MM channels, kept topped up; read latency 100, write latency 60); a one-byte
+      descriptor per sample, from the last R beat of its fetch to its first data AR, checked
+      against 8 in every sample in chiplet-io; a sample counts as saturated when every bulk
+      landing slot a bulk burst may take is taken (the egress and copy pools down to their
+      head reserve) and W beats fill at least 75 % of its cycles, and at least 10 saturated
+      samples are required in chiplet-io. Write side: with AWREADY held low while bulk copy
+      channels fill their share, a latency-class S2MM channel's one-burst slot completes;
+      once AWREADY rises its AW must come after at most the 4 AWs queued before its slot was
+      complete, and a bulk AW must follow it (chiplet-io). link-bringup logs both (one other
+      channel cannot saturate both directions).
+   :Status: top level in chiplet-io with both directions saturated (``lat_class_both``) and
+      with the read direction saturated (``perf_lat_class``, ``lat_class_lb``). Figures of
+      the suite run on the committed design, chiplet-io: ``lat_class_both`` worst 5 cycles,
+      10 saturated samples of 16; at each arrival each pool's head-reserve slot and 3 to 4
+      read-engine entries were still free (bulk bursts never take a pool's last slot, and 30
+      bulk landing slots cannot fill 31 bulk read-engine entries), so that every read-engine
+      entry is taken is not checked; the latency-class AW was granted at the next AW
+      boundary after its slot completed (the fifth handshake after AWREADY rose, the four
+      before it queued before its slot was complete). ``perf_lat_class`` worst 6 cycles. The
+      saturation check of ``perf_lat_class`` accepts half of the reads in flight or R beats
+      in 75 % of the cycles. The run recorded below was made before the read engine
       reserved an entry for the latency class: the saturation check passed in chiplet-io
       through the R beats (85 to 89 % of the cycles) with 12 of the 32 read bursts in flight
       held by the other channels; worst latency 4 cycles. In link-bringup (one other channel,
       RD_BURSTS 4, figure logged only) the samples where the other channel held all 4 reads
       took 31 to 44 cycles, a read round trip; ``lat_class_lb``, which fails above 8 cycles in
-      link-bringup, was not run for this plan.
+      link-bringup, was not run for this plan then (it passes in the suite run on the
+      committed design).
 
 ``PERF-06``
    :Item: With batching off, the last egress beat or the last write response leads to the
@@ -1644,10 +1706,11 @@ cover points; ``make coverage`` does (:doc:`coverage`). Its recorded run covers 
 the test list, ``chain_length`` included: covergroup bins hit, chiplet-io 388 of 388,
 link-bringup 228 of 228 (one excluded bin each, an illegal count of bursts in flight), so the
 plan's cover points are all hit; RTL lines 99.6 % and 99.7 %, branches 90.4 % and 97.3 %.
-That recorded run predates the write side: the write-side covergroups (``cg_wburst``,
-``cg_wdesc``, ``cg_in_beat``, ``cg_in_drop``, ``cg_in_route``; section Write side (S2MM)) are
-not in its figures, and ``make coverage`` runs ``tests.list`` only, so the tests of
-``tests_rd.list`` and ``tests_wr.list`` are not in it either.
+That recorded run predates the write side and the copy path: the write-side covergroups
+(``cg_wburst``, ``cg_wdesc``, ``cg_in_beat``, ``cg_in_drop``, ``cg_in_route``; section Write
+side (S2MM)) are not in its figures, and ``make coverage`` runs ``tests.list`` only, so the
+tests of ``tests_rd.list``, ``tests_wr.list``, ``tests_cp.list`` and ``tests_cpperf.list``
+are not in it either.
 ``cp_early`` has no bins for CHAIN_TIMEOUT or
 CHAIN_LENGTH, and no covergroup samples the channel states, the control commands, the
 priorities, the latency class or the interrupt paths. The unit checkers have no cover
@@ -1667,15 +1730,19 @@ branches, the cover points)    ``--coverage-line --coverage-user``, every run of
                                every run of the test list: lines 99.6 % (chiplet-io) and
                                99.7 % (link-bringup), branches 90.4 % and 97.3 %, every
                                covergroup bin hit; the target was met in that run, which
-                               predates the write side.
+                               predates the write side and the copy path.
 formal                         ``make formal`` (``scripts/formal.py``): harnesses in
                                ``dv/formal`` for ``ut_cdc_handshake``, ``ut_fifo``,
-                               ``ut_reg_slice``, ``ut_rr_arb`` and ``ut_sched``, every proof
-                               unbounded, each block also run on deliberately broken copies.
-                               Recorded run (:doc:`formal`): 39 tasks and 30 bug tasks, 69
-                               passed, 0 failed. The bound checkers, which run in every
-                               top-level test, hold the properties as concurrent SVA where
-                               that page names one; the three it lists as proposed
+                               ``ut_reg_slice``, ``ut_rr_arb``, ``ut_sched`` and
+                               ``ut_sched_wr``, every proof unbounded, each block also run on
+                               deliberately broken copies. Recorded run of the whole script
+                               (:doc:`formal`): 42 tasks and 51 bug tasks, 93 passed, 0
+                               failed, before the landing-slot pools and the copy path; on the
+                               committed design ``ut_sched`` alone gives 44 passed, 0 failed,
+                               and ``ut_sched_wr`` alone 8 passed, 0 failed; the whole
+                               ``make formal`` was not run again. The bound checkers, which
+                               run in every top-level test, hold the properties as concurrent
+                               SVA where that page names one; the three it lists as proposed
                                (``a_in_ready_after_out_ready``, ``a_one_in_flight``,
                                ``a_lat_first``) are now in ``ut_reg_slice_chk``,
                                ``ut_cdc_handshake_chk`` and ``ut_sched_chk``
@@ -1684,8 +1751,9 @@ mutants (30 one-line faults)   ``make mutants`` (``scripts/mutants.py``, list
                                once with shuf (15 control, 15 datapath), run in link-bringup:
                                24 killed by the suite, 1 equivalent (proved with SymbiYosys,
                                not with eqy or mcy), 5 test gaps closed by ``regs_strobe``,
-                               which kills all five; none waived. Not in CI. The hand-picked
-                               faults of :doc:`dv_faults` are a separate table.
+                               which kills all five; none waived. Not run again since the
+                               write side and the copy path went in. Not in CI. The
+                               hand-picked faults of :doc:`dv_faults` are a separate table.
 gate-level test from X         not built (part of the layout flow)
 =============================  ===============================================================
 
@@ -1700,10 +1768,14 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   link-bringup only two channels exist (levels 3 and 0 give equal shares there, as the
   scheduler's pipeline mask decides; weights 4 and 1 only). Strict priority where resources
   bind is shown by ``qos_share`` only.
-- PERF-05: the latency class is measured with the reads saturated (``perf_lat_class``,
-  ``lat_class_lb``), not with both directions saturated; that every read-engine entry is
-  taken is not checked.
-- Latency-class reserved landing slots and the head reserve under several bulk packets: unit only.
+- PERF-05: ``lat_class_both`` measures the latency class with both directions saturated
+  (chiplet-io worst 5 cycles); a sample counts as saturated on the landing slots and W
+  beats, not on the read-engine entries: that every read-engine entry is taken is not
+  checked (3 to 4 were free at each arrival: 30 bulk landing slots cannot fill 31 bulk
+  read-engine entries). link-bringup logs it with one other channel.
+- Latency-class reserved landing slots: unit only. The head reserve under several bulk
+  packets: at top level only in ``perf_copy_stall``, where the test checks that everything
+  completes and the checkers check the reservation rule.
 - Batch cuts: ``batch_cuts`` (1) runs BATCH.SIZE 2 to 7 with cuts at the completion ring's
   end and at a 4 KB boundary and timeout bursts, against a burst list computed in the test;
   channel 0 only, the sink always ready, no descriptor-port stalls.
@@ -1728,9 +1800,18 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   tested.
 - Out-of-order B across IDs in link-bringup: not checked (its ``mixed_random`` has one
   S2MM channel beside the MM2S one).
-- The latency class beside saturated write traffic, and WR_DECODE combined with other early
-  failures: not tested.
-- MM2MM (memory-to-memory copy, PERF-02): not built.
+- The latency class beside saturated write traffic: ``lat_class_both`` checks the
+  latency-class AW order (next AW boundary after its slot completed) in chiplet-io only;
+  whether the write engine's latency reserve held a bulk burst back is not measured.
+  WR_DECODE combined with other early failures: not tested.
+- MM2MM error order within one read burst: ``mm2mm_err_order_tight`` fails in both
+  configurations (known failure, CP-03): read codes are carried per read burst and packed
+  beat, not per byte, so a read error is reported ahead of a write error on earlier bytes of
+  the same read burst.
+- MM2MM throughput (PERF-02) is measured at 40-cycle latency without data-port stalls only;
+  copies under random stalls (``mixed3_random``) are checked for data and records, not
+  throughput. Keyhole and error cases of copies are in the directed tests only, not in
+  ``mixed3_random``.
 - Halt with a packet's closing beat cut at every cycle after an acceptance (TC-MM-20 sweep):
   three positions in ``req_halt_gather``, not a cycle sweep.
 - No assertion that a chain is released only with its EOP descriptor in the store.
@@ -1745,7 +1826,7 @@ random ones, marked 1-3, on seeds 1 to 3). They are written from the specificati
 the write side of :doc:`interfaces`, the ingress port of :doc:`units/stream`, :doc:`formats`,
 :doc:`registers`). The ingress port, the write-side address generator and the write engine are
 in ``ut_dma_top``, so every test below runs on the engine. ``dv/known_issues.list`` lists
-no run of these tests (it holds no run at all).
+no run of these tests (it holds only the two runs of ``mm2mm_err_order_tight``).
 
 The statuses below follow the test bodies. The MM2MM direction has its own section
 (Memory-to-memory copy (MM2MM)) below.
@@ -1950,9 +2031,10 @@ Tests of the copy direction, listed in ``dv/tests/tests_cp.list`` (both configur
 (:doc:`formats`, :doc:`registers`, the section "Copy path (MM2MM)" of :doc:`interfaces`), with
 expected values from the reference model and, for the destinations, from a byte walk of the
 specification's address formula in the test itself. The copy path (copy packer, copy writer)
-is not in the build these tests were run on: its sequencer accepts no MM2MM descriptor, so
-every test that needs the engine to copy waits for its first record and fails; only the bench
-self-test ``mm2mm_model`` passes there. ``dv/known_issues.list`` lists none of these runs.
+is in ``ut_dma_top``, so every test below but the bench self-test ``mm2mm_model`` runs on the
+engine. In the suite run on the committed design every run of ``dv/tests/tests_cp.list``
+passes except ``mm2mm_err_order_tight`` in both configurations, listed in
+``dv/known_issues.list`` (CP-03).
 
 Bench parts of the copy direction:
 
@@ -2042,6 +2124,40 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              channel, read latency 40, interleaving
 =========================  =====  =========  ==================================================
 
+Copy performance, three-direction traffic and the required cases with copy and S2MM traffic
+on the other channels, listed in ``dv/tests/tests_cpperf.list`` (both configurations; seed 1,
+``mixed3_random`` on seeds 1 to 4 in chiplet-io and 1 to 3 in link-bringup; performance
+targets enforced in chiplet-io and logged in link-bringup):
+
+==========================  =====  =========  =================================================
+Test                        Seeds  Watchdog   Stimulus and checks beyond the scoreboards
+==========================  =====  =========  =================================================
+``perf_copy``               1      400,000    PERF-02: two unaligned single copies and sixteen
+                                              back to back at 40-cycle read and write latency
+``perf_copy_stall``         1      400,000    PERF-02 with the egress sink stalled and the
+                                              egress pool held by MM2S channels
+``perf_copy_egress``        1      400,000    egress of 64 KiB (8 KiB in link-bringup) at read
+                                              latency 100 beside copies on other channels;
+                                              figure logged, beat count and bytes checked
+``lat_class_both``          1      900,000    PERF-05 with both directions saturated; the
+                                              latency-class AW at the next AW boundary
+``mixed3_random``           1-4    1,500,000  random MM2S, S2MM and MM2MM traffic on every
+                                              channel in three rounds, directions drawn again
+                                              each round; AR, AW, W stalls, read and write
+                                              latency jitter, out-of-order R and B, sink and
+                                              ingress gaps; 1-D and 3-D copies, 4 KB crossings
+``req_halt_gather_cp``      1      600,000    TC-01 beside copies and S2MM packets
+``req_drain_early_err_cp``  1      300,000    TC-02 beside copies and S2MM packets
+``req_rderr_halt_cp``       1      700,000    TC-03 beside copies and S2MM packets (the
+                                              copies carry no error)
+``req_abort_lat_cp``        1      400,000    TC-04 with copy bursts sharing the read return,
+                                              a latency-class copy channel, and a second round
+                                              that aborts a copy channel mid-copy: no record,
+                                              every written byte the source's
+``req_sink_stall_cp``       1      300,000    TC-05 beside copies and S2MM packets: the copies
+                                              go on while the sink stalls
+==========================  =====  =========  =================================================
+
 ``CP-01``
    :Item: MM2MM bytes land at their destination (1-D, every lane offset pair, unaligned lengths,
       4 KB on either side, 3-D with a different destination shape, keyhole source, keyhole
@@ -2049,15 +2165,15 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
    :Tests: ``mm2mm_aligned``, ``mm2mm_offsets``, ``mm2mm_unaligned``, ``mm2mm_4k``,
       ``mm2mm_3d`` (1-3), ``mm2mm_keyhole_src``, ``mm2mm_keyhole_dst``, ``mm2mm_keyhole_both``.
    :Assertions: ``ut_dv_axi_chk`` (data port) as for S2MM.
-   :Status: not built: the tests are written and compile; on the build they were run on the
-      sequencer accepts no MM2MM descriptor and they fail waiting for the first record.
+   :Status: top level: all pass in both configurations in the suite run on the committed
+      design. Random copies beside the other directions: ``mixed3_random`` (1-4).
 
 ``CP-02``
    :Item: Copy record: bytes of the descriptor, EOP = the descriptor's flag, written after the
       last B
    :Tests: ``mm2mm_aligned`` (chain), ``mm2mm_early_err`` (EOP 0 on an early code), every copy
       test through the completion scoreboard.
-   :Status: not built (as CP-01).
+   :Status: top level (as CP-01).
 
 ``CP-03``
    :Item: Copy error codes: first failing event in transfer order (read before the write of the
@@ -2065,35 +2181,70 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
       and DESC_FORMAT with no bus access; error-halt
    :Tests: ``mm2mm_rd_err``, ``mm2mm_wr_err``, ``mm2mm_err_order``, ``mm2mm_err_order_tight``,
       ``mm2mm_early_err``; the model's orders in ``mm2mm_model``.
-   :Status: not built (as CP-01). The model's code rule is checked by ``mm2mm_model``, which
-      passes in both configurations.
+   :Status: top level, with one known failure: ``mm2mm_err_order_tight`` fails in both
+      configurations (listed in ``dv/known_issues.list``): read codes are carried per read
+      burst and packed beat, not per byte, so a read error is reported ahead of a write
+      error on earlier bytes of the same read burst (got RD_SLAVE, expected WR_SLAVE). The
+      other tests of the item pass. The model's code rule is checked by ``mm2mm_model``,
+      which passes in both configurations.
 
 ``CP-04``
    :Item: Halt, drain and abort of a copy channel (halt finishes accepted copies with records;
       drain writes no record and only bytes of the range; abort leaves MM2S and S2MM channels
       untouched); copy on a latency-class channel
-   :Tests: ``mm2mm_halt``, ``mm2mm_drain``, ``mm2mm_abort``, ``mm2mm_lat_class``.
-   :Status: not built (as CP-01).
+   :Tests: ``mm2mm_halt``, ``mm2mm_drain``, ``mm2mm_abort``, ``mm2mm_lat_class``; with copy
+      and S2MM traffic beside the required cases: ``req_halt_gather_cp``,
+      ``req_drain_early_err_cp``, ``req_rderr_halt_cp``, ``req_abort_lat_cp`` (abort of a copy
+      channel mid-copy), ``req_sink_stall_cp``.
+   :Status: top level (as CP-01).
 
 ``CP-05``
    :Item: The bench's copy model and guard check
    :Tests: ``mm2mm_model`` (engine in reset).
    :Status: top level (bench self-test): passes in both configurations.
 
+``CP-06``
+   :Item: Copy throughput (PERF-02) and the copy path beside the other directions: copies go
+      on while the egress sink stalls and the egress pool is full; egress beside copies
+   :Tests: ``perf_copy``, ``perf_copy_stall``, ``perf_copy_egress``, ``req_sink_stall_cp``,
+      ``mixed3_random`` (1-4).
+   :Status: top level; the figures are under PERF-02. ``perf_copy_egress`` logs its figure
+      (chiplet-io: 1,024 egress beats in 1,228 cycles beside copies on 3 channels); the
+      requirements' egress figure is PERF-01, measured without other traffic.
+
 What was read and what was run
 ------------------------------
 
 This plan was written from the test bodies of ``dv/tests``, the lists ``dv/tests/tests.list``
-(128 top-level runs, 64 per configuration), ``dv/tests/tests_rd.list`` (48 runs),
-``dv/tests/tests_wr.list`` (60 runs), ``dv/unit/unit.list`` (40 unit runs) and
+(128 top-level runs, 64 per configuration), ``dv/tests/tests_rd.list`` (56 runs),
+``dv/tests/tests_wr.list`` (60 runs), ``dv/tests/tests_cp.list`` (40 runs),
+``dv/tests/tests_cpperf.list`` (25 runs), ``dv/unit/unit.list`` (54 unit runs) and
 ``dv/known_issues.list``, the
 bench (``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the bench checkers
 of ``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
 and the pages :doc:`coverage`, :doc:`formal` and :doc:`dv_faults`, whose figures are quoted
 here as recorded there and were not run again for this plan.
 
-Run for the copy section (``tb_top`` built once per configuration from the committed sources
-with the bench files of the copy section on top, the suite's build and run options, seed as
+Run on the committed design with the copy path integrated, both configurations: the
+project's suite (``make test``, ``python3 scripts/run_tests.py``, every run of the five
+top-level lists and of ``dv/unit/unit.list``): 361 runs passed, 0 failed, and the 2 known
+failures listed in ``dv/known_issues.list`` (``mm2mm_err_order_tight`` in both
+configurations, CP-03); among them the unit benches ``lbuf`` 12 of 12, ``pack`` 16 of 16 and
+``wr_align`` 6 of 6. ``make lint`` (Verilator ``-Wall``, slang, Verible, the C driver) and
+``make elab`` (Yosys ``read_slang``, both configurations) pass. The figures quoted for that
+run (PERF-01, PERF-02, PERF-05, CP-06) are from its logs: chiplet-io ``perf_egress`` 1,024
+beats in 1,024 cycles, ``perf_lat_class`` worst 6 cycles, ``perf_copy``,
+``perf_copy_stall``, ``lat_class_both`` and ``perf_copy_egress`` as stated under those
+items; link-bringup ``perf_egress`` 6,820 cycles and ``perf_copy`` 0.162 and 0.162 beats
+per cycle, logged. The statuses of this plan that name no run rest on what the test bodies
+check and on that suite run.
+
+The runs below were made earlier, on builds before the copy path was integrated, and are
+kept as records of those versions.
+
+Run for the copy section before the copy path was integrated (``tb_top`` built once per
+configuration from the sources committed then, with the bench files of the copy section on
+top, the suite's build and run options, seed as
 listed): ``mm2mm_model`` passed in both configurations; every other run of
 ``dv/tests/tests_cp.list`` that was run failed, each waiting for its first copy record or its
 first copy write burst (the build's sequencer accepts no MM2MM descriptor): in link-bringup
@@ -2105,7 +2256,7 @@ with the same binaries: every run of ``dv/tests/tests_wr.list`` (60 runs) and
 ``mm2s_early_errors`` in both configurations on seed 1: 80 passed, 0 failed.
 
 Run for this plan, each test alone with the suite's build and run options (``tb_top`` built
-once per configuration from the current sources, ``+verilator+seed+1
+once per configuration from the sources of then, ``+verilator+seed+1
 +verilator+rand+reset+2 +UT_SEED=1``), in both configurations on seed 1:
 ``mm2s_drain_open``, ``mm2s_drain_offered``, ``req_halt_gather``, ``req_rderr_halt``,
 ``cpl_batching``, ``irq_coalesce``, ``error_resume``, ``desc_read_error``, ``chain_timeout``,
@@ -2123,7 +2274,9 @@ channels and 32 read bursts in flight in chiplet-io in every round. The ``pack``
 built the same way, on seeds 1 to 4 in both configurations: 8 passed, 0 failed (on seed 1, 4
 and 5 of its 10 halts ended in a closing beat). The other tests of the suite, among them
 every test of ``tests_rd.list`` and ``tests_wr.list`` (``s2mm_qos`` included) and the
-``wr_align`` unit bench, were not run for this plan; their statuses rest on what their
-bodies check; ``dv/known_issues.list`` lists no run. The ``perf_s2mm`` figures quoted here
-are the recorded ones of the project overview (section "Measured results"), not measured
-again for this plan. Coverage, formal and fault runs were not made.
+``wr_align`` unit bench, were not run for this plan then; their statuses rested on what
+their bodies check (``dv/known_issues.list`` listed no run then). The ``perf_s2mm`` figures
+quoted here are the recorded ones of the project overview (section "Measured results"), not
+measured again for this plan. Coverage, mutant and fault runs were not made again; of the
+formal harnesses, only the two scheduler ones were run again on the committed design
+(Sign-off flows).

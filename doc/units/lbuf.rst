@@ -545,8 +545,30 @@ Assertions
 What was run
 ------------
 
-Runs of this design (two consumers, bank phases, pools, copy order), all outside the
-project's suite:
+On the committed design with the copy path integrated (this version of the unit: two
+consumers, bank phases, the three pools with the latency-reserve head rule and lending, the
+copy order), both configurations, in the project's suite (``make test``: 361 runs passed, 0
+failed, and the two known failures of ``dv/known_issues.list``, ``mm2mm_err_order_tight`` in
+both configurations: read codes are carried per read burst and packed beat, not per byte, so
+a read error is reported ahead of a write error on earlier bytes of the same read burst):
+
+- The unit bench ``dv/unit/lbuf`` (read engine and buffer with an egress and a copy consumer,
+  written from this page; seeds 1 to 7 in chiplet-io, 1 to 5 in link-bringup, as listed in
+  ``dv/unit/unit.list``): 12 of 12 pass.
+- Top-level tests with the checkers bound, among them every ``mm2s_*`` run and every run with
+  ``drain`` in its name, ``cov_inflight`` (6 runs; it failed in chiplet-io on the earlier version
+  below), the directed copy tests ``mm2mm_*`` (all pass but ``mm2mm_err_order_tight``),
+  ``perf_copy``, ``perf_copy_stall`` (egress sink stalled with the egress pool held: chiplet-io
+  0.946 read and 0.946 write beats per cycle on the first copy, 0.931 and 0.931 on the second),
+  ``perf_copy_egress``, ``lat_class_both`` and ``perf_egress`` (chiplet-io 1,024 beats in 1,024
+  cycles; link-bringup logged, 6,820 cycles).
+- ``make lint`` (Verilator ``-Wall`` and slang on the whole design with the checkers, Verible
+  format, the C driver) and ``make elab`` (Yosys ``read_slang`` of the whole design, both
+  configurations): pass.
+
+Earlier runs, on versions before the latency-reserve head rule and lending and before the
+copy path was wired at the top level (two consumers, bank phases, pools, copy order), all
+outside the project's suite and not repeated on this version except as above:
 
 - Lint of ``ut_lbuf`` as top with the package, common and landing-buffer files, both
   configurations: Verilator ``-Wall`` without the checkers, no warning; Verilator ``-Wall``
@@ -560,38 +582,36 @@ project's suite:
   every write order compared with a model of the array; 200,000 cycles of random channels
   and read rates (at most 3 and 1 pending); with the rotation broken on purpose (every beat
   in bank 0) the queue assertion fired. The total bound ``POOL_BOUND`` was not reached.
-- A private copy of the unit bench of the read engine and the buffer (``dv/unit/lbuf``), in a
-  version with the copy consumer (egress and copy consumers reading in their phases, MM2S and MM2MM
-  channels, pool and status models, drains, ARREADY-held drains, stalls of each consumer,
-  both reserve phases, a bank stress), with four local changes to that copy: the bank
-  rotation leaves out the beats of cancelled slots, a reserve slot freed in a cycle counts for
-  a charge from the next cycle (both as specified above), a stale candidate queue of its
-  stress phase cleared, a switch to skip its copy reserve phase. Seeds 1 to 20 in each
-  configuration: link-bringup 18 pass; seed 3 fails on the bench's model of a drain free (it
-  expects a latency-class burst charged to the copy pool in the cycle after the buffer freed a
-  reserve slot by a drain) and seed 9 on the bench's own coverage (no dead entry removed).
-  chiplet-io 13 pass; seeds 9, 11, 12 and 16 hang in the latency-reserve deadlock described
-  under Landing-slot pools (two egress latency-class channels: the consumer in one latency
-  packet, the reserve held by the other); seeds 3 and 7 miss the bench's target for its bank
-  stress (3 writes pending in a bank, aimed at 8); seed 19 misses a bench threshold (the
-  egress consumer read 9 slots, not 10, while the copy consumer stalled on a full pool). In
-  seeds 9 and 11, after the hang, the bench's bank stress gave channels that still held
-  slots the other direction, and ``a_read_own`` fired (the egress consumer read a slot of a
-  copy burst); no other assertion of the buffer or the read engine fired in these runs.
-- Top-level tests on a private copy of the design with this buffer, a version of the egress
-  packer that reads in its bank phase, ``slot_head_t`` with the ``rot`` field (and its
-  hookup in the head registers) and the copy ports tied off: all ``mm2s_*`` (62 runs),
-  ``perf_*`` (14; ``perf_egress``: 1,024 beats in 1,024 cycles at read latency 100 with at
-  most 20 bursts in flight), ``req_*`` (10), the tests with ``drain`` in their name (14,
-  ``drain_queued_ar`` among them), ``s2mm_abort``, ``lat_class_lb``,
-  ``desc_read_error_late`` and ``cov_keyhole``, ``cov_resp_pos``, ``cov_rows``,
-  ``cov_sink_modes`` pass in both configurations. ``cov_inflight`` fails in chiplet-io (3
-  seeds): it expects every landing slot to hold an MM2S read (32 in flight, 16 channels),
-  but MM2S bursts now take at most the egress pool and the reserve (at most 22 bursts and 12
-  channels seen); in link-bringup it passes. With the final files of this unit,
+- A copy of the unit bench of the read engine and the buffer (``dv/unit/lbuf``), outside the suite,
+  in a version with the copy consumer (egress and copy consumers reading in their phases, MM2S and
+  MM2MM channels, pool and status models, drains, ARREADY-held drains, stalls of each consumer, both
+  reserve phases, a bank stress), with four local changes to that copy: the bank rotation leaves out
+  the beats of cancelled slots, a reserve slot freed in a cycle counts for a charge from the next
+  cycle (both as specified above), a stale candidate queue of its stress phase cleared, a switch to
+  skip its copy reserve phase. Seeds 1 to 20 in each configuration: link-bringup 18 pass; seed 3
+  fails on the bench's model of a drain free (it expects a latency-class burst charged to the copy
+  pool in the cycle after the buffer freed a reserve slot by a drain) and seed 9 on the bench's own
+  coverage (no dead entry removed). chiplet-io 13 pass; seeds 9, 11, 12 and 16 hang in the
+  latency-reserve deadlock described under Landing-slot pools (two egress latency-class channels:
+  the consumer in one latency packet, the reserve held by the other); seeds 3 and 7 miss the bench's
+  target for its bank stress (3 writes pending in a bank, aimed at 8); seed 19 misses a bench
+  threshold (the egress consumer read 9 slots, not 10, while the copy consumer stalled on a full
+  pool). In seeds 9 and 11, after the hang, the bench's bank stress gave channels that still held
+  slots the other direction, and ``a_read_own`` fired (the egress consumer read a slot of a copy
+  burst); no other assertion of the buffer or the read engine fired in these runs.
+- Top-level tests on a copy of the design outside the repository with this buffer, a version of the
+  egress packer that reads in its bank phase, ``slot_head_t`` with the ``rot`` field (and its hookup
+  in the head registers) and the copy ports tied off: all ``mm2s_*`` (62 runs), ``perf_*`` (14;
+  ``perf_egress``: 1,024 beats in 1,024 cycles at read latency 100 with at most 20 bursts in
+  flight), ``req_*`` (10), the tests with ``drain`` in their name (14, ``drain_queued_ar`` among
+  them), ``s2mm_abort``, ``lat_class_lb``, ``desc_read_error_late`` and ``cov_keyhole``,
+  ``cov_resp_pos``, ``cov_rows``, ``cov_sink_modes`` pass in both configurations. ``cov_inflight``
+  fails in chiplet-io (3 seeds): it expects every landing slot to hold an MM2S read (32 in flight,
+  16 channels), but MM2S bursts now take at most the egress pool and the reserve (at most 22 bursts
+  and 12 channels seen); in link-bringup it passes. With the final files of that version,
   ``mm2s_r*`` (16 runs) and the ``drain`` tests (14) were run again and pass.
 
-Lint of that private copy of the whole design with the checkers (Verilator ``-Wall``,
+Lint of that copy of the whole design with the checkers (Verilator ``-Wall``,
 slang), both configurations: no warning but the empty pins of its copy-port tie-offs.
 
 Latency-reserve head rule and lending (this version of the charge and of
@@ -599,14 +619,17 @@ Latency-reserve head rule and lending (this version of the charge and of
 with and without the checkers and slang with them, and Verible format. The charge and the
 marks as the scheduler sees them are modelled in the scheduler's formal harness and proved
 there (:doc:`sched`: every charge within its pool, the last reserve and egress slots only to
-a marked burst, the copy pool to egress only while lent). No simulation of this version of
-the unit was run: neither the unit bench of the buffer nor a top-level test (the deadlock
-seeds and ``cov_inflight`` above were not run again), and the deadlock argument above is
-reasoned, not proved by a tool.
+a marked burst, the copy pool to egress only while lent). This version is the one simulated
+in the suite runs at the head of this section. Of the seeds that failed in the earlier bench
+runs, chiplet-io 3 and 7 and link-bringup 3 are in ``dv/unit/unit.list`` and pass on this
+version, with the committed bench (which is not that copy, so a seed does not give the same
+stimulus); chiplet-io 9, 11, 12, 16 and 19 and link-bringup 9 were not run on this version.
+The deadlock argument above is reasoned, not proved by a tool.
 
-Not run: synthesis of the unit (the figures of the single-consumer unit no longer apply),
-elaboration with Yosys, the whole design with the lead's copy wiring, the copy consumer at
-the top level, the order-room caps at their limit.
+Not run: synthesis of the unit (the figures of the single-consumer unit no longer apply; the
+design figures of :doc:`../synthesis` predate the copy path), Yosys elaboration of the unit
+alone (the whole design elaborates in ``make elab``), the order-room caps at their limit (no
+test is written to reach them; whether a run reached them was not measured).
 
 Not in this release
 -------------------

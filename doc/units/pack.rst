@@ -333,54 +333,76 @@ Assertions
 What was run
 ------------
 
-For this version (bank phase, copy mode, ``err``, early entry pop and next-packet look-up),
-with the head slot's bank rotation ``rot`` added to ``slot_head_t`` and, for the runs that
-need the landing buffer, a stand-in phase counter for ``lbuf_pack_rd_bank`` (the landing
-buffer's own bank phase was not yet built):
+On the committed design with the copy path integrated (both instances wired: egress and
+copy), both configurations, in the project's suite (``make test``: 361 runs passed, 0
+failed, and the two known failures of ``dv/known_issues.list``, ``mm2mm_err_order_tight`` in
+both configurations: read codes are carried per read burst and packed beat, not per byte, so
+a read error is reported ahead of a write error on earlier bytes of the same read burst):
+
+- The unit bench ``dv/unit/pack`` (below), egress instance on seeds 1 to 4 and copy instance
+  (``+UT_PACK_COPY``) on seeds 11 to 14, in each configuration: 16 of 16 pass.
+- Top-level tests with the checkers bound: the egress packer in every MM2S test (among them
+  ``perf_egress``, chiplet-io 1,024 beats in 1,024 cycles, link-bringup logged, 6,820 cycles;
+  ``perf_lat_class``, worst 6 cycles in chiplet-io; ``perf_copy_egress``, logged, 1,024 egress
+  beats in 1,228 cycles beside copies on 3 channels), the copy packer in every MM2MM test:
+  the directed copy tests ``mm2mm_*`` (all pass but ``mm2mm_err_order_tight``), ``perf_copy``
+  (chiplet-io 0.946 read and 0.947 write beats per cycle, 131,101 bytes from lane 5 to lane
+  43; 0.932 and 0.932, 98,307 bytes from lane 61 to lane 2; at 40-cycle read and write
+  latency, first AR to last B), ``perf_copy_stall``, ``lat_class_both``, ``mixed3_random``.
+- ``make lint`` (Verilator ``-Wall`` and slang on the whole design with the checkers, Verible
+  format, the C driver) and ``make elab`` (Yosys ``read_slang`` of the whole design, both
+  configurations): pass.
+
+Earlier runs, on this version of the unit (bank phase, copy mode, ``err``, early entry pop
+and next-packet look-up) before it was wired at the top level, with the head slot's bank
+rotation ``rot`` added to ``slot_head_t`` and, for the runs that need the landing buffer, a
+stand-in phase counter for ``lbuf_pack_rd_bank`` (the landing buffer's own bank phase was not
+yet built then):
 
 - Lint of ``ut_pack`` alone with the package, common and packer files and checkers,
   ``COPY`` = 0 and 1, both configurations: slang no warning; Verilator ``-Wall`` no warning
   but ``SYNCASYNCNET`` on ``rst_n`` (asynchronous reset and the checkers' ``disable iff`` on
   the same top-level input; the same warning appears for the previous version linted alone).
-  The whole design was not linted (the other units' new ports are not in place). Verible
+  The whole design was not linted then (the other units' new ports were not in place). Verible
   format check of the unit's files: clean.
 - Yosys elaboration of ``ut_pack`` (``read_slang``, ``proc``, ``flatten``, latch check,
   ``check -assert``, ``techmap``), ``COPY`` = 0 and 1, both configurations: no problem; flop
   counts above.
-- A private copy of the unit bench, extended for this page (not part of the project's
-  suite): bank phase and rotation in the landing-buffer model (a slot's rotation from the
-  channel's beats allocated before it, a random phase at reset, every read checked to be in
-  phase), the early entry pop and the next-packet rule in its packet-order model, the
-  expected ``err`` of every beat from the byte stream (the code of each byte's descriptor up
-  to its burst), ``COPY = 1`` (one descriptor per packet, noise on the ignored latency-class
-  input, halts only between descriptors), a ready stall of 37 cycles in the middle of a
-  transfer, and back-to-back packets of one channel with no idle cycle. 16 seeds per
-  configuration and mode (64 runs): 63 pass; link-bringup copy seed 5 found no fault but
-  missed the bench's coverage goal of a dead entry removed by the landing-buffer model (with
-  the early entry pop and one-descriptor packets, no draining channel had a queued entry).
-  Chiplet-io, ready high: 64 KiB in one descriptor 1,024 beats in 1,024 cycles (aligned,
-  lane 5 and a random lane, keyhole), four unaligned rows 1,024 beats in 1,026 cycles,
-  egress gather of four unaligned descriptors 1,024 beats in 1,027 cycles; 128 beats with a
-  37-cycle stall in 165 cycles. Faults put into copies of the RTL (never into the product;
-  the first five on the version before the early entry pop), each detected: ``err`` forced
-  to ERR_OK; the accumulator's code replaced by the read's; the bank test removed (the
-  bench's own check and ``a_rd_phase``); an output queue of 5 entries (the stall case, 168
-  cycles); the copy packer taking the latency-class order (``a_cp_no_lat``); the next packet
-  taken before the entry pop (the bench's check and ``a_next_start``); the entry popped at
-  the first slot (the bench's check); the end prediction a cycle late (back-to-back case: 4
-  idle cycles). Taking the next packet on any end with the entry popped, instead of only on
-  a predicted end, was not detected: by reasoning, an end with the entry popped is always a
-  predicted end, so the two rules should not differ (not proved).
-- Top-level tests with this packer in the egress position (the copy instance is not wired
-  yet), both configurations, all runs of the lists except ``s2mm_*`` and ``selftest_*``: 182
+- A copy of the unit bench, extended for this page (the forerunner of the committed bench, run
+  outside the project's suite): bank phase and rotation in the landing-buffer model (a slot's
+  rotation from the channel's beats allocated before it, a random phase at reset, every read
+  checked to be in phase), the early entry pop and the next-packet rule in its packet-order
+  model, the expected ``err`` of every beat from the byte stream (the code of each byte's
+  descriptor up to its burst), ``COPY = 1`` (one descriptor per packet, noise on the ignored
+  latency-class input, halts only between descriptors), a ready stall of 37 cycles in the middle
+  of a transfer, and back-to-back packets of one channel with no idle cycle. 16 seeds per
+  configuration and mode (64 runs): 63 pass; link-bringup copy seed 5 found no fault but missed
+  the bench's coverage goal of a dead entry removed by the landing-buffer model (with the early
+  entry pop and one-descriptor packets, no draining channel had a queued entry). Chiplet-io,
+  ready high: 64 KiB in one descriptor 1,024 beats in 1,024 cycles (aligned, lane 5 and a random
+  lane, keyhole), four unaligned rows 1,024 beats in 1,026 cycles, egress gather of four
+  unaligned descriptors 1,024 beats in 1,027 cycles; 128 beats with a 37-cycle stall in 165
+  cycles. Faults put into copies of the RTL (never into the product; the first five on the
+  version before the early entry pop), each detected: ``err`` forced to ERR_OK; the
+  accumulator's code replaced by the read's; the bank test removed (the bench's own check and
+  ``a_rd_phase``); an output queue of 5 entries (the stall case, 168 cycles); the copy packer
+  taking the latency-class order (``a_cp_no_lat``); the next packet taken before the entry pop
+  (the bench's check and ``a_next_start``); the entry popped at the first slot (the bench's
+  check); the end prediction a cycle late (back-to-back case: 4 idle cycles). Taking the next
+  packet on any end with the entry popped, instead of only on a predicted end, was not detected:
+  by reasoning, an end with the entry popped is always a predicted end, so the two rules should
+  not differ (not proved).
+- Top-level tests with this packer in the egress position (the copy instance not wired
+  then), both configurations, all runs of the lists except ``s2mm_*`` and ``selftest_*``: 182
   runs pass, among them ``perf_egress`` (chiplet-io: 1,024 beats in 1,024 cycles; link-bringup
   logged: 1,024 beats in 6,820 cycles), ``lat_class_lb`` and ``perf_lat_class`` (88 % R beats
   per cycle in chiplet-io), ``drain*``, ``halt*``, ``req_*``, ``cov_*``, ``mm2s_*``. Without the
   early entry pop (one idle cycle between packets plus the bank wait) ``lat_class_lb`` and
   ``perf_lat_class`` failed in chiplet-io: one-burst packets of eight beats took 12 cycles
   each, 61 to 67 % R beats.
-- The committed unit bench (``dv/unit/pack``) fails with this version, as expected (see
-  below).
+- The unit bench committed before this version (``dv/unit/pack``, written for the packer
+  without the bank phase, the copy mode, ``err`` and the early entry pop) failed with it, as
+  expected; the committed bench now follows this page (see below).
 
 Unit bench
 ----------
@@ -396,11 +418,16 @@ every first lane with six lengths each, gather of 1 to ``PREFETCH`` descriptors 
 1 to 3-byte descriptors, multi-row and FIXED slots, read error codes, null slots, a
 latency-class channel overtaking, halts that hold back the last burst of a cut packet (the
 close must wait for the sequencer's idle signal) and drains of the current packet, and
-throughput cases with ready high. The bench as committed was written before the bank phase,
-the copy mode, ``err`` and the early entry pop of this page: it does not drive
-``lbuf_pack_rd_bank`` or ``rot``, it expects the packet entry to be popped at the packet's
-end and one idle cycle between packets, and it does not check ``err`` or ``COPY = 1``. It
-must follow this page before it can pass again.
+throughput cases with ready high. It also follows the bank phase, the copy mode, ``err`` and
+the early entry pop of this page: its landing-buffer model drives ``lbuf_pack_rd_bank`` and the
+head slot's ``rot`` and checks that every read is in the bank's phase, it expects the packet
+entry to be popped as soon as the head shows the ``pkt_last`` slot and no idle cycle between
+back-to-back packets of whole slots, it checks every beat's ``err``, and with
+``+UT_PACK_COPY`` it tests the copy instance (``COPY = 1``: each copy descriptor one packet,
+3-D and keyhole sources, read codes on some bursts, halts at descriptor boundaries, drains,
+the long output stall, throughput); both instances are built and the one not under test must
+stay idle. Runs in ``dv/unit/unit.list``: egress seeds 1 to 4, copy seeds 11 to 14, both
+configurations.
 
 Not in this release
 -------------------

@@ -322,7 +322,7 @@ x 3 cycles in which it requests and no latency-class or higher-level channel req
 the engine's mask of two cycles after each grant (a longer mask is reported).
 
 Run with the write-side latency reserve (the arbiter itself is unchanged): ``python3
-scripts/formal.py ut_sched_wr`` (private work folder): the four tasks pass, and the two
+scripts/formal.py ut_sched_wr`` (in a separate build folder): the four tasks pass, and the two
 deliberate bugs of the script's list for this block are found in both prove tasks
 (``formal: 8 passed, 0 failed``); the new one puts level 3 ahead of the latency class in the
 core's level select (``ut_sched_arb``) and fails ``a_lat_first`` in lb_pdr (counterexample)
@@ -401,7 +401,7 @@ checker's per-pool accounting), the induction invariants ``i_slots``, ``i_alloc_
 last copy slot), ``c_lat_copy_overflow`` (a latency-class copy burst goes to the copy pool
 with the reserve used) and ``c_copy_egress_full`` (a copy burst allocates while the egress
 pool is empty, step 25; the ``lb_cover`` depth went from 24 to 40 for it). Run with
-``python3 scripts/formal.py ut_sched ut_sched_wr`` (in a private work folder with
+``python3 scripts/formal.py ut_sched ut_sched_wr`` (in a separate build folder with
 ``--build``): the nine tasks of both harnesses pass, and the ten deliberate bugs of the
 script's list for these blocks are found in every prove task of their block (29 runs;
 ``formal: 38 passed, 0 failed``); the new entries
@@ -422,7 +422,9 @@ channels): no assertion of the checker or of the harness. With the harness's ass
 made covers, the checker's ``a_elig_exact`` fired on the egress pool without its head
 reserve and on MM2MM channels counted on the egress pool. Lint: Verilator ``-Wall`` and
 slang of the scheduler files alone, both configurations, with the checkers bound: clean. No
-top-level test has run the pool rules (they need the integrated copy path).
+top-level test had run the pool rules at that point (the copy path was not wired at the top
+level then); they run in the suite on the committed design (last paragraphs of this
+section).
 
 Latency-reserve head rule and lending (``ut_sched``, ``ut_sched_chk``, formal harness, this
 version of the page). The harness's abstract landing buffer now charges as the landing
@@ -444,42 +446,74 @@ latency class taking the last egress slots) quotes a line that changed and is re
 the script as an error (``formal: 29 passed, 1 failed``) until its entry follows the new
 line. That bug on the new line and five new ones (the reserve without its head rule, the
 lent pool without its head reserve, the latency mark read for copy channels, lending while
-a channel is MM2MM, no lending), each applied to a private copy of ``ut_sched`` and run in
+a channel is MM2MM, no lending), each applied to a copy of ``ut_sched`` and run in
 lb_pdr, lb_kind and cio_kind the way the script does: all six fail lb_pdr (counterexample on
 ``a_elig_exact`` or ``a_grant_eligible``) and no longer close in lb_kind and cio_kind. Not
-run: ``ut_sched_chk`` in simulation with the new rules, any top-level test
-(``cov_inflight``, ``perf_lat_class``); a change of direction while the copy pool is lent
-is not modelled (the configuration is constant in the harness).
+run at that point: ``ut_sched_chk`` in simulation with the new rules, any top-level test
+(``cov_inflight``, ``perf_lat_class``; both run on the committed design, below). A change of
+direction while the copy pool is lent is not modelled (the configuration is constant in the
+harness).
 
 Whole copy pool lent (``ut_sched``, ``ut_sched_chk``, formal harness, this version of the
 page). With the copy pool lent under its own head rule, ``cov_inflight`` in chiplet-io saw at
 most 31 read bursts in flight instead of 32, and ``qos_levels`` in link-bringup gave the
 level-0 channel 9 of 24 reads instead of 12 (within 2): its packet waits behind the level-3
 channel's, so its slots are not freed, and it stopped at the egress pool's and the copy pool's
-head reserves. The lent rule is now ``free_copy - n > 0`` for every MM2S burst (the
-reference eligibility of the checker and of the harness, the harness's ``pool_ok_at`` used
-by ``a_alloc_*`` and the invariants ``i_alloc_*``, ``i_next_*``; its abstract landing buffer
+head reserves. The lent rule is now ``free_copy - n > 0`` for every MM2S burst (the reference
+eligibility of the checker and of the harness, the harness's ``pool_ok_at`` used by
+``a_alloc_*`` and the invariants ``i_alloc_*``, ``i_next_*``; its abstract landing buffer
 already charged as the landing buffer does); new cover ``c_lend_last`` (an egress burst
 without the head mark takes the last copy-pool slot). The entry of the script's list that
 planted this rule as a bug (the lent pool without its head reserve, a bug of the previous
-rule) now plants the lent pool without the grants in flight (``free_copy != 0``): lb_pdr
-fails ``a_alloc_slot``, ``a_alloc_bulk``, ``a_alloc_head_reserve``, ``a_eg_head`` and
-``a_flight_pools`` (two lent grants in flight and one copy slot: the third burst falls back
-to the egress pool's last slot without the head mark), lb_kind and cio_kind no longer close.
-The previous rule put back into a private copy of ``ut_sched`` fails lb_pdr on the new
-harness (counterexample; ``a_lat_first`` in the trace found).
-``python3 scripts/formal.py --build <private folder> -j 3 ut_sched``: the five tasks pass
-(lb_cover reaches ``c_lend_last``) and each of the 13 deliberate bugs of the script's list
-for ``ut_sched`` is found in lb_pdr, lb_kind and cio_kind (``formal: 44 passed, 0 failed``).
+rule) now plants the lent pool without the grants in flight (``free_copy != 0``): lb_pdr fails
+``a_alloc_slot``, ``a_alloc_bulk``, ``a_alloc_head_reserve``, ``a_eg_head`` and
+``a_flight_pools`` (two lent grants in flight and one copy slot: the third burst falls back to
+the egress pool's last slot without the head mark), lb_kind and cio_kind no longer close. The
+previous rule put back into a copy of ``ut_sched`` fails lb_pdr on the new harness
+(counterexample; ``a_lat_first`` in the trace found).
+``python3 scripts/formal.py --build <folder> -j 3 ut_sched``: the five tasks pass (lb_cover
+reaches ``c_lend_last``) and each of the 13 deliberate bugs of the script's list for
+``ut_sched`` is found in lb_pdr, lb_kind and cio_kind (``formal: 44 passed, 0 failed``).
 Top-level tests, both configurations, the seeds of the test lists, with the checkers, on a
-snapshot of the working tree with the integrated copy path: ``cov_inflight`` (6 runs, 32 read
-bursts in flight in every chiplet-io round), ``qos_levels`` (2; link-bringup levels 3 and 0:
-14 and 10 of 24), ``perf_lat_class`` (2), ``lat_class_lb`` (2), ``lat_class_both`` (2),
-``perf_copy*`` (6), ``mixed_random`` (6) and the 18 runs of the tests named ``*drain*``
-pass; of the 8 runs named ``*abort*``, ``mm2mm_abort`` in link-bringup fails (an ingress beat
-waits 20,000 cycles for TREADY) with this rule and with the previous one alike. Lint of the
-scheduler files alone (Verilator ``-Wall``, slang), both configurations: clean. Not run: the
-random Verilator bench of the harness with the new rule.
+copy of the design with the copy path wired, before it was committed: ``cov_inflight`` (6
+runs, 32 read bursts in flight in every chiplet-io round), ``qos_levels`` (2; link-bringup
+levels 3 and 0: 14 and 10 of 24), ``perf_lat_class`` (2), ``lat_class_lb`` (2),
+``lat_class_both`` (2), ``perf_copy*`` (6), ``mixed_random`` (6) and the 18 runs of the tests
+named ``*drain*`` pass; of the 8 runs named ``*abort*``, ``mm2mm_abort`` in link-bringup
+failed there (an ingress beat waited 20,000 cycles for TREADY) with this rule and with the
+previous one alike; on the committed design it passes (below). Lint of the scheduler files
+alone (Verilator ``-Wall``, slang), both configurations: clean. Not run: the random Verilator
+bench of the harness with the new rule.
+
+On the committed design with the copy path integrated (this version of both schedulers),
+both configurations:
+
+- Formal: ``python3 scripts/formal.py ut_sched`` gives ``formal: 44 passed, 0 failed`` (the
+  five tasks and the 13 deliberate bugs in lb_pdr, lb_kind and cio_kind) and
+  ``python3 scripts/formal.py ut_sched_wr`` gives ``formal: 8 passed, 0 failed`` (the four
+  tasks and the two deliberate bugs in both prove tasks). The whole ``make formal`` was not
+  run again (:doc:`../formal` records an earlier run).
+- ``make lint`` (Verilator ``-Wall`` and slang on the whole design with the checkers, Verible
+  format, the C driver) and ``make elab`` (Yosys ``read_slang`` of the whole design): pass.
+- The project's suite (``make test``, ``ut_sched_chk`` and ``ut_sched_wr_chk`` bound in every
+  top-level test): 361 runs passed, 0 failed, and the two known failures of
+  ``dv/known_issues.list``, ``mm2mm_err_order_tight`` in both configurations (read codes are
+  carried per read burst and packed beat, not per byte, so a read error is reported ahead of
+  a write error on earlier bytes of the same read burst). Among the passing runs:
+  ``cov_inflight`` (6), ``qos_levels`` (2), ``qos_share`` (2), ``mm2mm_abort`` (2), every
+  ``*drain*`` run, ``perf_egress`` (chiplet-io 1,024 beats in 1,024 cycles; link-bringup
+  logged, 6,820 cycles), ``perf_lat_class`` (chiplet-io worst 6 cycles from the last
+  descriptor beat to the data AR), ``lat_class_lb``, ``perf_copy`` and ``perf_copy_stall``
+  (figures in :doc:`../testplan`, PERF-02), ``perf_copy_egress`` (logged: 1,024 egress beats
+  in 1,228 cycles beside copies on 3 channels) and ``lat_class_both``.
+- ``lat_class_both`` (chiplet-io), the latency class with MM2S, S2MM and MM2MM channels
+  saturating both directions: worst 5 cycles from the last descriptor beat to the data AR,
+  with 10 of its 16 samples counted as saturated. At each arrival each pool's head-reserve
+  slot and 3 to 4 read-engine entries were still free: bulk bursts never take a pool's last
+  slot, and 30 bulk landing slots cannot fill 31 bulk read-engine entries, so the test logs
+  the entries held and does not require them all taken. On the write side the
+  latency-class AW was granted at the next AW boundary after its slot completed: the fifth
+  handshake after AWREADY rose, the four before it granted before its slot was complete.
 
 AW arbiter (``ut_sched_wr``, ``ut_sched_wr_chk``): Verilator ``-Wall`` and slang lint of the
 scheduler files alone, both configurations, clean; Yosys elaboration alone: no latch, no
@@ -498,5 +532,6 @@ proves the first three; lb_cover and cio_cover reach a wait of a full turn of 15
 and, in the latency class, of NUM_CH - 1 grants. PDR with the fairness bound on chiplet-io
 had not finished after 15 minutes and is not a task. On a broken copy whose grant register
 holds its last grant, lb_pdr and cio_kind fail (``a_grant_requested``); with the level
-arbiter advanced during a turn, lb_pdr fails ``a_fair_grants``. The arbiter is not yet in the
-top level: no top-level test has run it.
+arbiter advanced during a turn, lb_pdr fails ``a_fair_grants``. At the top level the arbiter
+runs inside the write engine, with ``ut_sched_wr_chk`` bound, in every S2MM and MM2MM test of
+the suite (above).

@@ -469,11 +469,25 @@ What was run
 
 This version (write-side next entry, MM2MM acceptance with the next entry):
 
+- On the committed design with the copy path integrated, both configurations: ``make lint``
+  (Verilator ``-Wall`` and slang on the whole design with the checkers, Verible format, the
+  C driver) and ``make elab`` (Yosys ``read_slang`` of the whole design) pass; the project's
+  suite (``make test``, both checkers of this unit bound in every top-level test): 361 runs
+  passed, 0 failed, and the two known failures of ``dv/known_issues.list``,
+  ``mm2mm_err_order_tight`` in both configurations (read codes are carried per read burst
+  and packed beat, not per byte, so a read error is reported ahead of a write error on
+  earlier bytes of the same read burst). Among the passing runs: every MM2S and S2MM test,
+  the directed copy tests ``mm2mm_*`` (halt, drain and abort of a copy channel among them),
+  ``mixed3_random`` and ``perf_copy``: chiplet-io, at 40-cycle read and write latency, first
+  AR to last B, 0.946 read and 0.947 write beats per cycle for one copy of 131,101 bytes, 0.932
+  and 0.932 for 98,307 bytes, 0.936 and 0.937 for sixteen descriptors back to back (logged);
+  link-bringup, logged, 0.162 and 0.162 (2 write bursts in flight and a 4-slot copy pool).
 - Verilator ``--lint-only -Wall`` (with ``lint/verilator.vlt``) and slang on ``ut_xfer_seq``
   alone with its submodules (``rtl/pkg/pkg.f``, ``rtl/common/common.f``, ``rtl/seq/seq.f``),
   both configurations, without and with both checkers bound (with the checkers, Verilator's
   SYNCASYNCNET on ``rst_n``, which only appears when the unit is the top, turned off): no
-  warning. Verible format check of the four changed files. The whole design was not linted.
+  warning. Verible format check of the four changed files. The whole design was not linted
+  in that run (it is in ``make lint``, above).
 - A stand-alone bench of ``ut_xfer_seq`` with both checkers bound (outside the repository):
   one MM2MM channel, 16 descriptors offered back to back, a scheduler stub granting while
   fewer than ``LBUF_CP_SLOTS`` bursts are held (issued and not yet written), a read model
@@ -505,9 +519,10 @@ This version (write-side next entry, MM2MM acceptance with the next entry):
   base in Verilator 5.052 at its default optimization but not at ``-O0`` (same RTL, same
   stimulus); the next entry keeps the full walk fields instead.
 - Not run for this version: the stand-alone bench of ``ut_seq_wr_agen`` with cuts and
-  drains and the planted faults (below, run on the version before the next entry), no
-  bench drove cuts, drains or ring resets with a descriptor in the next entry, no top-level
-  test, no synthesis.
+  drains and the planted faults (below, run on the version before the next entry); no
+  bench drove cuts, drains or ring resets with a descriptor in the next entry (whether a
+  top-level test did was not measured); no synthesis (the figures of :doc:`../synthesis`
+  predate the copy path).
 
 Earlier versions (run on the RTL before the next entry, not repeated):
 
@@ -537,35 +552,36 @@ Earlier versions (run on the RTL before the next entry, not repeated):
   ``seq_wr_desc`` against the bytes accepted and popped.
 - The top-level MM2S tests (the 62 runs whose names contain ``mm2s``, both configurations)
   with the sequencer's new ports tied off at the top level: 62 passed.
-- Not run: the top-level S2MM tests (the write side is not yet integrated at the top level);
-  synthesis of the write side.
+- Not run on those versions: the top-level S2MM tests (the write side was not integrated at
+  the top level then); synthesis of the write side.
 
 MM2MM acceptance and copy bursts (the version before the next entry): Verilator
 ``--lint-only -Wall`` and slang on ``ut_xfer_seq`` alone with its submodules, both
 configurations, without and with both checkers bound: no warning (with the checkers bound,
 Verilator's SYNCASYNCNET on ``rst_n``, which only appears when the unit is the top and which
-the unit had before, was turned off). Verible format check of the changed files. A
-stand-alone bench of ``ut_xfer_seq`` with both checkers bound (outside the repository), both
+the unit had before, was turned off). Verible format check of the changed files. A stand-alone
+bench of ``ut_xfer_seq`` with both checkers bound (outside the repository), both
 configurations, seeds 1 and 2, three direction mixes (MM2S, S2MM and MM2MM channels; all
 MM2MM; random): random offers (1-D to 3-D, rows of 1 byte to about 9 KB, signed strides,
 keyhole sides, starts just before a 4 KB boundary, INTERNAL early codes on S2MM and MM2MM
-offers), withdrawn offers, random ``accept`` and completion room, a scheduler stub granting
-a random pending channel that is neither in its grant register nor busy, random plan pops,
+offers), withdrawn offers, random ``accept`` and completion room, a scheduler stub granting a
+random pending channel that is neither in its grant register nor busy, random plan pops,
 20,000 cycles of offers then 20,000 to finish. Every read command was compared with an
 independent walk of the accepted source block (address of the next byte from the strides,
 bytes within the row, FIXED and the word address for a keyhole, ``copy``, ``lat``,
 ``pkt_first`` from a packet-open flag kept by the bench, ``desc_last`` on the byte that
-completes the block, ``pkt_last`` with ``desc_last`` for every copy descriptor and for an
-EOP one otherwise, no null burst); at the end no descriptor was left, ``seq_ctl_busy`` and
-``seq_wr_desc`` were zero. 12 runs, no mismatch and no assertion (for example chiplet-io
-seed 1, all MM2MM: 583 descriptors, 18,457 copy bursts, 9,616 plans popped). Acceptance to
-the first copy command was 2 cycles when the stub granted at once (the budget of "Read
-pipeline and latency"). Five faults planted one at a time in copies (the copy descriptor's
-packet end taken from EOP only, ready without the write-context term, the write context not
-loaded for MM2MM, the copy flag held at 0, an early-coded MM2MM descriptor loading the read
-context) were each caught by the checkers (``a_copy_pkt_last``; ``a_load_free`` of the
-write-side checker; ``a_load_mm2mm`` twice; ``a_copy_dir``). The top-level MM2MM tests need
-the integrated copy path and were not run.
+completes the block, ``pkt_last`` with ``desc_last`` for every copy descriptor and for an EOP
+one otherwise, no null burst); at the end no descriptor was left, ``seq_ctl_busy`` and
+``seq_wr_desc`` were zero. 12 runs, no mismatch and no assertion (for example chiplet-io seed
+1, all MM2MM: 583 descriptors, 18,457 copy bursts, 9,616 plans popped). Acceptance to the
+first copy command was 2 cycles when the stub granted at once (the budget of "Read pipeline
+and latency"). Five faults planted one at a time in copies (the copy descriptor's packet end
+taken from EOP only, ready without the write-context term, the write context not loaded for
+MM2MM, the copy flag held at 0, an early-coded MM2MM descriptor loading the read context) were
+each caught by the checkers (``a_copy_pkt_last``; ``a_load_free`` of the write-side checker;
+``a_load_mm2mm`` twice; ``a_copy_dir``). The top-level MM2MM tests were not run on that
+version (the copy path was not wired at the top level then); they run on the committed design
+(above).
 
 Not in this release
 -------------------

@@ -270,15 +270,15 @@ reasons: the later bursts of a latency-class descriptor, or of a second latency-
 descriptor, wait at most for the next B after the class itself took the last entry, and that
 B's entry is theirs (under the read side's rule, bulk bursts may take every entry a return
 frees while a latency-class burst holds one, and the second latency-class burst waits for
-another); and the AW side needs no per-channel held vector from the B tracking (the rule
-reads only the two counts it already has). Its cost is one burst of bulk traffic while a channel is in the
-latency class, plus one per burst the latency class holds. This keeps the figures: the copy
-figure needs about 7 bursts in flight at 40 cycles of write latency (above), 15 of 16 cover
-one 8-beat burst per 8 cycles up to about 100 cycles of write latency; link-bringup has no
-write throughput figure (its two bursts already limit it, see below), and with a channel
-in the latency class its bulk traffic has one burst in flight. With no channel in the latency class there is
-no reserve and bulk traffic keeps all WR_BURSTS bursts (as the read side, whose reserve
-without a latency-class channel cost throughput in link-bringup).
+another); and the AW side needs no per-channel held vector from the B tracking (the rule reads
+only the two counts it already has). Its cost is one burst of bulk traffic while a channel is
+in the latency class, plus one per burst the latency class holds. This keeps the figures: the
+copy figure needs about 7 bursts in flight at 40 cycles of write latency (above), 15 of 16
+cover one 8-beat burst per 8 cycles up to about 100 cycles of write latency; link-bringup has
+no write throughput figure (its two bursts already limit it, see below), and with a channel in
+the latency class its bulk traffic has one burst in flight. With no channel in the latency
+class there is no reserve and bulk traffic keeps all WR_BURSTS bursts (as the read side, whose
+reserve without a latency-class channel cost throughput in link-bringup).
 
 What the reserve does not cover: the AW queue. A latency-class burst still needs AW queue
 room (AW_QUEUE = 4 bursts popped and not taken by AWREADY) and leaves behind the bursts
@@ -300,22 +300,22 @@ min(DATA_BYTES, bytes - k x DATA_BYTES) - 1. The slot frees after its last W bea
 read.
 
 Microarchitecture. The pop stage is the grant cycle itself: the grant register of
-``ut_sched_wr`` selects the channel, whose head slot number and metadata are looked up in
-the buffer's flops (a channel multiplexer, then a slot multiplexer), and the AW fields, the
-W queue entry and the B-tracking entry are formed and written in that cycle. The list of
-the granted channel shows the pop from the next cycle, so only the channel in the grant
-register is masked in the requests. A request counts, from flops, the resources its head
-slot needs: nothing for a drop slot or a draining channel, a free B-tracking entry for a
-null slot, and for a data slot also fewer than WR_BURSTS data bursts before their B and room
-in the AW queue; the grant in the grant register is counted as taking one of each, so a pop
-never waits and a grant is never lost. For a bulk channel, with a channel in the latency
-class, the need is one more entry and one more burst (the reserve). The counts are flops
-(``bt_iss_free``, ``bt_iss_outst`` from the B tracking, the AW queue count); each rule is
-one compare of a count with a two-bit need (grant in flight plus reserve), computed once for
-the latency class and once for bulk; per channel, ``lat_class`` selects between the two, an
-AND-OR beside the list flags, and the OR of the 16 ``lat_class`` bits is quasi-static. AWLEN is ``(first lane + bytes - 1) >> log2(DATA_BYTES)``
-(a 10-bit add and a shift, first lane 0 for FIXED); the last lane is the low bits of the
-same sum.
+``ut_sched_wr`` selects the channel, whose head slot number and metadata are looked up in the
+buffer's flops (a channel multiplexer, then a slot multiplexer), and the AW fields, the W
+queue entry and the B-tracking entry are formed and written in that cycle. The list of the
+granted channel shows the pop from the next cycle, so only the channel in the grant register
+is masked in the requests. A request counts, from flops, the resources its head slot needs:
+nothing for a drop slot or a draining channel, a free B-tracking entry for a null slot, and
+for a data slot also fewer than WR_BURSTS data bursts before their B and room in the AW queue;
+the grant in the grant register is counted as taking one of each, so a pop never waits and a
+grant is never lost. For a bulk channel, with a channel in the latency class, the need is one
+more entry and one more burst (the reserve). The counts are flops (``bt_iss_free``,
+``bt_iss_outst`` from the B tracking, the AW queue count); each rule is one compare of a count
+with a two-bit need (grant in flight plus reserve), computed once for the latency class and
+once for bulk; per channel, ``lat_class`` selects between the two, an AND-OR beside the list
+flags, and the OR of the 16 ``lat_class`` bits is quasi-static. AWLEN is
+``(first lane + bytes - 1) >> log2(DATA_BYTES)`` (a 10-bit add and a shift, first lane 0 for
+FIXED); the last lane is the low bits of the same sum.
 
 =========  ==================================================================================
 Cycle      Work (a slot completed by the aligner in cycle D)
@@ -361,33 +361,40 @@ Latency reserve, what was run. Verilator ``-Wall`` (with ``lint/verilator.vlt`` 
 ``ut_sched_arb``, ``ut_sched_wrr``, ``ut_sched_wr``, ``rtl/wr/wr.f`` and every checker, both
 configurations: clean; Verible format ``--verify`` clean. The smoke bench of ``ut_wr_eng``
 described under verification status (not part of the repository; its B model was corrected
-first: it could answer one burst twice and skip another) with a new mode: one
-latency-class channel (S2MM or MM2MM) among bulk channels of both writers that saturate the
-write side (long write latency, every tenth descriptor the latency-class channel's, of at
-most DATA_BYTES bytes), all checkers bound, measuring per latency-class slot the cycles from
-its list showing it to its grant and the bulk data bursts granted in between. Chiplet-io,
-write latency 40, 100 and 200 cycles, latency-class channel S2MM and MM2MM (6 runs of 600
-descriptors, 65 latency-class slots each; all bytes and responses correct): no bulk burst
-ever granted ahead of a waiting latency-class slot; every slot granted in the cycle after
-its list shows it (the minimum) unless the latency class itself held a burst before B
-(between 26 and 55 of 65 slots found one, and between 16 and 55 found WR_BURSTS - 1 or more
-bursts before B, the bulk saturation); with AWREADY and WREADY at 85 % and 70 % (two runs)
-the same. Link-bringup, latency 40 and 100, both channels as the latency class (4 runs): the
-same, the only waits behind the class's own burst. The bench's mixed mode (chiplet-io at
-40 and 100 cycles, link-bringup at 40) and its copy throughput mode (chiplet-io, no channel
-in the latency class, 40 descriptors: 2,583 W beats in 2,638 cycles, 0.98 per cycle) pass. Broken
-copies of ``ut_wr_issue`` in the same bench: the reserve removed fails
-``a_lat_reserve_burst`` and, with the checkers left out, the bench's own measure (latency
-40 and 200: in each run 8 of 65 slots waited more than one cycle while the class held no
-burst, waits of up to 9 and 153 cycles; 6 and 8 of 65 granted at once); the two class rules swapped fails ``a_lat_reserve_burst``; the latency
-class held to a stricter rule than bulk fails ``a_lat_ahead``. Top-level tests, on the
-committed design with this ``ut_wr_issue`` and its checker (the copy writer is not yet in the
-top level), seeds of the test lists, both configurations: every ``s2mm_`` test (50 runs),
-``perf_s2mm`` (2), ``mixed_random`` (6), ``perf_lat_class`` and ``lat_class_lb`` (4): all
-pass (run before the last edit, which changed comments and the elaboration check only;
-``s2mm_wbuf_full``, 6 runs, passes again on the final files). None of them has write traffic while a channel is in the latency class, so no
-top-level test has yet exercised the reserve (the copy-path latency-class tests need the
-integrated copy path).
+first: it could answer one burst twice and skip another) with a new mode: one latency-class
+channel (S2MM or MM2MM) among bulk channels of both writers that saturate the write side (long
+write latency, every tenth descriptor the latency-class channel's, of at most DATA_BYTES
+bytes), all checkers bound, measuring per latency-class slot the cycles from its list showing
+it to its grant and the bulk data bursts granted in between. Chiplet-io, write latency 40, 100
+and 200 cycles, latency-class channel S2MM and MM2MM (6 runs of 600 descriptors, 65
+latency-class slots each; all bytes and responses correct): no bulk burst ever granted ahead
+of a waiting latency-class slot; every slot granted in the cycle after its list shows it (the
+minimum) unless the latency class itself held a burst before B (between 26 and 55 of 65 slots
+found one, and between 16 and 55 found WR_BURSTS - 1 or more bursts before B, the bulk
+saturation); with AWREADY and WREADY at 85 % and 70 % (two runs) the same. Link-bringup,
+latency 40 and 100, both channels as the latency class (4 runs): the same, the only waits
+behind the class's own burst. The bench's mixed mode (chiplet-io at 40 and 100 cycles,
+link-bringup at 40) and its copy throughput mode (chiplet-io, no channel in the latency class,
+40 descriptors: 2,583 W beats in 2,638 cycles, 0.98 per cycle) pass. Broken copies of
+``ut_wr_issue`` in the same bench: the reserve removed fails ``a_lat_reserve_burst`` and, with
+the checkers left out, the bench's own measure (latency 40 and 200: in each run 8 of 65 slots
+waited more than one cycle while the class held no burst, waits of up to 9 and 153 cycles; 6
+and 8 of 65 granted at once); the two class rules swapped fails ``a_lat_reserve_burst``; the
+latency class held to a stricter rule than bulk fails ``a_lat_ahead``. Top-level tests, on the
+design before the copy path was wired at the top level, with this ``ut_wr_issue`` and its
+checker, seeds of the test lists, both configurations: every ``s2mm_`` test (50 runs),
+``perf_s2mm`` (2), ``mixed_random`` (6), ``perf_lat_class`` and ``lat_class_lb`` (4): all pass
+(run before the last edit of that version, which changed comments and the elaboration check
+only; ``s2mm_wbuf_full``, 6 runs, passed again on its final files); none of them has write
+traffic while a channel is in the latency class. On the committed design with the copy path
+integrated, in the project's suite (both configurations, every checker bound), write traffic
+runs while a channel is in the latency class in ``lat_class_both``, ``mm2mm_lat_class`` and
+``req_abort_lat_cp``, and all pass. ``lat_class_both`` (chiplet-io) holds AWREADY low while
+bulk copy channels fill their share and a latency-class S2MM channel completes a one-burst
+slot: the latency-class AW was granted at the next AW boundary after its slot completed, the
+fifth handshake after AWREADY rose (the four before it were granted before its slot was
+complete), and bulk AWs followed it. Whether the reserve itself (the kept B-tracking entry and
+burst) held a bulk burst back in these runs was not measured.
 
 B tracking and responses
 ------------------------
@@ -455,6 +462,12 @@ latency for an 8-beat burst; 16 entries at 100 cycles of B latency allow one bur
 side to two bursts per (about 8 + B latency) cycles: below one beat per cycle for any
 B latency above zero (measured before integration: 4,000 beats in 4,499 cycles at a 1-cycle
 B latency, 7,992 cycles at 8). The requirements set no write throughput for link-bringup.
+
+Measured at the top level on the integrated design (``perf_copy``, 40-cycle read and write
+latency, first AR to last B): chiplet-io 0.947 write beats per cycle for 131,101 bytes from
+lane 5 to lane 43, 0.932 for 98,307 bytes from lane 61 to lane 2, 0.937 for sixteen
+descriptors back to back (0.946 and 0.931 in ``perf_copy_stall``, with the egress sink
+stalled); link-bringup, logged, 0.162 (2 write bursts in flight and a 4-slot copy pool).
 
 State and storage
 -----------------
@@ -567,10 +580,21 @@ This version (two writers):
   (``rtl/common/common_chk.f``, the two scheduler checkers, ``rtl/wr/wr_chk.f``), in both
   configurations: clean. Formatted with Verible (``--verify`` clean). Yosys
   (``read_slang``, ``hierarchy -check``, ``proc``, ``flatten``, no latch, ``check -assert``)
-  elaborates ``ut_wr_eng`` (the same set without checkers) in both configurations. The
-  whole-design lint was not run (the top level does not yet connect the copy ports).
+  elaborates ``ut_wr_eng`` (the same set without checkers) in both configurations. On the
+  committed design with the copy path integrated, ``make lint`` (Verilator ``-Wall`` and
+  slang on the whole design with the checkers, Verible format, the C driver) and
+  ``make elab`` (Yosys ``read_slang`` of the whole design, both configurations) pass.
+- The project's suite (``make test``) on the committed design with the copy path integrated,
+  both configurations: 361 runs passed, 0 failed, and the two known failures of
+  ``dv/known_issues.list``, ``mm2mm_err_order_tight`` in both configurations: read codes are
+  carried per read burst and packed beat, not per byte, so a read error is reported ahead of a
+  write error on earlier bytes of the same read burst. Both writers run at the top level there:
+  every ``s2mm_*`` test, ``perf_s2mm``, the directed copy tests ``mm2mm_*`` (all pass but
+  ``mm2mm_err_order_tight``), ``perf_copy``, ``perf_copy_stall``, ``perf_copy_egress``,
+  ``lat_class_both``, ``mixed_random``, ``mixed3_random`` and the required cases with copy and
+  S2MM traffic (``req_*_cp``).
 - The unit bench of the aligner, ``dv/unit/wr_align``, with both instances (results in
-  :doc:`wr_align`): 6 of 6 runs pass.
+  :doc:`wr_align`): 6 of 6 runs pass, also in the suite run above.
 - A smoke bench of ``ut_wr_eng`` (not part of the repository; Verilator 5.052 with every
   checker bound, random initial state, both configurations): even channels S2MM fed by
   ingress packets, odd channels MM2MM fed by copy beats at the same time, each descriptor one
@@ -616,3 +640,6 @@ a new retire head, the W register order) were each caught by at least one config
 except dropping the FIXED address mask, which the plans make redundant (a keyhole plan
 carries the word address). That bench is not part of the repository; the aligner, the
 ingress port and the sequencer were not in it.
+
+Not run on this version: synthesis (the figures of :doc:`../synthesis` predate the copy
+path).

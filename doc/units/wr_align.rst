@@ -346,27 +346,37 @@ This version (both writers, slot codes, ``COPY``):
   both configurations: Verilator ``-Wall`` with ``lint/verilator.vlt`` (and
   ``-Wno-SYNCASYNCNET``, the warning any unit linted alone with its checkers gives on
   ``rst_n``) clean; slang clean. Verible format check of ``rtl/wr`` and ``dv/unit/wr_align``:
-  clean. No Yosys elaboration and no whole-design lint were run on this version.
-- The unit bench ``dv/unit/wr_align`` (``scripts/run_tests.py --only wr_align``, the three
-  seeds of each configuration in ``dv/unit/unit.list``): 6 of 6 pass. The bench instantiates
-  both writers (``COPY`` = 0 with ``SLOT_BASE`` = 0, ``COPY`` = 1 with ``SLOT_BASE`` =
-  ``WBUF_IN_SLOTS``); its sequencer, buffer and source models serve one at a time. Ingress
-  phases (unchanged, with ``src_err`` = ERR_OK on every beat): random packets, halts and
-  drains, the directed halt and drain cases, the throughput case. Copy phases, written from
-  the copy-path section of :doc:`../interfaces`: 120,000 cycles of random copy traffic (each
-  packet one descriptor of full beats with the rest in its last beat, last on the
-  descriptor's last byte, offered once its descriptor is loaded and held until taken; in 20
-  to 60 % of the descriptors a read code, RD_SLAVE or RD_DECODE, on every beat from a random
-  beat on) with 16 halts and 16 drains in the middle of descriptors; the reference model
-  predicts every slot, its ``pre_err`` as the first non-OK code of the beats that placed
-  bytes in it, and reports any null slot of the copy writer; a directed halt (a copy
-  descriptor loaded, the halt raised, its beats offered only then: it must end with all its
-  bytes while halted); the 64 KiB throughput case at lane offsets 0, 1, 37 and 63 (modulo
-  the data width), at most beats + 2 cycles. Per seed in chiplet-io 9,273 to 13,774 copy
-  packets, 5,571 to 10,775 slots with a read code, 19 to 28 copy descriptors ended while
-  halted, 6 to 10 copy drop slots; link-bringup 7,448 to 9,507 packets, 5,691 to 7,974 slots
-  with a code, 22 to 27 ended while halted, 2 to 6 drops. Copy throughput: chiplet-io 1,024
-  beats in 1,024 cycles, link-bringup 8,192 beats in 8,192 cycles, at every lane offset.
+  clean. No Yosys elaboration of the unit alone was run on this version.
+- On the committed design with the copy path integrated (both instances inside the write
+  engine at the top level), both configurations: ``make lint`` (Verilator ``-Wall`` and slang
+  on the whole design with the checkers, Verible format, the C driver) and ``make elab``
+  (Yosys ``read_slang`` of the whole design) pass; the project's suite (``make test``): 361
+  runs passed, 0 failed, and the two known failures of ``dv/known_issues.list``,
+  ``mm2mm_err_order_tight`` in both configurations (read codes are carried per read burst
+  and packed beat, not per byte, so a read error is reported ahead of a write error on
+  earlier bytes of the same read burst). The S2MM tests run the ingress instance and the
+  MM2MM tests (``mm2mm_*``, all pass but ``mm2mm_err_order_tight``; ``perf_copy``,
+  ``perf_copy_stall``, ``lat_class_both``, ``mixed3_random``) the copy instance.
+- The unit bench ``dv/unit/wr_align`` (``scripts/run_tests.py --only wr_align``, the three seeds
+  of each configuration in ``dv/unit/unit.list``): 6 of 6 pass, also in that suite run. The
+  bench instantiates both writers (``COPY`` = 0 with ``SLOT_BASE`` = 0, ``COPY`` = 1 with
+  ``SLOT_BASE`` = ``WBUF_IN_SLOTS``); its sequencer, buffer and source models serve one at a
+  time. Ingress phases (unchanged, with ``src_err`` = ERR_OK on every beat): random packets,
+  halts and drains, the directed halt and drain cases, the throughput case. Copy phases, written
+  from the copy-path section of :doc:`../interfaces`: 120,000 cycles of random copy traffic
+  (each packet one descriptor of full beats with the rest in its last beat, last on the
+  descriptor's last byte, offered once its descriptor is loaded and held until taken; in 20 to
+  60 % of the descriptors a read code, RD_SLAVE or RD_DECODE, on every beat from a random beat
+  on) with 16 halts and 16 drains in the middle of descriptors; the reference model predicts
+  every slot, its ``pre_err`` as the first non-OK code of the beats that placed bytes in it, and
+  reports any null slot of the copy writer; a directed halt (a copy descriptor loaded, the halt
+  raised, its beats offered only then: it must end with all its bytes while halted); the 64 KiB
+  throughput case at lane offsets 0, 1, 37 and 63 (modulo the data width), at most beats + 2
+  cycles. Per seed in chiplet-io 9,273 to 13,774 copy packets, 5,571 to 10,775 slots with a read
+  code, 19 to 28 copy descriptors ended while halted, 6 to 10 copy drop slots; link-bringup
+  7,448 to 9,507 packets, 5,691 to 7,974 slots with a code, 22 to 27 ended while halted, 2 to 6
+  drops. Copy throughput: chiplet-io 1,024 beats in 1,024 cycles, link-bringup 8,192 beats in
+  8,192 cycles, at every lane offset.
 - Faults injected into a copy of the RTL (never into the product), each run on the six
   listed runs: the copy beat's ``src_err`` ignored (all six fail: wrong slot codes); halt null
   slots in the copy writer (all six fail: ``a_cp_no_null``); the slot code not carried into
@@ -395,14 +405,15 @@ Not covered
 
 - Reset in the middle of traffic.
 - The ingress port and the copy packer themselves: the bench's source follows their rules as
-  written in :doc:`stream` and in the copy path of :doc:`../interfaces` (one packet at a
-  time; ingress offers withdrawn while ``wal_src_desc`` is low or the channel drains,
-  whole-packet drops; copy offers held, each descriptor one packet of full beats); neither
-  has run with the aligner in this bench. Copy beats with fewer than ``DATA_BYTES`` bytes
-  before the last (the aligner takes them, the bench does not make them) and keyhole
-  sources (the packer's business) are not in the copy phases.
+  written in :doc:`stream` and in the copy path of :doc:`../interfaces` (one packet at a time;
+  ingress offers withdrawn while ``wal_src_desc`` is low or the channel drains, whole-packet
+  drops; copy offers held, each descriptor one packet of full beats); neither has run with the
+  aligner in this bench (both run with it in the top-level tests). Copy beats with fewer than
+  ``DATA_BYTES`` bytes before the last (the aligner takes them, the bench does not make them)
+  and keyhole sources (the packer's business) are not in the copy phases.
 - Both instances active in the same cycle: the bench drives one at a time (the two together
-  run only inside the write engine, see :doc:`wr`).
+  run only inside the write engine, see :doc:`wr`, and in the top-level tests with S2MM and
+  MM2MM traffic at once, such as ``mixed3_random``).
 - A source that breaks the copy contract (last before or after the plan end): only the
   assertions ``a_cp_full``, ``a_cp_end`` and ``a_cp_desc_bytes`` cover it; no bench case
   drives it.
