@@ -38,134 +38,218 @@ registers, with bus bits and per-channel instances merged, so each row is a dist
 Results
 -------
 
-All figures below were measured by ``make synth`` with the configuration named (report
-``syn_synth.rpt``; ``SYN_PATH_ROWS=200`` lists 200 distinct paths instead of 25). Timing is
-setup at the slow corner on the synthesized netlist: no placement, no clock tree, no wire
-load beyond the pin capacitances. The chiplet-io figures are of the design with the write
-side wired in (ingress port, write-side address generator, write engine) and with the
-registered egress issue head, the registered completion room and the read generator's
-row and plane adds in stage 1; the run was made before the burst length of the two
-address generators was moved into the shared ``ut_seq_burst`` (the same logic) and before
-their context walk was shared in ``ut_seq_pkg`` (which moved the write side's row and plane
-adds from stage 2 into stage 1, as on the read side); not synthesized again.
-link-bringup was synthesized from the same design.
-
-All figures on this page also predate the copy path (the copy instance of the packer, the
-copy writer in the write engine, the landing buffer's second consumer and its three pools,
-the scheduler's pool rules): no synthesis or layout figure of the design with the copy path
-is on this page.
+All figures below were measured by ``make synth`` with the configuration named, on the RTL
+of revision ``8f5d8d1``, the design with the copy path (the copy instance of the packer,
+the copy writer in the write engine, the landing buffer's second consumer and its three
+pools, the scheduler's pool rules). The report is ``syn_synth.rpt``; chiplet-io was run as
+``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io`` (up to 200 distinct paths listed instead
+of 25), link-bringup as ``make synth CONFIG=link-bringup``. Timing is setup at the slow
+corner on the synthesized netlist: no placement, no clock tree, no wire load beyond the pin
+capacitances.
 
 =================  ===============  ===============  ====================================
 Figure             link-bringup     chiplet-io       Note
 =================  ===============  ===============  ====================================
-cells              128,846          539,831          standard cells and macros
-macros             0                25               see below
-area               17,841.1 um2     87,123.8 um2     cells and macros, no placement
-WNS ``clk`` (WC)   +281.4 ps        +118.9 ps        2,000 ps period
-TNS ``clk`` (WC)   0.0 ps           0.0 ps           no failing endpoint
+cells              154,715          655,955          standard cells and macros
+macros             0                33               see below
+area               21,201.4 um2     104,393.7 um2    cells and macros, no placement
+WNS ``clk`` (WC)   +345.0 ps        +102.8 ps        2,000 ps period
+TNS ``clk`` (WC)   0.0 ps           0.0 ps
+failing endpoints  0                0                setup, slow corner
 =================  ===============  ===============  ====================================
+
+Previous run, before the copy path (the design with the write side, the same constraints;
+it was also made before the address generators shared ``ut_seq_burst`` and ``ut_seq_pkg``):
+
+=================  ===============  ===============
+Figure             link-bringup     chiplet-io
+=================  ===============  ===============
+cells              128,846          539,831
+macros             0                25
+area               17,841.1 um2     87,123.8 um2
+WNS ``clk`` (WC)   +281.4 ps        +118.9 ps
+TNS ``clk`` (WC)   0.0 ps           0.0 ps
+=================  ===============  ===============
+
+From that run to this one, chiplet-io has 21.5 % more cells and 19.8 % more area, 8 more
+macros (the copy share of the write buffer) and 16.1 ps less worst slack; link-bringup has
+20.1 % more cells, 18.8 % more area and 63.6 ps more worst slack, on the same start and
+end as before (port ``d_rid`` to the fetcher's ``xm1_q``). Why that path gained was not
+analysed.
 
 Both configurations meet 500 MHz at the slow corner after synthesis; no path fails. The
 margins are figures before placement: wires, the clock tree and the placement of the RAM
-macros take part of them. In chiplet-io 49 distinct paths have less than 300 ps; none is
-pipelined further in this release, each is listed below with its reason.
+macros take part of them. The page's rule: a path with less than 300 ps of slack is listed
+with its reason. In chiplet-io 48 distinct paths have less than 300 ps; none is pipelined
+further in this release, each is listed below with its reason. link-bringup has none.
 
-chiplet-io macros (25): the landing buffer, 4 banks of 64 x 512 bits, is 8 fakeram7_64x256
-(2 columns per bank); the completion transfer table is 2 fakeregfile_128x64; the
-descriptor store, 64 descriptors, is 7 fakeregfile_64x64 (its destination column is read
-now that the write side uses the destination fields); the write buffer's ingress share, 64
-words of 512 bits, is 8 fakeregfile_64x64.
+chiplet-io macros (33), by instance in the synthesized netlist: the landing buffer, 4 banks
+of 64 x 512 bits, is 8 fakeram7_64x256 (2 columns per bank); the completion transfer table
+is 2 fakeregfile_128x64; the descriptor store, 64 descriptors, is 7 fakeregfile_64x64; the
+write buffer has two shares of 64 words of 512 bits, 8 fakeregfile_64x64 each: the ingress
+share and, new with the copy path, the copy share. link-bringup has no macro: no RAM of
+that configuration is over the 4,096 bits up to which the RAM wrappers keep an array in
+flops.
 
 Paths under 300 ps, chiplet-io
 ------------------------------
 
-The 49 distinct paths of ``clk`` with less than 300 ps of slack
+The 48 distinct paths of ``clk`` with less than 300 ps of slack
 (``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io``), grouped by start and end. Depth is the
-worst of the group.
+worst of the group. The report takes one path per endpoint, the endpoint's worst, and lists
+the worst of these for each distinct pair of start and end; its endpoint search reached
+339.0 ps on ``clk``, so every endpoint under 300 ps is in it. A pair whose paths are never
+an endpoint's worst path is not listed. Every group below is listed, none is pipelined;
+what would shorten a path is a proposal, not made.
 
-==========  =====  =====  ============================================================
-Worst (ps)  Paths  Depth  Start -> end, reason, and what would shorten it
-==========  =====  =====  ============================================================
-118.9       3      39     ``u_sched.sched_seq_grant`` -> ``u_seq.u_rd_agen`` stage-1
-                          registers and command. The grant's channel number selects the
-                          16-way multiplexer of the read contexts (about 1,700 bits): before
-                          placement this is a chain of about 25 buffers of the select's
-                          fanout, most of the path. Placement's buffering and sizing spread
-                          it; should it still fail, the grant register can be kept one-hot
-                          and duplicated per group of context bits.
-121.5       1      37     ``u_seq.u_wr_agen.seq_wr_plan`` -> ``u_wr.u_align.u_ctl``: the
-                          plan-queue heads of the 16 channels, multiplexed by the packet's
-                          channel into the aligner's plan count. Fix: register the head of
-                          the open packet's channel in the aligner (as the egress issue head).
-121.8       1      33     ``u_seq.u_rd_agen.s1_q`` -> ``ctx_walk_q``: stage 2's one add
-                          (address + bytes) and the row/plane select into the 16 contexts.
-                          The row and plane adds are already in stage 1; what is left is the
-                          write fanout of the 48-bit result to 16 contexts.
-124.0       1      41     ``u_lbuf.u_slots.head`` -> ``sched_slots``: the free-slot count
-                          with the packet orders' room cap (dead entries), registered for the
-                          scheduler. Fix: compute the room cap from the previous cycle's
-                          counts (it only lowers the figure).
-125.3       6      38     ``u_fetch.u_asm.asm_cmp_q`` -> ``u_sched`` grant and weighted
-                          round-robin turn: the fetcher's offer through the sequencer's
-                          pending bypass into the arbitration, the path that the
-                          last-descriptor-beat-to-data-AR budget of 4 cycles asks for
-                          (Latency budgets). Registering it costs a cycle of that budget.
-150.2       3      38     ``u_fetch.u_asm`` -> ``u_seq`` write and read contexts: the
-                          acceptance and the one add of the next plane base at load.
-154.1       1      30     ``u_seq.u_wr_agen.s1_valid_q`` -> descriptor store RAM read
-                          address: an S2MM channel's ready (its write context free, also
-                          while its last plan is in stage 2) into the store's selection and
-                          RAM address. Fix: a registered ready as for the completion room.
-156.7       12     37     ``u_cpl.g_chan.pop_q`` -> completion table RAM read address,
-                          ``u_cpl.u_writer`` select stage and the channel queues: the
-                          record selection (round-robin over the channels' head records)
-                          and the RAM refill of the popped channel in one cycle, the
-                          completion budget of 3 cycles (Latency budgets). Fix: a cycle of
-                          that budget, or a second head register per channel.
-166.3       5      25     ports ``d_rid``, ``d_rdata`` -> ``u_fetch.u_asm`` checks (extent
-                          stage 1, zero flags): input ports with 30 % of the period taken by
-                          their input delay; the beat's context number selects the check's
-                          state. In the block, the descriptor port's R is a flop of the
-                          interconnect; a register stage at the port costs one cycle of the
-                          4-cycle budget.
-179.8       9      37     ``u_seq.u_wr_agen`` stage 2 and plan queues: the queue push and the
-                          context update of the write side (same structure as the read
-                          side's stage 2).
-215.1       8      36     port ``m_bid`` and ``u_wr.u_btrack`` -> response register and
-                          head flags: the B's channel selects its oldest burst and the
-                          descriptor's first code into ``wr_cpl_rsp``, the write side's
-                          share of the 3-cycle completion budget. Fix: register the B
-                          (one cycle of that budget).
-274.9       2      35     ``u_fetch.u_asm.u_bytes`` product stages (X_LEN x Y_COUNT x
-                          Z_COUNT): a 16 x 32 partial product and its sum per stage.
-277.1       1      38     ``u_pack_egr.u_outq`` -> ``u_lbuf.u_slots.head_ready_q``: the
-                          packer's next channel into the registered issue head (the head
-                          now starts at flops; this is the path that loads it).
-299.5       1      35     ``u_fetch.u_asm`` -> ``u_fetch.u_walk`` grant slot.
-==========  =====  =====  ============================================================
+==========  =====  =====  ======================================================================
+Worst (ps)  Paths  Depth  Start -> end, what the path crosses; status
+==========  =====  =====  ======================================================================
+102.8       1      36     ``u_seq.u_wr_agen.seq_wr_plan`` -> ``u_wr.u_align.u_ctl.plan_cnt_q``:
+                          the plan-queue heads of the 16 channels (flops of the write-side
+                          address generator), each head's span added (lane offset + bytes -
+                          1) and selected by the beat's channel in the ingress aligner's
+                          control stage, then the placement of the beat's bytes into the
+                          plan count. The same pair had 121.5 ps in the previous run. Would
+                          shorten it: the open packet's plan head registered in the aligner.
+                          Listed.
+121.5       5      38     ``u_pack_cp.u_outq.rd_ptr_q`` -> the write-side address generator's
+                          plan queues (``u_seq.u_wr_agen``: ``q_plan_q``, ``q_valid_q`` and
+                          the heads ``seq_wr_plan``, ``seq_wr_plan_valid``) and
+                          ``u_wr.u_cp_align.u_ctl.plan_cnt_q``; new with the copy path. The
+                          copy packer's output-queue read pointer selects the head beat
+                          (channel, byte count); the copy aligner's ready (its flops and that
+                          channel) and the beat's placement against the channel's plan give
+                          the plan pop, which shifts the channel's plan queue in the
+                          sequencer; the same placement loads the copy aligner's plan count.
+                          Three units: packer, write engine, sequencer. Would shorten it: the
+                          output queue's head beat in a register of its own. Listed.
+125.6       3      37     ``u_sched.sched_seq_grant`` -> ``u_seq.u_rd_agen`` stage-1 registers
+                          (``s1_q``, ``seq_rd_cmd``, ``seq_rd_valid``): the grant register's
+                          channel number selects the granted channel's read context (16
+                          contexts, descriptor and walk fields), then the burst length
+                          (``ut_seq_burst``) and the row and plane adds of stage 1. The same
+                          pair was the previous run's worst path, 118.9 ps. Would shorten it:
+                          a one-hot grant with an AND-OR select (as on the write side),
+                          duplicated per group of context bits. Listed.
+127.5       1      35     ``u_lbuf.u_slots.u_drain_arb.last_idx_q`` ->
+                          ``u_lbuf.u_slots.sched_slots``: the drain free's round-robin pick
+                          (the draining channel whose ready head slot is freed) selects that
+                          slot's pool charge; with the pops of the two consumers it gives the
+                          held and free counts of the three pools, capped by the packet
+                          orders' room and registered for the scheduler. Three pools and two
+                          consumers come with the copy path. Listed.
+128.2       4      41     ``u_pack_cp.u_outq.rd_ptr_q`` -> the landing buffer's copy head
+                          register (``u_lbuf.u_slots``: ``g_head[1].head_ready_q``, ``head``,
+                          ``head_slot_q``) and the consume-list successors ``cnext_q``; new
+                          with the copy path. The output queue's head beat (its channel)
+                          through the copy aligner's ready into the packer's output-queue
+                          pop, the issue stage's credit check (the pop frees an entry in the
+                          same cycle), the read and pop decision and the packer's
+                          next-channel select (``pack_lbuf_chan``) into the head register's
+                          look-up; the pop also decides whether this cycle's allocation
+                          links behind the channel's tail (``cnext_q``). Packer, write engine,
+                          packer, landing buffer. Would shorten it: the credit check from
+                          flops alone (no same-cycle pop), with one more output-queue entry.
+                          Listed.
+128.7       4      35     ``u_seq.u_wr_agen.seq_wr_plan`` -> ``u_seq.u_wr_agen`` plan queues
+                          (``seq_wr_plan``, ``q_plan_q``, ``seq_wr_plan_valid``,
+                          ``q_valid_q``): the plan-head select and byte placement of the
+                          102.8 ps path, then the ingress aligner's plan pop (ORed with the
+                          copy aligner's into ``wr_seq_plan_pop``) into the shift of the
+                          channel's plan queue. Listed.
+153.9       10     37     ``u_cpl.g_chan.pop_q`` -> completion transfer table RAM read address
+                          (``u_cpl.u_xfer_ram``) and the select-stage registers of
+                          ``u_cpl.u_writer`` (``s1_*``, ``burst_*``, ``cpl_all_err``,
+                          ``cpl_all_err_valid``): each channel's registered record counts less
+                          the previous cycle's pop, the batch minimums and the batch request,
+                          into the round-robin record select; the selected channel drives
+                          the RAM refill address of its head entries and the select stage.
+                          This is the record select of the 3-cycle completion budget (Latency
+                          budgets). This group had 156.7 ps in the previous run. Would
+                          shorten it: a cycle of that budget. Listed.
+168.8       1      34     ``u_seq.u_wr_agen.s1_valid_q`` -> descriptor store RAM read address
+                          (``u_fetch.u_store.u_ram``): an S2MM channel's write context free
+                          (also while its last plan is in stage 2) into the sequencer's ready
+                          to the fetcher, the store's round-robin selection and its RAM
+                          address. The same pair had 154.1 ps in the previous run. Would
+                          shorten it: a registered ready. Listed.
+173.6       4      36     ``u_fetch.u_asm.asm_cmp_q`` -> ``u_sched`` grant register and
+                          weighted round-robin state (``sched_seq_grant``, ``u_arb``:
+                          ``turn_left_q``, ``turn_valid_q``, ``turn_idx_q``): the fetcher's
+                          registered offer through the sequencer's acceptance and pending
+                          bypass (``seq_sched_pending``), the scheduler's resource AND, the
+                          arbiters and the level select; the fetcher register with bypass and
+                          the grant register of the 4-cycle budget from the last descriptor
+                          beat to the data AR (Latency budgets). Registering it costs a cycle
+                          of that budget. The same pair had 125.3 ps in the previous run.
+                          Listed.
+204.1       1      30     ``u_seq.u_wr_agen.s1_q`` -> ``u_seq.u_wr_agen.ctx_walk_q``: stage 2
+                          of the write side, the one 48-bit add of the next byte address and
+                          the select among it and the row and plane bases of stage 1
+                          (``seq_walk_step``), written into the channel's context. Listed.
+212.7       1      34     ``u_seq.u_wr_agen.u_arb.last_idx_q`` -> ``u_seq.u_wr_agen.s1_q``:
+                          stage 1 of the write side, the round-robin pick over the channels,
+                          the one-hot grant's AND-OR select of the context, the burst length
+                          (``ut_seq_burst``: 4 KB, write-burst-limit and row-end bounds in
+                          parallel, then a select) and the row and plane adds. Listed.
+231.5       4      35     ``u_wr.u_btrack.rcnt_q`` -> ``u_wr.u_btrack`` retire heads
+                          (``hd_end_q``, ``hd_ans_q``, ``rnext_q``, ``acc_q``): the channels'
+                          retire counts into the round-robin pick of the later retire (an
+                          entry answered behind an older one, or a null entry), then the
+                          picked entry's successor, flags and first failing code into the
+                          channel's retire-head registers. Listed.
+243.4       1      35     ``u_pack_egr.u_outq.rd_ptr_q`` -> ``u_lbuf.u_slots.head`` (the egress
+                          consumer's head register): as the copy packer's path above, with
+                          the egress port's ready in place of the copy aligner's. The
+                          previous run's path from this start into the head
+                          (``head_ready_q``) had 277.1 ps. Listed.
+248.7       3      37     ``u_fetch.u_asm.cmp_ctx`` -> ``u_seq.u_wr_agen.ctx_walk_q``,
+                          ``u_seq.u_rd_agen.ctx_walk_q`` and the write side's next entry
+                          ``u_seq.u_wr_agen.nxt_q``: the offer's context number selects its
+                          assembly registers; the acceptance and the one add of the load
+                          (next plane base, address + Z_STRIDE, ``seq_walk_load``) into the
+                          contexts or the next entry. Listed.
+252.8       4      23     port ``d_rid`` -> ``u_fetch.u_asm`` extent checks, stage 1
+                          (``u_src_extent``, ``u_dst_extent``: ``s1_py_q``, ``s1_pz_q``): an
+                          input port with 30 % of the period taken by its input delay; the
+                          beat's ID selects its assembly context for stage 1's radix-4 Booth
+                          partial products of (Y-1) x Y_STRIDE and (Z-1) x Z_STRIDE, reduced
+                          to carry-save form. A register stage at
+                          the port would cost a cycle of the 4-cycle budget. Listed.
+262.2       1      35     ``u_fetch.u_asm.u_bytes.s2_ll_q`` -> ``u_fetch.u_asm.bytes_q``: stage 3
+                          of the byte count X_LEN x Y_COUNT x Z_COUNT, the four shifted
+                          products reduced to carry-save form, one 48-bit add and the
+                          overflow test, saturated into the context's byte-count register.
+                          Listed.
+==========  =====  =====  ======================================================================
 
 Paths under 300 ps, link-bringup
 --------------------------------
 
-The worst distinct paths on ``clk`` (``make synth CONFIG=link-bringup``); three have less
-than 300 ps:
+No path of ``clk`` has less than 300 ps (``make synth CONFIG=link-bringup``). The worst
+distinct paths:
 
-==========  =====  ======================================  ====================================
+==========  =====  ======================================  ======================================
 Slack (ps)  Depth  Start                                   End
-==========  =====  ======================================  ====================================
-281.4       26     port ``d_rid``                          ``u_fetch.u_asm.xm1_q``
-292.3       30     ``u_seq.u_wr_agen.s1_q``                ``u_seq.u_wr_agen.ctx_walk_q``
-298.1       26     port ``d_rid``                          ``u_fetch.u_asm.zero_q``
-342.1       29     ``u_seq.u_rd_agen.seq_rd_cmd``          ``u_seq.u_rd_agen.ctx_walk_q``
-346.8       36     ``u_lbuf.u_slots.head``                 ``u_lbuf.u_slots.sched_slots``
-423.7       32     ``u_fetch.u_asm.bin_y_q``               ``u_fetch.u_asm.u_bytes.s1_yz_q``
-==========  =====  ======================================  ====================================
+==========  =====  ======================================  ======================================
+345.0       25     port ``d_rid``                          ``u_fetch.u_asm.xm1_q``
+348.4       25     port ``d_rid``                          ``u_fetch.u_asm.zero_q``
+495.3       30     ``u_fetch.u_asm.u_bytes.s1_yz_q``       ``u_fetch.u_asm.u_bytes.s2_lh_q``
+497.2       30     ``u_fetch.u_asm.bin_z_q``               ``u_fetch.u_asm.u_bytes.s1_yz_q``
+503.9       19     port ``d_rid``                          ``u_fetch.u_asm.u_*_extent.s1_pz_q``
+508.0       21     port ``d_rid``                          ``u_fetch.u_asm.u_*_extent.s1_py_q``
+514.9       34     ``u_pack_egr.u_outq.rd_ptr_q``          ``u_lbuf.u_slots.g_head.head_ready_q``
+523.1       24     ``u_seq.u_wr_agen.s1_q``                ``u_seq.u_wr_agen.ctx_walk_q``
+527.5       31     ``u_pack_cp.u_outq.rd_ptr_q``           ``u_lbuf.u_slots.g_head.head_ready_q``
+==========  =====  ======================================  ======================================
 
-The two port paths are the fetcher's per-context checks behind the descriptor port's R
-(the beat's ID selects its assembly context; X_LEN - 1 and the zero-length flags are
-computed from the read data), with 30 % of the period taken by the input delay; the write
-generator's stage 2 is its context update (see the chiplet-io list). The same reasons and
-fixes apply as in chiplet-io.
+The two worst are the fetcher's per-context registers behind the descriptor port's R: the
+beat's ID selects its assembly context, and X_LEN - 1 and the zero-length flag are computed
+from the read data, with 30 % of the period taken by the input delay. Then come the byte
+count's product stages, stage 1 of the extent checks (source and destination,
+``u_*_extent``), the two packers' next-channel paths into the landing buffer's head
+registers and the write side's stage 2, as in chiplet-io.
 
 Layout (make pnr)
 -----------------
@@ -200,11 +284,12 @@ its domain, so that a path from a port to a flop, or from a flop to a port, has 
 period and a path from an input port straight to an output port 40 %. These budgets do not
 add up across a unit boundary: a path from a flop of one unit to a flop of the next may
 take 70 % of the period on each side, 140 % in all, so units that meet them do not prove
-the paths between units, nor a chain through several units (the egress issue to
-landing-buffer loop of the worst paths above runs from ``ut_lbuf`` through ``ut_pack`` and
-back). Budgets that add up would give each side of a boundary half of the period (port
-delays of 50 %) and split it further for a path through a unit from input to output; the
-figures below are at 30 %, and the assembled design was not timed.
+the paths between units, nor a chain through several units (the copy packer's paths into
+the landing buffer's head register in the chiplet-io list above run from ``ut_pack``
+through ``ut_wr_eng`` and back into ``ut_pack`` and ``ut_lbuf``). Budgets that add up
+would give each side of a boundary half of the period (port delays of 50 %) and split it
+further for a path through a unit from input to output; the figures below are at 30 %,
+and the assembled design was not timed.
 
 Unit list and split. The list (``SYN_UNITS`` in ``syn/syn.mk``) holds the units in order of
 size. ``ut_pack`` has one instance (the egress packer). The descriptor fetcher
@@ -278,9 +363,11 @@ slow corner, +47.0 ps (+70.1 ps after synthesis), on the path from the input
 ``lbuf_pack_head`` (the landing buffer's head slot of the issue channel) through the issue
 decision to the outputs ``pack_lbuf_pkt_pop`` and ``pack_lbuf_lat_pkt_pop``: 15 cells in
 the 800 ps (40 % of the period) that the port delays leave to a path from an input to an
-output port. It is the same chain as the worst chiplet-io path above, and the fix given
-there (the head of the issue channel from flops) would widen this margin as well. The worst
-hold slacks, 37 to 52 ps at BC, are flops that feed themselves through one cell.
+output port. In the RTL of that revision the landing buffer's head look-up was
+combinational; in the design synthesized above the head is a register of the landing
+buffer (the packers' paths into it are in the chiplet-io list), and ``ut_pack`` was not
+laid out again. The worst hold slacks, 37 to 52 ps at BC, are flops that feed themselves
+through one cell.
 
 What was not run
 ----------------
@@ -318,7 +405,6 @@ What a release layout still lacks:
   is no gate-level bench and no make target for it (the platform ships Verilog models of
   its RVT cells, which such a run would read). Both are part of the layout sign-off of the
   requirements; neither was run.
-- The write engine and the ingress port are in the synthesis figures above (without the
-  copy writer) but in no layout; the copy path (the copy instance of the packer, the copy
-  writer, the landing buffer's second consumer and pools) is in no synthesis and no layout
-  of this page: the figures above predate it.
+- The write engine, the ingress port and the copy path (the copy instance of the packer,
+  the copy writer, the landing buffer's second consumer and pools) are in the synthesis
+  figures above but in no layout: the layout figures predate them.

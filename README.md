@@ -157,14 +157,13 @@ Other measurements (not part of CI, each run by its make target):
 
 | Figure (make target)                    | chiplet-io     | link-bringup   | Target     |
 |-----------------------------------------|----------------|----------------|------------|
-| setup WNS, slow corner, 500 MHz (synth, before the copy path) | +118.9 ps | +281.4 ps | >= 0 ps |
-| cells, macros (synth, before the copy path) | 539,831, 25 | 128,846, 0     |            |
-| paths under 300 ps before placement (synth, before the copy path) | 49, listed with reasons | 3, listed | pipelined or listed |
+| setup WNS, slow corner, 500 MHz (synth) | +102.8 ps      | +345.0 ps      | >= 0 ps    |
+| cells, macros (synth)                   | 655,955, 33    | 154,715, 0     |            |
+| paths under 300 ps before placement (synth) | 48, listed with reasons | none | pipelined or listed |
 | RTL lines (coverage, before the write side) | 99.6 %     | 99.7 %         | 90 %       |
 | RTL branches (coverage, before the write side) | 90.4 % | 97.3 %         | 90 %       |
 | covergroup bins hit (coverage, before the write side) | 388 of 388 | 228 of 228 | all |
-| proofs and bug runs (formal, before the copy path) | 93 passed, 0 failed (42 proofs and covers, 51 bug runs), both configurations | | all |
-| scheduler proofs and bug runs after the copy path (`make formal FORMAL_ARGS=ut_sched`, `ut_sched_wr`) | 44 passed, 8 passed | | all |
+| proofs and bug runs (formal)            | 116 passed, 0 failed (42 proofs and covers, 74 bug runs), both configurations | | all |
 
 Details: `doc/synthesis.rst`, `doc/coverage.rst`, `doc/formal.rst`. Synthesis timing has
 ideal clocks and no wires. Layout (`make pnr UNIT=<module>`, link-bringup, unit by unit, run
@@ -194,6 +193,10 @@ hold slack at either corner; see the layout section of `doc/synthesis.rst`.
 - The deadlock freedom of the three landing-slot pools with the latency-reserve head rule is
   argued in `doc/units/lbuf.rst` and the scheduler side is proved on an abstract buffer
   (`make formal FORMAL_ARGS=ut_sched`); the landing buffer's charge rule is not proved.
+- Most directed copy tests (`mm2mm_*` but `mm2mm_3d`) run the memory model at its default
+  latency without stalls, so further seeds change little; the random tests (`mixed3_random`,
+  `mixed_random`) and `mm2mm_3d` vary with the seed (a probe of 2,653 runs on further seeds
+  found no design fault).
 - link-bringup S2MM and copy are bound by its 2 write bursts in flight: perf_s2mm logs
   1,024 beats in 13,643 cycles, perf_copy 0.162 beats per cycle (the targets are
   chiplet-io's).
@@ -211,11 +214,9 @@ hold slack at either corner; see the layout section of `doc/synthesis.rst`.
   not proved, and no test fills an order with dead entries.
 - Per-group register pages for virtual functions are reserved in the map, not built.
 - Not part of CI yet: `make coverage`, `make formal`, `make mutants`, `make synth`. The
-  coverage, mutant and layout figures above are from before the write side, the synthesis
-  and full formal figures from before the copy path; `make coverage` and `make mutants`
-  were not run again (their pages say so), `make formal` was run again for the schedulers
-  only. The copy path's new logic (the packers' next-channel select, the landing buffer's
-  three pools) has not been timed.
+  coverage, mutant and layout figures above are from before the write side; `make
+  coverage`, `make mutants` and the layout were not run again (their pages say so);
+  `make formal` and `make synth` were run on this release.
 - Layout is incomplete: link-bringup is laid out unit by unit (`make pnr`); before the
   write side, 7 of 12 units were clean, ut_lbuf did not finish routing, ut_regs, ut_cpl and
   the fetcher's store and assembly blocks were not run; the write-side units were not run.
