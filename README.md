@@ -195,8 +195,11 @@ hold slack at either corner; see the layout section of `doc/synthesis.rst`.
   (`make formal FORMAL_ARGS=ut_sched`); the landing buffer's charge rule is not proved.
 - Most directed copy tests (`mm2mm_*` but `mm2mm_3d`) run the memory model at its default
   latency without stalls, so further seeds change little; the random tests (`mixed3_random`,
-  `mixed_random`) and `mm2mm_3d` vary with the seed (a probe of 2,653 runs on further seeds
-  found no design fault).
+  `mixed_random`) and `mm2mm_3d` vary with the seed. A probe of 2,653 runs on further
+  seeds found no design fault; it found `req_abort_lat_cp` sampling its starting condition
+  once (24 of 200 seeds failed there), which the test now waits for, bounded (seeds 1 to
+  120 pass in both configurations); the condition is checked when the abort's register
+  write is issued, about 36 cycles before it takes effect.
 - link-bringup S2MM and copy are bound by its 2 write bursts in flight: perf_s2mm logs
   1,024 beats in 13,643 cycles, perf_copy 0.162 beats per cycle (the targets are
   chiplet-io's).
