@@ -262,6 +262,14 @@ virtual class ut_test_base;
     env.sw.start(c);
   endtask
 
+  // Set up channel c as an MM2MM channel and start it.
+  task open_copy(int c, int log2_entries = 5, bit cont_on_err = 1'b1, int prio = 0, int weight = 1,
+                 bit lat_class = 1'b0, int rd_credits = -1, int wr_credits = -1);
+    env.sw.setup_chan(c, log2_entries, cont_on_err, prio, weight, lat_class, rd_credits, wr_credits,
+                      DIR_MM2MM);
+    env.sw.start(c);
+  endtask
+
   // A receive-buffer descriptor (SOP = EOP = 1 as software writes every S2MM descriptor).
   static function ut_desc s2mm_desc(longint unsigned dst, longint unsigned x_len, int y = 1,
                                     int z = 1, int ys = 0, int zs = 0, bit keyhole = 1'b0);

@@ -98,7 +98,7 @@ class ut_test_mixed3_random extends ut_test_perf_copy_base;
     int              dzs;
     if (rng.chance(70)) begin
       n = rand_len(rng, 4);
-      d = copy_desc(rand_side(c, 1'b0, n, rng), rand_side(c, 1'b1, n, rng), n);
+      d = ut_desc::make_copy(rand_side(c, 1'b0, n, rng), rand_side(c, 1'b1, n, rng), n);
     end else begin
       x = int'(rng.range(1, 64'(BURST_BYTES)));
       y = int'(rng.range(1, 3));
@@ -112,7 +112,7 @@ class ut_test_mixed3_random extends ut_test_perf_copy_base;
           rng.range(0, 64'(DATA_BYTES - 1));
       da = alloc_dst(c, 64'(2 * (z * dzs + 256))) + 64'(z * dzs + 128) +
           rng.range(0, 64'(DATA_BYTES - 1));
-      d = copy_desc(
+      d = ut_desc::make_copy(
           sa,
           da,
           64'(x),

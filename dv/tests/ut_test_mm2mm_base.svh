@@ -19,14 +19,6 @@ virtual class ut_test_mm2mm_base extends ut_test_base;
     return dst_base(c);
   endfunction
 
-  // Set up channel c as an MM2MM channel and start it.
-  task open_copy(int c, int log2_entries = 5, bit cont_on_err = 1'b1, bit lat_class = 1'b0,
-                 int rd_credits = -1, int wr_credits = -1);
-    env.sw.setup_chan(c, log2_entries, cont_on_err, 0, 1, lat_class, rd_credits, wr_credits,
-                      DIR_MM2MM);
-    env.sw.start(c);
-  endtask
-
   // Post copy descriptor d on channel c with a running user tag.
   task post_copy(input int c, input ut_desc d, output ut_exp_desc e);
     d.user_tag = 32'hC000_0000 | (32'(c) << 20) | 32'(env.sw.posted[c]);

@@ -23,7 +23,7 @@ class ut_test_mm2mm_lat_class extends ut_test_mm2mm_base;
     env.mcfg.rd_latency_jitter = 20;
     env.mcfg.interleave_pct    = 50;
     env.mcfg.wr_latency        = 20;
-    open_copy(0, 5, 1'b1, 1'b1);
+    open_copy(0, 5, 1'b1, 0, 1, 1'b1);
     expect_reg(env.sw.ch_reg(0, CH_QOS), 32'h100, "QOS.LAT_CLASS", 32'h100);
     if (b >= 0) open_copy(b, 4);
     if (m >= 0) open_chan(m, 5);

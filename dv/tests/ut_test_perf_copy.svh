@@ -131,7 +131,7 @@ class ut_test_perf_copy extends ut_test_perf_copy_base;
     env.sink.set_always();
     open_copy(0, 5);
     // single copies, both rotation directions
-    d = copy_desc(
+    d = ut_desc::make_copy(
         alloc_src(
             0, big + 64
         ) + 64'(5 % DATA_BYTES),
@@ -147,7 +147,7 @@ class ut_test_perf_copy extends ut_test_perf_copy_base;
             "of %0d bytes, lane %0d to lane %0d", big + 29, 5 % DATA_BYTES, 43 % DATA_BYTES),
             main_cfg, rd_pm, wr_pm, done);
     if (!done) return;
-    d = copy_desc(
+    d = ut_desc::make_copy(
         alloc_src(
             0, big + 64
         ) + 64'(61 % DATA_BYTES),
@@ -166,7 +166,7 @@ class ut_test_perf_copy extends ut_test_perf_copy_base;
     // back-to-back copies at random offsets (logged)
     ds.delete();
     for (int i = 0; i < 16; i++) begin
-      d = copy_desc(
+      d = ut_desc::make_copy(
           alloc_src(
               0, big / 16 + 128
           ) + rng.range(

@@ -115,12 +115,6 @@ virtual class ut_test_perf_copy_base extends ut_test_base;
   endfunction
 
   // ------------------------------------------------------------ channels
-  task open_copy(int c, int log2_entries = 5, bit cont_on_err = 1'b1, int prio = 0, int weight = 1,
-                 bit lat_class = 1'b0, int rd_credits = -1, int wr_credits = -1);
-    env.sw.setup_chan(c, log2_entries, cont_on_err, prio, weight, lat_class, rd_credits, wr_credits,
-                      DIR_MM2MM);
-    env.sw.start(c);
-  endtask
 
   // Source and destination areas of copy channel c: 4 MiB from data_base(c) + 4 MiB and
   // 2 MiB from dst_base(c) + 6 MiB (below them the S2MM receive buffers), allocated
@@ -139,25 +133,6 @@ virtual class ut_test_perf_copy_base extends ut_test_base;
     return a;
   endfunction
 
-  // A copy descriptor; x_len, y_count and z_count apply to both sides.
-  static function ut_desc copy_desc(longint unsigned src, longint unsigned dst,
-                                    longint unsigned x_len, int y = 1, int z = 1, int src_ys = 0,
-                                    int src_zs = 0, int dst_ys = 0, int dst_zs = 0);
-    ut_desc d;
-    d              = new();
-    d.src_addr     = src;
-    d.dst_addr     = dst;
-    d.x_len        = 32'(x_len);
-    d.y_count      = 16'(y);
-    d.z_count      = 16'(z);
-    d.src_y_stride = src_ys;
-    d.src_z_stride = src_zs;
-    d.dst_y_stride = dst_ys;
-    d.dst_z_stride = dst_zs;
-    d.sop          = 1'b1;
-    d.eop          = 1'b1;
-    return d;
-  endfunction
 
   // Byte k of a side (address walk of the specification: rows in order, planes in order).
   static function longint unsigned side_addr(ut_desc d, bit dst, longint unsigned k);
@@ -251,8 +226,8 @@ virtual class ut_test_perf_copy_base extends ut_test_base;
   task post_copy1(input int c, input longint unsigned nbytes, input int so, input int do_,
                   input bit rand_src, output ut_exp_desc e);
     ut_desc d;
-    d = copy_desc(alloc_src(c, nbytes + 64) + 64'(so), alloc_dst(c, nbytes + 64) + 64'(do_),
-                  nbytes);
+    d = ut_desc::make_copy(alloc_src(c, nbytes + 64) + 64'(so),
+                           alloc_dst(c, nbytes + 64) + 64'(do_), nbytes);
     if (rand_src) fill_src(d, brng);
     post_copy(c, d, e);
   endtask

@@ -114,7 +114,7 @@ class ut_test_perf_copy_stall extends ut_test_perf_copy;
     ));
     void'(egress_pool_full(env.now() - 1, "before the copies"));
     beats0 = env.sink.beats;
-    d = copy_desc(
+    d = ut_desc::make_copy(
         alloc_src(
             0, big + 64
         ) + 64'(5 % DATA_BYTES),
@@ -134,7 +134,7 @@ class ut_test_perf_copy_stall extends ut_test_perf_copy;
     if (done) begin
       void'(egress_pool_full(cmon.first_ar[0], "first AR of the copy"));
       void'(egress_pool_full(cmon.last_b[0], "last B of the copy"));
-      d = copy_desc(
+      d = ut_desc::make_copy(
           alloc_src(
               0, big + 64
           ) + 64'(61 % DATA_BYTES),
