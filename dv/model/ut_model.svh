@@ -57,6 +57,7 @@
 //                                    (keyhole: its word) is guarded with guard_bytes on
 //                                    each side
 //   guard_bytes                      the guard band on each side of a destination row
+// Register read-back: qos_readback(w) is the value QOS reads after a write of w.
 // A copy's source must not overlap a destination whose bursts are still expected (the
 // engine gives no order between a read and an earlier write): predict reports it.
 class ut_model;
@@ -73,6 +74,26 @@ class ut_model;
   int guard_bytes = 2 * DATA_BYTES;
 
   localparam longint unsigned WORD = 64'(DATA_BYTES);  // bytes of a data-port word
+
+  // ------------------------------------------------------------ register read-back
+  // QOS as it reads back after software wrote w (Register map, QOS): PRIO, WEIGHT and
+  // LAT_CLASS as written; RD_CREDITS and WR_CREDITS in their CREDIT_W implemented bits,
+  // a credit field whose implemented bits are written 0 stored as 1 (a channel always
+  // keeps one slot); the unused bits read 0.
+  static function logic [31:0] qos_readback(logic [31:0] w);
+    logic [31:0] v;
+    logic [31:0] rd;
+    logic [31:0] wr;
+    logic [31:0] m;
+    m  = (32'h1 << CREDIT_W) - 1;
+    rd = (w >> QOS_RD_CREDITS_LSB) & m;
+    wr = (w >> QOS_WR_CREDITS_LSB) & m;
+    if (rd == 0) rd = 1;
+    if (wr == 0) wr = 1;
+    v = w & ((32'((1 << QOS_PRIO_W) - 1) << QOS_PRIO_LSB) |
+             (32'((1 << QOS_WEIGHT_W) - 1) << QOS_WEIGHT_LSB) | (32'h1 << QOS_LAT_CLASS));
+    return v | (rd << QOS_RD_CREDITS_LSB) | (wr << QOS_WR_CREDITS_LSB);
+  endfunction
 
   function new(ut_mem mem, ut_axi_port_cfg dport_cfg);
     this.mem       = mem;

@@ -24,6 +24,7 @@ class ut_test_sel_wr;
     ut_test_mixed_random       t_mixed_random;
     ut_test_perf_s2mm          t_perf_s2mm;
     ut_test_s2mm_qos           t_s2mm_qos;
+    ut_test_s2mm_credit_zero   t_s2mm_credit_zero;
     case (name)
       "selftest_s2mm": begin
         t_selftest_s2mm = new(env);
@@ -112,6 +113,10 @@ class ut_test_sel_wr;
       "s2mm_qos": begin
         t_s2mm_qos = new(env);
         return t_s2mm_qos;
+      end
+      "s2mm_credit_zero": begin
+        t_s2mm_credit_zero = new(env);
+        return t_s2mm_credit_zero;
       end
       default: return null;
     endcase

@@ -21,3 +21,4 @@
 `include "ut_test_mixed_random.svh"
 `include "ut_test_perf_s2mm.svh"
 `include "ut_test_s2mm_qos.svh"
+`include "ut_test_s2mm_credit_zero.svh"
