@@ -10,6 +10,7 @@
 `include "ut_test_mm2mm_rd_err.svh"
 `include "ut_test_mm2mm_wr_err.svh"
 `include "ut_test_mm2mm_err_order.svh"
+`include "ut_test_mm2mm_err_order_random.svh"
 `include "ut_test_mm2mm_early_err.svh"
 `include "ut_test_mm2mm_halt.svh"
 `include "ut_test_mm2mm_drain.svh"
