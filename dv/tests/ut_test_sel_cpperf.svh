@@ -12,6 +12,8 @@ class ut_test_sel_cpperf;
     ut_test_req_rderr_halt_cp      t_req_rderr_halt_cp;
     ut_test_req_abort_lat_cp       t_req_abort_lat_cp;
     ut_test_req_sink_stall_cp      t_req_sink_stall_cp;
+    ut_test_lbuf_lend_drains       t_lbuf_lend_drains;
+    ut_test_lbuf_lend_switch       t_lbuf_lend_switch;
     case (name)
       "perf_copy": begin
         t_perf_copy = new(env);
@@ -52,6 +54,14 @@ class ut_test_sel_cpperf;
       "req_sink_stall_cp": begin
         t_req_sink_stall_cp = new(env);
         return t_req_sink_stall_cp;
+      end
+      "lbuf_lend_drains": begin
+        t_lbuf_lend_drains = new(env);
+        return t_lbuf_lend_drains;
+      end
+      "lbuf_lend_switch": begin
+        t_lbuf_lend_switch = new(env);
+        return t_lbuf_lend_switch;
       end
       default: return null;
     endcase

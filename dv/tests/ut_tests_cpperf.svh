@@ -12,3 +12,6 @@
 `include "ut_test_req_rderr_halt_cp.svh"
 `include "ut_test_req_abort_lat_cp.svh"
 `include "ut_test_req_sink_stall_cp.svh"
+`include "ut_test_lbuf_lend_base.svh"
+`include "ut_test_lbuf_lend_drains.svh"
+`include "ut_test_lbuf_lend_switch.svh"
