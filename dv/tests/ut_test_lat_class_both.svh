@@ -30,6 +30,25 @@
 // before its slot was complete) and at least one bulk AW must follow it (it overtook
 // bursts that were waiting; enforced in chiplet-io, logged in link-bringup). All traffic
 // is checked by the model and the scoreboards, the copies also by the bench's byte check.
+// Joining the latency class: channel 0 is set up outside the latency class and stays
+// STOPPED while the background warms up (1,000 cycles, then until the other channels have
+// 22 reads in flight in chiplet-io, RD_BURSTS - 1 in link-bringup, at most 20,000 cycles);
+// then QOS.LAT_CLASS is written while it is stopped and the channel is started, so sample
+// 0 of the read side is the first one after it joined: it must meet the 8 cycles like
+// every sample (enforced in chiplet-io), and the log gives the other channels' reads in
+// flight at its descriptor's last beat against RD_BURSTS - 1 (every other read-engine
+// entry held). In chiplet-io the bulk bursts cannot
+// hold all 31 (see above: 30 bulk landing slots); link-bringup logs it.
+// Write-side latency, with the 15 other channels saturating both directions as above and
+// AWREADY always high (no AW presented ahead of it waits; the test still subtracts every
+// cycle in which an earlier AW was presented and not yet accepted, counted from the data
+// port, which is then 0): channel 0 is aborted and becomes a latency-class MM2MM channel,
+// 8 samples of a one-burst copy (aligned source and destination, random source bytes):
+// from the last R beat of its read burst to its AWVALID at most 16 cycles; then it is
+// aborted and becomes a latency-class S2MM channel, 8 samples of a one-burst packet into a
+// one-burst receive buffer: from its TLAST beat's handshake on the ingress port to its
+// AWVALID at most 8 cycles. Worst and count logged for each; enforced in chiplet-io,
+// logged in link-bringup (one other channel).
 class ut_test_lat_class_both extends ut_test_perf_copy_base;
   function new(ut_env env);
     super.new(env, "lat_class_both");
@@ -39,6 +58,10 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
   localparam int AwQueue = 4;  // write engine: AW register and 3-entry AW FIFO
   localparam int Wanted = 10;  // saturated samples required
   localparam int MaxSamples = 60;
+  localparam int WrSamples = 8;  // write-side latency samples of each kind
+  localparam int CopyAwBudget = 16;  // last R beat of a one-burst copy to its AWVALID
+  localparam int S2mmAwBudget = 8;  // TLAST handshake of a one-burst packet to its AWVALID
+  localparam longint unsigned Bb = 64'(BURST_BYTES);
 
   dir_e dir[NUM_CH];
 
@@ -51,6 +74,28 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
       else dir[c] = DIR_MM2MM;
     end
   endfunction
+
+  // Before channel 0 joins the latency class: wait, topping up (at most 20,000 cycles),
+  // until the other channels hold as many read-engine entries as their bulk landing slots
+  // let them (RD_BURSTS - 1 in link-bringup; in chiplet-io the 30 bulk slots, 8 of them
+  // assumed landed and waiting for their consumer: 22). Logged, not required.
+  local task wait_bulk_reads();
+    int              want;
+    longint unsigned t0;
+    want = (RD_BURSTS - 1 < LBUF_SLOTS - LAT_SLOTS - 8) ? RD_BURSTS - 1 :
+        LBUF_SLOTS - LAT_SLOTS - 8;
+    t0 = env.now();
+    while (env.mon.inflight_total < want && env.now() - t0 < 20000) wait_topup(4, 4);
+    ut_dv_report::info($sformatf(
+                       {
+                         "%s: before the join: %0d reads of the other channels in flight ",
+                         "(%0d wanted)"
+                       },
+                       name,
+                       env.mon.inflight_total,
+                       want
+                       ));
+  endtask
 
   local task read_side(input bit main_cfg, output int worst, output int valid);
     ut_exp_desc                   e;
@@ -70,6 +115,8 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
     bit                           ok;
     bit                           taken;
     string                        verdict;
+    string                        held_all;
+    string                        first;
     bit              [NUM_CH-1:0] others;
     others    = '1;
     others[0] = 1'b0;
@@ -127,15 +174,214 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
                          w_pct,
                          verdict
                          ));
+      if (s == 0) begin
+        held_all = (inflight >= RD_BURSTS - 1) ? "all held" : "not all held";
+        ut_dv_report::info($sformatf(
+                           {
+                             "%s: first sample after ch0 joined the latency class: %0d cycles; ",
+                             "%0d reads of the other channels in flight of the %0d read-engine ",
+                             "entries outside the reserve (%s), rd_sched_room %0d"
+                           },
+                           name,
+                           lat,
+                           inflight,
+                           RD_BURSTS - 1,
+                           held_all,
+                           room
+                           ));
+      end
+      first = (s == 0) ? " (first after joining the latency class)" : "";
       if (main_cfg) begin
         void'(ut_dv_report::check(
             lat <= 8,
             $sformatf(
-                "%s: sample %0d: %0d cycles to the data AR (target 8)", name, s, lat)
+                "%s: sample %0d%s: %0d cycles to the data AR (target 8)", name, s, first, lat)
         ));
       end
       wait_topup(200);
     end
+  endtask
+
+  // Cycles in [t0, b.valid_cycle) in which another AW of the data port was presented and not
+  // yet accepted (AWVALID high, AWREADY low): the AW channel carries one address at a time,
+  // so these intervals do not overlap.
+  local function int aw_wait_before(ut_axi_burst b, longint unsigned t0);
+    longint unsigned lo;
+    longint unsigned hi;
+    int              n;
+    n = 0;
+    foreach (cmon.aw_order[i]) begin
+      if (cmon.aw_order[i] == b) continue;
+      lo = (cmon.aw_order[i].valid_cycle > t0) ? cmon.aw_order[i].valid_cycle : t0;
+      hi = (cmon.aw_order[i].accept_cycle < b.valid_cycle) ? cmon.aw_order[i].accept_cycle :
+          b.valid_cycle;
+      if (hi > lo) n += int'(hi - lo);
+    end
+    return n;
+  endfunction
+
+  // The data-port AW of channel 0 at address a since the last clear_aw(), or null.
+  local function ut_axi_burst aw_of(longint unsigned a);
+    foreach (cmon.aw_order[i]) begin
+      if (cmon.aw_order[i].id == 0 && cmon.aw_order[i].addr == a) return cmon.aw_order[i];
+    end
+    return null;
+  endfunction
+
+  // Channel 0 (idle) is aborted and set up again in the latency class with direction dir.
+  local task rejoin(dir_e dir);
+    env.sw.abort(0);
+    expect_stopped_topup(0);
+    env.flush_chan(0);
+    env.sw.setup_chan(0, 4, 1'b1, 0, 1, 1'b1, -1, -1, dir);
+    env.sw.start(0);
+  endtask
+
+  // Log one write-side sample and enforce its budget in chiplet-io.
+  local function void wr_sample(bit main_cfg, string what, int s, int lat, int waited, int budget,
+                                int r_pct, int w_pct, ref int worst, ref int n);
+    if (lat > worst) worst = lat;
+    n++;
+    ut_dv_report::info($sformatf(
+                       {
+                         "%s: %s sample %0d: %0d cycles to its AWVALID (%0d cycles of earlier ",
+                         "AWs presented and not accepted subtracted); %0d %% R and %0d %% W ",
+                         "beats per cycle"
+                       },
+                       name,
+                       what,
+                       s,
+                       lat,
+                       waited,
+                       r_pct,
+                       w_pct
+                       ));
+    if (main_cfg) begin
+      void'(ut_dv_report::check(
+          lat <= budget,
+          $sformatf(
+              "%s: %s sample %0d: %0d cycles to its AWVALID (target %0d)",
+              name,
+              what,
+              s,
+              lat,
+              budget)
+      ));
+    end
+  endfunction
+
+  // Write-side latency of the latency class under saturation: one-burst copies, then
+  // one-burst S2MM packets, on channel 0 (AWREADY always high).
+  local task write_latency(input bit main_cfg, ut_rng rng);
+    ut_exp_desc      e;
+    ut_desc          d;
+    ut_axi_burst     rb;
+    ut_axi_burst     aw;
+    ut_axis_pkt      p;
+    longint unsigned sa;
+    longint unsigned da;
+    longint unsigned t_s;
+    longint unsigned t_ev;
+    int              rb0;
+    int              wb0;
+    int              lat;
+    int              waited;
+    int              worst;
+    int              n;
+    int              r_pct;
+    int              w_pct;
+    env.mcfg.aw_stall_pct = 0;
+    // (a) one-burst latency-class copies
+    rejoin(DIR_MM2MM);
+    worst = 0;
+    n     = 0;
+    for (int s = 0; s < WrSamples; s++) begin
+      topup();
+      sa = (alloc_src(0, 2 * Bb) + Bb - 1) & ~(Bb - 1);
+      da = (alloc_dst(0, 2 * Bb) + Bb - 1) & ~(Bb - 1);
+      d  = ut_desc::make_copy(sa, da, Bb);
+      fill_src(d, brng);
+      cmon.clear_aw();
+      rb0 = env.mport.stats.rd_beats;
+      wb0 = env.mport.stats.wr_beats;
+      t_s = env.now();
+      post_copy(0, d, e);
+      env.sw.ring(0);
+      expect_records_topup(0, s + 1, 40000);
+      rb = null;
+      foreach (env.mon.data_ar[0][i]) begin
+        if (env.mon.data_ar[0][i].addr == sa) rb = env.mon.data_ar[0][i];
+      end
+      aw = aw_of(da);
+      if (!ut_dv_report::check(
+              rb != null && aw != null && rb.done_cycle > 0,
+              $sformatf(
+                  "%s: copy sample %0d: its read burst or its AW was not seen", name, s)
+          )) begin
+        return;
+      end
+      t_ev   = rb.done_cycle;
+      waited = aw_wait_before(aw, t_ev);
+      lat    = int'(longint'(aw.valid_cycle) - longint'(t_ev)) - waited;
+      r_pct  = 100 * (env.mport.stats.rd_beats - rb0) / int'(env.now() - t_s);
+      w_pct  = 100 * (env.mport.stats.wr_beats - wb0) / int'(env.now() - t_s);
+      wr_sample(main_cfg, "latency-class copy: last R beat", s, lat, waited, CopyAwBudget, r_pct,
+                w_pct, worst, n);
+      wait_topup(200);
+    end
+    ut_dv_report::info($sformatf(
+                       {
+                         "%s: latency-class copy, last R beat to ",
+                         "AWVALID: worst %0d cycles over %0d samples (target %0d)"
+                       },
+                       name,
+                       worst,
+                       n,
+                       CopyAwBudget
+                       ));
+    // (b) one-burst latency-class S2MM packets
+    rejoin(DIR_S2MM);
+    worst = 0;
+    n     = 0;
+    for (int s = 0; s < WrSamples; s++) begin
+      topup();
+      da = dst_base(0) + 64'h20_0000 + 64'(s) * 64'h1000;
+      post_rx(0, da, Bb, e);
+      env.sw.ring(0);
+      wait_topup(100);
+      cmon.clear_aw();
+      rb0 = env.mport.stats.rd_beats;
+      wb0 = env.mport.stats.wr_beats;
+      t_s = env.now();
+      p   = send_bytes(0, BURST_BYTES, rng);
+      expect_records_topup(0, s + 1, 40000);
+      aw = aw_of(da);
+      if (!ut_dv_report::check(
+              p.done && aw != null,
+              $sformatf(
+                  "%s: S2MM sample %0d: its packet was not sent or its AW not seen", name, s)
+          )) begin
+        return;
+      end
+      t_ev   = p.last_cycle;
+      waited = aw_wait_before(aw, t_ev);
+      lat    = int'(longint'(aw.valid_cycle) - longint'(t_ev)) - waited;
+      r_pct  = 100 * (env.mport.stats.rd_beats - rb0) / int'(env.now() - t_s);
+      w_pct  = 100 * (env.mport.stats.wr_beats - wb0) / int'(env.now() - t_s);
+      wr_sample(main_cfg, "latency-class S2MM packet: TLAST handshake", s, lat, waited,
+                S2mmAwBudget, r_pct, w_pct, worst, n);
+      wait_topup(200);
+    end
+    ut_dv_report::info($sformatf(
+                       {
+                         "%s: latency-class S2MM packet, TLAST handshake to ",
+                         "AWVALID: worst %0d cycles over %0d samples (target %0d)"
+                       },
+                       name,
+                       worst,
+                       n,
+                       S2mmAwBudget
+                       ));
   endtask
 
   local task write_side(input bit main_cfg, ut_rng rng);
@@ -232,8 +478,8 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
     bg_s2mm_depth = 12;
     start_status();
     roles();
-    env.sw.setup_chan(0, 4, 1'b1, 0, 1, 1'b1);
-    env.sw.start(0);
+    // channel 0 outside the latency class, stopped, while the background warms up
+    env.sw.setup_chan(0, 4, 1'b1, 0, 1, 1'b0);
     for (int c = 1; c < NUM_CH; c++) begin
       case (dir[c])
         DIR_MM2S: begin
@@ -255,6 +501,13 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
     env.mon.clear();
     topup();
     wait_topup(1000);
+    wait_bulk_reads();
+    // channel 0 joins the latency class: QOS.LAT_CLASS written while it is stopped, then run
+    env.sw.wr(env.sw.ch_reg(0, CH_QOS),
+              (32'(WBUF_SLOTS - 1) << QOS_WR_CREDITS_LSB) |
+              (32'(LBUF_SLOTS - LAT_SLOTS) << QOS_RD_CREDITS_LSB) | (32'h1 << QOS_LAT_CLASS) |
+              (32'h1 << QOS_WEIGHT_LSB));
+    env.sw.start(0);
     read_side(main_cfg, worst, valid);
     ut_dv_report::info(
         $sformatf("%s: latency class, worst %0d cycles; %0d saturated samples", name, worst, valid
@@ -272,6 +525,7 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
               Wanted)
       ));
     end
+    write_latency(main_cfg, rng);
     write_side(main_cfg, rng);
     finish_copies(400000);
   endtask
