@@ -1307,7 +1307,15 @@ Performance figures
       channels fill their share, a latency-class S2MM channel's one-burst slot completes;
       once AWREADY rises its AW must come after at most the 4 AWs queued before its slot was
       complete, and a bulk AW must follow it (chiplet-io). link-bringup logs both (one other
-      channel cannot saturate both directions).
+      channel cannot saturate both directions). Channel 0 joins the latency class during the
+      run (QOS.LAT_CLASS written while it is stopped, then RUN): sample 0 is the first after
+      the join and is checked against 8 like the others; the other channels' reads in flight
+      at its descriptor's last beat are logged against RD_BURSTS - 1. Write-side latency of
+      the class, under the same saturation with AWREADY always high (the cycles in which an
+      earlier AW was presented and not accepted are subtracted; with AWREADY high they are
+      0): 8 one-burst latency-class copies, last R beat of the read burst to AWVALID at most
+      16 cycles, and 8 one-burst latency-class S2MM packets, TLAST handshake on the ingress
+      port to AWVALID at most 8 cycles; worst and count logged, enforced in chiplet-io.
    :Status: top level in chiplet-io with both directions saturated (``lat_class_both``) and
       with the read direction saturated (``perf_lat_class``, ``lat_class_lb``). Figures of
       the suite run on the committed design, chiplet-io: ``lat_class_both`` worst 5 cycles,
@@ -1326,6 +1334,17 @@ Performance figures
       took 31 to 44 cycles, a read round trip; ``lat_class_lb``, which fails above 8 cycles in
       link-bringup, was not run for this plan then (it passes in the suite run on the
       committed design).
+
+      The write-side samples and the join sample, run on a design without the write-side
+      latency-class fix: chiplet-io ``lat_class_both`` fails (listed in
+      ``dv/known_issues.list``): the one-burst copies took 158 to 369 cycles from the last R
+      beat to AWVALID (target 16); the S2MM packets took 6 cycles each (target 8, met on
+      that design too, so this check does not show the fix); the read side passed (worst 4
+      cycles, 10 saturated samples) and the join sample took 4 cycles with 24 reads of the
+      other channels in flight. In chiplet-io the bulk bursts cannot hold all 31 read-engine
+      entries outside the reserve (30 bulk landing slots), so the join sample is never
+      taken there with every other entry held; link-bringup passes and logged the join
+      sample with all 3 held (4 cycles), copies of 15 to 233 cycles and S2MM packets of 6.
 
 ``PERF-06``
    :Item: With batching off, the last egress beat or the last write response leads to the
@@ -1795,7 +1814,9 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   W output stage: it allows a channel its credit plus 3 bursts between AW and the last W
   beat, so a channel that exceeds its credit by up to 3 bursts passes that check (the unit
   checker ``ut_wr_buf_chk.a_credit``, bound in every run, compares the slots a channel
-  holds with its credit inside the design). Not tested: a credit of 0 and credits changed
+  holds with its credit inside the design). A credit field written 0 (stored as 1):
+  ``s2mm_credit_zero`` (read-back, RD_CREDITS 0 on MM2S and WR_CREDITS 0 on S2MM beside a
+  default channel; fails on this branch, fix not merged). Not tested: credits changed
   between transfers. BURST.MAX_WR_LOG2 = 0 (one-beat write bursts) and its clamp: not
   tested.
 - Out-of-order B across IDs in link-bringup: not checked (its ``mixed_random`` has one
@@ -1804,10 +1825,12 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   latency-class AW order (next AW boundary after its slot completed) in chiplet-io only;
   whether the write engine's latency reserve held a bulk burst back is not measured.
   WR_DECODE combined with other early failures: not tested.
-- MM2MM error order within one read burst: ``mm2mm_err_order_tight`` fails in both
-  configurations (known failure, CP-03): read codes are carried per read burst and packed
-  beat, not per byte, so a read error is reported ahead of a write error on earlier bytes of
-  the same read burst.
+- MM2MM error order within one read burst: ``mm2mm_err_order_tight`` and
+  ``mm2mm_err_order_random`` (1-3) fail in both configurations (known failures, CP-03): read
+  codes are carried per read burst and packed beat, not per byte, so a read error is
+  reported ahead of a write error on earlier bytes of the same read burst.
+- Lending of the copy pool (no channel MM2MM): ``lbuf_lend_drains`` and
+  ``lbuf_lend_switch`` (CP-07) fail in both configurations on this branch (fix not merged).
 - MM2MM throughput (PERF-02) is measured at 40-cycle latency without data-port stalls only;
   copies under random stalls (``mixed3_random``) are checked for data and records, not
   throughput. Keyhole and error cases of copies are in the directed tests only, not in
@@ -1826,7 +1849,8 @@ random ones, marked 1-3, on seeds 1 to 3). They are written from the specificati
 the write side of :doc:`interfaces`, the ingress port of :doc:`units/stream`, :doc:`formats`,
 :doc:`registers`). The ingress port, the write-side address generator and the write engine are
 in ``ut_dma_top``, so every test below runs on the engine. ``dv/known_issues.list`` lists
-no run of these tests (it holds only the two runs of ``mm2mm_err_order_tight``).
+of these tests the two runs of ``s2mm_credit_zero`` (the fix that stores a credit written
+0 as 1 is not merged yet).
 
 The statuses below follow the test bodies. The MM2MM direction has its own section
 (Memory-to-memory copy (MM2MM)) below.
@@ -1936,6 +1960,11 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              by the memory model); QOS.WR_CREDITS 1 and 2 with
                                              AW, W stalls: per channel at most its credit + 3
                                              bursts between AW and the last W beat
+``s2mm_credit_zero``       1      400,000    QOS credit fields written 0 read back 1 (model's
+                                             read-back); MM2S with RD_CREDITS 0 beside a
+                                             default channel (at most one read in flight);
+                                             S2MM with WR_CREDITS 0 beside a default channel,
+                                             packets interleaved; all complete
 =========================  =====  =========  ==================================================
 
 ``WR-01``
@@ -2003,7 +2032,11 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
       beat is read for W, and the W output register and queue hold at most 3 read beats:
       :doc:`units/wr`, section "AW and W issue"). The check allows that margin, so an excess
       of up to 3 bursts over the credit is not seen there (``ut_wr_buf_chk.a_credit``
-      compares the slots held with the credit inside the design). A credit of 0 is not run.
+      compares the slots held with the credit inside the design). A credit of 0:
+      ``s2mm_credit_zero`` (1), failing on this branch (fix not merged): QOS reads back 0 for
+      a credit written 0, the MM2S channel with RD_CREDITS 0 made no read in 100,000
+      cycles, and the S2MM channel with WR_CREDITS 0 held the ingress stream (a beat waited
+      20,000 cycles for TREADY).
 
 ``WR-06``
    :Item: Halt, drain, abort and reset on the write side
@@ -2027,14 +2060,15 @@ Memory-to-memory copy (MM2MM)
 -----------------------------
 
 Tests of the copy direction, listed in ``dv/tests/tests_cp.list`` (both configurations;
-``mm2mm_3d`` on seeds 1 to 3, the others on seed 1). They are written from the specification
+``mm2mm_3d`` and ``mm2mm_err_order_random`` on seeds 1 to 3, the others on seed 1). They are written from the specification
 (:doc:`formats`, :doc:`registers`, the section "Copy path (MM2MM)" of :doc:`interfaces`), with
 expected values from the reference model and, for the destinations, from a byte walk of the
 specification's address formula in the test itself. The copy path (copy packer, copy writer)
 is in ``ut_dma_top``, so every test below but the bench self-test ``mm2mm_model`` runs on the
 engine. In the suite run on the committed design every run of ``dv/tests/tests_cp.list``
 passes except ``mm2mm_err_order_tight`` in both configurations, listed in
-``dv/known_issues.list`` (CP-03).
+``dv/known_issues.list`` (CP-03); ``mm2mm_err_order_random``, added since, fails on this
+branch's design on every seed and is listed there too (CP-03).
 
 Bench parts of the copy direction:
 
@@ -2105,6 +2139,13 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              the read error on the next bytes (same source
                                              burst; same packed beat): WR_SLAVE; on its last
                                              byte: RD_DECODE
+``mm2mm_err_order_random`` 1-3    600,000    random copies on 4 channels (link-bringup 2), 6
+                                             each (8): lane offsets, 4 KB crossings, 3-D with
+                                             signed strides, keyhole on either side; a failing
+                                             source word and a failing destination byte at
+                                             random (half with the read error within two
+                                             bursts after the write error); codes from the
+                                             model; both orders counted and required
 ``mm2mm_early_err``        1      200,000    zero X/Y/Z, source or destination beyond the top
                                              or below 0, both beyond, zero with both beyond,
                                              reserved OPCODE, an early code with EOP 0; no
@@ -2140,7 +2181,14 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
                                               latency 100 beside copies on other channels;
                                               figure logged, beat count and bytes checked
 ``lat_class_both``          1      900,000    PERF-05 with both directions saturated; the
-                                              latency-class AW at the next AW boundary
+                                              first sample after channel 0 joins the latency
+                                              class (QOS.LAT_CLASS written while stopped);
+                                              write side with AWREADY high: one-burst
+                                              latency-class copy, last R beat to AWVALID at
+                                              most 16, one-burst S2MM packet, TLAST handshake
+                                              to AWVALID at most 8 (8 samples each, earlier
+                                              waiting AWs subtracted); the latency-class AW
+                                              at the next AW boundary
 ``mixed3_random``           1-4    1,500,000  random MM2S, S2MM and MM2MM traffic on every
                                               channel in three rounds, directions drawn again
                                               each round; AR, AW, W stalls, read and write
@@ -2156,6 +2204,18 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
                                               every written byte the source's
 ``req_sink_stall_cp``       1      300,000    TC-05 beside copies and S2MM packets: the copies
                                               go on while the sink stalls
+``lbuf_lend_drains``        1      1,500,000  copy pool lent (all channels MM2S), egress head
+                                              stalled: four rounds of drains, aborts and
+                                              restarts of the other channels; free_copy at
+                                              least HEAD_RESERVE + 1, entries behind the head
+                                              at most LBUF_SLOTS and filled; then all data,
+                                              records and two more packets per channel
+``lbuf_lend_switch``        1      600,000    lent slots held behind a stalled sink for 3,000
+                                              cycles (free_copy at least HEAD_RESERVE + 1 and
+                                              at most that at the switch); a stopped channel
+                                              switched to MM2MM: first copy AR within 16
+                                              cycles of its descriptor's last R beat (both
+                                              configurations), record with the sink stalled
 ==========================  =====  =========  =================================================
 
 ``CP-01``
@@ -2180,13 +2240,20 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
       same bytes; the data of a failing read is written); early INTERNAL, RD_DECODE, WR_DECODE
       and DESC_FORMAT with no bus access; error-halt
    :Tests: ``mm2mm_rd_err``, ``mm2mm_wr_err``, ``mm2mm_err_order``, ``mm2mm_err_order_tight``,
-      ``mm2mm_early_err``; the model's orders in ``mm2mm_model``.
+      ``mm2mm_err_order_random`` (1-3), ``mm2mm_early_err``; the model's orders in
+      ``mm2mm_model``.
    :Status: top level, with one known failure: ``mm2mm_err_order_tight`` fails in both
       configurations (listed in ``dv/known_issues.list``): read codes are carried per read
       burst and packed beat, not per byte, so a read error is reported ahead of a write
       error on earlier bytes of the same read burst (got RD_SLAVE, expected WR_SLAVE). The
       other tests of the item pass. The model's code rule is checked by ``mm2mm_model``,
-      which passes in both configurations.
+      which passes in both configurations. ``mm2mm_err_order_random`` (1-3), run on this
+      branch's design (without the per-byte fix), fails on every seed in both
+      configurations with the same cause (records RD_SLAVE or RD_DECODE where the model
+      expects WR_SLAVE or WR_DECODE), listed in ``dv/known_issues.list``; it hit both
+      orders on every seed (chiplet-io: 8/7, 12/5, 9/5 read first/write first;
+      link-bringup: 8/3, 8/2, 5/5), and its byte check of every committed destination byte
+      passed.
 
 ``CP-04``
    :Item: Halt, drain and abort of a copy channel (halt finishes accepted copies with records;
@@ -2212,13 +2279,32 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
       (chiplet-io: 1,024 egress beats in 1,228 cycles beside copies on 3 channels); the
       requirements' egress figure is PERF-01, measured without other traffic.
 
+``CP-07``
+   :Item: Lending of the copy pool while no channel is MM2MM: egress borrows at most
+      LBUF_CP_SLOTS - (HEAD_RESERVE + 1) copy-pool slots (chiplet-io 8 of 10, link-bringup
+      2 of 4) and every grant is capped by the room of the packet order it enters; a
+      channel switched to MM2MM behind a stalled sink issues its first copy read within 16
+      cycles of its descriptor's last R beat and completes while the sink stalls
+   :Tests: ``lbuf_lend_drains`` (1), ``lbuf_lend_switch`` (1), both configurations.
+   :Assertions: ``ut_lbuf_pkt_chk.a_fifo_room`` (packet order overflow).
+   :Status: run on this branch's design, which does not yet carry the lending fix: both
+      fail in both configurations (listed in ``dv/known_issues.list``).
+      ``lbuf_lend_switch``: egress held all copy-pool slots (free_copy 0), the switched
+      channel made no copy read and had no record in 20,000 cycles with the sink stalled;
+      after the release its copy completed and all data checked. ``lbuf_lend_drains``:
+      chiplet-io free_copy fell to 0 in the first round (25 entries behind the head) and
+      the egress packet order overflowed (``a_fifo_room``) while that round's channels were
+      drained; link-bringup reached 16 entries behind the head in four rounds in which the
+      copy pool was not borrowed (free_copy stayed 4, so its lending-cap check was not
+      exercised there; the cause was not determined) and overflowed the order in the fifth.
+
 What was read and what was run
 ------------------------------
 
 This plan was written from the test bodies of ``dv/tests``, the lists ``dv/tests/tests.list``
 (128 top-level runs, 64 per configuration), ``dv/tests/tests_rd.list`` (56 runs),
-``dv/tests/tests_wr.list`` (60 runs), ``dv/tests/tests_cp.list`` (40 runs),
-``dv/tests/tests_cpperf.list`` (25 runs), ``dv/unit/unit.list`` (54 unit runs) and
+``dv/tests/tests_wr.list`` (62 runs), ``dv/tests/tests_cp.list`` (46 runs),
+``dv/tests/tests_cpperf.list`` (29 runs), ``dv/unit/unit.list`` (54 unit runs) and
 ``dv/known_issues.list``, the
 bench (``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the bench checkers
 of ``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
@@ -2238,6 +2324,18 @@ beats in 1,024 cycles, ``perf_lat_class`` worst 6 cycles, ``perf_copy``,
 items; link-bringup ``perf_egress`` 6,820 cycles and ``perf_copy`` 0.162 and 0.162 beats
 per cycle, logged. The statuses of this plan that name no run rest on what the test bodies
 check and on that suite run.
+
+Run for the tests of the release fixes (``mm2mm_err_order_random``, ``lbuf_lend_drains``,
+``lbuf_lend_switch``, ``s2mm_credit_zero``, the extended ``lat_class_both``), on a design
+that does not carry those fixes yet (``tb_top`` built once per configuration with the
+suite's options, each run with the suite's run options and its listed seed): in both
+configurations every run of ``mm2mm_err_order_random`` (1-3), ``lbuf_lend_drains``,
+``lbuf_lend_switch`` and ``s2mm_credit_zero`` fails, and ``lat_class_both`` fails in
+chiplet-io and passes in link-bringup, each for the reason given under CP-03, CP-07,
+WR-05 and PERF-05 and listed in ``dv/known_issues.list``. With the same builds
+``mm2mm_model``, ``selftest_model``, ``mm2mm_err_order``, ``s2mm_qos``, ``qos_levels`` and
+``perf_copy`` pass in both configurations. The rest of the suite was not run with these
+tests; ``make lint`` and ``make elab`` pass.
 
 The runs below were made earlier, on builds before the copy path was integrated, and are
 kept as records of those versions.
