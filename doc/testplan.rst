@@ -2140,12 +2140,12 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              burst; same packed beat): WR_SLAVE; on its last
                                              byte: RD_DECODE
 ``mm2mm_err_order_random`` 1-3    600,000    random copies on 4 channels (link-bringup 2), 6
-                                             each (8): lane offsets, 4 KB crossings, 3-D with
+                                             each (12): lane offsets, 4 KB crossings, 3-D with
                                              signed strides, keyhole on either side; a failing
                                              source word and a failing destination byte at
-                                             random (half with the read error within two
-                                             bursts after the write error); codes from the
-                                             model; both orders counted and required
+                                             random (two thirds with the read error on the
+                                             bytes just after the failing write burst); codes
+                                             from the model; both orders counted and required
 ``mm2mm_early_err``        1      200,000    zero X/Y/Z, source or destination beyond the top
                                              or below 0, both beyond, zero with both beyond,
                                              reserved OPCODE, an early code with EOP 0; no
@@ -2251,9 +2251,10 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
       branch's design (without the per-byte fix), fails on every seed in both
       configurations with the same cause (records RD_SLAVE or RD_DECODE where the model
       expects WR_SLAVE or WR_DECODE), listed in ``dv/known_issues.list``; it hit both
-      orders on every seed (chiplet-io: 8/7, 12/5, 9/5 read first/write first;
-      link-bringup: 8/3, 8/2, 5/5), and its byte check of every committed destination byte
-      passed.
+      orders on every seed (chiplet-io: 11/5, 10/5, 10/5 read first/write first;
+      link-bringup: 9/7, 12/4, 10/5), and its byte check of every committed destination byte
+      passed. A probe of seeds 1 to 30 in link-bringup on the same build found no other
+      error (only code differences of that cause) and both orders on every seed.
 
 ``CP-04``
    :Item: Halt, drain and abort of a copy channel (halt finishes accepted copies with records;

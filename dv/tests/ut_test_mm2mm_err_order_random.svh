@@ -1,28 +1,28 @@
 // mm2mm_err_order_random: the record code of a copy descriptor with a read error and a write
 // error is the first failing event in transfer order (Descriptor and record formats, error
 // codes: MM2MM), random. Seeds 1 to 3, both configurations; copy channels 0 to 3 (link-
-// bringup 0 and 1), 6 descriptors each (link-bringup 8), posted before one doorbell per
+// bringup 0 and 1), 6 descriptors each (link-bringup 12), posted before one doorbell per
 // channel, each in fresh source and destination areas of its own. Per descriptor, at
 // random: X_LEN of 1 byte to 3 bursts, Y_COUNT 1 to 3 and Z_COUNT 1 to 2 with strides of
 // either sign and gaps between rows, any lane offset on each side, the first row across a
 // 4 KB boundary on either side (or both), a keyhole source or destination (or both); and
 // the error ranges of the data port: a failing source beat (SLVERR, DECERR or EXOKAY) at
 // the word of a random source byte and a failing write burst (SLVERR, DECERR or EXOKAY) at
-// a random destination byte, both (most descriptors), one of them, or none. For half of the
-// descriptors with both errors the read error is on the first bytes after the destination
-// burst that holds the write error (its end from the burst-length boundary, the row end
-// and 4 KB), which often share a source burst or packed beat with that burst's last bytes
-// (the write comes first); for the other half later in that burst or up to two bursts
-// before it (the read comes first).
-// Expected codes come only from the reference model (ut_model::copy_code); the records,
-// the written bytes (memory scoreboard; the data of a failing read is written) and, after
-// the run, every destination byte against its source byte (the bench's own check) are
-// checked (bytes of a write burst answered SLVERR or DECERR are not committed by the
-// memory model and not compared). The test counts, among the descriptors with both
-// errors, those whose code is the read's (read first) and those whose code is the write's
-// (write first), logs both
-// counts and the number with both events in the same or adjacent destination bursts, and
-// fails unless both orders occurred.
+// a random destination byte, both (most descriptors), one of them, or none. For two thirds
+// of the descriptors with both errors the read error is on the first bytes after the
+// destination burst that holds the write error (its end from the burst-length boundary,
+// the row end and 4 KB), which often share a source burst or packed beat with that
+// burst's last bytes (the write comes first unless the failing source word also holds
+// bytes of that burst); for the others later in that burst or up to two bursts before it
+// (the read comes first). Expected codes come only from the reference model
+// (ut_model::copy_code); the records, the written bytes (memory scoreboard; the data of a
+// failing read is written) and, after the run, every destination byte against its source
+// byte (the bench's own check; bytes of a write burst answered SLVERR or DECERR are not
+// committed by the memory model and not compared) are checked. The test counts, among the
+// descriptors with both errors, those whose code is the read's (read first) and those
+// whose code is the write's (write first), logs both counts and the number with both
+// events in the same or adjacent destination bursts, and fails unless both orders
+// occurred.
 class ut_test_mm2mm_err_order_random extends ut_test_mm2mm_base;
   localparam longint unsigned Area = 64'h2_0000;  // bytes of a descriptor's area per side
   localparam longint unsigned Mid = 64'h1_0000;  // first row's start in the area (4 KB aligned)
@@ -300,7 +300,7 @@ class ut_test_mm2mm_err_order_random extends ut_test_mm2mm_base;
     int         per;
     rng                        = new(env.seed, 5151);
     nch                        = (NUM_CH >= 4) ? 4 : NUM_CH;
-    per                        = (NUM_CH >= 4) ? 6 : 8;
+    per                        = (NUM_CH >= 4) ? 6 : 12;
     env.mcfg.rd_latency        = int'(rng.range(10, 60));
     env.mcfg.rd_latency_jitter = 10;
     env.mcfg.wr_latency        = int'(rng.range(10, 40));
@@ -311,7 +311,7 @@ class ut_test_mm2mm_err_order_random extends ut_test_mm2mm_base;
     for (int c = 0; c < nch; c++) open_copy(c, 5);
     for (int c = 0; c < nch; c++) begin
       for (int i = 0; i < per; i++) begin
-        one(c, i, rng, (i % 2) == 1, e);
+        one(c, i, rng, (i % 3) != 0, e);
         es.push_back(e);
       end
     end
