@@ -2253,8 +2253,9 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
       expects WR_SLAVE or WR_DECODE), listed in ``dv/known_issues.list``; it hit both
       orders on every seed (chiplet-io: 11/5, 10/5, 10/5 read first/write first;
       link-bringup: 9/7, 12/4, 10/5), and its byte check of every committed destination byte
-      passed. A probe of seeds 1 to 30 in link-bringup on the same build found no other
-      error (only code differences of that cause) and both orders on every seed.
+      passed. A probe of seeds 1 to 30 in both configurations on the same build found no
+      other error (only code differences of that cause, never more than the write-first
+      copies of the run) and both orders on every seed (at least 2 write-first copies).
 
 ``CP-04``
    :Item: Halt, drain and abort of a copy channel (halt finishes accepted copies with records;
