@@ -242,13 +242,19 @@ Bits     Field       Meaning
 7:4      WEIGHT      weighted round-robin weight, bursts per turn (0 acts as 1); reset 1
 8        LAT_CLASS   1: the channel is in the latency class; reset 0
 21:16    RD_CREDITS  landing slots the channel may hold (MM2S and MM2MM); reset LBUF_SLOTS
-                     (32, 16)
+                     (32, 16); written 0, stored as 1
 29:24    WR_CREDITS  write-buffer slots the channel may hold (S2MM and MM2MM); reset
-                     WBUF_SLOTS (16, 8)
+                     WBUF_SLOTS (16, 8); written 0, stored as 1
 =======  ==========  ============================================================================
 
 The credit fields implement CREDIT_W bits (6 in chiplet-io; 5 in link-bringup, where bits
-21 and 29 read 0).
+21 and 29 read 0). A credit field whose implemented bits are written 0 is stored as 1 and
+reads back 1 (a write whose byte strobe leaves the field out keeps it): the least credit is
+one slot, so no register value keeps a channel from ever taking a slot. With a credit of 0
+a channel would never allocate: on the read side that channel alone would wait for ever;
+on the write side its first ingress beat would hold the ingress stream of every channel
+(the ingress writer takes one packet at a time). The rule is applied when the register is
+written, so the shadow the units see is never 0 (asserted in ``ut_reg_bank_chk``).
 
 **Shadowing.** The units see QOS and CTRL.DIR only through copies that the bank loads in
 every cycle in which the channel is STOPPED and holds in every other state. A write while
@@ -386,9 +392,10 @@ CTRL.DROP_MODE        a packet whose first beat finds no descriptor of its chann
                       the next descriptor). Not shadowed: it reaches the ingress port at
                       once
 QOS.WR_CREDITS        write-buffer slots the channel may hold in the ingress share; a
-                      channel holding that many waits before it takes another slot. A
-                      channel with 0 never takes a slot, and its first beat then holds the
-                      ingress stream of every channel
+                      channel holding that many waits before it takes another slot. The
+                      least value is 1 (0 is stored as 1, see QOS), so a channel always
+                      takes at least one slot and its packets never hold the ingress
+                      stream of the other channels for want of a credit
 BURST.MAX_WR_LOG2     write bursts (plans) are at most ``2**min(MAX_WR_LOG2,
                       log2(BURST_BEATS))`` beats and, after a row's head, aligned to that
                       limit; a change applies to plans computed two cycles later

@@ -115,6 +115,7 @@ void ut_dma_set_qos(ut_dma_chan_t *ch, unsigned prio, unsigned weight, int lat_c
 {
   uint32_t v = 0u;
 
+  /* The engine stores a credit field written 0 as 1; the driver writes what it is given. */
   v |= ((uint32_t)prio << UT_DMA_QOS_PRIO_SHIFT) & UT_DMA_QOS_PRIO_MASK;
   v |= ((uint32_t)weight << UT_DMA_QOS_WEIGHT_SHIFT) & UT_DMA_QOS_WEIGHT_MASK;
   v |= lat_class ? UT_DMA_QOS_LAT_CLASS : 0u;

@@ -137,7 +137,9 @@ int ut_dma_chan_init(ut_dma_chan_t *ch, void *dev, unsigned chan,
                      volatile ut_dma_cpl_t *cpl, uint64_t cpl_bus,
                      unsigned size_log2, unsigned dir, uint32_t options);
 
-/* QoS (loaded by the engine while the channel is stopped) and interrupt settings. */
+/* QoS (loaded by the engine while the channel is stopped) and interrupt settings. A credit
+ * of 0 (rd_credits or wr_credits, in the field's implemented bits) is stored as
+ * UT_DMA_QOS_CREDITS_MIN = 1 and reads back 1. */
 void ut_dma_set_qos(ut_dma_chan_t *ch, unsigned prio, unsigned weight, int lat_class,
                     unsigned rd_credits, unsigned wr_credits);
 void ut_dma_set_irq(ut_dma_chan_t *ch, int irq_en, int msi_en, unsigned coal_count,

@@ -147,6 +147,8 @@
 #define UT_DMA_QOS_RD_CREDITS_MASK       0x003F0000u
 #define UT_DMA_QOS_WR_CREDITS_SHIFT      24u
 #define UT_DMA_QOS_WR_CREDITS_MASK       0x3F000000u
+/* A credit field written 0 is stored as 1 and reads back 1 (the least credit). */
+#define UT_DMA_QOS_CREDITS_MIN           1u
 /* AXI_ATTR */
 #define UT_DMA_AXI_ATTR_CACHE_SHIFT      0u
 #define UT_DMA_AXI_ATTR_CACHE_MASK       0x0000000Fu  /* reset 0b0011 */

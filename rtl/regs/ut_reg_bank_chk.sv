@@ -2,7 +2,7 @@
 // handshake crossing: one access at a time, a one-cycle request pulse with data held until
 // the acknowledge, the acknowledge exactly BANK_LAT cycles after the request; one-hot
 // decode selects; the doorbell pulse registered from the write strobe; the control
-// request pulses one cycle long. Bound into ut_reg_bank below.
+// request pulses one cycle long; credits never 0. Bound into ut_reg_bank below.
 module ut_reg_bank_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -26,7 +26,8 @@ module ut_reg_bank_chk
     input logic                       db_wr,
     input logic                       regs_fetch_db_valid,
     input logic      [      CH_W-1:0] regs_fetch_db_chan,
-    input chan_req_t [    NUM_CH-1:0] regs_ctl_req
+    input chan_req_t [    NUM_CH-1:0] regs_ctl_req,
+    input chan_cfg_t [    NUM_CH-1:0] regs_all_cfg
 );
 
   localparam int BANK_LAT = 3;
@@ -122,6 +123,11 @@ module ut_reg_bank_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       regs_ctl_req[c].abort_set |=> !regs_ctl_req[c].abort_set)
     else $error("abort_set longer than one cycle");
+    // A credit field written 0 is stored as 1: no channel's shadowed credits are ever 0.
+    a_credits_nonzero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_all_cfg[c].rd_credits != '0) && (regs_all_cfg[c].wr_credits != '0))
+    else $error("a channel's read or write credits are 0");
   end
 
 endmodule
@@ -145,5 +151,6 @@ bind ut_reg_bank ut_reg_bank_chk u_ut_reg_bank_chk (
     .db_wr              (db_wr),
     .regs_fetch_db_valid(regs_fetch_db_valid),
     .regs_fetch_db_chan (regs_fetch_db.chan),
-    .regs_ctl_req       (regs_ctl_req)
+    .regs_ctl_req       (regs_ctl_req),
+    .regs_all_cfg       (regs_all_cfg)
 );

@@ -217,9 +217,18 @@ module ut_reg_chan
     end
   end
 
-  // Write value fix-ups: RING_SIZE saturates at 16; the reserved DIR value 3 keeps DIR.
+  // Write value fix-ups: RING_SIZE saturates at 16; the reserved DIR value 3 keeps DIR; a
+  // credit field written 0 (in its implemented CREDIT_W bits) is stored as 1, so that no
+  // register value stops a channel's allocations (and, on the write side, the ingress
+  // stream of every channel behind its first beat).
   always_comb begin
     rw_d = rw_merged;
+    if (rw_merged[RW_QOS][QOS_RD_CREDITS_LSB+:CREDIT_W] == '0) begin
+      rw_d[RW_QOS][QOS_RD_CREDITS_LSB+:CREDIT_W] = CREDIT_W'(1);
+    end
+    if (rw_merged[RW_QOS][QOS_WR_CREDITS_LSB+:CREDIT_W] == '0) begin
+      rw_d[RW_QOS][QOS_WR_CREDITS_LSB+:CREDIT_W] = CREDIT_W'(1);
+    end
     if (rw_merged[RW_RING_SIZE][RING_SIZE_W-1:0] > RING_SIZE_MAX) begin
       rw_d[RW_RING_SIZE] = 32'(RING_SIZE_MAX);
     end
