@@ -367,7 +367,9 @@ CTRL.DIR = 2          the sequencer accepts a descriptor when the channel's read
                       ingress packets
 QOS.PRIO, WEIGHT,     the read scheduler's order for the copy's read bursts and the AW
 LAT_CLASS             arbiter's order for its write bursts, as for the other directions; a
-                      latency-class copy takes the latency reserve of landing slots
+                      latency-class copy takes the latency reserve of landing slots and of
+                      the copy share of the write buffer, and its AWs (with their W) overtake
+                      bulk AWs not yet presented
 QOS.RD_CREDITS        landing slots the channel may hold (they are counted in the copy pool
                       of LBUF_CP_SLOTS slots, or the latency reserve)
 QOS.WR_CREDITS        write-buffer slots the channel may hold in the copy writer's share
@@ -391,6 +393,10 @@ CTRL.DROP_MODE        a packet whose first beat finds no descriptor of its chann
                       packet that began in a descriptor is never cut (its rest waits for
                       the next descriptor). Not shadowed: it reaches the ingress port at
                       once
+QOS.LAT_CLASS         a latency-class S2MM channel takes the ingress share's latency reserve
+                      of write-buffer slots (WBUF_IN_LAT_SLOTS, never held by bulk
+                      channels), and its AWs (with their W) overtake bulk AWs not yet
+                      presented (:doc:`units/wr`, AW queues and overtaking)
 QOS.WR_CREDITS        write-buffer slots the channel may hold in the ingress share; a
                       channel holding that many waits before it takes another slot. The
                       least value is 1 (0 is stored as 1, see QOS), so a channel always

@@ -277,11 +277,22 @@ burst thus needs strictly more than a latency-class one, so a latency-class chan
 complete data head slot requests in every cycle in which a bulk data burst could, and by
 ``a_lat_first`` no bulk burst is granted ahead of it (``a_lat_ahead`` of
 ``ut_wr_issue_chk``). It still waits when the latency class's own bursts hold the last
-entry, when the AW queue is full (the queue keeps pop order) and, before its slot is
-complete, for write-buffer space (no latency reserve there). The read side's reserve is
-given to bulk traffic while a latency-class burst holds an entry; the write side keeps it
-always so that later bursts of the latency class find it too, and needs no held vector (the
-reasons and the cost are in :doc:`wr`).
+entry or fill the latency-class AW queue. The read side's reserve is given to bulk traffic
+while a latency-class burst holds an entry; the write side keeps it always so that later
+bursts of the latency class find it too, and needs no held vector (the reasons and the cost
+are in :doc:`wr`).
+
+Overtaking after the grant. The grant order is not the order on the bus: behind the AW
+register the engine keeps a bulk AW queue and a latency-class AW queue, and the AW register
+loads the latency-class queue (or a latency-class pop) first (:doc:`wr`, AW queues and
+overtaking). So a latency-class burst overtakes the bulk bursts that were granted before its
+slot was complete but are not yet presented on the AW channel; it waits only for the AW
+already in the AW register. The W order is fixed when each AW enters the AW register, so W
+follows the AW presentation order as AXI4 requires. The arbiter and its harness are
+unchanged by this: the overtaking is in the engine's AW queues, after the grant, and is
+asserted in ``ut_wr_issue_chk`` (``a_lat_aw_first``, ``a_lat_aw_wait``, ``a_w_order``), in
+simulation. Before its slot is complete a latency-class burst takes a write-buffer slot from
+its share's latency reserve (:doc:`wr`, write buffer).
 
 =====================================================  ======================================
 Event                                                  Cycle

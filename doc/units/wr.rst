@@ -29,9 +29,10 @@ ut_wr_align        write aligner: packed beats and plans in, slot beats out; des
                    writer: ``COPY`` = 0 ingress, ``COPY`` = 1 copy)
 ut_wr_buf          write buffer: one ``ut_ram_1r1w`` and one free list per writer share,
                    per-channel lists of complete slots (both writers), slots held per
-                   channel (credits)
-ut_wr_issue        AW arbitration (``ut_sched_wr``), AW register, W queue, W read pipeline
-                   and W output register
+                   channel (credits), the latency reserve of each share
+ut_wr_issue        AW arbitration (``ut_sched_wr``), AW register with a bulk and a
+                   latency-class AW queue, W queue (in AW presentation order), W read
+                   pipeline and W output register
 ut_wr_btrack       bursts awaiting B per channel, first failing code per descriptor, the
                    response register to the completion writer
 ut_wr_free         free list (slots of a share, B-tracking entries): FIFO of indices in
@@ -117,7 +118,8 @@ use is open in the aligner or its next plan is shown (``seq_wr_plan_valid``, no 
 channel visible), no beat held in the aligner waits to be finished, no halt null slot is
 issued in this cycle, the channel does not drain, and the pipeline does not stall; the
 pipeline stalls while an allocation waits for a free slot of the writer's share or for the
-channel's credit (fewer slots held than its ``wr_credits``). It is a function of the
+channel's credit (fewer slots held than its ``wr_credits`` and, for a channel outside the
+latency class, a slot of the share outside its latency reserve; see Write buffer). It is a function of the
 aligner's and the buffer's flops and of the offered beat's channel (not of
 ``ingr_wr_valid``).
 
@@ -209,12 +211,30 @@ BURST_BEATS + b`` of its share (a concatenation, both are powers of two).
   the free list of each slot's share, so either list may take both; a freed slot is
   allocated at the earliest in the next cycle.
 - Slots held per channel, from allocation to free (counters in flops, the channel of a slot
-  kept from its allocation); ``buf_wal_credit[c]`` is the registered compare of the next
-  count with ``wr_credits`` (the QoS field, shadowed at idle), so a channel may allocate
-  while it holds fewer than its credits. A channel with ``wr_credits`` = 0 never allocates.
-  A channel writes through one writer (its direction), so one counter per channel serves
-  both shares: it takes the allocations of both writers (never of one channel in one cycle,
-  asserted) and the two frees, and its credit flag goes to both writers.
+  kept from its allocation); the credit flag of channel ``c`` for writer ``w``
+  (``buf_wal_credit[c]``, ``buf_cal_credit[c]``) is the registered compare of the next
+  count with ``wr_credits`` (the QoS field, shadowed at idle) and the share's latency
+  reserve below, so a channel may allocate while it holds fewer than its credits. The
+  register bank stores a credit written 0 as 1 (:doc:`../registers`, QOS), so every
+  channel may take at least one slot. A channel writes through one writer (its
+  direction), so one counter per channel serves both shares: it takes the allocations of
+  both writers (never of one channel in one cycle, asserted) and the two frees.
+- Latency reserve of each share: ``WBUF_IN_LAT_SLOTS`` slots of the ingress share and
+  ``WBUF_CP_LAT_SLOTS`` of the copy share (``ut_cfg_pkg``: 2 and 2 of 8 in chiplet-io, 1
+  and 1 of 4 in link-bringup; checked at elaboration to be at least 1 and below the
+  share) are never held by bulk channels. Per share, a count of the slots held by bulk
+  channels (flops; each slot keeps, from its allocation, whether its channel was in the
+  latency class, so the count is exact on free) limits a bulk channel's allocation: its
+  credit flag for that writer is set only while the share's bulk count after this cycle is
+  below the share less its reserve. A latency-class channel may take any free slot of its
+  share (the reserve in effect first, then the bulk slots that are free). So a
+  latency-class burst finds a slot whatever the bulk traffic holds, unless latency-class
+  bursts already hold the reserve and every other slot; a bulk channel never waits for a
+  slot that only a latency-class burst holds longer than the latency-class traffic keeps
+  it. The reserve is kept at all times, as the landing buffer's latency slots are: bulk
+  traffic has 6 of 8 slots per share in chiplet-io and 3 of 4 in link-bringup. Deadlock
+  freedom is unchanged: every held slot is either open in its writer or complete, and a
+  complete slot leaves through AW and W without waiting for any allocation.
 - Complete slots are linked, per channel, in completion order (which is the address-walk
   order of the channel's plans): head, tail and count per channel, a successor pointer per
   slot, all flops; a completion appends in its cycle, the list shows it from the next cycle
@@ -241,12 +261,13 @@ latency-class channel wins the next AW. A granted channel's head slot is popped:
 
 - a slot with data (``bytes > 0``, not ``drop``): needs a free B-tracking entry (at most
   WR_BURSTS bursts between AW and B, less the latency reserve below for a bulk channel) and
-  room in the W queue; the AW register loads
+  room in the AW queue of its class; the AW register, or the AW queue of the channel's
+  class behind it, takes
   ``AWID`` = channel, ``AWADDR`` = the slot's address (the word address for FIXED),
   ``AWLEN`` = beats - 1 (INCR: from the first lane and the bytes; FIXED: the bytes rounded
   up to beats), ``AWSIZE`` of the data width, ``AWBURST`` INCR or FIXED, ``AWCACHE``,
-  ``AWPROT``, ``AWQOS`` from the channel's ``attr``; the slot enters the W queue and the
-  channel's B order;
+  ``AWPROT``, ``AWQOS`` from the channel's ``attr``; the slot enters the channel's B order
+  at the pop and the W queue when its AW enters the AW register;
 - a null slot: no AW; it enters the channel's B order as already answered;
 - a drop slot, or any slot of a channel with ``drain``: freed, nothing else.
 
@@ -280,19 +301,41 @@ the latency class its bulk traffic has one burst in flight. With no channel in t
 class there is no reserve and bulk traffic keeps all WR_BURSTS bursts (as the read side, whose
 reserve without a latency-class channel cost throughput in link-bringup).
 
-What the reserve does not cover: the AW queue. A latency-class burst still needs AW queue
-room (AW_QUEUE = 4 bursts popped and not taken by AWREADY) and leaves behind the bursts
-already in it, in pop order; a reserved queue place would not let it overtake them, and the
-queue empties at the AWREADY rate, not at the write latency. Nor the write buffer: a
-latency-class slot is filled only when its writer's share has a free slot and the channel
-its credit (:doc:`wr_align`; the buffer has no latency reserve), and an S2MM packet arrives
-behind the packets ahead of it on the ingress port. The arbitration order then gives the
-grant: a latency-class channel whose head slot is complete requests whenever a bulk data
-burst could (a bulk pop needs the reserve beyond what a latency-class pop needs), and the
-AW arbiter grants latency-class requesters first (:doc:`sched`, AW arbitration), so no bulk
-burst is granted ahead of it.
+AW queues and overtaking. Behind the AW register there are two AW queues: a bulk queue
+(``AWF_DEPTH`` = 3 entries) and a latency-class queue (``AWL_DEPTH`` = 2), each entry an AW
+with its W queue entry (``wr_awq_t``). A data pop enters the AW register when the register is
+free (empty, or its AW taken in this cycle) and no queue ahead of it in the load order holds
+an AW; else it enters the queue of its channel's class. The AW register loads, in this order:
+the latency queue's head, a latency-class pop, the bulk queue's head, a bulk pop. So a
+latency-class burst overtakes every bulk burst that is granted but not yet presented; it
+waits only for the AW in the AW register (already presented: AWVALID high) and for
+latency-class AWs ahead of it. A latency-class data pop needs room in the latency queue, a
+bulk data pop room in the bulk queue (each queue's level, a flop, plus the grant in flight
+whatever its class), so a pop never waits.
 
-W: slots leave in AW order; the W reader reads one RAM word per cycle into a small output
+W order. AXI4 has no WID: W bursts must follow the order of their AWs. The W queue takes
+each burst's entry in the cycle its AW enters the AW register, so the W order is fixed when
+the AW is presented, and the W bursts follow the AW presentation order (which is the AW
+handshake order), whatever the order of the pops. A latency-class burst's W thus overtakes
+the W of the bulk bursts it overtook on AW, and follows the W of every AW presented before
+it. The W beats of a burst still cannot start before its AW is in the AW register; they
+may be taken before its AW handshake (the AXI rule allows it). The B order per channel is
+the pop order, which each channel's AWs keep (a channel has one class while it has bursts:
+``lat_class`` is a shadow loaded while the channel is stopped), so B responses, in order
+per ID, retire the channel's bursts in order.
+
+What the reserve does not cover: a latency-class burst waits for the AW already in the AW
+register (the time the data port takes to accept it is not part of the latency budgets
+below) and for latency-class bursts ahead of it; in the write buffer, for a slot only when
+latency-class bursts hold the reserve and no slot is free; and an S2MM packet arrives behind
+the packets ahead of it on the ingress port, a copy descriptor behind the copy descriptors
+ahead of it in the copy order (see the latency budget). The arbitration order gives the
+grant: a latency-class channel whose head slot is complete requests whenever a bulk data
+burst could (a bulk pop needs the reserve beyond what a latency-class pop needs, and its
+queue room is that of the bulk queue), and the AW arbiter grants latency-class requesters
+first (:doc:`sched`, AW arbitration), so no bulk burst is granted ahead of it.
+
+W: slots leave in AW presentation order; the W reader reads one RAM word per cycle into a small output
 queue that counts reads in flight, so WVALID, WDATA, WSTRB and WLAST come from flops and
 WVALID never drops between the first and the last beat of a burst. WSTRB: INCR beat ``k``
 covers the lanes of the burst's bytes in that beat; FIXED beat ``k`` covers lanes 0 to
@@ -306,11 +349,13 @@ queue entry and the B-tracking entry are formed and written in that cycle. The l
 granted channel shows the pop from the next cycle, so only the channel in the grant register
 is masked in the requests. A request counts, from flops, the resources its head slot needs:
 nothing for a drop slot or a draining channel, a free B-tracking entry for a null slot, and
-for a data slot also fewer than WR_BURSTS data bursts before their B and room in the AW queue;
+for a data slot also fewer than WR_BURSTS data bursts before their B and room in the AW queue
+of its class;
 the grant in the grant register is counted as taking one of each, so a pop never waits and a
 grant is never lost. For a bulk channel, with a channel in the latency class, the need is one
 more entry and one more burst (the reserve). The counts are flops (``bt_iss_free``,
-``bt_iss_outst`` from the B tracking, the AW queue count); each rule is one compare of a count
+``bt_iss_outst`` from the B tracking, the two AW queue levels); each rule is one compare of a
+count
 with a two-bit need (grant in flight plus reserve), computed once for the latency class and
 once for bulk; per channel, ``lat_class`` selects between the two, an AND-OR beside the list
 flags, and the OR of the 16 ``lat_class`` bits is quasi-static. AWLEN is
@@ -323,18 +368,20 @@ Cycle      Work (a slot completed by the aligner in cycle D)
 D+1        The slot is in its channel's list; the channel requests (list not empty,
            resources counted with the grant in flight, not in the grant register).
 D+2        Grant register (pop stage): head slot and metadata looked up, AWLEN and lanes
-           computed; the AW register (or the AW FIFO behind it) and the W queue are written,
-           or the B-tracking entry alone (null slot), or the slot freed (drop, drain).
+           computed; the AW register and the W queue are written (or the AW queue of the
+           channel's class, the W queue when that AW enters the AW register), or the
+           B-tracking entry alone (null slot), or the slot freed (drop, drain).
 D+3        AWVALID (AW register). The W reader reads word 0 of the W queue's head slot.
 D+4        Word 0 returns from the RAM and loads the W register (or the W FIFO).
 D+5        WVALID with beat 0; word ``k`` is read in D+3+k, the slot frees in the cycle its
            last word is read.
 =========  ==================================================================================
 
-Queues. AW: the AW register and a FIFO of three behind it (``AW_QUEUE`` = 4 bursts popped and
-not yet taken by AWREADY), so AWVALID and the AW payload are flops and a burst popped while
-AWREADY is low waits in order. W queue: one entry per popped data slot (slot, AWLEN, first
-and last lane), ``WBUF_SLOTS`` entries, so it cannot overflow (it holds slots). W reader: a
+Queues. AW: the AW register and the two AW queues behind it (bulk, 3 entries; latency
+class, 2), so AWVALID and the AW payload are flops and a burst popped while AWREADY is low
+waits in its class's order. W queue: one entry per data burst whose AW is in or has left
+the AW register (slot, AWLEN, first and last lane), ``WBUF_SLOTS`` entries, so it cannot
+overflow (it holds slots). W reader: a
 beat counter over the queue head; a read goes out while the beats read and not yet taken by
 W (``WOUT_CAP`` = 3: the read in flight, the W register and a FIFO of two) are fewer than
 three; the count is a flop, so WREADY does not reach the RAM address. Three keep one beat
@@ -346,7 +393,8 @@ of the previous one, so bursts follow without a gap. WSTRB of beat ``k`` is form
 read cycle: all ones, masked by ``ones << first_lane`` on beat 0 and ``ones >> (DATA_BYTES -
 1 - last_lane)`` on the last beat (FIXED has first lane 0, so its last beat keeps lanes 0 to
 ``(bytes - 1) mod DATA_BYTES``). W beats may be offered before their AW is taken (the AXI
-rule allows it); normally they follow AWVALID by two cycles.
+rule allows it), never before their AW is presented; normally they follow AWVALID by two
+cycles.
 
 Checks of the reserve and the order (``ut_wr_issue_chk``): every pop finds its entry (and a
 data pop its burst below WR_BURSTS) in the counts (``a_pop_entry``); while a channel was in
@@ -469,6 +517,80 @@ lane 5 to lane 43, 0.932 for 98,307 bytes from lane 61 to lane 2, 0.937 for sixt
 descriptors back to back (0.946 and 0.931 in ``perf_copy_stall``, with the egress sink
 stalled); link-bringup, logged, 0.162 (2 write bursts in flight and a 4-slot copy pool).
 
+With the latency reserve of the write buffer, bulk traffic keeps 6 of the 8 slots of each
+share in chiplet-io (3 of 4 in link-bringup) at all times; the estimates above need about
+3 slots per share for one 8-beat burst per 8 cycles.
+
+Latency class: budgets
+----------------------
+
+Targets (chiplet-io, measured by ``lat_class_both``): a one-burst latency-class S2MM packet,
+from the handshake of its TLAST beat on the ingress port to its AWVALID, at most 8 cycles; a
+one-burst latency-class MM2MM copy, from the last R beat of its read to its AWVALID, at most
+16 cycles; both while the other 15 channels saturate both directions, not counting the time
+the data port takes to accept AWs already presented (AWVALID high) ahead of it. The budgets
+below were written from the RTL before measuring.
+
+S2MM packet (``A``: the cycle of the TLAST beat's handshake on the ingress port):
+
+======  ================================================================================
+Cycle   Stage
+======  ================================================================================
+A       TLAST beat taken into the ingress port's beat register
+A+1     offered to the ingress writer (``ingr_wr_valid``) and taken by the aligner's
+        control stage: the operation that writes the slot's last word and completes it
+A+2     rotator stage (aligner stage 1)
+A+3     aligner output stage: last word written, slot complete (``wal_buf_done``); the
+        slot was allocated with its first word from the latency reserve, so no stall
+A+4     slot in the channel's list; the channel requests (B-tracking entry and burst from
+        the write-side latency reserve, room in the latency-class AW queue)
+A+5     grant (latency class first), pop: the AW enters the AW register, or the latency
+        AW queue when the register holds an AW already presented (then it is loaded in the
+        cycle that AW is accepted, ahead of every bulk AW waiting)
+A+6     AWVALID
+======  ================================================================================
+
+Budget: 6 cycles; 7 when the TLAST beat's bytes cross the end of a destination word past
+which the packet's last bytes are held (the control stage finishes the beat in a second
+cycle). Target 8. The budget holds only when: the TLAST beat finds the port's beat register
+empty or moving (a stalled writer would hold it in the skid register); the ingress writer is
+inside the latency-class packet (packets interleave only at TLAST, so a bulk packet ahead on
+the stream is finished first, before the TLAST beat's handshake); the share's latency
+reserve or a free slot is left (latency-class bursts of other channels may hold it); no other
+latency-class channel is granted in the same cycle; the latency-class AW queue has room.
+
+MM2MM copy of one burst of ``n`` beats (``T``: the cycle of the last R beat of its read;
+read-side stages from :doc:`lbuf` and :doc:`pack`, "Pipeline and latency"):
+
+==================  ==============================================================
+Cycle               Stage
+==================  ==============================================================
+T                   last R beat handshake
+T+1                 beat landed in the landing buffer
+T+2                 slot ready at the copy consumer's head
+T+2+w               first read of the slot, ``w`` = 0 to ``LBUF_BANKS - 1`` = 3
+                    cycles of bank-phase wait
+T+1+w+n             last read (one beat per cycle)
+T+6+w+n             last packed beat at the copy packer's output (read data 2,
+                    rotator 2, output queue 1), taken by the copy writer
+T+8+w+n             copy aligner: last word written, slot complete
+T+9+w+n             slot in the list, request
+T+10+w+n            grant, pop, AW register (or the latency-class AW queue)
+T+11+w+n            AWVALID
+==================  ==============================================================
+
+Budget: ``11 + n + w`` cycles: 12 to 15 for a single-beat burst, 19 to 22 for a full 8-beat
+burst. Target 16: met for bursts of up to 2 beats at any bank phase (up to 5 beats with no
+bank wait); not met for longer bursts. The write side's part is 5 cycles (copy beat to
+AWVALID); the rest is the read side: a landing slot is ready only once its last beat has
+landed, and the copy packer then reads its ``n`` beats. The budget also assumes that the
+copy packer is idle or already in this descriptor: the copy order is one FIFO of copy
+descriptors, latency class or not (:doc:`pack`, copy mode), so a latency-class copy waits
+for the copy descriptors ahead of it to be packed, which under saturation by bulk copies is
+many bursts. Meeting the copy target under saturation needs a latency-class copy order in
+the landing buffer and the copy packer (as the egress side has) and a packer that reads a
+burst's beats as they land; neither is part of the write engine.
+
 State and storage
 -----------------
 
@@ -490,7 +612,9 @@ read select                    one flop: the share of the W read in flight
 slot table                     per slot of both shares (16; 8): metadata (118 bits; 95 bits),
                                channel, null and drop flags, list successor
 complete lists, per channel    head, tail, count, slots held, credit flag
-AW queue                       AW register and a 3-entry ``ut_fifo`` of ``axi_ax_t``
+AW queues                      AW register; bulk queue, a 3-entry ``ut_fifo`` of
+                               ``wr_awq_t`` (AW and W queue entry); latency-class queue, a
+                               2-entry ``ut_fifo`` of ``wr_awq_t``
 W queue                        ``WBUF_SLOTS`` entries (16 x 19 bits; 8 x 11), ``ut_fifo``
 W output                       read stage (WSTRB, WLAST), W register and a 2-entry ``ut_fifo``
                                (577 bits; 73 bits), reads-in-flight count
@@ -513,13 +637,13 @@ drain. ``wr_ctl_busy[c]``: either aligner's open descriptor, open slot or rotato
 ``c``, a slot of ``c`` is held in the buffer, the AW register or W queue holds ``c``, a burst
 of ``c`` awaits its B, or the response register holds ``c``.
 
-A burst popped before the drain rose (in the AW queue, or its W beats not yet read) is
+A burst popped before the drain rose (in an AW queue, or its W beats not yet read) is
 written and its B retires its entry; a slot completed or popped while the channel drains
 never gets an AW. The busy vector is the OR of the two aligners' busy vectors, the slots held per
 channel (allocation to free) and the B-tracking entries per channel (pop to retire) or the
 response register: a data slot holds its B-tracking entry from the cycle after its pop while
 it is still held, and a null slot's entry appears on the edge where its slot is freed, so no
-part of a channel's work falls out of the vector; the AW queue, the W queue and the W output
+part of a channel's work falls out of the vector; the AW queues, the W queue and the W output
 hold only bursts with an entry.
 
 Error handling
@@ -547,14 +671,27 @@ Bound checker modules (``rtl/wr/wr_chk.f``), besides the aligner's:
   with a free slot and the channel's credit; the two writers never allocate or complete for
   one channel in one cycle; an append only behind a slot of the writer's share; slots held
   per channel never above its ``wr_credits``; held slots and the two free lists add up to the
-  buffer; slot bytes within one burst.
+  buffer; slot bytes within one burst. Latency reserve (a shadow class bit per slot, taken at
+  allocation): a bulk channel allocates only while the bulk slots of its share are below the
+  share less its reserve (``a_bulk_alloc_room``), bulk slots of a share never above that
+  (``a_bulk_bound``: the reserve is never taken by a bulk burst), and the design's bulk count
+  equals the shadow (``a_bulk_count``).
 - ``ut_wr_issue_chk``: AW and W valid held until ready with a stable payload; WVALID never
   drops from the first to the last beat of a burst; W beats per AWLEN with WLAST only on the
   last (AW lengths and W bursts paired in order); AW ID, size, lock, burst type and length;
   FIXED at the word address; no INCR burst across 4 KB; the grant requested in the previous
   cycle, one-hot, a granted channel masked; pops only of a complete head slot of the granted
-  channel; no write into a full AW FIFO, W queue or W FIFO; queue counts equal to the
-  registers and FIFO levels; reads in flight never above ``WOUT_CAP``.
+  channel; the latency reserve of B-tracking entries and bursts, and a latency-class data head
+  lets no bulk data burst take the next grant (``a_lat_ahead``); no write into a full AW
+  queue, W queue or W FIFO; each AW queue's level within its depth (``a_aw_levels``: at most
+  2 latency-class and 3 bulk AWs wait); a pop enters the queue of its class
+  (``a_aw_queue_class``) or the AW register (``a_aw_load_pop``); overtaking: while a
+  latency-class AW waits in its queue or is popped, the AW register loads a latency-class AW
+  (``a_lat_aw_first``), and a latency-class AW waits in its queue only while the AW register
+  holds a presented AW (``a_lat_aw_wait``); W order: each popped slot's AW is recorded, each
+  AW presented on the port is queued, and the first W read of every burst must be of the slot
+  of the oldest presented AW not yet read (``a_w_order``: W order equals AW presentation
+  order); reads in flight never above ``WOUT_CAP``.
 - ``ut_wr_btrack_chk``: BREADY high whenever BVALID is high after reset; B only for an ID
   with a data burst in its B order; a B that retires at once answers the retire head; data
   bursts before B never above WR_BURSTS; pushes only with a free entry; lists and free list

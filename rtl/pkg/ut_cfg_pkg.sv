@@ -22,6 +22,10 @@ package ut_cfg_pkg;
   localparam int CPL_DEPTH = 4;  // completion queue depth per channel
   localparam int LAT_SLOTS = 1;  // landing slots reserved for the latency class
   localparam int LBUF_CP_SLOTS = 4;  // landing slots of the copy consumer's pool
+  localparam int WBUF_IN_LAT_SLOTS = 1;  // ingress-share write-buffer slots kept for the
+                                         // latency class
+  localparam int WBUF_CP_LAT_SLOTS = 1;  // copy-share write-buffer slots kept for the
+                                         // latency class
 `else
   localparam string CFG_NAME = "chiplet-io";
   localparam int NUM_CH = 16;
@@ -39,6 +43,8 @@ package ut_cfg_pkg;
   localparam int CPL_DEPTH = 8;
   localparam int LAT_SLOTS = 2;
   localparam int LBUF_CP_SLOTS = 10;
+  localparam int WBUF_IN_LAT_SLOTS = 2;
+  localparam int WBUF_CP_LAT_SLOTS = 2;
 `endif
 
   // Bulk slots the egress and copy consumers keep for the head of their order

@@ -2,8 +2,9 @@
 // DATA_W bits per slot: the ingress share, slots 0 to WBUF_IN_SLOTS - 1, written by the
 // ingress aligner; the copy share, slots WBUF_IN_SLOTS and up, written by the copy
 // aligner), a free list per share (ut_wr_free), slots held per channel against the
-// channel's wr_credits, slot metadata and per-channel lists of complete slots in
-// completion order (next pointers in flops, no search).
+// channel's wr_credits, the latency reserve of each share (bulk channels hold at most the
+// share less WBUF_IN_LAT_SLOTS / WBUF_CP_LAT_SLOTS slots), slot metadata and per-channel
+// lists of complete slots in completion order (next pointers in flops, no search).
 // Writer side, per share: free, slot and credit come from flops and include every
 // allocation up to the previous cycle; one allocation, one beat write and one slot
 // completion per cycle and share. The two completions of a cycle are of different
@@ -23,14 +24,14 @@ module ut_wr_buf
 (
     input  logic                      clk,
     input  logic                      rst_n,
-    // Only wr_credits of the configuration is read.
+    // Only wr_credits and lat_class of the configuration are read.
     // verilator lint_off UNUSEDSIGNAL
     input  chan_cfg_t   [ NUM_CH-1:0] regs_all_cfg,
     // verilator lint_on UNUSEDSIGNAL
     // ingress writer (aligner) share
     output logic                      buf_wal_free,         // a slot can be allocated
     output logic        [WSLOT_W-1:0] buf_wal_slot,         // slot of that allocation
-    output logic        [ NUM_CH-1:0] buf_wal_credit,       // may hold one more slot
+    output logic        [ NUM_CH-1:0] buf_wal_credit,       // may take one more slot
     input  logic                      wal_buf_alloc,
     input  logic        [   CH_W-1:0] wal_buf_alloc_chan,
     input  logic                      wal_buf_wr_valid,
@@ -87,6 +88,14 @@ module ut_wr_buf
   end
   if (WBUF_IN_BASE != 0 || WBUF_CP_BASE != SHARE) begin : g_chk_base
     $fatal(1, "ut_wr_buf: the ingress share starts at slot 0, the copy share after it");
+  end
+  // Each share keeps at least one slot for the latency class and leaves bulk channels at
+  // least one.
+  if (WBUF_IN_LAT_SLOTS < 1 || WBUF_IN_LAT_SLOTS >= SHARE) begin : g_chk_in_lat
+    $fatal(1, "ut_wr_buf: WBUF_IN_LAT_SLOTS must be at least 1 and below WBUF_IN_SLOTS");
+  end
+  if (WBUF_CP_LAT_SLOTS < 1 || WBUF_CP_LAT_SLOTS >= SHARE) begin : g_chk_cp_lat
+    $fatal(1, "ut_wr_buf: WBUF_CP_LAT_SLOTS must be at least 1 and below WBUF_CP_SLOTS");
   end
   if ((BURST_BEATS & (BURST_BEATS - 1)) != 0 || BURST_BEATS < 2) begin : g_chk_beats
     $fatal(1, "ut_wr_buf: BURST_BEATS must be a power of two, at least 2");
@@ -186,6 +195,7 @@ module ut_wr_buf
 
   // ---------------------------------------------------------------- per-slot state
   logic        [WBUF_SLOTS-1:0][   CH_W-1:0] slot_chan_q;  // channel holding the slot
+  logic        [WBUF_SLOTS-1:0]              slot_lat_q;  // ... in the latency class
   wslot_meta_t [WBUF_SLOTS-1:0]              meta_q;  // metadata, written at completion
   logic        [WBUF_SLOTS-1:0]              null_q;  // bytes = 0
   logic        [WBUF_SLOTS-1:0]              drop_q;
@@ -199,6 +209,47 @@ module ut_wr_buf
     assign done_slot[w] = w_done[w].slot;
   end
 
+  // ---------------------------------------------------------------- latency reserve
+  // Per share, the slots held by bulk channels (not in the latency class when they took
+  // the slot: the class bit is kept per slot, so the count stays exact whatever the
+  // shadows do). A bulk channel may take a slot only while its share's bulk slots stay
+  // below the share less the reserve; a latency-class channel may take any free slot, the
+  // reserve first in effect. So the last LAT_RES[w] slots of share w are never held by bulk
+  // bursts, and a latency-class burst finds a slot once earlier latency-class bursts leave
+  // one, whatever the bulk traffic holds. The reserve is kept at all times, as the landing
+  // buffer's latency slots are.
+  localparam int LAT_RES[NW] = '{WBUF_IN_LAT_SLOTS, WBUF_CP_LAT_SLOTS};
+
+  logic [NW-1:0][FREE_CNT_W-1:0] bulk_held_q;  // slots of the share held by bulk channels
+  logic [NW-1:0][FREE_CNT_W-1:0] bulk_held_d;
+  logic [NW-1:0]                 bulk_room;  // bulk may take a slot after this cycle
+  logic [NW-1:0][    NUM_CH-1:0] wcredit_q;  // per writer: the channel may take a slot
+
+  for (genvar w = 0; w < NW; w++) begin : g_bulk
+    logic add;
+    logic rm_a;
+    logic rm_b;
+
+    assign add = w_alloc[w] && !regs_all_cfg[w_alloc_chan[w]].lat_class;
+    assign rm_a = iss_buf_free_valid && (shr(
+        iss_buf_free_slot
+    ) == 1'(w)) && !slot_lat_q[iss_buf_free_slot];
+    assign rm_b = iss_buf_wfree_valid && (shr(
+        iss_buf_wfree_slot
+    ) == 1'(w)) && !slot_lat_q[iss_buf_wfree_slot];
+    assign bulk_held_d[w] = bulk_held_q[w] + FREE_CNT_W'(add) - FREE_CNT_W'(rm_a)
+                            - FREE_CNT_W'(rm_b);
+    assign bulk_room[w] = (bulk_held_d[w] < FREE_CNT_W'(SHARE - LAT_RES[w]));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bulk_held_q[w] <= '0;
+      end else begin
+        bulk_held_q[w] <= bulk_held_d[w];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- per-channel lists
   // One append (completion, of either writer: a channel has one writer) and one removal
   // (pop) per cycle and channel. When a list of one slot loses it in the cycle a slot is
@@ -207,7 +258,6 @@ module ut_wr_buf
   logic [ NUM_CH-1:0][   WSLOT_W-1:0] tail_q;
   logic [ NUM_CH-1:0][WBUF_CNT_W-1:0] cnt_q;  // complete slots listed
   logic [ NUM_CH-1:0][WBUF_CNT_W-1:0] held_q;  // slots held, allocation to free
-  logic [ NUM_CH-1:0]                 credit_q;
   logic [ NUM_CH-1:0]                 keep;  // the list keeps a slot this cycle
   logic [WSLOT_W-1:0]                 pop_slot;
   logic [WSLOT_W-1:0]                 pop_next;
@@ -262,17 +312,30 @@ module ut_wr_buf
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        head_q[c]   <= '0;
-        tail_q[c]   <= '0;
-        cnt_q[c]    <= '0;
-        held_q[c]   <= '0;
-        credit_q[c] <= 1'b0;
+        head_q[c] <= '0;
+        tail_q[c] <= '0;
+        cnt_q[c]  <= '0;
+        held_q[c] <= '0;
       end else begin
-        head_q[c]   <= head_d;
-        cnt_q[c]    <= cnt_d;
-        held_q[c]   <= held_d;
-        credit_q[c] <= (CMP_W'(held_d) < CMP_W'(regs_all_cfg[c].wr_credits));
+        head_q[c] <= head_d;
+        cnt_q[c]  <= cnt_d;
+        held_q[c] <= held_d;
         if (add) tail_q[c] <= add_slot;
+      end
+    end
+
+    // Credit per writer: the channel's slots held against its wr_credits and, for a bulk
+    // channel, the writer share's bulk room; both from the next-state counts, so the flag
+    // includes every allocation and free of this cycle. A channel writes through one writer
+    // (its direction); the other writer's flag is not used for it.
+    for (genvar w = 0; w < NW; w++) begin : g_wcredit
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wcredit_q[w][c] <= 1'b0;
+        end else begin
+          wcredit_q[w][c] <= (CMP_W'(held_d) < CMP_W'(regs_all_cfg[c].wr_credits))
+                             && (regs_all_cfg[c].lat_class || bulk_room[w]);
+        end
       end
     end
 
@@ -282,10 +345,8 @@ module ut_wr_buf
     assign buf_busy[c]      = (held_q[c] != '0);
   end
 
-  // A channel writes through one writer only (its direction), so one credit flag per
-  // channel serves both shares.
-  assign buf_wal_credit = credit_q;
-  assign buf_cal_credit = credit_q;
+  assign buf_wal_credit = wcredit_q[0];
+  assign buf_cal_credit = wcredit_q[1];
 
   // ---------------------------------------------------------------- per-slot updates
   // A slot is allocated, written and completed by its share's writer; the tail of a
@@ -312,7 +373,10 @@ module ut_wr_buf
     // Datapath fields: written at allocation, completion or the append of a successor;
     // read only while the slot is held or listed.
     always_ff @(posedge clk) begin
-      if (alloc_s) slot_chan_q[s] <= w_alloc_chan[W];
+      if (alloc_s) begin
+        slot_chan_q[s] <= w_alloc_chan[W];
+        slot_lat_q[s]  <= regs_all_cfg[w_alloc_chan[W]].lat_class;
+      end
     end
 
     always_ff @(posedge clk) begin

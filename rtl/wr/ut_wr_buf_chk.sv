@@ -6,7 +6,10 @@
 // slots, W reads only of popped slots. Allocation only with a free slot and the channel's
 // credit; the two writers of a cycle allocate and complete for different channels; slots
 // held per channel never above its wr_credits; the held counts and the two free lists add
-// up to the buffer; slot contents within one burst.
+// up to the buffer; slot contents within one burst. Latency reserve: a bulk channel takes
+// a slot only while the bulk slots of the share stay below the share less its reserve, so
+// the reserve is never held by a bulk burst (shadow count per share, from the class at
+// allocation), and the design's bulk count equals the shadow.
 module ut_wr_buf_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -21,7 +24,8 @@ module ut_wr_buf_chk
     input chan_cfg_t   [ NUM_CH-1:0]                 regs_all_cfg,
     input logic        [     NW-1:0]                 w_free,
     input logic        [     NW-1:0][   WSLOT_W-1:0] w_slot,
-    input logic        [ NUM_CH-1:0]                 buf_wal_credit,
+    input logic        [     NW-1:0][    NUM_CH-1:0] wcredit_q,
+    input logic        [     NW-1:0][FREE_CNT_W-1:0] bulk_held_q,
     input logic        [     NW-1:0]                 w_alloc,
     input logic        [     NW-1:0][      CH_W-1:0] w_alloc_chan,
     input logic        [     NW-1:0]                 w_wr_valid,
@@ -51,8 +55,9 @@ module ut_wr_buf_chk
     S_POPPED = 2'd3
   } slot_st_e;
 
-  slot_st_e st_q   [WBUF_SLOTS];
-  int       order_q[    NUM_CH] [$];  // listed slots per channel, completion order
+  slot_st_e st_q[WBUF_SLOTS];
+  bit bulk_q[WBUF_SLOTS];  // the slot was taken by a bulk channel
+  int order_q[NUM_CH][$];  // listed slots per channel, completion order
 
   function automatic bit in_share(logic [WSLOT_W-1:0] s, int w);
     return (int'(s) >= w * SHARE) && (int'(s) < (w + 1) * SHARE);
@@ -65,7 +70,10 @@ module ut_wr_buf_chk
       for (int c = 0; c < NUM_CH; c++) order_q[c].delete();
     end else begin
       for (int w = 0; w < NW; w++) begin
-        if (w_alloc[w] && in_share(w_slot[w], w)) st_q[int'(w_slot[w])] <= S_OPEN;
+        if (w_alloc[w] && in_share(w_slot[w], w)) begin
+          st_q[int'(w_slot[w])]   <= S_OPEN;
+          bulk_q[int'(w_slot[w])] <= !regs_all_cfg[w_alloc_chan[w]].lat_class;
+        end
         if (w_done_valid[w] && in_share(w_done[w].slot, w)) begin
           st_q[int'(w_done[w].slot)] <= S_LISTED;
           order_q[int'(w_done[w].meta.chan)].push_back(int'(w_done[w].slot));
@@ -93,7 +101,7 @@ module ut_wr_buf_chk
 
     a_alloc_ok :
     assert property (@(posedge clk) disable iff (!rst_n)
-      w_alloc[w] |-> (w_free[w] && buf_wal_credit[w_alloc_chan[w]] && in_share(
+      w_alloc[w] |-> (w_free[w] && wcredit_q[w][w_alloc_chan[w]] && in_share(
         w_slot[w], w
     ) && (st_q[int'(w_slot[w])] == S_FREE)))
     else
@@ -127,6 +135,36 @@ module ut_wr_buf_chk
           (w_done[w].meta.fixed ? 0 : int'(w_done[w].meta.addr[LANE_W-1:0]))
           <= BURST_BYTES) && (int'(w_done[w].meta.chan) < NUM_CH)))
     else $error("ut_wr_buf: slot bytes beyond one burst");
+  end
+
+  // ---------------------------------------------------------------- latency reserve
+  localparam int LAT_RES[NW] = '{WBUF_IN_LAT_SLOTS, WBUF_CP_LAT_SLOTS};
+
+  int bulk_cnt[NW];  // slots of each share held (not free) by bulk channels, shadow
+
+  always_comb begin
+    for (int w = 0; w < NW; w++) begin
+      bulk_cnt[w] = 0;
+      for (int s = w * SHARE; s < (w + 1) * SHARE; s++) begin
+        if (st_q[s] != S_FREE && bulk_q[s]) bulk_cnt[w]++;
+      end
+    end
+  end
+
+  for (genvar w = 0; w < NW; w++) begin : g_reserve
+    a_bulk_alloc_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (w_alloc[w] && !regs_all_cfg[w_alloc_chan[w]].lat_class) |->
+        (bulk_cnt[w] < SHARE - LAT_RES[w]))
+    else $error("ut_wr_buf: a bulk channel took a slot of the latency reserve of share %0d", w);
+
+    a_bulk_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) bulk_cnt[w] <= SHARE - LAT_RES[w])
+    else $error("ut_wr_buf: bulk channels hold the latency reserve of share %0d", w);
+
+    a_bulk_count :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(bulk_held_q[w]) == bulk_cnt[w])
+    else $error("ut_wr_buf: bulk slot count of share %0d differs from the shadow", w);
   end
 
   // The two writers serve different channels (a channel has one direction).
@@ -194,7 +232,8 @@ bind ut_wr_buf ut_wr_buf_chk #(
     .regs_all_cfg       (regs_all_cfg),
     .w_free             (w_free),
     .w_slot             (w_slot),
-    .buf_wal_credit     (buf_wal_credit),
+    .wcredit_q          (wcredit_q),
+    .bulk_held_q        (bulk_held_q),
     .w_alloc            (w_alloc),
     .w_alloc_chan       (w_alloc_chan),
     .w_wr_valid         (w_wr_valid),

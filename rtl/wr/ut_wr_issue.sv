@@ -7,8 +7,12 @@
 // entries and bursts free for the latency class.
 // ut_sched_wr registers one grant. Pop (cycle G, the grant cycle): the granted channel's
 // head slot is popped; a drop slot or a slot of a draining channel is freed; a null slot
-// is freed and enters the B order; a data slot loads the AW register (or the AW FIFO
-// behind it; AWVALID from cycle G+1), the W queue and the B order. W: the W reader reads
+// is freed and enters the B order; a data slot enters the B order and loads the AW
+// register (AWVALID from cycle G+1) or waits behind it in the AW queue of its class
+// (bulk, or latency class). The AW register loads the latency queue first, then a
+// latency-class pop, the bulk queue, a bulk pop: a latency-class burst overtakes bulk
+// bursts not yet presented. Each AW pushes its W queue entry as it enters the AW register,
+// so the W order is the AW presentation order. W: the W reader reads
 // the head slot of the W queue one word per cycle from the buffer (data the next cycle)
 // into the W register and a FIFO of two; reads in flight are counted, so WVALID, WDATA,
 // WSTRB and WLAST come from flops and WVALID never drops inside a burst. The slot frees
@@ -57,15 +61,16 @@ module ut_wr_issue
 );
 
   // ---------------------------------------------------------------- sizes
-  localparam int AX_W = $bits(axi_ax_t);
+  localparam int AQ_W = $bits(wr_awq_t);
   localparam int WQ_W = $bits(wr_wq_t);
   localparam int WB_W = $bits(wr_wbeat_t);
   localparam int AWF_LVL_W = $clog2(AWF_DEPTH + 1);
+  localparam int AWL_LVL_W = $clog2(AWL_DEPTH + 1);
+  localparam int AQ_CNT_W = ((AWF_LVL_W > AWL_LVL_W) ? AWF_LVL_W : AWL_LVL_W) + 1;
   localparam int WQ_LVL_W = $clog2(WQ_DEPTH + 1);
   localparam int WOF_LVL_W = $clog2(WOUT_FIFO + 1);
   localparam int RES_W = ((BT_CNT_W > BOUT_W) ? BT_CNT_W : BOUT_W) + 1;
 
-  localparam logic [AWQ_CNT_W-1:0] AWQ_FULL = AWQ_CNT_W'(AW_QUEUE);
   localparam logic [WOUT_CNT_W-1:0] WOUT_FULL = WOUT_CNT_W'(WOUT_CAP);
   // Data bursts and B-tracking entries a bulk pop leaves free while a channel is in the
   // latency class (need_bulk below holds it in two bits).
@@ -79,6 +84,9 @@ module ut_wr_issue
   end
   if (WR_BURSTS < 1) begin : g_chk_bursts
     $fatal(1, "ut_wr_issue: WR_BURSTS must be at least 1");
+  end
+  if (AWF_DEPTH < 1 || AWL_DEPTH < 1) begin : g_chk_awq
+    $fatal(1, "ut_wr_issue: each AW queue needs at least one entry");
   end
   if (WR_LAT_RESERVE < 1 || WR_LAT_RESERVE > 2 || WR_LAT_RESERVE >= WR_BURSTS) begin : g_chk_res
     $fatal(1, "ut_wr_issue: WR_LAT_RESERVE must be 1 or 2 and below WR_BURSTS");
@@ -112,13 +120,16 @@ module ut_wr_issue
   // needs no held vector from the B tracking; its cost is one burst of bulk traffic
   // while a channel is in the latency class (15 of 16, 1 of 2 in link-bringup) and one
   // more per burst the latency class holds. With no channel in the latency class there is
-  // no reserve. The AW queue has no reserve: its order is the pop order, so a reserved
-  // place would not let a latency-class burst overtake, and it empties at the AWREADY
-  // rate, not the B latency.
-  logic [AWQ_CNT_W-1:0] awq_cnt_q;  // AW register and FIFO entries
+  // no reserve. AW queues: a latency-class data pop needs room in the latency queue, a
+  // bulk data pop in the bulk queue (each FIFO's level, a flop, and the grant in flight,
+  // whatever its class); a pop that finds the AW register free goes straight into it
+  // when no queue ahead of it in the load order holds an AW.
+  logic [AWF_LVL_W-1:0] awb_level;  // bulk AW queue entries
+  logic [AWL_LVL_W-1:0] awl_level;  // latency-class AW queue entries
   logic                 lat_any;  // a channel is in the latency class
   logic [          1:0] need_bulk;  // entries a bulk pop must find beyond the grant's
-  logic                 awq_ok;  // AW queue room after the grant in flight
+  logic                 awb_ok;  // bulk AW queue room after the grant in flight
+  logic                 awl_ok;  // latency-class AW queue room after the grant in flight
   logic                 entry_lat_ok;  // a B-tracking entry after the grant in flight
   logic                 entry_bulk_ok;  // ... and the reserve beyond it
   logic                 data_lat_ok;  // entry, burst below WR_BURSTS and AW queue room
@@ -136,12 +147,13 @@ module ut_wr_issue
   // Registered counts against the one- or two-bit need of the grant in flight and the
   // reserve: one small add and a compare each.
   always_comb begin
-    awq_ok = ((awq_cnt_q + AWQ_CNT_W'(grant.valid)) < AWQ_FULL);
+    awb_ok = ((AQ_CNT_W'(awb_level) + AQ_CNT_W'(grant.valid)) < AQ_CNT_W'(AWF_DEPTH));
+    awl_ok = ((AQ_CNT_W'(awl_level) + AQ_CNT_W'(grant.valid)) < AQ_CNT_W'(AWL_DEPTH));
     entry_lat_ok = (RES_W'(bt_iss_free) > RES_W'(grant.valid));
     entry_bulk_ok = (RES_W'(bt_iss_free) > RES_W'(need_bulk));
-    data_lat_ok = entry_lat_ok && awq_ok
+    data_lat_ok = entry_lat_ok && awl_ok
         && ((RES_W'(bt_iss_outst) + RES_W'(grant.valid)) < RES_W'(WR_BURSTS));
-    data_bulk_ok = entry_bulk_ok && awq_ok
+    data_bulk_ok = entry_bulk_ok && awb_ok
         && ((RES_W'(bt_iss_outst) + RES_W'(need_bulk)) < RES_W'(WR_BURSTS));
   end
 
@@ -172,6 +184,7 @@ module ut_wr_issue
   logic                   pop_kill;
   logic                   pop_null;
   logic                   pop_data;
+  logic                   pop_lat;  // the popped channel is in the latency class
   logic      [  CH_W-1:0] pop_chan;
   logic      [LANE_W-1:0] pop_first_lane;
   logic      [SPAN_W-1:0] pop_span_m1;  // offset of the last byte from the first word
@@ -184,6 +197,7 @@ module ut_wr_issue
     pop_kill       = buf_iss_head_meta.drop || drain[pop_chan];
     pop_null       = (buf_iss_head_meta.bytes == '0);
     pop_data       = grant.valid && !pop_kill && !pop_null;
+    pop_lat        = regs_all_cfg[pop_chan].lat_class;
     pop_first_lane = buf_iss_head_meta.fixed ? '0 : buf_iss_head_meta.addr[LANE_W-1:0];
     pop_span_m1    = SPAN_W'(pop_first_lane) + SPAN_W'(buf_iss_head_meta.bytes) - SPAN_W'(1);
     pop_attr       = regs_all_cfg[pop_chan].attr;
@@ -227,64 +241,113 @@ module ut_wr_issue
     iss_bt_push.pre_err    = buf_iss_head_meta.pre_err;
   end
 
-  // ---------------------------------------------------------------- AW queue
-  // The AW register loads when it is empty or its burst is taken in this cycle: first
-  // from the FIFO (older bursts), else straight from the pop stage. A burst that cannot
-  // enter the register goes to the FIFO, so the order is kept; the request counts the
-  // room.
-  logic                    aw_valid_q;
-  axi_ax_t                 aw_q;
-  logic                    aw_fire;
-  logic                    aw_free;
-  logic                    aw_load;
-  logic                    awf_wr_valid;
-  logic                    awf_wr_ready;
-  logic                    awf_rd_valid;
-  logic    [     AX_W-1:0] awf_rd_data;
-  logic    [AWF_LVL_W-1:0] awf_level;
-  logic    [AWQ_CNT_W-1:0] awq_cnt_d;
+  // ---------------------------------------------------------------- AW queues
+  // The AW register loads when it is empty or its burst is taken in this cycle, in this
+  // order: the latency queue's head, a latency-class pop, the bulk queue's head, a bulk
+  // pop. A pop that cannot enter the register goes to its class's queue (the request
+  // counted the room), so each class keeps pop order, and so does each channel (a
+  // channel's class is a shadow of stopped channels). The W queue takes the entry of the
+  // AW being loaded: W bursts follow the order of AW presentation.
+  wr_awq_t            pop_awq;
+  logic               pop_lat_data;
+  logic               pop_bulk_data;
+  logic               aw_valid_q;
+  axi_ax_t            aw_q;
+  logic               aw_fire;
+  logic               aw_free;
+  logic               aw_load;
+  wr_awq_t            aw_load_entry;
+  logic               awl_wr_valid;
+  logic               awl_wr_ready;
+  logic               awl_rd_valid;
+  logic               awl_rd_ready;
+  logic    [AQ_W-1:0] awl_rd_data;
+  logic               awb_wr_valid;
+  logic               awb_wr_ready;
+  logic               awb_rd_valid;
+  logic               awb_rd_ready;
+  logic    [AQ_W-1:0] awb_rd_data;
+  logic               ld_lat_q;  // take the latency queue's head
+  logic               ld_lat_pop;  // take the latency-class pop
+  logic               ld_bulk_q;  // take the bulk queue's head
+  logic               ld_bulk_pop;  // take the bulk pop
 
-  assign aw_fire      = aw_valid_q && maw_ready;
-  assign aw_free      = !aw_valid_q || aw_fire;
-  assign awf_wr_valid = pop_data && !(aw_free && !awf_rd_valid);
-  assign aw_load      = aw_free && (awf_rd_valid || pop_data);
+  assign pop_awq.aw    = pop_aw;
+  assign pop_awq.wq    = pop_wq;
+  assign pop_lat_data  = pop_data && pop_lat;
+  assign pop_bulk_data = pop_data && !pop_lat;
+  assign aw_fire       = aw_valid_q && maw_ready;
+  assign aw_free       = !aw_valid_q || aw_fire;
+
+  always_comb begin
+    ld_lat_q    = aw_free && awl_rd_valid;
+    ld_lat_pop  = aw_free && !awl_rd_valid && pop_lat_data;
+    ld_bulk_q   = aw_free && !awl_rd_valid && !pop_lat_data && awb_rd_valid;
+    ld_bulk_pop = aw_free && !awl_rd_valid && !pop_lat_data && !awb_rd_valid && pop_bulk_data;
+    aw_load     = ld_lat_q || ld_lat_pop || ld_bulk_q || ld_bulk_pop;
+    if (awl_rd_valid) begin
+      aw_load_entry = wr_awq_t'(awl_rd_data);
+    end else if (pop_lat_data || !awb_rd_valid) begin
+      aw_load_entry = pop_awq;
+    end else begin
+      aw_load_entry = wr_awq_t'(awb_rd_data);
+    end
+  end
+
+  assign awl_rd_ready = ld_lat_q;
+  assign awb_rd_ready = ld_bulk_q;
+  assign awl_wr_valid = pop_lat_data && !ld_lat_pop;
+  assign awb_wr_valid = pop_bulk_data && !ld_bulk_pop;
 
   ut_fifo #(
-      .WIDTH(AX_W),
-      .DEPTH(AWF_DEPTH)
-  ) u_aw_fifo (
+      .WIDTH(AQ_W),
+      .DEPTH(AWL_DEPTH)
+  ) u_awl_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
       .flush   (1'b0),
-      .wr_valid(awf_wr_valid),
-      .wr_ready(awf_wr_ready),
-      .wr_data (AX_W'(pop_aw)),
-      .rd_valid(awf_rd_valid),
-      .rd_ready(aw_free),
-      .rd_data (awf_rd_data),
-      .level   (awf_level)
+      .wr_valid(awl_wr_valid),
+      .wr_ready(awl_wr_ready),
+      .wr_data (AQ_W'(pop_awq)),
+      .rd_valid(awl_rd_valid),
+      .rd_ready(awl_rd_ready),
+      .rd_data (awl_rd_data),
+      .level   (awl_level)
   );
 
-  assign awq_cnt_d = awq_cnt_q + AWQ_CNT_W'(pop_data) - AWQ_CNT_W'(aw_fire);
+  ut_fifo #(
+      .WIDTH(AQ_W),
+      .DEPTH(AWF_DEPTH)
+  ) u_awb_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (1'b0),
+      .wr_valid(awb_wr_valid),
+      .wr_ready(awb_wr_ready),
+      .wr_data (AQ_W'(pop_awq)),
+      .rd_valid(awb_rd_valid),
+      .rd_ready(awb_rd_ready),
+      .rd_data (awb_rd_data),
+      .level   (awb_level)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
-      awq_cnt_q  <= '0;
     end else begin
       aw_valid_q <= aw_load || (aw_valid_q && !aw_fire);
-      awq_cnt_q  <= awq_cnt_d;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (aw_load) aw_q <= awf_rd_valid ? axi_ax_t'(awf_rd_data) : pop_aw;
+    if (aw_load) aw_q <= aw_load_entry.aw;
   end
 
   assign wr_maw_valid = aw_valid_q;
   assign wr_maw       = aw_q;
 
   // ---------------------------------------------------------------- W queue
+  // One entry per data burst, pushed as its AW enters the AW register.
   logic                  wq_wr_ready;
   logic                  wq_rd_valid;
   logic                  wq_rd_ready;
@@ -299,9 +362,9 @@ module ut_wr_issue
       .clk     (clk),
       .rst_n   (rst_n),
       .flush   (1'b0),
-      .wr_valid(pop_data),
+      .wr_valid(aw_load),
       .wr_ready(wq_wr_ready),
-      .wr_data (WQ_W'(pop_wq)),
+      .wr_data (WQ_W'(aw_load_entry.wq)),
       .rd_valid(wq_rd_valid),
       .rd_ready(wq_rd_ready),
       .rd_data (wq_rd_data),
@@ -423,7 +486,7 @@ module ut_wr_issue
   // verilator lint_off UNUSEDSIGNAL
   logic unused_levels;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_levels = ^{awf_level, awf_wr_ready, wq_level, wq_wr_ready, wof_level,
+  assign unused_levels = ^{awl_wr_ready, awb_wr_ready, wq_level, wq_wr_ready, wof_level,
                            wof_wr_ready, buf_iss_head_meta.chan};
 
 endmodule

@@ -9,15 +9,20 @@
 // WR_BURSTS); latency reserve: while a channel was in the latency class in the request
 // cycle, a bulk pop leaves WR_LAT_RESERVE entries free and a bulk data pop WR_LAT_RESERVE
 // bursts below WR_BURSTS; a latency-class channel with a complete data head slot, not in
-// the grant register, lets no bulk data burst take the next grant. Queues: no write into a
-// full AW FIFO, W queue or W FIFO; the queue counts match the registers and FIFO levels;
-// reads in flight never above WOUT_CAP.
+// the grant register, lets no bulk data burst take the next grant. AW queues: no write
+// into a full AW queue, W queue or W FIFO; each AW queue's level within its depth; the AW
+// register loads a latency-class AW whenever one waits in the latency queue or is popped;
+// a latency-class AW waits in its queue only behind an AW already presented (AWVALID).
+// W order: the W bursts read from the buffer follow the AW handshake order (each popped
+// slot's AW recorded here, compared at its first W read). Reads in flight never above
+// WOUT_CAP.
 module ut_wr_issue_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import ut_wr_pkg::*;
 #(
     parameter int AWF_LVL_W      = 2,
+    parameter int AWL_LVL_W      = 2,
     parameter int WOF_LVL_W      = 2,
     parameter int WR_LAT_RESERVE = 1
 ) (
@@ -44,14 +49,25 @@ module ut_wr_issue_chk
     input logic      [    NUM_CH-1:0] kill_head,
     input logic      [      CH_W-1:0] head_chan,
     input logic                       pop_data,
-    input logic                       awf_wr_valid,
-    input logic                       awf_wr_ready,
+    input logic                       awl_wr_valid,
+    input logic                       awl_wr_ready,
+    input logic                       awb_wr_valid,
+    input logic                       awb_wr_ready,
+    input logic                       awl_rd_valid,
+    input logic                       pop_lat_data,
+    input logic                       aw_load,
+    input logic      [      CH_W-1:0] aw_load_chan,
+    input axi_ax_t                    pop_aw,
+    input logic      [   WSLOT_W-1:0] pop_slot,
+    input logic                       rd_go,
+    input logic                       rd_first,
+    input logic      [   WSLOT_W-1:0] rd_slot,
     input logic                       wq_wr_ready,
     input logic                       wof_wr_valid,
     input logic                       wof_wr_ready,
     input logic                       aw_valid_q,
-    input logic      [ AWF_LVL_W-1:0] awf_level,
-    input logic      [ AWQ_CNT_W-1:0] awq_cnt_q,
+    input logic      [ AWF_LVL_W-1:0] awb_level,
+    input logic      [ AWL_LVL_W-1:0] awl_level,
     input logic                       rd_valid_q,
     input logic                       w_valid_q,
     input logic      [ WOF_LVL_W-1:0] wof_level,
@@ -193,23 +209,84 @@ module ut_wr_issue_chk
     lat_data_wait_q |-> !(pop_data && !regs_all_cfg[grant.chan].lat_class))
   else $error("ut_wr_issue: bulk burst granted while a latency-class data slot waited");
 
-  // ---------------------------------------------------------------- queues
-  a_awf_room :
-  assert property (@(posedge clk) disable iff (!rst_n) awf_wr_valid |-> awf_wr_ready)
-  else $error("ut_wr_issue: AW FIFO written when full");
+  // ---------------------------------------------------------------- AW queues
+  a_awl_room :
+  assert property (@(posedge clk) disable iff (!rst_n) awl_wr_valid |-> awl_wr_ready)
+  else $error("ut_wr_issue: latency-class AW queue written when full");
+
+  a_awb_room :
+  assert property (@(posedge clk) disable iff (!rst_n) awb_wr_valid |-> awb_wr_ready)
+  else $error("ut_wr_issue: bulk AW queue written when full");
+
+  a_aw_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(awl_level) <= AWL_DEPTH) && (int'(awb_level) <= AWF_DEPTH))
+  else $error("ut_wr_issue: an AW queue above its depth");
+
+  // Each queue holds only its class: a pop enters the queue of its channel's class.
+  a_aw_queue_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (awl_wr_valid || awb_wr_valid) |->
+      (pop_data && (awl_wr_valid == regs_all_cfg[grant.chan].lat_class)
+       && !(awl_wr_valid && awb_wr_valid)))
+  else $error("ut_wr_issue: AW queued in the queue of the other class");
+
+  // Overtaking: a latency-class AW waiting (queued, or popped now) is the next one
+  // presented, ahead of every bulk AW not yet presented.
+  a_lat_aw_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (aw_load && (awl_rd_valid || pop_lat_data)) |->
+      regs_all_cfg[aw_load_chan].lat_class)
+  else $error("ut_wr_issue: bulk AW presented while a latency-class AW waited");
+
+  // A latency-class AW waits in its queue only behind an AW already presented.
+  a_lat_aw_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) awl_rd_valid |-> aw_valid_q)
+  else $error("ut_wr_issue: latency-class AW queued while the AW register was free");
+
+  a_aw_load_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pop_data && !awl_wr_valid && !awb_wr_valid) |-> aw_load)
+  else $error("ut_wr_issue: popped data burst neither presented nor queued");
 
   a_wq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_data |-> wq_wr_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> wq_wr_ready)
   else $error("ut_wr_issue: W queue written when full");
 
   a_wof_room :
   assert property (@(posedge clk) disable iff (!rst_n) wof_wr_valid |-> wof_wr_ready)
   else $error("ut_wr_issue: W FIFO written when full");
 
-  a_awq_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    int'(awq_cnt_q) == int'(aw_valid_q) + int'(awf_level))
-  else $error("ut_wr_issue: AW queue count differs from the register and FIFO");
+  // ---------------------------------------------------------------- W order
+  // The AW of every popped data slot is recorded by slot; each AW presented on the port
+  // (AWVALID for a new AW) is queued here; the first W read of a burst must be of the slot
+  // whose AW is the oldest presented one not yet read. So W follows the AW presentation
+  // order (which is also the AW handshake order).
+  axi_ax_t slot_aw                                                              [WBUF_SLOTS];
+  axi_ax_t pres_q                                                               [         $];
+  logic    aw_hold_q;  // the AW on the port in the previous cycle was not taken
+  logic    aw_new;  // a new AW is presented in this cycle
+
+  assign aw_new = wr_maw_valid && !aw_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_hold_q <= 1'b0;
+      pres_q.delete();
+    end else begin
+      aw_hold_q <= wr_maw_valid && !maw_ready;
+      if (pop_data) slot_aw[int'(pop_slot)] <= pop_aw;
+      // the AW presented in this cycle is queued before the W read of this cycle is
+      // checked: a W read may start in the cycle its AW is first presented
+      if (aw_new) pres_q.push_back(wr_maw);
+      if (rd_go && rd_first) begin
+        a_w_order :
+        assert ((pres_q.size() > 0) && (slot_aw[int'(rd_slot)] == pres_q[0]))
+        else $error("ut_wr_issue: W burst out of AW presentation order");
+        if (pres_q.size() > 0) void'(pres_q.pop_front());
+      end
+    end
+  end
 
   a_wocc :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -237,6 +314,7 @@ endmodule
 
 bind ut_wr_issue ut_wr_issue_chk #(
     .AWF_LVL_W     (AWF_LVL_W),
+    .AWL_LVL_W     (AWL_LVL_W),
     .WOF_LVL_W     (WOF_LVL_W),
     .WR_LAT_RESERVE(WR_LAT_RESERVE)
 ) u_wr_issue_chk (
@@ -260,14 +338,25 @@ bind ut_wr_issue ut_wr_issue_chk #(
     .kill_head    (kill_head),
     .head_chan    (buf_iss_head_meta.chan),
     .pop_data     (pop_data),
-    .awf_wr_valid (awf_wr_valid),
-    .awf_wr_ready (awf_wr_ready),
+    .awl_wr_valid (awl_wr_valid),
+    .awl_wr_ready (awl_wr_ready),
+    .awb_wr_valid (awb_wr_valid),
+    .awb_wr_ready (awb_wr_ready),
+    .awl_rd_valid (awl_rd_valid),
+    .pop_lat_data (pop_lat_data),
+    .aw_load      (aw_load),
+    .aw_load_chan (CH_W'(aw_load_entry.aw.id)),
+    .pop_aw       (pop_aw),
+    .pop_slot     (buf_iss_head_slot),
+    .rd_go        (rd_go),
+    .rd_first     (rd_first),
+    .rd_slot      (wq_head.slot),
     .wq_wr_ready  (wq_wr_ready),
     .wof_wr_valid (wof_wr_valid),
     .wof_wr_ready (wof_wr_ready),
     .aw_valid_q   (aw_valid_q),
-    .awf_level    (awf_level),
-    .awq_cnt_q    (awq_cnt_q),
+    .awb_level    (awb_level),
+    .awl_level    (awl_level),
     .rd_valid_q   (rd_valid_q),
     .w_valid_q    (w_valid_q),
     .wof_level    (wof_level),

@@ -14,9 +14,12 @@ package ut_wr_pkg;
   localparam int WSHARE_W = WSLOT_W - 1;
 
   // ---------------------------------------------------------------- AW and W issue
-  localparam int AWF_DEPTH = 3;  // AW entries behind the AW register
-  localparam int AW_QUEUE = AWF_DEPTH + 1;  // AW register and FIFO
-  localparam int AWQ_CNT_W = $clog2(AW_QUEUE + 1);
+  // Two AW queues behind the AW register: bulk bursts and latency-class bursts. The AW
+  // register loads the latency queue first, so a latency-class burst overtakes the bulk
+  // bursts that are granted but not yet presented (AWVALID). The W order is pushed when an
+  // AW enters the AW register, so W follows AW presentation order (AXI4 has no WID).
+  localparam int AWF_DEPTH = 3;  // bulk AW entries behind the AW register
+  localparam int AWL_DEPTH = 2;  // latency-class AW entries behind the AW register
   // W queue: one entry per popped data slot, so it never holds more than WBUF_SLOTS.
   localparam int WQ_DEPTH = WBUF_SLOTS;
   // Beats read from the buffer and not yet taken by W: one RAM read in flight plus the
@@ -33,6 +36,13 @@ package ut_wr_pkg;
     logic [LANE_W-1:0]  first_lane;  // lane of the first byte (0 for FIXED)
     logic [LANE_W-1:0]  last_lane;   // lane of the last byte
   } wr_wq_t;
+
+  // An entry of an AW queue: the AW and what its W beats need, pushed to the W queue
+  // when the AW enters the AW register.
+  typedef struct packed {
+    axi_ax_t aw;
+    wr_wq_t  wq;
+  } wr_awq_t;
 
   // One beat of the W output queue.
   typedef struct packed {
