@@ -119,8 +119,8 @@ channel visible), no beat held in the aligner waits to be finished, no halt null
 issued in this cycle, the channel does not drain, and the pipeline does not stall; the
 pipeline stalls while an allocation waits for a free slot of the writer's share or for the
 channel's credit (fewer slots held than its ``wr_credits`` and, for a channel outside the
-latency class, a slot of the share outside its latency reserve; see Write buffer). It is a function of the
-aligner's and the buffer's flops and of the offered beat's channel (not of
+latency class, a slot of the share outside its latency reserve; see Write buffer). It is a
+function of the aligner's and the buffer's flops and of the offered beat's channel (not of
 ``ingr_wr_valid``).
 
 ``wr_ingr_desc[c]`` (from flops): the aligner is inside a descriptor of ``c``, or the
@@ -335,8 +335,8 @@ burst could (a bulk pop needs the reserve beyond what a latency-class pop needs,
 queue room is that of the bulk queue), and the AW arbiter grants latency-class requesters
 first (:doc:`sched`, AW arbitration), so no bulk burst is granted ahead of it.
 
-W: slots leave in AW presentation order; the W reader reads one RAM word per cycle into a small output
-queue that counts reads in flight, so WVALID, WDATA, WSTRB and WLAST come from flops and
+W: slots leave in AW presentation order; the W reader reads one RAM word per cycle into a small
+output queue that counts reads in flight, so WVALID, WDATA, WSTRB and WLAST come from flops and
 WVALID never drops between the first and the last beat of a burst. WSTRB: INCR beat ``k``
 covers the lanes of the burst's bytes in that beat; FIXED beat ``k`` covers lanes 0 to
 min(DATA_BYTES, bytes - k x DATA_BYTES) - 1. The slot frees after its last W beat has been
@@ -708,7 +708,50 @@ Bound checker modules (``rtl/wr/wr_chk.f``), besides the aligner's:
 Verification status
 -------------------
 
-This version (two writers):
+Latency reserve of the write buffer, latency-class AW queue and W order (this version):
+
+- ``make lint`` and ``make elab`` (both configurations): clean.
+- Top-level tests with every checker bound, both configurations, the seeds of the test
+  lists: ``s2mm_*`` and ``perf_s2mm`` (54 runs), ``mm2mm_*``, ``perf_copy``,
+  ``perf_copy_stall``, ``perf_copy_egress``, ``lat_class_both``, ``lat_class_lb``,
+  ``mixed_random``, ``mixed3_random``, ``qos_*`` and ``regs_*`` (69 runs): all pass but the
+  known failure ``mm2mm_err_order_tight`` (both configurations, as before). Figures:
+  ``perf_s2mm`` 1,024 beats in 1,024 cycles (chiplet-io, aligned and unaligned, as before;
+  link-bringup logs 13,647 cycles, where the README's figure from before the change is
+  13,643); ``perf_copy`` 0.946 /
+  0.947 and 0.932 / 0.932, sixteen descriptors 0.936 / 0.937, ``perf_copy_stall`` 0.946 /
+  0.946 and 0.931 / 0.931 (all as before). ``lat_class_both`` (write side: bulk copies fill
+  their share while AWREADY is low, then the latency-class S2MM slot completes): the
+  latency-class AW is now the second AW handshake after AWREADY rises (the one before it
+  is the AW that was already presented), where it came after up to 4 queued bulk AWs
+  before.
+- ``a_w_order`` was first an immediate assertion in the checker's clocked block (the runs
+  above); the committed concurrent form was run on ``s2mm_*``, ``perf_s2mm``,
+  ``mixed_random``, ``mixed3_random``, ``mm2mm_3d``, ``mm2mm_abort``, ``mm2mm_drain``,
+  ``mm2mm_lat_class``, ``mm2mm_wr_err`` and ``lat_class_both`` in both configurations (81
+  runs): all pass; ``make lint`` clean.
+- The aligner's unit bench ``dv/unit/wr_align``: 6 of 6 runs pass (it has its own buffer
+  model, so the reserve is not in it).
+- ``make formal FORMAL_ARGS=ut_sched_wr``: 8 passed (four tasks and the two deliberate bugs
+  in both prove tasks); the arbiter is unchanged, the overtaking is after the grant and is
+  asserted in simulation only (``ut_wr_issue_chk``).
+- A probe of the latency budgets, not part of the repository (a private copy of
+  ``lat_class_both`` with one more phase between its read and write sides, chiplet-io,
+  seed 1): channel 0 a latency-class S2MM channel while the other 15 channels run their
+  MM2S, S2MM and MM2MM background traffic (95 to 100 % of the cycles with a W beat): from
+  the TLAST handshake on the ingress port to AWVALID, 6 cycles in each of 12 samples
+  (budget 6, target 8). Channel 0 then a latency-class MM2MM channel, copies of one beat
+  and of one 8-beat burst in turn (16 samples), from the last R beat of the copy's read to
+  its AWVALID: 12 cycles for the first (one beat: 7 to the copy writer, 5 in it), then 152
+  to 510 cycles, of which the write side's part (the copy's last beat taken by the copy
+  writer to AWVALID) is 5 cycles in every sample: the copy waits in the copy order behind
+  the bulk copies (see the budget), and the copy target of 16 cycles is not met under
+  saturation.
+- Not run on this version: synthesis (the AW register's load select now has three
+  sources instead of two behind the pop stage's look-up, and the W queue's write data
+  passes through it), ``make coverage``, ``make mutants``.
+
+Two writers:
 
 - Lint: Verilator ``-Wall`` (with ``lint/verilator.vlt`` and ``-Wno-SYNCASYNCNET``, which a
   unit linted alone reports for ``disable iff`` on its top-level reset, as it does for the

@@ -13,9 +13,9 @@
 // into a full AW queue, W queue or W FIFO; each AW queue's level within its depth; the AW
 // register loads a latency-class AW whenever one waits in the latency queue or is popped;
 // a latency-class AW waits in its queue only behind an AW already presented (AWVALID).
-// W order: the W bursts read from the buffer follow the AW handshake order (each popped
-// slot's AW recorded here, compared at its first W read). Reads in flight never above
-// WOUT_CAP.
+// W order: the W bursts read from the buffer follow the AW presentation order (each
+// popped slot's AW recorded here, each new AWVALID queued, compared at the burst's first W
+// read). Reads in flight never above WOUT_CAP.
 module ut_wr_issue_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -262,31 +262,45 @@ module ut_wr_issue_chk
   // (AWVALID for a new AW) is queued here; the first W read of a burst must be of the slot
   // whose AW is the oldest presented one not yet read. So W follows the AW presentation
   // order (which is also the AW handshake order).
-  axi_ax_t slot_aw                                                              [WBUF_SLOTS];
-  axi_ax_t pres_q                                                               [         $];
-  logic    aw_hold_q;  // the AW on the port in the previous cycle was not taken
-  logic    aw_new;  // a new AW is presented in this cycle
+  axi_ax_t slot_aw[WBUF_SLOTS];
+  axi_ax_t pres_q[$];
+  logic aw_hold_q;  // the AW on the port in the previous cycle was not taken
+  logic aw_new;  // a new AW is presented in this cycle
+  logic w_start;  // the first W read of a burst
+  logic pres_any;  // a presented AW is waiting for its W (this cycle's one included)
+  axi_ax_t pres_head;  // the oldest of them
+  int pres_cnt_q;  // presented AWs waiting for their W (the queue's size, as a variable)
+  axi_ax_t pres_head_q;  // the queue's head
 
-  assign aw_new = wr_maw_valid && !aw_hold_q;
+  assign aw_new  = wr_maw_valid && !aw_hold_q;
+  assign w_start = rd_go && rd_first;
+
+  // A W read may start in the cycle its AW is first presented: that AW counts as waiting.
+  always_comb begin
+    pres_any  = (pres_cnt_q > 0) || aw_new;
+    pres_head = (pres_cnt_q > 0) ? pres_head_q : wr_maw;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_hold_q <= 1'b0;
       pres_q.delete();
+      pres_cnt_q  <= 0;
+      pres_head_q <= '0;
     end else begin
       aw_hold_q <= wr_maw_valid && !maw_ready;
       if (pop_data) slot_aw[int'(pop_slot)] <= pop_aw;
-      // the AW presented in this cycle is queued before the W read of this cycle is
-      // checked: a W read may start in the cycle its AW is first presented
       if (aw_new) pres_q.push_back(wr_maw);
-      if (rd_go && rd_first) begin
-        a_w_order :
-        assert ((pres_q.size() > 0) && (slot_aw[int'(rd_slot)] == pres_q[0]))
-        else $error("ut_wr_issue: W burst out of AW presentation order");
-        if (pres_q.size() > 0) void'(pres_q.pop_front());
-      end
+      if (w_start && pres_any) void'(pres_q.pop_front());
+      pres_cnt_q  <= pres_q.size();
+      pres_head_q <= (pres_q.size() > 0) ? pres_q[0] : '0;
     end
   end
+
+  a_w_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_start |-> (pres_any && (slot_aw[int'(rd_slot)] == pres_head)))
+  else $error("ut_wr_issue: W burst out of AW presentation order");
 
   a_wocc :
   assert property (@(posedge clk) disable iff (!rst_n)
