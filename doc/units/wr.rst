@@ -725,6 +725,10 @@ Latency reserve of the write buffer, latency-class AW queue and W order (this ve
   latency-class AW is now the second AW handshake after AWREADY rises (the one before it
   is the AW that was already presented), where it came after up to 4 queued bulk AWs
   before.
+- The whole suite (``scripts/run_tests.py``, every unit bench and top-level test of the
+  lists, both configurations) on the design of this version with the immediate form of
+  ``a_w_order``: 361 runs passed, 0 failed, and the 2 known failures of
+  ``dv/known_issues.list``.
 - ``a_w_order`` was first an immediate assertion in the checker's clocked block (the runs
   above); the committed concurrent form was run on ``s2mm_*``, ``perf_s2mm``,
   ``mixed_random``, ``mixed3_random``, ``mm2mm_3d``, ``mm2mm_abort``, ``mm2mm_drain``,
