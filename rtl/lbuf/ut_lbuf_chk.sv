@@ -3,7 +3,9 @@
 // the head's rotation equals lbuf_pack_rd_bank or lbuf_cp_rd_bank); a consumer read is
 // never of a channel with dead packet entries (a drained channel's packets are never read,
 // and its live packets start only after its dead entries have left the order); the
-// three head vectors (bulk egress, latency, copy) never name one channel.
+// three head vectors (bulk egress, latency, copy) never name one channel; no packet order
+// overflows, dead entries included (every push finds room in the order's FIFO); the copy
+// pool's last HEAD_RESERVE free slots go only to a copy burst of the copy order's head.
 module ut_lbuf_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -21,7 +23,13 @@ module ut_lbuf_chk
     input logic       [NUM_CH-1:0]             pkt_dead,
     input logic       [NUM_CH-1:0]             lbuf_sched_head,
     input logic       [NUM_CH-1:0]             lbuf_sched_lat_head,
-    input logic       [NUM_CH-1:0]             lbuf_sched_cp_head
+    input logic       [NUM_CH-1:0]             lbuf_sched_cp_head,
+    input logic       [ORDERS-1:0]             order_wr_valid,
+    input logic       [ORDERS-1:0]             order_wr_ready,
+    input logic                                alloc_valid,
+    input logic       [  CH_W-1:0]             alloc_chan,
+    input pool_e                               alloc_pool,
+    input logic       [  SLOT_W:0]             free_cp
 );
 
   for (genvar i = 0; i < CONS; i++) begin : g_cons
@@ -53,6 +61,20 @@ module ut_lbuf_chk
     ((lbuf_sched_lat_head & (lbuf_sched_head | lbuf_sched_cp_head)) == '0))
   else $error("ut_lbuf: two head vectors name the same channel");
 
+  // The scheduler status caps every grant by the room of the order it pushes into, so an
+  // order never holds more entries than its FIFO, however many dead entries it holds.
+  for (genvar o = 0; o < ORDERS; o++) begin : g_order
+    a_order_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) order_wr_valid[o] |-> order_wr_ready[o])
+    else $error("ut_lbuf: packet order %0d overflows", o);
+  end
+
+  a_cp_head_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (alloc_valid && (alloc_pool == POOL_CP) && (int'(free_cp) <= HEAD_RESERVE)) |->
+      lbuf_sched_cp_head[alloc_chan])
+  else $error("ut_lbuf: a copy head-reserve slot taken without the copy head mark");
+
 endmodule
 
 bind ut_lbuf ut_lbuf_chk u_lbuf_chk (
@@ -65,5 +87,11 @@ bind ut_lbuf ut_lbuf_chk u_lbuf_chk (
     .pkt_dead           (pkt_dead),
     .lbuf_sched_head    (lbuf_sched_head),
     .lbuf_sched_lat_head(lbuf_sched_lat_head),
-    .lbuf_sched_cp_head (lbuf_sched_cp_head)
+    .lbuf_sched_cp_head (lbuf_sched_cp_head),
+    .order_wr_valid     (u_pkt.fifo_wr_valid),
+    .order_wr_ready     (u_pkt.fifo_wr_ready),
+    .alloc_valid        (rd_lbuf_alloc_valid),
+    .alloc_chan         (rd_lbuf_alloc.chan),
+    .alloc_pool         (u_slots.u_pool.alloc_pool),
+    .free_cp            (u_slots.u_pool.free_cp_q)
 );

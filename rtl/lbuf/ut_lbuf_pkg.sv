@@ -46,13 +46,19 @@ package ut_lbuf_pkg;
   localparam int ORDERS = 3;
 
   // ---------------------------------------------------------------- landing-slot pools
-  // The pool a slot is charged to at allocation, kept with the slot until it is freed.
+  // The charge of a slot, set at allocation and kept with the slot until it is freed: its
+  // pool, and for a copy-pool slot taken by an egress burst, that it is lent.
   typedef enum logic [1:0] {
-    POOL_LAT = 2'd0,  // latency reserve (LAT_SLOTS)
-    POOL_EG  = 2'd1,  // egress pool (LBUF_EG_SLOTS)
-    POOL_CP  = 2'd2   // copy pool (LBUF_CP_SLOTS)
+    POOL_LAT  = 2'd0,  // latency reserve (LAT_SLOTS)
+    POOL_EG   = 2'd1,  // egress pool (LBUF_EG_SLOTS)
+    POOL_CP   = 2'd2,  // copy pool (LBUF_CP_SLOTS), a copy burst
+    POOL_LENT = 2'd3   // copy pool, lent to an egress burst
   } pool_e;
-  localparam int POOLS = 3;
+  localparam int CHARGES = 4;  // the three pools and the lent copy-pool slots
+  // Copy-pool slots that egress bursts may borrow while no channel is MM2MM: the copy
+  // pool's head reserve and one slot more stay free for a channel that becomes MM2MM
+  // (chiplet-io 8 of 10, link-bringup 2 of 4; checked at elaboration in ut_lbuf_pool).
+  localparam int LBUF_LEND_SLOTS = LBUF_CP_SLOTS - (HEAD_RESERVE + 1);
 
   // ---------------------------------------------------------------- slot table
   localparam int FREE_CNT_W = SLOT_W + 1;  // free slots, 0..LBUF_SLOTS

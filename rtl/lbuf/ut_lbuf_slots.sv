@@ -13,8 +13,8 @@
 // robin among draining channels), in the same cycle as pops of both consumers. Cancel
 // (cancel_valid): the named channel's next landing slot will get no beats (its command
 // was cancelled by a drain); it leaves the landing list as if its last beat had landed
-// and is ready, empty, the next cycle. Scheduler status (per-pool free counts) is
-// registered.
+// and is ready, empty, the next cycle. Pool charges and the scheduler status are counted
+// in ut_lbuf_pool.
 module ut_lbuf_slots
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -59,13 +59,7 @@ module ut_lbuf_slots
     output logic         [    NUM_CH-1:0]               list_busy
 );
 
-  localparam int PCNT_W = SLOT_W + 1;  // slots of a pool, 0..LBUF_SLOTS
   localparam logic [CREDIT_W-1:0] ONE_SLOT = CREDIT_W'(1);
-
-  // ---------------------------------------------------------------- parameter checks
-  if (LAT_SLOTS < 1 || LBUF_CP_SLOTS < 1 || LBUF_EG_SLOTS < 1) begin : g_chk_pools
-    $fatal(1, "ut_lbuf_slots: every landing-slot pool needs at least one slot");
-  end
 
   // ---------------------------------------------------------------- per-slot state
   slot_info_t [LBUF_SLOTS-1:0]               info_q;  // metadata without the code
@@ -114,17 +108,11 @@ module ut_lbuf_slots
   );
 
   // ---------------------------------------------------------------- allocation
-  logic [CH_W-1:0] a_chan;
-  logic [NBEATS_W-1:0] a_nb;
-  logic [BANK_W-1:0] a_rot;
-  slot_info_t a_info;
-  pool_e a_pool;  // pool the slot is charged to
-  logic [PCNT_W-1:0] free_lat_q;  // free slots of each pool at the start of the cycle
-  logic [PCNT_W-1:0] free_eg_q;
-  logic [PCNT_W-1:0] free_cp_q;
-  logic a_lat_take;  // a latency-class burst takes the reserve
-  logic a_eg_take;  // an egress burst takes the egress pool
-  logic [POOLS-1:0][PCNT_W-1:0] held_q;  // slots charged to each pool
+  logic       [    CH_W-1:0] a_chan;
+  logic       [NBEATS_W-1:0] a_nb;
+  logic       [  BANK_W-1:0] a_rot;
+  slot_info_t                a_info;
+  pool_e                     a_pool;  // pool the slot is charged to (ut_lbuf_pool)
 
   always_comb begin
     a_chan            = alloc_meta.chan;
@@ -139,31 +127,6 @@ module ut_lbuf_slots
     a_info.pkt_first  = alloc_meta.pkt_first;
     a_info.pkt_last   = alloc_meta.pkt_last;
     a_info.desc_last  = alloc_meta.desc_last;
-  end
-
-  // Pool charge, from the counts at the start of the cycle (frees of this cycle count from
-  // the next) and the head marks the scheduler decided on (stable from the decision to the
-  // allocation: a mark changes only by its own channel's allocation, a pop of its packet
-  // after its last burst, or its drain, which drops the grant). The last HEAD_RESERVE
-  // free slots of the reserve go only to the latency order's head (mark_lat, egress
-  // bursts only), those of the egress pool only to the bulk egress head (mark_bulk); an
-  // egress burst that finds only the egress pool's last slots otherwise takes a copy-pool
-  // slot (lent to egress, every slot of it, while no channel is MM2MM: the scheduler
-  // granted it on a free copy-pool slot). The last clause of each choice (the other pools
-  // have no slot) keeps every count within its pool whatever the marks: the scheduler
-  // granted the burst on a rule whose pool has a slot for it.
-  always_comb begin
-    free_lat_q = PCNT_W'(LAT_SLOTS) - held_q[POOL_LAT];
-    free_eg_q = PCNT_W'(LBUF_EG_SLOTS) - held_q[POOL_EG];
-    free_cp_q = PCNT_W'(LBUF_CP_SLOTS) - held_q[POOL_CP];
-    a_lat_take = alloc_meta.lat && (free_lat_q != '0) &&
-                 ((int'(free_lat_q) > HEAD_RESERVE) || (!alloc_meta.copy && mark_lat[a_chan]) ||
-                  (free_cp_q == '0 && (alloc_meta.copy || free_eg_q == '0)));
-    a_eg_take  = (int'(free_eg_q) > HEAD_RESERVE) || (mark_bulk[a_chan] && (free_eg_q != '0)) ||
-                 (free_cp_q == '0);
-    if (a_lat_take) a_pool = POOL_LAT;
-    else if (alloc_meta.copy || !a_eg_take) a_pool = POOL_CP;
-    else a_pool = POOL_EG;
   end
 
   // The code is filled in as the beats land; the read engine allocates with ERR_OK.
@@ -572,71 +535,30 @@ module ut_lbuf_slots
   assign unused_rd_valid = rd_valid;
 
   // ---------------------------------------------------------------- pools
-  // Slots held per pool, from the charges of this cycle's allocation and frees. Each
-  // pool's free count is its size less its held slots; the three free counts add up to
-  // the free list's count (asserted).
-  localparam logic [POOLS-1:0][PCNT_W-1:0] POOL_SIZE = {
-    PCNT_W'(LBUF_CP_SLOTS), PCNT_W'(LBUF_EG_SLOTS), PCNT_W'(LAT_SLOTS)
-  };
+  // Slot accounting by count: the charge of each allocation, the slots held per charge and
+  // the scheduler status (ut_lbuf_pool). A freed slot's charge is a look-up by the freed
+  // slot index, which the pop or drain free already has.
+  logic [CHARGES-1:0][SLOT_W:0] pool_held;  // slots held per charge (checkers)
 
-  logic [POOLS-1:0][PCNT_W-1:0] held_d;
-  logic [POOLS-1:0][PCNT_W-1:0] free_d;  // free slots of each pool after this cycle
+  ut_lbuf_pool u_pool (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_chan (a_chan),
+      .alloc_lat  (alloc_meta.lat),
+      .alloc_copy (alloc_meta.copy),
+      .alloc_pool (a_pool),
+      .mark_bulk  (mark_bulk),
+      .mark_lat   (mark_lat),
+      .free_valid ({drain_do, pop_do[CONS_CP], pop_do[CONS_EG]}),
+      .free_pool  ({pool_q[drain_slot], pool_q[pop_slot[CONS_CP]], pool_q[pop_slot[CONS_EG]]}),
+      .room_eg    (room_eg),
+      .room_cp    (room_cp),
+      .sched_slots(sched_slots),
+      .held       (pool_held)
+  );
 
-  always_comb begin
-    for (int p = 0; p < POOLS; p++) begin
-      logic [1:0] n_rel;
-      n_rel = 2'(pop_do[CONS_EG] && (pool_q[pop_slot[CONS_EG]] == pool_e'(p))) +
-              2'(pop_do[CONS_CP] && (pool_q[pop_slot[CONS_CP]] == pool_e'(p))) +
-              2'(drain_do && (pool_q[drain_slot] == pool_e'(p)));
-      held_d[p] = held_q[p] + PCNT_W'(alloc_valid && (a_pool == pool_e'(p))) - PCNT_W'(n_rel);
-      free_d[p] = POOL_SIZE[p] - held_d[p];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q <= '0;
-    end else begin
-      held_q <= held_d;
-    end
-  end
-
-
-  // ---------------------------------------------------------------- scheduler status
-  // Registered, from the next-state counts. Order-room caps: every grant but one of a head
-  // packet (which pushes no entry) needs free_lat - n > 0, or free_bulk / free_copy - n >
-  // HEAD_RESERVE, with n every grant in flight, so capping free_lat at the room of every
-  // order it may push into (egress and copy), free_bulk at the egress room plus
-  // HEAD_RESERVE and free_copy at the copy room plus HEAD_RESERVE keeps the pushes into
-  // each order within its room. The caps bind only while dead entries (a drained
-  // channel's) wait in an order.
-  logic         [PCNT_W-1:0] room_lat_s;  // room of both consumers' orders
-  logic         [  PCNT_W:0] cap_eg_s;
-  logic         [  PCNT_W:0] cap_cp_s;
-  slot_status_t              status_d;
-  slot_status_t              status_q;
-
-  always_comb begin
-    room_lat_s = (room_eg < room_cp) ? room_eg : room_cp;
-    cap_eg_s = (PCNT_W + 1)'(room_eg) + (PCNT_W + 1)'(HEAD_RESERVE);
-    cap_cp_s = (PCNT_W + 1)'(room_cp) + (PCNT_W + 1)'(HEAD_RESERVE);
-    status_d.free_lat = (free_d[POOL_LAT] < room_lat_s) ? free_d[POOL_LAT] : room_lat_s;
-    status_d.free_bulk = ((PCNT_W + 1)'(free_d[POOL_EG]) < cap_eg_s) ? free_d[POOL_EG] :
-                         PCNT_W'(cap_eg_s);
-    status_d.free_copy = ((PCNT_W + 1)'(free_d[POOL_CP]) < cap_cp_s) ? free_d[POOL_CP] :
-                         PCNT_W'(cap_cp_s);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      status_q <= '0;
-    end else begin
-      status_q <= status_d;
-    end
-  end
-
-  assign sched_slots = status_q;
-  assign sched_held  = ccnt_q;
+  assign sched_held = ccnt_q;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin

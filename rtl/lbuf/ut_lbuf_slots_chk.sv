@@ -7,10 +7,10 @@
 // slot and lies in the bank after the channel's previous landed beat (the rotation the
 // write-queue bound rests on); a burst has at most BURST_BEATS beats; slots are conserved
 // (consume lists plus free list = LBUF_SLOTS; the pools' held plus free slots =
-// LBUF_SLOTS); each pool's held slots within its size and an allocation finds room in its
-// pool; the drain grant is one-hot or zero and never frees a slot a pop frees; the
-// scheduler status is within the pools; a cancel names a draining channel whose next
-// landing slot has no beat landed or written, and meets no landing beat of that channel.
+// LBUF_SLOTS; the pools' own bounds are in ut_lbuf_pool_chk); the drain grant is one-hot
+// or zero and never frees a slot a pop frees; the scheduler status is within the pools; a
+// cancel names a draining channel whose next landing slot has no beat landed or written,
+// and meets no landing beat of that channel.
 module ut_lbuf_slots_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -21,7 +21,6 @@ module ut_lbuf_slots_chk
     input logic         [    NUM_CH-1:0]               chan_drain,
     input logic                                        alloc_valid,
     input logic         [  NBEATS_W-1:0]               a_nb,
-    input pool_e                                       a_pool,
     input logic                                        land_valid,
     input logic         [      CH_W-1:0]               land_chan,
     input logic         [    BANK_W-1:0]               land_bank,
@@ -51,11 +50,9 @@ module ut_lbuf_slots_chk
     input logic         [    NUM_CH-1:0][CREDIT_W-1:0] ccnt_q,
     input logic         [    NUM_CH-1:0][CREDIT_W-1:0] lcnt_q,
     input logic         [FREE_CNT_W-1:0]               free_cnt,
-    input logic         [     POOLS-1:0][    SLOT_W:0] held_q,
+    input logic         [   CHARGES-1:0][    SLOT_W:0] held_q,
     input slot_status_t                                sched_slots
 );
-
-  localparam int POOL_SIZE[POOLS] = '{LAT_SLOTS, LBUF_EG_SLOTS, LBUF_CP_SLOTS};
 
   int held_sum;
   int pool_held_sum;
@@ -64,7 +61,7 @@ module ut_lbuf_slots_chk
     held_sum = 0;
     for (int c = 0; c < NUM_CH; c++) held_sum += int'(ccnt_q[c]);
     pool_held_sum = 0;
-    for (int p = 0; p < POOLS; p++) pool_held_sum += int'(held_q[p]);
+    for (int p = 0; p < CHARGES; p++) pool_held_sum += int'(held_q[p]);
   end
 
   // The head register is the look-up the table gives now for last cycle's channel.
@@ -203,22 +200,13 @@ module ut_lbuf_slots_chk
     (pool_held_sum == held_sum) && (pool_held_sum + int'(free_cnt) == LBUF_SLOTS))
   else $error("ut_lbuf: pool counts, slot lists and free list do not add up");
 
-  for (genvar p = 0; p < POOLS; p++) begin : g_pool
-    a_pool_range :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(held_q[p]) <= POOL_SIZE[p])
-    else $error("ut_lbuf: pool %0d holds more slots than its size", p);
-
-    a_pool_alloc_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (alloc_valid && (a_pool == pool_e'(p))) |-> (int'(held_q[p]) < POOL_SIZE[p]))
-    else $error("ut_lbuf: allocation charged to pool %0d, which has no free slot", p);
-  end
-
   a_status :
   assert property (@(posedge clk) disable iff (!rst_n)
     (int'(sched_slots.free_lat) <= LAT_SLOTS) &&
     (int'(sched_slots.free_bulk) <= LBUF_EG_SLOTS) &&
     (int'(sched_slots.free_copy) <= LBUF_CP_SLOTS) &&
+    (int'(sched_slots.free_lend) <= LBUF_LEND_SLOTS) &&
+    (sched_slots.free_lend <= sched_slots.free_copy) &&
     (int'(sched_slots.free_bulk) + int'(sched_slots.free_lat) + int'(sched_slots.free_copy)
      <= LBUF_SLOTS))
   else $error("ut_lbuf: scheduler status out of range");
@@ -231,7 +219,6 @@ bind ut_lbuf_slots ut_lbuf_slots_chk u_lbuf_slots_chk (
     .chan_drain  (chan_drain),
     .alloc_valid (alloc_valid),
     .a_nb        (a_nb),
-    .a_pool      (a_pool),
     .land_valid  (land_valid),
     .land_chan   (land_chan),
     .land_bank   (land_bank),
@@ -261,6 +248,6 @@ bind ut_lbuf_slots ut_lbuf_slots_chk u_lbuf_slots_chk (
     .ccnt_q      (ccnt_q),
     .lcnt_q      (lcnt_q),
     .free_cnt    (free_cnt),
-    .held_q      (held_q),
+    .held_q      (pool_held),
     .sched_slots (sched_slots)
 );

@@ -277,6 +277,7 @@ package ut_pkg;
     logic [SLOT_W:0] free_bulk;  // egress pool: bulk egress bursts, latency overflow
     logic [SLOT_W:0] free_lat;   // latency reserve: latency-class bursts of either consumer
     logic [SLOT_W:0] free_copy;  // copy pool: bulk copy bursts, latency copy overflow
+    logic [SLOT_W:0] free_lend;  // copy-pool slots an egress burst may still borrow
   } slot_status_t;
 
   // ---------------------------------------------------------------- read side

@@ -2,11 +2,12 @@
 // Latency class first (round-robin), then priority levels 3 to 0, weighted round-robin
 // inside a level (arbitration core ut_sched_arb). Eligible: a burst to issue, not in the
 // grant register nor in the sequencer's stage 1, read credit, read-engine room (while a
-// channel is in the latency class, a bulk burst leaves it the RD_LAT_RESERVE entry unless
-// a latency-class channel holds one, rd_sched_held) and a landing slot under the pool rules
-// (latency reserve, egress pool for MM2S, copy pool for MM2MM and lent whole to MM2S while
-// no channel is MM2MM; each pool keeps HEAD_RESERVE slots for the head of its order), counting
-// every grant still in flight (the grant register and the previous grant, in the
+// channel is in the latency class, a bulk burst leaves the RD_LAT_RESERVE entry free,
+// whatever the latency class holds) and a landing slot under the pool rules (latency
+// reserve, egress pool for MM2S, copy pool for MM2MM, up to LBUF_LEND_SLOTS of it lent to
+// MM2S while no channel is MM2MM; each pool keeps HEAD_RESERVE slots for the head of its
+// order; every rule capped by the packet-order room in the status), counting every grant
+// still in flight (the grant register and the previous grant, in the
 // sequencer's stage 1). Resource terms come from registered inputs and own flops only;
 // seq_sched_pending passes an AND, the arbiters and the level select into the grant
 // register. Latency: pending in cycle X, grant visible in X+1.
@@ -30,24 +31,21 @@ module ut_sched
     input  logic         [  NUM_CH-1:0]               lbuf_sched_lat_head,  // latency order head
     input  logic         [  NUM_CH-1:0]               lbuf_sched_cp_head,   // copy order head
     input  logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held,
-    input  logic         [CREDIT_W-1:0]               rd_sched_room,
-    input  logic         [  NUM_CH-1:0]               rd_sched_held         // c holds an entry
+    input  logic         [CREDIT_W-1:0]               rd_sched_room
 );
 
   // ---------------------------------------------------------------- constants
-  // Read-engine entries that only latency-class bursts may take, in every configuration (as
-  // the landing slots of the latency reserve), while at least one channel is in the latency
-  // class and less those the latency class already holds: a latency-class burst never waits
-  // for a bulk burst to return. With no channel in the class, bulk bursts may take every
-  // entry. The entries held are known per channel (rd_sched_held), not counted: exact for
-  // one entry only.
+  // Read-engine entries that bulk bursts leave free, in every configuration, while at least
+  // one channel is in the latency class, whatever the latency-class bursts hold: a channel
+  // that starts in the latency class finds an entry without waiting for a bulk burst to
+  // return. With no channel in the class, bulk bursts may take every entry.
   localparam int RD_LAT_RESERVE = 1;
   localparam int FLIGHT_W = 2;  // 0..2 grants in flight
   localparam int SLOTCNT_W = SLOT_W + 1;  // width of the free-slot counts
   localparam int CMP_W = ((SLOTCNT_W > CREDIT_W) ? SLOTCNT_W : CREDIT_W) + 2;
 
   if (RD_LAT_RESERVE != 1 || RD_LAT_RESERVE >= RD_BURSTS) begin : g_chk_rd_reserve
-    $fatal(1, "ut_sched: RD_LAT_RESERVE must be 1 (held per channel) and below RD_BURSTS");
+    $fatal(1, "ut_sched: RD_LAT_RESERVE must be 1 and below RD_BURSTS");
   end
 
   // ---------------------------------------------------------------- grant registers
@@ -89,16 +87,12 @@ module ut_sched
   // of its consumer's pool, so counting only that pool's bulk grants could promise one slot
   // twice. The read-engine room works alike: a bulk burst must leave rd_reserve
   // entries after every grant in flight (latency-class ones included), a latency-class burst
-  // may take the last entry. The reserve is the one not held by latency-class bursts: while
-  // a latency-class channel holds an entry (rd_sched_held, registered with the room, so both
-  // count the same allocations and returns), bulk bursts may take the last entry too. A
-  // latency-class grant still in flight is not counted as holding: until its entry shows in
-  // rd_sched_held the bulk bursts still leave the reserve (it may be dropped, null or
-  // cancelled and then hold nothing). The class membership is configuration (each channel's
-  // shadow loads while that channel is stopped); a channel that joins the class while bulk
-  // bursts hold every entry finds the reserve once one of them returns.
+  // may take the last entry. The reserve is kept whatever the latency class holds, so bulk
+  // bursts never hold more than RD_BURSTS - RD_LAT_RESERVE entries while a channel is in
+  // the class. The class membership is configuration (each channel's shadow loads while that
+  // channel is stopped); a channel that joins the class finds the reserved entry free unless
+  // latency-class bursts hold it.
   logic              lat_any;  // a channel is in the latency class
-  logic              lat_held;  // a latency-class channel holds a read-engine entry
   logic [ CMP_W-1:0] rd_reserve;  // read-engine entries a bulk burst leaves
   logic              room_lat_ok;  // read-engine room left after the grants in flight
   logic              room_bulk_ok;  // ... with the latency reserve left over
@@ -107,7 +101,8 @@ module ut_sched
   logic              eg_slot_ok;  // an egress-pool slot outside the head reserve
   logic              eg_head_ok;  // an egress-pool slot for the head of the egress order
   logic              cp_slot_ok;  // a copy-pool slot outside the head reserve
-  logic              cp_head_ok;  // a copy-pool slot for the copy head, or lent to egress
+  logic              cp_head_ok;  // a copy-pool slot for the copy head
+  logic              lend_ok;  // a copy-pool slot an egress burst may borrow
   logic [NUM_CH-1:0] copy;  // channel c is MM2MM: its bursts go to the copy consumer
   logic              lend;  // no channel is MM2MM: the copy pool is lent to egress bursts
   logic [NUM_CH-1:0] lat_ok;  // a slot of the latency reserve for c under its head rule
@@ -118,13 +113,11 @@ module ut_sched
   logic [NUM_CH-1:0] res_ok;  // all resource terms of channel c
 
   always_comb begin
-    lat_any  = 1'b0;
-    lat_held = 1'b0;
+    lat_any = 1'b0;
     for (int c = 0; c < NUM_CH; c++) begin
-      lat_any  = lat_any || regs_all_cfg[c].lat_class;
-      lat_held = lat_held || (regs_all_cfg[c].lat_class && rd_sched_held[c]);
+      lat_any = lat_any || regs_all_cfg[c].lat_class;
     end
-    rd_reserve = (lat_any && !lat_held) ? CMP_W'(RD_LAT_RESERVE) : '0;
+    rd_reserve = lat_any ? CMP_W'(RD_LAT_RESERVE) : '0;
   end
 
   always_comb begin
@@ -136,18 +129,20 @@ module ut_sched
     eg_head_ok   = (CMP_W'(lbuf_sched_slots.free_bulk) > CMP_W'(n_flight));
     cp_slot_ok   = (CMP_W'(lbuf_sched_slots.free_copy) > CMP_W'(n_flight) + CMP_W'(HEAD_RESERVE));
     cp_head_ok   = (CMP_W'(lbuf_sched_slots.free_copy) > CMP_W'(n_flight));
+    lend_ok      = (CMP_W'(lbuf_sched_slots.free_lend) > CMP_W'(n_flight));
   end
 
   // The pool of a channel's consumer: the copy pool for MM2MM, the egress pool otherwise (an
   // S2MM channel has no read work). A pool's last HEAD_RESERVE slots go only to the channel
   // that issues the head entry of that consumer's order, so the head can always finish.
-  // While no channel is MM2MM the copy pool is lent to egress bursts, every slot of it: its
-  // head reserve is for the copy order's head and there is no copy channel, and the egress
-  // head keeps the egress pool's last HEAD_RESERVE slots (the landing buffer charges an
-  // egress burst to the copy pool only when the egress pool has no more than its head
+  // While no channel is MM2MM the copy pool is lent to egress bursts, at most
+  // LBUF_LEND_SLOTS of it (free_lend: the slots egress may still borrow, capped by the
+  // egress orders' room), so the copy pool's head reserve and one slot more stay free; the
+  // egress head keeps the egress pool's last HEAD_RESERVE slots (the landing buffer charges
+  // an egress burst to the copy pool only when the egress pool has no more than its head
   // reserve and the burst has no head mark), which it needs when lending stops. The
   // direction is a shadow loaded while the channel is stopped; when a channel becomes
-  // MM2MM, lending stops and the borrowed slots return as the egress consumer frees them.
+  // MM2MM, lending stops and its first copy burst finds the free copy slots at once.
   always_comb begin
     lend = 1'b1;
     for (int c = 0; c < NUM_CH; c++) begin
@@ -162,7 +157,7 @@ module ut_sched
         pool_ok[c] = cp_slot_ok || (lbuf_sched_cp_head[c] && cp_head_ok);
       end else begin
         pool_ok[c] = eg_slot_ok || (lbuf_sched_head[c] && eg_head_ok);
-        if (lend) pool_ok[c] = pool_ok[c] || cp_head_ok;
+        if (lend) pool_ok[c] = pool_ok[c] || lend_ok;
       end
       // The reserve's last HEAD_RESERVE slots go only to the packet at the head of the
       // egress latency order (or the next head while that order is empty), so the packet

@@ -1,13 +1,13 @@
 // ut_sched_chk: assertions of the channel scheduler, bound to ut_sched.
 // Recomputes eligibility from the ports and the rules of the specification (pending, not
 // in the grant register, not busy, read credit, read-engine room with the latency reserve
-// while a channel is in the latency class and no latency-class channel holds an entry,
-// landing slot under the pool rules: the reserve's head rule, the consumer's pool, the whole
-// copy pool lent to egress while no channel is MM2MM; grants in flight) and
+// while a channel is in the latency class, whatever the latency class holds, landing slot
+// under the pool rules: the reserve's head rule, the consumer's pool, the copy-pool slots
+// egress may still borrow (free_lend) while no channel is MM2MM; grants in flight) and
 // checks that every grant went to a channel eligible in the cycle before and that the
 // design's eligible vector is the same; the one-hot select; that the slot accounting of the
 // three pools (latency reserve, egress pool, copy pool), the room and the credits never go
-// negative and a new bulk grant leaves the read-engine reserve of its decision cycle; and a
+// negative and a bulk grant leaves the read-engine reserve; and a
 // fairness bound: a channel that stays eligible while no channel of a higher class or level
 // is eligible is granted within FAIR_BOUND cycles. No design state is used except the
 // eligible vector, the one-hot select and the next grant.
@@ -30,7 +30,6 @@ module ut_sched_chk
     input logic         [  NUM_CH-1:0]               lbuf_sched_cp_head,
     input logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held,
     input logic         [CREDIT_W-1:0]               rd_sched_room,
-    input logic         [  NUM_CH-1:0]               rd_sched_held,
     // design internals
     input logic         [  NUM_CH-1:0]               elig,
     input grant_t                                    grant_d,
@@ -39,9 +38,8 @@ module ut_sched_chk
 
   localparam int WEIGHT_MAX = (1 << $bits(regs_all_cfg[0].weight)) - 1;
   localparam int WAIT_W = 16;
-  // Read-engine entries kept for latency-class bursts while a channel is in the latency class,
-  // less those latency-class channels hold (the specification: one entry in every
-  // configuration).
+  // Read-engine entries that bulk bursts leave free while a channel is in the latency class,
+  // whatever the latency class holds (the specification: one entry in every configuration).
   localparam int RD_LAT_RESERVE = 1;
   // Each holder of a turn ahead in the round-robin order takes at most WEIGHT_MAX grants,
   // each followed by at most two masked cycles.
@@ -71,19 +69,10 @@ module ut_sched_chk
   int rd_reserve_q;  // ... in the previous cycle (the decision of the visible grant)
 
   always_comb begin
-    int lat_n;  // channels in the latency class
-    int lat_held_n;  // ... that hold a read-engine entry
-    lat_n      = 0;
-    lat_held_n = 0;
-    for (int c = 0; c < NUM_CH; c++) begin
-      if (regs_all_cfg[c].lat_class) begin
-        lat_n++;
-        if (rd_sched_held[c]) lat_held_n++;
-      end
-    end
-    // max(0, RD_LAT_RESERVE - entries held), each holding channel counted as one entry
     rd_reserve = 0;
-    if (lat_n != 0 && lat_held_n < RD_LAT_RESERVE) rd_reserve = RD_LAT_RESERVE - lat_held_n;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (regs_all_cfg[c].lat_class) rd_reserve = RD_LAT_RESERVE;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,11 +142,12 @@ module ut_sched_chk
         pool_free = int'(lbuf_sched_slots.free_bulk);
         pool_head = lbuf_sched_head[c];
       end
-      // the pool's rule; an egress burst may take any slot of the lent copy pool (no copy
-      // order head to keep it for); a latency-class burst may take a reserve slot instead,
+      // the pool's rule; an egress burst may borrow a copy-pool slot while free_lend (at most
+      // LBUF_LEND_SLOTS lent, capped by the egress orders' room) allows; a latency-class
+      // burst may take a reserve slot instead,
       // one of the last HEAD_RESERVE only with the latency head mark (egress channels only)
       slot = (pool_free - n_flight > HEAD_RESERVE) || (pool_head && (pool_free - n_flight > 0));
-      if (!is_copy[c] && lend && (int'(lbuf_sched_slots.free_copy) - n_flight > 0)) begin
+      if (!is_copy[c] && lend && (int'(lbuf_sched_slots.free_lend) - n_flight > 0)) begin
         slot = 1'b1;
       end
       if (regs_all_cfg[c].lat_class &&
@@ -243,10 +233,10 @@ module ut_sched_chk
   else $error("ut_sched: more grants in flight than free landing slots");
 
   // While the copy pool is lent (or was, when a grant in flight was decided) egress grants
-  // may be covered by it too.
+  // may be covered by the slots egress may still borrow too.
   int lent_copy;
 
-  assign lent_copy = lent ? int'(lbuf_sched_slots.free_copy) : 0;
+  assign lent_copy = lent ? int'(lbuf_sched_slots.free_lend) : 0;
 
   a_slots_eg_nonneg :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -272,7 +262,8 @@ module ut_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     int'(lbuf_sched_slots.free_lat) <= LAT_SLOTS
       && int'(lbuf_sched_slots.free_bulk) <= LBUF_EG_SLOTS
-      && int'(lbuf_sched_slots.free_copy) <= LBUF_CP_SLOTS)
+      && int'(lbuf_sched_slots.free_copy) <= LBUF_CP_SLOTS
+      && int'(lbuf_sched_slots.free_lend) <= LBUF_CP_SLOTS - (HEAD_RESERVE + 1))
   else $error("ut_sched: a pool's free count above the pool size");
 
   a_room_nonneg :
@@ -281,9 +272,8 @@ module ut_sched_chk
 
   // A bulk grant just made leaves the latency reserve of the read engine: in its first
   // visible cycle the room minus every grant in flight (itself included) is at least the
-  // reserve of its decision cycle (the entries held may have changed since: a drain turns
-  // queued commands into cancelled ones without a change of the room). Later grants of the
-  // latency class may take the reserve.
+  // reserve of its decision cycle, whatever the latency class holds (a channel may join the
+  // class in between). Later grants of the latency class may take the reserve.
   a_room_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_seq_grant.valid && !regs_all_cfg[sched_seq_grant.chan].lat_class
@@ -359,7 +349,6 @@ bind ut_sched ut_sched_chk u_sched_chk (
     .lbuf_sched_cp_head (lbuf_sched_cp_head),
     .lbuf_sched_held    (lbuf_sched_held),
     .rd_sched_room      (rd_sched_room),
-    .rd_sched_held      (rd_sched_held),
     .elig               (elig),
     .grant_d            (grant_d),
     .win_1h             (win_1h)

@@ -248,7 +248,11 @@ module ut_dma_top
   logic         [  NUM_CH-1:0]               seq_pack_idle;
   // read engine and landing buffer
   logic         [CREDIT_W-1:0]               rd_sched_room;
+  // Channels holding read-engine entries: observed by verification only (the scheduler's
+  // read-engine reserve does not depend on what the latency class holds).
+  // verilator lint_off UNUSEDSIGNAL
   logic         [  NUM_CH-1:0]               rd_sched_held;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                      rd_lbuf_alloc_valid;
   slot_meta_t                                rd_lbuf_alloc;
   logic         [  SLOT_W-1:0]               lbuf_rd_alloc_slot;
@@ -439,8 +443,7 @@ module ut_dma_top
       .lbuf_sched_cp_head (lbuf_sched_cp_head),
       .lbuf_sched_lat_head(lbuf_sched_lat_head),
       .lbuf_sched_held    (lbuf_sched_held),
-      .rd_sched_room      (rd_sched_room),
-      .rd_sched_held      (rd_sched_held)
+      .rd_sched_room      (rd_sched_room)
   );
 
   // ---------------------------------------------------------------- transfer sequencer

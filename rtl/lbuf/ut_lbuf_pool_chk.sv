@@ -1,0 +1,127 @@
+// ut_lbuf_pool_chk: assertions of the landing buffer's slot accounting (ut_lbuf_pool), bound
+// below; the same properties are proved on ut_lbuf_pool by SymbiYosys with the scheduler
+// (dv/formal/ut_lbuf_pool). Each pool holds at most its size (the copy pool with its lent
+// slots); egress bursts never hold more than LBUF_LEND_SLOTS copy-pool slots; an allocation
+// is charged to a pool with a free slot; the last HEAD_RESERVE free slots of the latency
+// reserve go only to an egress burst with the latency head mark, those of the egress pool
+// only to a burst with the bulk head mark; a lent slot leaves the copy pool more than
+// HEAD_RESERVE free slots whenever no copy burst holds one; the held counts follow the
+// allocations and frees; the status is within the pools.
+module ut_lbuf_pool_chk
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_lbuf_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 alloc_valid,
+    input logic         [   CH_W-1:0]           alloc_chan,
+    input logic                                 alloc_copy,
+    input pool_e                                alloc_pool,
+    input logic         [ NUM_CH-1:0]           mark_bulk,
+    input logic         [ NUM_CH-1:0]           mark_lat,
+    input logic         [        2:0]           free_valid,
+    input pool_e        [        2:0]           free_pool,
+    input logic         [CHARGES-1:0][SLOT_W:0] held_q,
+    input slot_status_t                         sched_slots
+);
+
+  int free_lat;  // free slots of each pool at the start of the cycle
+  int free_eg;
+  int free_cp;
+
+  always_comb begin
+    free_lat = LAT_SLOTS - int'(held_q[POOL_LAT]);
+    free_eg  = LBUF_EG_SLOTS - int'(held_q[POOL_EG]);
+    free_cp  = LBUF_CP_SLOTS - int'(held_q[POOL_CP]) - int'(held_q[POOL_LENT]);
+  end
+
+  a_pool_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(held_q[POOL_LAT]) <= LAT_SLOTS) && (int'(held_q[POOL_EG]) <= LBUF_EG_SLOTS) &&
+    (int'(held_q[POOL_CP]) + int'(held_q[POOL_LENT]) <= LBUF_CP_SLOTS))
+  else $error("ut_lbuf_pool: a pool holds more slots than its size");
+
+  a_lend_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(held_q[POOL_LENT]) <= LBUF_LEND_SLOTS)
+  else $error("ut_lbuf_pool: egress bursts hold %0d copy-pool slots", held_q[POOL_LENT]);
+
+  a_alloc_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid |-> ((alloc_pool == POOL_LAT) ? (free_lat > 0) :
+                     ((alloc_pool == POOL_EG) ? (free_eg > 0) : (free_cp > 0))))
+  else $error("ut_lbuf_pool: allocation charged to a pool without a free slot");
+
+  a_alloc_consumer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid |-> ((alloc_pool == POOL_LAT) || (alloc_copy == (alloc_pool == POOL_CP))))
+  else $error("ut_lbuf_pool: a burst charged to the other consumer's pool");
+
+  a_lat_head_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (alloc_valid && (alloc_pool == POOL_LAT) && (free_lat <= HEAD_RESERVE)) |->
+      (!alloc_copy && mark_lat[alloc_chan]))
+  else $error("ut_lbuf_pool: a reserve head-reserve slot taken without the latency head mark");
+
+  a_eg_head_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (alloc_valid && (alloc_pool == POOL_EG) && (free_eg <= HEAD_RESERVE)) |->
+      mark_bulk[alloc_chan])
+  else $error("ut_lbuf_pool: an egress head-reserve slot taken without the bulk head mark");
+
+  a_lend_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (alloc_valid && (alloc_pool == POOL_LENT) && (held_q[POOL_CP] == '0)) |->
+      (free_cp > HEAD_RESERVE + 1))
+  else $error("ut_lbuf_pool: a lent slot leaves the copy pool its head reserve only");
+
+  // Held counts: the registered count follows this cycle's allocation and frees.
+  logic [CHARGES-1:0][SLOT_W:0] held_exp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_exp <= '0;
+    end else begin
+      for (int p = 0; p < CHARGES; p++) begin
+        held_exp[p] <= held_q[p] + (SLOT_W + 1)'(alloc_valid && (alloc_pool == pool_e'(p))) -
+                       (SLOT_W + 1)'(free_valid[0] && (free_pool[0] == pool_e'(p))) -
+                       (SLOT_W + 1)'(free_valid[1] && (free_pool[1] == pool_e'(p))) -
+                       (SLOT_W + 1)'(free_valid[2] && (free_pool[2] == pool_e'(p)));
+      end
+    end
+  end
+
+  a_held_count :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q == held_exp)
+  else $error("ut_lbuf_pool: held counts do not follow allocations and frees");
+
+  a_free_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!free_valid[0] || (held_q[free_pool[0]] != '0)) &&
+    (!free_valid[1] || (held_q[free_pool[1]] != '0)) &&
+    (!free_valid[2] || (held_q[free_pool[2]] != '0)))
+  else $error("ut_lbuf_pool: a slot freed from a charge that holds none");
+
+  a_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(sched_slots.free_lat) <= LAT_SLOTS) && (int'(sched_slots.free_bulk) <= LBUF_EG_SLOTS) &&
+    (int'(sched_slots.free_copy) <= LBUF_CP_SLOTS) &&
+    (int'(sched_slots.free_lend) <= LBUF_LEND_SLOTS))
+  else $error("ut_lbuf_pool: scheduler status out of range");
+
+endmodule
+
+bind ut_lbuf_pool ut_lbuf_pool_chk u_lbuf_pool_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .alloc_valid(alloc_valid),
+    .alloc_chan (alloc_chan),
+    .alloc_copy (alloc_copy),
+    .alloc_pool (alloc_pool),
+    .mark_bulk  (mark_bulk),
+    .mark_lat   (mark_lat),
+    .free_valid (free_valid),
+    .free_pool  (free_pool),
+    .held_q     (held_q),
+    .sched_slots(sched_slots)
+);
