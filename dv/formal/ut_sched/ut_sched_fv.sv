@@ -9,11 +9,10 @@
 // free, or while one is free for an egress channel with the latency head mark (or when its
 // consumer's pools are full); else an egress burst to the egress pool while more than
 // HEAD_RESERVE of its slots are free, or one for the bulk head (or when the copy pool is
-// full), otherwise to the copy pool, which is lent to egress while no channel is MM2MM; a
-// copy burst to the copy pool. free_lat, free_bulk and free_copy are the free counts. The
-// held vector of the read engine is free, except that a latency-class channel is marked
-// only while latency-class bursts hold entries (it may also be unmarked then: cancelled
-// commands keep entries that no channel holds). Work,
+// full, or when egress holds LBUF_LEND_SLOTS copy-pool slots), otherwise to the copy pool,
+// lent to egress (at most LBUF_LEND_SLOTS slots) while no channel is MM2MM; a copy burst to
+// the copy pool. free_lat, free_bulk and free_copy are the free counts, free_lend the
+// copy-pool slots egress may still borrow. Work,
 // pipeline masks, head marks of the three orders, drops and releases are free inputs; the
 // configuration (direction included) is a free constant. Proved: the scheduler's eligible
 // vector is the one of the specification's rules (recomputed here from the ports) and every
@@ -22,13 +21,14 @@
 // exists (a reserve slot that leaves the reserve's head reserve unless the channel had the
 // latency head mark, or a slot of the consumer's pool that leaves that pool's head reserve
 // unless the channel was the head of that consumer's order when it was granted, or for an
-// egress burst any slot of the lent copy pool), the last HEAD_RESERVE slots of the reserve
-// and of the egress pool go only to a burst with the matching head mark, also while lending,
+// egress burst a copy-pool slot egress may still borrow), the last HEAD_RESERVE slots of the
+// reserve and of the egress pool go only to a burst with the matching head mark, also while lending,
 // the grants in flight are covered by the pools they may take, the channel is within its
-// read credits and the read engine has room (a bulk
-// burst leaves the entry of the latency class unless the latency class held one when it
-// was granted); while a channel is in the latency class, bulk bursts never hold the
-// reserved entry; the slot, credit and room counts stay within their bounds. Each property
+// read credits and the read engine has room (a bulk burst leaves the entry of the latency
+// class, whatever the latency class holds); while a channel is in the latency class, bulk
+// bursts never hold the reserved entry; egress bursts never hold more than
+// LBUF_LEND_SLOTS copy-pool slots; the slot, credit and room counts stay within their
+// bounds. Each property
 // is one clocked expression, the form that the formal front end accepts.
 // Assumption: the first cycle is a reset cycle; reset may come again at any time and then
 // also resets the abstract landing buffer and read engine.
@@ -52,23 +52,25 @@ module ut_sched_fv
     input logic      [     NUM_CH-1:0] lbuf_sched_cp_head,
     input logic      [     NUM_CH-1:0] slot_release,         // channel c frees one slot
     input logic      [CREDIT_W+CH_W:0] rel_eg_n,             // egress-pool slots freed
-    input logic      [CREDIT_W+CH_W:0] rel_cp_n,             // copy-pool slots freed
+    input logic      [CREDIT_W+CH_W:0] rel_cp_n,             // copy-pool slots of copy bursts freed
+    input logic      [CREDIT_W+CH_W:0] rel_lent_n,           // copy-pool slots lent to egress freed
     input logic      [CREDIT_W+CH_W:0] rel_lat_n,            // latency-reserve slots freed
     input logic                        rd_release,           // a bulk burst frees its entry
-    input logic                        rd_release_lat,       // a latency-class burst frees one
-    input logic      [     NUM_CH-1:0] rd_held_in            // held vector, free within bounds
+    input logic                        rd_release_lat        // a latency-class burst frees one
 );
 
   localparam int SUM_W = CREDIT_W + CH_W + 1;  // sums of slot counts over the channels
   localparam logic [SUM_W-1:0] LAT_RESERVE = SUM_W'(LAT_SLOTS);
   localparam logic [SUM_W-1:0] EG_POOL = SUM_W'(LBUF_EG_SLOTS);
   localparam logic [SUM_W-1:0] CP_POOL = SUM_W'(LBUF_CP_SLOTS);
+  // Copy-pool slots egress bursts may borrow (the specification's bound).
+  localparam logic [SUM_W-1:0] LEND_MAX = SUM_W'(LBUF_CP_SLOTS - (HEAD_RESERVE + 1));
   localparam logic [SUM_W-1:0] HEAD_RES = SUM_W'(HEAD_RESERVE);
   localparam logic [CREDIT_W-1:0] RD_ENTRIES = CREDIT_W'(RD_BURSTS);
   localparam logic [CREDIT_W-1:0] ONE = CREDIT_W'(1);
-  // Read-engine entries left to the latency class by every bulk burst while a channel is in
-  // the latency class, less those the latency class holds (the specification: one entry in
-  // every configuration).
+  // Read-engine entries left free by every bulk burst while a channel is in the latency
+  // class, whatever the latency class holds (the specification: one entry in every
+  // configuration).
   localparam logic [SUM_W-1:0] RD_LAT_RES = SUM_W'(1);
 
   // ---------------------------------------------------------------- initial reset
@@ -113,7 +115,6 @@ module ut_sched_fv
   slot_status_t                              lbuf_sched_slots;
   logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held;
   logic         [CREDIT_W-1:0]               rd_sched_room;
-  logic         [  NUM_CH-1:0]               rd_sched_held;
 
   ut_sched u_dut (
       .clk                (clk),
@@ -127,8 +128,7 @@ module ut_sched_fv
       .lbuf_sched_lat_head(lbuf_sched_lat_head),
       .lbuf_sched_cp_head (lbuf_sched_cp_head),
       .lbuf_sched_held    (lbuf_sched_held),
-      .rd_sched_room      (rd_sched_room),
-      .rd_sched_held      (rd_sched_held)
+      .rd_sched_room      (rd_sched_room)
   );
 
   // ---------------------------------------------------------------- grant pipeline
@@ -210,50 +210,61 @@ module ut_sched_fv
   // channels take, and more: the proof covers every release pattern.
   logic [SUM_W-1:0] used_lat_q;
   logic [SUM_W-1:0] used_eg_q;
-  logic [SUM_W-1:0] used_cp_q;
+  logic [SUM_W-1:0] used_cp_q;  // ... of the copy pool by copy bursts
+  logic [SUM_W-1:0] used_lent_q;  // ... of the copy pool by egress bursts (lent)
+  logic [SUM_W-1:0] used_lent_d;
   logic [SUM_W-1:0] used_lat_d;
   logic [SUM_W-1:0] used_eg_d;
   logic [SUM_W-1:0] used_cp_d;
   logic alloc_to_lat;  // the allocation now is charged to the reserve
   logic alloc_to_cp;  // ... to the copy pool
   logic alloc_to_eg;  // ... to the egress pool
+  logic alloc_to_lent;  // ... to the copy pool, lent to an egress burst
   slot_status_t status_now;  // of the slots as they are in this cycle
 
   logic [SUM_W-1:0] fr_lat;  // free slots of each pool in this cycle
   logic [SUM_W-1:0] fr_eg;
   logic [SUM_W-1:0] fr_cp;
   logic eg_take;  // an egress burst not charged to the reserve takes the egress pool
+  logic lend_ok;  // a copy-pool slot an egress burst may borrow
 
   always_comb begin
     fr_lat = (used_lat_q < LAT_RESERVE) ? LAT_RESERVE - used_lat_q : '0;
     fr_eg = (used_eg_q < EG_POOL) ? EG_POOL - used_eg_q : '0;
-    fr_cp = (used_cp_q < CP_POOL) ? CP_POOL - used_cp_q : '0;
+    fr_cp = (used_cp_q + used_lent_q < CP_POOL) ? CP_POOL - used_cp_q - used_lent_q : '0;
+    lend_ok = (fr_cp != '0) && (used_lent_q < LEND_MAX);
     alloc_to_lat = alloc_valid && alloc_lat && (fr_lat != '0) &&
                    ((fr_lat > HEAD_RES) || (!alloc_cp && alloc_lath) ||
-                    ((fr_cp == '0) && (alloc_cp || (fr_eg == '0))));
-    eg_take = (fr_eg > HEAD_RES) || (alloc_head && (fr_eg != '0)) || (fr_cp == '0);
-    alloc_to_cp = alloc_valid && !alloc_to_lat && (alloc_cp || !eg_take);
+                    (alloc_cp ? (fr_cp == '0) : ((fr_eg == '0) && !lend_ok)));
+    eg_take = (fr_eg > HEAD_RES) || (alloc_head && (fr_eg != '0)) || !lend_ok;
+    alloc_to_cp = alloc_valid && !alloc_to_lat && alloc_cp;
+    alloc_to_lent = alloc_valid && !alloc_to_lat && !alloc_cp && !eg_take;
     alloc_to_eg = alloc_valid && !alloc_to_lat && !alloc_cp && eg_take;
     used_lat_d = used_lat_q + SUM_W'(alloc_to_lat);
     used_eg_d = used_eg_q + SUM_W'(alloc_to_eg);
     used_cp_d = used_cp_q + SUM_W'(alloc_to_cp);
+    used_lent_d = used_lent_q + SUM_W'(alloc_to_lent);
     if (rel_lat_n <= used_lat_q) used_lat_d = used_lat_d - rel_lat_n;
     if (rel_eg_n <= used_eg_q) used_eg_d = used_eg_d - rel_eg_n;
     if (rel_cp_n <= used_cp_q) used_cp_d = used_cp_d - rel_cp_n;
-    status_now.free_lat = (SLOT_W + 1)'((used_lat_q < LAT_RESERVE) ? LAT_RESERVE - used_lat_q : '0);
-    status_now.free_bulk = (SLOT_W + 1)'((used_eg_q < EG_POOL) ? EG_POOL - used_eg_q : '0);
-    status_now.free_copy = (SLOT_W + 1)'((used_cp_q < CP_POOL) ? CP_POOL - used_cp_q : '0);
+    if (rel_lent_n <= used_lent_q) used_lent_d = used_lent_d - rel_lent_n;
+    status_now.free_lat = (SLOT_W + 1)'(fr_lat);
+    status_now.free_bulk = (SLOT_W + 1)'(fr_eg);
+    status_now.free_copy = (SLOT_W + 1)'(fr_cp);
+    status_now.free_lend = (SLOT_W + 1)'((used_lent_q < LEND_MAX) ?
+                                         ((LEND_MAX - used_lent_q < fr_cp) ?
+                                          LEND_MAX - used_lent_q : fr_cp) : '0);
   end
 
   // A slot of channel c's consumer pool after m allocations still before it, under the
   // pool's head rule (head: c had the head mark of its consumer's order); for an egress
-  // channel also any slot of the lent copy pool (its head reserve is the copy order's).
+  // channel also a copy-pool slot egress may still borrow.
   function automatic logic pool_ok_at(input logic [CH_W-1:0] c, input logic head,
                                       input logic [SUM_W-1:0] m);
     logic [SUM_W-1:0] keep;
     keep = m + (head ? '0 : HEAD_RES);
     if (cp_mask[c]) return SUM_W'(status_now.free_copy) > keep;
-    return (SUM_W'(status_now.free_bulk) > keep) || (lend && (SUM_W'(status_now.free_copy) > m));
+    return (SUM_W'(status_now.free_bulk) > keep) || (lend && (SUM_W'(status_now.free_lend) > m));
   endfunction
 
   // A reserve slot for a latency-class burst of channel c after m allocations before it,
@@ -296,6 +307,7 @@ module ut_sched_fv
       used_lat_q    <= '0;
       used_eg_q     <= '0;
       used_cp_q     <= '0;
+      used_lent_q   <= '0;
       rd_used_q     <= '0;
       rd_lat_used_q <= '0;
     end else begin
@@ -303,6 +315,7 @@ module ut_sched_fv
       used_lat_q    <= used_lat_d;
       used_eg_q     <= used_eg_d;
       used_cp_q     <= used_cp_d;
+      used_lent_q   <= used_lent_d;
       rd_used_q     <= rd_used_d;
       rd_lat_used_q <= rd_lat_used_d;
     end
@@ -311,12 +324,9 @@ module ut_sched_fv
   assign lbuf_sched_held  = held_q;
   assign lbuf_sched_slots = status_now;
   assign rd_sched_room    = RD_ENTRIES - rd_used_q;
-  // A latency-class channel may be marked only while latency-class bursts hold entries;
-  // bulk channels are marked freely (the scheduler must not depend on them).
-  assign rd_sched_held    = rd_held_in & ((rd_lat_used_q != '0) ? '1 : ~lat_mask);
 
-  // Reserve of this cycle's decision: the read-engine entry not held by the latency class.
-  assign res_now          = ((rd_sched_held & lat_mask) != '0) ? '0 : rd_res;
+  // Reserve of this cycle's decision: kept whatever the latency class holds.
+  assign res_now          = rd_res;
 
   // Counters within bounds: slots held per channel at most its read credits, slots in use
   // at most the landing buffer, read-engine entries at most RD_BURSTS.
@@ -332,7 +342,7 @@ module ut_sched_fv
   // The pool an allocation is charged to has a free slot.
   a_alloc_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !alloc_valid || alloc_to_lat || (alloc_to_cp && (used_cp_q < CP_POOL))
+    !alloc_valid || alloc_to_lat || ((alloc_to_cp || alloc_to_lent) && (fr_cp != '0))
       || (alloc_to_eg && (used_eg_q < EG_POOL)));
 
   // A latency-class burst finds a reserve slot under the reserve's head rule or a slot of
@@ -370,11 +380,16 @@ module ut_sched_fv
   // keeps the egress pool's last HEAD_RESERVE slots for the egress head: when lending stops
   // the head finds them, whatever the egress bursts hold of the copy pool.)
   a_lend_only :
-  assert property (@(posedge clk) disable iff (!rst_n) !(alloc_to_cp && !alloc_cp) || lend);
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_to_lent || lend);
+
+  // Egress bursts never hold more than LBUF_LEND_SLOTS copy-pool slots, so a channel that
+  // becomes MM2MM finds the copy pool's head reserve and one slot more free.
+  a_lend_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) used_lent_q <= LEND_MAX);
 
   a_slot_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (used_lat_q <= LAT_RESERVE) && (used_eg_q <= EG_POOL) && (used_cp_q <= CP_POOL));
+    (used_lat_q <= LAT_RESERVE) && (used_eg_q <= EG_POOL) && (used_cp_q + used_lent_q <= CP_POOL));
 
   // The grants in flight are covered by the pools they may take (the checker's accounting
   // assertions): bulk grants by their consumer's pool, all grants of a consumer by the
@@ -411,7 +426,7 @@ module ut_sched_fv
 
   logic [SUM_W-1:0] lent_cp;  // copy-pool slots egress grants may take
 
-  assign lent_cp = lend ? SUM_W'(status_now.free_copy) : '0;
+  assign lent_cp = lend ? SUM_W'(status_now.free_lend) : '0;
 
   a_flight_pools :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -462,6 +477,7 @@ module ut_sched_fv
     logic [SUM_W-1:0] free_lat;
     logic [SUM_W-1:0] free_bulk;
     logic [SUM_W-1:0] free_copy;
+    logic [SUM_W-1:0] free_lend;
     logic [SUM_W-1:0] free_pool;  // of c's consumer
     logic             head;  // c issues the head entry of its consumer's order
     logic             lath;  // c issues the head packet of the latency order
@@ -471,6 +487,7 @@ module ut_sched_fv
     free_lat  = SUM_W'(lbuf_sched_slots.free_lat);
     free_bulk = SUM_W'(lbuf_sched_slots.free_bulk);
     free_copy = SUM_W'(lbuf_sched_slots.free_copy);
+    free_lend = SUM_W'(lbuf_sched_slots.free_lend);
     for (int c = 0; c < NUM_CH; c++) begin
       f_c = SUM_W'(sched_seq_grant.valid && (sched_seq_grant.chan == CH_W'(c)))
           + SUM_W'(alloc_grant_q.valid && (alloc_grant_q.chan == CH_W'(c)));
@@ -479,7 +496,7 @@ module ut_sched_fv
       head = (cfg_q[c].dir == DIR_MM2MM) ? lbuf_sched_cp_head[c] : lbuf_sched_head[c];
       lath = (cfg_q[c].dir != DIR_MM2MM) && lbuf_sched_lat_head[c];
       slot = (free_pool > n_fl + HEAD_RES) || (head && (free_pool > n_fl))
-          || ((cfg_q[c].dir != DIR_MM2MM) && lend && (free_copy > n_fl))
+          || ((cfg_q[c].dir != DIR_MM2MM) && lend && (free_lend > n_fl))
           || (cfg_q[c].lat_class && ((free_lat > n_fl + HEAD_RES) || (lath && (free_lat > n_fl))));
       elig_ref[c] = seq_sched_pending[c] && !seq_sched_busy[c]
                  && !(sched_seq_grant.valid && (sched_seq_grant.chan == CH_W'(c)))
@@ -641,6 +658,12 @@ module ut_sched_fv
 
   i_credit :
   assert property (@(posedge clk) disable iff (!rst_n) credit_inv == '1);
+
+  // The configuration is constant: while lending there is no copy channel, hence no copy
+  // burst in the copy pool, and without lending no egress burst borrows a slot.
+  i_lend_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lend || (used_lent_q == '0)) && (!lend || (used_cp_q == '0)));
 `endif
 
   // ---------------------------------------------------------------- reachability
@@ -686,11 +709,6 @@ module ut_sched_fv
   cover property (@(posedge clk) disable iff (!rst_n)
     alloc_valid && !alloc_lat && lat_any
       && (SUM_W'(rd_used_q) + rd_res + SUM_W'(1) == SUM_W'(RD_ENTRIES)));
-
-  // A bulk burst takes the last entry while the latency class holds the reserved one.
-  c_room_last_bulk_held :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    alloc_valid && !alloc_lat && lat_any && (rd_used_q + ONE == RD_ENTRIES));
 `endif
 
   // The latency order's head takes the last reserve slot (in link-bringup the only one).
@@ -707,12 +725,12 @@ module ut_sched_fv
 `ifndef UT_FV_COVER_SHALLOW
   // An egress burst borrows a copy-pool slot (the egress pool down to its head reserve).
   c_lend :
-  cover property (@(posedge clk) disable iff (!rst_n) alloc_to_cp && !alloc_cp);
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_to_lent);
 
-  // An egress burst without the head mark takes the last slot of the lent copy pool.
+  // An egress burst without the head mark takes the last copy-pool slot egress may borrow.
   c_lend_last :
   cover property (@(posedge clk) disable iff (!rst_n)
-    alloc_to_cp && !alloc_cp && !alloc_head && (fr_cp == SUM_W'(1)));
+    alloc_to_lent && !alloc_head && (used_lent_q + SUM_W'(1) == LEND_MAX));
 `endif
 
   // A latency-class copy burst overflows the used reserve into the copy pool.
