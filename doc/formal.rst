@@ -4,9 +4,11 @@ Formal proofs of the control blocks
 Function
 --------
 
-SymbiYosys proves the contracts of five small control blocks: the FIFO, the register slice
+SymbiYosys proves the contracts of six small control blocks: the FIFO, the register slice
 and the round-robin arbiter of the common cells (see :doc:`units/common`), the
-pulse-and-acknowledge crossing, and the channel scheduler (see :doc:`units/sched`). Every
+pulse-and-acknowledge crossing, the channel scheduler and the AW arbiter (see
+:doc:`units/sched`), and the landing buffer's slot accounting together with the channel
+scheduler (``ut_lbuf_pool``, see :doc:`units/lbuf`). Every
 proof is unbounded: PDR (``abc pdr``) or k-induction (``smtbmc yices``). Cover tasks show
 that the boundary states the properties are about are reached from reset. Each property is
 also written as concurrent SVA in the checker bound to the block, which runs in the Verilator
@@ -432,17 +434,21 @@ pipeline masks, head marks, drops and releases are free inputs; the configuratio
      - ``a_alloc_room``, ``a_room_bound``
      - ``a_room_nonneg``
 
-Read-engine reserve of the latency class (one entry not held by latency-class bursts, while
-a channel is in the latency class): the harness tracks the entries each class uses, with one
-release per class and cycle, and leaves ``rd_sched_held`` free except that a latency-class
-bit can be set only while latency-class bursts use entries. Properties ``a_elig_exact``
-(the design's eligible vector equals the one recomputed from the rules, both ways),
-``a_alloc_room_reserve`` (a bulk burst leaves the reserve of its decision cycle),
-``a_bulk_room`` (bulk bursts never use more than RD_BURSTS - 1 entries while a channel is in
-the latency class) and ``a_lat_room_bound``, with the invariants ``i_alloc_room``,
-``i_next_room``, ``i_res`` and ``i_bulk_room`` for k-induction, and the covers
-``c_room_last_lat``, ``c_room_last_bulk`` and ``c_room_last_bulk_held``; the checker holds
-``a_elig_exact`` and ``a_room_reserve`` as concurrent SVA.
+Read-engine reserve of the latency class (one entry kept free of bulk bursts while a channel
+is in the latency class, whatever the latency class holds): the harness tracks the entries
+each class uses, with one release per class and cycle. Properties ``a_elig_exact`` (the
+design's eligible vector equals the one recomputed from the rules, both ways),
+``a_alloc_room_reserve`` (a bulk burst leaves the reserve), ``a_bulk_room`` (bulk bursts
+never use more than RD_BURSTS - 1 entries while a channel is in the latency class) and
+``a_lat_room_bound``, with the invariants ``i_alloc_room``, ``i_next_room``, ``i_res`` and
+``i_bulk_room`` for k-induction, and the covers ``c_room_last_lat`` and
+``c_room_last_bulk``; the checker holds ``a_elig_exact`` and ``a_room_reserve`` as
+concurrent SVA. The harness's abstract landing buffer counts the copy-pool slots lent to
+egress apart (``used_lent_q``) and shows ``free_lend``; ``a_lend_bound`` (egress bursts
+never hold more than ``LBUF_LEND_SLOTS`` copy-pool slots) and ``a_lend_only`` (a lent slot
+only while no channel is MM2MM) are proved, with the invariant ``i_lend_apart`` for
+k-induction, and the covers ``c_lend`` and ``c_lend_last`` (an egress burst without the head
+mark takes the last slot egress may borrow).
 
 The checker's ``a_fair`` (a bound on the wait of an eligible channel) and
 ``a_grant_chan_range`` have no formal counterpart here. Covers: ``c_lat_last_reserve`` (a
@@ -528,6 +534,108 @@ Property                      Meaning                                           
 PDR with the fairness property on chiplet-io did not finish in 15 minutes, so chiplet-io
 proves the first three properties by k-induction (with the turn invariants) and
 link-bringup all four by PDR.
+
+ut_lbuf_pool
+------------
+
+Harness ``dv/formal/ut_lbuf_pool/ut_lbuf_pool_fv.sv``; checkers
+``rtl/lbuf/ut_lbuf_pool_chk.sv`` (bound to ``ut_lbuf_pool``) and ``rtl/lbuf/ut_lbuf_chk.sv``
+(bound to ``ut_lbuf``). The product's slot accounting ``ut_lbuf_pool`` (the pool charge of
+every allocation, the slots held per charge, the lending bound and the scheduler status
+with its order-room caps) runs with the product's scheduler ``ut_sched``, so every
+allocation comes from a grant made by the scheduler's rules on the status the accounting
+shows. The rest is abstract: the slot array, the slot lists and the bank array are not in
+the proof. A grant allocates in the cycle after it is visible unless the sequencer drops it;
+the head marks are free inputs under the landing buffer's contract (at most one channel per
+order, the bulk mark only on a bulk egress channel, the copy mark only on a copy channel,
+no channel in two vectors: assumption ``m_marks``, asserted in the product by
+``ut_lbuf_pkt_chk``, ``ut_lbuf_chk`` and ``ut_sched_chk``), and the accounting sees at an
+allocation the marks of its grant's decision cycle (the contract that a mark does not
+change between the decision and the allocation, argued in :doc:`units/lbuf`). Up to three
+slots are freed per cycle, each of a charge and kind (allocated with or without the head
+mark of its pool's order) that holds one, at any time (``m_free_held``): the consumers free
+in any order, so the proof covers every release pattern, and the safety form of deadlock
+freedom is proved rather than liveness. Packet orders: one FIFO level per order; an
+allocation of a packet's first burst (free input) granted without its order's head mark
+pushes one entry, a marked one none (its packet is open, or it becomes the head of an
+empty order: the case of two grants made while the latency order looked empty, which
+pushes one entry more into the FIFO's ``HEAD_RESERVE`` extra entries, is not modelled);
+entries leave at any time, as dead entries do. The configuration (direction, class,
+credits, priorities) is a free constant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 22
+
+   * - Property
+     - sby form
+     - Concurrent SVA in the checker
+   * - Each pool's charged count never exceeds its size (the copy pool with its lent slots)
+     - ``a_pool_size``
+     - ``ut_lbuf_pool_chk.a_pool_size``
+   * - Lent slots never exceed ``LBUF_LEND_SLOTS``; egress borrows only while no channel is
+       MM2MM
+     - ``a_lend_bound``, ``a_lend_only``
+     - ``a_lend_bound``; ``a_lend_keeps`` (a lent slot leaves the copy pool more than
+       ``HEAD_RESERVE`` free)
+   * - Free counts match allocations minus frees: the held count of every charge equals the
+       allocations less the frees of that charge, counted in the harness
+     - ``a_held_count``
+     - ``a_held_count``, ``a_free_held``; ``ut_lbuf_slots_chk.a_pools_conserved`` (held
+       slots equal the slots of the consume lists, and with the free list ``LBUF_SLOTS``)
+   * - The status is each pool's free count capped by the order rooms
+     - ``a_status``
+     - ``a_status`` (range only)
+   * - Every allocation, a head-marked one in particular, finds a free slot in the pool it
+       is charged to, a pool of its consumer or the reserve
+     - ``a_alloc_slot``, ``a_head_slot``, ``a_alloc_consumer``
+     - ``a_alloc_slot``, ``a_alloc_consumer``
+   * - A burst without the head mark of its pool's order never takes the pool's last
+       ``HEAD_RESERVE`` slots: the slots held without the mark leave ``HEAD_RESERVE`` free in
+       the reserve, the egress pool and the copy pool (lent slots included), so the head of
+       each order finds ``HEAD_RESERVE`` slots of its pool once the slots of marked bursts
+       are freed
+     - ``a_unmarked_lat``, ``a_unmarked_eg``, ``a_unmarked_cp``
+     - at the allocation: ``a_lat_head_reserve``, ``a_eg_head_reserve``,
+       ``ut_lbuf_chk.a_cp_head_reserve``
+   * - No packet order overflows, dead entries included: at most ``LBUF_SLOTS`` entries
+       behind each head
+     - ``a_order_room``
+     - ``ut_lbuf_chk.g_order[o].a_order_no_overflow`` (every push finds room in the order's
+       FIFO of ``LBUF_SLOTS + HEAD_RESERVE`` entries)
+
+Covers: ``c_lend_last`` (an egress burst borrows the last slot egress may take),
+``c_head_last_eg`` (the egress head takes the egress pool's last slot), ``c_order_full`` (an
+order holds ``LBUF_SLOTS`` entries while the egress pool has free slots: dead entries),
+``c_copy_head_last`` (the copy head takes the copy pool's last slot).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 14 12 10
+
+   * - Task
+     - Engine
+     - Depth
+     - Time (s)
+     - Result
+   * - lb_pdr
+     - abc pdr
+     - unbounded
+     - 325.6
+     - PASS
+   * - lb_cover
+     - smtbmc yices, BMC
+     - 40
+     - 158.8
+     - PASS
+
+Only link-bringup is proved. For chiplet-io (16 channels) PDR had not finished after 25
+minutes (time-out, undecided) and BMC had reached 16 steps after 10 minutes (too short to
+reach the lending states, about 22 allocations from reset); neither is a task. The
+accounting is the same logic in both configurations (counts and comparisons of
+``SLOT_W + 1`` bits; the scheduler's per-channel terms are the same per channel), but the
+chiplet-io proof is not done. The properties run as concurrent SVA in both configurations in
+every top-level test.
 
 Deliberate test bugs
 --------------------
@@ -620,47 +728,136 @@ fail to close the induction (status UNKNOWN). The last column is from the run be
      - ut_sched
      - ``< CMP_W'(regs_all_cfg[c].rd_credits));`` ->
        ``<= CMP_W'(regs_all_cfg[c].rd_credits));``
-     - lb_pdr (counterexample): ``a_elig_exact``, ``a_grant_eligible``; lb_kind
-       (counterexample): ``a_elig_exact``; cio_kind (counterexample): ``a_elig_exact``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (counterexample): ``a_elig_exact``;
+       cio_kind (counterexample): ``a_elig_exact``
    * - 14
      - ut_sched
-     - ``slot_ok[c] = lat_slot_ok || bulk_slot_ok;`` ->
-       ``slot_ok[c] = lat_slot_ok || head_slot_ok;``
-     - lb_pdr (counterexample): ``a_grant_eligible``; lb_kind (no longer closes):
+     - ``slot_ok[c] = lat_ok[c] || pool_ok[c];`` ->
+       ``slot_ok[c] = lat_ok[c] || eg_head_ok;``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
        ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
    * - 15
+     - ut_sched
+     - ``lat_res_ok   = (CMP_W'(lbuf_sched_slots.free_lat) > CMP_W'(n_flight) + CMP_W'(HEAD_RESERVE));`` ->
+       ``lat_res_ok   = lat_slot_ok;``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 16
+     - ut_sched
+     - ``lend_ok      = (CMP_W'(lbuf_sched_slots.free_lend) > CMP_W'(n_flight));`` ->
+       ``lend_ok      = (lbuf_sched_slots.free_lend != '0);``
+     - lb_pdr (counterexample): ``a_grant_eligible``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 17
+     - ut_sched
+     - ``if (lend) pool_ok[c] = pool_ok[c] || lend_ok;`` ->
+       ``if (lend) pool_ok[c] = pool_ok[c] || cp_head_ok;``
+     - lb_pdr (counterexample): ``a_grant_eligible``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 18
+     - ut_sched
+     - ``lat_ok[c] = lat_res_ok || (!copy[c] && lbuf_sched_lat_head[c] && lat_slot_ok);`` ->
+       ``lat_ok[c] = lat_res_ok || (lbuf_sched_lat_head[c] && lat_slot_ok);``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 19
+     - ut_sched
+     - ``lend    = lend && !copy[c];`` ->
+       ``lend    = 1'b1;``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 20
+     - ut_sched
+     - ``pool_ok[c] = eg_slot_ok || (lbuf_sched_head[c] && eg_head_ok);`` ->
+       ``pool_ok[c] = eg_head_ok;``
+     - lb_pdr (counterexample): ``a_grant_eligible``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 21
+     - ut_sched
+     - ``pool_ok[c] = cp_slot_ok || (lbuf_sched_cp_head[c] && cp_head_ok);`` ->
+       ``pool_ok[c] = cp_slot_ok || (lbuf_sched_head[c] && cp_head_ok);``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 22
+     - ut_sched
+     - ``copy[c] = (regs_all_cfg[c].dir == DIR_MM2MM);`` ->
+       ``copy[c] = 1'b0;``
+     - lb_pdr (counterexample): ``a_alloc_head_reserve``; lb_kind (no longer closes):
+       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+   * - 23
      - ut_sched
      - ``room_bulk_ok = (CMP_W'(rd_sched_room) > CMP_W'(n_flight) + rd_reserve);`` ->
        ``room_bulk_ok = (CMP_W'(rd_sched_room) > CMP_W'(n_flight));``
      - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
        ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
-   * - 16
+   * - 24
      - ut_sched
      - ``room_ok[c] = room_lat_ok;`` ->
        ``room_ok[c] = room_bulk_ok;``
      - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
        ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
-   * - 17
+   * - 25
      - ut_sched
-     - ``rd_reserve = (lat_any && !lat_held) ? CMP_W'(RD_LAT_RESERVE) : '0;`` ->
-       ``rd_reserve = lat_any ? CMP_W'(RD_LAT_RESERVE) : '0;``
+     - ``rd_reserve = lat_any ? CMP_W'(RD_LAT_RESERVE) : '0;`` ->
+       ``rd_reserve = '0;``
      - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
        ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
-   * - 18
-     - ut_sched
-     - ``lat_held = lat_held || (regs_all_cfg[c].lat_class && rd_sched_held[c]);`` ->
-       ``lat_held = lat_held || rd_sched_held[c];``
-     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
-   * - 19
+   * - 26
+     - ut_lbuf_pool
+     - ``f_lend             = PCNT_W'(LBUF_LEND_SLOTS) - held_d[POOL_LENT];`` ->
+       ``f_lend             = PCNT_W'(LBUF_LEND_SLOTS);``
+     - lb_pdr (counterexample): ``a_status``, ``a_unmarked_eg``
+   * - 27
+     - ut_lbuf_pool
+     - ``status_d.free_lend = (lend_s < room_eg) ? lend_s : room_eg;`` ->
+       ``status_d.free_lend = lend_s;``
+     - lb_pdr (counterexample): ``a_order_room``, ``a_status``
+   * - 28
+     - ut_lbuf_pool
+     - ``a_eg_take  = (int'(free_eg_q) > HEAD_RESERVE) ||`` ->
+       ``a_eg_take  = (free_eg_q != '0) ||``
+     - lb_pdr (counterexample): ``a_unmarked_eg``
+   * - 29
+     - ut_lbuf_pool
+     - ``((int'(free_lat_q) > HEAD_RESERVE) || (!alloc_copy && mark_lat[alloc_chan]) ||`` ->
+       ``((free_lat_q != '0) || (!alloc_copy && mark_lat[alloc_chan]) ||``
+     - lb_pdr (counterexample): ``a_unmarked_lat``
+   * - 30
+     - ut_lbuf_pool
+     - ``2'(free_valid[2] && (free_pool[2] == pool_e'(p)));`` ->
+       ``2'(1'b0);``
+     - lb_pdr (counterexample): ``a_held_count``, ``a_status``
+   * - 31
+     - ut_lbuf_pool
+     - ``status_d.free_lat  = (f_lat < room_lat_s) ? f_lat : room_lat_s;`` ->
+       ``status_d.free_lat  = f_lat;``
+     - lb_pdr (counterexample): ``a_status``
+   * - 32
      - ut_sched_wr
      - ``grant_q <= grant_d;`` ->
        ``grant_q <= grant_d.valid ? grant_d : grant_q;``
      - lb_pdr (counterexample): ``a_grant_requested``; cio_kind (no longer closes):
        ``a_grant_requested``
+   * - 33
+     - ut_sched_wr
+     - ``if (lat_valid) begin`` ->
+       ``if (lat_valid && !lvl_valid[NUM_PRIO-1]) begin``
+     - lb_pdr (counterexample): ``a_lat_first``; cio_kind (no longer closes): ``a_lat_first``
 
 What was run
 ------------
+
+Bounded lending, the kept read-engine reserve and the new ``ut_lbuf_pool`` harness (this
+version): ``python3 scripts/formal.py ut_sched ut_sched_wr`` gives ``formal: 52 passed, 0
+failed`` (the nine tasks; bugs 13 to 25 each in lb_pdr, lb_kind and cio_kind, bugs 32 and 33
+in lb_pdr and cio_kind), 614 s wall time on a loaded machine; ``python3 scripts/formal.py
+ut_lbuf_pool`` gave ``formal: 8 passed, 1 failed``: lb_pdr (326 s), lb_cover (159 s) and the
+six deliberate bugs 26 to 31 in lb_pdr (28 s to 961 s each; the last column of the table
+for rows 13 to 33 is from these two runs) passed, and a chiplet-io BMC task of depth 30,
+since removed, was stopped after 16 steps in 827 s (the failure). The chiplet-io PDR of the
+same harness, run alone, timed out after 25 minutes undecided; neither chiplet-io task is in
+the ``.sby`` file. The whole ``make formal`` was not run on this version; the rows 1 to 12
+and the run below are from earlier versions.
 
 ``python3 scripts/formal.py -j 3`` ran 42 tasks (ut_fifo 17, ut_rr_arb 11, ut_sched 5,
 ut_sched_wr 4, ut_reg_slice 3, ut_cdc_handshake 2) and 51 deliberate-bug tasks, three at a

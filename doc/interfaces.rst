@@ -125,12 +125,11 @@ Scheduler inputs
    shows in both in the same cycle): channel ``c`` holds at least one read-engine entry, a
    command queued that is not cancelled or a burst outstanding (AR taken, RLAST not yet
    received). A cancelled command still queued keeps its room but is held by no channel; a
-   null burst holds nothing. The scheduler ANDs it with ``lat_class``: while at least one
-   channel is in the latency class, a bulk burst leaves the read-engine reserve
-   (``RD_LAT_RESERVE`` = 1 entry) not held by latency-class bursts, ``rd_sched_room`` less
-   the grants in flight above 1 while no latency-class channel holds an entry, above 0
-   while one does; a latency-class burst needs only above 0. A latency-class grant in
-   flight does not count as holding until its entry shows here.
+   null burst holds nothing. For verification only: the scheduler does not read it. While
+   at least one channel is in the latency class, a bulk burst leaves the read-engine
+   reserve (``RD_LAT_RESERVE`` = 1 entry) whatever the latency class holds,
+   ``rd_sched_room`` less the grants in flight above 1; a latency-class burst needs only
+   above 0.
 
 ``lbuf_sched_head[c]``
    From flops, at most one bit set: the next burst of channel ``c`` belongs to the packet at
@@ -288,31 +287,33 @@ scheduler: a latency-class burst to the latency reserve while the reserve has mo
 HEAD_RESERVE free slots, or one for a channel marked by ``lbuf_sched_lat_head`` (or when its
 consumer's pools are full), otherwise as a bulk burst; a copy burst to the copy pool; an
 egress burst to the egress pool while it has more than HEAD_RESERVE free slots, or one for
-the channel marked by ``lbuf_sched_head`` (or when the copy pool is full), otherwise to the
+the channel marked by ``lbuf_sched_head`` (or when no copy-pool slot may be lent), otherwise to the
 copy pool (lent, below). The charge is kept with the slot and returned when it is freed.
 ``lbuf_sched_slots`` gives each pool's free count (``free_lat``, ``free_bulk`` for the egress
-pool, ``free_copy``), registered, each capped by the room of its consumer's packet orders
-(the order-room rule of :doc:`units/lbuf`). The scheduler grants a burst of channel ``c``
+pool, ``free_copy``) and ``free_lend``, the copy-pool slots egress bursts may still borrow
+(at most ``LBUF_LEND_SLOTS = LBUF_CP_SLOTS - (HEAD_RESERVE + 1)`` lent at once), registered,
+each capped by the room of the packet orders a grant on it pushes into (the order-room rule
+of :doc:`units/lbuf`; ``free_lend`` by the egress orders'). The scheduler grants a burst of channel ``c``
 only when, with ``n`` the grants in flight (all of them, of every kind):
 
 - latency-class burst: ``free_lat - n > HEAD_RESERVE``, or ``free_lat - n > 0`` when
   ``lbuf_sched_lat_head[c]`` (egress channels only), or else the rule of its consumer's
   pool;
 - egress pool: ``free_bulk - n > HEAD_RESERVE``, or ``free_bulk - n > 0`` when
-  ``lbuf_sched_head[c]``; while no channel is MM2MM also ``free_copy - n > 0``, marked or
-  not (the copy pool is lent to egress whole: its head reserve is for the copy order's head,
-  and there is no copy channel);
+  ``lbuf_sched_head[c]``; while no channel is MM2MM also ``free_lend - n > 0``, marked or
+  not (lent copy-pool slots);
 - copy pool: ``free_copy - n > HEAD_RESERVE``, or ``free_copy - n > 0`` when
   ``lbuf_sched_cp_head[c]``.
 
-Lending: while no channel's ``regs_all_cfg[c].dir`` is MM2MM, egress bursts may hold every
-slot outside the reserve (chiplet-io: 30). Only the egress pool's last ``HEAD_RESERVE``
-slots stay for the head of the egress order: an egress burst without ``lbuf_sched_head`` is
-charged to the copy pool when the egress pool has no more than ``HEAD_RESERVE`` free (the
-charge above), so lending keeps one head reserve, not two. When a channel becomes MM2MM
-lending stops; the slots still borrowed return to the copy pool as the egress consumer
-frees them, and the copy path waits for them; the egress head still finds the egress pool's
-last ``HEAD_RESERVE`` slots. Outside lending a pool holds only slots of its own consumer
+Lending: while no channel's ``regs_all_cfg[c].dir`` is MM2MM, egress bursts may hold the
+egress pool and ``LBUF_LEND_SLOTS`` copy-pool slots (chiplet-io: 20 and 8 of 10). Only the
+egress pool's last ``HEAD_RESERVE`` slots stay for the head of the egress order: an egress
+burst without ``lbuf_sched_head`` is charged to the copy pool (lent) when the egress pool has
+no more than ``HEAD_RESERVE`` free (the charge above). When a channel becomes MM2MM lending
+stops; the slots still borrowed return to the copy pool as the egress consumer frees them,
+and the copy pool's ``HEAD_RESERVE + 1`` slots that are never lent let the new copy channel
+start at once, however long a stalled egress sink holds the borrowed ones; the egress head
+still finds the egress pool's last ``HEAD_RESERVE`` slots. Outside lending a pool holds only slots of its own consumer
 (and of that consumer's latency-class bursts that overflowed the reserve), so the deadlock
 argument of the architecture holds per pool: the head packet of each consumer order can
 always take one of its pool's last ``HEAD_RESERVE`` slots, the head packet of the egress

@@ -112,9 +112,14 @@ AR register and FIFO occupancy.
 that is not cancelled (the channel's queued count above its cancelled count) or a burst of
 ``c`` outstanding. It is registered from the same next counts as the room, so an entry
 allocated or returned shows in both in the same cycle. Cancelled commands still in the FIFO
-keep their room but are held by no channel; a null burst holds nothing. The scheduler ANDs
-the vector with ``lat_class``: while a latency-class channel holds an entry, the read-engine
-reserve of the latency class is that entry, and bulk bursts may take the last free one (see
+keep their room but are held by no channel; a null burst holds nothing. The vector is an
+output for verification (the top-level tests sample it; the checker asserts it); the
+scheduler does not read it. The read-engine reserve of the latency class lives in the
+scheduler and is kept whatever the latency class holds: while any channel is in the latency
+class, a bulk burst is granted only with more than ``RD_LAT_RESERVE`` = 1 entry of
+``rd_sched_room`` left after every grant in flight, so bulk bursts never hold more than
+``RD_BURSTS - 1`` entries (and never the AR queue's last entry), and a channel that joins
+the latency class finds an entry without waiting for a bulk burst to return (see
 :doc:`sched`).
 
 RREADY is a flop that is set in the first cycle after reset and stays high: every burst has

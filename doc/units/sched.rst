@@ -11,7 +11,8 @@ pipeline, has a read credit, and read-engine room and a landing slot of its pool
 under the reservation rules (the latency reserve, keeping its last slots for the head of the
 egress latency order, and one read-engine entry for the latency class; the egress pool for
 MM2S and the copy pool for MM2MM channels, each keeping its last slots for the head of its
-consumer's order; the whole copy pool lent to MM2S while no channel is MM2MM), counting the
+consumer's order; up to ``LBUF_LEND_SLOTS`` of the copy pool lent to MM2S while no channel
+is MM2MM; every rule capped by the room of the packet order it pushes into), counting the
 grants still in flight.
 
 ``ut_sched_wr`` is the write engine's AW arbiter (section "Write side: AW arbitration"
@@ -39,10 +40,11 @@ Interfaces
 See :doc:`../interfaces` (sequencer, scheduler, completion entries; scheduler inputs).
 Inputs: ``regs_all_cfg`` (``dir``, ``prio``, ``weight``, ``lat_class``, ``rd_credits``),
 ``seq_sched_pending``, ``seq_sched_busy``, ``lbuf_sched_slots`` (``free_lat``,
-``free_bulk`` of the egress pool, ``free_copy`` of the copy pool), ``lbuf_sched_head``
+``free_bulk`` of the egress pool, ``free_copy`` of the copy pool, ``free_lend`` the copy-pool
+slots egress may still borrow), ``lbuf_sched_head``
 (head of the egress order), ``lbuf_sched_lat_head`` (head of the egress latency order),
 ``lbuf_sched_cp_head`` (head of the copy order),
-``lbuf_sched_held``, ``rd_sched_room``, ``rd_sched_held``. Output:
+``lbuf_sched_held``, ``rd_sched_room``. Output:
 ``sched_seq_grant`` (registered).
 
 Eligibility
@@ -58,19 +60,17 @@ these grants in flight (0 to 2) and ``f[c]`` those of channel ``c``:
 - not masked: ``c`` is not in the grant register and ``seq_sched_busy[c]`` is low;
 - read credit: ``lbuf_sched_held[c] + f[c] < rd_credits[c]``;
 - read-engine room: latency-class channel ``rd_sched_room - n > 0``; bulk channel
-  ``rd_sched_room - n > r`` with ``r`` the reserve not held by latency-class bursts:
-  ``r = max(0, RD_LAT_RESERVE - h)`` while at least one channel is in the latency class,
-  where ``h`` is the number of latency-class channels with ``rd_sched_held`` set, and
-  ``r = 0`` with no channel in the class (``RD_LAT_RESERVE`` = 1 entry in every
-  configuration, a constant of ``ut_sched``, checked at elaboration: for one entry ``r`` is
-  1 exactly when no latency-class channel holds an entry, so a bit per channel suffices);
+  ``rd_sched_room - n > r`` with ``r = RD_LAT_RESERVE`` while at least one channel is in the
+  latency class, whatever the latency-class bursts hold, and ``r = 0`` with no channel in the
+  class (``RD_LAT_RESERVE`` = 1 entry in every configuration, a constant of ``ut_sched``,
+  checked at elaboration);
 - landing slot, by pool (:doc:`../interfaces`, copy path). The pool of a channel is the
   copy pool (``free_copy``, head mark ``lbuf_sched_cp_head[c]``) when ``dir`` is MM2MM and
   the egress pool (``free_bulk``, head mark ``lbuf_sched_head[c]``) otherwise. The pool's
   rule: ``free - n > HEAD_RESERVE``, or ``free - n > 0`` when the channel's head mark is
   set. While no channel is MM2MM (``lend``, an AND over the directions) an MM2S channel
-  also passes with any slot of the copy pool, ``free_copy - n > 0``, marked or not (the
-  copy pool is lent to egress whole, below). A bulk channel needs its pool's rule; a
+  also passes with a copy-pool slot egress may still borrow, ``free_lend - n > 0``, marked
+  or not (below). A bulk channel needs its pool's rule; a
   latency-class channel needs a slot of the latency reserve under the reserve's head rule,
   ``free_lat - n > HEAD_RESERVE`` or
   ``free_lat - n > 0`` when ``lbuf_sched_lat_head[c]`` marks it (MM2S channels only: a
@@ -89,19 +89,25 @@ these grants in flight (0 to 2) and ``f[c]`` those of channel ``c``:
   the one copy order and may be its head, and then takes the last copy slots as a bulk copy
   head does.
 
-Lending keeps one head reserve, that of the egress pool. The copy pool's head reserve keeps
-slots for the head of the copy order, and while lending there is no copy channel, so an egress
-burst may take the copy pool's last slots. The landing buffer charges an egress burst without
-the head mark to the copy pool whenever the egress pool has no more than ``HEAD_RESERVE``
-free slots (:doc:`lbuf`, landing-slot pools); a burst granted on the lent pool finds a copy
-slot at its allocation (``free_copy - n > 0`` counts every allocation before it), so it never
-falls back to the egress pool's last slots. Those stay free or held by the egress head packet
-(or by a former head the consumer is finishing), which is what deadlock freedom needs, also
-after lending stops: the egress head then finds them whatever egress bursts still hold of the
-copy pool, and the copy path waits only for the egress consumer to free its borrowed slots.
-With the copy pool's head reserve also kept, egress bursts outside the head packet left two
-slots free instead of one: in chiplet-io at most 31 read bursts in flight where the egress
-path may hold all 32 (30 outside the reserve and the 2 reserve slots).
+Lending is bounded: egress bursts may hold at most ``LBUF_LEND_SLOTS = LBUF_CP_SLOTS -
+(HEAD_RESERVE + 1)`` copy-pool slots (chiplet-io 8 of 10, link-bringup 2 of 4), so the copy
+pool's head reserve and one slot more stay free for a channel that becomes MM2MM, whatever a
+stalled egress sink holds. ``free_lend`` (landing buffer status) is the smaller of the slots
+egress may still borrow and the copy pool's free slots, capped by the egress orders' room;
+the rule ``free_lend - n > 0`` needs no head mark (the copy pool's head reserve is for the
+copy order's head, and while lending there is no copy channel). The landing buffer charges
+an egress burst without the head mark to the copy pool whenever the egress pool has no more
+than ``HEAD_RESERVE`` free slots and a slot may be lent (:doc:`lbuf`, landing-slot pools); a
+burst granted on ``free_lend`` finds one at its allocation (the rule counts every allocation
+before it), so it never falls back to the egress pool's last slots. Those stay free or held
+by the egress head packet (or by a former head the consumer is finishing), which is what
+deadlock freedom needs, also after lending stops. The stated bound, with the egress sink
+stalled and every lent slot held: a channel that becomes MM2MM issues its first copy read AR
+within 16 cycles of the last R beat of its descriptor on the descriptor port (its first burst
+needs ``free_copy - n > HEAD_RESERVE``, which the ``HEAD_RESERVE + 1`` slots never lent give;
+:doc:`lbuf`, lending, gives the reasoning). The cost: the egress path holds at most 30 slots
+in chiplet-io (20 of the egress pool, 8 lent, 2 of the reserve), so at most 30 read bursts
+are in flight with MM2S traffic alone (it held 32 with the whole copy pool lent).
 
 Every grant in flight is subtracted from every pool's count, the latency-class ones and
 those of the other consumer too (``n`` counts them all): a latency-class burst whose reserve
@@ -113,30 +119,25 @@ with and without the head reserve), computed once; per channel the direction sel
 pool's pair and the head mark, and ``lend`` and the latency head mark add an AND-OR beside
 the existing credit and room terms.
 
-The read-engine reserve works like the landing-slot reserve: bulk bursts never take the
-read-engine entry of the reserve while no latency-class burst holds one, so a latency-class
-burst finds an entry at once and does not wait for a bulk burst to return (in link-bringup,
-with 4 reads in flight, it did: up to 44 cycles from the last descriptor beat to the data
-read). A latency-class burst may take every entry, including the reserve. While a
-latency-class channel holds an entry (``rd_sched_held``: a command queued that is not
-cancelled, or a burst outstanding), that entry is the reserve and bulk bursts may take the
-last free one, so all ``RD_BURSTS`` entries can be in use (chiplet-io: 30 bulk and 2
-latency-class bursts). While a channel is in the latency class, bulk bursts never hold more
-than ``RD_BURSTS - RD_LAT_RESERVE`` entries. ``rd_sched_held`` is registered with
-``rd_sched_room`` (both from the read engine's counts after the same cycle), so an entry
-returned shows in both at once. A latency-class grant in flight is not counted as holding:
-it may be dropped, be a null burst, or be cancelled on arrival, and then holds nothing;
-until its entry shows in ``rd_sched_held`` (the cycle after its allocation) bulk grants
-still leave the reserve, which only delays them. The room is the smaller of the free
-AR-queue entries and the free burst entries, and one held bit stands for both: while a
-latency-class burst is outstanding, bulk commands may fill the AR queue, and a second
-latency-class burst then waits for an AR handshake. The reserve applies only while some
+The read-engine reserve works like the landing-slot reserve: while any channel is in the
+latency class, bulk bursts never take the last ``RD_LAT_RESERVE`` free entry, whatever the
+latency-class bursts hold, so bulk bursts never hold more than ``RD_BURSTS -
+RD_LAT_RESERVE`` entries and a channel that joins the latency class finds an entry at once
+unless latency-class bursts hold every free one; it does not wait for a bulk burst to return
+(in link-bringup, with 4 reads in flight and no reserve, it did: up to 44 cycles from the
+last descriptor beat to the data read). A latency-class burst may take every entry,
+including the reserve. The room is the smaller of the free AR-queue entries and the free
+burst entries, and the reserve applies to both: bulk commands never fill the AR queue's
+last entry either while a channel is in the latency class (a second latency-class burst may
+still wait for an AR handshake behind the first). The reserve applies only while some
 channel is in the latency class (``lat_class`` is a QoS shadow of each channel, loaded while
 that channel is stopped): with no such channel, bulk traffic keeps all ``RD_BURSTS``
 entries. Its cost, while a channel is in the latency class, is one read in flight of bulk
-traffic while the latency class holds no entry: 3 of 4 entries in link-bringup, 31 of 32 in
-chiplet-io. A channel that enters the latency class while bulk bursts hold every entry finds
-the reserve only after one of them returns.
+traffic: 3 of 4 entries in link-bringup, 31 of 32 in chiplet-io. An earlier version gave the
+reserve to bulk bursts while a latency-class burst held an entry (a per-channel held vector
+of the read engine, ``rd_sched_held``); a channel that joined the latency class then could
+find every entry taken and wait for a return. The read engine still exports
+``rd_sched_held`` for verification; the scheduler does not read it.
 
 All terms except ``seq_sched_pending`` come from registered inputs, the configuration and
 the scheduler's own flops. ``seq_sched_pending`` (which carries the acceptance bypass of the
@@ -180,8 +181,8 @@ the sequencer's 0.42 ns from the fetcher's offer to ``seq_sched_pending`` (see
 :doc:`seq`), the bypass path from the fetcher's output flops to the grant register is about
 1.3 ns before placement. These figures are from before the read-engine reserve and the
 arbitration core were added; synthesis was not run again. The reserve adds an OR of the
-channels' ``lat_class`` bits, an AND-OR of ``lat_class`` and ``rd_sched_held`` (registered)
-and one comparison of registered values beside the existing room comparison; the core moves
+channels' ``lat_class`` bits and one comparison of registered values beside the existing
+room comparison, and the bounded lending one comparison of the registered ``free_lend``; the core moves
 the arbiters into a submodule without changing their logic.
 
 Flow control
@@ -231,8 +232,7 @@ direction changed while it was stopped and is read only for latency-class MM2S c
 ``lbuf_sched_held[c]`` plus ``c``'s grants in flight at most ``rd_credits[c]``); that
 a bulk grant in its first visible cycle leaves the read-engine reserve of its decision cycle
 (``a_room_reserve``: ``rd_sched_room`` minus the grants in flight at least the reserve of
-the cycle before: a drain may turn a latency-class channel's queued commands into cancelled
-ones, which lowers ``rd_sched_held`` without a change of the room); that the design's
+the cycle before, whatever the latency class holds); that the design's
 eligible vector equals the recomputed one (``a_elig_exact``); and
 fairness: a channel that stays eligible while no latency-class channel and no channel of a
 higher level is eligible is granted within NUM_CH x 16 x 3 such cycles (every turn ahead of it
@@ -333,6 +333,38 @@ was run in simulation only (:doc:`wr`, AW and W issue).
 
 What was run
 ------------
+
+Bounded lending and the read-engine reserve kept whatever the latency class holds
+(``ut_sched``, ``ut_sched_chk``, the ``ut_sched`` harness, this version of the page), both
+configurations, with the checkers bound:
+
+- Formal, ``dv/formal/ut_sched``: the harness's abstract landing buffer counts the lent
+  copy-pool slots apart and shows ``free_lend``; the reference eligibility uses
+  ``free_lend`` for the lent rule and the reserve whatever the latency class holds (the
+  held vector is no longer an input). New: ``a_lend_bound``, the invariant
+  ``i_lend_apart`` (without it the two k-induction tasks no longer closed on
+  ``a_slot_bound``); ``c_lend_last`` now covers the last slot egress may borrow; the cover of
+  a bulk burst taking the last entry while the latency class holds one is gone (that state
+  is no longer reachable). Results in :doc:`../formal`. The scheduler also runs in the
+  ``ut_lbuf_pool`` harness with the product's slot accounting (:doc:`../formal`).
+- ``make lint`` and ``make elab``: clean.
+- Top-level tests (``scripts/run_tests.py --only``, the seeds of the test lists):
+  ``lat_class*`` 8 of 8 (``lat_class_both`` chiplet-io worst 5 cycles over 16 samples, at
+  each arrival ``rd_sched_room`` 3 or 4; ``perf_lat_class`` worst 6 cycles in chiplet-io, 4
+  in link-bringup), ``perf_egress`` 2 of 2 (chiplet-io 1,024 beats in 1,024 cycles),
+  ``perf_copy*`` 6 of 6, the runs named ``*drain*`` 18 of 18, ``req_*`` 20 of 20,
+  ``mixed*`` 13 of 13, ``*abort*`` 8 of 8, ``mm2mm*`` 38 of 38 and the two known failures of
+  ``mm2mm_err_order_tight``. ``cov_inflight`` fails in chiplet-io (3 seeds; at most 30 read
+  bursts in flight where it expects 32: egress may hold 30 landing slots with lending
+  bounded) and ``qos_levels`` fails in both configurations (below); both are listed in
+  ``dv/known_issues.list``. ``qos_share`` passes (2 of 2).
+- ``qos_levels``: its windows assume that the landing slots are not yet the limit while the
+  channels are in their first packet. With lending bounded, the channels behind the egress
+  order's head packet hold fewer slots (link-bringup 12 instead of 14 outside the head
+  reserve, chiplet-io 27 instead of 29) and stop within the window: link-bringup levels 3
+  and 0 gave 17 and 7 of 24 ARs (12 and 12 expected, within 2), chiplet-io level 3 9 of 18
+  (6 expected). Not a grant-order fault: the scheduler's checker (eligibility, order,
+  fairness) holds in these runs; the test's window no longer falls before the slot limit.
 
 Read-engine reserve (``ut_sched``, ``ut_sched_chk``, formal harness): the SymbiYosys tasks of
 ``dv/formal/ut_sched`` (lb_pdr, lb_kind, cio_kind, lb_cover, cio_cover) pass with the reserve
