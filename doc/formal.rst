@@ -856,7 +856,10 @@ six deliberate bugs 26 to 31 in lb_pdr (28 s to 961 s each; the last column of t
 for rows 13 to 33 is from these two runs) passed, and a chiplet-io BMC task of depth 30,
 since removed, was stopped after 16 steps in 827 s (the failure). The chiplet-io PDR of the
 same harness, run alone, timed out after 25 minutes undecided; neither chiplet-io task is in
-the ``.sby`` file. The whole ``make formal`` was not run on this version; the rows 1 to 12
+the ``.sby`` file. After that task was removed and a local parameter of the harness
+renamed, ``python3 scripts/formal.py --no-bugs ut_lbuf_pool`` gave ``formal: 2 passed, 0
+failed`` (lb_pdr 564 s, lb_cover 70 s); the bugs were not run again on that final harness.
+The whole ``make formal`` was not run on this version; the rows 1 to 12
 and the run below are from earlier versions.
 
 ``python3 scripts/formal.py -j 3`` ran 42 tasks (ut_fifo 17, ut_rr_arb 11, ut_sched 5,

@@ -135,7 +135,9 @@ the draw (the same in 9f2713c); whitespace of the old and new text is shown cond
      - ``apb_state_q <= APB_IDLE;`` -> ``apb_state_q <= APB_WAIT;``
      - killed by mm2s_smoke (seed 1): ``RESULT: FAIL`` apb: PREADY low for more than 64 cycles
    * - lbuf-status-frozen
-     - ``lbuf/ut_lbuf_slots.sv:425``
+     - ``lbuf/ut_lbuf_pool.sv:148`` (the line moved there from ``ut_lbuf_slots.sv`` with the
+       slot accounting; run again there with ``scripts/mutants.py --only``: killed, the same
+       message)
      - C
      - ``status_q <= status_d;`` -> ``status_q <= status_q;``
      - killed by mm2s_smoke (seed 1): ``RESULT: FAIL`` env: ch0 not finished after 40000 cycles:

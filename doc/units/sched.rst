@@ -365,6 +365,9 @@ configurations, with the checkers bound:
   and 0 gave 17 and 7 of 24 ARs (12 and 12 expected, within 2), chiplet-io level 3 9 of 18
   (6 expected). Not a grant-order fault: the scheduler's checker (eligibility, order,
   fairness) holds in these runs; the test's window no longer falls before the slot limit.
+  On a copy of the design outside the repository with ``LBUF_LEND_SLOTS = LBUF_CP_SLOTS``
+  (the whole copy pool lendable again, the lending-bound assertion removed), ``qos_levels``
+  passes in both configurations.
 
 Read-engine reserve (``ut_sched``, ``ut_sched_chk``, formal harness): the SymbiYosys tasks of
 ``dv/formal/ut_sched`` (lb_pdr, lb_kind, cio_kind, lb_cover, cio_cover) pass with the reserve
