@@ -599,7 +599,8 @@ the unit), both configurations, with the checkers bound:
   0.947 and 0.932 / 0.932, with the egress sink stalled 0.946 / 0.946 and 0.931 / 0.931,
   beside egress 1,024 beats in 1,228 cycles), the runs with ``drain`` in their name 18 of
   18, ``req_*`` 20 of 20, ``mixed*`` 13 of 13, ``*abort*`` 8 of 8, ``mm2mm*`` 38 of 38 and
-  the two known failures of ``mm2mm_err_order_tight``, ``qos_share`` 2 of 2;
+  the two known failures of ``mm2mm_err_order_tight``, ``qos_share`` 2 of 2, ``mm2s_*`` 62
+  of 62;
   ``cov_inflight`` 3 of 6: it fails in chiplet-io (3 seeds, listed in
   ``dv/known_issues.list``) as it expects 32 read bursts in flight with MM2S traffic alone,
   which the lending bound no longer allows (30 seen: 20 egress-pool, 8 lent and 2 reserve

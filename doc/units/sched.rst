@@ -357,7 +357,7 @@ configurations, with the checkers bound:
   ``mm2mm_err_order_tight``. ``cov_inflight`` fails in chiplet-io (3 seeds; at most 30 read
   bursts in flight where it expects 32: egress may hold 30 landing slots with lending
   bounded) and ``qos_levels`` fails in both configurations (below); both are listed in
-  ``dv/known_issues.list``. ``qos_share`` passes (2 of 2).
+  ``dv/known_issues.list``. ``qos_share`` passes (2 of 2), ``mm2s_*`` 62 of 62.
 - ``qos_levels``: its windows assume that the landing slots are not yet the limit while the
   channels are in their first packet. With lending bounded, the channels behind the egress
   order's head packet hold fewer slots (link-bringup 12 instead of 14 outside the head
