@@ -74,10 +74,12 @@ module ut_lbuf_slots
   logic       [LBUF_SLOTS-1:0][  SLOT_W-1:0] cnext_q;  // consume-list successor
   logic       [LBUF_SLOTS-1:0][  SLOT_W-1:0] lnext_q;  // landing-list successor
   err_e       [LBUF_SLOTS-1:0]               err_q;  // first failing response
+  logic       [LBUF_SLOTS-1:0][  BEAT_W-1:0] ebeat_q;  // beat of the first failing response
   logic       [LBUF_SLOTS-1:0][NBEATS_W-1:0] wcnt_q;  // beats written to the array
   logic       [LBUF_SLOTS-1:0]               rdy_q;  // every beat is in the array
   logic       [LBUF_SLOTS-1:0]               rdy_nx;  // next-state ready bit
   err_e       [LBUF_SLOTS-1:0]               err_nx;  // next-state code
+  logic       [LBUF_SLOTS-1:0][  BEAT_W-1:0] ebeat_nx;  // next-state failing beat
   pool_e      [LBUF_SLOTS-1:0]               pool_q;  // pool the slot is charged to
 
   // ---------------------------------------------------------------- per-channel state
@@ -166,11 +168,12 @@ module ut_lbuf_slots
     else a_pool = POOL_EG;
   end
 
-  // The code is filled in as the beats land; the read engine allocates with ERR_OK.
+  // The code and its beat are filled in as the beats land; the read engine allocates with
+  // ERR_OK.
   // verilator lint_off UNUSEDSIGNAL
-  err_e unused_alloc_err;
+  logic [ERR_W+BEAT_W-1:0] unused_alloc_err;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_alloc_err = alloc_meta.err;
+  assign unused_alloc_err = {alloc_meta.err, alloc_meta.err_beat};
 
   // ---------------------------------------------------------------- landing beat
   logic [SLOT_W-1:0] l_slot;
@@ -388,6 +391,7 @@ module ut_lbuf_slots
     logic [NBEATS_W-1:0] wcnt_d;
     logic                rdy_d;
     err_e                err_d;
+    logic [  BEAT_W-1:0] ebeat_d;
 
     assign alloc_s  = alloc_valid && (alloc_slot == SLOT_W'(s));
     assign land_s   = land_valid && (l_slot == SLOT_W'(s));
@@ -411,28 +415,36 @@ module ut_lbuf_slots
       end
     end
 
-    // The first beat with a response other than OKAY decides the code.
+    // The first beat with a response other than OKAY decides the code; its beat index
+    // (the landing beat counter) is kept with it, so the copy packer can give the code to
+    // that beat's bytes and the later ones only.
     always_comb begin
-      err_d = err_q[s];
+      err_d   = err_q[s];
+      ebeat_d = ebeat_q[s];
       if (alloc_s) begin
-        err_d = ERR_OK;
-      end else if (land_s && (err_q[s] == ERR_OK)) begin
-        err_d = l_err;
+        err_d   = ERR_OK;
+        ebeat_d = '0;
+      end else if (land_s && (err_q[s] == ERR_OK) && (l_err != ERR_OK)) begin
+        err_d   = l_err;
+        ebeat_d = l_beat;
       end
     end
 
-    assign rdy_nx[s] = rdy_d;
-    assign err_nx[s] = err_d;
+    assign rdy_nx[s]   = rdy_d;
+    assign err_nx[s]   = err_d;
+    assign ebeat_nx[s] = ebeat_d;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        wcnt_q[s] <= '0;
-        rdy_q[s]  <= 1'b0;
-        err_q[s]  <= ERR_OK;
+        wcnt_q[s]  <= '0;
+        rdy_q[s]   <= 1'b0;
+        err_q[s]   <= ERR_OK;
+        ebeat_q[s] <= '0;
       end else begin
-        wcnt_q[s] <= wcnt_d;
-        rdy_q[s]  <= rdy_d;
-        err_q[s]  <= err_d;
+        wcnt_q[s]  <= wcnt_d;
+        rdy_q[s]   <= rdy_d;
+        err_q[s]   <= err_d;
+        ebeat_q[s] <= ebeat_d;
       end
     end
 
@@ -507,6 +519,7 @@ module ut_lbuf_slots
         head_d.meta.pkt_last   = a_info.pkt_last;
         head_d.meta.desc_last  = a_info.desc_last;
         head_d.meta.err        = ERR_OK;
+        head_d.meta.err_beat   = '0;
         head_d.rot             = a_rot;
       end else begin
         head_d.present         = 1'b1;
@@ -522,6 +535,7 @@ module ut_lbuf_slots
         head_d.meta.pkt_last   = info_q[h_pick].pkt_last;
         head_d.meta.desc_last  = info_q[h_pick].desc_last;
         head_d.meta.err        = err_nx[h_pick];
+        head_d.meta.err_beat   = ebeat_nx[h_pick];
         head_d.rot             = rot_q[h_pick];
       end
     end

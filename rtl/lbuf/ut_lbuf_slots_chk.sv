@@ -11,6 +11,7 @@
 // pool; the drain grant is one-hot or zero and never frees a slot a pop frees; the
 // scheduler status is within the pools; a cancel names a draining channel whose next
 // landing slot has no beat landed or written, and meets no landing beat of that channel.
+// A failing slot's failing-beat index lies below its beat count (0 while the code is OK).
 module ut_lbuf_slots_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -37,6 +38,7 @@ module ut_lbuf_slots_chk
     input logic         [      CONS-1:0][  BANK_W-1:0] head_rot_q,
     input logic         [LBUF_SLOTS-1:0][  BANK_W-1:0] rot_q,
     input err_e         [LBUF_SLOTS-1:0]               err_q,
+    input logic         [LBUF_SLOTS-1:0][  BEAT_W-1:0] ebeat_q,
     input logic         [      CONS-1:0]               pop_valid,
     input logic         [      CONS-1:0][    CH_W-1:0] pop_chan,
     input logic         [      CONS-1:0]               pop_do,
@@ -111,6 +113,7 @@ module ut_lbuf_slots_chk
          ((head_q[i].slot == chead_q[hchk_chan_q[i]]) &&
           (head_q[i].ready == rdy_q[head_q[i].slot]) &&
           (head_q[i].meta.err == err_q[head_q[i].slot]) &&
+          (head_q[i].meta.err_beat == ebeat_q[head_q[i].slot]) &&
           (head_rot_q[i] == rot_q[head_q[i].slot]) && (head_q[i].rot == head_rot_q[i]) &&
           (head_q[i].meta.chan == info_q[head_q[i].slot].chan) &&
           (head_q[i].meta.first_lane == info_q[head_q[i].slot].first_lane) &&
@@ -182,6 +185,13 @@ module ut_lbuf_slots_chk
                       !(land_valid && (land_chan == cancel_chan))))
   else $error("ut_lbuf: cancel of a slot that is landing, absent, or of a channel not draining");
 
+  for (genvar s = 0; s < LBUF_SLOTS; s++) begin : g_slot_err
+    a_err_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (err_q[s] != ERR_OK) ? (NBEATS_W'(ebeat_q[s]) < nb_q[s]) : (ebeat_q[s] == '0))
+    else $error("ut_lbuf: slot %0d: failing-beat index beyond its beats, or set without a code", s);
+  end
+
   a_alloc_beats :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> (int'(a_nb) <= BURST_BEATS))
   else $error("ut_lbuf: allocated burst longer than a slot");
@@ -247,6 +257,7 @@ bind ut_lbuf_slots ut_lbuf_slots_chk u_lbuf_slots_chk (
     .head_rot_q  (head_rot_q),
     .rot_q       (rot_q),
     .err_q       (err_q),
+    .ebeat_q     (ebeat_q),
     .pop_valid   (pop_valid),
     .pop_chan    (pop_chan),
     .pop_do      (pop_do),

@@ -7,11 +7,12 @@
 // LBUF_RD_LAT cycles after its read. Merge: each beat sent by the issue stage leaves the
 // merge stage MERGE_LAT cycles later with the same sideband; output-queue writes only into
 // free entries; reserved entries never exceed the queue. Packed beats: count 1..DATA_BYTES
-// and full unless last, no descriptor code beyond desc_ends, valid and payload held until
-// ready unless the channel drains, one packet at a time, busy while a beat is offered.
+// and full unless last, no descriptor code beyond desc_ends, err_lane inside the beat's
+// count (0 with err ERR_OK), valid and payload held until ready unless the channel drains,
+// one packet at a time, busy while a beat is offered.
 // Copy (COPY = 1): no latency-class pop, no null slot, every slot's descriptor ends with its
 // packet; a beat ends a descriptor exactly when it is last, with err equal to that code; err
-// sticky within a packet.
+// sticky within a packet, and from lane 0 in every beat after the first failing one.
 module ut_pack_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -201,7 +202,8 @@ module ut_pack_chk
       (merge_outq_beat.chan == side_dly_q[MERGE_LAT-1].chan) &&
       (merge_outq_beat.desc_ends == side_dly_q[MERGE_LAT-1].desc_ends) &&
       (merge_outq_beat.desc_errs == side_dly_q[MERGE_LAT-1].desc_errs) &&
-      (merge_outq_beat.err == side_dly_q[MERGE_LAT-1].err))
+      (merge_outq_beat.err == side_dly_q[MERGE_LAT-1].err) &&
+      (merge_outq_beat.err_lane == side_dly_q[MERGE_LAT-1].err_lane))
   else $error("ut_pack: rotator sideband does not match its operation");
 
   // ---------------------------------------------------------------- output queue credits
@@ -257,6 +259,13 @@ module ut_pack_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     pack_egr_valid |-> (pack_egr_beat.desc_ends <= DEND_W'(PREFETCH)) && (errs_beyond == '0))
   else $error("ut_pack: descriptor ends beyond PREFETCH or codes beyond desc_ends");
+
+  a_beat_err_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_egr_valid |-> ((pack_egr_beat.err == ERR_OK) ? (pack_egr_beat.err_lane == '0) :
+                                                        (CNT_W'(pack_egr_beat.err_lane) <
+                                                         pack_egr_beat.count)))
+  else $error("ut_pack: packed beat whose code lane lies outside its bytes");
 
   a_beat_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -341,8 +350,8 @@ module ut_pack_chk
     a_cp_err_sticky :
     assert property (@(posedge clk) disable iff (!rst_n)
       pack_egr_valid && open_q && !ctl_all_cmd[open_chan_q].drain && (open_err_q != ERR_OK) |->
-        (pack_egr_beat.err == open_err_q))
-    else $error("ut_pack: copy beat code not sticky within its descriptor");
+        (pack_egr_beat.err == open_err_q) && (pack_egr_beat.err_lane == '0))
+    else $error("ut_pack: copy beat code not sticky from lane 0 within its descriptor");
   end
 
 endmodule

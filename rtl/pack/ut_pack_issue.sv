@@ -74,6 +74,8 @@ module ut_pack_issue
   logic       [    BEAT_W-1:0] beat_q;  // beats of the head slot read so far
   err_e                        desc_err_q;  // first failing code of the descriptor's slots
   err_e                        acc_err_q;  // code of the accumulator's youngest descriptor
+  logic       [    LANE_W-1:0] acc_lane_q;  // first accumulator lane carrying acc_err_q
+  logic                        desc_new_q;  // the next read beat starts a new descriptor
   logic       [     CNT_W-1:0] fill_q;  // accumulator bytes once issued operations merge
   logic       [    DEND_W-1:0] ends_q;  // descriptors that end in the accumulator
   err_list_t                   errs_q;  // their codes, oldest first
@@ -123,6 +125,10 @@ module ut_pack_issue
   logic              desc_end;  // the beat holds its descriptor's last byte
   logic              pkt_end;  // the beat holds the packet's last byte
   err_e              desc_code;  // the descriptor's code up to and including this slot
+  logic              beat_fail;  // the slot's failing beat is this one or an earlier one
+  err_e              beat_code;  // the descriptor's code up to and including this beat
+  logic              acc_same;  // the accumulator's failing bytes are of this descriptor
+  logic [LANE_W-1:0] code_lane;  // first lane of the assembled beat carrying beat_code
   logic              bank_ok;  // the beat's bank is this cycle's bank phase
 
   always_comb begin
@@ -136,6 +142,13 @@ module ut_pack_issue
     desc_end   = last_beat && head_meta.desc_last;
     pkt_end    = last_beat && head_meta.pkt_last;
     desc_code  = (desc_err_q != ERR_OK) ? desc_err_q : head_meta.err;
+    // beat_q >= err_beat: a BEAT_W-bit compare of flops (head register, beat counter)
+    beat_fail  = (head_meta.err != ERR_OK) && (beat_q >= head_meta.err_beat);
+    beat_code  = (desc_err_q != ERR_OK) ? desc_err_q : (beat_fail ? head_meta.err : ERR_OK);
+    // The code starts in the accumulator if its failing bytes are of this descriptor,
+    // else at the fill lane, where this beat's bytes go.
+    acc_same   = !desc_new_q && (acc_err_q != ERR_OK);
+    code_lane  = (beat_code == ERR_OK) ? '0 : (acc_same ? acc_lane_q : fill_q[LANE_W-1:0]);
     // (beat + rot) mod LBUF_BANKS: a LBANK_W-bit add and compare of flops
     bank_ok    = ((LBANK_W'(beat_q) + lbuf_pack_head.rot) == lbuf_pack_rd_bank);
   end
@@ -211,10 +224,12 @@ module ut_pack_issue
   logic      [DEND_W-1:0] read_out_ends;
   err_list_t              read_out_errs;
   err_e                   read_out_err;
+  logic      [LANE_W-1:0] read_out_lane;
   logic      [ CNT_W-1:0] read_fill;
   logic      [DEND_W-1:0] read_ends;
   err_list_t              read_errs;
   err_e                   read_err;
+  logic      [LANE_W-1:0] read_lane;
   logic                   read_flush;
   logic                   read_done;
 
@@ -227,20 +242,25 @@ module ut_pack_issue
     read_last     = 1'b0;
     read_out_ends = ends_q;
     read_out_errs = errs_q;
-    read_out_err  = desc_code;
+    read_out_err  = beat_code;
+    read_out_lane = code_lane;
     read_fill     = fill_q;
     read_ends     = ends_q;
     read_errs     = errs_q;
-    read_err      = desc_code;
+    read_err      = beat_code;
+    read_lane     = code_lane;
     read_flush    = 1'b0;
     read_done     = 1'b0;
     if (acc_full || (read_sum > SUM_FULL)) begin
-      read_send    = 1'b1;
-      read_out_err = acc_full ? acc_err_q : desc_code;
-      read_fill    = acc_full ? beat_cnt : read_sum[CNT_W-1:0] - BEAT_FULL;
-      read_ends    = ends_new;
-      read_errs    = errs_new;
-      read_flush   = pkt_end;
+      // the bytes left for the new accumulator start at its lane 0
+      read_send     = 1'b1;
+      read_out_err  = acc_full ? acc_err_q : beat_code;
+      read_out_lane = acc_full ? acc_lane_q : code_lane;
+      read_fill     = acc_full ? beat_cnt : read_sum[CNT_W-1:0] - BEAT_FULL;
+      read_ends     = ends_new;
+      read_errs     = errs_new;
+      read_lane     = '0;
+      read_flush    = pkt_end;
     end else begin
       read_keep = 1'b1;
       if (pkt_end) begin
@@ -253,6 +273,7 @@ module ut_pack_issue
         read_ends     = '0;
         read_errs     = '0;
         read_err      = ERR_OK;
+        read_lane     = '0;
         read_done     = 1'b1;
       end else if ((read_sum == SUM_FULL) && !desc_end) begin
         read_send = 1'b1;
@@ -260,6 +281,7 @@ module ut_pack_issue
         read_ends = '0;
         read_errs = '0;
         read_err  = ERR_OK;
+        read_lane = '0;
       end else begin
         read_fill = read_sum[CNT_W-1:0];
         read_ends = ends_app;
@@ -327,6 +349,7 @@ module ut_pack_issue
       issue_merge_op.side.desc_ends = read_out_ends;
       issue_merge_op.side.desc_errs = read_out_errs;
       issue_merge_op.side.err       = read_out_err;
+      issue_merge_op.side.err_lane  = read_out_lane;
     end else begin
       issue_merge_op.acc_all        = 1'b1;
       issue_merge_op.send           = 1'b1;
@@ -335,6 +358,7 @@ module ut_pack_issue
       issue_merge_op.side.desc_ends = ends_q;
       issue_merge_op.side.desc_errs = errs_q;
       issue_merge_op.side.err       = acc_err_q;
+      issue_merge_op.side.err_lane  = acc_lane_q;
     end
   end
 
@@ -377,15 +401,19 @@ module ut_pack_issue
   // ---------------------------------------------------------------- next state: slot
   logic [BEAT_W-1:0] beat_d;
   err_e              desc_err_d;
+  logic              desc_new_d;
 
   always_comb begin
     beat_d     = beat_q;
     desc_err_d = desc_err_q;
+    desc_new_d = desc_new_q;
     if (pkt_stop) begin
       beat_d     = '0;
       desc_err_d = ERR_OK;
+      desc_new_d = 1'b1;
     end else if (op_read) begin
-      beat_d = last_beat ? '0 : beat_q + 1'b1;
+      beat_d     = last_beat ? '0 : beat_q + 1'b1;
+      desc_new_d = desc_end;
       if (last_beat) desc_err_d = head_meta.desc_last ? ERR_OK : desc_code;
     end
   end
@@ -395,26 +423,30 @@ module ut_pack_issue
   logic      [DEND_W-1:0] ends_d;
   err_list_t              errs_d;
   err_e                   acc_err_d;
+  logic      [LANE_W-1:0] acc_lane_d;
   logic                   flush_d;
 
   always_comb begin
-    fill_d    = fill_q;
-    ends_d    = ends_q;
-    errs_d    = errs_q;
-    acc_err_d = acc_err_q;
-    flush_d   = flush_q;
+    fill_d     = fill_q;
+    ends_d     = ends_q;
+    errs_d     = errs_q;
+    acc_err_d  = acc_err_q;
+    acc_lane_d = acc_lane_q;
+    flush_d    = flush_q;
     if (op_drop || op_send_acc) begin
-      fill_d    = '0;
-      ends_d    = '0;
-      errs_d    = '0;
-      acc_err_d = ERR_OK;
-      flush_d   = 1'b0;
+      fill_d     = '0;
+      ends_d     = '0;
+      errs_d     = '0;
+      acc_err_d  = ERR_OK;
+      acc_lane_d = '0;
+      flush_d    = 1'b0;
     end else if (op_read) begin
-      fill_d    = read_fill;
-      ends_d    = read_ends;
-      errs_d    = read_errs;
-      acc_err_d = read_err;
-      flush_d   = read_flush;
+      fill_d     = read_fill;
+      ends_d     = read_ends;
+      errs_d     = read_errs;
+      acc_err_d  = read_err;
+      acc_lane_d = read_lane;
+      flush_d    = read_flush;
     end
   end
 
@@ -441,6 +473,8 @@ module ut_pack_issue
       beat_q       <= '0;
       desc_err_q   <= ERR_OK;
       acc_err_q    <= ERR_OK;
+      acc_lane_q   <= '0;
+      desc_new_q   <= 1'b1;
       fill_q       <= '0;
       ends_q       <= '0;
       errs_q       <= '0;
@@ -455,6 +489,8 @@ module ut_pack_issue
       beat_q       <= beat_d;
       desc_err_q   <= desc_err_d;
       acc_err_q    <= acc_err_d;
+      acc_lane_q   <= acc_lane_d;
+      desc_new_q   <= desc_new_d;
       fill_q       <= fill_d;
       ends_q       <= ends_d;
       errs_q       <= errs_d;

@@ -152,6 +152,7 @@ module ut_pack_merge
     merge_outq_beat.desc_ends = rot_op.side.desc_ends;
     merge_outq_beat.desc_errs = rot_op.side.desc_errs;
     merge_outq_beat.err       = rot_op.side.err;
+    merge_outq_beat.err_lane  = rot_op.side.err_lane;
   end
 
   // ---------------------------------------------------------------- status

@@ -27,6 +27,7 @@ package ut_pack_pkg;
     logic [DEND_W-1:0]              desc_ends;  // descriptors that end in the beat
     logic [PREFETCH-1:0][ERR_W-1:0] desc_errs;  // their codes, oldest in index 0
     err_e                           err;        // code of the beat's descriptor so far
+    logic [LANE_W-1:0]              err_lane;   // first lane that carries err
   } pack_side_t;
 
   // Merge operation. Lane i of the assembled beat comes from the accumulator when acc_all

@@ -295,7 +295,7 @@ package ut_pkg;
     axi_attr_t           attr;
   } rd_cmd_t;
 
-  // Landing-slot metadata, written at issue; err is filled as the beats land.
+  // Landing-slot metadata, written at issue; err and err_beat are filled as the beats land.
   typedef struct packed {
     logic [CH_W-1:0]     chan;
     logic [LANE_W-1:0]   first_lane;  // lane of the first byte (0 for FIXED)
@@ -307,6 +307,7 @@ package ut_pkg;
     logic                pkt_last;
     logic                desc_last;
     err_e                err;         // first failing response of the burst
+    logic [BEAT_W-1:0]   err_beat;    // with err /= ERR_OK: index of that beat in the burst
   } slot_meta_t;
 
   // Head slot of one channel's in-order list, as a consumer sees it.
@@ -349,8 +350,11 @@ package ut_pkg;
     logic [CH_W-1:0]                chan;
     logic [DEND_W-1:0]              desc_ends;  // descriptors of chan that end here
     logic [PREFETCH-1:0][ERR_W-1:0] desc_errs;  // their codes, oldest in index 0
-    err_e                           err;        // first failing code of the beat's
-                                                // descriptor up to this beat's bytes
+    err_e                           err;        // read code of the descriptor of the
+                                                // beat's last byte, up to that byte
+    logic [LANE_W-1:0]              err_lane;   // with err /= ERR_OK: first lane whose
+                                                // byte carries err (its descriptor's
+                                                // bytes from the failing read beat on)
   } pkt_beat_t;
 
   // ---------------------------------------------------------------- write side
@@ -370,15 +374,17 @@ package ut_pkg;
 
   // One source beat of a write aligner, lane-0 packed: from the ingress port (count =
   // leading TKEEP ones, 0..DATA_BYTES; keep_err: TKEEP was not packed; src_err ERR_OK) or
-  // from the copy packer (last = the descriptor's last byte; src_err = first failing read
-  // code of the descriptor up to this beat's bytes; keep_err 0).
+  // from the copy packer (last = the descriptor's last byte; src_err = read code of the
+  // descriptor up to the beat's last byte, carried by lanes src_err_lane..count-1;
+  // keep_err 0). keep_err marks every byte of the beat.
   typedef struct packed {
     logic [DATA_W-1:0] data;
-    logic [CNT_W-1:0]  count;     // valid bytes in lanes 0..count-1
-    logic              last;      // TLAST, or the copy descriptor's end
-    logic [CH_W-1:0]   chan;      // TDEST, below NUM_CH, or the copy channel
-    logic              keep_err;  // holes in TKEEP, or a beat before TLAST not full
-    err_e              src_err;   // read code carried by a copy beat
+    logic [CNT_W-1:0]  count;         // valid bytes in lanes 0..count-1
+    logic              last;          // TLAST, or the copy descriptor's end
+    logic [CH_W-1:0]   chan;          // TDEST, below NUM_CH, or the copy channel
+    logic              keep_err;      // holes in TKEEP, or a beat before TLAST not full
+    err_e              src_err;       // read code carried by a copy beat
+    logic [LANE_W-1:0] src_err_lane;  // with src_err /= ERR_OK: its first lane (else 0)
   } in_beat_t;
 
   // Write-buffer slot metadata, given by a writer when the slot is complete. bytes = 0 is

@@ -138,6 +138,7 @@ module ut_rd_eng
     rd_lbuf_alloc.pkt_last   = seq_rd_cmd.pkt_last;
     rd_lbuf_alloc.desc_last  = seq_rd_cmd.desc_last;
     rd_lbuf_alloc.err        = ERR_OK;
+    rd_lbuf_alloc.err_beat   = '0;
   end
 
   // ---------------------------------------------------------------- AR queue

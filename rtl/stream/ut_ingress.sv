@@ -139,13 +139,14 @@ module ut_ingress
   end
 
   always_comb begin
-    in_entry.beat.data     = s_axis_tdata;
-    in_entry.beat.count    = keep_count;
-    in_entry.beat.last     = s_axis_tlast;
-    in_entry.beat.chan     = in_open_q ? in_chan_q : tdest_chan;
-    in_entry.beat.keep_err = keep_err;
-    in_entry.beat.src_err  = ERR_OK;  // read codes come with copy beats only
-    in_entry.bad           = in_open_q ? in_bad_q : tdest_bad;
+    in_entry.beat.data         = s_axis_tdata;
+    in_entry.beat.count        = keep_count;
+    in_entry.beat.last         = s_axis_tlast;
+    in_entry.beat.chan         = in_open_q ? in_chan_q : tdest_chan;
+    in_entry.beat.keep_err     = keep_err;
+    in_entry.beat.src_err      = ERR_OK;  // read codes come with copy beats only
+    in_entry.beat.src_err_lane = '0;
+    in_entry.bad               = in_open_q ? in_bad_q : tdest_bad;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -15,8 +15,9 @@
 // Copy writer (COPY): beats without keep_err, a last beat with bytes, the offer held
 // unless the channel drains; no null slot, no trimmed slot, every descriptor end on the
 // full last plan of its descriptor with EOP (the copy beat's last on the plan's last
-// byte), and its byte count equal to the bytes of the descriptor's plans. Ingress writer:
-// src_err is ERR_OK. Simulation only.
+// byte), and its byte count equal to the bytes of the descriptor's plans; a read code's
+// first lane lies inside the beat's bytes (0 without a code). Ingress writer: src_err is
+// ERR_OK and src_err_lane 0. Simulation only.
 module ut_wr_align_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -150,7 +151,7 @@ module ut_wr_align_chk
 
     a_src_no_code :
     assert property (@(posedge clk) disable iff (!rst_n)
-      src_wal_valid |-> (src_wal_beat.src_err == ERR_OK))
+      src_wal_valid |-> (src_wal_beat.src_err == ERR_OK) && (src_wal_beat.src_err_lane == '0))
     else $error("ut_wr_align: ingress beat with a read code");
   end else begin : g_src_copy
     // A copy descriptor's last beat holds its last byte; an empty last beat would end the
@@ -160,6 +161,12 @@ module ut_wr_align_chk
       src_wal_valid |-> (src_wal_beat.count <= CNT_W'(DATA_BYTES)) && !src_wal_beat.keep_err &&
                         (!src_wal_beat.last || (src_wal_beat.count != '0)))
     else $error("ut_wr_align: copy beat above the beat, with keep_err, or an empty last beat");
+
+    a_src_code_lane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      src_wal_valid |-> ((src_wal_beat.src_err == ERR_OK) ? (src_wal_beat.src_err_lane == '0) :
+                         (CNT_W'(src_wal_beat.src_err_lane) < src_wal_beat.count)))
+    else $error("ut_wr_align: copy beat whose read-code lane lies outside its bytes");
   end
 
   a_src_chan :

@@ -10,7 +10,9 @@
 // bytes past a word end, is held and finished in the next cycle. Halted channels without
 // an open packet end their descriptors by null slots (not in the copy writer, COPY = 1,
 // whose halted channels finish their accepted descriptors). Each operation carries the
-// code of its slot's bytes so far: STREAM_FORMAT for keep_err, else the beats' src_err.
+// code of its slot's bytes so far: STREAM_FORMAT for keep_err (every byte of the beat),
+// else the beats' src_err for the bytes from src_err_lane on, so a slot takes a copy's
+// read code only if it holds a byte at or after the first failing read byte.
 // Latency: the operation and the rotator input leave in the cycle the beat is taken.
 // Handshakes: wal_src_ready depends on flops and src_wal_beat.chan only; pops only of
 // shown plans; wal_seq_cut is a registered one-cycle pulse; nothing moves while
@@ -130,6 +132,8 @@ module ut_wr_align_ctl
   logic                 sel_drain;
   err_e                 err_pend;  // the context's slot code, for its own channel
   err_e                 beat_code;  // code of the selected beat's bytes
+  logic     [CNT_W-1:0] code_lane;  // first byte of the beat that carries beat_code
+  logic     [CNT_W-1:0] clean_rem;  // bytes of the beat's rest before code_lane
 
   assign ctx_drain  = ctl_all_cmd[pkt_chan_q].drain;
   assign hold_plan  = cur_valid_q || (seq_wal_plan_valid[pkt_chan_q] && !cut_q[pkt_chan_q]);
@@ -149,6 +153,9 @@ module ut_wr_align_ctl
   // keep_err (ingress) and src_err (copy) never come together: the ingress port gives
   // src_err = ERR_OK and the copy packer keep_err = 0.
   assign beat_code  = beat.keep_err ? ERR_STREAM_FORMAT : beat.src_err;
+  assign code_lane  = beat.keep_err ? '0 : CNT_W'(beat.src_err_lane);
+  // In parallel with rem = count - beat_k: a CNT_W-bit subtract of the beat's fields.
+  assign clean_rem  = (code_lane > beat_k) ? (code_lane - beat_k) : '0;
 
   // ---------------------------------------------------------------- halt null slots
   // A halted channel without a packet in progress ends each descriptor shown by the
@@ -273,6 +280,20 @@ module ut_wr_align_ctl
     consumed   = !(d_hold_in || d_hold_end);
   end
 
+  // ---------------------------------------------------------------- code of the placed bytes
+  // The operation's bytes of this plan are the rest of the beat (fit, or continued inside
+  // the plan) or the word's capacity; they carry the beat's code when they reach past the
+  // bytes before code_lane: cap > clean_rem, a compare beside fits (rem <= cap). The bytes
+  // that a held or continued beat leaves for a later plan end with the beat's last byte,
+  // which always carries the code.
+  logic cur_coded;  // this operation's bytes of the plan include a coded byte
+  err_e cur_code;  // code of the bytes placed into the plan by this operation
+
+  always_comb begin
+    cur_coded = fits || (!last_word && in_ok) || (cap > clean_rem);
+    cur_code  = cur_coded ? beat_code : ERR_OK;
+  end
+
   // ---------------------------------------------------------------- beat operation
   wal_op_t beat_op;
   logic    beat_op_valid;
@@ -293,7 +314,7 @@ module ut_wr_align_ctl
     beat_op.fixed         = plan.fixed;
     beat_op.desc_end      = d_null || (d_fit && beat.last) || (plan_full && plan.desc_last);
     beat_op.desc_eop      = (d_null || d_fit) && beat.last;
-    beat_op.pre_err       = first_err(err_pend, beat_code);
+    beat_op.pre_err       = first_err(err_pend, cur_code);
     beat_op.plan_base     = use_cur ? plan_cnt_q : '0;
     beat_op.d_cur         = (d_fit || d_over_in) ? rem : (d_null ? '0 : cap);
     beat_op.d_next        = d_look ? ovf : '0;
@@ -407,10 +428,11 @@ module ut_wr_align_ctl
     end
   end
 
-  // Code of the open or next slot: the first non-OK code of the beats that placed bytes
-  // in it (or, without bytes, were taken while it was open or next), in byte order; taken
-  // by the slot that completes; a beat continued in the next plan marks that plan too. A
-  // held beat's code is applied again by the operation that places its rest.
+  // Code of the open or next slot: the first non-OK code of the bytes placed in it (a
+  // beat without bytes: its code, if taken while the slot was open or next), in byte
+  // order; taken by the slot that completes; a beat continued in the next plan marks that
+  // plan (its bytes there end with the beat's last byte). A held beat's code is applied
+  // again, from its bytes left, by the operation that places its rest.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       plan_code_q <= ERR_OK;
@@ -420,7 +442,7 @@ module ut_wr_align_ctl
       end else if (plan_done || d_null || d_hold_end) begin
         plan_code_q <= ERR_OK;
       end else begin
-        plan_code_q <= first_err(err_pend, beat_code);
+        plan_code_q <= first_err(err_pend, cur_code);
       end
     end else if (ctx_drain) begin
       plan_code_q <= ERR_OK;

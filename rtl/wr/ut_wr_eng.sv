@@ -113,7 +113,8 @@ module ut_wr_eng
 
   // ---------------------------------------------------------------- copy aligner
   // The copy beat as a source beat: last is the descriptor's last byte, src_err the
-  // descriptor's read code up to this beat's bytes (sticky in the packer); no keep error.
+  // descriptor's read code up to the beat's last byte and src_err_lane its first lane (the
+  // bytes from the first failing read beat on); no keep error.
   in_beat_t                  cp_beat;
   logic                      buf_cal_free;
   logic        [WSLOT_W-1:0] buf_cal_slot;
@@ -135,13 +136,14 @@ module ut_wr_eng
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    cp_beat          = '0;
-    cp_beat.data     = cp_wr_beat.data;
-    cp_beat.count    = cp_wr_beat.count;
-    cp_beat.last     = cp_wr_beat.last;
-    cp_beat.chan     = cp_wr_beat.chan;
-    cp_beat.keep_err = 1'b0;
-    cp_beat.src_err  = cp_wr_beat.err;
+    cp_beat              = '0;
+    cp_beat.data         = cp_wr_beat.data;
+    cp_beat.count        = cp_wr_beat.count;
+    cp_beat.last         = cp_wr_beat.last;
+    cp_beat.chan         = cp_wr_beat.chan;
+    cp_beat.keep_err     = 1'b0;
+    cp_beat.src_err      = cp_wr_beat.err;
+    cp_beat.src_err_lane = cp_wr_beat.err_lane;
   end
 
   // The descriptor ends and their codes of a copy beat are for the egress response path;

@@ -22,8 +22,10 @@
 // rows) at every lane; random traffic of copy descriptors (3-D rows, keyhole sources,
 // unaligned, read error codes on some bursts, a latency-class channel in the same order)
 // with halts at descriptor boundaries, drains and the long output stall; throughput; the
-// end. In both modes every beat's err (the sticky read code) is checked; some seeds add
-// random output stalls of thousands of cycles.
+// end. In both modes every beat's err (the read code of its last byte's descriptor, from
+// the failing beat of a slot on; the slot's failing beat is drawn at random) and err_lane
+// (its first lane) are checked; some seeds add random output stalls of thousands of
+// cycles.
 // Knobs come from the seed (+UT_SEED). Ends with one line "RESULT: PASS pack" (with
 // "(copy instance)" for the copy instance) or "RESULT: FAIL pack: <reason>"; a cycle
 // watchdog fails a hung run.
@@ -311,6 +313,8 @@ module tb_pack;
         b.meta.lat        = k_lat[c];
         b.meta.pkt_first  = !opened;
         b.meta.err        = rand_err();
+        if (b.meta.err != ERR_OK)
+          b.meta.err_beat = BEAT_W'($urandom_range(slot_beats(lane, n) - 1));
         addr += n;
         rem -= n;
         b.meta.desc_last = (rem == 0) && (r == d.rows * d.planes - 1);
@@ -1017,6 +1021,7 @@ module tb_pack;
       last_link_cyc[c]   = -1;
       last_link_bytes[c] = 0;
       desc_code[c]       = ERR_OK;
+      desc_num[c]        = 0;
       drain_epoch[c]     = 0;
     end
     for (int s = 0; s < LBUF_SLOTS; s++) begin
@@ -1109,6 +1114,8 @@ module tb_pack;
                               " failing descriptor in the beat, %0d cycles waiting for the bank",
                               " phase, %0d long output stalls, %0d 3-D descriptors"}, n_err_beats,
                                n_err_clean, n_bank_waits, n_long_stalls, n_planes));
+    $display("tb_pack: %0d beats whose code starts inside the beat, %0d failing slots with %s",
+             n_err_mid, n_err_mid_slot, "their failing beat after their first");
     // a run that exercised nothing cannot pass
     for (int i = 0; i < DATA_BYTES; i++) begin
       if (!lane_seen[i]) fail($sformatf("coverage: no packet started at lane %0d", i));
@@ -1131,6 +1138,8 @@ module tb_pack;
     if (n_fixed == 0) fail("coverage: no keyhole slot");
     if (n_err_ends == 0 || n_err_beats == 0)
       fail("coverage: no descriptor end or beat with a code");
+    if (n_err_mid == 0 || n_err_mid_slot == 0)
+      fail("coverage: no code starting inside a beat or after a slot's first beat");
     if (n_bank_waits == 0) fail("coverage: the packer never waited for its bank phase");
     if (n_long_stalls == 0) fail("coverage: no long output stall");
     finish_test();

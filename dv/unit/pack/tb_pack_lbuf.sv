@@ -354,9 +354,11 @@ module tb_pack_lbuf
         exp_pkts[c].delete();
         exp_bytes[c].delete();
         exp_err[c].delete();
+        exp_desc[c].delete();
         dend_q[c].delete();
         sent[c]      = posted[c];
         desc_code[c] = ERR_OK;
+        desc_num[c]++;
       end
       while (list_q[c].size() > 0 && slot_ready(list_q[c][0])) free_head(c);
     end
@@ -434,12 +436,17 @@ module tb_pack_lbuf
       return;
     end
     // bytes with their descriptor's code so far, descriptor end and code
-    if (b.meta.bytes != 0 && desc_code[ch] == ERR_OK) desc_code[ch] = b.meta.err;
+    // the slot's code holds from its failing beat (err_beat) on, unless the descriptor
+    // failed before
+    if (b.meta.err != ERR_OK && b.meta.err_beat != 0) n_err_mid_slot++;
     for (int unsigned k = 0; k < nb; k++) begin
+      if (desc_code[ch] == ERR_OK && b.meta.err != ERR_OK && k == int'(b.meta.err_beat))
+        desc_code[ch] = b.meta.err;
       beat_lanes(b.meta.first_lane, b.meta.bytes, k, lo, hi);
       for (int unsigned j = lo; j <= hi; j++) begin
         exp_bytes[ch].push_back(b.data[k][8*j+:8]);
         exp_err[ch].push_back(desc_code[ch]);
+        exp_desc[ch].push_back(desc_num[ch]);
       end
     end
     posted[ch] += b.meta.bytes;
@@ -449,6 +456,7 @@ module tb_pack_lbuf
     if (b.meta.desc_last) begin
       dend_q[ch].push_back('{abs_idx: posted[ch] - 1, code: desc_code[ch]});
       desc_code[ch] = ERR_OK;
+      desc_num[ch]++;
     end
     if (b.meta.pkt_last) begin
       exp_pkts[ch][$].final_cyc = cyc;
@@ -632,7 +640,10 @@ module tb_pack_lbuf
       h.slot    = SLOT_W'(s);
       h.meta    = slots[s].meta;
       h.rot     = slots[s].rot;
-      if (!h.ready) h.meta.err = ERR_OK;
+      if (!h.ready) begin
+        h.meta.err      = ERR_OK;
+        h.meta.err_beat = '0;
+      end
     end
     lbuf_pack_head <= h;
   endtask

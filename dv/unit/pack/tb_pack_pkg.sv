@@ -2,8 +2,9 @@
 // (tb_pack).
 // The bench posts bursts (landing slots with metadata and data) as the sequencer, read
 // engine and landing buffer would; every posted slot also extends the expected byte stream
-// of its channel, the sticky read code of each byte's descriptor up to that byte, its
-// descriptor ends and codes, and its packet's record. The expected packed beats follow from
+// of its channel, the read code of each byte's descriptor up to that byte (the code of the
+// descriptor's first failing read beat, from that beat's bytes on) and the descriptor the
+// byte belongs to, its descriptor ends and codes, and its packet's record. The expected packed beats follow from
 // that byte stream alone (specification: packer, packer to egress port, copy path), never
 // from the design. copy_mode selects the copy packer (ut_pack with COPY = 1): one copy
 // descriptor per packet in the copy order, no latency-class order. No logic.
@@ -90,6 +91,8 @@ package tb_pack_pkg;
   exp_pkt_t exp_pkts[NUM_CH][$];
   logic [7:0] exp_bytes[NUM_CH][$];
   err_e exp_err[NUM_CH][$];  // per expected byte: its descriptor's code up to that byte
+  int unsigned exp_desc[NUM_CH][$];  // per expected byte: its descriptor's number
+  int unsigned desc_num[NUM_CH];  // number of the descriptor being posted
   dend_t dend_q[NUM_CH][$];
   longint posted[NUM_CH];  // bytes posted (absolute stream index)
   longint sent[NUM_CH];  // bytes accepted by the sink
@@ -134,6 +137,8 @@ package tb_pack_pkg;
   int unsigned n_desc_ends;
   int unsigned n_err_beats;  // beats with a sticky code other than ERR_OK
   int unsigned n_err_clean;  // beats with ERR_OK after a failing slot of another descriptor
+  int unsigned n_err_mid;  // beats whose code starts at a lane other than 0
+  int unsigned n_err_mid_slot;  // failing slots whose failing beat is not their first
   int unsigned n_long_stalls;  // sink stalls of thousands of cycles
   int unsigned n_bank_waits;  // cycles a ready head beat was not in the consumer's bank
   int unsigned n_planes;  // descriptors of more than one plane

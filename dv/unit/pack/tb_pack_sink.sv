@@ -243,10 +243,39 @@ module tb_pack_sink
       end
       if (e != ERR_OK) n_err_beats++;
       else if (exp_err[c].size() > 0 && exp_err[c][0] != ERR_OK) n_err_clean++;
+      // first lane that carries the code: the first byte of the last byte's descriptor
+      // whose code is set
+      if (e != ERR_OK && exp_desc[c].size() >= exp_cnt) begin
+        int unsigned lane;
+        lane = exp_cnt - 1;
+        while (lane > 0 && exp_desc[c][lane-1] == exp_desc[c][exp_cnt-1] &&
+               exp_err[c][lane-1] != ERR_OK)
+        lane--;
+        if (int'(b.err_lane) != lane) begin
+          fail($sformatf(
+               "channel %0d packet %0d beat %0d: err_lane %0d, expected %0d",
+               c,
+               exp_pkts[c][0].id,
+               exp_pkts[c][0].beats,
+               b.err_lane,
+               lane
+               ));
+        end
+        if (lane != 0) n_err_mid++;
+      end else if (b.err_lane != '0) begin
+        fail($sformatf(
+             "channel %0d packet %0d beat %0d: err_lane %0d without a code",
+             c,
+             exp_pkts[c][0].id,
+             exp_pkts[c][0].beats,
+             b.err_lane
+             ));
+      end
     end
     // consume
     for (int j = 0; j < exp_cnt && exp_bytes[c].size() > 0; j++) void'(exp_bytes[c].pop_front());
     for (int j = 0; j < exp_cnt && exp_err[c].size() > 0; j++) void'(exp_err[c].pop_front());
+    for (int j = 0; j < exp_cnt && exp_desc[c].size() > 0; j++) void'(exp_desc[c].pop_front());
     sent[c] += exp_cnt;
     n_beats_out++;
     if (k_trace_gaps && exp_pkts[c][0].beats > 0 && hcyc != exp_pkts[c][0].last_cyc + 1) begin

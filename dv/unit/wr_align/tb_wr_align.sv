@@ -9,7 +9,9 @@
 // drop mode). The reference model (tb_wr_align_pkg) predicts every completed slot from the
 // bytes taken and the descriptors, with its pop or cut. This module drives the channel
 // commands and checks wal_src_desc and wal_busy: a beat taken keeps its channel busy in the
-// next cycle, a channel with nothing held by the model is not busy, wal_src_desc follows
+// next cycle, a channel with nothing held by the model is not busy (after BUSY_QUIET cycles
+// in which the buffer shows a free slot and every credit, so no operation waits in the
+// pipeline behind an allocation), wal_src_desc follows
 // seq_wal_desc, halt and packet state.
 // Phases: random traffic on several channels with halts (some while a packet is in progress
 // and its bytes wait for a descriptor, some followed by a drain) and drains in the middle of
@@ -305,8 +307,12 @@ module tb_wr_align;
         end
         drain_prev[c] = drain;
         halt_prev[c]  = halt;
-        // busy falls once nothing of the channel is held
-        if (model_idle(c) && !wal_seq_cut[c]) quiet_cnt[c]++;
+        // busy falls once nothing of the channel is held; an operation of the channel (also
+        // one of a draining channel, to be discarded) may still wait in the pipeline behind
+        // another channel's allocation while the buffer shows no free slot or a credit low,
+        // so such a cycle starts the count again
+        if (model_idle(c) && !wal_seq_cut[c] && buf_wal_free && (buf_wal_credit == '1))
+          quiet_cnt[c]++;
         else quiet_cnt[c] = 0;
         if (quiet_cnt[c] == BUSY_QUIET && wal_busy[c]) begin
           fail($sformatf("channel %0d: busy with nothing held for %0d cycles", c, BUSY_QUIET));
@@ -831,6 +837,10 @@ module tb_wr_align;
       fail("coverage: copy slots of each read code");
     end
     if (n_cp_halt_done < 2) fail("coverage: copy descriptors finished while halted");
+    $display("tb_wr_align: copy: %0d read codes from a lane above 0, %0d slots with %s",
+             n_cp_mid_lane, n_cp_lane_clean, "bytes of a coded beat before its code lane");
+    if (n_cp_mid_lane == 0 || n_cp_lane_clean == 0)
+      fail("coverage: no read code starting inside a copy beat before a slot end");
     if (n_drops == drops0) fail("coverage: no drop slot of a draining copy channel");
   endtask
 
@@ -840,12 +850,14 @@ module tb_wr_align;
     int n_act;
     if (!$value$plusargs("UT_SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_n          = 1'b0;
-    cp_mode        = 1'b0;
-    share_base     = SHARE_BASE;
-    share_slots    = SHARE_SLOTS;
-    n_cp_pkts      = 0;
-    n_cp_halt_done = 0;
+    rst_n           = 1'b0;
+    cp_mode         = 1'b0;
+    share_base      = SHARE_BASE;
+    share_slots     = SHARE_SLOTS;
+    n_cp_pkts       = 0;
+    n_cp_mid_lane   = 0;
+    n_cp_lane_clean = 0;
+    n_cp_halt_done  = 0;
     foreach (n_cp_code[i]) n_cp_code[i] = 0;
     cyc          = 0;
     err_count    = 0;

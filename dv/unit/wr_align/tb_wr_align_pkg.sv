@@ -10,9 +10,11 @@
 // descriptor's walk), with the pop or cut that the slot implies. Halt null slots are placed
 // by the pop or cut that carries them. Copy mode (cp_mode, the copy-writer instance): each
 // packet is exactly one descriptor of full beats with its last beat on the descriptor's
-// last byte, beats carry a sticky read code from a random beat on, and a slot's code is
-// the first non-OK code of the beats that place bytes in it (keep_err as STREAM_FORMAT,
-// else src_err); a copy writer never makes a null slot. Nothing is taken from the design.
+// last byte, beats carry a sticky read code from a random byte on (src_err on that byte's
+// beat with src_err_lane at its lane, then src_err from lane 0 on every later beat), and a
+// slot's code is the first non-OK code of the bytes placed in it (keep_err as STREAM_FORMAT
+// on every byte of its beat, else src_err on the bytes from src_err_lane on); a copy writer
+// never makes a null slot. Nothing is taken from the design.
 // No logic.
 package tb_wr_align_pkg;
   import ut_cfg_pkg::*;
@@ -149,6 +151,8 @@ package tb_wr_align_pkg;
   int unsigned k_cp_err_pct;  // copy descriptors with a read code from a random beat on
   int unsigned n_cp_code[16];  // copy slots per code
   int unsigned n_cp_pkts;
+  int unsigned n_cp_mid_lane;  // copy descriptors whose read code starts at a lane above 0
+  int unsigned n_cp_lane_clean;  // slots holding bytes of a coded beat before its code lane
   int unsigned n_cp_halt_done;  // copy descriptors completed with bytes while halted
   // knobs
   int unsigned k_src_pct;  // probability that a new beat is offered in a cycle
@@ -361,22 +365,24 @@ package tb_wr_align_pkg;
       else cnt = DATA_BYTES;
       if (cnt > rem) cnt = int'(rem);
       rem -= cnt;
-      b.data    = rand_word();
-      b.count   = CNT_W'(cnt);
-      b.chan    = CH_W'(p.chan);
-      b.last    = (rem == 0) && !tail;
-      b.src_err = ERR_OK;
+      b.data         = rand_word();
+      b.count        = CNT_W'(cnt);
+      b.chan         = CH_W'(p.chan);
+      b.last         = (rem == 0) && !tail;
+      b.src_err      = ERR_OK;
+      b.src_err_lane = '0;
       if (b.last) b.keep_err = (cnt < DATA_BYTES) && ($urandom_range(99) < k_holes_pct);
       else b.keep_err = (cnt < DATA_BYTES);
       p.beats.push_back(b);
     end
     if (tail || len == 0) begin
-      b.data     = rand_word();
-      b.count    = '0;
-      b.chan     = CH_W'(p.chan);
-      b.last     = 1'b1;
-      b.keep_err = $urandom_range(99) < 25;
-      b.src_err  = ERR_OK;
+      b.data         = rand_word();
+      b.count        = '0;
+      b.chan         = CH_W'(p.chan);
+      b.last         = 1'b1;
+      b.keep_err     = $urandom_range(99) < 25;
+      b.src_err      = ERR_OK;
+      b.src_err_lane = '0;
       p.beats.push_back(b);
     end
   endfunction
@@ -461,8 +467,9 @@ package tb_wr_align_pkg;
 
   // A copy packet for channel c (specification: copy path, copy packer to write engine):
   // one descriptor, its bytes in full beats with the rest in the last beat, last on the
-  // descriptor's last byte, no keep_err; from a random beat on (k_cp_err_pct of the
-  // descriptors) every beat carries one read code (sticky, as the packer's err).
+  // descriptor's last byte, no keep_err; from a random byte on (k_cp_err_pct of the
+  // descriptors) every byte carries one read code (sticky, as the packer's err and
+  // err_lane: the byte's beat has the code from its lane, the later beats from lane 0).
   function automatic tb_pkt new_cp_pkt(input int unsigned c);
     tb_pkt  p;
     tb_desc d;
@@ -482,6 +489,10 @@ package tb_wr_align_pkg;
       code = $urandom_range(1) ? ERR_RD_SLAVE : ERR_RD_DECODE;
       k    = $urandom_range(p.beats.size() - 1);
       for (int i = k; i < p.beats.size(); i++) p.beats[i].src_err = code;
+      if ($urandom_range(1)) begin
+        p.beats[k].src_err_lane = LANE_W'($urandom_range(int'(p.beats[k].count) - 1));
+        if (p.beats[k].src_err_lane != '0) n_cp_mid_lane++;
+      end
     end
     supply_q[c].push_back(d.id);
     n_cp_pkts++;
@@ -491,6 +502,15 @@ package tb_wr_align_pkg;
   // Code of a beat's bytes: keep_err as STREAM_FORMAT, else the beat's read code.
   function automatic err_e beat_code(input in_beat_t b);
     return b.keep_err ? ERR_STREAM_FORMAT : b.src_err;
+  endfunction
+
+  // Code of bytes off .. off+n-1 (n > 0) of a beat: keep_err covers every byte, a read
+  // code the bytes from src_err_lane on.
+  function automatic err_e span_code(input in_beat_t b, input int unsigned off,
+                                     input int unsigned n);
+    if (b.keep_err) return ERR_STREAM_FORMAT;
+    if (b.src_err != ERR_OK && off + n - 1 >= int'(b.src_err_lane)) return b.src_err;
+    return ERR_OK;
   endfunction
 
   function automatic err_e first_code(input err_e older, input err_e newer);
@@ -739,7 +759,9 @@ package tb_wr_align_pkg;
         flag       = 1'b1;
         flag_bytes = 1'b1;
       end
-      if (n > 0) code = first_code(code, beat_code(b));
+      if (n > 0) code = first_code(code, span_code(b, off, n));
+      if (n > 0 && !b.keep_err && b.src_err != ERR_OK && span_code(b, off, n) == ERR_OK)
+        n_cp_lane_clean++;
       take += n;
       off += n;
       if (off == int'(b.count)) begin
