@@ -157,7 +157,11 @@ Read engine and landing buffer
 ``rd_lbuf_land_valid``, ``rd_lbuf_land``
    Registered R beat, one cycle after the R handshake. Each channel's bursts return in issue
    order (ARID = channel) and the landing buffer writes each beat at its channel's landing
-   slot and beat counter. Null bursts are never landing slots.
+   slot and beat counter. Null bursts are never landing slots. The landing buffer keeps,
+   per slot, the first response other than OKAY as ``slot_meta_t.err`` (DECERR:
+   RD_DECODE; SLVERR or EXOKAY: RD_SLAVE) and the index of that beat in the burst, 0 to
+   beats - 1, as ``slot_meta_t.err_beat`` (0 while ``err`` is ERR_OK); the read engine
+   allocates with both zero.
 
 Landing buffer to egress packer
 -------------------------------
@@ -178,7 +182,8 @@ Landing buffer to egress packer
    ``lbuf_pack_head`` is a register: the head slot of the channel that ``pack_lbuf_chan``
    named in the previous cycle (the packer names its next cycle's channel), its presence,
    readiness and metadata, with every event of that cycle. After a pop in cycle X the head
-   shown in X+1 is the next slot.
+   shown in X+1 is the next slot. ``meta.err`` and ``meta.err_beat`` of a ready slot are
+   final (every beat has landed).
 
 ``pack_lbuf_rd_valid``, ``pack_lbuf_rd``, ``lbuf_pack_rdata_valid``, ``lbuf_pack_rdata``
    One beat read per cycle, of a ready slot; the data returns ``LBUF_RD_LAT`` cycles later,
@@ -197,8 +202,11 @@ Packer to egress port to completion writer
    Valid/ready; ``egr_pack_ready`` is a function of flops (and of ``ctl_all_cmd``).
    ``count`` is the number of valid bytes, lanes 0 to count-1; it is DATA_BYTES on every
    beat but the packet's last. ``desc_ends`` is the number of descriptors of ``chan`` whose
-   last byte is in the beat and ``desc_errs`` their codes (the first failing burst code of
-   each), oldest first.
+   last byte is in the beat and ``desc_errs`` their codes (the first failing read beat's code
+   of each), oldest first. ``err`` and ``err_lane``: the code of the descriptor of the beat's
+   last byte, up to that byte (the code of its first failing read beat, from that beat's
+   bytes on), and the lowest lane of that descriptor's bytes in the beat that carries it
+   (0 with ERR_OK); the egress port uses neither, the copy writer both (below).
 
 ``egr_cpl_rsp_valid``, ``egr_cpl_rsp``
    Registered one-cycle pulse, the cycle after the sink accepted a beat with
@@ -343,14 +351,18 @@ Copy packer to write engine: ``cp_wr_valid``, ``cp_wr_beat`` (``pkt_beat_t``),
 ``wr_cp_ready``: valid/ready; ``wr_cp_ready`` is a function of the write engine's flops and
 of ``cp_wr_beat.chan`` (from the packer's flops), never of ``cp_wr_valid``. ``last`` marks
 the beat with the descriptor's last byte (``desc_ends = 1`` there, ``desc_errs[0]`` the
-descriptor's read code); ``err`` is the first failing read code of the descriptor up to
-and including this beat's bytes (sticky). The write engine shows each writer the plans of
-the channels of its direction only (S2MM to the ingress writer, MM2MM to the copy writer)
-and maps the beat to ``in_beat_t`` (``src_err = err``, ``keep_err = 0``) for its copy
-aligner. A copy beat's bytes are written
+descriptor's read code); ``err`` is the read code of the descriptor up to this beat's
+last byte, in transfer order: the code of the descriptor's first failing read beat, carried
+by that beat's bytes and every later byte; ``err_lane`` is the lowest lane that carries it
+(below ``count``; 0 in every beat after the one where the code starts, and 0 with
+ERR_OK). The bytes below ``err_lane`` were read without error. The write engine shows each
+writer the plans of the channels of its direction only (S2MM to the ingress writer, MM2MM to
+the copy writer) and maps the beat to ``in_beat_t`` (``src_err = err``, ``src_err_lane =
+err_lane``, ``keep_err = 0``) for its copy aligner. A copy beat's bytes are written
 whatever its code (the read channel delivers the data of a failing beat); the descriptor's
 code is the first failing one in transfer order: a write slot carries the read code of its
-bytes (``wslot_meta_t.pre_err``), which comes before the slot's own write response.
+bytes (``wslot_meta_t.pre_err``: set only if the slot holds a byte at or after the first
+failing read byte), which comes before the slot's own write response.
 
 Busy. The packers' busy vectors are ORed into ``pack_ctl_busy``; ``wr_ctl_busy`` covers both
 aligners.

@@ -14,8 +14,8 @@ beats (``pkt_beat_t``): rows, bursts and the descriptors of a packet are joined 
 every beat is full except the packet's last, and ``last`` is set only there. The beat that
 holds a descriptor's last byte is held until it is known whether more bytes of the packet
 follow, so that a halt can still put ``last`` on that byte. Each beat carries the number of
-descriptors of its channel that end in it, their codes, and the sticky read code ``err`` of
-its youngest descriptor.
+descriptors of its channel that end in it, their codes, and the read code ``err`` of its
+youngest descriptor with the first lane ``err_lane`` that carries it.
 
 =================  ========================================================================
 Module             Content
@@ -24,7 +24,7 @@ ut_pack            wiring, drain filter at the output queue head, busy vector; p
                    ``COPY`` (egress or copy instance)
 ut_pack_issue      packet order and next-packet look-up, bank phase, slot reads and pops,
                    per-beat decisions from the slot metadata, accumulator fill state,
-                   descriptor ends and codes, sticky code, output-queue credits
+                   descriptor ends and codes, read code and its lane, output-queue credits
 ut_pack_merge      read-latency delay line, ``ut_byte_rotator``, accumulator, beat assembly
 ut_pack_outq       output queue of ``OUTQ_DEPTH`` packed beats (flops)
 ut_pack_pkg        ``ROT_STAGES``, ``MERGE_LAT``, ``OUTQ_DEPTH``, the merge operation type
@@ -182,16 +182,28 @@ up to ``PREFETCH`` descriptors (one packet has at most ``PREFETCH`` descriptors)
 carries ``desc_ends`` and ``desc_errs`` (oldest in index 0, zero beyond ``desc_ends``). A
 null slot ends no descriptor.
 
-``err`` (sticky code, both modes): the first code other than ERR_OK among the bursts of the
-beat's youngest descriptor (the descriptor of its last byte) that have bytes in this beat or
-in earlier beats of that descriptor; ERR_OK when there is none. It starts again at each
-descriptor, so a beat that ends descriptor A and starts B carries B's code so far. A slot's
-code is that of its whole burst (complete when the slot is ready), so the unit is the burst.
-The issue stage keeps it beside the fill: a read's bytes carry the descriptor's code
-including the head slot; the accumulator keeps the code of its youngest bytes; a beat sent
-from the accumulator alone (full accumulator before a read, flush, null slot, close, spill)
-carries the accumulator's code, any other sent beat the read's. The egress port does not use
-``err``; the copy writer passes it on as the beat's read code.
+``err`` and ``err_lane`` (read code in transfer order, both modes). A byte's code is the code
+of the first failing read beat of its descriptor if that beat is the byte's own read beat or
+an earlier one, else ERR_OK: the unit is the read beat. The landing buffer gives each slot its
+first failing code and that beat's index in the burst (``meta.err``, ``meta.err_beat``, see
+:doc:`../interfaces`); the first failing code of the descriptor's earlier slots is kept as its
+code so far. A packed beat's ``err`` is the code of its last byte; with ``err`` other than
+ERR_OK, ``err_lane`` is the lowest lane whose byte belongs to the same descriptor as the last
+byte and carries the code (so lanes ``err_lane`` to ``count - 1`` carry it, the lanes below do
+not or belong to an older descriptor); ``err_lane`` is 0 with ERR_OK. In a copy packet (one
+descriptor) the code, once set, stays to the packet's end, and every beat after the one where
+it starts has ``err_lane`` = 0. The issue stage keeps the code beside the fill: the read
+beat's code is the descriptor's code so far if that is not ERR_OK, else the head slot's code
+when the beat's index is at least ``err_beat``; the accumulator keeps the code of its youngest
+descriptor and its first lane, and whether the next read starts a new descriptor (after a
+``desc_last`` slot's last beat, and at a packet start). A read's code starts at the
+accumulator's lane if the accumulator holds failing bytes of the read's descriptor, else at
+the fill lane where the read's bytes go; bytes a read leaves for the next beat start it at
+lane 0. A beat sent from the accumulator alone (full accumulator before a read, flush, null
+slot, close, spill) carries the accumulator's code and lane, any other sent beat the read's.
+The descriptor's code in ``desc_errs`` is its first failing code over all its beats, as before
+(the egress response). The egress port does not use ``err`` or ``err_lane``; the copy writer
+passes them on as the beat's read code and its first lane (:doc:`wr_align`).
 
 Pipeline and latency
 --------------------
@@ -280,7 +292,11 @@ items in chiplet-io: output queue 8 x 547 bits, rotator 2 x (512 + 45) bits, acc
 bits, read-latency delay line 2 x (44 + 6) bits, issue state about 55 bits (packet, entry
 popped, end prediction, beat counter, descriptor code, accumulator code, fill, descriptor
 ends and codes, flush, credits). The three output-queue entries for the bank phase cost about
-1,640 flops per instance in chiplet-io.
+1,640 flops per instance in chiplet-io. The read code's first lane adds ``LANE_W`` bits (6 in
+chiplet-io, 3 in link-bringup) to every output-queue entry (now 553 bits in chiplet-io) and
+to the operation sideband in the delay line and the rotator, and ``LANE_W`` + 1 bits of issue
+state (the accumulator's code lane, the new-descriptor flag); the flops were not counted
+again on this version.
 
 Timing
 ------
@@ -298,7 +314,16 @@ sees the bank test, the credit and the slot's ready and null bits, not the adds.
 head register, the look-up of the head slot (channel head, then the slot's ready bit and
 metadata) came first in the same cycle (:doc:`../synthesis`, worst paths of chiplet-io). The
 merge stage is one 2:1 lane mux after the rotator's output register. No synthesis was run on
-this version.
+this version. The read code's compare (``beat_q >= err_beat``, a ``BEAT_W``-bit compare of
+the beat counter and the head register's ``err_beat``, 3 bits in chiplet-io, 2 in
+link-bringup) sits in the issue stage beside the last-beat compare and starts from the same
+flops. After it, the beat's code is a 2:1 choice (the descriptor's code so far or the slot's
+code) and its first lane a 2:1 choice between the accumulator's lane and the fill lane
+(flops; the select is a test of flops); both then take the choice of the sent beat's fields
+that the code took before this version, and are registered in the first register of the
+read-latency delay line (``ut_pack_merge``, the operation's sideband), and in the issue
+stage's accumulator code and lane registers. The path is shorter than the one through the
+adds, which stays the deepest.
 
 Assertions
 ----------
@@ -309,14 +334,16 @@ Assertions
   (``(beat + rot) mod LBUF_BANKS = lbuf_pack_rd_bank``); pops only after all beats were read
   (a null slot unread); packet-order pops only of a valid head and never both at once; read
   data ``LBUF_RD_LAT`` cycles after its read; every sent beat leaves the merge stage
-  ``MERGE_LAT`` cycles after issue with its sideband (``err`` included); reserved entries at
-  most ``OUTQ_DEPTH``, no write into a full queue (packet-order pops also of the hidden head
-  of a current packet dropped by a drain); packed beats with count 1 to ``DATA_BYTES``, full
-  unless last, no code beyond ``desc_ends``; valid and payload held until ready unless the
-  channel drains; one packet at a time; the offered beat's channel busy. Copy instance: no
-  latency-class pop, no null slot, ``desc_last`` equal to ``pkt_last`` on every slot read; a
-  beat has ``desc_ends`` = 1 exactly when it is last, and then ``err`` = ``desc_errs[0]``;
-  ``err`` of a packet, once not ERR_OK, stays the same to its end.
+  ``MERGE_LAT`` cycles after issue with its sideband (``err`` and ``err_lane`` included);
+  reserved entries at most ``OUTQ_DEPTH``, no write into a full queue (packet-order pops also
+  of the hidden head of a current packet dropped by a drain); packed beats with count 1 to
+  ``DATA_BYTES``, full unless last, no code beyond ``desc_ends``; valid and payload held until
+  ready unless the channel drains; one packet at a time; the offered beat's channel busy. Copy
+  instance: no latency-class pop, no null slot, ``desc_last`` equal to ``pkt_last`` on every
+  slot read; a beat has ``desc_ends`` = 1 exactly when it is last, and then ``err`` =
+  ``desc_errs[0]``; ``err`` of a packet, once not ERR_OK, stays the same to its end, with
+  ``err_lane`` = 0 in every later beat. Both instances: ``err_lane`` below the beat's count (0
+  with ERR_OK).
 - ``ut_pack_issue_chk``: one operation per cycle (one-hot select); no beat sent without a
   credit; fill, descriptor ends and credits within range; a packet starts only at a
   boundary, never for a draining channel, and (egress) from the latency-class order when it
@@ -333,11 +360,31 @@ Assertions
 What was run
 ------------
 
-On the committed design with the copy path integrated (both instances wired: egress and
-copy), both configurations, in the project's suite (``make test``: 361 runs passed, 0
-failed, and the two known failures of ``dv/known_issues.list``, ``mm2mm_err_order_tight`` in
-both configurations: read codes are carried per read burst and packed beat, not per byte, so
-a read error is reported ahead of a write error on earlier bytes of the same read burst):
+This version (read code from the failing read beat on: ``err_beat`` from the landing buffer,
+``err`` and ``err_lane`` on every packed beat), both configurations:
+
+- The unit bench ``dv/unit/pack`` (egress seeds 1 to 4, copy seeds 11 to 14): 16 of 16 pass;
+  per run 56 to 577 beats whose code starts inside the beat and 41 to 416 failing slots whose
+  failing beat is not their first.
+- Top-level tests (``scripts/run_tests.py`` on every run of ``mm2mm_*``, ``perf_copy*``,
+  ``lat_class_*``, ``mixed3_random`` and ``mixed_random``): 63 of 63 pass, among them
+  ``mm2mm_err_order_tight``, a known failure before this version, and ``mm2mm_err_order``.
+  Figures as before: ``perf_copy`` chiplet-io 0.946 / 0.947 (lane 5 to 43), 0.932 / 0.932
+  (lane 61 to 2), 0.936 / 0.937 (sixteen descriptors), link-bringup 0.162 / 0.162;
+  ``perf_copy_stall`` 0.946 / 0.946 and 0.931 / 0.931; ``perf_copy_egress`` 1,024 egress beats
+  in 1,228 cycles; ``lat_class_both`` worst 5 cycles (10 saturated samples).
+- ``make lint``: pass. ``make elab`` (Yosys ``read_slang`` of the whole design): pass.
+- Faults put into copies of the RTL (never into the product), each run on the 16 runs of the
+  unit bench: the slot's code given to every beat of the slot (``err_beat`` ignored): 16 of 16
+  fail (wrong ``err``); the code's first lane always the fill lane (the accumulator's lane
+  ignored): 16 of 16 fail (wrong ``err_lane``).
+
+Before this version, on the committed design with the copy path integrated (both instances
+wired: egress and copy), both configurations, in the project's suite (``make test``: 361 runs
+passed, 0 failed, and the two known failures of ``dv/known_issues.list``,
+``mm2mm_err_order_tight`` in both configurations: read codes are carried per read burst and
+packed beat, not per byte, so a read error is reported ahead of a write error on earlier bytes
+of the same read burst):
 
 - The unit bench ``dv/unit/pack`` (below), egress instance on seeds 1 to 4 and copy instance
   (``+UT_PACK_COPY``) on seeds 11 to 14, in each configuration: 16 of 16 pass.
@@ -422,7 +469,11 @@ throughput cases with ready high. It also follows the bank phase, the copy mode,
 the early entry pop of this page: its landing-buffer model drives ``lbuf_pack_rd_bank`` and the
 head slot's ``rot`` and checks that every read is in the bank's phase, it expects the packet
 entry to be popped as soon as the head shows the ``pkt_last`` slot and no idle cycle between
-back-to-back packets of whole slots, it checks every beat's ``err``, and with
+back-to-back packets of whole slots, it checks every beat's ``err`` and ``err_lane`` (each
+failing slot gets a random failing beat ``err_beat``; a byte carries its descriptor's code
+from that beat on; the expected ``err_lane`` is the lowest lane of the last byte's
+descriptor whose byte carries the code; a run must see codes that start inside a beat and
+failing beats after a slot's first), and with
 ``+UT_PACK_COPY`` it tests the copy instance (``COPY = 1``: each copy descriptor one packet,
 3-D and keyhole sources, read codes on some bursts, halts at descriptor boundaries, drains,
 the long output stall, throughput); both instances are built and the one not under test must

@@ -53,7 +53,8 @@ ARCACHE, PROT, QOS   ``attr.cache``, ``attr.prot``, ``attr.qos`` of the command
 ===================  ====================================================================
 
 The slot metadata carries ``chan``, ``first_lane``, ``bytes``, ``fixed``, ``lat``,
-``pkt_first``, ``pkt_last``, ``desc_last`` and ``err = ERR_OK``. A command with ``bytes = 0``
+``pkt_first``, ``pkt_last``, ``desc_last``, ``err = ERR_OK`` and ``err_beat = 0`` (the
+landing buffer fills both in as the beats land). A command with ``bytes = 0``
 (null burst) allocates its slot and issues no AR. The 4 KB and burst-length rules are the
 sequencer's: a command never spans more than ``BURST_BYTES`` from its burst-aligned start, so
 ARLEN is at most ``BURST_BEATS - 1``; the checker asserts both.
@@ -131,7 +132,11 @@ Errors
 ------
 
 The read engine passes RRESP with each beat; the landing buffer keeps the first failing
-response of each burst (see :doc:`lbuf`).
+response of each burst and the index of that beat in the burst (``err``, ``err_beat`` of the
+slot metadata, see :doc:`lbuf` and :doc:`../interfaces`). The egress packer reports the
+first failing beat of a descriptor; the copy packer gives the code to the bytes of that beat
+and the later ones, so that a copy's code is the first failing event in transfer order
+(:doc:`pack`, :doc:`wr_align`).
 
 Drain, halt, abort
 ------------------

@@ -140,14 +140,15 @@ Copy writer
 Microarchitecture: :doc:`wr_align` (instance ``u_cp_align``, ``COPY`` = 1).
 
 Input: the copy packer's beats (``pkt_beat_t``), mapped to ``in_beat_t``: data, count, last,
-channel, ``keep_err`` = 0, ``src_err`` = the beat's ``err`` (the first failing read code of
-the descriptor up to and including the beat's bytes, sticky); ``desc_ends`` and
-``desc_errs`` are not used. Each copy descriptor is its own packet: its beats come together
-in the copy order, ``last`` on the beat with its last byte. The bytes of a copy descriptor
-are exactly the bytes of its plans (same ``x_len``, ``y_count``, ``z_count`` on both sides),
-so ``last`` falls on the last byte of the descriptor's last plan: the copy writer makes no
-trimmed slot, no cut and no null slot, and each descriptor ends by the completion of its
-``desc_last`` plan with its full byte count (asserted in ``ut_wr_align_chk``). EOP on that
+channel, ``keep_err`` = 0, ``src_err`` = the beat's ``err`` (the read code of the descriptor
+up to the beat's last byte: the code of its first failing read beat, from that beat's bytes
+on) and ``src_err_lane`` = its ``err_lane`` (the first lane that carries it); ``desc_ends``
+and ``desc_errs`` are not used. Each copy descriptor is its own packet: its beats come
+together in the copy order, ``last`` on the beat with its last byte. The bytes of a copy
+descriptor are exactly the bytes of its plans (same ``x_len``, ``y_count``, ``z_count`` on
+both sides), so ``last`` falls on the last byte of the descriptor's last plan: the copy writer
+makes no trimmed slot, no cut and no null slot, and each descriptor ends by the completion of
+its ``desc_last`` plan with its full byte count (asserted in ``ut_wr_align_chk``). EOP on that
 slot is 1; the completion writer uses the descriptor's EOP flag for MM2MM, not ``eop`` of the
 response.
 
@@ -161,13 +162,18 @@ one cycle and that each pops only its direction. The direction is a shadow loade
 channel is stopped, so it does not change while a channel has plans or slots.
 
 Errors. The data of a failing read beat is written (the read channel delivers it). A slot's
-``pre_err`` is the first non-OK code of the beats that place bytes into it (:doc:`wr_align`,
-slot codes): the read code of its bytes, which comes before the slot's own write response.
-The B tracking merges, per descriptor in burst order, each slot's ``pre_err`` and then its
-B code, so the descriptor's code is the first failing event in transfer order: a read error
-of bytes in an earlier or the same slot wins over a write error of that slot, a write error
-of an earlier slot wins over a later read error. The precision is the packed beat: a beat
-whose bytes straddle two slots gives its code to both.
+``pre_err`` is the first non-OK code of the bytes placed into it (:doc:`wr_align`, slot
+codes): the read code of its bytes, which comes before the slot's own write response. The
+precision is the byte: the landing buffer keeps each burst's first failing beat
+(``err_beat``), the copy packer gives the code to that beat's bytes and every later byte of
+the descriptor and marks the first lane that carries it in each packed beat (``err_lane``),
+and the copy aligner gives a slot the code only if it holds a byte from that lane on, so a
+packed beat whose bytes straddle two slots gives its code to the first slot only when that
+slot holds a failing byte. The B tracking merges, per descriptor in burst order, each slot's
+``pre_err`` and then its B code, so the descriptor's code is the first failing event in
+transfer order: a read error of bytes in an earlier or the same slot wins over a write
+error of that slot, a write error of an earlier slot wins over a later read error, also
+when the two bytes lie in one read burst or one packed beat.
 
 Readiness: ``wr_cp_ready`` as ``wr_ingr_ready`` for the copy aligner, without halt null
 slots (a halted copy channel keeps taking the beats of its accepted descriptors).
@@ -571,7 +577,15 @@ Bound checker modules (``rtl/wr/wr_chk.f``), besides the aligner's:
 Verification status
 -------------------
 
-This version (two writers):
+This version (read codes per byte in the copy writer; the B tracking is unchanged), both
+configurations: ``mm2mm_*``, ``perf_copy*``, ``lat_class_*``, ``mixed3_random`` and
+``mixed_random``: 63 of 63 pass, ``mm2mm_err_order_tight`` among them (a known failure
+before); ``perf_copy``, ``perf_copy_stall`` and ``perf_copy_egress`` give the same figures
+as before this version (``perf_copy``, chiplet-io: 0.946 / 0.947 and 0.932 / 0.932 read /
+write beats per cycle); the aligner bench 6 of 6 (:doc:`wr_align`). ``make lint``: pass.
+``make elab`` (Yosys ``read_slang`` of the whole design): pass.
+
+Before this version (two writers):
 
 - Lint: Verilator ``-Wall`` (with ``lint/verilator.vlt`` and ``-Wno-SYNCASYNCNET``, which a
   unit linted alone reports for ``disable iff`` on its top-level reset, as it does for the

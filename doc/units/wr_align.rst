@@ -13,7 +13,8 @@ of the sequencer (``wr_cmd_t``, one plan per write burst) and writes each plan's
 one write-buffer slot at their destination lanes: INCR plans at any first lane, FIXED
 (keyhole) plans from lane 0. It carries the descriptor ends (``desc_end``, ``desc_eop``,
 ``desc_bytes``) and the slot's code known before the write (``pre_err``: STREAM_FORMAT from
-the ingress port's ``keep_err``, or the copy beats' read code ``src_err``) on the slot
+the ingress port's ``keep_err``, or the copy beats' read code ``src_err`` from its lane
+``src_err_lane`` on) on the slot
 metadata, trims the open slot at an early packet end and cuts the rest of the descriptor,
 ends descriptors without bytes by null slots (empty last beats, and halts in the ingress
 writer) and drops the open slot of a draining channel. The rules it implements are those of
@@ -54,7 +55,8 @@ See :doc:`../interfaces` (write side) and the fixed ports of ``ut_wr_align``. In
 ``wal_buf_done``, ``wal_busy``. In the write engine the ingress instance connects ``src_wal_*``
 to ``ingr_wr_*`` and ``wal_src_*`` to ``wr_ingr_*``; the copy instance connects
 ``src_wal_valid`` to ``cp_wr_valid``, ``src_wal_beat`` to the copy beat mapped to
-``in_beat_t`` (data, count, last, channel, ``keep_err`` = 0, ``src_err`` = the beat's ``err``)
+``in_beat_t`` (data, count, last, channel, ``keep_err`` = 0, ``src_err`` = the beat's ``err``,
+``src_err_lane`` = its ``err_lane``)
 and ``wal_src_ready`` to ``wr_cp_ready`` (its ``wal_src_desc`` is not used). Both take their
 plan ports from ``seq_wr_*``, with ``seq_wr_plan_valid`` and ``seq_wr_desc`` masked to the
 writer's channels (S2MM for the ingress writer, MM2MM for the copy writer, from
@@ -186,20 +188,30 @@ nothing, completes nothing and gives no response. The ingress port discards the 
 drained packet, so the next beat offered may be of another channel; the packet context is
 already forgotten then.
 
-Slot codes. The code of a beat is ERR_STREAM_FORMAT when it has ``keep_err``, else its
-``src_err`` (ERR_OK from the ingress port, asserted; the copy packer's read code, with
-``keep_err`` = 0, asserted). A slot's ``pre_err`` is the first non-OK code, in byte order,
-of the beats that place bytes into it; a beat without bytes marks the open slot, or the next
-slot of the packet (data, trimmed or null) when none is open. A beat whose bytes span two
-slots gives its code to both (the code's precision is the packed beat). The register
-(``plan_code_q``) holds the code of the open slot's bytes so far; it takes the beat's code at
-a look-ahead continuation (the next plan receives the beat's bytes), is cleared by the done
-of the slot that takes it, and a held beat's code is applied again by the operation that
-places its rest. The descriptor's code is formed later in burst order by the B tracking of
-:doc:`wr` (a slot's ``pre_err``, then its B, after every earlier slot of the descriptor), so
-the first failing event in transfer order decides. For a copy descriptor the packer's
-``err`` is sticky (the first failing read code of the descriptor up to the beat's bytes),
-so a slot's code also covers every earlier byte of the descriptor.
+Slot codes. The code of a beat is ERR_STREAM_FORMAT when it has ``keep_err`` (every byte of
+the beat carries it), else its ``src_err``, carried by the bytes from lane ``src_err_lane``
+to ``count - 1`` (ingress port: ``src_err`` = ERR_OK and ``src_err_lane`` = 0, asserted; copy
+packer: its read code and first lane, with ``keep_err`` = 0 and ``src_err_lane`` below the
+count, asserted). A slot's ``pre_err`` is the first non-OK code, in byte order, of the bytes
+placed into it; a beat without bytes marks the open slot, or the next slot of the packet
+(data, trimmed or null) when none is open. A beat whose bytes span two slots gives its code
+to the first slot only if some of its bytes there are at or after its code lane, and always
+to the second (its bytes there end with the beat's last byte). Each operation places the
+beat's bytes ``beat_k`` onward (``beat_k`` = 0, or the bytes of a held beat already placed):
+all of them (the rest fits the word, or continues in the next word of the plan), or the
+word's capacity ``cap``; with ``clean`` = ``src_err_lane - beat_k`` (0 when negative, and 0
+for ``keep_err``), the placed bytes carry the code when all of the rest is placed or when
+``cap`` > ``clean``. The register (``plan_code_q``) holds the code of the open slot's bytes so
+far; it takes the beat's code at a look-ahead continuation (the next plan receives the beat's
+last bytes), is cleared by the done of the slot that takes it, and a held beat's code is
+applied again, from the bytes it has left, by the operation that places its rest. The
+descriptor's code is formed later in burst order by the B tracking of :doc:`wr` (a slot's
+``pre_err``, then its B, after every earlier slot of the descriptor), so the first failing
+event in transfer order decides: a write burst before the one holding the first failing
+read byte carries no read code, and its failing B wins. For a copy descriptor the packer's
+``err`` is sticky from the first failing read beat's bytes on (``err_lane`` = 0 in the beats
+after), so every slot from the one holding the first failing read byte on carries the read
+code.
 
 Copy writer (``COPY`` = 1). The copy packer gives each copy descriptor as its own packet:
 ``last`` on the beat with the descriptor's last byte, and the bytes of a copy descriptor are
@@ -294,13 +306,19 @@ Timing
 Not measured (no synthesis run of this unit). By construction, per stage: stage 0 holds the
 16-to-1 select of the shown plan by the beat's channel, two 7-bit compares of the remaining
 bytes against the word capacity and the next-state select, and, in the rotator's first stage,
-the rotate amount (6-bit subtract) driving three 2:1 levels after the hold/source select;
-the slot code (a 4-bit test for ERR_OK and a select, after the channel select of the
-context) runs beside the word compares; stage 1 holds the 48-bit descriptor count add and the
-rotator's second three levels; stage 2 holds the residue/rotated lane select of the output
-word and the stall (allocation check, 16-to-1 credit select). ``wal_src_ready`` depends on
-the stall, so the buffer's ``buf_wal_free`` and credit flops reach the source ready through
-a few gates.
+the rotate amount (6-bit subtract) driving three 2:1 levels after the hold/source select; the
+slot code (a 4-bit test for ERR_OK and a select, after the channel select of the context) runs
+beside the word compares; the code lane's subtract (``src_err_lane - beat_k``, 7 bits, from
+the beat register or the held beat and the held byte count) runs beside ``rem`` =
+``count - beat_k``, and its compare with ``cap`` beside the compare of ``rem`` with ``cap``
+(``fits``); the placed bytes' code then takes that compare, ``fits`` and the in-plan
+continuation test (the same terms that choose ``d_cur``), a 2:1 select and the first-code
+select into the operation register and ``plan_code_q`` of stage 0, shallower than the
+``d_cur`` select and the 10-bit plan byte-count add behind it; stage 1 holds the 48-bit
+descriptor count add and the rotator's second three levels; stage 2 holds the residue/rotated
+lane select of the output word and the stall (allocation check, 16-to-1 credit select).
+``wal_src_ready`` depends on the stall, so the buffer's ``buf_wal_free`` and credit flops
+reach the source ready through a few gates.
 
 Assertions
 ----------
@@ -338,7 +356,29 @@ Assertions
 What was run
 ------------
 
-This version (both writers, slot codes, ``COPY``):
+This version (slot codes per byte: ``src_err_lane``), both configurations:
+
+- The unit bench ``dv/unit/wr_align`` (seeds 1 to 3 of each configuration): 6 of 6 pass. Its
+  copy phases now put the read code's start on a random byte: on half of the coded
+  descriptors at a random lane of the first coded beat (``src_err_lane``), the later beats
+  coded from lane 0, and its reference model gives a slot the code only if it holds a byte
+  from that lane on; each run must see codes starting above lane 0 and slots holding bytes of
+  a coded beat before its code lane (chiplet-io seed 2: 1,102 and 343). With the random
+  stream changed by these draws, chiplet-io seed 2 failed the bench's busy check (channel
+  busy 6 cycles with nothing held): the drained channel's operation waited in stage 1 behind
+  another channel's allocation in stage 2, stalled on that channel's credit, and busy covers
+  stage 1 (see `Busy vector`_); the bench's check now restarts its count in cycles where the
+  buffer shows no free slot or a credit low. With that, 6 of 6 pass.
+- A copy of the RTL with the previous control stage (every placed byte of a coded beat
+  carries the code, ``src_err_lane`` ignored), run with this bench before its busy-check
+  change: 6 of 6 fail with wrong slot codes in the copy phases (255 to 553 errors per run,
+  e.g. chiplet-io seed 2: first a slot with RD_SLAVE where ERR_OK is expected).
+- Top-level tests with both writers (``mm2mm_*``, ``perf_copy*``, ``lat_class_*``,
+  ``mixed3_random``, ``mixed_random``): 63 of 63 pass, ``mm2mm_err_order_tight`` among
+  them.
+- ``make lint``: pass. ``make elab`` (Yosys ``read_slang`` of the whole design): pass.
+
+Before this version (both writers, slot codes, ``COPY``):
 
 - Lint of ``ut_wr_eng`` alone (the aligner's two instances inside it) with ``rtl/pkg``,
   ``rtl/common``, ``ut_sched_wrr``, ``ut_sched_arb``, ``ut_sched_wr``, ``rtl/wr/wr.f`` and

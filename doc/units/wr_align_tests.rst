@@ -111,7 +111,10 @@ stream for the plan in use:
 
 Cycle checks: a beat with bytes or TLAST taken keeps its channel busy in the next cycle; a
 channel of which the model holds nothing (no open slot, plan in use, open descriptor, bytes
-taken not in a slot, cut or completion to match) for 6 cycles is not busy;
+taken not in a slot, cut or completion to match) for 6 cycles in which the buffer shows a
+free slot and every credit is not busy (while a slot or a credit is missing, an operation of
+the channel, also one of a draining channel that is to be discarded, may wait in stage 1
+behind another channel's allocation in stage 2, and busy covers it);
 ``wal_src_desc[c]`` is high 3 cycles after ``seq_wal_desc[c]`` has been high for a running
 channel, and low when for 5 cycles the sequencer shows nothing (or the channel halts without
 a packet in progress) and the model holds nothing of it; the aligner's control outputs are

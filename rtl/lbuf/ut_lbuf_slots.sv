@@ -1,5 +1,5 @@
 // ut_lbuf_slots: slot table of the landing buffer.
-// Free list (ut_lbuf_free), per-slot metadata, pool charge, first failing code, bank
+// Free list (ut_lbuf_free), per-slot metadata, pool charge, first failing code and beat, bank
 // rotation, beat count, written-beat count and ready bit, and per channel two in-order
 // lists over next-pointer arrays: the consume list (every slot, allocation order) and the
 // landing list (non-null slots, with the beat counter). Pointers only, no search.

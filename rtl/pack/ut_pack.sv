@@ -4,10 +4,11 @@
 // order, one beat per cycle in the consumer's bank phase (lbuf_pack_rd_bank), rotates the
 // valid bytes to the fill position (ut_byte_rotator) and emits full lane-0 packed beats,
 // joining rows, bursts and descriptors without gaps; each beat carries its descriptor's
-// sticky read code (err). Holds the beat with a descriptor's last byte until the next bytes
-// or the packet end are known; egress: closes a packet left open by a halt. Drops the
-// packet of a draining channel. Structure: issue stage (ut_pack_issue), merge pipeline
-// (ut_pack_merge), output queue (ut_pack_outq). Latency: read request to output-queue head
+// read code from the first failing read beat's bytes on and its first lane (err, err_lane).
+// Holds the beat with a descriptor's last byte until the next bytes or the packet end are
+// known; egress: closes a packet left open by a halt. Drops the packet of a draining
+// channel. Structure: issue stage (ut_pack_issue), merge pipeline (ut_pack_merge), output
+// queue (ut_pack_outq). Latency: read request to output-queue head
 // LBUF_RD_LAT + ROT_STAGES + 1 cycles, one beat per cycle sustained. Handshakes: landing-
 // buffer reads without ready; pack_egr_valid/egr_pack_ready to the egress port or the copy
 // writer, the beat from flops of the queue head; a head beat of a draining channel is

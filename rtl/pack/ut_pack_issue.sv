@@ -4,10 +4,11 @@
 // channel's ready head slot one beat per cycle, each beat only in the cycle its bank is the
 // consumer's bank phase (lbuf_pack_rd_bank), pops the slot with its last read and goes on
 // with the next slot. From the slot metadata alone it decides per beat the rotation, the
-// fill position and every output beat (count, last, descriptor ends and codes, sticky code
-// err), keeping the accumulator state as it will be once all issued operations merge. A
-// beat with a descriptor's last byte stays until more bytes follow, the slot ends the
-// packet, a null slot or (egress) a halt closes it. A draining channel's packet is dropped.
+// fill position and every output beat (count, last, descriptor ends and codes, read code err
+// from the slot's failing beat err_beat on, its first lane err_lane), keeping the
+// accumulator state as it will be once all issued operations merge. A beat with a
+// descriptor's last byte stays until more bytes follow, the slot ends the packet, a null
+// slot or (egress) a halt closes it. A draining channel's packet is dropped.
 // Latency: a read and its operation leave in the same cycle; the order entry is popped once
 // the packet's pkt_last slot is at the head, so the next packet follows without an idle
 // cycle; a read after a cycle without one waits up to LBUF_BANKS - 1 cycles for its bank.
