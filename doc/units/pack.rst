@@ -373,6 +373,9 @@ This version (read code from the failing read beat on: ``err_beat`` from the lan
   (lane 61 to 2), 0.936 / 0.937 (sixteen descriptors), link-bringup 0.162 / 0.162;
   ``perf_copy_stall`` 0.946 / 0.946 and 0.931 / 0.931; ``perf_copy_egress`` 1,024 egress beats
   in 1,228 cycles; ``lat_class_both`` worst 5 cycles (10 saturated samples).
+- The project's suite once on this version (``scripts/run_tests.py``: every unit bench and
+  top-level run of both configurations): 363 passed, 0 failed; ``dv/known_issues.list`` now
+  lists no run.
 - ``make lint``: pass. ``make elab`` (Yosys ``read_slang`` of the whole design): pass.
 - Faults put into copies of the RTL (never into the product), each run on the 16 runs of the
   unit bench: the slot's code given to every beat of the slot (``err_beat`` ignored): 16 of 16

@@ -582,7 +582,9 @@ configurations: ``mm2mm_*``, ``perf_copy*``, ``lat_class_*``, ``mixed3_random`` 
 ``mixed_random``: 63 of 63 pass, ``mm2mm_err_order_tight`` among them (a known failure
 before); ``perf_copy``, ``perf_copy_stall`` and ``perf_copy_egress`` give the same figures
 as before this version (``perf_copy``, chiplet-io: 0.946 / 0.947 and 0.932 / 0.932 read /
-write beats per cycle); the aligner bench 6 of 6 (:doc:`wr_align`). ``make lint``: pass.
+write beats per cycle); the aligner bench 6 of 6 (:doc:`wr_align`). The project's suite
+once on this version (every unit bench and top-level run of both configurations): 363
+passed, 0 failed. ``make lint``: pass.
 ``make elab`` (Yosys ``read_slang`` of the whole design): pass.
 
 Before this version (two writers):

@@ -375,7 +375,8 @@ This version (slot codes per byte: ``src_err_lane``), both configurations:
   e.g. chiplet-io seed 2: first a slot with RD_SLAVE where ERR_OK is expected).
 - Top-level tests with both writers (``mm2mm_*``, ``perf_copy*``, ``lat_class_*``,
   ``mixed3_random``, ``mixed_random``): 63 of 63 pass, ``mm2mm_err_order_tight`` among
-  them.
+  them. The project's suite once on this version (every unit bench and top-level run of both
+  configurations, the S2MM tests with the ingress writer among them): 363 passed, 0 failed.
 - ``make lint``: pass. ``make elab`` (Yosys ``read_slang`` of the whole design): pass.
 
 Before this version (both writers, slot codes, ``COPY``):
