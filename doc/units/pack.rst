@@ -380,7 +380,9 @@ This version (read code from the failing read beat on: ``err_beat`` from the lan
 - Faults put into copies of the RTL (never into the product), each run on the 16 runs of the
   unit bench: the slot's code given to every beat of the slot (``err_beat`` ignored): 16 of 16
   fail (wrong ``err``); the code's first lane always the fill lane (the accumulator's lane
-  ignored): 16 of 16 fail (wrong ``err_lane``).
+  ignored): 16 of 16 fail (wrong ``err_lane``). A copy with the landing buffer's ``err_beat``
+  held at 0 (the code from the slot's first beat on), run on ``mm2mm_err_order_tight`` in
+  link-bringup: fails (record code RD_SLAVE where WR_SLAVE is expected, 2 errors).
 
 Before this version, on the committed design with the copy path integrated (both instances
 wired: egress and copy), both configurations, in the project's suite (``make test``: 361 runs
