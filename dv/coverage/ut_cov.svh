@@ -8,7 +8,15 @@
 // FIXED, full or trimmed, first-lane group, single or several beats, response), descriptor
 // ends (EOP, no byte, code, position of the failing burst), ingress beats (count class,
 // TLAST, keep_err), drops at a packet start or inside a packet, misrouted packets (TDEST
-// beyond the channels or a channel that is not S2MM).
+// beyond the channels or a channel that is not S2MM), packet ends against buffer ends, TKEEP
+// errors by beat position, ingress beats waiting for a buffer (drop mode or not), the write
+// response of every write burst by its position in the descriptor (S2MM and MM2MM), the
+// write burst limit (BURST.MAX_WR_LOG2 as written) with bursts at and below it.
+// Copy path (MM2MM, sampled by the model at prediction): source and destination lane groups
+// and the rotation between them, keyhole sides by length, read errors (response of the
+// first failing source word by its position) and write errors (first failing destination
+// burst by its position), and which side decided the code. Write credits, write-buffer
+// shares and landing-pool lending are sampled inside the design (ut_cov_wbuf, ut_cov_lbuf).
 class ut_cov;
   // sampled values
   int x_cls;
@@ -44,6 +52,29 @@ class ut_cov;
   int ib_case;
   int drop_mid;
   int route_beyond;
+  int pe_kind;
+  bit pe_in_beat;  // set by the model: the buffer filled inside an ingress beat
+  int ke_case;
+  int iw_case;
+  int drop_last;
+  int wp_dir;
+  int wp_resp;
+  int wp_pos;
+  int wl_log2_at;
+  // copy path
+  int cp_src_grp;
+  int cp_dst_grp;
+  int cp_rot;
+  int cp_rel;
+  int cp_sides;
+  int cp_len;
+  int cp_dims;
+  int ce_rd_resp;
+  int ce_rd_pos;
+  int ce_wr_resp;
+  int ce_wr_pos;
+  int ce_order;
+  ut_axi_port_cfg dport_cfg;  // data port: its error ranges give the copy's read responses
 
   covergroup cg_shape;
     cp_x: coverpoint x_cls {
@@ -153,6 +184,108 @@ class ut_cov;
 
   covergroup cg_in_drop;
     cp_drop: coverpoint drop_mid {bins at_start = {0}; bins in_packet = {1};}
+    cp_last: coverpoint drop_last {bins more = {0}; bins last = {1};}
+    x_drop_last: cross cp_drop, cp_last;
+  endgroup
+
+  // How an S2MM descriptor ended: its packet ended inside it (in a burst or at a burst's
+  // end), exactly at its last byte, with no byte (empty last beat), or it filled first (at
+  // a beat's end or inside a beat, whose rest goes to the next buffer).
+  covergroup cg_pkt_end;
+    cp_kind: coverpoint pe_kind {
+      bins pkt_in_burst = {0};
+      bins pkt_at_burst_end = {1};
+      bins pkt_at_buf_end = {2};
+      bins pkt_no_byte = {3};
+      bins buf_at_beat_end = {4};
+      bins buf_in_beat = {5};
+    }
+  endgroup
+
+  // TKEEP errors (keep_err) by kind and the beat's place in its packet; a short or empty
+  // beat with TLAST is packed, so those pairs do not exist.
+  covergroup cg_in_keep;
+    cp_case: coverpoint ke_case {
+      bins hole_first = {0};
+      bins hole_middle = {1};
+      bins hole_last = {2};
+      bins hole_only = {3};
+      bins short_first = {4};
+      bins short_middle = {5};
+      bins empty_first = {8};
+      bins empty_middle = {9};
+    }
+  endgroup
+
+  // An ingress beat that finds no buffer and waits: drop mode off, or in drop mode the rest
+  // of a packet begun in a buffer (a later beat, or the rest of its first beat).
+  covergroup cg_in_wait;
+    cp_case: coverpoint iw_case {
+      bins no_drop_mode = {0}; bins begun_later_beat = {1}; bins begun_first_beat = {2};
+    }
+  endgroup
+
+  // Write response of every write burst by its position in its descriptor.
+  covergroup cg_wresp_pos;
+    cp_dir: coverpoint wp_dir {bins s2mm = {0}; bins mm2mm = {1};}
+    cp_resp: coverpoint wp_resp {
+      bins okay = {0}; bins exokay = {1}; bins slverr = {2}; bins decerr = {3};
+    }
+    cp_pos: coverpoint wp_pos {
+      bins first = {0}; bins middle = {1}; bins last = {2}; bins single = {3};
+    }
+    x_dir_resp_pos: cross cp_dir, cp_resp, cp_pos;
+  endgroup
+
+  // Write burst limit (BURST.MAX_WR_LOG2 as written; above log2(BURST_BEATS) it is clamped)
+  // and whether a burst has the limit's length (value 2 x log2 + at_limit; at a limit of
+  // one beat every burst has the limit's length).
+  covergroup cg_wlimit;
+    cp_log2_at: coverpoint wl_log2_at {
+      bins lim0_at_limit = {1};
+      bins lim1_below = {2};
+      bins lim1_at_limit = {3};
+      bins lim2_below = {4};
+      bins lim2_at_limit = {5};
+      bins lim3_below = {6};
+      bins lim3_at_limit = {7};
+    }
+  endgroup
+
+  // Copy descriptors (no early code): lane groups of source and destination start (INCR
+  // sides), the rotation between them (destination lane minus source lane), their order,
+  // keyhole sides by length, 1-D or 3-D.
+  covergroup cg_copy;
+    cp_src_grp: coverpoint cp_src_grp {bins grp[] = {[0 : 7]};}
+    cp_dst_grp: coverpoint cp_dst_grp {bins grp[] = {[0 : 7]};}
+    cp_rot: coverpoint cp_rot {bins rot[] = {[0 : ut_pkg::DATA_BYTES - 1]};}
+    cp_rel: coverpoint cp_rel {bins src_below = {0}; bins same = {1}; bins src_above = {2};}
+    cp_sides: coverpoint cp_sides {
+      bins incr = {0}; bins src = {1}; bins dst = {2}; bins both = {3};
+    }
+    cp_len: coverpoint cp_len {bins below_word = {0}; bins below_burst = {1}; bins bursts = {2};}
+    cp_dims: coverpoint cp_dims {bins one_d = {0}; bins rows = {1}; bins planes = {2};}
+    x_lane_pairs: cross cp_src_grp, cp_dst_grp;
+    x_sides_len: cross cp_sides, cp_len;
+  endgroup
+
+  // Copy errors: the read response of the first failing source word by its position among
+  // the words read (a keyhole source reads one word), the response of the first failing
+  // destination burst by its position, and which side decided the record's code.
+  covergroup cg_copy_err;
+    cp_rd_resp: coverpoint ce_rd_resp {bins exokay = {1}; bins slverr = {2}; bins decerr = {3};}
+    cp_rd_pos: coverpoint ce_rd_pos {
+      bins first = {0}; bins middle = {1}; bins last = {2}; bins single = {3}; bins keyhole = {4};
+    }
+    cp_wr_resp: coverpoint ce_wr_resp {bins exokay = {1}; bins slverr = {2}; bins decerr = {3};}
+    cp_wr_pos: coverpoint ce_wr_pos {
+      bins first = {0}; bins middle = {1}; bins last = {2}; bins single = {3};
+    }
+    cp_order: coverpoint ce_order {
+      bins read_only = {0}; bins write_only = {1}; bins read_first = {2}; bins write_first = {3};
+    }
+    x_rd: cross cp_rd_resp, cp_rd_pos;
+    x_wr: cross cp_wr_resp, cp_wr_pos;
   endgroup
 
   covergroup cg_in_route;
@@ -160,17 +293,24 @@ class ut_cov;
   endgroup
 
   function new();
-    cg_wburst   = new();
-    cg_wdesc    = new();
-    cg_in_beat  = new();
-    cg_in_drop  = new();
-    cg_in_route = new();
-    cg_shape    = new();
-    cg_offsets  = new();
-    cg_chain    = new();
-    cg_resp     = new();
-    cg_sink     = new();
-    cg_inflight = new();
+    cg_wburst    = new();
+    cg_wdesc     = new();
+    cg_in_beat   = new();
+    cg_in_drop   = new();
+    cg_in_route  = new();
+    cg_pkt_end   = new();
+    cg_in_keep   = new();
+    cg_in_wait   = new();
+    cg_wresp_pos = new();
+    cg_wlimit    = new();
+    cg_copy      = new();
+    cg_copy_err  = new();
+    cg_shape     = new();
+    cg_offsets   = new();
+    cg_chain     = new();
+    cg_resp      = new();
+    cg_sink      = new();
+    cg_inflight  = new();
   endfunction
 
   static function int sign_cls(int v);
@@ -234,6 +374,19 @@ class ut_cov;
     cg_wburst.sample();
   endfunction
 
+  // A write burst planned under BURST.MAX_WR_LOG2 = log2 (as written): at the limit when it
+  // has the limit's beats (clamped to BURST_BEATS).
+  function void sample_wlimit(ut_exp_wburst x, int log2);
+    int lim;
+    lim        = (log2 < $clog2(ut_cfg_pkg::BURST_BEATS)) ? log2 : $clog2(ut_cfg_pkg::BURST_BEATS);
+    wl_log2_at = 2 * log2 + int'(x.beats() == (1 << lim));
+    cg_wlimit.sample();
+  endfunction
+
+  static function int pos_cls(int i, int n);
+    return (n == 1) ? 3 : (i == 0) ? 0 : (i == n - 1) ? 2 : 1;
+  endfunction
+
   function void sample_wdesc(ut_exp_desc e, int fail_pos);
     int n;
     n = e.bursts.size();
@@ -243,6 +396,94 @@ class ut_cov;
     wd_fail_pos = (fail_pos < 0) ? -1 : (n == 1) ? 3 : (fail_pos == 0) ? 0 :
                   (fail_pos == n - 1) ? 2 : 1;
     cg_wdesc.sample();
+    foreach (e.bursts[i]) begin
+      wp_dir  = int'(e.copy);
+      wp_resp = int'(e.bursts[i].resp);
+      wp_pos  = pos_cls(i, n);
+      cg_wresp_pos.sample();
+    end
+    if (e.copy) begin
+      sample_copy(e);
+    end else if (e.wr) begin
+      if (e.wr_eop && e.wr_fill == 0) pe_kind = 3;
+      else if (e.wr_eop && e.wr_fill == e.d.nbytes()) pe_kind = 2;
+      else if (e.wr_eop) pe_kind = (e.bursts[n-1].fill < e.bursts[n-1].nbytes) ? 0 : 1;
+      else pe_kind = pe_in_beat ? 5 : 4;
+      if (e.wr_eop || e.wr_fill == e.d.nbytes()) cg_pkt_end.sample();
+    end
+    pe_in_beat = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------- copy path
+  function void sample_copy(ut_exp_desc e);
+    ut_desc                d;
+    longint unsigned       words[$];
+    longint unsigned       w;
+    logic            [1:0] r;
+    int                    nb;
+    int                    sl;
+    int                    dl;
+    int                    rd_i;
+    int                    wr_i;
+    longint unsigned       x;
+    d = e.d;
+    x = longint'(d.nbytes());
+    sl = int'(d.src_addr % 64'(ut_pkg::DATA_BYTES));
+    dl = int'(d.dst_addr % 64'(ut_pkg::DATA_BYTES));
+    cp_sides = int'(d.src_keyhole) + 2 * int'(d.dst_keyhole);
+    cp_len = (x < 64'(ut_pkg::DATA_BYTES)) ? 0 : (x < 64'(ut_pkg::BURST_BYTES)) ? 1 : 2;
+    cp_dims = (d.z_count > 1) ? 2 : (d.y_count > 1) ? 1 : 0;
+    // lane groups and rotation of INCR sides only (a keyhole side packs from lane 0)
+    cp_src_grp = d.src_keyhole ? -1 : sl * 8 / ut_pkg::DATA_BYTES;
+    cp_dst_grp = d.dst_keyhole ? -1 : dl * 8 / ut_pkg::DATA_BYTES;
+    cp_rot     = (d.src_keyhole || d.dst_keyhole) ? -1 :
+                 (dl - sl + ut_pkg::DATA_BYTES) % ut_pkg::DATA_BYTES;
+    cp_rel = (d.src_keyhole || d.dst_keyhole) ? -1 : (sl < dl) ? 0 : (sl == dl) ? 1 : 2;
+    cg_copy.sample();
+    // first failing source word, in read order, and its response
+    ce_rd_resp = -1;
+    ce_rd_pos  = -1;
+    rd_i       = -1;
+    if (dport_cfg != null) begin
+      if (d.src_keyhole) begin
+        w = d.src_addr & ~64'(ut_pkg::DATA_BYTES - 1);
+        r = dport_cfg.resp_of(w, w + 64'(ut_pkg::DATA_BYTES) - 1, 1'b0);
+        if (r != ut_pkg::AXI_RESP_OKAY) begin
+          ce_rd_resp = int'(r);
+          ce_rd_pos  = 4;
+          rd_i       = 0;
+        end
+      end else begin
+        ut_addr_gen::row_words(d, ut_pkg::DATA_BYTES, words);
+        foreach (words[i]) begin
+          r = dport_cfg.resp_of(words[i], words[i] + 64'(ut_pkg::DATA_BYTES) - 1, 1'b0);
+          if (r != ut_pkg::AXI_RESP_OKAY) begin
+            ce_rd_resp = int'(r);
+            ce_rd_pos  = pos_cls(i, words.size());
+            rd_i       = i;
+            break;
+          end
+        end
+      end
+    end
+    // first failing destination burst
+    nb         = e.bursts.size();
+    ce_wr_resp = -1;
+    ce_wr_pos  = -1;
+    wr_i       = -1;
+    foreach (e.bursts[i]) begin
+      if (e.bursts[i].resp != ut_pkg::AXI_RESP_OKAY) begin
+        ce_wr_resp = int'(e.bursts[i].resp);
+        ce_wr_pos  = pos_cls(i, nb);
+        wr_i       = i;
+        break;
+      end
+    end
+    if (rd_i < 0 && wr_i < 0) return;
+    if (wr_i < 0) ce_order = 0;
+    else if (rd_i < 0) ce_order = 1;
+    else ce_order = (e.err == ERR_RD_SLAVE || e.err == ERR_RD_DECODE) ? 2 : 3;
+    cg_copy_err.sample();
   endfunction
 
   // hole: a TKEEP one above the leading ones
@@ -254,8 +495,26 @@ class ut_cov;
     cg_in_beat.sample();
   endfunction
 
-  function void sample_drop(bit in_packet);
-    drop_mid = int'(in_packet);
+  // A beat with keep_err: its kind (hole, short, empty) and place in its packet.
+  function void sample_in_keep(ut_in_beat b);
+    int kind;
+    int pos;
+    if (!b.keep_err) return;
+    kind    = b.hole ? 0 : (b.count > 0) ? 1 : 2;
+    pos     = (b.pkt_first && b.last) ? 3 : b.pkt_first ? 0 : b.last ? 2 : 1;
+    ke_case = 4 * kind + pos;
+    cg_in_keep.sample();
+  endfunction
+
+  // The beat at the head of a channel's ingress queue waits for a buffer.
+  function void sample_in_wait(bit drop_mode, ut_in_beat b);
+    iw_case = !drop_mode ? 0 : (b.pkt_first && b.off > 0) ? 2 : 1;
+    cg_in_wait.sample();
+  endfunction
+
+  function void sample_drop(bit in_packet, bit last);
+    drop_mid  = int'(in_packet);
+    drop_last = int'(last);
     cg_in_drop.sample();
   endfunction
 

@@ -592,6 +592,7 @@ class ut_model;
       b.pkt_id    = m.in_pkts;
       b.pkt_first = !m.in_pkt_open;
       if (cov != null) cov.sample_in_beat(b.count, b.last, b.keep_err, b.hole);
+      if (cov != null) cov.sample_in_keep(b);
       m.in_pkt_open = !last;
       m.in_q.push_back(b);
       wr_advance(m);
@@ -614,11 +615,14 @@ class ut_model;
       if (m.dropping || (m.drop_mode && b.pkt_first && b.off == 0 && no_desc)) begin
         m.drops_expected++;
         m.dropping = !b.last;
-        if (cov != null) cov.sample_drop(!b.pkt_first);
+        if (cov != null) cov.sample_drop(!b.pkt_first, b.last);
         void'(m.in_q.pop_front());
         continue;
       end
-      if (no_desc) break;
+      if (no_desc) begin
+        if (cov != null) cov.sample_in_wait(m.drop_mode, b);
+        break;
+      end
       if (place_beat(m, m.wq[0], b)) void'(m.in_q.pop_front());
     end
   endfunction
@@ -639,6 +643,7 @@ class ut_model;
       b.off++;
     end
     if (b.off < b.count) begin
+      if (cov != null) cov.pe_in_beat = 1'b1;
       end_desc(m, e, 1'b0);  // buffer full inside the beat: the rest goes on
       return 1'b0;
     end
@@ -686,6 +691,7 @@ class ut_model;
     x.seq = m.wb_seq++;
     m.wb_q.push_back(x);
     if (cov != null) cov.sample_wburst(x);
+    if (cov != null) cov.sample_wlimit(x, max_wr_log2);
   endfunction
 
   // The descriptor at the head of the channel's write queue ends (eop: its packet ended).
@@ -736,6 +742,7 @@ class ut_model;
     end
     e.wr_ended = 1'b1;
     e.wr_done  = 1'b1;
+    if (cov != null) cov.sample_wdesc(e, -1);  // ended by a halt with no byte, EOP = 0
   endfunction
 
   // RUN = 1 again: a halted S2MM channel takes bytes into its descriptors again.

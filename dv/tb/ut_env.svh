@@ -71,6 +71,7 @@ class ut_env;
     apb                = new(apb_vif);
     cov                = new();
     cov.sink           = sink;
+    cov.dport_cfg      = mcfg;
     model              = new(mem, mcfg);
     model.cov          = cov;
     irq_sb             = new(model);

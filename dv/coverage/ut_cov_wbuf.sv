@@ -1,0 +1,92 @@
+// ut_cov_wbuf: functional coverage of write credits and write-buffer shares, bound to
+// ut_wr_buf (bench only, compiled by the coverage build). At each slot allocation of a
+// writer (ingress or copy) the channel's QOS.WR_CREDITS class (1, 2, 3 up to a share less
+// one, a share or more) and whether the allocation brings the channel's held slots to its
+// credit (the credit binds); each cycle a share has no free slot (the share binds). Reads
+// the buffer's ports and its held-slot counts (as its checker does).
+module ut_cov_wbuf
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_wr_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input chan_cfg_t [NUM_CH-1:0]                 regs_all_cfg,
+    input logic                                   wal_buf_alloc,
+    input logic      [  CH_W-1:0]                 wal_buf_alloc_chan,
+    input logic                                   cal_buf_alloc,
+    input logic      [  CH_W-1:0]                 cal_buf_alloc_chan,
+    input logic                                   buf_wal_free,
+    input logic                                   buf_cal_free,
+    input logic      [NUM_CH-1:0][WBUF_CNT_W-1:0] held_q
+);
+  int ev;
+  int full;
+
+  // Per writer (ingress 0, copy 8): an allocation with credit 1 (it always reaches the
+  // credit), 2 or 3 up to a share less one (below or reaching it), or a share or more (the
+  // share's free list binds first, never the credit).
+  covergroup cg_wcredit;
+    cp_alloc: coverpoint ev {
+      bins ingress_one_reached = {1};
+      bins ingress_two_below = {2};
+      bins ingress_two_reached = {3};
+      bins ingress_mid_below = {4};
+      bins ingress_mid_reached = {5};
+      bins ingress_share = {6};
+      bins copy_one_reached = {9};
+      bins copy_two_below = {10};
+      bins copy_two_reached = {11};
+      bins copy_mid_below = {12};
+      bins copy_mid_reached = {13};
+      bins copy_share = {14};
+    }
+  endgroup
+
+  covergroup cg_wshare;
+    cp_full: coverpoint full {bins ingress_full = {0}; bins copy_full = {1};}
+  endgroup
+
+  cg_wcredit u_cg_wcredit = new();
+  cg_wshare  u_cg_wshare = new();
+
+  function automatic void alloc(int w, logic [CH_W-1:0] c);
+    int credit;
+    bit reach;
+    credit = int'(regs_all_cfg[c].wr_credits);
+    reach  = (int'(held_q[c]) + 1 == credit);
+    if (credit <= 1) ev = 1;
+    else if (credit >= WBUF_IN_SLOTS) ev = 6;
+    else ev = ((credit == 2) ? 2 : 4) + int'(reach);
+    ev = ev + 8 * w;
+    u_cg_wcredit.sample();
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (wal_buf_alloc) alloc(0, wal_buf_alloc_chan);
+      if (cal_buf_alloc) alloc(1, cal_buf_alloc_chan);
+      if (!buf_wal_free) begin
+        full = 0;
+        u_cg_wshare.sample();
+      end
+      if (!buf_cal_free) begin
+        full = 1;
+        u_cg_wshare.sample();
+      end
+    end
+  end
+endmodule
+
+bind ut_wr_buf ut_cov_wbuf u_cov_wbuf (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .regs_all_cfg      (regs_all_cfg),
+    .wal_buf_alloc     (wal_buf_alloc),
+    .wal_buf_alloc_chan(wal_buf_alloc_chan),
+    .cal_buf_alloc     (cal_buf_alloc),
+    .cal_buf_alloc_chan(cal_buf_alloc_chan),
+    .buf_wal_free      (buf_wal_free),
+    .buf_cal_free      (buf_cal_free),
+    .held_q            (held_q)
+);
