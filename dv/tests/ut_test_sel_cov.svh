@@ -10,6 +10,7 @@ class ut_test_sel_cov;
     ut_test_cov_btrack    t_cov_btrack;
     ut_test_cov_apb_hold  t_cov_apb_hold;
     ut_test_cov_coal_hold t_cov_coal_hold;
+    ut_test_cov_msi_turn  t_cov_msi_turn;
     case (name)
       "cov_wr_limits": begin
         t_cov_wr_limits = new(env);
@@ -38,6 +39,10 @@ class ut_test_sel_cov;
       "cov_coal_hold": begin
         t_cov_coal_hold = new(env);
         return t_cov_coal_hold;
+      end
+      "cov_msi_turn": begin
+        t_cov_msi_turn = new(env);
+        return t_cov_msi_turn;
       end
       default: return null;
     endcase

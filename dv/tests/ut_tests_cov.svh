@@ -7,3 +7,4 @@
 `include "ut_test_cov_btrack.svh"
 `include "ut_test_cov_apb_hold.svh"
 `include "ut_test_cov_coal_hold.svh"
+`include "ut_test_cov_msi_turn.svh"
