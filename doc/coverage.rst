@@ -4,32 +4,45 @@ Coverage
 This page gives the code and functional coverage of the RTL under the top-level tests, how it
 is measured, what is excluded and why, the holes that remain and the stimulus that would close
 them. The target of the requirements is 90 % of the RTL's lines and branches, every exclusion
-with a reason, and the cover points of the test plan (:doc:`testplan`, section Cover points).
+with a reason, and the cover points of the test plan (:doc:`testplan`, section Cover points,
+and the covergroups below).
 
 Command
 -------
 
 .. code-block:: sh
 
-   python3 scripts/coverage.py --report-only   # figures only
-   python3 scripts/coverage.py                 # also fails when the target is missed
+   make coverage                                  # python3 scripts/coverage.py
+   python3 scripts/coverage.py --report-only      # figures only, no failure on the target
+   python3 scripts/coverage.py --jobs 2 --build build/cov/mine
 
 For each configuration (chiplet-io, link-bringup) the script builds ``tb_top`` with the
-options of the test build plus ``--coverage-line --coverage-user`` (the per-cycle code at
-``-O1`` as in the test build, the run-once code at make's default ``-O0``, ``-j 2``), runs every
-line of ``dv/tests/tests.list`` of that configuration with its seed and plusargs (at most three
-runs at once), merges the data files with ``verilator_coverage --write``, writes the lcov file
-(``--write-info``) and the annotated sources (``--annotate``), and prints the report. Results
-go to ``build/cov/<configuration>/``: ``merged.dat``, ``merged.info``, ``annotate/``,
-``report.txt``, and the log of every run in ``logs/``.
+options of the test build plus ``--coverage-line --coverage-user`` and the bench's coverage
+modules ``dv/coverage/*.sv`` (bound into the design; only this build compiles them), the
+per-cycle code at ``-O1`` as in the test build and the run-once code at make's default
+``-O0``. It runs every line of ``dv/tests/tests.list`` and of every ``dv/tests/tests_*.list``
+(the lists ``make test`` runs: read side, write side, copy, copy performance and the coverage
+tests) with its seed and plusargs, merges the data files of each configuration with
+``verilator_coverage --write``, writes the lcov file (``--write-info``) and the annotated
+sources (``--annotate``) and prints the report. Results go to ``build/cov/<configuration>/``
+(``--build`` moves them): ``merged.dat``, ``merged.info``, ``annotate/``, ``report.txt``, the
+log of every run in ``logs/``.
 
-A run passes as in the test runner: exit code 0, one ``RESULT: PASS`` line, no
-``RESULT: FAIL`` line, and here also a coverage data file. The script exits non-zero when a
-build or a run fails (a run listed in ``dv/known_issues.list`` is reported as a known failure
-and its data is not merged), when a file is missing, when a line of a data file, of the lcov
-file or of the exclusion list cannot be parsed, when an exclusion matches nothing, and, without
-``--report-only``, when the line or branch total of a configuration is under 90 % or a
-covergroup bin that is not excluded was never hit.
+``--jobs`` (default: the cores the process may use, as ``nproc``) bounds what runs at once:
+the two builds start together, chiplet-io with two thirds of the jobs as its ``-j`` and
+link-bringup with the rest; each configuration's runs start as soon as its own build is done,
+one job each, so link-bringup runs while chiplet-io still compiles. The report ends with the
+ten longest runs and the wall time of the builds, the runs and the merge.
+
+A run passes as in the test runner: exit code 0, one ``RESULT: PASS`` line, no ``RESULT: FAIL``
+line, and here also a coverage data file; a run of more than 900 s of wall time fails. The
+script exits non-zero when a build or a run fails (a run listed in ``dv/known_issues.list`` is
+reported as a known failure and its data is not merged), when a file is missing (a test list,
+the exclusion list, a coverage module, a data file), when a line of a data file, of the lcov
+file or of the exclusion list cannot be parsed, when an exclusion matches nothing or its text
+is no longer in its file, when a covergroup declared in ``dv/coverage`` has no bin in the
+data, and, without ``--report-only``, when the line or branch total of a configuration is
+under 90 % or a covergroup bin that is not excluded was never hit.
 
 What the figures are
 --------------------
@@ -44,95 +57,245 @@ reported. A unit is a folder ``rtl/<unit>``.
   without ``else``) and both operands of each ``?:``, in procedural code and in continuous
   assignments. Verilator makes one module copy per parameter set; the per-channel modules
   (completion channel, register page) have a channel-index parameter, so their branches are
-  counted once per channel. The report gives this figure per unit and in total, and also the
-  branches per source point (an arm taken in any copy).
-* **Covergroup bins**: every bin and cross bin of the covergroups of ``ut_cov``, read from the
-  merged data file (points of type ``covergroup``), not from ``get_coverage()``.
+  counted once per channel, and the two packers and the two write aligners (``COPY`` = 0 and
+  1) are separate copies. The report gives this figure per unit and in total, the branches per
+  source point (an arm taken in any copy), and for each arm never taken the copies that
+  missed it with the hierarchy of the first.
+* **Covergroup bins**: every bin and cross bin of the covergroups of ``ut_cov`` and of the bound
+  coverage modules, read from the merged data file (points of type ``covergroup``), not from
+  ``get_coverage()``.
+
+Covergroups
+-----------
+
+``ut_cov`` (``dv/coverage/ut_cov.svh``) is sampled by the reference model, the egress
+scoreboard and the AXI monitor; two modules of ``dv/coverage`` are bound into the design for
+events that only the design has (they read the same unit signals as that unit's checker,
+so a renamed signal makes the coverage build fail rather than a bin go unsampled).
+The groups of the read side are those of the test plan (section Cover points); the write side
+and the copy path add:
+
+================  =========================================================  ====================
+Covergroup        Cover points (bins)                                        Sampled by
+================  =========================================================  ====================
+``cg_wburst``     FIXED or INCR x full or trimmed; first-lane quarter x one  model, each write
+                  or several beats; response                                 burst
+``cg_wdesc``      EOP x bytes or none; code (WR_SLAVE, WR_DECODE,            model, each write
+                  STREAM_FORMAT) x position of the failing burst             descriptor's end
+``cg_pkt_end``    S2MM packet ends against buffer ends: the packet ends      model
+                  inside a burst, at a burst's end, at the buffer's last
+                  byte, with no byte; the buffer fills first at a beat's
+                  end or inside a beat
+``cg_in_beat``    ingress beat kinds (full, last, partial, empty, hole,      model
+                  short)
+``cg_in_keep``    TKEEP errors by kind (hole, short, empty) x place in the   model
+                  packet (first, middle, last, only beat), the pairs that
+                  exist
+``cg_in_drop``    drop mode: a dropped beat at a packet start or inside x    model
+                  its TLAST (a one-beat packet dropped whole)
+``cg_in_wait``    a beat that waits for a buffer: drop mode off; in drop     model
+                  mode the rest of a packet begun in a buffer (a later
+                  beat, the rest of a first beat)
+``cg_in_route``   misrouted packets: a channel not S2MM, TDEST beyond the    model
+                  channels
+``cg_wresp_pos``  write response (OKAY, EXOKAY, SLVERR, DECERR) x position   model
+                  of the burst in its descriptor (first, middle, last,
+                  single) x direction (S2MM, MM2MM)
+``cg_wlimit``     BURST.MAX_WR_LOG2 as written (0 to 3; 3 is clamped in      model, each write
+                  link-bringup) x bursts at and below the limit's length     burst
+``cg_wcredit``    per writer (ingress, copy): allocations under              ``ut_cov_wbuf``
+                  QOS.WR_CREDITS 1 (reaching it), 2 and 3 up to a share      (bound to
+                  less one (below and reaching it), a share or more          ``ut_wr_buf``)
+``cg_wshare``     a cycle with the ingress share or the copy share full      ``ut_cov_wbuf``
+``cg_copy``       source x destination lane group (8 x 8, INCR sides); the   model, each copy
+                  rotation between them (every lane); source lane below,     without an early
+                  equal to or above the destination lane; keyhole sides      code
+                  (none, source, destination, both) x length (below a word,
+                  below a burst, bursts); 1-D, rows, planes
+``cg_copy_err``   read response of the first failing source word x its       model
+                  place among the words read (first, middle, last, single,
+                  the keyhole word); response of the first failing
+                  destination burst x its position; which side decided the
+                  code (read only, write only, read first, write first)
+``cg_lend``       an egress burst charged to a copy-pool slot (lent); the    ``ut_cov_lbuf``
+                  copy pool wholly lent; a copy burst allocated while        (bound to
+                  egress bursts still hold lent slots; a lent slot freed by  ``ut_lbuf_slots``)
+                  the egress consumer, by a drain
+================  =========================================================  ====================
 
 Exclusions
 ----------
 
-Exclusions come only from ``dv/coverage/exclusions.list``, one pattern and its reason a line. A
-pattern is a source glob with an optional line range, applied to lines and branches, or
-``bin:`` and a bin name. Every entry must match something, so a line range that no longer
-points at its code fails the script instead of hiding other code.
+Exclusions come only from ``dv/coverage/exclusions.list``, one pattern, its qualifiers and its
+reason a line. A pattern is a source glob with an optional line range, or ``bin:`` and a bin
+name (glob). Qualifiers: ``text='...'`` names the lines by their source text (``span=N`` takes
+N lines from each), so an entry follows its code when lines move and fails when the code
+changes; ``inst=<glob>`` limits an entry to the branch points of the module copies whose
+hierarchy matches (a line is not instance-scoped, so such an entry excludes no line);
+``cfg=<configuration>`` limits it to one configuration. Every entry must match something, or
+the script fails. Each excluded line or arm below is unreachable in the named copy or
+configuration for the reason given; the ones marked "read from the RTL" rest on reading the
+code, not on a proof.
 
-===================================  ==============================================================
-Exclusion                            Reason
-===================================  ==============================================================
-``rtl/*/*_chk.sv``                   Checker modules bound to the units: assertion support logic,
-                                     not design logic (``rtl/ut_dma.f`` does not list them).
-``ut_fifo.sv`` lines 67-68, 76-77,   The flush input is tied low in every instance of the design;
-86-87                                the unit bench of the cell drives it.
-``ut_byte_rotator.sv`` lines 49-50   A constant function, called only to set localparams.
-``ut_apb_front.sv`` line 66,         The default arm of a unique case on a state register that is
-``ut_chan_ctl.sv`` line 122          reset and only ever loaded with enumerated states.
-``bin:cg_inflight.cp_bursts.over``   More read bursts in flight than RD_BURSTS would break the
-                                     read engine's limit: an illegal value, not a goal.
-===================================  ==============================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
 
-Paths that are unreachable only because a function is not built in this release (the write
-engine and the ingress port) are not excluded: they are holes until those units exist.
+   * - Excluded
+     - Where
+     - Reason
+   * - ``rtl/*/*_chk.sv``
+     - all
+     - Checker modules bound to the units: assertion support logic, not design logic.
+   * - ``ut_fifo.sv``: the three ``if (flush)`` arms
+     - all
+     - The flush input is tied low in all ten instances (read engine, write issue,
+       landing-buffer banks and packet orders, completion coalescing and writer); the
+       unit bench of the cell drives it.
+   * - ``ut_fifo.sv``: the write-pointer step, module copy of the landing-buffer bank
+       write queues
+     - link-bringup
+     - Those queues have one entry in link-bringup: the pointer is always at its last
+       entry.
+   * - ``ut_byte_rotator.sv``: ``rot_lo``
+     - all
+     - A constant function, called only to set localparams.
+   * - ``ut_byte_rotator.sv``: stage hold (``else if (en)``), module copy of the
+       packers' rotators
+     - all
+     - The packers tie ``en`` high, so a stage never holds (the write aligner's rotator
+       copy runs it).
+   * - ``ut_apb_front.sv``, ``ut_chan_ctl.sv``: default arms
+     - all
+     - Default arm of a unique case on a reset, enumerated state register that is only
+       loaded with its enumerated states.
+   * - ``ut_reg_bank.sv``: clamps of BURST.MAX_RD_LOG2 and MAX_WR_LOG2
+     - chiplet-io
+     - The clamp value log2(BURST_BEATS) = 3 is the largest value of the 2-bit fields
+       (link-bringup runs the clamps).
+   * - ``ut_seq_burst.sv``: clamp of the burst limit
+     - chiplet-io
+     - The same: the 2-bit limit cannot exceed 3 (link-bringup runs it).
+   * - ``ut_desc_fetch_asm.sv``: the loop over a descriptor word's earlier beats
+     - chiplet-io
+     - The 128-bit descriptor port carries a whole descriptor word per beat (WORD_BEATS
+       = 1): the loop has no iteration (link-bringup runs it).
+   * - ``ut_rd_eng.sv``: queue room below burst room
+     - link-bringup
+     - RD_BURSTS equals the AR queue (4) and the bursts in flight count the queued
+       commands, so the burst room is never above the queue room.
+   * - ``ut_pack_issue.sv``: ``sel_lat``, copy packer
+     - all
+     - COPY = 1 has no latency packet order: ``sel_lat`` is constant 0.
+   * - ``ut_pack_issue.sv``: the ``acc_full ?`` operands of a read, copy packer
+     - all
+     - One descriptor per copy packet: the beat with a copy's last byte leaves with the
+       packet end, so the accumulator is never full at a read (read from the RTL).
+   * - ``ut_wr_align_ctl.sv``: null-slot arms (``null_sel``, ``null_go``, cut tags),
+       copy writer
+     - all
+     - COPY = 1 makes no null slot: ``null_req`` is constant 0.
+   * - ``ut_wr_align_ctl.sv``: the ``beat_cut``, ``d_null`` and ``d_noop`` arms, copy
+       writer
+     - all
+     - A copy is one packet per descriptor with no empty beat: its packed stream never
+       cuts a plan and has no beat without a byte (read from the RTL).
+   * - bin ``cg_inflight.cp_bursts.over``
+     - all
+     - More read bursts in flight than RD_BURSTS would break the read engine's limit:
+       an illegal value, not a goal.
+   * - bin ``cg_in_route.cp_route.beyond``
+     - chiplet-io
+     - TDEST has 4 bits and chiplet-io has 16 channels: no TDEST is beyond the channels
+       (link-bringup runs it).
 
 Results
 -------
 
-The run below is from before the write side went in, and so it also predates the copy path
-(the copy instance of the packer, the copy writer, the landing buffer's second consumer and
-pools); ``make coverage`` was not run again since (it also reads ``dv/tests/tests.list`` only,
-not ``tests_rd.list``, ``tests_wr.list``, ``tests_cp.list`` and ``tests_cpperf.list``), so the
-write-side units and the copy path have no coverage figure and the figures of the other units
-are those of the earlier revision.
+Measured with ``make coverage``'s command (``python3 scripts/coverage.py --jobs 8``, its own
+build folder) on the tree of commit ``d46698b`` of this branch, which has the write side and
+the copy path (the RTL as committed there; other units may change their RTL after it, and the
+figures hold for that revision only). Every run of the six top-level lists in both
+configurations: 323 runs passed and were merged, 2 known failures (``mm2mm_err_order_tight``
+in both configurations, listed in ``dv/known_issues.list``) were reported and not merged; the
+exclusion list matched in full; the script exited 0 (target met).
 
-Run of ``scripts/coverage.py --report-only`` (the command of ``make coverage`` without the
-failure on a miss) on the tree of that revision: every run of ``dv/tests/tests.list`` of each
-configuration passed and was merged; the exclusion list matched in full.
+==========  ====================  ====================  ====================  ====================
+Unit        CIO lines             CIO branches          LB lines              LB branches
+==========  ====================  ====================  ====================  ====================
+common      128/128 (100.0 %)     180/180 (100.0 %)     128/128 (100.0 %)     178/178 (100.0 %)
+cpl         337/337 (100.0 %)     1088/1102 (98.7 %)    340/340 (100.0 %)     208/210 (99.0 %)
+ctl         45/45 (100.0 %)       18/18 (100.0 %)       45/45 (100.0 %)       18/18 (100.0 %)
+fetch       608/608 (100.0 %)     146/146 (100.0 %)     609/609 (100.0 %)     146/146 (100.0 %)
+lbuf        468/468 (100.0 %)     124/124 (100.0 %)     468/468 (100.0 %)     124/124 (100.0 %)
+pack        256/256 (100.0 %)     112/112 (100.0 %)     256/256 (100.0 %)     112/112 (100.0 %)
+rd          123/123 (100.0 %)     34/34 (100.0 %)       122/122 (100.0 %)     32/32 (100.0 %)
+regs        294/294 (100.0 %)     624/668 (93.4 %)      298/298 (100.0 %)     138/140 (98.6 %)
+sched       115/115 (100.0 %)     22/22 (100.0 %)       115/115 (100.0 %)     22/22 (100.0 %)
+seq         375/375 (100.0 %)     56/56 (100.0 %)       377/377 (100.0 %)     58/58 (100.0 %)
+stream      164/164 (100.0 %)     52/52 (100.0 %)       164/164 (100.0 %)     52/52 (100.0 %)
+wr          549/549 (100.0 %)     306/306 (100.0 %)     549/549 (100.0 %)     306/306 (100.0 %)
+**total**   3462/3462 (100.0 %)   2762/2820 (97.9 %)    3471/3471 (100.0 %)   1394/1398 (99.7 %)
+==========  ====================  ====================  ====================  ====================
 
-=========  ==================  ==================  ==================  ==================
-Unit       CIO lines           CIO branches        LB lines            LB branches
-=========  ==================  ==================  ==================  ==================
-common     104/104 (100.0 %)   125/126 (99.2 %)    104/104 (100.0 %)   125/126 (99.2 %)
-cpl        328/332 (98.8 %)    932/1070 (87.1 %)   331/335 (98.8 %)    191/206 (92.7 %)
-ctl        45/45 (100.0 %)     18/18 (100.0 %)     45/45 (100.0 %)     18/18 (100.0 %)
-fetch      547/548 (99.8 %)    130/130 (100.0 %)   547/548 (99.8 %)    130/130 (100.0 %)
-lbuf       320/320 (100.0 %)   89/90 (98.9 %)      320/320 (100.0 %)   89/90 (98.9 %)
-pack       224/224 (100.0 %)   68/68 (100.0 %)     224/224 (100.0 %)   68/68 (100.0 %)
-rd         100/100 (100.0 %)   32/32 (100.0 %)     100/100 (100.0 %)   31/32 (96.9 %)
-regs       295/298 (99.0 %)    593/670 (88.5 %)    297/298 (99.7 %)    133/138 (96.4 %)
-sched      86/86 (100.0 %)     12/12 (100.0 %)     85/86 (98.8 %)      11/12 (91.7 %)
-seq        204/205 (99.5 %)    33/34 (97.1 %)      204/205 (99.5 %)    34/34 (100.0 %)
-stream     69/69 (100.0 %)     28/28 (100.0 %)     69/69 (100.0 %)     28/28 (100.0 %)
-**total**  2322/2331 (99.6 %)  2060/2278 (90.4 %)  2326/2334 (99.7 %)  858/882 (97.3 %)
-=========  ==================  ==================  ==================  ==================
+Branches per source point (an arm taken in any module copy): chiplet-io 1055/1056 (99.9 %),
+link-bringup 1063/1064 (99.9 %). Covergroup bins hit: chiplet-io 757 of 757, link-bringup 542
+of 542 (two bins excluded in chiplet-io, one in link-bringup, see above), so every cover point
+of the test plan and of the write-side and copy-path covergroups above is hit. Against the
+target: lines, branches and bins meet it in both configurations.
 
-Branches per source point (an arm taken in any module copy): chiplet-io 691/704 (98.2 %),
-link-bringup 695/708 (98.2 %). Covergroup bins hit: chiplet-io 388 of 388, link-bringup 228
-of 228 (one bin excluded in each, see above). Against the target: lines, branches and bins
-meet it in both configurations. The chiplet-io branch figure has the smallest margin (90.4 %):
-most of its misses are arms of the per-channel modules (completion channel, register page)
-counted once per channel, so an arm that one test takes on one channel only counts 1 of 16.
+Which tests closed the holes of the write side and the copy path (all in
+``dv/tests/tests_cov.list``, seed 1, both configurations; each is also part of ``make test``):
+
+* ``cov_wr_limits``: BURST.MAX_WR_LOG2 = 0 (one-beat write bursts, the data port limited to
+  one beat) and 3 (clamped in link-bringup); QOS.WR_CREDITS 1, 2 and 3 on the ingress and the
+  copy writer, with the write buffer filled by a slow write port.
+* ``cov_pool_lend``: the copy pool lent to egress (the MM2S channel's read bursts reach every
+  slot outside the reserve with TREADY low), a channel becoming MM2MM while the slots are lent
+  (its copies wait for them and complete after the sink resumes), lent slots freed by a drain.
+* ``cov_wr_err``: EXOKAY, SLVERR and DECERR on a single-burst S2MM buffer and copy, on a copy's
+  single source word and on a keyhole source word; a read error deciding over a later write
+  error and a write error deciding over a later read error.
+* ``cov_s2mm_ends``: TKEEP errors on a packet's first beat and in a one-beat packet, a packet
+  ending at a burst's end, buffers filling inside and at the end of a beat, a beat that goes on
+  into the next buffer at a word boundary, a one-beat packet dropped, a halt with an accepted
+  buffer of several bursts (the write aligner's null slot that cuts the later plans).
+* ``cov_btrack``: Bs held back and released together, so a B answers an entry behind an
+  answered null slot of its channel (the B-tracking entries that retire after their B).
+* ``cov_apb_hold``: APB accesses started while the core is in reset (the crossing's hold
+  count; PSLVERR in the tenth access cycle, the bound of the integration page) and one carried
+  when the core leaves reset within the hold.
+* ``cov_coal_hold``: the coalescing timer saturated while an interrupt waits for its count.
+* ``cov_msi_turn``: MSI writes of one channel waiting behind another channel's record bursts
+  (link-bringup's completion writer arm).
+
+Time of the run above (8 jobs; the machine was shared, its load average 14 to 16 from other
+work during the run): 657 s in all; chiplet-io built in 383 s (``-j 5``), link-bringup in
+293 s (``-j 3``, its runs started then), the last run ended at 635 s, merge and reports
+22 s. The longest runs were ``cov_inflight`` of chiplet-io (about 100 s each, seeds 1 to 3),
+``cov_coal_hold`` (74 s) and ``mm2mm_offsets`` (67 s) of chiplet-io. The target of about
+10 minutes with 8 cores was not shown on a quiet machine; with 2 jobs on the same shared
+machine the same flow took 1,120 s (builds 722 s). A machine with 2 cores takes its jobs from
+``nproc`` and needs about that long.
 
 Remaining holes
 ---------------
 
-Arms never taken (chiplet-io; module copies that missed them):
+Arms never taken in the run above (module copies that missed them), none excluded, each
+reachable:
 
-* ``ut_cpl_chan.sv`` 134 and 341-343 (all 16): write responses of the completion queue;
-  reached only by the write engine, not in this release.
-* ``ut_reg_chan.sv`` 459-460 (all 16): the ingress drop counter; no ingress port in this
-  release.
-* ``ut_cpl_chan.sv`` 186-187, 317, 401-414, 441 (14 to 16 of 16): batching and the batch
-  limit at the ring end or a 4 KB boundary of the completion ring on most channels
-  (``cpl_batching`` runs on one channel); ``ut_reg_chan.sv`` 348, 469, 479, 520 (14 or 15
-  of 16): register writes and event counts on the other channels. A test that runs the
-  batching and counter cases on every channel closes them.
-* ``ut_cpl_writer.sv`` 214-215 and ``ut_cpl_coal.sv`` 167 and 190: a record burst cut by the
-  completion ring's 4 KB boundary; an MSI waiting while a second interrupt fires.
-* ``ut_reg_bank.sv`` 223-226: clamps of out-of-range global register values.
-* ``ut_seq_rd_agen.sv`` 114-115, ``ut_desc_fetch_asm.sv`` 292, ``ut_lbuf_slots.sv`` 414 and
-  ``ut_byte_rotator.sv`` 97: single corner arms (a 3-D extent check, a descriptor-format
-  case, the latency reserve when every slot is free, a rotator stage not used in this
-  configuration).
+* ``ut_cpl_chan.sv`` 420 (chiplet-io 13 of 16, link-bringup 1 of 2): a record batch cut at
+  the 4 KB boundary of the completion ring on the channels ``batch_cuts`` does not use (it
+  runs channel 0). Stimulus: ``batch_cuts`` on every channel.
+* ``ut_reg_chan.sv`` 348 (15 of 16; 1 of 2): ERR_LOG cleared by software on the channels
+  other than 0; 459 (chiplet-io 14 of 16): CNT_DROPS on channels other than 0 and 1; 479 (15
+  of 16; 1 of 2): CNT_CHAIN_STALL on channels other than 0. Stimulus: the ERR_LOG clear of
+  ``error_resume``, the drop of ``s2mm_drop`` and the stall of ``chain_timeout`` on every
+  channel.
+* ``ut_cpl_coal.sv`` 167: COAL_COUNT = 0, which the completion writer page says acts as 1. No
+  test: the reference model predicts no interrupt for COAL_COUNT = 0 (it counts only when
+  COAL_COUNT is above 0), against the specification, so a test would fail on the model; the
+  model needs that fix first.
 
 What was not measured
 ---------------------
@@ -142,20 +305,20 @@ What was not measured
 * Continuous assignments without ``?:`` have no coverage point; ``case`` arms are line points,
   not branches, and a ``case`` without a matching arm is not counted.
 * Files with no coverage point in this build: the packages (``rtl/pkg``, ``ut_cpl_pkg``,
-  ``ut_lbuf_pkg``, ``ut_pack_pkg``); ``ut_dma_top.sv``, ``ut_pack.sv``, ``ut_regs.sv`` and
+  ``ut_lbuf_pkg``, ``ut_pack_pkg``, ``ut_seq_pkg``, ``ut_wr_pkg``, ``ut_wr_align_pkg``);
+  ``ut_dma_top.sv``, ``ut_pack.sv``, ``ut_regs.sv``, ``ut_wr_align.sv`` and
   ``ut_reset_sync.sv`` (instances and assignments only); ``ut_clock_gate.sv`` and
   ``ut_reg_slice.sv`` (not instantiated in the design).
 * Counts start at time zero, before reset, with the random initial state of the runs
   (``+verilator+rand+reset+2``): a combinational block evaluated on that state counts as
-  reached. In link-bringup ``ut_cpl_writer.sv`` lines 200-202 are counted (6 hits) although
-  the only path that sets ``burst_q`` (lines 204-206) never ran; they belong with the
-  batching holes above. Zeroing the counts at the end of reset would need a hook in
-  the bench, which it does not have.
-* Lines are not reported per module copy: a line of a per-channel module counts as covered
-  when any channel reached it. Branches are reported per copy.
+  reached (the sequencer's page-first arm, excluded above, is counted in chiplet-io from
+  that evaluation only).
+* Lines are not reported per module copy: a line of a per-channel module, or of a unit with an
+  egress and a copy instance, counts as covered when any copy reached it. Branches are
+  reported per copy.
 * The unit benches of ``dv/unit`` are not part of this measurement; nor are the
   ``SYNTHESIS`` forms of the RAM and clock-gate wrappers, which are not compiled in
   simulation.
-* The covergroups sample what the test plan lists; the channel states, control commands,
-  priorities, latency class and interrupt paths have no cover point, so their coverage is
-  seen only through the RTL lines and branches above.
+* No covergroup samples the channel states, the control commands, the priorities, the latency
+  class or the interrupt paths; their coverage is seen only through the RTL lines and
+  branches above.
