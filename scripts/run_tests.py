@@ -6,7 +6,8 @@ with dv/tests/tests_*.list (top-level bench tb_top with +UT_TEST=<name>).
 Each line: <name> <cfg> <seed> [plusargs].
 A run passes only when it exits 0 and prints exactly one 'RESULT: PASS <name>' line.
 Runs listed in dv/known_issues.list (<name> <cfg> <seed> <reason>) are reported as known
-failures and do not fail the suite. Prints 'test: N passed, N failed' last.
+failures and do not fail the suite, unless they could not run: a build failure or a
+wall-clock time-out always fails. Prints 'test: N passed, N failed' last.
 """
 import argparse
 import concurrent.futures as cf
@@ -19,6 +20,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 VFLAGS = ["--binary", "--timing", "--assert", "--x-assign", "unique", "--x-initial",
           "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--error-limit", "20"]
 RUN_TIMEOUT_S = 900
+NOT_RUN = "did not run"  # a build failure or time-out: never a known failure
 
 
 def read_list(path):
@@ -71,7 +73,7 @@ def run(key, sim, seed, plusargs, log):
             rc = subprocess.call(args, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT,
                                  timeout=RUN_TIMEOUT_S)
     except subprocess.TimeoutExpired:
-        return False, f"wall-clock time-out after {RUN_TIMEOUT_S} s"
+        return False, f"{NOT_RUN}: wall-clock time-out after {RUN_TIMEOUT_S} s"
     lines = log.read_text(errors="replace").splitlines()
     passes = [l for l in lines if l.startswith(f"RESULT: PASS {name}")]
     fails = [l for l in lines if l.startswith("RESULT: FAIL")]
@@ -118,7 +120,7 @@ def main():
             sim = sims[(kind, name if kind == "unit" else "tb_top", cfg)]
             log = build_dir / "logs" / f"{kind}_{name}_{cfg}_{seed}.log"
             if sim is None:
-                results.append(((name, cfg, seed), False, "build failed", log))
+                results.append(((name, cfg, seed), False, f"{NOT_RUN}: build failed", log))
                 continue
             futs[pool.submit(run, (kind, name, cfg), sim, seed, plus, log)] = \
                 ((name, cfg, seed), log)
@@ -131,7 +133,7 @@ def main():
         if ok:
             passed += 1
             tag = "XPASS (listed as known issue)" if key in known else "PASS"
-        elif key in known:
+        elif key in known and not why.startswith(NOT_RUN):
             known_failed += 1
             tag = f"KNOWN FAIL ({known[key]}): {why}"
         else:
