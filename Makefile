@@ -86,5 +86,27 @@ elab:
 clean:
 	rm -rf $(BUILD)
 
+# ------------------------------------------------------------------ xstart
+# Gate-level sign-off checks of the synthesized link-bringup netlist (scripts/gate.py).
+# The netlist is the Yosys step's output of make synth CONFIG=link-bringup, made here in
+# $(BUILD)/gate/syn/link-bringup whenever a file of rtl/, the flow settings or the SDC is
+# newer than it (a few minutes, a few GiB); netlist.rev beside it holds the revision.
+#   make xstart  the netlist from X in Icarus Verilog (dv/gate/tb_xstart.sv): every
+#                valid, ready, irq and PSLVERR output 0 or 1 from the reset on.
+# It fails on a missing tool, cell model or netlist.
+GATE_DIR     := $(BUILD)/gate
+GATE_NETLIST := $(GATE_DIR)/syn/link-bringup/results/asap7/ut_dma_top/base/1_2_yosys.v
+GATE_DEPS     = $(shell git ls-files rtl) syn/link-bringup/config.mk syn/ut_dma_top.sdc
+
+.PHONY: xstart
+xstart: $(GATE_NETLIST)
+	python3 scripts/gate.py xstart --netlist $(GATE_NETLIST) --build $(GATE_DIR)/xstart
+
+$(GATE_NETLIST): $(GATE_DEPS)
+	@rev=$$(git rev-parse --short HEAD); \
+	  test -z "$$(git status --porcelain -- rtl syn)" || rev="$$rev with changes in rtl/ or syn/"; \
+	  $(MAKE) --no-print-directory synth CONFIG=link-bringup UNIT=ut_dma_top PARAMS= \
+	    BUILD=$(GATE_DIR) && test -f $@ && echo "$$rev" > $(dir $@)netlist.rev && touch $@
+
 # ------------------------------------------------------------------ synth, pnr
 include syn/syn.mk

@@ -1,0 +1,167 @@
+#!/usr/bin/env python3
+"""Gate-level checks of the synthesized link-bringup netlist of ut_dma_top.
+
+  gate.py sim    --netlist N --build DIR [--test T --seed S]
+      Verilator build of the top-level bench (dv/tb/tb_top.sv and the bound port checkers
+      of dv/dv.f) on the netlist with the asap7 standard-cell Verilog models, then one run of
+      test T (default mixed3_random, seed 1). Passes only when the run exits 0 and prints
+      exactly one 'RESULT: PASS T' line and no 'RESULT: FAIL'.
+  gate.py xstart --netlist N --build DIR
+      Icarus Verilog run of dv/gate/tb_xstart.sv on the netlist with the same cell models,
+      every flop starting at X. Passes only on exactly one 'RESULT: PASS xstart' line.
+
+Cell models: $FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v (FLOW_HOME default
+/opt/orfs/flow). A missing tool, model file or netlist, a build error, a crash, a time-out or
+an output without the PASS line fails. Prints the netlist's revision (the file next to it,
+written by the make target when it synthesized), its cell count, and the times taken.
+"""
+import argparse
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+from run_tests import ROOT, VFLAGS  # noqa: E402
+
+FLOW_HOME = pathlib.Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
+CELL_DIR = FLOW_HOME / "platforms/asap7/verilog/stdcell"
+CELL_FILES = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
+              "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
+              "asap7sc7p5t_SIMPLE_RVT_TT_201020.v"]
+PKG_FILES = ["rtl/pkg/ut_cfg_pkg.sv", "rtl/pkg/ut_pkg.sv", "rtl/pkg/ut_reg_pkg.sv"]
+DEFINE = "UT_CFG_LINK_BRINGUP"
+BUILD_TIMEOUT_S = 3600
+RUN_TIMEOUT_S = 1800
+# Tests that read top-level nets of the RTL that the netlist does not have.
+NO_NETLIST_TESTS = {"lat_class_both", "perf_copy_stall"}
+# The cell models carry specify blocks and timing checks, which Verilator ignores.
+GATE_VFLAGS = ["-Wno-SPECIFYIGN", "--timescale", "1ps/1ps"]
+
+
+def fail(tag, msg):
+    print(f"{tag}: FAIL: {msg}", flush=True)
+    sys.exit(1)
+
+
+def need(tag, paths, tools):
+    for p in paths:
+        if not pathlib.Path(p).is_file():
+            fail(tag, f"missing file {p}")
+    for t in tools:
+        if shutil.which(t) is None:
+            fail(tag, f"missing tool {t} on PATH")
+
+
+def describe(tag, netlist):
+    rev = netlist.parent / "netlist.rev"
+    text = netlist.read_text(errors="replace")
+    cells = re.findall(r"^\s*(\w+_ASAP7_75t_R)\s+\S+\s*\(", text, re.M)
+    seq = [c for c in cells if c.startswith(("DFF", "DHL", "DLL", "SDF", "ICG", "ASYNC"))]
+    revision = rev.read_text().strip() if rev.is_file() else "unknown (no netlist.rev)"
+    print(f"{tag}: netlist {netlist}", flush=True)
+    print(f"{tag}: netlist revision {revision}", flush=True)
+    print(f"{tag}: {len(cells)} cells, {len(seq)} sequential "
+          f"({', '.join(sorted(set(seq)))})", flush=True)
+    if not cells:
+        fail(tag, "no asap7 cell instance found in the netlist")
+
+
+def call(tag, cmd, log, timeout):
+    t0 = time.monotonic()
+    try:
+        with open(log, "w") as fh:
+            rc = subprocess.call(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT,
+                                 timeout=timeout)
+    except subprocess.TimeoutExpired:
+        fail(tag, f"wall-clock time-out after {timeout} s (see {log})")
+    return rc, time.monotonic() - t0
+
+
+def verdict(tag, name, rc, log):
+    lines = log.read_text(errors="replace").splitlines()
+    passes = [l for l in lines if l.startswith(f"RESULT: PASS {name}")]
+    fails = [l for l in lines if l.startswith("RESULT: FAIL")]
+    for l in lines:
+        if l.startswith(("INFO:", "ERROR:", "xstart:", "RESULT:")):
+            print(f"  {l}")
+    if rc != 0 or len(passes) != 1 or fails:
+        why = fails[0] if fails else f"exit code {rc}, {len(passes)} PASS lines"
+        fail(tag, f"{name}: {why} (see {log})")
+
+
+def sim(opt, netlist, build):
+    tag = "gate"
+    cells = [CELL_DIR / f for f in CELL_FILES]
+    need(tag, [netlist] + cells, [os.environ.get("VERILATOR", "verilator")])
+    describe(tag, netlist)
+    if opt.test in NO_NETLIST_TESTS:
+        fail(tag, f"{opt.test} reads nets that the netlist does not have (dv/gate/ut_dma_top.sv)")
+    obj = build / "sim"
+    obj.mkdir(parents=True, exist_ok=True)
+    # The netlist's top module under another name; dv/gate/ut_dma_top.sv takes the name.
+    text, n = re.subn(r"^module ut_dma_top\(", "module ut_dma_top_netlist(",
+                      netlist.read_text(errors="replace"), flags=re.M)
+    if n != 1:
+        fail(tag, f"{n} 'module ut_dma_top(' lines in the netlist, expected 1")
+    renamed = obj / "ut_dma_top_netlist.v"
+    renamed.write_text(text)
+    cmd = [os.environ.get("VERILATOR", "verilator")] + VFLAGS + GATE_VFLAGS + [
+        "--top-module", "tb_top", "-Mdir", str(obj), "-o", "sim", "--build",
+        "-j", str(opt.jobs), "-CFLAGS", "-O1", f"+define+{DEFINE}"] + PKG_FILES + [
+        "-f", "dv/dv.f", "dv/gate/ut_dma_top.sv", str(renamed)] + [str(c) for c in cells]
+    rc, t_build = call(tag, cmd, obj / "build.log", BUILD_TIMEOUT_S)
+    if rc != 0:
+        fail(tag, f"Verilator build exited {rc} (see {obj / 'build.log'})")
+    print(f"{tag}: Verilator build {t_build:.0f} s", flush=True)
+    log = build / f"{opt.test}_{opt.seed}.log"
+    args = [str(obj / "sim"), f"+verilator+seed+{opt.seed}", "+verilator+rand+reset+2",
+            f"+UT_SEED={opt.seed}", f"+UT_TEST={opt.test}"]
+    rc, t_run = call(tag, args, log, RUN_TIMEOUT_S)
+    verdict(tag, opt.test, rc, log)
+    print(f"{tag}: PASS {opt.test} link-bringup seed {opt.seed} on the netlist "
+          f"(run {t_run:.0f} s, build {t_build:.0f} s)", flush=True)
+
+
+def xstart(opt, netlist, build):
+    tag = "xstart"
+    cells = [CELL_DIR / f for f in CELL_FILES]
+    need(tag, [netlist] + cells, ["iverilog", "vvp"])
+    describe(tag, netlist)
+    build.mkdir(parents=True, exist_ok=True)
+    vvp = build / "xstart.vvp"
+    cmd = ["iverilog", "-g2012", f"-D{DEFINE}", "-s", "tb_xstart", "-o", str(vvp)] + \
+        PKG_FILES + ["dv/gate/tb_xstart.sv", str(netlist)] + [str(c) for c in cells]
+    rc, t_build = call(tag, cmd, build / "xstart_build.log", BUILD_TIMEOUT_S)
+    if rc != 0:
+        fail(tag, f"iverilog exited {rc} (see {build / 'xstart_build.log'})")
+    print(f"{tag}: Icarus compile {t_build:.0f} s", flush=True)
+    log = build / "xstart.log"
+    rc, t_run = call(tag, ["vvp", "-n", str(vvp)], log, RUN_TIMEOUT_S)
+    verdict(tag, "xstart", rc, log)
+    print(f"{tag}: PASS (run {t_run:.0f} s, compile {t_build:.0f} s)", flush=True)
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("mode", choices=["sim", "xstart"])
+    ap.add_argument("--netlist", required=True)
+    ap.add_argument("--build", required=True)
+    ap.add_argument("--test", default="mixed3_random")
+    ap.add_argument("--seed", default="1")
+    ap.add_argument("--jobs", type=int, default=2)
+    opt = ap.parse_args()
+    netlist = (ROOT / opt.netlist).resolve()
+    build = (ROOT / opt.build).resolve()
+    if opt.mode == "sim":
+        sim(opt, netlist, build)
+    else:
+        xstart(opt, netlist, build)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
