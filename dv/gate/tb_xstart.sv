@@ -459,8 +459,8 @@ module tb_xstart;
     if (unknown_at_start != 0 && x_fails == 0 && apb_fails == 0) begin
       $display("RESULT: PASS xstart");
     end else begin
-      $display("RESULT: FAIL xstart (%0d X or Z samples, %0d wrong APB reads%s)", x_fails,
-               apb_fails, (unknown_at_start == 0) ? ", no X before reset" : "");
+      $display("RESULT: FAIL xstart (%0d X or Z samples, %0d wrong APB reads, %0d X before reset)",
+               x_fails, apb_fails, unknown_at_start);
     end
     $finish;
   end
