@@ -86,19 +86,34 @@ elab:
 clean:
 	rm -rf $(BUILD)
 
-# ------------------------------------------------------------------ xstart
+# ------------------------------------------------------------------ gate, xstart
 # Gate-level sign-off checks of the synthesized link-bringup netlist (scripts/gate.py).
 # The netlist is the Yosys step's output of make synth CONFIG=link-bringup, made here in
 # $(BUILD)/gate/syn/link-bringup whenever a file of rtl/, the flow settings or the SDC is
 # newer than it (a few minutes, a few GiB); netlist.rev beside it holds the revision.
-#   make xstart  the netlist from X in Icarus Verilog (dv/gate/tb_xstart.sv): every
-#                valid, ready, irq and PSLVERR output 0 or 1 from the reset on.
-# It fails on a missing tool, cell model or netlist.
+#   make gate    the top-level test GATE_TEST (mixed3_random: MM2S, S2MM and copies) on
+#                seed GATE_SEED (1) on the netlist in Verilator (tb_top and its port
+#                checkers; dv/gate/ut_dma_top.sv stands in for the RTL top level), with the
+#                flow's combinational cell models and dv/gate/cells for the flops. Fails
+#                unless the test prints its PASS line. The build takes about 25 minutes
+#                (nearly all of it Verilator on the 155,000 cells), the test about 15 s.
+#   make xstart  the netlist from X in Icarus Verilog with every cell model of the flow
+#                (dv/gate/tb_xstart.sv): every valid, ready, irq and PSLVERR output 0 or 1
+#                from the reset on. About 1 to 3 minutes.
+# Either fails on a missing tool, cell model or netlist. Builds (synthesis too) run on
+# GATE_JOBS cores.
 GATE_DIR     := $(BUILD)/gate
 GATE_NETLIST := $(GATE_DIR)/syn/link-bringup/results/asap7/ut_dma_top/base/1_2_yosys.v
+GATE_TEST    ?= mixed3_random
+GATE_SEED    ?= 1
+GATE_JOBS    ?= 2
 GATE_DEPS     = $(shell git ls-files rtl) syn/link-bringup/config.mk syn/ut_dma_top.sdc
 
-.PHONY: xstart
+.PHONY: gate xstart
+gate: $(GATE_NETLIST)
+	python3 scripts/gate.py sim --netlist $(GATE_NETLIST) --build $(GATE_DIR)/sim \
+	  --test $(GATE_TEST) --seed $(GATE_SEED) --jobs $(GATE_JOBS)
+
 xstart: $(GATE_NETLIST)
 	python3 scripts/gate.py xstart --netlist $(GATE_NETLIST) --build $(GATE_DIR)/xstart
 
@@ -106,6 +121,7 @@ $(GATE_NETLIST): $(GATE_DEPS)
 	@rev=$$(git rev-parse --short HEAD); \
 	  test -z "$$(git status --porcelain -- rtl syn)" || rev="$$rev with changes in rtl/ or syn/"; \
 	  $(MAKE) --no-print-directory synth CONFIG=link-bringup UNIT=ut_dma_top PARAMS= \
+	    NUM_CORES=$(GATE_JOBS) \
 	    BUILD=$(GATE_DIR) && test -f $@ && echo "$$rev" > $(dir $@)netlist.rev && touch $@
 
 # ------------------------------------------------------------------ synth, pnr

@@ -251,6 +251,166 @@ count's product stages, stage 1 of the extent checks (source and destination,
 ``u_*_extent``), the two packers' next-channel paths into the landing buffer's head
 registers and the write side's stage 2, as in chiplet-io.
 
+Gate-level and X-start
+----------------------
+
+Two checks run on the synthesized link-bringup netlist, the configuration that the layout
+sign-off takes. Both build the netlist themselves, as ``make synth CONFIG=link-bringup``
+does (the Yosys step of the flow, ``1_2_yosys.v``, no layout), in
+``build/gate/syn/link-bringup`` whenever a file of ``rtl/``, the flow settings or the SDC is
+newer than it; the revision it was made from is written beside it (``netlist.rev``). The
+netlist is never committed. A missing tool, cell model or netlist, a build error, a
+time-out or a run without its PASS line fails the target.
+
+.. code-block:: sh
+
+   make xstart   # the netlist from X in Icarus Verilog
+   make gate     # a top-level test on the netlist in Verilator (GATE_TEST, GATE_SEED)
+
+Cell models: the Verilog models that the flow ships for the asap7 RVT cells,
+``$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v``
+and ``asap7sc7p5t_SEQ_RVT_TT_220101.v``, unchanged. They are the typical-corner files; the
+netlist is mapped to the slow-corner Liberty views of the same cells, whose functions are the
+same. The flow's ``dff.v`` (a plain replacement of three DFFHQN cells) and ``empty.v`` are not
+used: the netlist has no DFFHQN cell. Its flops are 22,523 ``DFFHQx4`` (no reset) and 2,623
+``DFFASRHQNx1`` (asynchronous reset and set), among 154,715 cells; no latch, no clock gate, no
+macro.
+
+How the models behave in the two simulators, as found on this netlist and on a small probe of
+the two flop cells in both simulators (reset, a 1 and a 0 clocked in, and a chain of two of
+each cell):
+
+- Combinational cells are gate primitives (``and``, ``or``, ``not``, ``buf``) with a
+  ``specify`` block of zero path delays. Flops are user-defined primitives (UDP tables,
+  ``altos_dff``, ``altos_dff_sr_0`` and their error-detection companions), clocked from
+  copies of the pins that ``$setuphold`` produces (``delayed_CLK``, ``delayed_D``).
+- Verilator 5.052 takes the UDP tables, ignores the ``specify`` blocks (``SPECIFYIGN``,
+  waived in the gate build only) and connects the delayed copies to their pins, but orders
+  the UDP flops wrongly in zero-delay simulation: on the probe, in a chain of two
+  ``DFFASRHQNx1`` (the structure of the reset synchronizers) the second flop took the first
+  one's new output at the same clock edge, where Icarus Verilog shifted correctly. On the
+  netlist, ``mixed3_random`` with the flow's flop models failed at once: the APB port never
+  answered (PREADY low for more than 64 pclk cycles, 20 errors within 456 core cycles). The
+  gate build for Verilator therefore replaces the two sequential cells of the netlist with
+  models of its own, ``dv/gate/cells/DFFHQx4_ASAP7_75t_R.sv`` and
+  ``dv/gate/cells/DFFASRHQNx1_ASAP7_75t_R.sv`` (``always_ff`` blocks with the function of the
+  flow's tables for 0 and 1; one difference, which the netlist cannot show as it ties SETN
+  high, is in the second file's header), as the flow does for its own Verilator runs with
+  ``dff.v``; every combinational cell is the flow's model. ``scripts/gate.py`` fails when the
+  netlist uses a sequential cell that has no such model. Verilator is a two-state simulator:
+  X does not exist there, and the build starts every flop at a random value
+  (``--x-initial unique``, ``+verilator+rand+reset+2``) as the RTL tests do.
+- Icarus Verilog 13, without ``-gspecify``, ignores the ``specify`` blocks and timing checks
+  and makes the delayed signals copies of the originals; it prints "sorry: ifnone with an
+  edge-sensitive path is not supported" three times for the path list of ``DFFASRHQNx1``,
+  which has no effect without timing. With ``-gspecify`` it stops on the same lines, so the
+  gate checks compile without it. The UDP tables propagate X: a flop is X until its reset
+  or a clock edge with a known D.
+- Both runs are zero-delay functional simulations: no path delay, no timing check, no clock
+  tree (the netlist has none before layout). Timing is the static timing analysis' (above).
+
+What runs where: the top-level bench's classes use clocking blocks and virtual interfaces,
+which Icarus Verilog 13 does not parse (a syntax error at the first clocking block of
+``ut_sys_if``), so the top-level test runs in Verilator, with the flow's combinational cell
+models and the two flop models above. The start from X runs in Icarus Verilog, the only one of
+the two with X, with every cell model of the flow unchanged, flops included.
+
+Start from X (``make xstart``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gate/tb_xstart.sv`` instances the netlist and initializes nothing (no random initial
+state: every flop starts at X). The engine's inputs are valids 0 and readys 1; data, IDs,
+responses, TLAST, TKEEP, TDEST and the APB address and data while no access is open stay X
+for the whole run. Sequence: both clocks run with both resets high for 4 core cycles; then the
+reset sequence of :doc:`integration` (resets asserted together, asynchronously; 16 core cycles;
+``presetn`` released, ``rst_n`` 3 core cycles later, each synchronized inside by two flops of
+its clock); 200 idle core cycles; APB reads of ID, channel 0 STATUS and an unmapped offset.
+Checked, each failing the run:
+
+- before the reset, at least one checked output is X (so the run did start from X);
+- from the first falling ``clk`` edge after the reset assertion to the end, at every falling
+  edge of ``clk`` and of ``pclk``, each of the 15 control outputs is 0 or 1: ``d_awvalid``,
+  ``d_wvalid``, ``d_bready``, ``d_arvalid``, ``d_rready``, ``m_awvalid``, ``m_wvalid``,
+  ``m_bready``, ``m_arvalid``, ``m_rready``, ``eg_tvalid``, ``in_tready``, ``pready``,
+  ``pslverr``, ``irq``;
+- each APB read ends with PREADY within 64 pclk cycles and returns the register map's value
+  and PSLVERR (ID ``0x5554_444D`` and 0, STATUS ``0x0000_0008`` (STOPPED) and 0, offset
+  ``0x2000`` 0 and 1).
+
+The other 504 output bits (addresses, IDs, burst fields, data, strobes, WLAST and TLAST,
+TID, PRDATA outside a read) are counted and printed, not checked: they come from datapath
+registers without reset, which the coding standard allows.
+
+Gate-level test (``make gate``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level bench runs unchanged: ``dv/tb/tb_top.sv``, the agents, the reference model,
+the scoreboards and the bound port checkers of ``dv/dv.f``, with the test given by
+``GATE_TEST`` (default ``mixed3_random``: MM2S, S2MM and copies on both channels in three
+rounds, with stalls, reordering and jitter; every egress byte, destination byte and record
+checked against the reference model, the copies also against the bench's own computation)
+on seed ``GATE_SEED`` (default 1). The netlist's top module is renamed
+``ut_dma_top_netlist`` in the build's copy of the netlist (nothing else changes), and
+``dv/gate/ut_dma_top.sv`` stands in under the RTL top level's name and ports. It gives the
+bench the top-level nets it reads by name: ``core_rst_n`` and ``apb_rst_n`` (the bound port
+checkers' resets) are the netlist's nets of those names; the doorbell strobe that ``tb_top``
+watches is the output of the netlist's flop of that register. ``lbuf_sched_slots``,
+``rd_sched_room`` and ``rd_sched_held`` have no net of their name in the netlist (Yosys
+keeps the registers' names on the flops, not on the nets); they are X in the stand-in, and
+the two tests that read them, ``lat_class_both`` and ``perf_copy_stall``, are refused by
+``scripts/gate.py``. The unit checkers (``rtl/ut_dma_chk.f``) are bound to units that the
+flattened netlist does not have and are not in the gate build.
+
+Results
+~~~~~~~
+
+Recorded run, netlist of revision ``96754e5``, on a machine shared with other builds and
+layout runs (load average 14 to 24 on 8 cores), so the times are upper figures:
+
+==================  ======================================================================
+Step                Result
+==================  ======================================================================
+netlist             ``make synth CONFIG=link-bringup BUILD=build/gate NUM_CORES=2``, the
+                    command the targets run: 154,715 cells, 25,146 of them flops; about
+                    6 minutes
+``make xstart``     PASS. Before reset 11 of the 15 checked outputs are X (``d_rready``,
+                    ``d_bready``, ``m_rready`` and ``m_bready`` are already 1). From the
+                    reset assertion to the end (about 355 core cycles): 425 samples of the
+                    15 outputs, no X or Z. APB reads: ID ``0x5554_444D``, STATUS
+                    ``0x0000_0008``, the unmapped offset 0 with PSLVERR 1. At the end 409
+                    of the 504 other output bits are X (not checked). 65 s (Icarus compile
+                    19 s, run 45 s), 151 s at the highest load seen
+``make gate``       PASS ``mixed3_random``, seed 1: the same traffic to the cycle as the RTL
+                    run of the same test and seed (the same report lines: 56 data-port read
+                    bursts, 62 write bursts, 34 egress beats and 40 ingress beats in the last
+                    round, 16 copy descriptors, 382 destination and 400 guard bytes right),
+                    every check of the model, the scoreboards and the port checkers passed.
+                    About 14,500 core cycles in 13 s. Build 1,483 s: Verilator 1,227 s,
+                    C++ 256 s at ``-O0`` (``scripts/gate.py --cflags``), 2.7 GB peak
+==================  ======================================================================
+
+Further runs on the same gate build (the binary that ``make gate`` built, run by hand with
+the arguments ``scripts/gate.py`` gives it), all PASS: ``mixed3_random`` seeds 2 and 3,
+``mixed_random`` seed 1, ``mm2s_reset_traffic`` seed 1 (core reset under traffic),
+``perf_doorbell`` seed 1 (doorbell strobe to descriptor AR 3 cycles, read from the netlist's
+flop of the strobe) and ``req_sink_stall_cp`` seed 1, 5 s to 31 s each.
+
+The gate-level target misses the few minutes that a make target should take: nearly all of
+its 25 minutes are the Verilator build of the 155,000-cell netlist (its front end alone
+takes 20 minutes on this machine; ``--lint-only`` alone did not end within 10); the test
+runs in 13 s. The build with the flow's UDP flop models in Verilator (before
+``dv/gate/cells``) took 28 minutes of front end and about 40 minutes of C++ at ``-O1``, and
+its run failed as described above.
+
+Not covered by these two checks: timing of any kind (zero delay, no SDF, no timing
+checks); the netlist after layout; X in the top-level test (Verilator is two-state: a flop
+without reset that the design reads before writing it shows no X there, and the start from
+X, which would show it, is idle apart from three APB reads); in the start from X, resets
+other than both together with ``presetn`` released first; the other tests and seeds of the
+suite on the netlist; a fault planted in a copy of the netlist to show that the gate-level
+test fails on it (the run with the mis-ordered flop models shows only that the test does
+not pass a broken simulation of the netlist).
+
 Layout (make pnr)
 -----------------
 
@@ -400,11 +560,9 @@ What a release layout still lacks:
   of the period on each side of a boundary), and a timing of the top-level netlist with
   each unit's extracted parasitics, or a top-level layout that places the unit layouts as
   blocks.
-- The top-level test of the synthesized link-bringup netlist, and its start from X in
-  Icarus Verilog, leaving reset with every control output known. Neither exists yet: there
-  is no gate-level bench and no make target for it (the platform ships Verilog models of
-  its RVT cells, which such a run would read). Both are part of the layout sign-off of the
-  requirements; neither was run.
+- The top-level test and the start from X of the synthesized link-bringup netlist are the
+  section Gate-level and X-start above: they run on the netlist after synthesis, not on a
+  netlist after layout, which does not exist for the whole design.
 - The write engine, the ingress port and the copy path (the copy instance of the packer,
   the copy writer, the landing buffer's second consumer and pools) are in the synthesis
   figures above but in no layout: the layout figures predate them.

@@ -1754,7 +1754,21 @@ mutants (30 one-line faults)   ``make mutants`` (``scripts/mutants.py``, list
                                which kills all five; none waived. Not run again since the
                                write side and the copy path went in. Not in CI. The
                                hand-picked faults of :doc:`dv_faults` are a separate table.
-gate-level test from X         not built (part of the layout flow)
+gate-level test (synthesized   ``make gate`` (``scripts/gate.py sim``, :doc:`synthesis`, section
+link-bringup netlist)          Gate-level and X-start): ``tb_top`` with its bound port checkers
+                               and test ``mixed3_random`` (seed 1) on the netlist in
+                               Verilator, the flow's combinational cell models and
+                               ``dv/gate/cells`` for the two flop cells. Recorded run (netlist of
+                               ``96754e5``): PASS, the same traffic to the cycle as the RTL
+                               run; build 25 minutes, run 13 s. Not in CI.
+start from X (synthesized      ``make xstart`` (``dv/gate/tb_xstart.sv`` in Icarus Verilog,
+link-bringup netlist)          every cell model of the flow): fails on any X or Z of the 15
+                               valid, ready, irq and PSLVERR outputs at every falling edge of
+                               either clock from the reset assertion on, on a wrong APB read
+                               after reset, and when no checked output is X before reset.
+                               Recorded run (netlist of ``96754e5``): PASS, 425 samples, no X;
+                               a copy of the bench without the reset assertion fails (16,357
+                               X samples). Not in CI.
 =============================  ===============================================================
 
 Gaps

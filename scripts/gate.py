@@ -1,19 +1,22 @@
 #!/usr/bin/env python3
 """Gate-level checks of the synthesized link-bringup netlist of ut_dma_top.
 
-  gate.py sim    --netlist N --build DIR [--test T --seed S]
+  gate.py sim    --netlist N --build DIR [--test T --seed S --jobs J --cflags F]
       Verilator build of the top-level bench (dv/tb/tb_top.sv and the bound port checkers
-      of dv/dv.f) on the netlist with the asap7 standard-cell Verilog models, then one run of
-      test T (default mixed3_random, seed 1). Passes only when the run exits 0 and prints
-      exactly one 'RESULT: PASS T' line and no 'RESULT: FAIL'.
+      of dv/dv.f) on the netlist, its top module renamed ut_dma_top_netlist in a copy and
+      dv/gate/ut_dma_top.sv in its place, then one run of test T (default mixed3_random,
+      seed 1). Cells: the flow's combinational models, and dv/gate/cells for the sequential
+      cells (Verilator mis-orders the flow's UDP flops). Passes only when the run exits 0 and
+      prints exactly one 'RESULT: PASS T' line and no 'RESULT: FAIL'.
   gate.py xstart --netlist N --build DIR
-      Icarus Verilog run of dv/gate/tb_xstart.sv on the netlist with the same cell models,
-      every flop starting at X. Passes only on exactly one 'RESULT: PASS xstart' line.
+      Icarus Verilog run of dv/gate/tb_xstart.sv on the netlist with every cell model of the
+      flow, every flop starting at X. Passes only on exactly one 'RESULT: PASS xstart' line.
 
 Cell models: $FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v (FLOW_HOME default
-/opt/orfs/flow). A missing tool, model file or netlist, a build error, a crash, a time-out or
-an output without the PASS line fails. Prints the netlist's revision (the file next to it,
-written by the make target when it synthesized), its cell count, and the times taken.
+/opt/orfs/flow). A missing tool, model file or netlist, a sequential cell without a model in
+dv/gate/cells, a build error, a crash, a time-out or an output without the PASS line fails.
+Prints the netlist's revision (netlist.rev beside it, written by the make target when it
+synthesized), its cell count, and the times taken.
 """
 import argparse
 import os
@@ -32,9 +35,10 @@ CELL_DIR = FLOW_HOME / "platforms/asap7/verilog/stdcell"
 CELL_FILES = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
               "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
               "asap7sc7p5t_SIMPLE_RVT_TT_201020.v"]
+SEQ_FILE = "asap7sc7p5t_SEQ_RVT_TT_220101.v"
 PKG_FILES = ["rtl/pkg/ut_cfg_pkg.sv", "rtl/pkg/ut_pkg.sv", "rtl/pkg/ut_reg_pkg.sv"]
 DEFINE = "UT_CFG_LINK_BRINGUP"
-BUILD_TIMEOUT_S = 3600
+BUILD_TIMEOUT_S = 4 * 3600  # each of the two build steps
 RUN_TIMEOUT_S = 1800
 # Tests that read top-level nets of the RTL that the netlist does not have.
 NO_NETLIST_TESTS = {"lat_class_both", "perf_copy_stall"}
@@ -68,6 +72,7 @@ def describe(tag, netlist):
           f"({', '.join(sorted(set(seq)))})", flush=True)
     if not cells:
         fail(tag, "no asap7 cell instance found in the netlist")
+    return set(cells)
 
 
 def call(tag, cmd, log, timeout):
@@ -95,9 +100,17 @@ def verdict(tag, name, rc, log):
 
 def sim(opt, netlist, build):
     tag = "gate"
-    cells = [CELL_DIR / f for f in CELL_FILES]
-    need(tag, [netlist] + cells, [os.environ.get("VERILATOR", "verilator")])
-    describe(tag, netlist)
+    # the flow's combinational cell models, and for Verilator the sequential cells of
+    # dv/gate/cells (the flow's UDP flops are mis-ordered there)
+    cells = [CELL_DIR / f for f in CELL_FILES if f != SEQ_FILE]
+    need(tag, [netlist, CELL_DIR / SEQ_FILE] + cells, [os.environ.get("VERILATOR", "verilator")])
+    used = describe(tag, netlist)
+    seq_models = set(re.findall(r"^module (\w+)", (CELL_DIR / SEQ_FILE).read_text(), re.M))
+    ours = {p.stem: p for p in (ROOT / "dv/gate/cells").glob("*.sv")}
+    missing = sorted((used & seq_models) - set(ours))
+    if missing:
+        fail(tag, f"no Verilator model in dv/gate/cells for {', '.join(missing)}")
+    cells += [ours[c] for c in sorted(used & seq_models)]
     if opt.test in NO_NETLIST_TESTS:
         fail(tag, f"{opt.test} reads nets that the netlist does not have (dv/gate/ut_dma_top.sv)")
     obj = build / "sim"
@@ -109,14 +122,24 @@ def sim(opt, netlist, build):
         fail(tag, f"{n} 'module ut_dma_top(' lines in the netlist, expected 1")
     renamed = obj / "ut_dma_top_netlist.v"
     renamed.write_text(text)
-    cmd = [os.environ.get("VERILATOR", "verilator")] + VFLAGS + GATE_VFLAGS + [
-        "--top-module", "tb_top", "-Mdir", str(obj), "-o", "sim", "--build",
-        "-j", str(opt.jobs), "-CFLAGS", "-O1", f"+define+{DEFINE}"] + PKG_FILES + [
-        "-f", "dv/dv.f", "dv/gate/ut_dma_top.sv", str(renamed)] + [str(c) for c in cells]
-    rc, t_build = call(tag, cmd, obj / "build.log", BUILD_TIMEOUT_S)
+    # Verilation and the C++ build as two steps, so that Verilator's memory is free before
+    # the compiler runs.
+    vflags = [f for f in VFLAGS if f != "--binary"] + ["--cc", "--exe", "--main"]
+    cmd = [os.environ.get("VERILATOR", "verilator")] + vflags + GATE_VFLAGS + [
+        "--top-module", "tb_top", "-Mdir", str(obj), "-o", "sim", "-j", str(opt.jobs),
+        "-CFLAGS", opt.cflags,
+        f"+define+{DEFINE}"] + PKG_FILES + ["-f", "dv/dv.f", "dv/gate/ut_dma_top.sv",
+                                            str(renamed)] + [str(c) for c in cells]
+    rc, t_vl = call(tag, cmd, obj / "verilate.log", BUILD_TIMEOUT_S)
     if rc != 0:
-        fail(tag, f"Verilator build exited {rc} (see {obj / 'build.log'})")
-    print(f"{tag}: Verilator build {t_build:.0f} s", flush=True)
+        fail(tag, f"Verilator exited {rc} (see {obj / 'verilate.log'})")
+    print(f"{tag}: Verilator {t_vl:.0f} s", flush=True)
+    cmd = ["make", "-C", str(obj), "-f", "Vtb_top.mk", "-j", str(opt.jobs)]
+    rc, t_cc = call(tag, cmd, obj / "build.log", BUILD_TIMEOUT_S)
+    if rc != 0 or not (obj / "sim").is_file():
+        fail(tag, f"C++ build exited {rc} (see {obj / 'build.log'})")
+    t_build = t_vl + t_cc
+    print(f"{tag}: C++ build {t_cc:.0f} s", flush=True)
     log = build / f"{opt.test}_{opt.seed}.log"
     args = [str(obj / "sim"), f"+verilator+seed+{opt.seed}", "+verilator+rand+reset+2",
             f"+UT_SEED={opt.seed}", f"+UT_TEST={opt.test}"]
@@ -153,6 +176,7 @@ def main():
     ap.add_argument("--test", default="mixed3_random")
     ap.add_argument("--seed", default="1")
     ap.add_argument("--jobs", type=int, default=2)
+    ap.add_argument("--cflags", default="-O0", help="C++ optimization of the gate build")
     opt = ap.parse_args()
     netlist = (ROOT / opt.netlist).resolve()
     build = (ROOT / opt.build).resolve()
