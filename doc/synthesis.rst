@@ -395,6 +395,11 @@ the arguments ``scripts/gate.py`` gives it), all PASS: ``mixed3_random`` seeds 2
 ``perf_doorbell`` seed 1 (doorbell strobe to descriptor AR 3 cycles, read from the netlist's
 flop of the strobe) and ``req_sink_stall_cp`` seed 1, 5 s to 31 s each.
 
+A deliberate test bug, planted in a copy of the netlist (not in the design): the flop of
+``m_wdata[5]`` takes the D input of ``m_wdata[6]``'s flop. ``scripts/gate.py sim`` on that copy
+fails ``mixed3_random`` seed 1 as it must, at the memory scoreboard (the first write of
+channel 1: byte 4 is ``0x1d``, expected ``0x3d``; 20 errors).
+
 The gate-level target misses the few minutes that a make target should take: nearly all of
 its 25 minutes are the Verilator build of the 155,000-cell netlist (its front end alone
 takes 20 minutes on this machine; ``--lint-only`` alone did not end within 10); the test
@@ -407,9 +412,7 @@ checks); the netlist after layout; X in the top-level test (Verilator is two-sta
 without reset that the design reads before writing it shows no X there, and the start from
 X, which would show it, is idle apart from three APB reads); in the start from X, resets
 other than both together with ``presetn`` released first; the other tests and seeds of the
-suite on the netlist; a fault planted in a copy of the netlist to show that the gate-level
-test fails on it (the run with the mis-ordered flop models shows only that the test does
-not pass a broken simulation of the netlist).
+suite on the netlist.
 
 Layout (make pnr)
 -----------------

@@ -1760,7 +1760,9 @@ link-bringup netlist)          Gate-level and X-start): ``tb_top`` with its boun
                                Verilator, the flow's combinational cell models and
                                ``dv/gate/cells`` for the two flop cells. Recorded run (netlist of
                                ``96754e5``): PASS, the same traffic to the cycle as the RTL
-                               run; build 25 minutes, run 13 s. Not in CI.
+                               run; build 25 minutes, run 13 s. A copy of the netlist with a
+                               planted fault (``m_wdata[5]`` takes bit 6's D) fails at the
+                               memory scoreboard. Not in CI.
 start from X (synthesized      ``make xstart`` (``dv/gate/tb_xstart.sv`` in Icarus Verilog,
 link-bringup netlist)          every cell model of the flow): fails on any X or Z of the 15
                                valid, ready, irq and PSLVERR outputs at every falling edge of
