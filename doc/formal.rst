@@ -607,7 +607,12 @@ credits, priorities) is a free constant.
 Covers: ``c_lend_last`` (an egress burst borrows the last slot egress may take),
 ``c_head_last_eg`` (the egress head takes the egress pool's last slot), ``c_order_full`` (an
 order holds ``LBUF_SLOTS`` entries while the egress pool has free slots: dead entries),
-``c_copy_head_last`` (the copy head takes the copy pool's last slot).
+``c_copy_head_last`` (the copy head takes the copy pool's last slot),
+``c_copy_lat_head_last`` (a latency-class copy burst takes it as the holder of the copy
+mark), ``c_cp_lat_order_full`` (the latency copy order holds ``LBUF_SLOTS`` entries while
+the copy pool has free slots). The harness has the four packet orders of the landing buffer
+(bulk and latency egress, bulk and latency copy); the copy mark is one vector for both copy
+orders, and ``room_cp`` is the room of the fuller copy order.
 
 .. list-table::
    :header-rows: 1
@@ -846,6 +851,13 @@ fail to close the induction (status UNKNOWN). The last column is from the run be
 
 What was run
 ------------
+
+The latency copy order (this version: four packet orders in the harness, ``room_cp`` the
+fuller copy order's room, two covers added): ``python3 scripts/formal.py --build <folder>
+ut_lbuf_pool`` ran lb_pdr (PASS, 634 s), lb_cover (PASS, 429 s, every cover reached) and
+the deliberate bugs 26 to 31 in lb_pdr, each giving a counterexample: ``formal: 8 passed,
+0 failed``, 2,041 s wall time on a loaded machine. ``ut_sched`` and the other blocks were
+not run on this version (their harnesses and RTL are unchanged by it).
 
 Bounded lending, the kept read-engine reserve and the new ``ut_lbuf_pool`` harness (this
 version): ``python3 scripts/formal.py ut_sched ut_sched_wr`` gives ``formal: 52 passed, 0

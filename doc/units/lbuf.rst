@@ -8,9 +8,10 @@ Function
 it. It has ``LBUF_SLOTS`` slots of ``BURST_BEATS`` beats in ``LBUF_BANKS`` one-port banks, a
 free list of slots, per-slot metadata with the burst's first failing response and the pool
 the slot is charged to, per-burst ready tracking, per channel two in-order slot lists, the
-packet orders (egress bulk, egress latency class, copy), and the slot status the scheduler
-needs. It has two consumers: the egress packer (signals ``pack_*``) and the copy packer
-(signals ``cp_*``, the second ``ut_pack`` instance), each with its own order, head register,
+packet orders (egress bulk and latency class, copy bulk and latency class), and the slot
+status the scheduler needs. It has two consumers: the egress packer (signals ``pack_*``)
+and the copy packer (signals ``cp_*``, the second ``ut_pack`` instance), each with its own
+orders, head register,
 read port, read pipeline and pops. Each consumer reads at most one beat per cycle, in the
 bank its fixed bank phase allows; R writes never wait, so RREADY of the data port never
 drops; consumer reads never wait and return data ``LBUF_RD_LAT`` = 2 cycles after the
@@ -30,8 +31,9 @@ ut_lbuf_free       free list: FIFO of slot indices, one allocation and three fre
                    cycle
 ut_lbuf_banks      bank array: ``ut_ram_1p`` banks, bank phases, write queues, two read
                    pipelines
-ut_lbuf_pkt        packet orders: three orders with registered heads, per-channel entry
-                   and dead-entry counts, order rooms, three head vectors
+ut_lbuf_pkt        packet orders: four orders with registered heads, per-channel entry
+                   and dead-entry counts, order rooms, three head vectors (one for
+                   both copy orders)
 ut_lbuf_pkg        sizes, bounds, pool encoding, slot metadata type, address functions
 =================  ======================================================================
 
@@ -48,7 +50,8 @@ the egress consumer (``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt`` and their pops, ``
 ``lbuf_pack_head``, reads, pops, ``lbuf_pack_rd_bank``), the copy consumer
 (``lbuf_cp_pkt`` and ``cp_lbuf_pkt_pop``, ``cp_lbuf_chan`` and ``lbuf_cp_head``,
 ``cp_lbuf_rd_valid``, ``cp_lbuf_rd``, ``lbuf_cp_rdata_valid``, ``lbuf_cp_rdata``,
-``cp_lbuf_pop_valid``, ``cp_lbuf_pop_chan``, ``lbuf_cp_rd_bank``) and ``lbuf_ctl_busy``.
+``cp_lbuf_pop_valid``, ``cp_lbuf_pop_chan``, ``lbuf_cp_rd_bank``, and the latency copy order
+``lbuf_cp_lat_pkt`` with ``cp_lbuf_lat_pkt_pop``) and ``lbuf_ctl_busy``.
 Of ``ctl_all_cmd`` only ``drain`` is used. Each consumer reads only slots of its own
 bursts: the egress consumer those with ``meta.copy = 0``, the copy consumer those with
 ``meta.copy = 1`` (a channel has one direction while it runs).
@@ -303,7 +306,20 @@ single-beat latency-class descriptor) may take the reserve's last slot: with ``L
 = 1 (link-bringup) and ``HR`` = 1 no burst without the mark can take the reserve at all. All
 three vectors are registered from the next-state values, at most one bit each, and never
 name one channel twice (asserted). A latency-class copy descriptor is never marked in the
-latency order (it is in the copy order).
+egress latency order (it is in the latency copy order).
+
+*Copy mark.* ``lbuf_sched_cp_head`` is one mark for both copy orders (bulk and latency
+class), given to a head that is eligible as above (its channel's only entry in its order,
+live, between its ``pkt_first`` and ``pkt_last`` allocations): the holder keeps it while it
+stays eligible, that is until its ``pkt_last`` allocation or its drain; a free mark goes to
+the latency copy order's eligible head first, else to the bulk copy order's. While the bulk
+copy head holds the mark, the latency copy head is hidden from the copy consumer
+(``lbuf_cp_lat_pkt.valid`` low; a function of flops). The copy consumer takes the latency
+head first at a descriptor boundary (:doc:`pack`), so it always takes the marked packet when
+one is marked: a packet it is in and that still issues bursts holds the mark, and no other
+packet takes the copy pool's last ``HR`` slots meanwhile. The mark moves only by its
+holder's own last allocation or drain, or to a channel that had none, so a grant made on the
+mark finds it at its allocation (asserted: ``a_cp_mark_kept``).
 
 *Lending.* While no channel's direction is MM2MM (``regs_all_cfg[c].dir``, a shadow loaded
 while the channel is stopped) the scheduler lets an egress burst borrow a copy-pool slot
@@ -377,12 +393,28 @@ for the packet at the head of the order that pool serves:
   the bound: the unmarked one took a reserve slot only with more than ``HR`` free. The
   argument uses ``HR`` = 1 and ``LAT_SLOTS`` at most 2, the values of both configurations;
   a general ``HR`` needs the mark to count the slots its head packet holds.
-- Copy pool and copy order: the same as the egress pool with the copy order and
-  ``lbuf_sched_cp_head``. Every copy descriptor is its own packet and the copy order has no
-  latency order beside it, so the copy consumer always works on the copy order's head. A
-  latency-class copy descriptor is never marked in the latency order, so it takes a reserve
-  slot only while more than ``HR`` are free (in link-bringup never: it uses the copy pool),
-  and those slots are freed by the copy consumer. Slots borrowed by egress bursts are freed
+- Copy pool and the two copy orders. Every copy descriptor is its own packet; the copy
+  consumer takes the latency copy order's head first at a descriptor boundary, and the one
+  copy mark (above) follows the packet the consumer is in or takes next. Let ``M`` be the
+  marked packet. Only ``M``'s bursts take one of the copy pool's last ``HR`` slots (the
+  scheduler grants a copy burst without the mark only on ``free_copy - n > HR``). If the
+  consumer is in a packet ``P`` that still issues bursts, ``P`` holds the mark: it took the
+  mark when it became eligible (the consumer had taken it, as the consumer takes the marked
+  head when there is one and the latency head while none is marked and the latency head is
+  shown; ``P`` is eligible from the cycle its entry is the head), or it held it already
+  (the consumer takes the marked head: the latency head is hidden while the bulk head holds
+  the mark, and the latency head is taken first when it holds it); the holder keeps it until
+  its last burst. So every other copy packet holds only slots taken while more than ``HR``
+  were free, and once the consumer has freed ``P``'s landed slots ``P`` finds the last ``HR``
+  slots free or its own. When the consumer is between packets (finishing a popped one, whose
+  bursts are all issued), it next takes ``M`` (or, with no mark, a head whose bursts are all
+  issued, which needs no slot), and ``M`` finds the last ``HR`` slots by the same count. The
+  consumer frees each packet's slots as they land, which needs nothing but the memory and the
+  write buffer's copy share (:doc:`wr`): a copy packet never waits for the egress consumer,
+  and the packet the copy consumer is in always finishes. A latency-class copy descriptor is
+  never marked in the egress latency order, so it takes a reserve slot only while more than
+  ``HR`` are free (in link-bringup never: it uses the copy pool) or when the copy pool has
+  none, and those slots are freed by the copy consumer. Slots borrowed by egress bursts are freed
   by the egress consumer (above); while any channel is MM2MM no new slot is lent, and the
   borrowed ones never exceed ``LBUF_LEND_SLOTS``, so the copy order's head finds the copy
   pool's last ``HR`` slots (and the first burst of a new copy channel one more) even while a
@@ -405,7 +437,7 @@ free up to the previous cycle:
 - ``free_copy`` = ``LBUF_CP_SLOTS`` less the slots charged to the copy pool;
 - each capped by its consumer's packet-order room (below): ``free_bulk`` at most
   ``R_eg + HEAD_RESERVE``, ``free_copy`` at most ``R_cp + HEAD_RESERVE``, ``free_lat`` at most
-  ``min(R_eg, R_cp)`` (a latency-class burst may push into an egress order or into the copy
+  ``min(R_eg, R_cp)`` (a latency-class burst may push into an egress order or into a copy
   order);
 - ``free_lend`` = the copy-pool slots egress may still borrow, the smaller of
   ``LBUF_LEND_SLOTS`` less the lent slots held and the copy pool's free slots, capped at
@@ -422,8 +454,9 @@ free up to the previous cycle:
   ``pkt_last`` allocation;
 - ``lbuf_sched_lat_head``: the same for the egress latency order, or, with that order empty,
   the channel of its last push (Landing-slot pools, head marks);
-- ``lbuf_sched_cp_head``: the same for the copy order (a copy channel issuing the descriptor
-  at the head of the copy order).
+- ``lbuf_sched_cp_head``: one mark for both copy orders (a copy channel issuing the
+  descriptor at the head of its copy order; kept by its holder until its last burst, given
+  to the latency copy head first: Landing-slot pools, copy mark).
 
 Pipeline and latency
 --------------------
@@ -456,14 +489,16 @@ the slot is ready at most that much later.
 Packet orders
 -------------
 
-Three orders: egress bulk, egress latency class and copy, each a head register with a
-``ut_fifo`` of ``LBUF_SLOTS + HEAD_RESERVE`` entries behind it. An allocation with
-``pkt_first`` pushes ``{chan}`` into one order: the copy order when ``meta.copy`` (latency
-class or not; every copy descriptor is its own packet), else the order ``meta.lat`` selects.
-The egress orders take only ``copy = 0`` allocations. A push into an empty order is the head
-in the next cycle. The head registers hold ``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt`` and
-``lbuf_cp_pkt``; a pop (``pack_lbuf_pkt_pop``, ``pack_lbuf_lat_pkt_pop``,
-``cp_lbuf_pkt_pop``) removes the head and the next entry is the head in the next cycle. Per
+Four orders: egress bulk, egress latency class, copy bulk and copy latency class, each a
+head register with a ``ut_fifo`` of ``LBUF_SLOTS + HEAD_RESERVE`` entries behind it. An
+allocation with ``pkt_first`` pushes ``{chan}`` into one order: ``meta.copy`` selects the
+consumer (every copy descriptor is its own packet), ``meta.lat`` the bulk or latency order
+of that consumer. A push into an empty order is the head in the next cycle. The head
+registers hold ``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt``, ``lbuf_cp_pkt`` and
+``lbuf_cp_lat_pkt`` (the last hidden while the bulk copy head holds the copy mark,
+Landing-slot pools); a pop (``pack_lbuf_pkt_pop``, ``pack_lbuf_lat_pkt_pop``,
+``cp_lbuf_pkt_pop``, ``cp_lbuf_lat_pkt_pop``) removes the head and the next entry is the head
+in the next cycle. Per
 channel: the number of entries in each order, the number of dead entries in each order, and
 whether the channel is between a ``pkt_first`` and its ``pkt_last`` allocation (one flag for
 all orders, as a channel has one direction while it runs; cleared while it drains).
@@ -479,23 +514,25 @@ the same cycle. Each consumer pops only the heads it sees, and the head of its c
 packet when the packet is dropped in the first cycle of its channel's drain (hidden then,
 not yet dead): that pop and the buffer's are one pop. So a drained channel's entry behind
 another channel's packet is no work of the channel (busy vector) and leaves as soon as it
-reaches the head, whatever the packet ahead of it waits for. The copy order follows the
-same rules as the egress orders.
+reaches the head, whatever the packet ahead of it waits for. The copy orders follow the
+same rules as the egress orders; the copy consumer may pop the latency copy head it took
+while that head is hidden by the copy mark (the pop is checked against the live head,
+``a_pop_cp_lat``).
 
 *Order rooms.* A dead entry holds no slot, so the slots alone no longer bound the entries of
 an order (repeated drains and restarts behind a stalled head packet could add entries without
 end). The scheduler status is therefore capped by the room of each consumer's orders:
 ``LBUF_SLOTS`` less the entries behind the head after this cycle, ``R_eg`` for the fuller
-egress order and ``R_cp`` for the copy order (see Scheduler status). Every entry behind a
+egress order and ``R_cp`` for the fuller copy order (see Scheduler status). Every entry behind a
 head that is not dead holds at least its first slot, so without dead entries the room is at
 least the free slots and changes nothing; with them it keeps the entries behind a head at
 most ``LBUF_SLOTS``, plus at most ``HEAD_RESERVE`` bursts of the head packet that the
 scheduler may grant without that room (they push no entry while the packet is open; the
 ``HEAD_RESERVE`` extra FIFO entries cover a grant made on a head-vector bit one cycle old).
 
-Storage (flops): chiplet-io three FIFOs of 33 x 4 bits and three head registers, per channel
-six counts of 6 bits and the open flag; link-bringup three FIFOs of 17 x 1 bits, per channel
-six counts of 5 bits. Both: three head vectors of ``NUM_CH`` bits and the latency order's
+Storage (flops): chiplet-io four FIFOs of 33 x 4 bits and four head registers, per channel
+eight counts of 6 bits and the open flag; link-bringup four FIFOs of 17 x 1 bits, per channel
+eight counts of 5 bits. Both: three head vectors of ``NUM_CH`` bits and the latency order's
 last pusher (a valid bit and a channel index).
 
 Flow control
@@ -570,11 +607,15 @@ Assertions
   cycle; at most one access per bank and cycle; each consumer's read data exactly
   ``LBUF_RD_LAT`` cycles after each of its reads, and only then.
 - ``ut_lbuf_pkt_chk``: each head vector (egress bulk, latency, copy) one-hot or zero, only
-  its order head's channel, never one with a dead head there (the latency vector with its
-  order empty only the channel of the last push, which then has no entry in any order);
+  its order head's channel (the copy vector the live head of either copy order), never one
+  with a dead head there (the latency vector with its order empty only the channel of the
+  last push, which then has no entry in any order); the copy mark leaves a channel only when
+  its packet is no longer open (``a_cp_mark_kept``); the latency copy head shown only while
+  the bulk copy head holds no mark (``a_cp_lat_hidden``); the copy consumer pops at most one
+  copy order per cycle (``a_pop_cp_one``);
   consumer pops of each order only with a head entry and never of a dead one; a visible
   head is live and its channel not draining; no channel has live entries in an egress order
-  and in the copy order at once; order FIFOs
+  and in a copy order at once; order FIFOs
   never written when full; order room at most ``LBUF_SLOTS``; entry counts within range,
   dead entries at most the entries, all entries dead the cycle after a drain cycle.
 - ``ut_lbuf_chk``: each consumer reads only in its bank phase (the beat's bank from its head
@@ -587,6 +628,44 @@ Assertions
 
 What was run
 ------------
+
+The latency copy order (this version: four packet orders, one copy mark for both copy orders
+kept by its holder, the latency copy head hidden while the bulk copy head holds the mark, the
+copy packer taking the latency copy head first at a descriptor boundary), both
+configurations, with the checkers bound, on the test lists' seeds:
+
+- ``make lint`` and ``make elab``: pass.
+- Top-level tests: ``lat_class*`` and ``perf_lat_class`` 7 of 8 pass; ``lat_class_both``
+  fails in chiplet-io on its copy target (listed in ``dv/known_issues.list``): from the last
+  R beat of a one-burst (8-beat) latency-class copy to its AWVALID 20, 20, 20, 22, 22, 22, 22
+  and 84 cycles over its 8 samples (target 16; before this version 152 to 510 cycles), the
+  read-side latency class worst 6 cycles with 10 saturated samples, the S2MM latency class
+  worst 6 cycles; in link-bringup (logged) the copy gave 15 to 29 cycles in 7 samples and 464
+  in its first. ``perf_lat_class`` worst 6 (chiplet-io) and 4 cycles. ``perf_egress``,
+  ``perf_copy``, ``perf_copy_stall``, ``perf_copy_egress`` 8 of 8 (chiplet-io figures
+  unchanged: 1,024 beats in 1,024 cycles; 0.946 / 0.947 and 0.932 / 0.932 read / write beats
+  per cycle, 0.936 / 0.937 for sixteen descriptors; with the sink stalled 0.946 / 0.946 and
+  0.931 / 0.931; egress beside copies 1,024 beats in 1,228 cycles). ``mm2mm_*``,
+  ``lbuf_lend_*``, ``mixed*``, the runs with ``drain`` in their name and ``req_*``: 48 of 48
+  in chiplet-io and 47 of 47 in link-bringup; ``mm2mm_err_order_random`` (listed as a known
+  failure) passes in every run of both configurations, as do ``lbuf_lend_drains`` and
+  ``lbuf_lend_switch`` in link-bringup.
+- Unit benches: ``dv/unit/pack`` 16 of 16 (its copy instance has the latency input tied
+  off, so the latency copy order is not exercised there); ``dv/unit/lbuf`` 0 of 12 (listed
+  in ``dv/known_issues.list``). The bench models one copy order, so a latency-class copy
+  descriptor, now in the latency copy order, is reported as a missing copy head (its
+  latency copy head is left unread and its pop tied low: only the new ports were connected).
+  In link-bringup seeds 1 to 4 fail first on the lending model as before, seed 5 on the
+  missing copy head. In chiplet-io all 7 runs stop at ``a_cp_mark_kept`` within 4.4 us: the
+  bench's copy consumer, out of step with the orders after the missing head, pops a bulk copy
+  entry whose packet is still open (before its ``pkt_last`` slot, which the copy packer never
+  does, ``a_pkt_pop_when`` of :doc:`pack`), and the mark leaves that channel. This reading
+  is from the first errors of seed 4's log; the bench was not brought to the two copy
+  orders.
+- Formal: ``ut_lbuf_pool`` with the scheduler (:doc:`../formal`).
+- Not run: a test that makes the copy mark stay on a bulk copy descriptor while a
+  latency-class copy waits (reasoned above, not measured apart from ``lat_class_both``),
+  the whole suite, synthesis.
 
 Bounded lending, the order-room cap of the lent grants and ``ut_lbuf_pool`` (this version of
 the unit), both configurations, with the checkers bound:

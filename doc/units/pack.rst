@@ -56,9 +56,14 @@ sequencer's context is cleared in the same cycle).
 Copy mode
 ---------
 
-With ``COPY = 1`` the packer follows only the copy order (the instance's ``lbuf_pack_pkt``:
-one entry per copy descriptor, latency class or not); ``lbuf_pack_lat_pkt`` is ignored and
-``pack_lbuf_lat_pkt_pop`` is constant 0. Every copy descriptor is one packet: its first burst
+With ``COPY = 1`` the packer follows the two copy orders: the bulk copy order (the
+instance's ``lbuf_pack_pkt``) and the latency copy order (``lbuf_pack_lat_pkt``), one entry
+per copy descriptor. It takes the latency copy head first at a descriptor boundary, as the
+egress packer takes the latency head at a packet boundary; the landing buffer hides the
+latency copy head while the bulk copy head holds the copy mark (a bulk copy descriptor that
+is issuing its bursts and may hold the copy pool's last slots, :doc:`lbuf`, Landing-slot
+pools), so the copy packer never enters a packet while another one that still issues bursts
+holds that mark. Every copy descriptor is one packet: its first burst
 has ``pkt_first``, its last ``pkt_last`` and ``desc_last``, and no null burst is issued. Halt
 finishes the accepted descriptor, so a copy packet is never left open by a halt: the close
 operation is elaborated out, and the checker asserts that its condition (packet open, no
@@ -90,8 +95,9 @@ descriptor (spill).
 Packet order
 ------------
 
-At a packet boundary the issue stage takes the latency-class head if it is valid (egress
-only), else the head of ``lbuf_pack_pkt``, and makes it the current packet. The landing buffer
+At a packet boundary the issue stage takes the latency-class head if it is valid (egress:
+the egress latency order; copy: the latency copy order, at a descriptor boundary), else the
+head of ``lbuf_pack_pkt``, and makes it the current packet. The landing buffer
 shows no head of a draining channel and none of a drained channel's dead entries (it pops
 those itself, see :doc:`lbuf`), so every head shown starts a packet.
 
@@ -236,6 +242,18 @@ at one beat per cycle, the cycles from the first to the last beat at most the be
 holds: the phase wait of the packet start lies before its first beat, and a channel whose
 slots land in time is read without a gap (``perf_egress``: 1,024 beats in 1,024 cycles).
 
+Latency-class copy of one burst of ``n`` beats, from the last R beat of its read (``T``):
+the slot is ready at the copy packer's head in T+2 (:doc:`lbuf`, pipeline), its first read
+is in T+2+w (``w`` = 0 to 3 cycles of bank-phase wait), its last in T+1+w+n, and the last
+packed beat is at the output in T+6+w+n (read data 2, rotator 2, output queue 1), provided
+the copy packer is idle or already in this descriptor: it takes the latency copy head first
+at a descriptor boundary, so it waits at most for the descriptor it is in or for the one
+bulk copy descriptor that holds the copy mark. The write side adds 5 cycles to AWVALID
+(:doc:`wr`, latency class: budgets): 11 + n + w, 19 to 22 cycles for a full 8-beat burst
+against the target of 16 (``lat_class_both``, chiplet-io: 20 to 22 cycles in 7 of 8
+samples, 84 in one). The packer reads a slot only once it is ready (its last beat written);
+reading a latency-class slot's beats as they land is not in this version.
+
 Flow control
 ------------
 
@@ -338,20 +356,23 @@ Assertions
   reserved entries at most ``OUTQ_DEPTH``, no write into a full queue (packet-order pops also
   of the hidden head of a current packet dropped by a drain); packed beats with count 1 to
   ``DATA_BYTES``, full unless last, no code beyond ``desc_ends``; valid and payload held until
-  ready unless the channel drains; one packet at a time; the offered beat's channel busy. Copy
-  instance: no latency-class pop, no null slot, ``desc_last`` equal to ``pkt_last`` on every
+  ready unless the channel drains; one packet at a time; the offered beat's channel busy;
+  (egress) a latency-class pop only of a shown head or a drained one (the copy instance may
+  pop the latency copy head it took after the landing buffer hid it: checked there). Copy
+  instance: no null slot, ``desc_last`` equal to ``pkt_last`` on every
   slot read; a beat has ``desc_ends`` = 1 exactly when it is last, and then ``err`` =
   ``desc_errs[0]``; ``err`` of a packet, once not ERR_OK, stays the same to its end, with
   ``err_lane`` = 0 in every later beat. Both instances: ``err_lane`` below the beat's count (0
   with ERR_OK).
 - ``ut_pack_issue_chk``: one operation per cycle (one-hot select); no beat sent without a
   credit; fill, descriptor ends and credits within range; a packet starts only at a
-  boundary, never for a draining channel, and (egress) from the latency-class order when it
-  has an entry; the next packet follows without idle cycle only after the entry was popped;
-  every packet's entry popped once, by its end; a read with the end prediction ends the
-  packet; egress: close exactly on its condition; copy: never the latency-class order, and
-  the closing condition never arises; ``pkt_first`` on the first slot of a packet only; pops
-  only with a read or a null slot.
+  boundary, never for a draining channel, and from the latency-class order when it shows an
+  entry (``a_lat_first``, both instances, at a start and at a next packet); the order of the
+  current packet changes only at a packet start (``a_order_at_boundary``); the next packet
+  follows without idle cycle only after the entry was popped; every packet's entry popped
+  once, by its end; a read with the end prediction ends the packet; egress: close exactly on
+  its condition; copy: the closing condition never arises; ``pkt_first`` on the first slot of
+  a packet only; pops only with a read or a null slot.
 - ``ut_pack_merge_chk``: rotator output valid and channel follow the channel tags; read data
   only with an operation.
 - ``ut_pack_outq_chk``: writes into free entries, pops of a valid head, valid entries exactly
@@ -359,6 +380,16 @@ Assertions
 
 What was run
 ------------
+
+The latency copy order (this version: the copy packer takes the latency copy head first at a
+descriptor boundary; ``a_cp_no_lat`` and ``a_cp_no_lat_pop`` removed, ``a_lat_first`` for
+both instances, ``a_order_at_boundary`` added), both configurations: the unit bench
+``dv/unit/pack`` 16 of 16 (its copy instance has the latency input tied off, so it does not
+exercise the latency copy order); at the top level ``lat_class*``, ``perf_lat_class``,
+``perf_egress``, ``perf_copy*``, ``mm2mm_*``, ``mixed*``, ``req_*`` and the runs with
+``drain`` in their name, every run passing but ``lat_class_both`` in chiplet-io on its copy
+target (figures in :doc:`lbuf`, What was run, and :doc:`wr`, latency class: budgets);
+``make lint`` and ``make elab`` pass. The earlier runs below predate this version.
 
 This version (read code from the failing read beat on: ``err_beat`` from the landing buffer,
 ``err`` and ``err_lane`` on every packed beat), both configurations:

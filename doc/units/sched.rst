@@ -43,7 +43,7 @@ Inputs: ``regs_all_cfg`` (``dir``, ``prio``, ``weight``, ``lat_class``, ``rd_cre
 ``free_bulk`` of the egress pool, ``free_copy`` of the copy pool, ``free_lend`` the copy-pool
 slots egress may still borrow), ``lbuf_sched_head``
 (head of the egress order), ``lbuf_sched_lat_head`` (head of the egress latency order),
-``lbuf_sched_cp_head`` (head of the copy order),
+``lbuf_sched_cp_head`` (one mark for the heads of the bulk and latency copy orders),
 ``lbuf_sched_held``, ``rd_sched_room``. Output:
 ``sched_seq_grant`` (registered).
 
@@ -86,8 +86,9 @@ these grants in flight (0 to 2) and ``f[c]`` those of channel ``c``:
   egress order, so its channel's ``lbuf_sched_head`` bit is never set and it never takes the
   last egress slots (the packer turns to the latency order only at a packet boundary, so
   the bulk head packet must always be able to finish); a latency-class copy descriptor is in
-  the one copy order and may be its head, and then takes the last copy slots as a bulk copy
-  head does.
+  the latency copy order and may hold the copy mark, which covers both copy orders (its
+  holder keeps it until its last burst, :doc:`lbuf`), and then takes the last copy slots as
+  a bulk copy head does.
 
 Lending is bounded: egress bursts may hold at most ``LBUF_LEND_SLOTS = LBUF_CP_SLOTS -
 (HEAD_RESERVE + 1)`` copy-pool slots (chiplet-io 8 of 10, link-bringup 2 of 4), so the copy

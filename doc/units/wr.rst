@@ -590,12 +590,24 @@ burst. Target 16: met for bursts of up to 2 beats at any bank phase (up to 5 bea
 bank wait); not met for longer bursts. The write side's part is 5 cycles (copy beat to
 AWVALID); the rest is the read side: a landing slot is ready only once its last beat has
 landed, and the copy packer then reads its ``n`` beats. The budget also assumes that the
-copy packer is idle or already in this descriptor: the copy order is one FIFO of copy
-descriptors, latency class or not (:doc:`pack`, copy mode), so a latency-class copy waits
-for the copy descriptors ahead of it to be packed, which under saturation by bulk copies is
-many bursts. Meeting the copy target under saturation needs a latency-class copy order in
-the landing buffer and the copy packer (as the egress side has) and a packer that reads a
-burst's beats as they land; neither is part of the write engine.
+copy packer is idle or already in this descriptor when the slot is ready. The landing buffer
+has a latency copy order beside the bulk copy order, and the copy packer takes its head
+first at a descriptor boundary (:doc:`lbuf`, :doc:`pack`, copy mode), so a latency-class
+copy waits at most for the copy descriptor the packer is in, or for the one bulk copy
+descriptor that holds the copy mark (it was issuing its bursts when the latency-class copy
+arrived), not for every copy descriptor queued ahead of it.
+
+Stage by stage for a full burst (chiplet-io, ``n`` = 8): landing 2 cycles (landing
+register, slot ready), bank-phase wait ``w`` = 0 to 3, copy packer ``n - 1`` reads after
+the first and 5 cycles to its output (read data 2, rotator 2, output queue 1), copy aligner
+2, write buffer 1 (slot in the list, request), AW 2 (grant and pop, AWVALID): 11 + 8 + ``w``
+= 19 to 22 cycles. Measured by ``lat_class_both`` (chiplet-io, seed 1, 8 samples): 20, 20,
+20, 22, 22, 22, 22 cycles and one sample of 84 cycles (the packer was in, or took first, a
+bulk copy descriptor); the target of 16 cycles is not met for a full burst, by 4 to 6
+cycles in the pipeline alone. Meeting it needs the copy packer to read a latency-class
+slot's beats as they land instead of after its last beat (which would remove ``n - 1``
+cycles of the budget), or stages removed from the packer and aligner path; neither is in
+this version. Before the latency copy order the same measure gave 152 to 510 cycles.
 
 State and storage
 -----------------

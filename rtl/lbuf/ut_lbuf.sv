@@ -1,5 +1,5 @@
 // ut_lbuf: landing buffer: banked one-port SRAM, slot allocator, per-channel in-order
-// slot lists, per-burst ready tracking, slot pools, egress packet orders and copy order.
+// slot lists, per-burst ready tracking, slot pools, egress and copy packet orders.
 // Two consumers, the egress packer (pack_*) and the copy packer (cp_*), each read one beat
 // per cycle in the bank of its fixed phase (lbuf_pack_rd_bank, lbuf_cp_rd_bank,
 // registered); R beats never wait: a write that meets a read in its bank waits in a
@@ -7,8 +7,8 @@
 // Allocation: lbuf_rd_alloc_slot is the free-list head (from flops); the slot is linked at
 // the channel's tails and charged to a pool (by the head marks; the copy pool is lent to
 // egress bursts that find only the egress head reserve) in the cycle of
-// rd_lbuf_alloc_valid; a pkt_first burst pushes its packet into the copy order
-// (meta.copy) or the bulk or latency order. Landing: each registered R beat is written at
+// rd_lbuf_alloc_valid; a pkt_first burst pushes its packet into the bulk or latency order
+// of its consumer (meta.copy, meta.lat). Landing: each registered R beat is written at
 // its channel's landing slot and beat; a slot is ready the cycle after its last beat is in
 // the array. Consumers: lbuf_pack_head / lbuf_cp_head are registers, the head slot of the
 // channel pack_lbuf_chan / cp_lbuf_chan named in the previous cycle; a pop frees it (the
@@ -37,7 +37,7 @@ module ut_lbuf
     output slot_status_t lbuf_sched_slots,
     output logic [NUM_CH-1:0] lbuf_sched_head,
     output logic [NUM_CH-1:0] lbuf_sched_lat_head,  // latency order head channel (<= 1 bit)
-    output logic [NUM_CH-1:0] lbuf_sched_cp_head,  // copy order head channel (<= 1 bit)
+    output logic [NUM_CH-1:0] lbuf_sched_cp_head,  // copy orders' head channel (<= 1 bit)
     output logic [NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held,
     // egress consumer
     output pkt_head_t lbuf_pack_pkt,  // bulk packet order head
@@ -54,8 +54,10 @@ module ut_lbuf
     input logic [CH_W-1:0] pack_lbuf_pop_chan,
     output logic [LBANK_W-1:0] lbuf_pack_rd_bank,  // bank the egress consumer may read now
     // copy consumer
-    output pkt_head_t lbuf_cp_pkt,  // copy order head
+    output pkt_head_t lbuf_cp_pkt,  // bulk copy order head
+    output pkt_head_t lbuf_cp_lat_pkt,  // latency-class copy order head
     input logic cp_lbuf_pkt_pop,
+    input logic cp_lbuf_lat_pkt_pop,
     input logic [CH_W-1:0] cp_lbuf_chan,  // channel whose head to show next cycle
     output slot_head_t lbuf_cp_head,
     input logic cp_lbuf_rd_valid,
@@ -216,7 +218,9 @@ module ut_lbuf
       .pop_bulk       (pack_lbuf_pkt_pop),
       .pop_lat        (pack_lbuf_lat_pkt_pop),
       .head_cp        (lbuf_cp_pkt),
+      .head_cp_lat    (lbuf_cp_lat_pkt),
       .pop_cp         (cp_lbuf_pkt_pop),
+      .pop_cp_lat     (cp_lbuf_lat_pkt_pop),
       .sched_head     (lbuf_sched_head),
       .sched_lat_head (lbuf_sched_lat_head),
       .sched_cp_head  (lbuf_sched_cp_head),

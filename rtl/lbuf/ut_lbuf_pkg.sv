@@ -42,8 +42,9 @@ package ut_lbuf_pkg;
   localparam int PKT_CNT_W = $clog2(PKT_DEPTH + 1);
   localparam int ORDER_BULK = 0;  // egress, bulk
   localparam int ORDER_LAT = 1;  // egress, latency class
-  localparam int ORDER_CP = 2;  // copy descriptors, latency class or not
-  localparam int ORDERS = 3;
+  localparam int ORDER_CP = 2;  // copy descriptors, bulk
+  localparam int ORDER_CP_LAT = 3;  // copy descriptors, latency class
+  localparam int ORDERS = 4;
 
   // ---------------------------------------------------------------- landing-slot pools
   // The charge of a slot, set at allocation and kept with the slot until it is freed: its

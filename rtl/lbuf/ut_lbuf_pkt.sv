@@ -1,21 +1,20 @@
 // ut_lbuf_pkt: packet orders of the landing buffer.
-// Three orders: egress bulk, egress latency class, and the copy order. One entry {chan}
-// per packet, pushed in the cycle its pkt_first burst is allocated: meta.copy selects the
-// copy order (latency class or not; every copy descriptor is its own packet), else
-// meta.lat selects the egress order. Each order is a head register with a FIFO (ut_fifo)
-// behind it; a push into an empty order is the head the next cycle; a pop removes the
-// head, the next entry is the head the cycle after. Per channel and order: entries, and
-// dead entries (while the channel drains every entry of it is dead; they are its oldest
-// entries, so a head of a channel with dead entries is dead). A dead head, or a head whose
-// channel drains, is hidden from its consumer (valid low, a function of flops) and popped
-// here in the same cycle; the consumers pop the others. Dead entries are no work of the
-// channel (pkt_busy). sched_head / sched_lat_head / sched_cp_head (registered, at most one
-// bit each): the bulk / latency / copy head channel h when h has exactly one entry in that
-// order, live, and is in the middle of allocating it (from the next-state values, so
-// visible the cycle after an allocation or pop); sched_lat_head also names, while the
-// latency order is empty, the channel of its last push (its next packet will be the head).
-// room_eg / room_cp: next-state room of the egress orders (the fuller one) and of the copy
-// order.
+// Four orders: egress bulk and latency class, copy bulk and latency class (every copy
+// descriptor is its own packet). One entry {chan} per packet, pushed in the cycle its
+// pkt_first burst is allocated (meta.copy selects the consumer, meta.lat the order). Each
+// order is a head register with a FIFO (ut_fifo) behind it; a push into an empty order is
+// the head the next cycle; a pop removes the head, the next entry is the head the cycle
+// after. Per channel and order: entries and dead entries (while the channel drains every
+// entry of it is dead; they are its oldest entries). A dead head, or one whose channel
+// drains, is hidden from its consumer (valid low, from flops) and popped here in the same
+// cycle; the consumers pop the others. Dead entries are no work of the channel (pkt_busy).
+// Head marks (registered from the next-state values, at most one bit each): sched_head /
+// sched_lat_head name the egress bulk / latency head channel h while h has one live entry
+// there and is allocating it (sched_lat_head also, with its order empty, the channel of its
+// last push); sched_cp_head, one mark for both copy orders, the same for a copy head, kept
+// by its holder until its last burst, given to the latency copy head first; while the bulk
+// copy head holds it the latency copy head is hidden, so the copy consumer takes the marked
+// packet. room_eg / room_cp: next-state room of the fuller egress and copy order.
 module ut_lbuf_pkt
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -38,14 +37,16 @@ module ut_lbuf_pkt
     input  logic                   pop_lat,
     // copy consumer
     output pkt_head_t              head_cp,
+    output pkt_head_t              head_cp_lat,
     input  logic                   pop_cp,
+    input  logic                   pop_cp_lat,
     // status
     output logic      [NUM_CH-1:0] sched_head,
     output logic      [NUM_CH-1:0] sched_lat_head,   // latency order head (or next head)
-    output logic      [NUM_CH-1:0] sched_cp_head,
+    output logic      [NUM_CH-1:0] sched_cp_head,    // copy orders' head (one for both)
     output logic      [NUM_CH-1:0] pkt_busy,
     output logic      [  SLOT_W:0] room_eg,          // next-state room of the fuller egress FIFO
-    output logic      [  SLOT_W:0] room_cp,          // next-state room of the copy FIFO
+    output logic      [  SLOT_W:0] room_cp,          // next-state room of the fuller copy FIFO
     output logic      [NUM_CH-1:0] pkt_dead          // the channel has dead entries (checker only)
 );
 
@@ -73,12 +74,14 @@ module ut_lbuf_pkt
   // dead or draining, per channel and order: from flops (defined with the counts below)
   logic [NUM_CH-1:0][ORDERS-1:0] chan_skip;
 
-  assign push_o[ORDER_BULK]  = alloc_valid && alloc_pkt_first && !alloc_copy && !alloc_lat;
-  assign push_o[ORDER_LAT]   = alloc_valid && alloc_pkt_first && !alloc_copy && alloc_lat;
-  assign push_o[ORDER_CP]    = alloc_valid && alloc_pkt_first && alloc_copy;
-  assign pop_req[ORDER_BULK] = pop_bulk;
-  assign pop_req[ORDER_LAT]  = pop_lat;
-  assign pop_req[ORDER_CP]   = pop_cp;
+  assign push_o[ORDER_BULK]    = alloc_valid && alloc_pkt_first && !alloc_copy && !alloc_lat;
+  assign push_o[ORDER_LAT]     = alloc_valid && alloc_pkt_first && !alloc_copy && alloc_lat;
+  assign push_o[ORDER_CP]      = alloc_valid && alloc_pkt_first && alloc_copy && !alloc_lat;
+  assign push_o[ORDER_CP_LAT]  = alloc_valid && alloc_pkt_first && alloc_copy && alloc_lat;
+  assign pop_req[ORDER_BULK]   = pop_bulk;
+  assign pop_req[ORDER_LAT]    = pop_lat;
+  assign pop_req[ORDER_CP]     = pop_cp;
+  assign pop_req[ORDER_CP_LAT] = pop_cp_lat;
 
   // A dead head leaves by itself; a consumer pop of the same head in this cycle (the
   // drop of a current packet in the first cycle of its channel's drain) is the same pop.
@@ -160,7 +163,8 @@ module ut_lbuf_pkt
   // holds a slot, the room is at least the free slots and changes nothing.
   assign room_eg = (room_o[ORDER_BULK] < room_o[ORDER_LAT]) ? room_o[ORDER_BULK] :
                                                               room_o[ORDER_LAT];
-  assign room_cp = room_o[ORDER_CP];
+  assign room_cp = (room_o[ORDER_CP] < room_o[ORDER_CP_LAT]) ? room_o[ORDER_CP] :
+                                                               room_o[ORDER_CP_LAT];
 
   // The FIFOs cannot fill (see FIFO_DEPTH); the checker asserts it.
   // verilator lint_off UNUSEDSIGNAL
@@ -178,6 +182,9 @@ module ut_lbuf_pkt
   logic [NUM_CH-1:0]                            sched_head_d;
   logic [NUM_CH-1:0]                            sched_head_q;
   logic [NUM_CH-1:0]                            sched_cp_head_d;
+  logic [NUM_CH-1:0]                            cp_elig_d;  // bulk copy head may be marked
+  logic [NUM_CH-1:0]                            cp_lat_elig_d;  // latency copy head may be
+  logic [NUM_CH-1:0]                            cp_keep_d;  // the holder keeps the mark
   logic [NUM_CH-1:0]                            sched_cp_head_q;
   logic [NUM_CH-1:0]                            sched_lat_head_d;
   logic [NUM_CH-1:0]                            sched_lat_head_q;
@@ -198,7 +205,8 @@ module ut_lbuf_pkt
     if (push_o[ORDER_LAT]) begin
       lat_last_valid_d = 1'b1;
       lat_last_chan_d  = alloc_chan;
-    end else if ((push_o[ORDER_BULK] || push_o[ORDER_CP]) && (alloc_chan == lat_last_chan_q)) begin
+    end else if ((push_o[ORDER_BULK] || push_o[ORDER_CP] || push_o[ORDER_CP_LAT]) &&
+                 (alloc_chan == lat_last_chan_q)) begin
       lat_last_valid_d = 1'b0;
     end
     if (chan_drain[lat_last_chan_d]) lat_last_valid_d = 1'b0;
@@ -259,10 +267,13 @@ module ut_lbuf_pkt
                                  (!head_valid_d[ORDER_LAT] && lat_last_valid_d &&
                                   (lat_last_chan_d == CH_W'(c)));
 
-    assign sched_cp_head_d[c] = head_valid_d[ORDER_CP] &&
-                                (head_chan_d[ORDER_CP] == CH_W'(c)) &&
-                                (cnt_d[ORDER_CP] == ONE_ENTRY) && (dead_d[ORDER_CP] == '0) &&
-                                open_d;
+    // A copy head that may hold the copy mark, in each copy order.
+    assign cp_elig_d[c] = head_valid_d[ORDER_CP] && (head_chan_d[ORDER_CP] == CH_W'(c)) &&
+                          (cnt_d[ORDER_CP] == ONE_ENTRY) && (dead_d[ORDER_CP] == '0) && open_d;
+    assign cp_lat_elig_d[c] = head_valid_d[ORDER_CP_LAT] &&
+                              (head_chan_d[ORDER_CP_LAT] == CH_W'(c)) &&
+                              (cnt_d[ORDER_CP_LAT] == ONE_ENTRY) &&
+                              (dead_d[ORDER_CP_LAT] == '0) && open_d;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -293,6 +304,17 @@ module ut_lbuf_pkt
     end
   end
 
+  // One copy mark for both copy orders: the holder keeps it until its last burst (or its
+  // drain), so a mark never moves away from a burst granted on it; a free mark goes to the
+  // latency copy head before the bulk copy head. Each vector has at most one bit (the head
+  // channel of its order), so the result has at most one bit.
+  always_comb begin
+    cp_keep_d = sched_cp_head_q & (cp_elig_d | cp_lat_elig_d);
+    if (cp_keep_d != '0) sched_cp_head_d = cp_keep_d;
+    else if (cp_lat_elig_d != '0) sched_cp_head_d = cp_lat_elig_d;
+    else sched_cp_head_d = cp_elig_d;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_head_q     <= '0;
@@ -308,5 +330,16 @@ module ut_lbuf_pkt
   assign sched_head     = sched_head_q;
   assign sched_lat_head = sched_lat_head_q;
   assign sched_cp_head  = sched_cp_head_q;
+
+  // The latency copy head is hidden while the bulk copy head holds the copy mark (it is
+  // issuing its descriptor and keeps the copy pool's last HEAD_RESERVE slots until its last
+  // burst): the copy consumer takes the marked packet first, so the packet it is in never
+  // waits for slots that a packet it does not read holds.
+  logic cp_bulk_marked;  // the bulk copy head holds the copy mark (flops)
+
+  assign cp_bulk_marked = head_valid_q[ORDER_CP] && sched_cp_head_q[head_chan_q[ORDER_CP]];
+  assign head_cp_lat.valid = head_valid_q[ORDER_CP_LAT] && !head_dead[ORDER_CP_LAT] &&
+                             !cp_bulk_marked;
+  assign head_cp_lat.chan = head_chan_q[ORDER_CP_LAT];
 
 endmodule

@@ -1,9 +1,11 @@
 // ut_lbuf_pkt_chk: assertions of the landing-buffer packet orders (ut_lbuf_pkt), bound
 // below. Each head vector (egress bulk, latency, copy) has at most one bit set, only its
 // order head's channel (the latency vector with its order empty: the channel of the last
-// push), never a channel with dead entries there; a consumer pop only of an order
-// with a head entry, never of a dead head; a visible head is live and its channel not
-// draining; no channel has entries in an egress order and the copy order at once; the
+// push; the copy vector the head of either copy order), never a channel with dead entries
+// there; the copy mark leaves its holder only when the holder's packet is no longer open;
+// the latency copy head is visible only while the bulk copy head holds no mark; a consumer
+// pop only of an order with a head entry, never of a dead head; a visible head is live and
+// its channel not draining; no channel has entries in an egress and a copy order at once; the
 // order FIFOs are never written when full; per channel the entry counts stay within range,
 // dead entries at most the entries, and all of them the cycle after a drain cycle.
 module ut_lbuf_pkt_chk
@@ -20,9 +22,12 @@ module ut_lbuf_pkt_chk
     input logic                                              pop_bulk,
     input logic                                              pop_lat,
     input logic                                              pop_cp,
+    input logic                                              pop_cp_lat,
     input pkt_head_t                                         head_bulk,
     input logic                                              head_lat_valid,
     input logic                                              head_cp_valid,
+    input logic                                              head_cp_lat_valid,
+    input logic      [NUM_CH-1:0]                            open_q,
     input logic      [ORDERS-1:0][  SLOT_W:0]                room_o,
     input logic      [ORDERS-1:0]                            fifo_wr_valid,
     input logic      [ORDERS-1:0]                            fifo_wr_ready,
@@ -60,20 +65,54 @@ module ut_lbuf_pkt_chk
 
   a_cp_head_is_cp_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (sched_cp_head != '0) |-> (head_valid_q[ORDER_CP] && sched_cp_head[head_chan_q[ORDER_CP]] &&
-                               (dead_q[head_chan_q[ORDER_CP]][ORDER_CP] == '0)))
-  else $error("ut_lbuf: copy head vector names a channel that is not the live copy order head");
+    (sched_cp_head != '0) |->
+      ((head_valid_q[ORDER_CP] && sched_cp_head[head_chan_q[ORDER_CP]] &&
+        (dead_q[head_chan_q[ORDER_CP]][ORDER_CP] == '0)) ||
+       (head_valid_q[ORDER_CP_LAT] && sched_cp_head[head_chan_q[ORDER_CP_LAT]] &&
+        (dead_q[head_chan_q[ORDER_CP_LAT]][ORDER_CP_LAT] == '0))))
+  else $error("ut_lbuf: copy head vector names a channel that is not a live copy order head");
+
+  // The holder keeps the copy mark while its packet is open (both registered from the
+  // next-state values): a grant made on the mark finds it at its allocation.
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_cp_mark
+    a_cp_mark_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        sched_cp_head[c]
+    ) && !sched_cp_head[c] |-> !open_q[c])
+    else $error("ut_lbuf: copy mark left channel %0d inside its packet", c);
+  end
+
+  a_cp_lat_hidden :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_cp_lat_valid |-> !(head_valid_q[ORDER_CP] && sched_cp_head[head_chan_q[ORDER_CP]]))
+  else $error("ut_lbuf: latency copy head shown while the bulk copy head holds the copy mark");
 
   a_pop_cp :
   assert property (@(posedge clk) disable iff (!rst_n)
     pop_cp |-> head_valid_q[ORDER_CP] && (dead_q[head_chan_q[ORDER_CP]][ORDER_CP] == '0))
   else $error("ut_lbuf: consumer pop of an empty copy order or of a dead entry");
 
+  a_pop_cp_lat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_cp_lat |-> head_valid_q[ORDER_CP_LAT] &&
+                   (dead_q[head_chan_q[ORDER_CP_LAT]][ORDER_CP_LAT] == '0))
+  else $error("ut_lbuf: consumer pop of an empty latency copy order or of a dead entry");
+
+  a_pop_cp_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pop_cp && pop_cp_lat))
+  else $error("ut_lbuf: copy consumer pops both copy orders in one cycle");
+
   a_head_live_cp :
   assert property (@(posedge clk) disable iff (!rst_n)
     head_cp_valid |-> !chan_drain[head_chan_q[ORDER_CP]] &&
                       (dead_q[head_chan_q[ORDER_CP]][ORDER_CP] == '0))
   else $error("ut_lbuf: copy order shows a dead head or one of a draining channel");
+
+  a_head_live_cp_lat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_cp_lat_valid |-> !chan_drain[head_chan_q[ORDER_CP_LAT]] &&
+                          (dead_q[head_chan_q[ORDER_CP_LAT]][ORDER_CP_LAT] == '0))
+  else $error("ut_lbuf: latency copy order shows a dead head or one of a draining channel");
 
   a_head_is_bulk_head :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -142,8 +181,9 @@ module ut_lbuf_pkt_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       !(((cnt_q[c][ORDER_BULK] != dead_q[c][ORDER_BULK]) ||
          (cnt_q[c][ORDER_LAT] != dead_q[c][ORDER_LAT])) &&
-        (cnt_q[c][ORDER_CP] != dead_q[c][ORDER_CP])))
-    else $error("ut_lbuf: channel %0d has live entries in an egress order and the copy order", c);
+        ((cnt_q[c][ORDER_CP] != dead_q[c][ORDER_CP]) ||
+         (cnt_q[c][ORDER_CP_LAT] != dead_q[c][ORDER_CP_LAT]))))
+    else $error("ut_lbuf: channel %0d has live entries in an egress and a copy order", c);
 
     a_dead_all :
     assert property (@(posedge clk) disable iff (!rst_n) drain_q[c] |-> (dead_q[c] == cnt_q[c]))
@@ -153,25 +193,28 @@ module ut_lbuf_pkt_chk
 endmodule
 
 bind ut_lbuf_pkt ut_lbuf_pkt_chk u_lbuf_pkt_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .chan_drain      (chan_drain),
-    .head_valid_q    (head_valid_q),
-    .head_chan_q     (head_chan_q),
-    .dead_q          (dead_q),
-    .pop_bulk        (pop_bulk),
-    .pop_lat         (pop_lat),
-    .pop_cp          (pop_cp),
-    .head_bulk       (head_bulk),
-    .head_lat_valid  (head_lat.valid),
-    .head_cp_valid   (head_cp.valid),
-    .room_o          (room_o),
-    .fifo_wr_valid   (fifo_wr_valid),
-    .fifo_wr_ready   (fifo_wr_ready),
-    .cnt_q           (cnt_q),
-    .sched_head      (sched_head),
-    .sched_lat_head  (sched_lat_head),
-    .sched_cp_head   (sched_cp_head),
-    .lat_last_valid_q(lat_last_valid_q),
-    .lat_last_chan_q (lat_last_chan_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .chan_drain       (chan_drain),
+    .head_valid_q     (head_valid_q),
+    .head_chan_q      (head_chan_q),
+    .dead_q           (dead_q),
+    .pop_bulk         (pop_bulk),
+    .pop_lat          (pop_lat),
+    .pop_cp           (pop_cp),
+    .pop_cp_lat       (pop_cp_lat),
+    .head_bulk        (head_bulk),
+    .head_lat_valid   (head_lat.valid),
+    .head_cp_valid    (head_cp.valid),
+    .head_cp_lat_valid(head_cp_lat.valid),
+    .open_q           (open_q),
+    .room_o           (room_o),
+    .fifo_wr_valid    (fifo_wr_valid),
+    .fifo_wr_ready    (fifo_wr_ready),
+    .cnt_q            (cnt_q),
+    .sched_head       (sched_head),
+    .sched_lat_head   (sched_lat_head),
+    .sched_cp_head    (sched_cp_head),
+    .lat_last_valid_q (lat_last_valid_q),
+    .lat_last_chan_q  (lat_last_chan_q)
 );

@@ -10,7 +10,7 @@
 // and full unless last, no descriptor code beyond desc_ends, err_lane inside the beat's
 // count (0 with err ERR_OK), valid and payload held until ready unless the channel drains,
 // one packet at a time, busy while a beat is offered.
-// Copy (COPY = 1): no latency-class pop, no null slot, every slot's descriptor ends with its
+// Copy (COPY = 1): no null slot, every slot's descriptor ends with its
 // packet; a beat ends a descriptor exactly when it is last, with err equal to that code; err
 // sticky within a packet, and from lane 0 in every beat after the first failing one.
 module ut_pack_chk
@@ -141,10 +141,15 @@ module ut_pack_chk
     pack_lbuf_pkt_pop |-> lbuf_pack_pkt.valid || ctl_all_cmd[pack_lbuf_pop_chan].drain)
   else $error("ut_pack: pop of an empty bulk packet order");
 
-  a_lat_pkt_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pack_lbuf_lat_pkt_pop |-> lbuf_pack_lat_pkt.valid || ctl_all_cmd[pack_lbuf_pop_chan].drain)
-  else $error("ut_pack: pop of an empty latency-class packet order");
+  // The landing buffer hides the latency copy head while the bulk copy head holds the copy
+  // mark, which may happen after the copy packer took it: the copy packer's pop of the
+  // latency copy order is checked there (a live head, ut_lbuf_pkt_chk).
+  if (!COPY) begin : g_lat_pop
+    a_lat_pkt_pop_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pack_lbuf_lat_pkt_pop |-> lbuf_pack_lat_pkt.valid || ctl_all_cmd[pack_lbuf_pop_chan].drain)
+    else $error("ut_pack: pop of an empty latency-class packet order");
+  end
 
   // An entry is popped when its packet's pkt_last slot is shown (every burst of the packet
   // has its slot), at a drop, or at a close (halt, sequencer idle, no slot).
@@ -324,10 +329,6 @@ module ut_pack_chk
     always_ff @(posedge clk) begin
       if (pack_egr_valid && egr_pack_ready) open_err_q <= pack_egr_beat.err;
     end
-
-    a_cp_no_lat_pop :
-    assert property (@(posedge clk) disable iff (!rst_n) !pack_lbuf_lat_pkt_pop)
-    else $error("ut_pack: copy packer popped the latency-class order");
 
     a_cp_no_null :
     assert property (@(posedge clk) disable iff (!rst_n)

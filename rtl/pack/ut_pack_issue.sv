@@ -1,6 +1,7 @@
 // ut_pack_issue: issue stage of the packer (egress, or copy with COPY = 1).
-// Takes packets in the packet order (egress: latency class first at a packet boundary;
-// copy: the copy order only, one descriptor per packet, no close), reads the current
+// Takes packets in the packet orders, the latency-class head first at a packet boundary
+// (copy: one descriptor per packet, no close; the landing buffer shows the latency copy
+// head only while the bulk copy head holds no copy mark), reads the current
 // channel's ready head slot one beat per cycle, each beat only in the cycle its bank is the
 // consumer's bank phase (lbuf_pack_rd_bank), pops the slot with its last read and goes on
 // with the next slot. From the slot metadata alone it decides per beat the rotation, the
@@ -19,7 +20,7 @@ module ut_pack_issue
   import ut_pkg::*;
   import ut_pack_pkg::*;
 #(
-    parameter bit COPY = 1'b0  // copy packer: copy order only, no close
+    parameter bit COPY = 1'b0  // copy packer: copy orders, no close
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -98,8 +99,8 @@ module ut_pack_issue
   assign head_meta    = lbuf_pack_head.meta;
 
   // ---------------------------------------------------------------- packet selection
-  // At a packet boundary: the latency-class head first, else the bulk head; the copy packer
-  // has only the copy order (its latency-class input is ignored). The landing buffer shows
+  // At a packet boundary (a descriptor boundary for the copy packer): the latency-class
+  // head first, else the bulk head. The landing buffer shows
   // no head of a draining channel or of a drained channel's dead entry (it pops those
   // itself), so every head shown starts a packet.
   logic            sel_lat;
@@ -107,7 +108,7 @@ module ut_pack_issue
   logic            pkt_start;
 
   always_comb begin
-    sel_lat   = !COPY && lbuf_pack_lat_pkt.valid;
+    sel_lat   = lbuf_pack_lat_pkt.valid;
     sel_chan  = sel_lat ? lbuf_pack_lat_pkt.chan : lbuf_pack_pkt.chan;
     pkt_start = !pkt_active_q && (sel_lat || lbuf_pack_pkt.valid);
   end
@@ -377,7 +378,7 @@ module ut_pack_issue
   assign pack_lbuf_pop_valid   = (op_read && last_beat) || op_null;
   assign pack_lbuf_pop_chan    = pkt_chan_q;
   assign pack_lbuf_pkt_pop     = ord_pop && !pkt_lat_q;
-  assign pack_lbuf_lat_pkt_pop = !COPY && ord_pop && pkt_lat_q;
+  assign pack_lbuf_lat_pkt_pop = ord_pop && pkt_lat_q;
 
   // ---------------------------------------------------------------- next state: packet
 

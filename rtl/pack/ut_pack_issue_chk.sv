@@ -3,9 +3,10 @@
 // descriptor ends at most PREFETCH and only with bytes held; reserved output-queue entries
 // at most the queue depth; no operation while all entries are reserved and none leaves;
 // a packet starts only at a boundary, never with a draining channel, and from the
-// latency-class order whenever it has an entry (egress); its first slot carries pkt_first
-// and no later slot does. Copy (COPY = 1): never from the latency-class order, and the
-// closing condition (halt, sequencer idle, no slot, packet open) never arises.
+// latency-class order whenever it shows an entry (the latency copy order for the copy
+// packer); the order taken changes only at a packet start; its first slot carries pkt_first
+// and no later slot does. Copy (COPY = 1): the closing condition (halt, sequencer idle, no
+// slot, packet open) never arises.
 module ut_pack_issue_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -36,6 +37,7 @@ module ut_pack_issue_chk
     input logic                        pkt_active_q,
     input logic       [      CH_W-1:0] sel_chan,
     input logic                        sel_lat,
+    input logic                        pkt_lat_q,
     // Only some fields of this struct are checked.
     // verilator lint_off UNUSEDSIGNAL
     input pkt_head_t                   lbuf_pack_lat_pkt,
@@ -87,22 +89,29 @@ module ut_pack_issue_chk
     pkt_start |-> !pkt_active_q && !ctl_all_cmd[sel_chan].drain)
   else $error("ut_pack_issue: packet started inside a packet or for a draining channel");
 
-  if (COPY) begin : g_copy
-    a_cp_no_lat :
-    assert property (@(posedge clk) disable iff (!rst_n) !sel_lat)
-    else $error("ut_pack_issue: copy packer selected the latency-class order");
+  // Latency-class head first at every boundary, for both packers (the copy packer at a
+  // descriptor boundary: every copy descriptor is its own packet).
+  a_lat_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pkt_start || pkt_next) && lbuf_pack_lat_pkt.valid |-> sel_lat)
+  else $error("ut_pack_issue: bulk packet taken while a latency-class packet waits");
 
+  // The order of the current packet changes only when a packet starts.
+  a_order_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) (pkt_lat_q != $past(
+      pkt_lat_q
+  )) |-> $past(
+      pkt_start || pkt_next
+  ))
+  else $error("ut_pack_issue: order of the current packet changed inside a packet");
+
+  if (COPY) begin : g_copy
     // Every copy descriptor is a whole packet and halt finishes it: a closing beat is never
     // needed.
     a_cp_no_close :
     assert property (@(posedge clk) disable iff (!rst_n) !close_cond)
     else $error("ut_pack_issue: copy packet open with no slot left to come");
   end else begin : g_egr
-    a_lat_first :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      pkt_start && lbuf_pack_lat_pkt.valid |-> sel_lat)
-    else $error("ut_pack_issue: bulk packet taken while a latency-class packet waits");
-
     a_close_cond :
     assert property (@(posedge clk) disable iff (!rst_n) op_close == close_cond)
     else $error("ut_pack_issue: egress packet not closed on its closing condition");

@@ -281,7 +281,9 @@ module ut_dma_top
   logic         [ LBANK_W-1:0]               lbuf_pack_rd_bank;
   // landing buffer to copy packer
   pkt_head_t                                 lbuf_cp_pkt;
+  pkt_head_t                                 lbuf_cp_lat_pkt;
   logic                                      cp_lbuf_pkt_pop;
+  logic                                      cp_lbuf_lat_pkt_pop;
   logic         [    CH_W-1:0]               cp_lbuf_chan;
   slot_head_t                                lbuf_cp_head;
   logic                                      cp_lbuf_rd_valid;
@@ -530,7 +532,9 @@ module ut_dma_top
       .pack_lbuf_pop_chan   (pack_lbuf_pop_chan),
       .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
       .lbuf_cp_pkt          (lbuf_cp_pkt),
+      .lbuf_cp_lat_pkt      (lbuf_cp_lat_pkt),
       .cp_lbuf_pkt_pop      (cp_lbuf_pkt_pop),
+      .cp_lbuf_lat_pkt_pop  (cp_lbuf_lat_pkt_pop),
       .cp_lbuf_chan         (cp_lbuf_chan),
       .lbuf_cp_head         (lbuf_cp_head),
       .cp_lbuf_rd_valid     (cp_lbuf_rd_valid),
@@ -571,12 +575,7 @@ module ut_dma_top
   );
 
   // ---------------------------------------------------------------- copy packer
-  // The copy consumer has one order (copy descriptors, latency class or not): its
-  // latency-order input is tied off and its latency pop is not used.
-  // verilator lint_off UNUSEDSIGNAL
-  logic cp_lbuf_lat_pkt_pop;
-  // verilator lint_on UNUSEDSIGNAL
-
+  // The copy consumer has two orders (bulk and latency-class copy descriptors).
   ut_pack #(
       .COPY(1'b1)
   ) u_pack_cp (
@@ -585,7 +584,7 @@ module ut_dma_top
       .ctl_all_cmd          (ctl_all_cmd),
       .seq_pack_idle        (seq_pack_idle),
       .lbuf_pack_pkt        (lbuf_cp_pkt),
-      .lbuf_pack_lat_pkt    ('0),
+      .lbuf_pack_lat_pkt    (lbuf_cp_lat_pkt),
       .pack_lbuf_pkt_pop    (cp_lbuf_pkt_pop),
       .pack_lbuf_lat_pkt_pop(cp_lbuf_lat_pkt_pop),
       .pack_lbuf_chan       (cp_lbuf_chan),

@@ -9,7 +9,8 @@
 // allocation). Slots are freed up to three per cycle (two consumer pops and a drain free),
 // each of a charge and kind (allocated with or without the head mark of its pool's order)
 // that holds one, at any time: consumers free in any order, so the proof covers every
-// release pattern. Packet orders: three FIFO levels (bulk egress, latency, copy); an
+// release pattern. Packet orders: four FIFO levels (bulk and latency egress, bulk and
+// latency copy); an
 // allocation of a packet's first burst (free input) granted without the mark of its order
 // pushes one entry, a marked one none (its packet is open, or it becomes the head of an empty
 // order); entries leave at any time, as dead entries may wait behind a stalled head or leave
@@ -171,7 +172,9 @@ module ut_lbuf_pool_fv
     if (alloc_copy) alloc_order_mark = cp_a_q[alloc_chan];
     else if (alloc_lat) alloc_order_mark = lat_a_q[alloc_chan];
     else alloc_order_mark = bulk_a_q[alloc_chan];
-    push[ORDER_CP] = alloc_valid && pkt_first_in && !alloc_order_mark && alloc_copy;
+    push[ORDER_CP] = alloc_valid && pkt_first_in && !alloc_order_mark && alloc_copy && !alloc_lat;
+    push[ORDER_CP_LAT] = alloc_valid && pkt_first_in && !alloc_order_mark && alloc_copy &&
+                         alloc_lat;
     push[ORDER_LAT] = alloc_valid && pkt_first_in && !alloc_order_mark && !alloc_copy && alloc_lat;
     push[ORDER_BULK] = alloc_valid && pkt_first_in && !alloc_order_mark && !alloc_copy &&
                        !alloc_lat;
@@ -188,7 +191,8 @@ module ut_lbuf_pool_fv
 
   assign room_eg = (SLOT_W + 1)'((room_d[ORDER_BULK] < room_d[ORDER_LAT]) ? room_d[ORDER_BULK] :
                                                                            room_d[ORDER_LAT]);
-  assign room_cp = (SLOT_W + 1)'(room_d[ORDER_CP]);
+  assign room_cp = (SLOT_W + 1)'((room_d[ORDER_CP] < room_d[ORDER_CP_LAT]) ? room_d[ORDER_CP] :
+                                                                            room_d[ORDER_CP_LAT]);
 
   // ---------------------------------------------------------------- design under proof
   pool_e                         alloc_pool;
@@ -388,7 +392,7 @@ module ut_lbuf_pool_fv
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     (level_q[ORDER_BULK] <= CW'(LBUF_SLOTS)) && (level_q[ORDER_LAT] <= CW'(LBUF_SLOTS)) &&
-    (level_q[ORDER_CP] <= CW'(LBUF_SLOTS)));
+    (level_q[ORDER_CP] <= CW'(LBUF_SLOTS)) && (level_q[ORDER_CP_LAT] <= CW'(LBUF_SLOTS)));
 
   // ---------------------------------------------------------------- reachability
   // An egress burst borrows the last copy-pool slot egress may take.
@@ -411,5 +415,16 @@ module ut_lbuf_pool_fv
   c_copy_head_last :
   cover property (@(posedge clk) disable iff (!rst_n)
     alloc_valid && (alloc_pool == POOL_CP) && alloc_marked && (free_cp == ONE));
+
+  // A latency-class copy burst takes the copy pool's last slot as the copy head (its order
+  // is the latency copy order).
+  c_copy_lat_head_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && (alloc_pool == POOL_CP) && alloc_marked && alloc_lat && (free_cp == ONE));
+
+  // The latency copy order fills to its room while copy slots are free (dead entries).
+  c_cp_lat_order_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (level_q[ORDER_CP_LAT] == CW'(LBUF_SLOTS)) && (free_cp > HR));
 
 endmodule

@@ -112,7 +112,8 @@ module tb_lbuf;
   logic         [ LBANK_W-1:0]               lbuf_cp_rd_bank;
   pkt_head_t                                 lbuf_cp_pkt;
   logic                                      cp_lbuf_pkt_pop;
-  logic                                      cp_lbuf_lat_pkt_pop;  // unused: no such order
+  pkt_head_t                                 lbuf_cp_lat_pkt;  // not modelled by this bench
+  logic                                      cp_lbuf_lat_pkt_pop;
   logic         [    CH_W-1:0]               cp_lbuf_chan;
   slot_head_t                                lbuf_cp_head;
   logic                                      cp_lbuf_rd_valid;
@@ -208,7 +209,9 @@ module tb_lbuf;
       .pack_lbuf_pop_chan   (pack_lbuf_pop_chan),
       .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
       .lbuf_cp_pkt          (lbuf_cp_pkt),
+      .lbuf_cp_lat_pkt      (lbuf_cp_lat_pkt),
       .cp_lbuf_pkt_pop      (cp_lbuf_pkt_pop),
+      .cp_lbuf_lat_pkt_pop  (cp_lbuf_lat_pkt_pop),
       .cp_lbuf_chan         (cp_lbuf_chan),
       .lbuf_cp_head         (lbuf_cp_head),
       .cp_lbuf_rd_valid     (cp_lbuf_rd_valid),
