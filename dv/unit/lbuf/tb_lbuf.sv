@@ -18,7 +18,7 @@
 // and the copy head vector; a bank stress (every channel, half of each kind, one-beat
 // bursts aimed at one bank, read by both consumers) and its end; in chiplet-io a case of
 // the two consumers coupled through the latency reserve (coupling_case); with every channel
-// MM2S, the copy pool lent to egress bursts (lend_phase). Ends with one line
+// MM2S, LEND_SLOTS of the copy pool lent to egress bursts (lend_phase). Ends with one line
 // "RESULT: PASS lbuf" or "RESULT: FAIL lbuf: <reason>"; a cycle watchdog fails a hung run.
 module tb_lbuf;
   import ut_cfg_pkg::*;
@@ -311,8 +311,14 @@ module tb_lbuf;
       .idle                 (cp_idle)
   );
 
+  // The landing buffer's charge of the allocation in this cycle (its pool accounting),
+  // compared by the monitor with the charge the specification gives.
+  logic [1:0] dut_alloc_charge;
+  assign dut_alloc_charge = 2'(u_lbuf.u_slots.a_pool);
+
   tb_lbuf_mon u_mon (
       .clk                 (clk),
+      .dut_alloc_charge    (dut_alloc_charge),
       .rst_n               (rst_n),
       .seq_rd_valid        (seq_rd_valid),
       .seq_rd_cmd          (seq_rd_cmd),
@@ -981,10 +987,12 @@ module tb_lbuf;
     k_rgap_pct    = knobs[3];
   endtask
 
-  // Lending (specification, copy path): every active channel is MM2S; the bench also grants
-  // egress bursts on any free copy-pool slot; every channel has full credit. The egress
-  // consumer stalls until egress bursts hold every copy-pool slot, then runs; the pool
-  // counts follow the charge rules (tb_lbuf_mon) and all come back at the end.
+  // Lending (specification, copy path; scheduler, lending): every active channel is MM2S;
+  // the bench also grants egress bursts on free_lend (the copy-pool slots egress may still
+  // borrow); every channel has full credit. The egress consumer stalls until egress bursts
+  // hold LEND_SLOTS copy-pool slots (free_lend 0), then runs; the lent slots must reach
+  // LEND_SLOTS and never exceed it, the copy pool's HEAD_RESERVE + 1 other slots stay free;
+  // the pool counts follow the charge rules (tb_lbuf_mon) and all come back at the end.
   task automatic lend_phase(input int unsigned room0);
     logic        [NUM_CH-1:0] cp;
     int unsigned              cred[NUM_CH];
@@ -1004,17 +1012,26 @@ module tb_lbuf;
     cons_stall = 1'b1;
     seq_stop   = 1'b0;
     n          = 0;
-    while (int'(lbuf_sched_slots.free_copy) > 0 && n < END_WAIT) begin
+    while (int'(lbuf_sched_slots.free_lend) > 0 && n < END_WAIT) begin
       @(negedge clk);
       n++;
     end
     wait_cycles(RESERVE_HOLD);
-    $display("tb_lbuf: lending phase: %0d egress bursts charged to the copy pool, status %p",
-             n_lent - l0, lbuf_sched_slots);
-    if (n_lent - l0 < LBUF_CP_SLOTS || int'(lbuf_sched_slots.free_copy) != 0) begin
+    $display(
+        "tb_lbuf: lending phase: %0d egress bursts charged to the copy pool, %0d held, status %p",
+        n_lent - l0, lent_used, lbuf_sched_slots);
+    if (n_lent - l0 < LEND_SLOTS || lent_used != LEND_SLOTS ||
+        int'(lbuf_sched_slots.free_lend) != 0 ||
+        int'(lbuf_sched_slots.free_copy) != LBUF_CP_SLOTS - LEND_SLOTS) begin
       fail($sformatf(
-           "lending phase: %0d egress bursts lent the copy pool, status %p",
+           {
+             "lending phase: %0d egress bursts lent a copy-pool slot, %0d held,",
+             " expected %0d held and %0d copy-pool slots free, status %p"
+           },
            n_lent - l0,
+           lent_used,
+           LEND_SLOTS,
+           LBUF_CP_SLOTS - LEND_SLOTS,
            lbuf_sched_slots
            ));
     end
@@ -1032,18 +1049,25 @@ module tb_lbuf;
   task automatic check_reset_state(input string when, input int unsigned room0);
     if (int'(lbuf_sched_slots.free_bulk) != LBUF_EG_SLOTS ||
         int'(lbuf_sched_slots.free_lat) != LAT_SLOTS ||
-        int'(lbuf_sched_slots.free_copy) != LBUF_CP_SLOTS) begin
+        int'(lbuf_sched_slots.free_copy) != LBUF_CP_SLOTS ||
+        int'(lbuf_sched_slots.free_lend) != LEND_SLOTS) begin
       fail($sformatf(
-           "%s: slot status free_bulk %0d free_lat %0d free_copy %0d, expected %0d %0d %0d",
+           {
+             "%s: slot status free_bulk %0d free_lat %0d free_copy %0d free_lend %0d,",
+             " expected %0d %0d %0d %0d"
+           },
            when,
            lbuf_sched_slots.free_bulk,
            lbuf_sched_slots.free_lat,
            lbuf_sched_slots.free_copy,
+           lbuf_sched_slots.free_lend,
            LBUF_EG_SLOTS,
            LAT_SLOTS,
-           LBUF_CP_SLOTS
+           LBUF_CP_SLOTS,
+           LEND_SLOTS
            ));
     end
+    if (lent_used != 0) fail($sformatf("%s: bench lent count %0d", when, lent_used));
     for (int p = 0; p < N_POOL; p++) begin
       if (pool_used[p] != 0) fail($sformatf("%s: bench pool %0d count %0d", when, p, pool_used[p]));
     end
@@ -1092,6 +1116,8 @@ module tb_lbuf;
     first_err      = "";
     last_event_cyc = 0;
     for (int p = 0; p < N_POOL; p++) pool_used[p] = 0;
+    lent_used = 0;
+    lent_max  = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       held[c]        = 0;
       pkt_open[c]    = 1'b0;
@@ -1236,6 +1262,17 @@ module tb_lbuf;
                                n_lat_overflow));
     $display("tb_lbuf: array model: %0d writes queued, at most %0d pending in one bank, %0d in all",
              n_wr_queued, max_bank_q, max_all_q);
+    $display(
+        "tb_lbuf: %0d charges compared, %0d egress bursts lent, at most %0d of %0d lent at once",
+        n_charge_checks, n_lent, lent_max, LEND_SLOTS);
+    if (n_charge_checks == 0 || lent_max != LEND_SLOTS) begin
+      fail($sformatf(
+           "%0d charges compared, at most %0d slots lent, expected %0d",
+           n_charge_checks,
+           lent_max,
+           LEND_SLOTS
+           ));
+    end
     // a run that exercised nothing cannot pass
     if (n_beats_read == 0 || n_null == 0 || n_fixed == 0 || n_err_slots == 0 ||
         n_multi_err == 0 || n_drains != DRAINS + 2 + HOLD_DRAINS + n_dead_cases ||

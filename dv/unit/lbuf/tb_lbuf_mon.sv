@@ -3,18 +3,22 @@
 // the slot is free (a slot of a drained burst only after its last beat landed); the slot is
 // charged to a pool as the specification says (copy path: a latency-class burst to the
 // latency reserve while it has a slot left, else to its consumer's pool; a bulk burst to
-// its consumer's pool), and no allocation finds its pool without a free slot. AR: the
-// payload holds while ARVALID waits; each channel's ARs come in command order with ID,
-// address, LEN, SIZE, BURST, LOCK, CACHE, PROT and QOS as computed here from the command;
-// no burst crosses 4 KB; at most RD_BURSTS bursts outstanding and at most RD_BURSTS
-// commands in the read engine. R: RREADY never low while RVALID; the first failing code of
-// each burst is recorded. Landing: every R beat is passed on unchanged one cycle after its
-// handshake. Status: each head vector has at most one bit set; when nothing has changed for
-// three cycles and no drain is pending, free_lat, free_bulk (egress pool), free_copy,
-// lbuf_sched_held and the three head vectors (bulk, latency with the mark of an empty
-// latency order, copy) equal the values computed from the bench's pool counts and orders;
-// in every cycle each pool's free count, their sum and rd_sched_room are at most what the
-// allocations up to the previous cycle leave. Bank phases: the egress
+// its consumer's pool; an egress burst to the copy pool, lent, only while egress bursts
+// hold fewer than LEND_SLOTS of it), the buffer's charge equals it whenever no drained
+// slot makes the free counts uncertain, and no allocation finds its pool without a free
+// slot nor lends more than LEND_SLOTS. AR: the payload holds while ARVALID waits; each
+// channel's ARs come in command order with ID, address, LEN, SIZE, BURST, LOCK, CACHE,
+// PROT and QOS as computed here from the command; no burst crosses 4 KB; at most
+// RD_BURSTS bursts outstanding and at most RD_BURSTS commands in the read engine. R:
+// RREADY never low while RVALID; the first failing code of each burst is recorded.
+// Landing: every R beat is passed on unchanged one cycle after its handshake. Status: each
+// head vector has at most one bit set; when nothing has changed for three cycles and no
+// drain is pending, free_lat, free_bulk (egress pool), free_copy, free_lend (copy-pool
+// slots egress may still borrow), lbuf_sched_held and the three head vectors (bulk,
+// latency with the mark of an empty latency order, copy) equal the values computed from
+// the bench's pool counts and orders; in every cycle each pool's free count, their sum,
+// free_lend and rd_sched_room are at most what the allocations up to the previous cycle
+// leave, and the lent slots held are at most LEND_SLOTS. Bank phases: the egress
 // consumer's bank steps by one every cycle, the copy consumer's is it plus LBUF_BANKS / 2.
 // Array model: the bank accesses of the specification (a consumer read of the bank, else
 // the oldest queued write of the bank, else the arriving write; an arriving write that
@@ -44,6 +48,7 @@ module tb_lbuf_mon
     input  logic                                      rd_lbuf_alloc_valid,
     input  slot_meta_t                                rd_lbuf_alloc,
     input  logic         [  SLOT_W-1:0]               lbuf_rd_alloc_slot,
+    input  logic         [         1:0]               dut_alloc_charge,      // 3: lent
     input  logic                                      rd_lbuf_land_valid,
     input  land_t                                     rd_lbuf_land,
     input  logic                                      rd_lbuf_cancel_valid,
@@ -136,7 +141,39 @@ module tb_lbuf_mon
     held[k.chan]++;
     cmds[i].pool = charge(k);
     if (k.lat && cmds[i].pool != POOL_LAT) n_lat_overflow++;
-    if (!k.copy && cmds[i].pool == POOL_CP) n_lent++;
+    // The buffer's charge (0 reserve, 1 egress, 2 copy, 3 copy pool lent to an egress burst)
+    // equals the specification's, unless a drained slot the buffer may already have freed
+    // makes the bench's free counts uncertain.
+    if (freeable(POOL_EG) == 0 && freeable(POOL_CP) == 0 && !lat_charge_unknown()) begin
+      n_charge_checks++;
+      if (int'(dut_alloc_charge) != (is_lent(i) ? 3 : cmds[i].pool)) begin
+        fail($sformatf(
+             "allocation of command %0d (channel %0d) charged %0d, expected %0d",
+             issue_serial,
+             k.chan,
+             dut_alloc_charge,
+             is_lent(
+                 i
+             ) ? 3 : cmds[i].pool
+             ));
+      end
+    end
+    if (is_lent(i)) begin
+      n_lent++;
+      // lent slots never exceed LEND_SLOTS (drained lent slots the buffer may have freed
+      // are not counted as held)
+      if (lent_used_now() - freeable_lent() >= LEND_SLOTS) begin
+        fail($sformatf(
+             "allocation of command %0d (channel %0d) lent a copy-pool slot with %0d of %0d lent",
+             issue_serial,
+             k.chan,
+             lent_used_now() - freeable_lent(),
+             LEND_SLOTS
+             ));
+      end
+      lent_used++;
+      if (lent_used > lent_max) lent_max = lent_used;
+    end
     if (pool_used_now(cmds[i].pool) - freeable(cmds[i].pool) >= int'(pool_size(cmds[i].pool))) begin
       fail($sformatf(
            "allocation of command %0d (channel %0d) in pool %0d, which has %0d of %0d slots held",
@@ -162,25 +199,29 @@ module tb_lbuf_mon
   // the next) and the head marks the buffer shows the scheduler in this cycle: a
   // latency-class burst to the reserve when it has more than HEAD_RESERVE free slots, or one
   // for an egress channel with the latency head mark, or one when its consumer's pools have
-  // none; else a copy burst to the copy pool, an egress burst to the egress pool when it has
-  // more than HEAD_RESERVE free slots, or one with the bulk head mark, or when the copy pool
-  // has none, else to the copy pool (lent). The reserve's count is exact (the bench issues
-  // no latency-class burst while a drained reserve slot may be free, tb_lbuf_seq); the
-  // consumer pools count drained slots the buffer may have freed as free, which the grant
-  // rules of the bench make immaterial.
+  // none (for an egress burst: the egress pool and no copy-pool slot it may borrow); else a
+  // copy burst to the copy pool, an egress burst to the egress pool when it has more than
+  // HEAD_RESERVE free slots, or one with the bulk head mark, or when no copy-pool slot may
+  // be lent (the copy pool has none free, or egress bursts hold LEND_SLOTS of it), else to
+  // the copy pool (lent). The reserve's count is exact (the bench issues no latency-class
+  // burst while a drained reserve slot may be free, tb_lbuf_seq); the consumer pools count
+  // drained slots the buffer may have freed as free, which the grant rules of the bench
+  // make immaterial.
   function automatic int charge(input rd_cmd_t k);
     int fl;
     int fe;
     int fc;
-    fl = LAT_SLOTS - pool_used_now(POOL_LAT);
-    fe = LBUF_EG_SLOTS - (pool_used_now(POOL_EG) - freeable(POOL_EG));
-    fc = LBUF_CP_SLOTS - (pool_used_now(POOL_CP) - freeable(POOL_CP));
+    bit lend_ok;
+    fl      = LAT_SLOTS - pool_used_now(POOL_LAT);
+    fe      = LBUF_EG_SLOTS - (pool_used_now(POOL_EG) - freeable(POOL_EG));
+    fc      = LBUF_CP_SLOTS - (pool_used_now(POOL_CP) - freeable(POOL_CP));
+    lend_ok = (fc > 0) && (lent_used_now() - freeable_lent() < LEND_SLOTS);
     if (k.lat && (fl > HEAD_RESERVE || (fl >= 1 && !k.copy && lbuf_sched_lat_head[k.chan]) ||
-                  (fl >= 1 && (k.copy ? fc == 0 : (fe == 0 && fc == 0))))) begin
+                  (fl >= 1 && (k.copy ? fc == 0 : (fe == 0 && !lend_ok))))) begin
       return POOL_LAT;
     end
     if (k.copy) return POOL_CP;
-    if (fe > HEAD_RESERVE || (fe >= 1 && lbuf_sched_head[k.chan]) || fc == 0) return POOL_EG;
+    if (fe > HEAD_RESERVE || (fe >= 1 && lbuf_sched_head[k.chan]) || !lend_ok) return POOL_EG;
     return POOL_CP;
   endfunction
 
@@ -197,6 +238,30 @@ module tb_lbuf_mon
           n++;
         end
       end
+    end
+    return n;
+  endfunction
+
+  // Lent copy-pool slots held by drained bursts that the buffer may already have freed.
+  function automatic int freeable_lent();
+    int n;
+    n = 0;
+    for (int sl = 0; sl < LBUF_SLOTS; sl++) begin
+      if (slot_drained[sl] && slot_owner[sl] >= 0) begin
+        int unsigned o;
+        o = ring(slot_owner[sl]);
+        if (is_lent(o) && (cmds[o].null_burst || cmds[o].land_cyc >= 0 || cmds[o].cancelled)) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Lent copy-pool slots held, not counting drained ones.
+  function automatic int lent_nd();
+    int n;
+    n = lent_used;
+    for (int sl = 0; sl < LBUF_SLOTS; sl++) begin
+      if (slot_drained[sl] && slot_owner[sl] >= 0 && is_lent(ring(slot_owner[sl]))) n--;
     end
     return n;
   endfunction
@@ -473,6 +538,7 @@ module tb_lbuf_mon
     int                free_lat;
     int                free_bulk;
     int                free_copy;
+    int                free_lend;
     logic [NUM_CH-1:0] head;
     logic [NUM_CH-1:0] cp_head;
     logic [NUM_CH-1:0] lat_head;
@@ -494,8 +560,21 @@ module tb_lbuf_mon
     free_lat  = LAT_SLOTS - pool_used[POOL_LAT];
     free_bulk = LBUF_EG_SLOTS - pool_used[POOL_EG];
     free_copy = LBUF_CP_SLOTS - pool_used[POOL_CP];
+    // free_lend: the copy-pool slots egress may still borrow, LEND_SLOTS less the lent ones,
+    // at most the free copy-pool slots and the egress orders' room.
+    free_lend = LEND_SLOTS - lent_used;
+    if (free_copy < free_lend) free_lend = free_copy;
+    if (order_room_eg() < free_lend) free_lend = order_room_eg();
     // The packet-order room caps them (it binds only while dead entries wait).
     order_room_cap(free_lat, free_bulk, free_copy);
+    if (int'(lbuf_sched_slots.free_lend) != free_lend) begin
+      fail($sformatf(
+           "slot status free_lend %0d, expected %0d (%0d slots lent)",
+           lbuf_sched_slots.free_lend,
+           free_lend,
+           lent_used
+           ));
+    end
     if (int'(lbuf_sched_slots.free_bulk) != free_bulk ||
         int'(lbuf_sched_slots.free_lat) != free_lat ||
         int'(lbuf_sched_slots.free_copy) != free_copy) begin
@@ -541,11 +620,16 @@ module tb_lbuf_mon
     return (LBUF_SLOTS > behind) ? LBUF_SLOTS - behind : 0;
   endfunction
 
+  // Room of the fuller egress order.
+  function automatic int order_room_eg();
+    return (order_room(ORD_LAT) < order_room(ORD_BULK)) ? order_room(ORD_LAT) :
+        order_room(ORD_BULK);
+  endfunction
+
   task automatic order_room_cap(inout int free_lat, inout int free_bulk, inout int free_copy);
     int r_eg;
     int r_cp;
-    r_eg = order_room(ORD_BULK);
-    if (order_room(ORD_LAT) < r_eg) r_eg = order_room(ORD_LAT);
+    r_eg = order_room_eg();
     r_cp = order_room(ORD_CP);
     if (free_bulk > r_eg + HEAD_RESERVE) free_bulk = r_eg + HEAD_RESERVE;
     if (free_copy > r_cp + HEAD_RESERVE) free_copy = r_cp + HEAD_RESERVE;
@@ -610,6 +694,32 @@ module tb_lbuf_mon
     end
   endtask
 
+  // The slots egress may still borrow never exceed LEND_SLOTS less the lent slots held (not
+  // counting drained ones), nor the copy pool's free slots.
+  task automatic check_lend_bound();
+    if (int'(lbuf_sched_slots.free_lend) > LEND_SLOTS - lent_nd() ||
+        int'(lbuf_sched_slots.free_lend) > LBUF_CP_SLOTS - held_nd_pool(
+            POOL_CP
+        )) begin
+      fail($sformatf(
+           {
+             "slot status free_lend %0d with %0d lent slots held (at most %0d lent)",
+             " and %0d copy-pool slots held"
+           },
+           lbuf_sched_slots.free_lend,
+           lent_nd(),
+           LEND_SLOTS,
+           held_nd_pool(
+               POOL_CP
+           )
+           ));
+    end
+    if (lent_nd() > LEND_SLOTS) begin
+      fail($sformatf("%0d copy-pool slots lent to egress bursts, at most %0d", lent_nd(), LEND_SLOTS
+           ));
+    end
+  endtask
+
   // ---------------------------------------------------------------- busy
   task automatic check_busy();
     for (int c = 0; c < NUM_CH; c++) begin
@@ -659,6 +769,7 @@ module tb_lbuf_mon
     end else begin
       int in_engine;
       check_bounds();
+      check_lend_bound();
       check_alloc();
       check_ar();
       check_cancel();

@@ -7,7 +7,9 @@
 // record lives in a ring of records indexed by the serial. Channels are MM2S (egress
 // consumer) or MM2MM (copy consumer); the three packet orders (egress bulk, egress latency
 // class, copy), the three landing-slot pools (latency reserve, egress pool, copy pool:
-// specification, copy path) and each channel's bank phase are modelled here. No logic.
+// specification, copy path), the copy-pool slots lent to egress bursts (at most LEND_SLOTS,
+// specification: scheduler, lending) and each channel's bank phase are modelled here. No
+// logic.
 package tb_lbuf_pkg;
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -24,6 +26,9 @@ package tb_lbuf_pkg;
   localparam int POOL_EG = 1;  // egress pool
   localparam int POOL_CP = 2;  // copy pool
   localparam int N_POOL = 3;
+  // Copy-pool slots egress bursts may borrow while no channel is MM2MM (specification:
+  // scheduler, lending): the copy pool less its head reserve and one slot more.
+  localparam int LEND_SLOTS = LBUF_CP_SLOTS - (HEAD_RESERVE + 1);
   // Write-queue bounds of the landing buffer page (write-queue bound): R writes pending in
   // one bank, and in all banks together.
   localparam int WQ_BANK_BOUND = (NUM_CH + 1) / 2;
@@ -74,6 +79,8 @@ package tb_lbuf_pkg;
   bit chan_copy[NUM_CH];  // MM2MM channel: its bursts carry copy = 1
   int held[NUM_CH];  // slots held, by the bench's count
   int pool_used[N_POOL];  // slots charged to each pool, by the bench's count
+  int lent_used;  // of the copy pool's, slots held by egress bursts (lent)
+  int lent_max;  // most lent slots held at once
   int unsigned bank_phase[NUM_CH];  // beats allocated to the channel, modulo LBUF_BANKS
   int lat_last_push = -1;  // channel of the last push into the latency order (head mark)
   int unsigned stress_quota[NUM_CH];  // bank stress: packets the channel may still start
@@ -81,6 +88,7 @@ package tb_lbuf_pkg;
   int unsigned stress_bursts[NUM_CH];  // bursts of such a packet (0: STREAM_BURSTS)
   longint pop_cyc = -1;  // cycle of the pops counted in popped_now
   int popped_now[N_POOL];  // slots of each pool popped in cycle pop_cyc
+  int lent_popped_now;  // of those, lent copy-pool slots
   int slot_owner[LBUF_SLOTS];  // serial holding the slot, -1 when free
   bit slot_drained[LBUF_SLOTS];  // held by a drained burst, freed by the buffer
   longint last_event_cyc;  // last allocation, pop or packet pop
@@ -95,6 +103,7 @@ package tb_lbuf_pkg;
   int unsigned n_cp_head_res;  // copy bursts issued on the copy head reserve
   int unsigned n_lat_overflow;  // latency-class bursts charged to a consumer pool
   int unsigned n_lent;  // egress bursts charged to the copy pool (lent)
+  int unsigned n_charge_checks;  // allocations whose charge was compared with the buffer's
   int unsigned n_one_beat;  // one-beat bursts
   int unsigned n_cp_drains;  // drains of copy channels
   int unsigned n_wr_queued;  // R writes queued by the array model (behind a read or a write)
@@ -188,12 +197,18 @@ package tb_lbuf_pkg;
     return (rot + b) % LBUF_BANKS;
   endfunction
 
+  // The record at ring index i is an egress burst charged to the copy pool (lent).
+  function automatic bit is_lent(input int unsigned i);
+    return cmds[i].pool == POOL_CP && !cmds[i].cmd.copy;
+  endfunction
+
   // A slot leaves the channel's list: its pool charge returns.
   function automatic void release_slot(input int unsigned serial);
     int unsigned i;
     i = ring(serial);
     held[cmds[i].cmd.chan]--;
     if (cmds[i].pool >= 0) pool_used[cmds[i].pool]--;
+    if (is_lent(i)) lent_used--;
   endfunction
 
   // A consumer pop in this cycle: the slot is free from the next cycle on, so an allocation
@@ -204,14 +219,21 @@ package tb_lbuf_pkg;
     if (pop_cyc != cyc) begin
       pop_cyc = cyc;
       for (int p = 0; p < N_POOL; p++) popped_now[p] = 0;
+      lent_popped_now = 0;
     end
     if (cmds[i].pool >= 0) popped_now[cmds[i].pool]++;
+    if (is_lent(i)) lent_popped_now++;
     release_slot(serial);
   endfunction
 
   // Slots charged to pool p as an allocation in this cycle sees them.
   function automatic int pool_used_now(input int p);
     return pool_used[p] + ((pop_cyc == cyc) ? popped_now[p] : 0);
+  endfunction
+
+  // Lent copy-pool slots as an allocation in this cycle sees them.
+  function automatic int lent_used_now();
+    return lent_used + ((pop_cyc == cyc) ? lent_popped_now : 0);
   endfunction
 
   // A drained slot charged to the latency reserve is not yet known to be freed: the charge

@@ -12,8 +12,8 @@
 // HEAD_RESERVE, or above 0 for an egress channel with the latency head mark, else under its
 // consumer's pool rule; egress pool free_bulk and copy pool free_copy, each above
 // HEAD_RESERVE or above 0 for the channel its head vector marks; with lend set, which the
-// bench sets only while no channel is MM2MM, an egress burst also on free_copy above 0),
-// always less the
+// bench sets only while no channel is MM2MM, an egress burst also on free_lend above 0, the
+// copy-pool slots egress may still borrow), always less the
 // bench's own commands of the last two cycles (every grant in flight, of every kind), a
 // per-channel slot credit, and at most one command of a channel every three cycles (grant,
 // stage 1, stage 2). With only_chan set, only that channel, the latency-class channels of
@@ -239,14 +239,16 @@ module tb_lbuf_seq
     int bulk;
     int lat;
     int cp;
+    int ln;
     bulk = int'(lbuf_sched_slots.free_bulk) - int'(in_flight);
     lat  = int'(lbuf_sched_slots.free_lat) - int'(in_flight);
     cp   = int'(lbuf_sched_slots.free_copy) - int'(in_flight);
+    ln   = int'(lbuf_sched_slots.free_lend) - int'(in_flight);
     if (chan_lat[c] && (lat > HEAD_RESERVE || (lat > 0 && !chan_copy[c] && lbuf_sched_lat_head[c])))
       return 1'b1;
     if (chan_copy[c]) return (cp > HEAD_RESERVE) || (cp > 0 && lbuf_sched_cp_head[c]);
-    // lending: any free copy-pool slot, marked or not
-    if (lend && cp > 0) return 1'b1;
+    // lending: a copy-pool slot egress may still borrow, marked or not
+    if (lend && ln > 0) return 1'b1;
     return (bulk > HEAD_RESERVE) || (bulk > 0 && lbuf_sched_head[c]);
   endfunction
 
@@ -386,7 +388,9 @@ module tb_lbuf_seq
         fl = int'(lbuf_sched_slots.free_lat) - int'(in_flight);
         fl = (fl > HEAD_RESERVE || (fl > 0 && !chan_copy[c] && lbuf_sched_lat_head[c])) ? fl : 0;
         if (!(chan_lat[c] && fl > 0)) begin
-          if (!chan_copy[c] && int'(lbuf_sched_slots.free_bulk) - int'(in_flight) <= HEAD_RESERVE)
+          // an egress burst on the egress head reserve (not one granted on a lendable slot)
+          if (!chan_copy[c] && int'(lbuf_sched_slots.free_bulk) - int'(in_flight) <= HEAD_RESERVE
+              && !(lend && int'(lbuf_sched_slots.free_lend) - int'(in_flight) > 0))
             n_head_res++;
           if (chan_copy[c] && int'(lbuf_sched_slots.free_copy) - int'(in_flight) <= HEAD_RESERVE)
             n_cp_head_res++;
