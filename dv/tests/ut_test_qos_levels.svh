@@ -1,32 +1,43 @@
 // qos_levels: priority levels, weights inside a level and the shadowing of QOS and CTRL.DIR
 // at the top level (Channel scheduler, "Order"; Registers, QOS "Shadowing"). The scheduler is
 // made the limit as in qos_share: BURST.MAX_RD_LOG2 = 0 (one-beat bursts), read latency 1,
-// the sink always ready, one packet of 64 bursts per descriptor, two descriptors per
-// channel. Data-port ARs of each channel are counted in a window of W ARs that starts at the
-// first AR by which every channel expected to be granted has started (the channels are
-// still in their first packet, so the landing slots are not yet the limit). A channel is
-// granted at most once every three cycles; a level whose holder is masked offers no
-// candidate and lower levels may use the cycle.
-// (a) Levels, chiplet-io (16 channels): channels 0 to 3 at levels 3, 2, 1 and 0, weight 1:
+// the sink always ready, one packet of 64 bursts per descriptor (an MM2MM channel: one copy
+// of 64 one-beat read bursts), two descriptors per channel. Data-port ARs of each channel
+// are counted in a window of W ARs that starts at the first AR by which every channel
+// expected to be granted has started. The landing slots must not be the limit in the
+// window: the egress consumer reads in packet order, so every slot of a packet behind the
+// egress order's head packet stays held until the head packet ends (64 grants of its
+// channel), and MM2S channels behind the head may hold at most the egress pool but its
+// head reserve and LBUF_CP_SLOTS - (HEAD_RESERVE + 1) lent copy-pool slots (chiplet-io 27,
+// link-bringup 12; specification: landing buffer, slot reservation; scheduler, lending).
+// So where two channels of a phase would both be granted in the window, the second one is
+// an MM2MM channel, the head of the copy order, whose slots the copy consumer frees as they
+// land; at most one MM2S channel is behind the egress head in a window, with fewer grants
+// there than the slots it may hold. A channel is granted at most once every three cycles; a
+// level whose holder is masked offers no candidate and lower levels may use the cycle.
+// (a) Levels, chiplet-io (16 channels): channels 0 to 3 at levels 3, 2, 1 and 0, weight 1
+//     (channel 1 MM2MM, the others MM2S):
 //     level 3 takes a cycle, levels 2 and 1 the two masked cycles after it, level 0 none,
-//     so 6, 6, 6 and 0 of 18 ARs. Link-bringup (2 channels): levels 3 and 0, so level 0
+//     so 6, 6, 6 and 0 of 18 ARs. Link-bringup (2 channels): levels 3 and 0 (channel 1
+//     MM2MM), so level 0
 //     takes the masked cycles of level 3: 12 and 12 of 24 (with two channels the pipeline
 //     mask, not the level order, decides; strict priority where the resources are the limit
 //     is qos_share's "priority 2 over 0").
 //     Weights, chiplet-io: channels 0, 1 and 2 at level 1 with weights 4, 2 and 1: turns of
 //     4, 2 and 1 consecutive grants, so 16, 8 and 4 of 28 ARs. Link-bringup: only two
-//     channels, so two weights, 4 and 1 at level 1: 12 and 3 of 15 ARs.
+//     channels, so two weights, 4 and 1 at level 1: 12 and 3 of 15 ARs (all MM2S: one turn
+//     in seven grants, or in five, goes to a channel behind the head, well within its slots).
 //     Tolerance: with every counted channel saturating, the grant pattern is periodic and a
 //     window of whole periods holds the exact shares; each count may differ by 2 because
 //     the turn in progress at the window's start may have begun before the last channel had
 //     work (that turn ends early or the arbiter's pointer stands elsewhere), as qos_share
 //     allows. Where the specification predicts no grant there is no tolerance: level 0
 //     under saturating levels 3, 2 and 1 must get 0 ARs.
-// (b) Shadowing, both configurations (channels 0 and 1): both start at level 0, weight 1.
+// (b) Shadowing, both configurations (channels 0 and 1; channel 0 MM2MM, channel 1 MM2S):
+//     both start at level 0, weight 1.
 //     Both are started (RUNNING, checked in STATUS) and, before their doorbells, QOS is
 //     written to level 2 with weights 4 (channel 0) and 1 (channel 1), and channel 1's CTRL
-//     with DIR = S2MM and RUN = 1; both read back at once. (Written before the doorbells so
-//     that the window of 24 ARs falls before the landing slots become the limit.) The
+//     with DIR = S2MM and RUN = 1; both read back at once. The
 //     shares stay those of the old copy: 12 and 12 (within 2) of 24 ARs after the writes,
 //     and channel 1 stays an MM2S channel (its packets leave on egress, checked by the
 //     scoreboards, and it makes no data-port write). CTRL.DIR is written back to MM2S while
@@ -53,12 +64,22 @@ class ut_test_qos_levels extends ut_test_base;
     return {2'b00, 6'(wcredits), 2'b00, 6'(credits), 7'h0, 1'b0, 4'(weight), 2'b00, 2'(prio)};
   endfunction
 
-  // Post ND descriptors of NB one-beat bursts on channel c.
-  local task post_work(int c, int lap);
-    ut_exp_desc e;
+  // Post ND descriptors of NB one-beat bursts on channel c (MM2S packets, or copies of the
+  // same reads when copy is set).
+  local task post_work(int c, int lap, bit copy = 1'b0);
+    ut_exp_desc      e;
+    ut_desc          d;
+    longint unsigned src;
     for (int i = 0; i < ND; i++) begin
-      post1e(c, data_base(c) + 64'(lap * ND + i) * 64'h1_0000, 64'(NB * DATA_BYTES), 1'b1, 1'b1,
-             1'b0, e);
+      src = data_base(c) + 64'(lap * ND + i) * 64'h1_0000;
+      if (copy) begin
+        d = ut_desc::make_copy(src, dst_base(c) + 64'(lap * ND + i) * 64'h1_0000,
+                               64'(NB * DATA_BYTES));
+        d.user_tag = 32'hC000_0000 | (32'(c) << 20) | 32'(env.sw.posted[c]);
+        env.sw.post(c, d, e);
+      end else begin
+        post1e(c, src, 64'(NB * DATA_BYTES), 1'b1, 1'b1, 1'b0, e);
+      end
     end
   endtask
 
@@ -150,15 +171,17 @@ class ut_test_qos_levels extends ut_test_base;
     end
   endtask
 
-  // One phase of (a): channels 0 to nch-1 at prio[c], weight[c]; checks the counts of a
-  // window of w ARs against exp[c] within tol[c].
-  local task run_shares(string what, int prio[$], int weight[$], int need[$], int w, int exp[$],
-                        int tol[$]);
+  // One phase of (a): channels 0 to nch-1 at prio[c], weight[c], MM2MM where copy[c] is
+  // set (MM2S otherwise); checks the counts of a window of w ARs against exp[c] within
+  // tol[c].
+  local task run_shares(string what, int prio[$], int weight[$], bit copy[$], int need[$], int w,
+                        int exp[$], int tol[$]);
     int nch;
     nch = prio.size();
     for (int c = 0; c < nch; c++) begin
-      env.sw.setup_chan(c, 5, 1'b1, prio[c], weight[c]);
-      post_work(c, 0);
+      env.sw.setup_chan(c, 5, 1'b1, prio[c], weight[c], 1'b0, -1, -1,
+                        copy[c] ? DIR_MM2MM : DIR_MM2S);
+      post_work(c, 0, copy[c]);
     end
     env.mon.clear();
     for (int c = 0; c < nch; c++) env.sw.start(c);
@@ -191,22 +214,26 @@ class ut_test_qos_levels extends ut_test_base;
     bit                     busy;
     longint unsigned        t_w;
     logic            [31:0] ctrl_s2mm;
+    int                     wr1;
     env.mcfg.rd_latency = 1;
     env.sw.wr(REG_BURST, {22'h0, 2'($clog2(BURST_BEATS)), 6'h0, 2'd0});
     // (a) levels and weights
     if (NUM_CH >= 4) begin
-      run_shares("levels 3, 2, 1, 0", '{3, 2, 1, 0}, '{1, 1, 1, 1}, '{0, 1, 2}, 18, '{6, 6, 6, 0},
-                 '{TOL, TOL, TOL, 0});
-      run_shares("weights 4, 2, 1", '{1, 1, 1}, '{4, 2, 1}, '{0, 1, 2}, 28, '{16, 8, 4},
+      run_shares("levels 3, 2, 1, 0", '{3, 2, 1, 0}, '{1, 1, 1, 1}, '{0, 1, 0, 0}, '{0, 1, 2}, 18,
+                 '{6, 6, 6, 0}, '{TOL, TOL, TOL, 0});
+      run_shares("weights 4, 2, 1", '{1, 1, 1}, '{4, 2, 1}, '{0, 0, 0}, '{0, 1, 2}, 28, '{16, 8, 4},
                  '{TOL, TOL, TOL});
     end else begin
-      run_shares("levels 3, 0", '{3, 0}, '{1, 1}, '{0, 1}, 24, '{12, 12}, '{TOL, TOL});
-      run_shares("weights 4, 1", '{1, 1}, '{4, 1}, '{0, 1}, 15, '{12, 3}, '{TOL, TOL});
+      run_shares("levels 3, 0", '{3, 0}, '{1, 1}, '{0, 1}, '{0, 1}, 24, '{12, 12}, '{TOL, TOL});
+      run_shares("weights 4, 1", '{1, 1}, '{4, 1}, '{0, 0}, '{0, 1}, 15, '{12, 3}, '{TOL, TOL});
     end
-    // (b) shadowing: QOS and CTRL.DIR written while running
+    // (b) shadowing: QOS and CTRL.DIR written while running (channel 0 MM2MM, so that
+    // neither channel waits behind the other's packet for landing slots); channel 1's
+    // data-port writes are counted from here (it copied in (a) in link-bringup)
+    wr1 = wr_bursts(1);
     for (int c = 0; c < 2; c++) begin
-      env.sw.setup_chan(c, 5, 1'b1, 0, 1);
-      post_work(c, 0);
+      env.sw.setup_chan(c, 5, 1'b1, 0, 1, 1'b0, -1, -1, (c == 0) ? DIR_MM2MM : DIR_MM2S);
+      post_work(c, 0, c == 0);
     end
     env.mon.clear();
     for (int c = 0; c < 2; c++) env.sw.start(c);
@@ -242,13 +269,13 @@ class ut_test_qos_levels extends ut_test_base;
     void'(ut_dv_report::check(
         wr_bursts(
             1
-        ) == 0,
+        ) == wr1,
         $sformatf(
             "%s: ch1 made %0d data-port writes after DIR = S2MM was written while running",
             name,
             wr_bursts(
                 1
-            ))
+            ) - wr1)
     ));
     env.sw.wr(env.sw.ch_reg(1, CH_CTRL), env.sw.ctrl[1]);
     expect_reg(env.sw.ch_reg(1, CH_CTRL), env.sw.ctrl[1], "CTRL.DIR back to MM2S",
@@ -260,7 +287,7 @@ class ut_test_qos_levels extends ut_test_base;
       env.flush_chan(c);
     end
     env.wait_cycles(20);
-    for (int c = 0; c < 2; c++) post_work(c, 1);
+    for (int c = 0; c < 2; c++) post_work(c, 1, c == 0);
     env.mon.clear();
     for (int c = 0; c < 2; c++) env.sw.start(c);
     for (int c = 0; c < 2; c++) env.sw.ring(c);
