@@ -26,9 +26,11 @@
 // and becomes a latency-class S2MM channel at priority 0; the bulk writers (MM2MM at
 // priority 3) fill their write-buffer share while AWREADY is held low, channel 0's
 // one-burst packet completes its slot, then AWREADY rises: channel 0's AW must come after
-// at most AW_QUEUE = 4 others (the write engine's AW register and 3-entry AW FIFO, granted
-// before its slot was complete) and at least one bulk AW must follow it (it overtook
-// bursts that were waiting; enforced in chiplet-io, logged in link-bringup). All traffic
+// at most AwQueue = 1 other (the AW already in the write engine's AW register, presented
+// before its slot was complete: the latency-class AW queue is loaded into the AW register
+// ahead of the bulk AW queue, specification: write engine, AW queues and overtaking) and
+// at least one bulk AW must follow it (it overtook bursts that were waiting; enforced in
+// chiplet-io, logged in link-bringup). All traffic
 // is checked by the model and the scoreboards, the copies also by the bench's byte check.
 // Joining the latency class: channel 0 is set up outside the latency class and stays
 // STOPPED while the background warms up (1,000 cycles, then until the other channels have
@@ -55,7 +57,7 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
     watchdog_cycles = 900000;
   endfunction
 
-  localparam int AwQueue = 4;  // write engine: AW register and 3-entry AW FIFO
+  localparam int AwQueue = 1;  // AWs ahead of a latency-class AW: the one in the AW register
   localparam int Wanted = 10;  // saturated samples required
   localparam int MaxSamples = 60;
   localparam int WrSamples = 8;  // write-side latency samples of each kind
