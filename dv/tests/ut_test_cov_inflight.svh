@@ -1,21 +1,38 @@
 // cov_inflight: every channel with reads in flight at once and the read engine's limit of
-// read bursts in flight reached (chiplet-io: 16 channels and 32 bursts). The data port has a
-// long read latency and the sink is always ready. Channel 0 starts first with a long packet,
-// so its packet heads the egress order; only that packet may take the last bulk landing slot
-// while it is still allocating (specification: landing buffer, slot reservation). Its read
-// credit is 2 in chiplet-io, so it is still allocating when its first bursts return. The
-// other bulk channels start while channel 0's first reads are outstanding, with a read credit
-// of 2 each, and fill the bulk slots but the head reserve; the last channel is in the latency
-// class with a credit of the latency reserve. When channel 0's first bursts are consumed its
-// new bursts take the freed slot and the head reserve, so every landing slot holds a read in
-// flight. In link-bringup the read engine's limit binds first and the credits stay at all
-// bulk slots. Random lengths and offsets per seed, two rounds. Bytes and records are checked
-// by the scoreboards; the test also samples the monitor every cycle and fails unless, in each
-// round, all channels had read bursts in flight at once and RD_BURSTS bursts were in flight,
-// and never more than RD_BURSTS.
+// read bursts in flight reached (chiplet-io: 16 channels and 32 bursts), and the landing
+// slots MM2S traffic alone may hold. The data port has a long read latency and the sink is
+// always ready. Channel 0 starts first with a long packet, so its packet heads its order
+// (in the rounds with copy channels, the first copy channel starts with it and its long
+// copy heads the copy order); only a head may take the last slot of its pool while it is
+// still allocating (specification: landing buffer, slot reservation). Read credits are 2
+// in chiplet-io, so a head is still allocating when its first bursts return. The other
+// bulk channels start HeadLead cycles after the heads' first reads, while those are
+// outstanding, with a read credit of 2 each, at priority level 1 above the heads' level 0:
+// when a head's first bursts are consumed, a channel of its pool that is still short of its
+// credit (a bulk burst never takes a pool's last HEAD_RESERVE slots) takes its slot before
+// the head's next bursts take the rest and the head reserve. The last channel is in the
+// latency class with a credit of the latency reserve. In link-bringup
+// the read engine's limit binds first and the credits stay at all bulk slots.
+// Rounds 0 and 1, every channel MM2S: egress bursts may borrow at most LBUF_CP_SLOTS -
+// (HEAD_RESERVE + 1) copy-pool slots (specification: scheduler, lending), so MM2S traffic
+// alone holds at most LBUF_EG_SLOTS + that + LAT_SLOTS landing slots (chiplet-io 20 + 8 + 2
+// = 30); the test requires exactly min(RD_BURSTS, that) bursts in flight at most.
+// Then the copy channels (chiplet-io: LBUF_CP_SLOTS / 2 bulk channels before the
+// latency-class one, each a credit of 2; link-bringup: channel 0) are aborted and started
+// again as MM2MM. Rounds 2 and 3: the egress pool, the copy pool and the latency reserve
+// together give every landing slot to a read, and the latency-class bursts the read
+// engine's last entry, which bulk bursts leave free while a channel is in the latency
+// class: the test requires exactly RD_BURSTS bursts in flight at most. Random lengths and
+// offsets per seed. Bytes and records are checked by the scoreboards (egress packets, copy
+// writes and their destination bytes); the test also samples the monitor every cycle and
+// fails unless, in each round, all channels had read bursts in flight at once and the
+// round's figure was reached and never exceeded, and never more than RD_BURSTS.
 class ut_test_cov_inflight extends ut_test_base;
+  localparam int HeadLead = 100;  // cycles from the heads' reads to the other channels' posts
   int max_chans;
   int max_bursts;
+  slot_status_t max_slots;
+  int max_room;
   bit sampling;
 
   function new(ut_env env);
@@ -32,65 +49,120 @@ class ut_test_cov_inflight extends ut_test_base;
       n = 0;
       foreach (env.mon.inflight[c]) if (env.mon.inflight[c] > 0) n++;
       if (n > max_chans) max_chans = n;
-      if (env.mon.inflight_total > max_bursts) max_bursts = env.mon.inflight_total;
+      if (env.mon.inflight_total > max_bursts) begin
+        max_bursts = env.mon.inflight_total;
+        // the landing-slot status and read-engine room at the new most (top-level nets)
+        max_slots  = $root.tb_top.u_dut.lbuf_sched_slots;
+        max_room   = int'($root.tb_top.u_dut.rd_sched_room);
+      end
     end
   endtask
 
+  // Bursts in flight that MM2S traffic alone may hold: the egress pool, the copy-pool slots
+  // egress may borrow (all but HEAD_RESERVE + 1) and the latency reserve, at most the read
+  // engine's limit.
+  static function int mm2s_bound();
+    int n;
+    n = LBUF_EG_SLOTS + (LBUF_CP_SLOTS - (HEAD_RESERVE + 1)) + LAT_SLOTS;
+    return (n < RD_BURSTS) ? n : RD_BURSTS;
+  endfunction
+
   virtual task body();
     ut_rng           rng;
-    ut_exp_desc      e;
     longint unsigned len;
     int              lat_ch;
     int              credit;
+    int              n_cp;
+    int              head_cp;
+    bit              is_cp         [NUM_CH];
+    bit              mixed;
+    int              expect_bursts;
     bit              ok;
     longint unsigned t0;
     rng    = new(env.seed, 71);
     lat_ch = NUM_CH - 1;
     credit = (RD_BURSTS < LBUF_SLOTS - LAT_SLOTS) ? -1 : 2;
+    // copy channels of the mixed rounds: as many as fill the copy pool at their credit, the
+    // bulk channels just before the latency-class one
+    n_cp   = (credit < 0) ? NUM_CH - 1 : LBUF_CP_SLOTS / credit;
+    for (int c = 0; c < NUM_CH; c++) is_cp[c] = (c != lat_ch) && (c >= lat_ch - n_cp);
     env.sink.set_always();
+    // the heads at level 0, the other bulk channels at level 1 (see above)
     for (int c = 0; c < NUM_CH; c++) begin
       if (c == lat_ch) env.sw.setup_chan(c, 5, 1'b1, 0, 1, 1'b1, LAT_SLOTS);
-      else env.sw.setup_chan(c, 5, 1'b1, 0, 1, 1'b0, credit);
+      else env.sw.setup_chan(c, 5, 1'b1, (c == 0) ? 0 : 1, 1, 1'b0, credit);
       env.sw.start(c);
     end
     fork
       watch();
     join_none
-    for (int round = 0; round < 2; round++) begin
+    for (int round = 0; round < 4; round++) begin
+      mixed = (round >= 2);
+      if (round == 2) begin
+        // the copy channels become MM2MM from STOPPED (ring reset)
+        for (int c = 0; c < NUM_CH; c++) begin
+          if (!is_cp[c]) continue;
+          env.sw.abort(c);
+          expect_stopped(c);
+          env.flush_chan(c);
+          env.sw.setup_chan(c, 5, 1'b1, (c == lat_ch - n_cp || c == 0) ? 0 : 1, 1, 1'b0, credit, -1,
+                            DIR_MM2MM);
+          env.sw.start(c);
+        end
+      end
+      expect_bursts              = mixed ? RD_BURSTS : mm2s_bound();
       env.mcfg.rd_latency        = 1500 + int'(rng.range(0, 300));
       env.mcfg.rd_latency_jitter = int'(rng.range(0, 20));
       max_chans                  = 0;
       max_bursts                 = 0;
       sampling                   = 1'b1;
-      // channel 0 first: its packet heads the egress order
-      len                        = rng.range(6 * 64'(BURST_BYTES), 10 * 64'(BURST_BYTES));
-      post1e(0, data_base(0) + 64'(round) * 64'h10_0000 + rng.range(0, 64'(BURST_BYTES - 1)), len,
-             1'b1, 1'b1, 1'b0, e);
-      env.sw.ring(0);
+      // the head channels first: channel 0's packet heads its order and, with the copy
+      // channels MM2MM, the first copy channel's copy heads the copy order (in link-bringup
+      // both are channel 0); each has a long transfer
+      head_cp                    = mixed ? lat_ch - n_cp : 0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (c != 0 && c != head_cp) continue;
+        len = rng.range(6 * 64'(BURST_BYTES), 10 * 64'(BURST_BYTES));
+        post_round(c, mixed && is_cp[c], round, len, rng);
+      end
       t0 = env.now();
       ok = 1'b0;
       while (env.now() - t0 < 1000 && !ok) begin
         env.wait_cycles(1);
-        ok = env.mon.inflight[0] >= ((credit < 0) ? 1 : credit);
+        ok = env.mon.inflight[0] >= ((credit < 0) ? 1 : credit) &&
+            env.mon.inflight[head_cp] >= ((credit < 0) ? 1 : credit);
       end
       void'(ut_dv_report::check(
-          ok, $sformatf("%s: round %0d: channel 0 issued no reads", name, round)
+          ok, $sformatf("%s: round %0d: channels 0 and %0d issued no reads", name, round, head_cp)
       ));
-      // the other channels while channel 0's first reads are outstanding
+      // The other channels while the heads' first reads are outstanding, HeadLead cycles
+      // later: the heads' first bursts return (within the latency jitter) and are consumed
+      // before any other burst returns, and the heads' next bursts take the freed slots and
+      // their pools' head reserve while every other first burst is still in flight.
+      env.wait_cycles(HeadLead);
       for (int c = 1; c < NUM_CH; c++) begin
+        if (c == head_cp) continue;
         len = rng.range(3 * 64'(BURST_BYTES), 4 * 64'(BURST_BYTES));
-        post1e(c, data_base(c) + 64'(round) * 64'h10_0000 + rng.range(0, 64'(BURST_BYTES - 1)), len,
-               1'b1, 1'b1, 1'b0, e);
-        env.sw.ring(c);
+        post_round(c, mixed && is_cp[c], round, len, rng);
       end
       finish_and_check(300000);
       sampling = 1'b0;
       ut_dv_report::info($sformatf(
-                         "%s: round %0d: at most %0d channels and %0d read bursts in flight",
+                         {
+                           "%s: round %0d (%s): at most %0d channels and %0d read bursts in ",
+                           "flight (there: free_bulk %0d free_copy %0d free_lat %0d ",
+                           "free_lend %0d, rd_sched_room %0d)"
+                         },
                          name,
                          round,
+                         mixed ? "MM2S, MM2MM and latency class" : "MM2S alone",
                          max_chans,
-                         max_bursts
+                         max_bursts,
+                         max_slots.free_bulk,
+                         max_slots.free_copy,
+                         max_slots.free_lat,
+                         max_slots.free_lend,
+                         max_room
                          ));
       void'(ut_dv_report::check(
           max_chans == NUM_CH,
@@ -102,13 +174,14 @@ class ut_test_cov_inflight extends ut_test_base;
               NUM_CH)
       ));
       void'(ut_dv_report::check(
-          max_bursts == RD_BURSTS,
+          max_bursts == expect_bursts,
           $sformatf(
-              "%s: round %0d: at most %0d read bursts in flight, expected %0d",
+              "%s: round %0d (%s): at most %0d read bursts in flight, expected %0d",
               name,
               round,
+              mixed ? "MM2S, MM2MM and latency class" : "MM2S alone",
               max_bursts,
-              RD_BURSTS)
+              expect_bursts)
       ));
     end
     void'(ut_dv_report::check(
@@ -116,5 +189,35 @@ class ut_test_cov_inflight extends ut_test_base;
         $sformatf(
             "%s: %0d read bursts in flight, over RD_BURSTS", name, env.mport.stats.rd_inflight_max)
     ));
+  endtask
+
+  // Post one packet of len bytes on MM2S channel c, or one copy of len bytes on MM2MM
+  // channel c, at a random offset in the round's area, and ring the doorbell.
+  local task post_round(input int c, input bit copy, input int round, input longint unsigned len,
+                        ut_rng rng);
+    ut_exp_desc      e;
+    ut_desc          d;
+    longint unsigned area;
+    area = 64'(round) * 64'h10_0000;
+    if (copy) begin
+      d = ut_desc::make_copy(
+          data_base(
+              c
+          ) + area + rng.range(
+              0, 64'(BURST_BYTES - 1)
+          ),
+          dst_base(
+              c
+          ) + area + rng.range(
+              0, 64'(BURST_BYTES - 1)
+          ),
+          len
+      );
+      d.user_tag = 32'hC000_0000 | (32'(c) << 20) | 32'(env.sw.posted[c]);
+      env.sw.post(c, d, e);
+    end else begin
+      post1e(c, data_base(c) + area + rng.range(0, 64'(BURST_BYTES - 1)), len, 1'b1, 1'b1, 1'b0, e);
+    end
+    env.sw.ring(c);
   endtask
 endclass
