@@ -181,7 +181,14 @@ line:
   bulk packet longer than the buffer with the egress consumer stalled that must get the last
   egress-pool slot through the head vector, and the same for one copy descriptor; a bank stress
   read by both consumers; in chiplet-io the two consumers coupled through the latency reserve;
-  with every channel MM2S, the copy pool lent to egress bursts.
+  with every channel MM2S, egress bursts granted on ``free_lend`` with the egress consumer
+  stalled until ``free_lend`` is 0: exactly LBUF_CP_SLOTS - (HEAD_RESERVE + 1) copy-pool
+  slots lent (chiplet-io 8, link-bringup 2) and HEAD_RESERVE + 1 left free. In every phase
+  the monitor checks that the lent slots never exceed that bound (at each allocation and
+  every cycle, with ``free_lend`` at most the bound less the lent slots held), compares
+  ``free_lend`` with its own count when the status is quiet, and compares the buffer's
+  charge of each allocation (reserve, egress pool, copy pool, lent) with the
+  specification's wherever no drained slot makes its free counts uncertain.
 - ``wr_align``: the write aligner ``ut_wr_align``, seeds 1 to 3 in both configurations,
   written from its specification; what it checks is in :doc:`units/wr_align_tests`.
 - ``pack``: the packer ``ut_pack``, egress instance on seeds 1 to 4 and copy instance
@@ -344,10 +351,16 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              independent split (burst limit, 4 KB, row end)
 ``cov_inflight``           1-3    400,000    every channel, long read latency, read credits
                                              of 2 in chiplet-io, the last channel latency
-                                             class; the head packet's channel first:
-                                             fails unless all channels had reads in flight
-                                             at once and RD_BURSTS bursts were in flight
-                                             (never more), in each of two rounds
+                                             class; the head packet's channel first; two
+                                             rounds with every channel MM2S, then two with
+                                             copy channels (chiplet-io 10 to 14,
+                                             link-bringup 0) MM2MM: fails unless, in each
+                                             round, all channels had reads in flight at once
+                                             and exactly min(RD_BURSTS, LBUF_EG_SLOTS +
+                                             LBUF_CP_SLOTS - (HEAD_RESERVE + 1) + LAT_SLOTS)
+                                             (chiplet-io 30) bursts were the most in flight
+                                             with MM2S alone, RD_BURSTS with the copy
+                                             channels
 ``desc_interleave``        1-3    500,000    descriptor-port R beats of different IDs
                                              interleaved beat by beat at random: random chains
                                              on every channel (early codes among them), at
@@ -552,8 +565,10 @@ Invariants
    :Item: No read burst without landing room for all its beats; RREADY never low while RVALID is
       high, however long the sink stalls
    :Tests: ``req_sink_stall`` (1); ``cov_inflight`` (1-3) (every landing slot of chiplet-io
-      holding a read in flight); in every top-level test the data-port memory model counts
-      RVALID waiting for RREADY as a violation that fails the run; ``lbuf`` unit bench.
+      holding a read in flight is its aim in the rounds with MM2S, MM2MM and latency-class
+      traffic, where it reaches 31 of 32: a known failure, FEA-16); in every top-level test
+      the data-port memory model counts RVALID waiting for RREADY as a violation that fails
+      the run; ``lbuf`` unit bench.
    :Assertions: ``ut_dv_axi_chk.a_rready`` (both ports), ``ut_rd_eng_chk.a_rready``,
       ``ut_desc_fetch_chk.a_rready``, ``ut_lbuf_free_chk.a_alloc_free_slot``,
       ``ut_lbuf_banks_chk.a_queue_room``.
@@ -902,9 +917,10 @@ Scheduler and sequencer
    :Tests: ``lbuf`` unit bench (one bulk packet longer than the buffer with the consumer
       stalled must get the last bulk slot); ``req_sink_stall`` (1) (64 bursts with the sink
       stalled) and ``req_abort_lat`` (1) (48 bursts beside the latency class) at top level;
-      ``cov_inflight`` (1-3) (chiplet-io: the bulk channels fill the bulk slots but the head
-      reserve, and only the head packet's channel takes it, so every slot is in use; the
-      test checks the count in flight, the reservation rule is the checkers');
+      ``cov_inflight`` (1-3) (chiplet-io, rounds with copy channels: the bulk channels fill
+      the egress and copy pools, and only the head packets' channels may take a pool's head
+      reserve; every slot in use is its aim, 31 of 32 reads in flight are reached (FEA-16);
+      the reservation rule is the checkers');
       ``perf_copy_stall`` (1) (the MM2S channels, all but channel 0, post more one-packet
       transfers than the landing buffer holds with TREADY low; the egress pool is checked
       full, and once TREADY rises every packet and record must arrive).
@@ -933,11 +949,18 @@ Read engine, landing buffer, packer, egress
    :Tests: ``mm2s_backpressure``, ``mm2s_all_channels``, ``mm2s_random`` (1-3) (reordering and
       interleaving); ``perf_egress`` (1) (its rate needs about 17 bursts in flight);
       ``cov_inflight`` (1-3): every channel with reads in flight at once and RD_BURSTS bursts
-      in flight, never more (sampled every cycle); ``lbuf`` unit bench.
+      in flight, never more (sampled every cycle), with MM2S, MM2MM and latency-class traffic
+      together; with MM2S traffic alone exactly the landing slots egress may hold (chiplet-io
+      30: 20 of the egress pool, 8 lent, 2 of the reserve; link-bringup the 4 read-engine
+      entries), never more; ``lbuf`` unit bench.
    :Assertions: ``ut_dv_axi_chk.a_rd_inflight``, ``a_ar_id``; ``ut_rd_eng_chk.a_outstanding``,
       ``a_rid_range``, ``a_rlast_beat``.
    :Cover: ``cg_inflight.cp_chans``, ``cg_inflight.cp_bursts``.
-   :Status: top level.
+   :Status: top level, with a known failure: ``cov_inflight`` in chiplet-io (3 seeds,
+      listed in ``dv/known_issues.list``) reaches 30 read bursts in flight with MM2S traffic
+      alone (the bound, never more) but 31, not RD_BURSTS = 32, with MM2S, MM2MM and
+      latency-class traffic together, so 32 bursts in flight are not shown at the top level
+      on this version; link-bringup reaches its 4 in every round.
 
 ``FEA-17``
    :Item: Landing buffer: banked SRAM, slot allocator, per-burst ready tracking, drain frees slots
@@ -1305,8 +1328,10 @@ Performance figures
       head reserve) and W beats fill at least 75 % of its cycles, and at least 10 saturated
       samples are required in chiplet-io. Write side: with AWREADY held low while bulk copy
       channels fill their share, a latency-class S2MM channel's one-burst slot completes;
-      once AWREADY rises its AW must come after at most the 4 AWs queued before its slot was
-      complete, and a bulk AW must follow it (chiplet-io). link-bringup logs both (one other
+      once AWREADY rises its AW must come after at most 1 other AW, the one already in the
+      AW register (the latency-class AW queue is served ahead of the bulk AW queue:
+      :doc:`units/wr`, AW queues and overtaking), and a bulk AW must follow it (chiplet-io).
+      link-bringup logs both (one other
       channel cannot saturate both directions). Channel 0 joins the latency class during the
       run (QOS.LAT_CLASS written while it is stopped, then RUN): sample 0 is the first after
       the join and is checked against 8 like the others; the other channels' reads in flight
@@ -1345,6 +1370,17 @@ Performance figures
       entries outside the reserve (30 bulk landing slots), so the join sample is never
       taken there with every other entry held; link-bringup passes and logged the join
       sample with all 3 held (4 cycles), copies of 15 to 233 cycles and S2MM packets of 6.
+
+      On the design with the write-side latency class (latency-class AW queue served
+      first) and bounded lending, with the AW order check at 1 AW before the latency-class
+      AW (``tb_top`` built with the suite's options, seed 1): chiplet-io
+      ``lat_class_both`` still fails, on the latency-class copy samples only (116 to 479
+      cycles from the last R beat to AWVALID, target 16; listed in
+      ``dv/known_issues.list``); the read side passed (worst 6 cycles, 10 saturated samples,
+      the join sample 6 cycles with 16 reads of the other channels in flight), the S2MM
+      samples took at most 6 cycles, and the latency-class AW was handshake 2 after AWREADY
+      rose (1 before it, the AW in the AW register), with 38 bulk AWs after it.
+      link-bringup passes (handshake 2, logged).
 
 ``PERF-06``
    :Item: With batching off, the last egress beat or the last write response leads to the
@@ -1785,8 +1821,14 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   6/6/6/0 of 18 ARs in chiplet-io, level 0 starved under three saturating levels) and
   weights 4/2/1 inside a level (16/8/4 of 28), within a tolerance of 2 ARs per channel; in
   link-bringup only two channels exist (levels 3 and 0 give equal shares there, as the
-  scheduler's pipeline mask decides; weights 4 and 1 only). Strict priority where resources
-  bind is shown by ``qos_share`` only.
+  scheduler's pipeline mask decides; weights 4 and 1 only). In the level phase the second
+  granted channel (chiplet-io channel 1, link-bringup channel 1) is MM2MM, so that no
+  channel waits in the window behind the egress order's head packet for landing slots (the
+  slots of a packet behind the head stay held until the head packet ends; MM2S channels
+  behind it may hold at most 27 slots in chiplet-io and 12 in link-bringup with lending
+  bounded): the shares are measured where the scheduler, not the slots, is the limit, and
+  the priority order of MM2S and MM2MM channels is the same rule. Strict priority where
+  resources bind is shown by ``qos_share`` only.
 - PERF-05: ``lat_class_both`` measures the latency class with both directions saturated
   (chiplet-io worst 5 cycles); a sample counts as saturated on the landing slots and W
   beats, not on the read-engine entries: that every read-engine entry is taken is not
@@ -1799,7 +1841,8 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   end and at a 4 KB boundary and timeout bursts, against a burst list computed in the test;
   channel 0 only, the sink always ready, no descriptor-port stalls.
 - QOS and DIR shadowing while running: ``qos_levels`` (1) writes WEIGHT and DIR while the
-  channel is RUNNING but has no traffic, and shows the old weights in use until a halt to
+  channel is RUNNING but has no traffic (channel 0 MM2MM, channel 1 MM2S, whose DIR is
+  written), and shows the old weights in use until a halt to
   STOPPED and a restart, and DIR without effect; a design that loaded the copies whenever a
   channel is idle, not only when STOPPED, would pass; a PRIO change and the DIR copy loading
   at STOPPED are not shown.
@@ -1830,7 +1873,8 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   codes are carried per read burst and packed beat, not per byte, so a read error is
   reported ahead of a write error on earlier bytes of the same read burst.
 - Lending of the copy pool (no channel MM2MM): ``lbuf_lend_drains`` and
-  ``lbuf_lend_switch`` (CP-07) fail in both configurations on this branch (fix not merged).
+  ``lbuf_lend_switch`` (CP-07) pass in both configurations on the design with bounded
+  lending; the order caps at their limit are not reached by a test (CP-07).
 - MM2MM throughput (PERF-02) is measured at 40-cycle latency without data-port stalls only;
   copies under random stalls (``mixed3_random``) are checked for data and records, not
   throughput. Keyhole and error cases of copies are in the directed tests only, not in
@@ -2188,7 +2232,7 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
                                               most 16, one-burst S2MM packet, TLAST handshake
                                               to AWVALID at most 8 (8 samples each, earlier
                                               waiting AWs subtracted); the latency-class AW
-                                              at the next AW boundary
+                                              after at most the AW in the AW register
 ``mixed3_random``           1-4    1,500,000  random MM2S, S2MM and MM2MM traffic on every
                                               channel in three rounds, directions drawn again
                                               each round; AR, AW, W stalls, read and write
@@ -2289,9 +2333,16 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
       cycles of its descriptor's last R beat and completes while the sink stalls
    :Tests: ``lbuf_lend_drains`` (1), ``lbuf_lend_switch`` (1), both configurations.
    :Assertions: ``ut_lbuf_pkt_chk.a_fifo_room`` (packet order overflow).
-   :Status: run on this branch's design, which does not yet carry the lending fix: both
-      fail in both configurations (listed in ``dv/known_issues.list``).
-      ``lbuf_lend_switch``: egress held all copy-pool slots (free_copy 0), the switched
+   :Status: top level, both configurations, on the design with lending bounded to
+      LBUF_CP_SLOTS - (HEAD_RESERVE + 1) and the order-room caps: ``lbuf_lend_drains`` and
+      ``lbuf_lend_switch`` pass (``scripts/run_tests.py --only lbuf``, seed 1 each);
+      ``lbuf_lend_switch``: lowest free_copy 2 while egress packets waited behind the
+      stalled head (chiplet-io 3,555 stalled cycles, link-bringup 3,035), the switched
+      channel's first copy AR 4 cycles after its descriptor's last R beat in both
+      configurations (target 16). The unit bench ``lbuf`` checks the bound at the unit
+      (section Unit benches). On the design before the fix (kept as a record)
+      both tests failed in both configurations: ``lbuf_lend_switch``: egress held all
+      copy-pool slots (free_copy 0), the switched
       channel made no copy read and had no record in 20,000 cycles with the sink stalled;
       after the release its copy completed and all data checked. ``lbuf_lend_drains``:
       chiplet-io free_copy fell to 0 in the first round (25 entries behind the head) and
@@ -2312,6 +2363,27 @@ bench (``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the 
 of ``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
 and the pages :doc:`coverage`, :doc:`formal` and :doc:`dv_faults`, whose figures are quoted
 here as recorded there and were not run again for this plan.
+
+Run for the bounded lending (this version of ``cov_inflight``, ``qos_levels``, the AW order
+check of ``lat_class_both`` and the ``lbuf`` unit bench), on the design with lending bounded
+to LBUF_CP_SLOTS - (HEAD_RESERVE + 1), the order-room caps and the write-side latency class,
+both configurations: ``scripts/run_tests.py --only lbuf``: ``lbuf`` 12 of 12,
+``lbuf_lend_drains`` and ``lbuf_lend_switch`` 4 of 4; ``scripts/run_tests.py --only
+cov_inflight``: link-bringup 3 of 3 pass (4 read bursts in flight in every round),
+chiplet-io 3 of 3 fail (listed in ``dv/known_issues.list``): the rounds with MM2S traffic
+alone reach 30 read bursts in flight and no more, as required, but the rounds with MM2S,
+MM2MM and latency-class traffic reach 31, not 32 (FEA-16): at the most (chiplet-io seed 1,
+with the status logged) the egress pool and the latency reserve were full and
+``rd_sched_room`` 1, and the copy pool's last slot, its head reserve, was free (free_copy
+1): the copy order's head did not take it while the other bursts were in flight; whether
+the stimulus or the design is the cause was not determined; and, with ``tb_top`` built once
+per configuration with the suite's options and each run with the suite's run options and
+its listed seed: ``qos_levels`` 2 of 2 pass (chiplet-io 6, 6, 6 and 0 of 18; 16, 8 and 4 of
+28; 12 and 12 of 24; 12 and 3 of 15; link-bringup 13 and 11 of 24; 12 and 3 of 15; 12 and
+12 of 24; 10 and 5 of 15), ``lat_class_both`` (link-bringup passes, chiplet-io fails on the
+latency-class copy samples only, PERF-05), ``perf_egress`` 2 of 2 (chiplet-io 1,024 beats in
+1,024 cycles; link-bringup 6,820 cycles, logged) and ``mm2s_all_channels`` 6 of 6. ``make
+lint`` and ``make elab`` pass. The rest of the suite was not run for this change.
 
 Run on the committed design with the copy path integrated, both configurations: the
 project's suite (``make test``, ``python3 scripts/run_tests.py``, every run of the five
