@@ -290,6 +290,118 @@ module ut_ingress_chk
     beat_leave && (ref_n_q > 0) && ref_q[0].bad |-> beat_discard)
   else $error("ut_ingress: a beat of a misrouted packet was not discarded");
 
+
+  // ---------------------------------------------------------------- routing and drop rules
+  // The properties of the formal proof (dv/formal/ut_ingress): the mode of the packet open
+  // behind the beat register (by the way its first beat left; a drain of its channel turns
+  // a written or dropped packet into one discarded to TLAST) and the packet open on the
+  // write side (taken beats, closed by TLAST or a drain of its channel), from the reference
+  // queue above. Offers never inside a dropped, drained or misrouted packet; packets never
+  // interleave on the write side; discards only for a misrouted packet or a drain; drops only
+  // at a first beat in drop mode without a descriptor, or of a dropped packet, whose later
+  // beats are all dropped; a beat stays only while offered and not taken or while its
+  // channel has no descriptor for it; TREADY low only after such a cycle.
+  typedef enum logic [1:0] {
+    PM_WRITE = 2'd0,
+    PM_DROP  = 2'd1,
+    PM_DRAIN = 2'd2,
+    PM_ROUTE = 2'd3
+  } pm_mode_e;
+
+  logic                pm_took;
+  logic     [CH_W-1:0] pm_chan;  // channel of the oldest beat
+  logic                pm_open_q;
+  logic     [CH_W-1:0] pm_open_chan_q;
+  pm_mode_e            pm_mode_q;
+  pm_mode_e            pm_leave_mode;
+  logic                pm_wopen_q;
+  logic     [CH_W-1:0] pm_wchan_q;
+  logic                pm_head;  // the reference holds a beat
+  logic                pm_held;
+  logic                pm_wait_ok;
+  logic                pm_stay_ok;
+
+  always_comb begin
+    pm_took = ingr_wr_valid && wr_ingr_ready;
+    pm_chan = CH_W'(ref_q[0].tdest);
+    pm_head = (ref_n_q > 0);
+    if (pm_took) pm_leave_mode = PM_WRITE;
+    else if (beat_drop) pm_leave_mode = PM_DROP;
+    else if (ref_q[0].bad) pm_leave_mode = PM_ROUTE;
+    else pm_leave_mode = PM_DRAIN;
+    pm_held = pm_head && !beat_leave;
+    pm_wait_ok = !ref_q[0].bad && !ctl_all_cmd[pm_chan].drain && !wr_ingr_desc[pm_chan]
+              && (ref_q[0].first ? !regs_all_cfg[pm_chan].drop_mode
+                                 : (pm_open_q && (pm_mode_q == PM_WRITE)));
+    pm_stay_ok = (ingr_wr_valid && !wr_ingr_ready) || pm_wait_ok;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm_open_q      <= 1'b0;
+      pm_open_chan_q <= '0;
+      pm_mode_q      <= PM_WRITE;
+    end else if (beat_leave && pm_head) begin
+      pm_open_q      <= !ref_q[0].last;
+      pm_open_chan_q <= pm_chan;
+      if (ref_q[0].first) pm_mode_q <= pm_leave_mode;
+      else if (beat_discard && !ref_q[0].bad) pm_mode_q <= PM_DRAIN;
+    end else if (pm_open_q && (pm_mode_q == PM_WRITE || pm_mode_q == PM_DROP)
+                 && ctl_all_cmd[pm_open_chan_q].drain) begin
+      pm_mode_q <= PM_DRAIN;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm_wopen_q <= 1'b0;
+      pm_wchan_q <= '0;
+    end else if (pm_took) begin
+      pm_wopen_q <= !ingr_wr_beat.last;
+      pm_wchan_q <= ingr_wr_beat.chan;
+    end else if (pm_wopen_q && ctl_all_cmd[pm_wchan_q].drain) begin
+      pm_wopen_q <= 1'b0;
+    end
+  end
+
+  a_offer_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingr_wr_valid |-> pm_head && (ref_q[0].first || (pm_open_q && (pm_mode_q == PM_WRITE))))
+  else $error("ut_ingress: beat offered inside a dropped, drained or misrouted packet");
+
+  a_no_interleave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingr_wr_valid |-> (pm_wopen_q ? (!ref_q[0].first && (ingr_wr_beat.chan == pm_wchan_q))
+                                  : ref_q[0].first))
+  else $error("ut_ingress: packets interleave on the write side");
+
+  a_discard_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_discard |-> pm_head && (ref_q[0].bad || ctl_all_cmd[pm_chan].drain
+                                 || (!ref_q[0].first && pm_open_q && (pm_mode_q == PM_DRAIN))))
+  else $error("ut_ingress: beat discarded without a route error or a drain");
+
+  a_drop_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_drop |-> pm_head && !ref_q[0].bad && !ctl_all_cmd[pm_chan].drain
+                  && (ref_q[0].first ? (regs_all_cfg[pm_chan].drop_mode && !wr_ingr_desc[pm_chan])
+                                     : (pm_open_q && (pm_mode_q == PM_DROP))))
+  else $error("ut_ingress: beat dropped outside a whole packet of drop mode");
+
+  a_drop_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pm_head && !ref_q[0].first && pm_open_q && (pm_mode_q == PM_DROP)
+     && !ctl_all_cmd[pm_chan].drain) |-> beat_drop)
+  else $error("ut_ingress: a later beat of a dropped packet was not dropped");
+
+  a_stay_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_held |-> pm_stay_ok)
+  else $error("ut_ingress: a beat stayed without a stated reason");
+
+  a_tready_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pm_held && pm_stay_ok) |=> s_axis_tready)
+  else $error("ut_ingress: TREADY low without a beat waiting for a descriptor or WREADY");
+
 endmodule
 
 bind ut_ingress ut_ingress_chk u_ingress_chk (.*);
