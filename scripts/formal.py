@@ -6,9 +6,10 @@ names another folder in place of build/formal; block names select blocks). A tas
 passes only when sby exits 0 and the task's status file says PASS: a failed, undecided
 (UNKNOWN) or timed-out proof, a cover that is not reached, a tool error or a missing status
 file is not a pass. Then each deliberate test bug of BUGS is applied to a copy of its RTL
-file in build/formal/bugs/<block>_<n>/ and every prove task of the block runs on the copy:
-there a pass is a counterexample (status FAIL), or for k-induction also an induction that
-no longer closes (status UNKNOWN), which shows that the proof can fail.
+file in build/formal/bugs/<block>_<n>/ and every prove and bounded (bmc) task of the block
+runs on the copy: there a pass is a counterexample (status FAIL), or for k-induction also an
+induction that no longer closes (status UNKNOWN), which shows that the check can fail. A
+bounded task checks its properties up to its depth only: it is not a proof.
 Prints one line per task and 'formal: N passed, N failed' last; exits non-zero on any task
 that did not pass.
 """
@@ -129,6 +130,21 @@ BUGS = [
     ("ut_ingress", "rtl/stream/ut_ingress.sv",
      "end else if (ctl_all_cmd[beat_chan].drain || (out_open_q && out_mode_q == PKT_DRAIN)) begin",
      "end else if (ctl_all_cmd[beat_chan].drain) begin"),
+    ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
+     "&& ((RES_W'(bt_iss_outst) + RES_W'(grant.valid)) < RES_W'(WR_BURSTS));",
+     "&& (RES_W'(bt_iss_outst) < RES_W'(WR_BURSTS));"),
+    ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
+     "entry_lat_ok = (RES_W'(bt_iss_free) > RES_W'(grant.valid));",
+     "entry_lat_ok = (bt_iss_free != '0);"),
+    ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
+     "need_bulk = 2'(grant.valid) + (lat_any ? 2'(WR_LAT_RESERVE) : 2'd0);",
+     "need_bulk = 2'(grant.valid);"),
+    ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
+     "awq_ok = ((awq_cnt_q + AWQ_CNT_W'(grant.valid)) < AWQ_FULL);",
+     "awq_ok = (awq_cnt_q < AWQ_FULL);"),
+    ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
+     "wocc_q    <= wocc_q + WOUT_CNT_W'(rd_go) - WOUT_CNT_W'(w_fire);",
+     "wocc_q    <= wocc_q + WOUT_CNT_W'(rd_go);"),
 ]
 
 
@@ -139,15 +155,16 @@ def task_info(sby_file):
         return None
     try:
         tasks = json.loads(out.stdout).items()
-        return {name: (info["mode"], "abc" in json.dumps(info["engines"])) for name, info in tasks}
+        return {name: (info["mode"], "pdr" in json.dumps(info["engines"])) for name, info in tasks}
     except (ValueError, KeyError, TypeError):
         return None
 
 
 def run_task(label, sby_file, task, work, timeout, expect):
-    """Run one task. expect: PASS (a proof or cover), FAIL (a deliberate bug under PDR: a
-    counterexample) or NOT_PROVED (a deliberate bug under k-induction: a counterexample, or
-    an induction that no longer closes when the counterexample lies beyond the depth)."""
+    """Run one task. expect: PASS (a proof, a bounded check or a cover), FAIL (a deliberate
+    bug under PDR or a bounded check: a counterexample) or NOT_PROVED (a deliberate bug under
+    k-induction: a counterexample, or an induction that no longer closes when the
+    counterexample lies beyond the depth)."""
     work.parent.mkdir(parents=True, exist_ok=True)
     if work.exists():
         shutil.rmtree(work)
@@ -246,9 +263,9 @@ def main():
                 results.append((f"bug {num} {block}", "ERROR", f"old text not in {rtl}", 0.0))
                 continue
             for task, (mode, pdr) in info.items():
-                if mode == "prove":
+                if mode in ("prove", "bmc"):
                     jobs.append((f"bug {num} {block}/{task}", bug_file, task, bug_dir / task,
-                                 "FAIL" if pdr else "NOT_PROVED"))
+                                 "FAIL" if (pdr or mode == "bmc") else "NOT_PROVED"))
 
     for label, verdict, detail, _ in results:
         print(f"{verdict:5} {label} ({detail})", flush=True)
