@@ -26,7 +26,8 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TASK_TIMEOUT_S = 1200
 
-# Deliberate test bugs: block, RTL file, old line text, new line text.
+# Deliberate test bugs: block, RTL file, old line text, new line text, and optionally the
+# tasks the bug runs in (default: every prove and bounded task of the block).
 BUGS = [
     ("ut_fifo", "rtl/common/ut_fifo.sv",
      "assign entry_en = wr_en && (wr_ptr_q == PTR_W'(e));",
@@ -145,6 +146,33 @@ BUGS = [
     ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
      "wocc_q    <= wocc_q + WOUT_CNT_W'(rd_go) - WOUT_CNT_W'(w_fire);",
      "wocc_q    <= wocc_q + WOUT_CNT_W'(rd_go);"),
+    ("ut_wr_btrack", "rtl/wr/ut_wr_btrack.sv",
+     "fast_code = first_err(acc_q[b_chan], first_err(ent_q[b_idx].pre_err, b_code(mb.resp)));",
+     "fast_code = first_err(ent_q[b_idx].pre_err, b_code(mb.resp));"),
+    ("ut_wr_btrack", "rtl/wr/ut_wr_btrack.sv",
+     "rsp_valid_q <= rsp_load && !ctl_all_cmd[rsp_chan].drain;",
+     "rsp_valid_q <= rsp_load;"),
+    ("ut_wr_btrack", "rtl/wr/ut_wr_btrack.sv",
+     "b_idx     = dhead_q[b_chan];",
+     "b_idx     = rhead_q[b_chan];", ("lb_bmc",)),
+    ("ut_wr_btrack", "rtl/wr/ut_wr_btrack.sv",
+     "outst_q     <= outst_q + BOUT_W'(push_data) - BOUT_W'(b_fire);",
+     "outst_q     <= outst_q + BOUT_W'(push_data);"),
+    ("ut_wr_btrack", "rtl/wr/ut_wr_btrack.sv",
+     "hd_ans_d = ans_q[rm_next] || (mark && (b_idx == rm_next));",
+     "hd_ans_d = ans_q[rm_next];", ("lb_bmc",)),
+    ("ut_wr_buf", "rtl/wr/ut_wr_buf.sv",
+     "credit_q[c] <= (CMP_W'(held_d) < CMP_W'(regs_all_cfg[c].wr_credits));",
+     "credit_q[c] <= (CMP_W'(held_d) <= CMP_W'(regs_all_cfg[c].wr_credits));"),
+    ("ut_wr_buf", "rtl/wr/ut_wr_buf.sv",
+     "- WBUF_CNT_W'(hold_rm_a) - WBUF_CNT_W'(hold_rm_b);",
+     "- WBUF_CNT_W'(hold_rm_a);", ("lb_bmc",)),
+    ("ut_wr_buf", "rtl/wr/ut_wr_buf.sv",
+     "assign free_b_chan = slot_chan_q[iss_buf_wfree_slot];",
+     "assign free_b_chan = slot_chan_q[iss_buf_free_slot];", ("lb_bmc",)),
+    ("ut_wr_buf", "rtl/wr/ut_wr_buf.sv",
+     "head_d = (cnt_q[c] == ONE) ? add_slot : pop_next;",
+     "head_d = pop_next;", ("lb_bmc",)),
 ]
 
 
@@ -253,7 +281,7 @@ def main():
             work = build_dir / sby_file.stem / task
             jobs.append((f"{sby_file.stem}/{task}", sby_file, task, work, "PASS"))
     if not args.no_bugs:
-        for num, (block, rtl, old, new) in enumerate(BUGS, 1):
+        for num, (block, rtl, old, new, *only) in enumerate(BUGS, 1):
             if block not in modes:
                 continue
             sby_file, info = modes[block]
@@ -263,7 +291,7 @@ def main():
                 results.append((f"bug {num} {block}", "ERROR", f"old text not in {rtl}", 0.0))
                 continue
             for task, (mode, pdr) in info.items():
-                if mode in ("prove", "bmc"):
+                if mode in ("prove", "bmc") and (not only or task in only[0]):
                     jobs.append((f"bug {num} {block}/{task}", bug_file, task, bug_dir / task,
                                  "FAIL" if (pdr or mode == "bmc") else "NOT_PROVED"))
 

@@ -1,0 +1,298 @@
+// ut_wr_buf_fv: formal wrapper of the write buffer's slot and credit counters (proof
+// harness). The two writers (allocation, completion), the issue side (pops, frees) and the
+// per-channel write credits (QOS.WR_CREDITS) are free inputs, under the contracts of their
+// senders: a writer allocates only while its share has a free slot and the channel has its
+// credit flag, for channels of its direction (a free constant per channel), and completes
+// only a slot of its share that it holds open, with the slot's channel; the issue side pops
+// only a channel whose list is not empty, frees at the pop a popped null or drop slot, and
+// frees later (last W read) only a popped data slot; a channel's credit changes only while
+// it holds no slot and allocates none (the QOS shadow is loaded while it is stopped). The
+// W reads and the slot data are not part of these properties (the RAM reads are tied off).
+// Reference state from the ports only: the state and channel of each slot (free, open,
+// listed, popped). Proved: per channel, the slots held never exceed the write credit and
+// equal the slots allocated and not yet freed (never below zero); the credit flag is
+// exactly "held below the credit"; the list count is the listed slots, within the slots
+// held; each share's free count is its free slots; a channel that holds no slot has an empty
+// list and is not busy, and with no slot held the free lists are full (idle values).
+// Assumption: the first cycle is a reset cycle; reset may come again at any time.
+// Each property is one clocked expression.
+module ut_wr_buf_fv
+  import ut_cfg_pkg::*;
+  import ut_pkg::*;
+  import ut_wr_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    // configuration: direction per channel (free constant), credits (free, see above)
+    input logic        [NUM_CH-1:0]           copy_in,
+    input logic        [NUM_CH-1:0][CREDIT_W-1:0] credit_in,
+    // writers
+    input logic        [       1:0]           alloc_in,
+    input logic        [       1:0][    CH_W-1:0] alloc_chan_in,
+    input logic        [       1:0]           done_in,
+    input wslot_done_t [       1:0]           done_slot_in,
+    // issue side
+    input logic                               pop_in,
+    input logic        [  CH_W-1:0]           pop_chan_in,
+    input logic                               pop_kill_in,   // the popped slot is freed now
+    input logic                               wfree_in,
+    input logic        [WSLOT_W-1:0]          wfree_slot_in
+);
+
+  localparam int SHARE = WBUF_IN_SLOTS;
+  localparam int HW = WBUF_CNT_W + 1;
+
+  // ---------------------------------------------------------------- initial reset
+  // Formal initial state only: the first cycle of every trace is a reset cycle.
+  logic fv_first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    fv_first_q <= 1'b0;
+  end
+
+  m_first_reset :
+  assume property (@(posedge clk) !fv_first_q || !rst_n);
+
+  logic [NUM_CH-1:0] copy_q;
+
+  always_ff @(posedge clk) begin
+    if (fv_first_q) copy_q <= copy_in;
+  end
+
+  // ---------------------------------------------------------------- design under proof
+  chan_cfg_t   [NUM_CH-1:0]              cfg;
+  logic        [       1:0]              free_flag;
+  logic        [       1:0][WSLOT_W-1:0] free_slot;
+  logic        [       1:0][ NUM_CH-1:0] credit;
+  logic        [NUM_CH-1:0]              iss_ready;
+  logic        [NUM_CH-1:0]              iss_null;
+  logic        [NUM_CH-1:0]              iss_drop;
+  logic        [WSLOT_W-1:0]             head_slot;
+  wslot_meta_t                           head_meta;
+  logic        [ DATA_W-1:0]             rd_data;
+  logic        [NUM_CH-1:0]              busy;
+  logic                                  pop_free;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      cfg[c]            = '0;
+      cfg[c].wr_credits = credit_in[c];
+    end
+  end
+
+  assign pop_free = pop_in && pop_kill_in;
+
+  ut_wr_buf u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_all_cfg       (cfg),
+      .buf_wal_free       (free_flag[0]),
+      .buf_wal_slot       (free_slot[0]),
+      .buf_wal_credit     (credit[0]),
+      .wal_buf_alloc      (alloc_in[0]),
+      .wal_buf_alloc_chan (alloc_chan_in[0]),
+      .wal_buf_wr_valid   (1'b0),
+      .wal_buf_wr         ('0),
+      .wal_buf_done_valid (done_in[0]),
+      .wal_buf_done       (done_slot_in[0]),
+      .buf_cal_free       (free_flag[1]),
+      .buf_cal_slot       (free_slot[1]),
+      .buf_cal_credit     (credit[1]),
+      .cal_buf_alloc      (alloc_in[1]),
+      .cal_buf_alloc_chan (alloc_chan_in[1]),
+      .cal_buf_wr_valid   (1'b0),
+      .cal_buf_wr         ('0),
+      .cal_buf_done_valid (done_in[1]),
+      .cal_buf_done       (done_slot_in[1]),
+      .buf_iss_ready      (iss_ready),
+      .buf_iss_null       (iss_null),
+      .buf_iss_drop       (iss_drop),
+      .iss_buf_pop        (pop_in),
+      .iss_buf_pop_chan   (pop_chan_in),
+      .buf_iss_head_slot  (head_slot),
+      .buf_iss_head_meta  (head_meta),
+      .iss_buf_free_valid (pop_free),
+      .iss_buf_free_slot  (head_slot),
+      .iss_buf_wfree_valid(wfree_in),
+      .iss_buf_wfree_slot (wfree_slot_in),
+      .iss_buf_rd_en      (1'b0),
+      .iss_buf_rd_slot    ('0),
+      .iss_buf_rd_beat    ('0),
+      .buf_iss_rd_data    (rd_data),
+      .buf_busy           (busy)
+  );
+
+  // ---------------------------------------------------------------- reference slots
+  typedef enum logic [1:0] {
+    S_FREE   = 2'd0,
+    S_OPEN   = 2'd1,
+    S_LISTED = 2'd2,
+    S_POPPED = 2'd3
+  } slot_e;
+
+  slot_e [WBUF_SLOTS-1:0]           st_q;
+  logic  [WBUF_SLOTS-1:0][CH_W-1:0] sch_q;  // channel of a held slot
+
+  function automatic logic share_of(input logic [WSLOT_W-1:0] s);
+    return s[WSLOT_W-1];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_q <= '{default: S_FREE};
+    end else begin
+      for (int w = 0; w < 2; w++) begin
+        if (alloc_in[w]) st_q[free_slot[w]] <= S_OPEN;
+        if (done_in[w]) st_q[done_slot_in[w].slot] <= S_LISTED;
+      end
+      if (pop_in) st_q[head_slot] <= pop_kill_in ? S_FREE : S_POPPED;
+      if (wfree_in) st_q[wfree_slot_in] <= S_FREE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < 2; w++) begin
+      if (alloc_in[w]) sch_q[free_slot[w]] <= alloc_chan_in[w];
+    end
+  end
+
+  // Per channel: slots held (allocated, not freed) and listed, counted over the slots.
+  logic [NUM_CH-1:0][HW-1:0] held_ref;
+  logic [NUM_CH-1:0][HW-1:0] listed_ref;
+  logic [       1:0][HW-1:0] free_ref;
+  logic                      none_held;
+
+  always_comb begin
+    held_ref   = '0;
+    listed_ref = '0;
+    free_ref   = '0;
+    for (int s = 0; s < WBUF_SLOTS; s++) begin
+      if (st_q[s] == S_FREE) begin
+        free_ref[s/SHARE] = free_ref[s/SHARE] + HW'(1);
+      end else begin
+        held_ref[sch_q[s]] = held_ref[sch_q[s]] + HW'(1);
+        if (st_q[s] == S_LISTED) listed_ref[sch_q[s]] = listed_ref[sch_q[s]] + HW'(1);
+      end
+    end
+    none_held = (free_ref[0] == HW'(SHARE)) && (free_ref[1] == HW'(SHARE));
+  end
+
+  // ---------------------------------------------------------------- contracts
+  logic [NUM_CH-1:0][CREDIT_W-1:0] credit_q;
+  logic                            started_q;  // the previous cycle was not a reset cycle
+
+  always_ff @(posedge clk) begin
+    credit_q <= credit_in;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started_q <= 1'b0;
+    else started_q <= 1'b1;
+  end
+
+  for (genvar w = 0; w < 2; w++) begin : g_writer
+    // A slot the writer may complete: held open, or allocated in this cycle.
+    logic             done_ok;
+    logic [CH_W-1:0]  done_chan;
+
+    always_comb begin
+      done_chan = done_slot_in[w].meta.chan;
+      if (alloc_in[w] && (done_slot_in[w].slot == free_slot[w])) begin
+        done_ok = (done_chan == alloc_chan_in[w]);
+      end else begin
+        done_ok = (share_of(done_slot_in[w].slot) == 1'(w))
+               && (st_q[done_slot_in[w].slot] == S_OPEN) && (sch_q[done_slot_in[w].slot] == done_chan);
+      end
+    end
+
+    m_alloc :
+    assume property (@(posedge clk)
+      !alloc_in[w] || (free_flag[w] && credit[w][alloc_chan_in[w]]
+                       && (int'(alloc_chan_in[w]) < NUM_CH) && (copy_q[alloc_chan_in[w]] == 1'(w))));
+
+    m_done :
+    assume property (@(posedge clk) !done_in[w] || done_ok);
+  end
+
+  m_pop :
+  assume property (@(posedge clk)
+    !pop_in || ((int'(pop_chan_in) < NUM_CH) && iss_ready[pop_chan_in]));
+
+  m_wfree :
+  assume property (@(posedge clk)
+    !wfree_in || ((st_q[wfree_slot_in] == S_POPPED)
+                  && !(pop_in && pop_kill_in && (head_slot == wfree_slot_in))));
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_credit
+    m_credit_idle :
+    assume property (@(posedge clk)
+      fv_first_q || (credit_in[c] == credit_q[c])
+        || ((held_ref[c] == '0) && !(alloc_in[0] && (alloc_chan_in[0] == CH_W'(c)))
+            && !(alloc_in[1] && (alloc_chan_in[1] == CH_W'(c)))));
+  end
+
+  // ---------------------------------------------------------------- properties
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
+    // Credits: slots held within QOS.WR_CREDITS, equal to the slots allocated and not freed.
+    a_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(u_dut.held_q[c]) <= int'(credit_in[c]));
+
+    a_held_ref :
+    assert property (@(posedge clk) disable iff (!rst_n) HW'(u_dut.held_q[c]) == held_ref[c]);
+
+    // The credit flag is "held below the credit" (the credit of the previous cycle: the
+    // flag is a flop).
+    a_credit_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !started_q || (credit[0][c] == (int'(u_dut.held_q[c]) < int'(credit_q[c])))
+        && (credit[1][c] == credit[0][c]));
+
+    // Lists: the count is the listed slots; idle values with no slot held.
+    a_list_ref :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (HW'(u_dut.cnt_q[c]) == listed_ref[c]) && (iss_ready[c] == (listed_ref[c] != '0)));
+
+    a_idle_chan :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (held_ref[c] != '0) || (!busy[c] && !iss_ready[c] && (u_dut.held_q[c] == '0)));
+  end
+
+  a_free_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (HW'(u_dut.free_cnt[0]) == free_ref[0]) && (HW'(u_dut.free_cnt[1]) == free_ref[1])
+      && (free_flag[0] == (free_ref[0] != '0)) && (free_flag[1] == (free_ref[1] != '0)));
+
+  a_pop_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !pop_in || ((st_q[head_slot] == S_LISTED) && (sch_q[head_slot] == pop_chan_in)));
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !alloc_in[0] || ((st_q[free_slot[0]] == S_FREE) && !free_slot[0][WSLOT_W-1]));
+
+  a_alloc_free_cp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !alloc_in[1] || ((st_q[free_slot[1]] == S_FREE) && free_slot[1][WSLOT_W-1]));
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !none_held || ((busy == '0) && (iss_ready == '0)
+                   && (int'(u_dut.free_cnt[0]) == SHARE) && (int'(u_dut.free_cnt[1]) == SHARE)));
+
+  // ---------------------------------------------------------------- reachability
+  c_credit_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (credit_in[0] == CREDIT_W'(2)) && (u_dut.held_q[0] == WBUF_CNT_W'(2)) && !credit[0][0]);
+
+`ifndef UT_FV_COVER_SHALLOW
+  // In chiplet-io this takes 8 allocations, beyond the cover depth there.
+  c_share_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !free_flag[0] && (iss_ready != '0));
+`endif
+
+  c_two_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_in[0] && alloc_in[1] && wfree_in && pop_free);
+
+endmodule
