@@ -16,6 +16,7 @@ that did not pass.
 import argparse
 import concurrent.futures as cf
 import json
+import os
 import pathlib
 import re
 import shutil
@@ -249,7 +250,8 @@ def bug_sby(sby_file, rtl, old, new, bug_dir):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("-j", "--jobs", type=int, default=2, help="tasks run at once")
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="tasks run at once (default: the processors, as nproc)")
     parser.add_argument("--timeout", type=int, default=TASK_TIMEOUT_S, help="seconds a task")
     parser.add_argument("--no-bugs", action="store_true", help="skip the deliberate bugs")
     parser.add_argument("--build", default="build/formal",

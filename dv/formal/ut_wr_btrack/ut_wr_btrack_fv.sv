@@ -8,7 +8,8 @@
 // bursts and descriptor ends per channel, and one tracked descriptor of a tracked channel
 // (free constant) with one tracked entry in it (free choice, the end entry by default): the
 // B handshakes are given to the channel's bursts in push order, so the harness knows which
-// B answers which entry. Proved: the tracked descriptor's response is the channel's first
+// B answers which entry. Checked (bounded model check to the depths of the .sby file, not
+// a proof): the tracked descriptor's response is the channel's first
 // response after those of the descriptors ended before it, comes after its end was pushed
 // and after the B of each of its data bursts, carries its bytes and EOP, and its code is
 // the tracked entry's code (pre-code, else the B code: DECERR WR_DECODE, SLVERR or EXOKAY

@@ -9,8 +9,9 @@
 // it holds no slot and allocates none (the QOS shadow is loaded while it is stopped). The
 // W reads and the slot data are not part of these properties (the RAM reads are tied off).
 // Reference state from the ports only: the state and channel of each slot (free, open,
-// listed, popped). Proved: per channel, the slots held never exceed the write credit and
-// equal the slots allocated and not yet freed (never below zero); the credit flag is
+// listed, popped). Checked (bounded model check to the depths of the .sby file, not a
+// proof): per channel, the slots held never exceed the write credit and equal the slots
+// allocated and not yet freed (never below zero); the credit flag is
 // exactly "held below the credit"; the list count is the listed slots, within the slots
 // held; each share's free count is its free slots; a channel that holds no slot has an empty
 // list and is not busy, and with no slot held the free lists are full (idle values).
@@ -21,22 +22,22 @@ module ut_wr_buf_fv
   import ut_pkg::*;
   import ut_wr_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
+    input logic                                    clk,
+    input logic                                    rst_n,
     // configuration: direction per channel (free constant), credits (free, see above)
-    input logic        [NUM_CH-1:0]           copy_in,
-    input logic        [NUM_CH-1:0][CREDIT_W-1:0] credit_in,
+    input logic        [ NUM_CH-1:0]               copy_in,
+    input logic        [ NUM_CH-1:0][CREDIT_W-1:0] credit_in,
     // writers
-    input logic        [       1:0]           alloc_in,
-    input logic        [       1:0][    CH_W-1:0] alloc_chan_in,
-    input logic        [       1:0]           done_in,
-    input wslot_done_t [       1:0]           done_slot_in,
+    input logic        [        1:0]               alloc_in,
+    input logic        [        1:0][    CH_W-1:0] alloc_chan_in,
+    input logic        [        1:0]               done_in,
+    input wslot_done_t [        1:0]               done_slot_in,
     // issue side
-    input logic                               pop_in,
-    input logic        [  CH_W-1:0]           pop_chan_in,
-    input logic                               pop_kill_in,   // the popped slot is freed now
-    input logic                               wfree_in,
-    input logic        [WSLOT_W-1:0]          wfree_slot_in
+    input logic                                    pop_in,
+    input logic        [   CH_W-1:0]               pop_chan_in,
+    input logic                                    pop_kill_in,    // the popped slot is freed now
+    input logic                                    wfree_in,
+    input logic        [WSLOT_W-1:0]               wfree_slot_in
 );
 
   localparam int SHARE = WBUF_IN_SLOTS;
@@ -60,18 +61,18 @@ module ut_wr_buf_fv
   end
 
   // ---------------------------------------------------------------- design under proof
-  chan_cfg_t   [NUM_CH-1:0]              cfg;
-  logic        [       1:0]              free_flag;
-  logic        [       1:0][WSLOT_W-1:0] free_slot;
-  logic        [       1:0][ NUM_CH-1:0] credit;
-  logic        [NUM_CH-1:0]              iss_ready;
-  logic        [NUM_CH-1:0]              iss_null;
-  logic        [NUM_CH-1:0]              iss_drop;
-  logic        [WSLOT_W-1:0]             head_slot;
-  wslot_meta_t                           head_meta;
-  logic        [ DATA_W-1:0]             rd_data;
-  logic        [NUM_CH-1:0]              busy;
-  logic                                  pop_free;
+  chan_cfg_t   [ NUM_CH-1:0]              cfg;
+  logic        [        1:0]              free_flag;
+  logic        [        1:0][WSLOT_W-1:0] free_slot;
+  logic        [        1:0][ NUM_CH-1:0] credit;
+  logic        [ NUM_CH-1:0]              iss_ready;
+  logic        [ NUM_CH-1:0]              iss_null;
+  logic        [ NUM_CH-1:0]              iss_drop;
+  logic        [WSLOT_W-1:0]              head_slot;
+  wslot_meta_t                            head_meta;
+  logic        [ DATA_W-1:0]              rd_data;
+  logic        [ NUM_CH-1:0]              busy;
+  logic                                   pop_free;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
@@ -192,16 +193,20 @@ module ut_wr_buf_fv
 
   for (genvar w = 0; w < 2; w++) begin : g_writer
     // A slot the writer may complete: held open, or allocated in this cycle.
-    logic             done_ok;
-    logic [CH_W-1:0]  done_chan;
+    logic               done_ok;
+    logic [   CH_W-1:0] done_chan;
+    logic [WSLOT_W-1:0] done_s;
+    logic               done_open;
+
+    assign done_chan = done_slot_in[w].meta.chan;
+    assign done_s    = done_slot_in[w].slot;
+    assign done_open = (st_q[done_s] == S_OPEN) && (sch_q[done_s] == done_chan);
 
     always_comb begin
-      done_chan = done_slot_in[w].meta.chan;
-      if (alloc_in[w] && (done_slot_in[w].slot == free_slot[w])) begin
+      if (alloc_in[w] && (done_s == free_slot[w])) begin
         done_ok = (done_chan == alloc_chan_in[w]);
       end else begin
-        done_ok = (share_of(done_slot_in[w].slot) == 1'(w))
-               && (st_q[done_slot_in[w].slot] == S_OPEN) && (sch_q[done_slot_in[w].slot] == done_chan);
+        done_ok = (share_of(done_s) == 1'(w)) && done_open;
       end
     end
 
@@ -285,14 +290,14 @@ module ut_wr_buf_fv
   cover property (@(posedge clk) disable iff (!rst_n)
     (credit_in[0] == CREDIT_W'(2)) && (u_dut.held_q[0] == WBUF_CNT_W'(2)) && !credit[0][0]);
 
+  c_two_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_in[0] && alloc_in[1] && wfree_in && pop_free);
+
 `ifndef UT_FV_COVER_SHALLOW
   // In chiplet-io this takes 8 allocations, beyond the cover depth there.
   c_share_full :
   cover property (@(posedge clk) disable iff (!rst_n) !free_flag[0] && (iss_ready != '0));
 `endif
-
-  c_two_alloc :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    alloc_in[0] && alloc_in[1] && wfree_in && pop_free);
 
 endmodule
