@@ -27,7 +27,17 @@ module ut_wr_btrack_chk
     input logic      [  NUM_CH-1:0][    BT_W-1:0] rhead_q,
     input logic      [  NUM_CH-1:0][    BT_W-1:0] dhead_q,
     input logic                                   wr_cpl_rsp_valid,
-    input logic      [    CH_W-1:0]               rsp_chan
+    input logic      [    CH_W-1:0]               rsp_chan,
+    // response order and codes (the formal properties at the end)
+    input logic                                   push_null,
+    input logic                                   push_eop,
+    input logic      [ BYTES_W-1:0]               push_bytes,
+    input err_e                                   push_pre,
+    input logic      [         1:0]               mb_resp,
+    input logic      [ BYTES_W-1:0]               rsp_bytes,
+    input logic                                   rsp_eop,
+    input err_e                                   rsp_err,
+    input logic      [  NUM_CH-1:0]               bt_busy
 );
 
   logic [CH_W-1:0] b_chan;
@@ -117,6 +127,132 @@ module ut_wr_btrack_chk
   assert property (@(posedge clk) disable iff (!rst_n) wr_cpl_rsp_valid |-> !drain_q[rsp_chan])
   else $error("ut_wr_btrack: response of a channel that was draining");
 
+
+  // ---------------------------------------------------------------- response order model
+  // The properties of the formal proof (dv/formal/ut_wr_btrack), on a reference model of
+  // the channel orders: per channel, the entries pushed (null, descriptor end, EOP, bytes,
+  // pre-code) and the codes of the B handshakes of its ID, which answer the channel's data
+  // bursts in push order. After each cycle the model forms, per channel, the response its
+  // oldest descriptor must give: ready once its end is pushed and each of its data bursts
+  // has its B, with the end's bytes and EOP and the first failing code in burst order
+  // (pre-code, else the B code). A response pops that descriptor. A drain discards the
+  // channel's model state (no response; the drain ends only when the channel is idle).
+  // Checked: every response is the channel's oldest descriptor, ready, with its fields;
+  // with no push and no B for BT_ENTRIES + 2 cycles and no data burst awaiting B, every
+  // entry is free, no burst is counted and no channel is busy (no response lost).
+  typedef struct packed {
+    logic               null_slot;
+    logic               desc_end;
+    logic               desc_eop;
+    logic [BYTES_W-1:0] desc_bytes;
+    err_e               pre_err;
+  } om_ent_t;
+
+  localparam int OM_QUIET = BT_ENTRIES + 2;
+
+  om_ent_t om_ent_q[NUM_CH][$];
+  err_e om_bcode_q[NUM_CH][$];  // codes of the B handshakes, in order
+  logic [NUM_CH-1:0] om_ready_q;
+  logic [NUM_CH-1:0][BYTES_W-1:0] om_bytes_q;
+  logic [NUM_CH-1:0] om_eop_q;
+  err_e [NUM_CH-1:0] om_code_q;
+  int om_quiet_q;
+  int om_dout_q;  // data bursts awaiting B
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        om_ent_q[c].delete();
+        om_bcode_q[c].delete();
+      end
+      om_ready_q <= '0;
+      om_quiet_q <= 0;
+      om_dout_q  <= 0;
+    end else begin
+      // A response pops the channel's oldest descriptor: its entries and the B codes of
+      // its data bursts.
+      if (wr_cpl_rsp_valid) begin
+        for (int c = 0; c < NUM_CH; c++) begin
+          if (rsp_chan == CH_W'(c)) begin
+            while (om_ent_q[c].size() != 0) begin
+              logic e_null;
+              logic e_end;
+              e_null = om_ent_q[c][0].null_slot;
+              e_end  = om_ent_q[c][0].desc_end;
+              void'(om_ent_q[c].pop_front());
+              if (!e_null && (om_bcode_q[c].size() != 0)) void'(om_bcode_q[c].pop_front());
+              if (e_end) break;
+            end
+          end
+        end
+      end
+      if (iss_bt_push_valid) begin
+        om_ent_q[int'(push_chan)].push_back('{null_slot: push_null, desc_end: push_end,
+                                            desc_eop: push_eop, desc_bytes: push_bytes,
+                                            pre_err: push_pre});
+      end
+      if (mb_valid && wr_mb_ready && (int'(b_chan) < NUM_CH)) begin
+        om_bcode_q[int'(b_chan)].push_back(b_code(mb_resp));
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (ctl_all_cmd[c].drain) begin
+          om_ent_q[c].delete();
+          om_bcode_q[c].delete();
+        end
+      end
+      // The response each channel's oldest descriptor must give.
+      for (int c = 0; c < NUM_CH; c++) begin
+        int   nd;
+        logic ready;
+        err_e code;
+        nd    = 0;
+        ready = 1'b0;
+        code  = ERR_OK;
+        om_bytes_q[c] <= '0;
+        om_eop_q[c]   <= 1'b0;
+        for (int i = 0; i < om_ent_q[c].size(); i++) begin
+          err_e ec;
+          ec = om_ent_q[c][i].pre_err;
+          if (!om_ent_q[c][i].null_slot) begin
+            if (nd < om_bcode_q[c].size()) ec = first_err(ec, om_bcode_q[c][nd]);
+            nd++;
+          end
+          code = first_err(code, ec);
+          if (om_ent_q[c][i].desc_end) begin
+            ready = (nd <= om_bcode_q[c].size());
+            om_bytes_q[c] <= om_ent_q[c][i].desc_bytes;
+            om_eop_q[c]   <= om_ent_q[c][i].desc_eop;
+            break;
+          end
+        end
+        om_ready_q[c] <= ready;
+        om_code_q[c]  <= code;
+      end
+      om_dout_q <= om_dout_q + int'(iss_bt_push_valid && !push_null)
+                 - int'(mb_valid && wr_mb_ready);
+      if (iss_bt_push_valid || mb_valid) om_quiet_q <= 0;
+      else if (om_quiet_q < OM_QUIET) om_quiet_q <= om_quiet_q + 1;
+    end
+  end
+
+  a_rsp_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_cpl_rsp_valid |-> om_ready_q[rsp_chan] && (rsp_bytes == om_bytes_q[rsp_chan])
+                         && (rsp_eop == om_eop_q[rsp_chan]))
+  else $error("ut_wr_btrack: response not the oldest descriptor of its channel after its Bs");
+
+  a_rsp_first_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_cpl_rsp_valid |-> (rsp_err == om_code_q[rsp_chan]))
+  else $error("ut_wr_btrack: response code is not the first failing code of the descriptor");
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((om_quiet_q >= OM_QUIET) && (om_dout_q == 0)) |->
+      ((int'(bt_iss_free) == BT_ENTRIES) && (outst_q == '0) && (bt_busy == '0)
+       && !wr_cpl_rsp_valid))
+  else $error("ut_wr_btrack: entries or a response left after the bus went quiet");
+
 endmodule
 
 bind ut_wr_btrack ut_wr_btrack_chk u_wr_btrack_chk (
@@ -137,5 +273,14 @@ bind ut_wr_btrack ut_wr_btrack_chk u_wr_btrack_chk (
     .rhead_q          (rhead_q),
     .dhead_q          (dhead_q),
     .wr_cpl_rsp_valid (wr_cpl_rsp_valid),
-    .rsp_chan         (wr_cpl_rsp.chan)
+    .rsp_chan         (wr_cpl_rsp.chan),
+    .push_null        (iss_bt_push.null_slot),
+    .push_eop         (iss_bt_push.desc_eop),
+    .push_bytes       (iss_bt_push.desc_bytes),
+    .push_pre         (iss_bt_push.pre_err),
+    .mb_resp          (mb.resp),
+    .rsp_bytes        (wr_cpl_rsp.bytes),
+    .rsp_eop          (wr_cpl_rsp.eop),
+    .rsp_err          (wr_cpl_rsp.err),
+    .bt_busy          (bt_busy)
 );

@@ -182,6 +182,85 @@ module ut_wr_buf_chk
     else $error("ut_wr_buf: channel %0d holds more slots than its credits", c);
   end
 
+
+  // ---------------------------------------------------------------- credit counters
+  // The properties of the formal proof (dv/formal/ut_wr_buf), on the slot shadow above and
+  // the channel of each slot taken at its allocation: per channel, the slots held equal the
+  // shadow's held slots (allocated and not freed, so never below zero); the credit flag is
+  // "held below the credit" of the previous cycle (a flop); the list is not empty exactly
+  // when the channel has listed slots; per share, the free count is the shadow's free
+  // slots; with no slot held the free lists are full and no list is ready (idle values).
+  logic [WBUF_SLOTS-1:0][    CH_W-1:0] cr_chan_q;
+  logic [    NUM_CH-1:0][CREDIT_W-1:0] cr_cred_q;
+  logic                                cr_started_q;
+  int                                  cr_held      [NUM_CH];
+  int                                  cr_listed    [NUM_CH];
+  int                                  cr_free      [    NW];
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < NW; w++) begin
+      if (w_alloc[w]) cr_chan_q[w_slot[w]] <= w_alloc_chan[w];
+    end
+    for (int c = 0; c < NUM_CH; c++) cr_cred_q[c] <= regs_all_cfg[c].wr_credits;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_started_q <= 1'b0;
+    end else begin
+      cr_started_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      cr_held[c]   = 0;
+      cr_listed[c] = 0;
+    end
+    for (int w = 0; w < NW; w++) cr_free[w] = 0;
+    for (int s = 0; s < WBUF_SLOTS; s++) begin
+      if (st_q[s] == S_FREE) begin
+        cr_free[s/SHARE]++;
+      end else begin
+        cr_held[int'(cr_chan_q[s])]++;
+        if (st_q[s] == S_LISTED) cr_listed[int'(cr_chan_q[s])]++;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_credit_chan
+    a_held_shadow :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(held_q[c]) == cr_held[c])
+    else
+      $error(
+          "ut_wr_buf: channel %0d holds %0d slots, %0d allocated and not freed",
+          c,
+          int'(held_q[c]),
+          cr_held[c]
+      );
+
+    a_credit_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cr_started_q |-> (buf_wal_credit[c] == (int'(held_q[c]) < int'(cr_cred_q[c]))))
+    else $error("ut_wr_buf: credit flag of channel %0d is not held below the credit", c);
+
+    a_list_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) buf_iss_ready[c] == (cr_listed[c] != 0))
+    else $error("ut_wr_buf: list of channel %0d ready without a listed slot, or not ready", c);
+  end
+
+  a_free_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(free_cnt[0]) == cr_free[0]) && (int'(free_cnt[1]) == cr_free[1])
+      && (w_free[0] == (cr_free[0] != 0)) && (w_free[1] == (cr_free[1] != 0)))
+  else $error("ut_wr_buf: free count of a share differs from its free slots");
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((cr_free[0] == SHARE) && (cr_free[1] == SHARE)) |->
+      ((int'(free_cnt[0]) == SHARE) && (int'(free_cnt[1]) == SHARE) && (buf_iss_ready == '0)))
+  else $error("ut_wr_buf: counters not at their idle values with no slot held");
+
 endmodule
 
 bind ut_wr_buf ut_wr_buf_chk #(
