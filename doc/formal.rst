@@ -4,10 +4,15 @@ Formal proofs of the control blocks
 Function
 --------
 
-SymbiYosys proves the contracts of five small control blocks: the FIFO, the register slice
+SymbiYosys proves the contracts of the small control blocks: the FIFO, the register slice
 and the round-robin arbiter of the common cells (see :doc:`units/common`), the
-pulse-and-acknowledge crossing, and the channel scheduler (see :doc:`units/sched`). Every
-proof is unbounded: PDR (``abc pdr``) or k-induction (``smtbmc yices``). Cover tasks show
+pulse-and-acknowledge crossing, the channel scheduler and the AW arbiter (see
+:doc:`units/sched`), the ingress port's routing and drop decision (see :doc:`units/stream`)
+and the write engine's issue counters (see :doc:`units/wr`). These proofs are unbounded: PDR
+(``abc pdr``) or k-induction (``smtbmc yices``). The write engine's B tracking and its
+write-buffer credit counters are checked by bounded model checking only (``bmc`` tasks, a
+stated number of cycles from reset): that is not a proof, and the section on the write
+engine says what is missing. Cover tasks show
 that the boundary states the properties are about are reached from reset. Each property is
 also written as concurrent SVA in the checker bound to the block, which runs in the Verilator
 tests with assertions on; the tables below name that assertion, or say that the checker has
@@ -19,7 +24,9 @@ Layout and conventions
 * ``dv/formal/<block>/<block>.sby``: the tasks of one block. ``pdr`` tasks prove the
   properties with PDR; ``kind`` tasks prove them by k-induction, with ``UT_FV_INDUCTION``
   defined, which adds the invariants (labels ``i_*``) that make the induction close; those
-  invariants are proved as well. ``cover`` tasks reach every ``c_*`` cover from reset by BMC.
+  invariants are proved as well. ``bmc`` tasks check the properties on every trace of the
+  stated depth from reset (bounded, not a proof). ``cover`` tasks reach every ``c_*`` cover
+  from reset by BMC.
   A task prefix names the parameter set: ``d<DEPTH>`` for the FIFO, ``n<N>`` for the
   arbiter, ``lb`` (link-bringup) and ``cio`` (chiplet-io) for the scheduler.
 * ``dv/formal/<block>/<block>_fv.sv``: the proof harness. The block's inputs are free
@@ -28,8 +35,9 @@ Layout and conventions
   the ports only. Each property is one clocked expression (``assert property`` of a Boolean
   expression), the form that the formal front end accepts; labels start with ``a_``
   (property), ``i_`` (induction invariant), ``c_`` (cover) and ``m_`` (assumption).
-* ``scripts/formal.py`` runs every task of every ``.sby`` file into ``build/formal/``, two
-  at a time, then the deliberate test bugs below, and prints one line per task and
+* ``scripts/formal.py`` runs every task of every ``.sby`` file into ``build/formal/``, as
+  many at a time as the machine has processors (``-j`` sets another number), then the
+  deliberate test bugs below, and prints one line per task and
   ``formal: N passed, N failed``. A task passes only when sby exits 0 with status PASS; a
   failed, undecided or timed-out proof, an unreached cover or a tool error fails it. Run it
   from the repository root with ``python3 scripts/formal.py`` (``--no-bugs`` skips the
@@ -529,13 +537,326 @@ PDR with the fairness property on chiplet-io did not finish in 15 minutes, so ch
 proves the first three properties by k-induction (with the turn invariants) and
 link-bringup all four by PDR.
 
+Write engine and ingress port
+-----------------------------
+
+Four harnesses cover the write engine's B tracking, its credit and burst counters and the
+ingress port. Each block is checked alone; the blocks around it are free inputs under the
+contracts they keep (each contract is an ``m_*`` assumption, listed in the harness header),
+and where one harness assumes what another proves, the tables say so. Two of the four are
+bounded model checks only (BMC to a stated depth from reset): they show that no trace of
+that length breaks a property, not that none ever does, and they do not meet the sign-off
+target of an unbounded proof (see the end of this section).
+
+ut_ingress
+~~~~~~~~~~
+
+Harness ``dv/formal/ut_ingress/ut_ingress_fv.sv``: the link (TDATA, TKEEP, TLAST, TDEST,
+TVALID), the write engine (``wr_ingr_ready``, ``wr_ingr_desc``), the channel directions,
+drop mode and drain are free inputs in every cycle. Contracts: the link holds TVALID and
+its payload until TREADY and keeps TDEST inside a packet. Reference state from the ports:
+the accepted beats not yet left (TDEST, the route decision at the packet's first beat,
+first-of-packet, TLAST), the mode of the packet open behind the beat register (written,
+dropped, drained or misrouted, by the way its first beat left; a drain of its channel makes
+a written or dropped packet a drained one) and the packet open on the write side. The
+leave and drop strobes are read inside the port; each use is checked against the rules.
+Checker ``rtl/stream/ut_ingress_chk.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 22
+
+   * - Property
+     - sby form
+     - Concurrent SVA in the checker
+   * - The port holds the accepted beats that have not left, at most two
+     - ``a_held_count``, ``a_leave_held``
+     - ``a_held_count``, ``a_leave_held``
+   * - Routing: an offered beat is the oldest, of a packet whose TDEST named an S2MM
+       channel below NUM_CH at its first beat, to that channel, with its TLAST
+     - ``a_route_chan``
+     - ``a_offer_order``, ``a_offer_desc``
+   * - An offer only with a descriptor and no drain, never inside a dropped, drained or
+       misrouted packet
+     - ``a_offer_rule``
+     - ``a_offer_rule``, ``a_offer_desc``
+   * - Packets never interleave on the write side
+     - ``a_no_interleave``
+     - ``a_no_interleave``
+   * - A misrouted packet is discarded whole, at once, with one GERR.IN_ROUTE pulse after
+       its first beat
+     - ``a_route_discard``, ``a_route_pulse``
+     - ``a_route_discard``, ``a_route_pulse``
+   * - Discards only for a misrouted packet or a drain
+     - ``a_discard_rule``
+     - ``a_discard_rule``
+   * - Drop mode drops whole packets: a first beat that finds no descriptor in drop mode,
+       then every later beat of that packet; one pulse per dropped beat
+     - ``a_drop_rule``, ``a_drop_whole``, ``a_drop_pulse``
+     - ``a_drop_rule``, ``a_drop_whole``, ``a_drop_onehot``, ``a_drop_not_bad``
+   * - A beat stays only while offered and not taken (WREADY low, the ingress share full)
+       or while its channel has no descriptor for it (not misrouted, not draining, not a
+       first beat in drop mode); TREADY is low only after such a cycle
+     - ``a_stay_reason``, ``a_tready_reason``
+     - ``a_stay_reason``, ``a_tready_reason``
+
+Covers: ``c_tready_low``, ``c_drop_second`` (a later beat dropped while a beat is
+accepted), ``c_route_pulse``, ``c_drain_open`` (a beat of a drained open packet discarded)
+and ``c_interleave_next`` (a new packet of another channel taken behind a full register
+stage). Data (TDATA) is carried and never decoded: it is not in these properties (the
+checker's ``a_offer_order`` compares it in simulation).
+
+ut_wr_issue
+~~~~~~~~~~~
+
+Harness ``dv/formal/ut_wr_issue/ut_wr_issue_fv.sv``: the AW and W issue with its AW
+arbiter. The write buffer, the B tracking, the drains, AWREADY and WREADY are free inputs;
+the configuration (latency class, level, weight) is a free constant. Contracts: a channel's
+head slot (ready, null, drop) stays until it is popped and the popped metadata agrees with
+it and fits one burst; the popped data slots not yet read plus one listed slot per ready
+channel fit the buffer; ``bt_iss_outst`` is the data pushes less the B handshakes (a B only
+for a burst awaiting it) and ``bt_iss_free`` the entries not held (one per push, at most
+two retires per cycle, a data entry only after its B), which ``ut_wr_btrack`` shows
+(``a_outst_ref`` there); a drain ends only while its channel has no slot listed. Checker
+``rtl/wr/ut_wr_issue_chk.sv`` (assertions already there); the burst bound at the data port
+is also in ``ut_wr_eng_chk`` (AW handshakes less B handshakes) and ``ut_wr_btrack_chk``
+(``a_outstanding``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 22
+
+   * - Property
+     - sby form
+     - Concurrent SVA in the checker
+   * - Bursts in flight: a data burst is pushed only while fewer than WR_BURSTS await
+       their B, so they never exceed WR_BURSTS
+     - ``a_burst_bound``
+     - ``a_pop_entry``
+   * - B-tracking entries: a push only while one is free (never below zero), at most
+       BT_ENTRIES held
+     - ``a_entry_free``
+     - ``a_pop_entry``
+   * - While a channel is in the latency class a bulk data push leaves one burst and one
+       entry
+     - ``a_lat_reserve``
+     - ``a_lat_reserve_burst``, ``a_lat_reserve_entry``
+   * - AW queue count equals the bursts in the AW register and FIFO, within AW_QUEUE, no
+       write into a full AW FIFO (so the count is 0 when no AW is queued)
+     - ``a_awq``
+     - ``a_awq_count``, ``a_awf_room``
+   * - No write into a full W queue
+     - ``a_wq``
+     - ``a_wq_room``
+   * - W read count equals the beats read and not taken, within WOUT_CAP, no write into a
+       full W FIFO
+     - ``a_wout``
+     - ``a_wocc``, ``a_wof_room``
+
+Covers: ``c_awq_full``, and in link-bringup only ``c_bursts_full`` and ``c_lat_last`` (a
+latency-class burst takes the last burst): in chiplet-io they need 15 or more pushes from
+reset, beyond the cover depth. Induction invariants (``cio_kind``, ``lb_kind``): the grant
+register holds a channel that requested in the previous cycle, each arbiter level's turn
+holder agrees with its index, the FIFO levels are within their depths and the W queue
+holds the popped data slots not yet read.
+
+ut_wr_btrack
+~~~~~~~~~~~~
+
+Harness ``dv/formal/ut_wr_btrack/ut_wr_btrack_fv.sv``: the B tracking alone. The pushes
+(channel, null, descriptor end, EOP, byte count, pre-code), the B channel and the drains
+are free inputs. Contracts: a push only while ``bt_iss_free`` is not zero, a data push only
+while fewer than WR_BURSTS data bursts await B (``ut_wr_issue``'s ``a_entry_free`` and
+``a_burst_bound``), no push of a draining channel; a B (BID = channel) only for a data
+burst pushed in an earlier cycle and not yet answered; a drain ends only after a cycle with
+``bt_busy`` of its channel low. The byte count is narrowed to one free bit (the block
+stores and forwards it without decoding it). Reference state from the ports: data bursts
+and descriptor ends per channel, and one tracked descriptor of a tracked channel (free
+constant, the descriptor starting at a push chosen by a free input) with one tracked entry
+in it (free choice, the end entry by default); the B handshakes of the channel are given to
+its data bursts in push order. Checker ``rtl/wr/ut_wr_btrack_chk.sv``: its model (end of
+the file) keeps every channel's entries and B codes in queues and forms the response each
+channel's oldest descriptor must give.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 22
+
+   * - Property
+     - sby form
+     - Concurrent SVA in the checker
+   * - Order: the tracked descriptor's response comes after the responses of the older
+       descriptors of its channel, after its end was pushed and after the B of each of its
+       bursts (the oldest outstanding burst of the BID), with its bytes and EOP
+     - ``a_trk_closed``, ``a_trk_after_b``, ``a_trk_fields``
+     - ``a_rsp_order``
+   * - First code: the tracked entry's code (pre-code, else DECERR WR_DECODE, SLVERR or
+       EXOKAY WR_SLAVE) when no earlier entry of the descriptor has one; OKAY when no entry
+       has one
+     - ``a_trk_code``
+     - ``a_rsp_first_code``
+   * - No response duplicated (only for a descriptor end not yet answered), none of a
+       draining channel
+     - ``a_rsp_end``
+     - ``a_rsp_per_end``, ``a_rsp_no_drain``
+   * - Counts: the burst count equals the data bursts awaiting B, within WR_BURSTS; free
+       entries within BT_ENTRIES and enough for those bursts; BREADY high after reset
+     - ``a_outst_ref``, ``a_free_bound``, ``a_bready``
+     - ``a_outstanding``, ``a_entries_add_up``, ``a_push_free``, ``a_bready``
+   * - No response lost, counters idle: with no push and no B for BT_ENTRIES + 2 cycles and
+       no burst awaiting B, every descriptor end has had its response, every entry is free,
+       no burst is counted, no channel is busy
+     - ``a_idle``
+     - ``a_idle_quiet``
+
+Covers: ``c_trk_code`` (a response with the code of an entry before the end),
+``c_trk_late`` (WR_DECODE from the B of a burst before the end), and in link-bringup only
+``c_full`` (WR_BURSTS bursts awaiting B) and ``c_idle_after`` (the quiet period reached
+after the tracked response).
+
+ut_wr_buf
+~~~~~~~~~
+
+Harness ``dv/formal/ut_wr_buf/ut_wr_buf_fv.sv``: the write buffer's slot and credit
+counters. The two writers (allocation, completion), the issue side (pop, the free at the pop
+of a null or drop slot, the free after the last W read of a data slot) and QOS.WR_CREDITS
+are free inputs; each channel's direction (writer) is a free constant. Contracts: a writer
+allocates only while its share has a free slot and the channel its credit flag, for a
+channel of its direction, and completes only a slot of its share that it holds open, with
+the slot's channel; the issue side pops only a channel whose list is not empty and frees
+only popped slots; a channel's credit changes only while it holds no slot and allocates none
+(the QOS shadow is loaded at STOPPED). The W reads and the slot data are tied off (the RAM
+model is read with ``SYNTHESIS`` undefined and left unread). Reference state: the state
+(free, open, listed, popped) and channel of each slot, from the strobes. Checker
+``rtl/wr/ut_wr_buf_chk.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 22
+
+   * - Property
+     - sby form
+     - Concurrent SVA in the checker
+   * - Credits: per channel, slots held never above QOS.WR_CREDITS
+     - ``a_credit``
+     - ``a_credit``
+   * - ... and equal to the slots allocated and not freed (never below zero)
+     - ``a_held_ref``
+     - ``a_held_shadow``, ``a_slots_add_up``
+   * - The credit flag is exactly "held below the credit" (of the previous cycle: a flop),
+       the same for both writers
+     - ``a_credit_flag``
+     - ``a_credit_flag``
+   * - List count is the listed slots; a pop takes a listed slot of its channel; an
+       allocation takes a free slot of the writer's share
+     - ``a_list_ref``, ``a_pop_listed``, ``a_alloc_free``, ``a_alloc_free_cp``
+     - ``a_list_ready``, ``a_pop_listed``, ``a_alloc_ok``
+   * - Free count of each share is its free slots
+     - ``a_free_ref``
+     - ``a_free_shadow``
+   * - Idle values: a channel that holds no slot has an empty list, no held count and is
+       not busy; with no slot held both free lists are full
+     - ``a_idle_chan``, ``a_idle``
+     - ``a_list_ready``, ``a_held_shadow``, ``a_idle``
+
+Covers: ``c_credit_full`` (a channel at a credit of 2 with 2 slots held has no credit flag),
+``c_two_alloc`` (both writers allocate while two slots are freed), and in link-bringup only
+``c_share_full`` (a share without a free slot while a list is ready).
+
+Tasks
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 14 12 10
+
+   * - Task
+     - Engine
+     - Depth
+     - Time (s)
+     - Result
+   * - ut_ingress lb_pdr, cio_pdr
+     - abc pdr
+     - unbounded
+     - 15.2, 75.4
+     - PASS
+   * - ut_ingress lb_cover, cio_cover
+     - smtbmc yices, BMC
+     - 12
+     - 8.6, 24.1
+     - PASS
+   * - ut_wr_issue lb_pdr
+     - abc pdr
+     - unbounded
+     - 33.2
+     - PASS
+   * - ut_wr_issue lb_kind, cio_kind
+     - smtbmc yices, k-induction
+     - 3
+     - 9.6, 26.9
+     - PASS
+   * - ut_wr_issue lb_cover, cio_cover
+     - smtbmc yices, BMC
+     - 24, 10
+     - 11.8, 21.6
+     - PASS
+   * - ut_wr_btrack lb_bmc
+     - abc bmc3 (bounded, not a proof)
+     - 8
+     - 42.8
+     - PASS
+   * - ut_wr_btrack cio_bmc
+     - smtbmc yices, BMC (bounded, not a proof)
+     - 6
+     - 47.0
+     - PASS
+   * - ut_wr_btrack lb_cover, cio_cover
+     - smtbmc yices, BMC
+     - 12, 8
+     - 17.2, 55.8
+     - PASS
+   * - ut_wr_buf lb_bmc
+     - abc bmc3 (bounded, not a proof)
+     - 8
+     - 47.0
+     - PASS
+   * - ut_wr_buf cio_bmc
+     - smtbmc yices, BMC (bounded, not a proof)
+     - 4
+     - 33.4
+     - PASS
+   * - ut_wr_buf lb_cover, cio_cover
+     - smtbmc yices, BMC
+     - 12, 8
+     - 12.6, 27.9
+     - PASS
+
+What is not proved. The B tracking and the write buffer keep per-channel lists over next
+pointers and free lists of indices; PDR in link-bringup did not finish on either harness
+(stopped after 25 minutes (B tracking) and 30 minutes (write buffer) on this machine,
+which other work loaded), a first k-induction with list invariants (position of each listed slot,
+free-list window) did not decide its first step in 10 minutes, and the chiplet-io BMC runs
+out of reach beyond a few cycles. So both are bounded checks: link-bringup 8 cycles from
+reset, chiplet-io 6 (B tracking) and 4 (write buffer). Within 8 cycles the quiet period of
+``a_idle`` (BT_ENTRIES + 2 = 8 cycles in link-bringup, 22 in chiplet-io) is never reached:
+the bounded runs do not check ``a_idle``, and no response lost rests on the checker's
+``a_idle_quiet`` in simulation. An unbounded proof of these two blocks needs invariants that
+tie the lists to the reference (each listed slot's and entry's position in its channel's
+order, the free-list windows holding each free index once, the B order as the data entries
+of the retire order, the answered flags and the channel's code as the first code of its
+retired entries) and a machine that can run them.
+
 Deliberate test bugs
 --------------------
 
 Each bug below is a deliberate test bug: ``scripts/formal.py`` applies it to a copy of the
-RTL file in ``build/formal/bugs/`` and runs every prove task of the block on the copy. Every
-PDR task must find a counterexample. A k-induction task must find one within its depth or
-fail to close the induction (status UNKNOWN). The last column is from the run below.
+RTL file in ``build/formal/bugs/`` and runs every prove and bmc task of the block on the copy
+(or the tasks the script's table names for that bug). Every PDR and bmc task must find a
+counterexample. A k-induction task must find one within its depth or fail to close the
+induction (status UNKNOWN). The last column is from the run below. Bugs 1 to 27 are those of
+the script's list for the blocks above this section (the rows 1 to 19 below predate the
+landing-slot pools and number them as they were then); bugs 28 to 48 are the write engine's
+and the ingress port's, in the table after it.
 
 .. list-table::
    :header-rows: 1
@@ -659,9 +980,145 @@ fail to close the induction (status UNKNOWN). The last column is from the run be
      - lb_pdr (counterexample): ``a_grant_requested``; cio_kind (no longer closes):
        ``a_grant_requested``
 
+Deliberate test bugs of the write engine and the ingress port (as above: each is applied to
+a copy; a bug marked link-bringup only runs in ``lb_bmc`` alone, as its counterexample needs
+more cycles than the chiplet-io bounded check has):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 36 26
+
+   * - Bug
+     - Block
+     - Old text -> new text
+     - Failing property
+   * - 28
+     - ut_ingress
+     - ``in_entry.bad           = in_open_q ? in_bad_q : tdest_bad;`` ->
+       ``in_entry.bad           = tdest_bad;``
+     - lb_pdr (counterexample): ``a_discard_rule``, ``a_drop_whole``; cio_pdr (counterexample): ``a_discard_rule``, ``a_drop_whole``
+   * - 29
+     - ut_ingress
+     - ``end else if (beat_q.bad) begin`` ->
+       ``end else if (beat_q.bad && !wr_ingr_desc[beat_chan]) begin``
+     - lb_pdr (counterexample): ``a_route_chan``, ``a_route_discard``; cio_pdr (counterexample): ``a_route_chan``, ``a_route_discard``
+   * - 30
+     - ut_ingress
+     - ``route_err_q <= (act == ACT_ROUTE) && !out_open_q;`` ->
+       ``route_err_q <= (act == ACT_ROUTE);``
+     - lb_pdr (counterexample): ``a_route_pulse``; cio_pdr (counterexample): ``a_route_pulse``
+   * - 31
+     - ut_ingress
+     - ``end else if (regs_all_cfg[beat_chan].drop_mode && !out_open_q) begin`` ->
+       ``end else if (regs_all_cfg[beat_chan].drop_mode) begin``
+     - lb_pdr (counterexample): ``a_drop_rule``; cio_pdr (counterexample): ``a_drop_rule``
+   * - 32
+     - ut_ingress
+     - ``end else if (out_open_q && out_mode_q == PKT_DROP) begin`` ->
+       ``end else if (1'b0) begin``
+     - lb_pdr (counterexample): ``a_drop_whole``, ``a_stay_reason``, ``a_tready_reason``; cio_pdr (counterexample): ``a_drop_whole``, ``a_no_interleave``, ``a_offer_rule``
+   * - 33
+     - ut_ingress
+     - ``assign s_axis_tready = !skid_valid_q;`` ->
+       ``assign s_axis_tready = !skid_valid_q && !beat_valid_q;``
+     - lb_pdr (counterexample): ``a_tready_reason``; cio_pdr (counterexample): ``a_tready_reason``
+   * - 34
+     - ut_ingress
+     - ``end else if (ctl_all_cmd[beat_chan].drain || (out_open_q && out_mode_q == PKT_DRAIN)) begin`` ->
+       ``end else if (ctl_all_cmd[beat_chan].drain) begin``
+     - lb_pdr (counterexample): ``a_no_interleave``, ``a_offer_rule``; cio_pdr (counterexample): ``a_no_interleave``, ``a_offer_rule``
+   * - 35
+     - ut_wr_issue
+     - ``&& ((RES_W'(bt_iss_outst) + RES_W'(grant.valid)) < RES_W'(WR_BURSTS));`` ->
+       ``&& (RES_W'(bt_iss_outst) < RES_W'(WR_BURSTS));``
+     - lb_pdr (counterexample): ``a_burst_bound``; lb_kind (no longer closes): ``a_burst_bound``; cio_kind (no longer closes): ``a_burst_bound``
+   * - 36
+     - ut_wr_issue
+     - ``entry_lat_ok = (RES_W'(bt_iss_free) > RES_W'(grant.valid));`` ->
+       ``entry_lat_ok = (bt_iss_free != '0);``
+     - lb_pdr (counterexample): ``a_entry_free``; lb_kind (no longer closes): ``a_entry_free``; cio_kind (no longer closes): ``a_entry_free``
+   * - 37
+     - ut_wr_issue
+     - ``need_bulk = 2'(grant.valid) + (lat_any ? 2'(WR_LAT_RESERVE) : 2'd0);`` ->
+       ``need_bulk = 2'(grant.valid);``
+     - lb_pdr (counterexample): ``a_lat_reserve``; lb_kind (no longer closes): ``a_lat_reserve``; cio_kind (no longer closes): ``a_lat_reserve``
+   * - 38
+     - ut_wr_issue
+     - ``awq_ok = ((awq_cnt_q + AWQ_CNT_W'(grant.valid)) < AWQ_FULL);`` ->
+       ``awq_ok = (awq_cnt_q < AWQ_FULL);``
+     - lb_pdr (counterexample): ``a_awq``; lb_kind (no longer closes): ``a_awq``; cio_kind (no longer closes): ``a_awq``
+   * - 39
+     - ut_wr_issue
+     - ``wocc_q    <= wocc_q + WOUT_CNT_W'(rd_go) - WOUT_CNT_W'(w_fire);`` ->
+       ``wocc_q    <= wocc_q + WOUT_CNT_W'(rd_go);``
+     - lb_pdr (counterexample): ``a_wout``; lb_kind (no longer closes): ``a_wout``; cio_kind (no longer closes): ``a_wout``
+   * - 40
+     - ut_wr_btrack
+     - ``fast_code = first_err(acc_q[b_chan], first_err(ent_q[b_idx].pre_err, b_code(mb.resp)));`` ->
+       ``fast_code = first_err(ent_q[b_idx].pre_err, b_code(mb.resp));``
+     - lb_bmc (counterexample): ``a_trk_code``; cio_bmc (counterexample): ``a_trk_code``
+   * - 41
+     - ut_wr_btrack
+     - ``rsp_valid_q <= rsp_load && !ctl_all_cmd[rsp_chan].drain;`` ->
+       ``rsp_valid_q <= rsp_load;``
+     - lb_bmc (counterexample): ``a_rsp_end``; cio_bmc (counterexample): ``a_rsp_end``
+   * - 42
+     - ut_wr_btrack
+     - ``b_idx     = dhead_q[b_chan];`` ->
+       ``b_idx     = rhead_q[b_chan];``
+     - lb_bmc (counterexample): ``a_trk_code``
+   * - 43
+     - ut_wr_btrack
+     - ``outst_q     <= outst_q + BOUT_W'(push_data) - BOUT_W'(b_fire);`` ->
+       ``outst_q     <= outst_q + BOUT_W'(push_data);``
+     - lb_bmc (counterexample): ``a_outst_ref``; cio_bmc (counterexample): ``a_outst_ref``
+   * - 44
+     - ut_wr_btrack
+     - ``hd_ans_d = ans_q[rm_next] || (mark && (b_idx == rm_next));`` ->
+       ``hd_ans_d = ans_q[rm_next];``
+     - lb_bmc (counterexample): ``a_trk_code``
+   * - 45
+     - ut_wr_buf
+     - ``credit_q[c] <= (CMP_W'(held_d) < CMP_W'(regs_all_cfg[c].wr_credits));`` ->
+       ``credit_q[c] <= (CMP_W'(held_d) <= CMP_W'(regs_all_cfg[c].wr_credits));``
+     - lb_bmc (counterexample): ``a_credit_flag``; cio_bmc (counterexample): ``a_credit_flag``
+   * - 46
+     - ut_wr_buf
+     - ``- WBUF_CNT_W'(hold_rm_a) - WBUF_CNT_W'(hold_rm_b);`` ->
+       ``- WBUF_CNT_W'(hold_rm_a);``
+     - lb_bmc (counterexample): ``a_held_ref``, ``a_idle``, ``a_idle_chan``
+   * - 47
+     - ut_wr_buf
+     - ``assign free_b_chan = slot_chan_q[iss_buf_wfree_slot];`` ->
+       ``assign free_b_chan = slot_chan_q[iss_buf_free_slot];``
+     - lb_bmc (counterexample): ``a_credit``, ``a_held_ref``, ``a_idle_chan``
+   * - 48
+     - ut_wr_buf
+     - ``head_d = (cnt_q[c] == ONE) ? add_slot : pop_next;`` ->
+       ``head_d = pop_next;``
+     - lb_bmc (counterexample): ``a_pop_listed``
+
 What was run
 ------------
 
+On this version, with the write-engine and ingress-port harnesses, ``make formal``
+(``scripts/formal.py`` with its default of 8 tasks at a time, the processors that ``nproc``
+reports) ran 59 tasks and 116 deliberate-bug runs: ``formal: 175 passed, 0 failed``, 633 s
+wall time for the script (10 min 45 s for the make target), on a machine that other builds
+and layout runs loaded at the same time (load average about 20 on 8 processors) and beside a
+Verilator build of this branch's tests. Of these, the harnesses of the section on the write
+engine and the ingress port took 17 tasks and 42 bug runs (ut_ingress 4 and 14, ut_wr_issue 5
+and 15, ut_wr_btrack 4 and 7, ut_wr_buf 4 and 6); their task times above and the last column
+of their bug table are from this run. Two of them, ut_wr_btrack and ut_wr_buf, are bounded
+checks, not proofs (see that section). The checkers that hold their properties as
+concurrent SVA (``ut_ingress_chk``, ``ut_wr_issue_chk``, ``ut_wr_btrack_chk``,
+``ut_wr_buf_chk``) ran in the top-level tests of both configurations with
+``scripts/run_tests.py --only``: ``s2mm_`` 50 of 50 passed, ``mm2mm_`` 38 passed and the two
+known failures of ``dv/known_issues.list`` (``mm2mm_err_order_tight``, a read-code
+granularity issue outside these checkers), ``mixed_random`` 6 of 6 passed. The rest of the
+suite was not run on this version.
+
+Earlier runs, before the write-engine and ingress-port harnesses:
 ``python3 scripts/formal.py -j 3`` ran 42 tasks (ut_fifo 17, ut_rr_arb 11, ut_sched 5,
 ut_sched_wr 4, ut_reg_slice 3, ut_cdc_handshake 2) and 51 deliberate-bug tasks, three at a
 time: ``formal: 93 passed, 0 failed``, 69 s wall time for the whole script; the last column of
