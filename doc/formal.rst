@@ -836,10 +836,15 @@ pointers and free lists of indices; PDR in link-bringup did not finish on either
 (stopped after 25 minutes (B tracking) and 30 minutes (write buffer) on this machine,
 which other work loaded), a first k-induction with list invariants (position of each listed slot,
 free-list window) did not decide its first step in 10 minutes, and the chiplet-io BMC runs
-out of reach beyond a few cycles. So both are bounded checks: link-bringup 8 cycles from
-reset, chiplet-io 6 (B tracking) and 4 (write buffer). Within 8 cycles the quiet period of
+out of reach beyond a few cycles. Once more, on the committed harnesses, link-bringup PDR of
+each was stopped after 50 minutes undecided, and a one-off BMC of the B tracking in
+link-bringup (smtbmc yices) checked 10 cycles from reset without a counterexample in 21
+minutes and was stopped in its eleventh; none of these runs is part of ``make formal``. So
+both are bounded checks: link-bringup 8 cycles from reset, chiplet-io 6 (B tracking) and 4
+(write buffer). Within 8 cycles the quiet period of
 ``a_idle`` (BT_ENTRIES + 2 = 8 cycles in link-bringup, 22 in chiplet-io) is never reached:
-the bounded runs do not check ``a_idle``, and no response lost rests on the checker's
+the bounded runs do not check ``a_idle`` beyond its empty case (it needs about 13 cycles
+with one burst), and no response lost rests on the checker's
 ``a_idle_quiet`` in simulation. An unbounded proof of these two blocks needs invariants that
 tie the lists to the reference (each listed slot's and entry's position in its channel's
 order, the free-list windows holding each free index once, the B order as the data entries
