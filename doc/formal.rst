@@ -843,7 +843,7 @@ minutes and was stopped in its eleventh; none of these runs is part of ``make fo
 both are bounded checks: link-bringup 8 cycles from reset, chiplet-io 6 (B tracking) and 4
 (write buffer). Within 8 cycles the quiet period of
 ``a_idle`` (BT_ENTRIES + 2 = 8 cycles in link-bringup, 22 in chiplet-io) is never reached:
-the bounded runs do not check ``a_idle`` beyond its empty case (it needs about 13 cycles
+the bounded runs do not check ``a_idle`` beyond its empty case (it needs at least 12 cycles
 with one burst), and no response lost rests on the checker's
 ``a_idle_quiet`` in simulation. An unbounded proof of these two blocks needs invariants that
 tie the lists to the reference (each listed slot's and entry's position in its channel's
