@@ -224,12 +224,14 @@ module ut_wr_buf_chk
   // ---------------------------------------------------------------- credit counters
   // The properties of the formal proof (dv/formal/ut_wr_buf), on the slot shadow above and
   // the channel of each slot taken at its allocation: per channel, the slots held equal the
-  // shadow's held slots (allocated and not freed, so never below zero); the credit flag is
-  // "held below the credit" of the previous cycle (a flop); the list is not empty exactly
-  // when the channel has listed slots; per share, the free count is the shadow's free
-  // slots; with no slot held the free lists are full and no list is ready (idle values).
+  // shadow's held slots (allocated and not freed, so never below zero); each writer's credit
+  // flag is "held below the credit and, for a bulk channel, the share's bulk slots below
+  // the share less its latency reserve", of the previous cycle (a flop); the list is not
+  // empty exactly when the channel has listed slots; per share, the free count is the
+  // shadow's free slots; with no slot held the free lists are full and no list is ready.
   logic [WBUF_SLOTS-1:0][    CH_W-1:0] cr_chan_q;
   logic [    NUM_CH-1:0][CREDIT_W-1:0] cr_cred_q;
+  logic [    NUM_CH-1:0]               cr_lat_q;
   logic                                cr_started_q;
   int                                  cr_held      [NUM_CH];
   int                                  cr_listed    [NUM_CH];
@@ -239,7 +241,10 @@ module ut_wr_buf_chk
     for (int w = 0; w < NW; w++) begin
       if (w_alloc[w]) cr_chan_q[w_slot[w]] <= w_alloc_chan[w];
     end
-    for (int c = 0; c < NUM_CH; c++) cr_cred_q[c] <= regs_all_cfg[c].wr_credits;
+    for (int c = 0; c < NUM_CH; c++) begin
+      cr_cred_q[c] <= regs_all_cfg[c].wr_credits;
+      cr_lat_q[c]  <= regs_all_cfg[c].lat_class;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -277,10 +282,17 @@ module ut_wr_buf_chk
           cr_held[c]
       );
 
-    a_credit_flag :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      cr_started_q |-> (buf_wal_credit[c] == (int'(held_q[c]) < int'(cr_cred_q[c]))))
-    else $error("ut_wr_buf: credit flag of channel %0d is not held below the credit", c);
+    for (genvar w = 0; w < NW; w++) begin : g_flag
+      logic flag_exp;  // held below the credit and, for a bulk channel, bulk room
+
+      assign flag_exp = (int'(held_q[c]) < int'(cr_cred_q[c]))
+          && (cr_lat_q[c] || (bulk_cnt[w] < SHARE - LAT_RES[w]));
+
+      a_credit_flag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        cr_started_q |-> (wcredit_q[w][c] == flag_exp))
+      else $error("ut_wr_buf: credit flag of channel %0d, writer %0d, is wrong", c, w);
+    end
 
     a_list_ready :
     assert property (@(posedge clk) disable iff (!rst_n) buf_iss_ready[c] == (cr_listed[c] != 0))

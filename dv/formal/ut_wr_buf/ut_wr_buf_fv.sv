@@ -1,18 +1,23 @@
 // ut_wr_buf_fv: formal wrapper of the write buffer's slot and credit counters (proof
 // harness). The two writers (allocation, completion), the issue side (pops, frees) and the
-// per-channel write credits (QOS.WR_CREDITS) are free inputs, under the contracts of their
-// senders: a writer allocates only while its share has a free slot and the channel has its
-// credit flag, for channels of its direction (a free constant per channel), and completes
+// per-channel write credits (QOS.WR_CREDITS) and latency class (QOS.LAT_CLASS) are free
+// inputs, under the contracts of their senders: a writer allocates only while its share has
+// a free slot and the channel has that writer's credit flag, for channels of its direction
+// (a free constant per channel), and completes
 // only a slot of its share that it holds open, with the slot's channel; the issue side pops
 // only a channel whose list is not empty, frees at the pop a popped null or drop slot, and
-// frees later (last W read) only a popped data slot; a channel's credit changes only while
-// it holds no slot and allocates none (the QOS shadow is loaded while it is stopped). The
+// frees later (last W read) only a popped data slot; a channel's credit and class change
+// only while it holds no slot and allocates none (the QOS shadow is loaded while it is
+// stopped). The
 // W reads and the slot data are not part of these properties (the RAM reads are tied off).
-// Reference state from the ports only: the state and channel of each slot (free, open,
-// listed, popped). Checked (bounded model check to the depths of the .sby file, not a
-// proof): per channel, the slots held never exceed the write credit and equal the slots
-// allocated and not yet freed (never below zero); the credit flag is
-// exactly "held below the credit"; the list count is the listed slots, within the slots
+// Reference state from the ports only: the state, channel and class at allocation of each
+// slot (free, open, listed, popped). Checked (bounded model check to the depths of the .sby
+// file, not a proof): per channel, the slots held never exceed the write credit and equal
+// the slots allocated and not yet freed (never below zero); per share, the slots held by
+// bulk channels never exceed the share less its latency reserve (so bulk channels never
+// hold the reserved slots) and equal the design's bulk count; each writer's credit flag is
+// exactly "held below the credit and, for a bulk channel, the share's bulk slots below the
+// share less its reserve"; the list count is the listed slots, within the slots
 // held; each share's free count is its free slots; a channel that holds no slot has an empty
 // list and is not busy, and with no slot held the free lists are full (idle values).
 // Assumption: the first cycle is a reset cycle; reset may come again at any time.
@@ -27,6 +32,7 @@ module ut_wr_buf_fv
     // configuration: direction per channel (free constant), credits (free, see above)
     input logic        [ NUM_CH-1:0]               copy_in,
     input logic        [ NUM_CH-1:0][CREDIT_W-1:0] credit_in,
+    input logic        [ NUM_CH-1:0]               lat_in,
     // writers
     input logic        [        1:0]               alloc_in,
     input logic        [        1:0][    CH_W-1:0] alloc_chan_in,
@@ -42,6 +48,7 @@ module ut_wr_buf_fv
 
   localparam int SHARE = WBUF_IN_SLOTS;
   localparam int HW = WBUF_CNT_W + 1;
+  localparam int LAT_RES[2] = '{WBUF_IN_LAT_SLOTS, WBUF_CP_LAT_SLOTS};
 
   // ---------------------------------------------------------------- initial reset
   // Formal initial state only: the first cycle of every trace is a reset cycle.
@@ -78,6 +85,7 @@ module ut_wr_buf_fv
     for (int c = 0; c < NUM_CH; c++) begin
       cfg[c]            = '0;
       cfg[c].wr_credits = credit_in[c];
+      cfg[c].lat_class  = lat_in[c];
     end
   end
 
@@ -133,6 +141,7 @@ module ut_wr_buf_fv
 
   slot_e [WBUF_SLOTS-1:0]           st_q;
   logic  [WBUF_SLOTS-1:0][CH_W-1:0] sch_q;  // channel of a held slot
+  logic  [WBUF_SLOTS-1:0]           sbulk_q;  // taken by a bulk channel
 
   function automatic logic share_of(input logic [WSLOT_W-1:0] s);
     return s[WSLOT_W-1];
@@ -153,7 +162,10 @@ module ut_wr_buf_fv
 
   always_ff @(posedge clk) begin
     for (int w = 0; w < 2; w++) begin
-      if (alloc_in[w]) sch_q[free_slot[w]] <= alloc_chan_in[w];
+      if (alloc_in[w]) begin
+        sch_q[free_slot[w]]   <= alloc_chan_in[w];
+        sbulk_q[free_slot[w]] <= !lat_in[alloc_chan_in[w]];
+      end
     end
   end
 
@@ -161,17 +173,20 @@ module ut_wr_buf_fv
   logic [NUM_CH-1:0][HW-1:0] held_ref;
   logic [NUM_CH-1:0][HW-1:0] listed_ref;
   logic [       1:0][HW-1:0] free_ref;
+  logic [       1:0][HW-1:0] bulk_ref;  // per share: slots held by bulk channels
   logic                      none_held;
 
   always_comb begin
     held_ref   = '0;
     listed_ref = '0;
     free_ref   = '0;
+    bulk_ref   = '0;
     for (int s = 0; s < WBUF_SLOTS; s++) begin
       if (st_q[s] == S_FREE) begin
         free_ref[s/SHARE] = free_ref[s/SHARE] + HW'(1);
       end else begin
         held_ref[sch_q[s]] = held_ref[sch_q[s]] + HW'(1);
+        if (sbulk_q[s]) bulk_ref[s/SHARE] = bulk_ref[s/SHARE] + HW'(1);
         if (st_q[s] == S_LISTED) listed_ref[sch_q[s]] = listed_ref[sch_q[s]] + HW'(1);
       end
     end
@@ -180,10 +195,12 @@ module ut_wr_buf_fv
 
   // ---------------------------------------------------------------- contracts
   logic [NUM_CH-1:0][CREDIT_W-1:0] credit_q;
+  logic [NUM_CH-1:0]               lat_q;
   logic                            started_q;  // the previous cycle was not a reset cycle
 
   always_ff @(posedge clk) begin
     credit_q <= credit_in;
+    lat_q    <= lat_in;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -213,7 +230,8 @@ module ut_wr_buf_fv
     m_alloc :
     assume property (@(posedge clk)
       !alloc_in[w] || (free_flag[w] && credit[w][alloc_chan_in[w]]
-                       && (int'(alloc_chan_in[w]) < NUM_CH) && (copy_q[alloc_chan_in[w]] == 1'(w))));
+                       && (int'(alloc_chan_in[w]) < NUM_CH)
+                       && (copy_q[alloc_chan_in[w]] == 1'(w))));
 
     m_done :
     assume property (@(posedge clk) !done_in[w] || done_ok);
@@ -231,7 +249,7 @@ module ut_wr_buf_fv
   for (genvar c = 0; c < NUM_CH; c++) begin : g_credit
     m_credit_idle :
     assume property (@(posedge clk)
-      fv_first_q || (credit_in[c] == credit_q[c])
+      fv_first_q || ((credit_in[c] == credit_q[c]) && (lat_in[c] == lat_q[c]))
         || ((held_ref[c] == '0) && !(alloc_in[0] && (alloc_chan_in[0] == CH_W'(c)))
             && !(alloc_in[1] && (alloc_chan_in[1] == CH_W'(c)))));
   end
@@ -246,12 +264,18 @@ module ut_wr_buf_fv
     a_held_ref :
     assert property (@(posedge clk) disable iff (!rst_n) HW'(u_dut.held_q[c]) == held_ref[c]);
 
-    // The credit flag is "held below the credit" (the credit of the previous cycle: the
-    // flag is a flop).
-    a_credit_flag :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !started_q || (credit[0][c] == (int'(u_dut.held_q[c]) < int'(credit_q[c])))
-        && (credit[1][c] == credit[0][c]));
+    // Each writer's credit flag is "held below the credit and, for a bulk channel, bulk room
+    // in the writer's share" (credit and class of the previous cycle: the flag is a flop).
+    for (genvar w = 0; w < 2; w++) begin : g_flag
+      logic flag_ref;
+
+      assign flag_ref = (int'(u_dut.held_q[c]) < int'(credit_q[c]))
+          && (lat_q[c] || (int'(bulk_ref[w]) < SHARE - LAT_RES[w]));
+
+      a_credit_flag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !started_q || (credit[w][c] == flag_ref));
+    end
 
     // Lists: the count is the listed slots; idle values with no slot held.
     a_list_ref :
@@ -267,6 +291,19 @@ module ut_wr_buf_fv
   assert property (@(posedge clk) disable iff (!rst_n)
     (HW'(u_dut.free_cnt[0]) == free_ref[0]) && (HW'(u_dut.free_cnt[1]) == free_ref[1])
       && (free_flag[0] == (free_ref[0] != '0)) && (free_flag[1] == (free_ref[1] != '0)));
+
+  // Latency reserve: bulk channels hold at most the share less its reserve, a bulk
+  // allocation only below that, and the design's bulk count is the reference's.
+  for (genvar w = 0; w < 2; w++) begin : g_share
+    a_bulk_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(bulk_ref[w]) <= SHARE - LAT_RES[w])
+        && (!(alloc_in[w] && !lat_in[alloc_chan_in[w]])
+            || (int'(bulk_ref[w]) < SHARE - LAT_RES[w])));
+
+    a_bulk_ref :
+    assert property (@(posedge clk) disable iff (!rst_n) HW'(u_dut.bulk_held_q[w]) == bulk_ref[w]);
+  end
 
   a_pop_listed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -295,6 +332,12 @@ module ut_wr_buf_fv
     alloc_in[0] && alloc_in[1] && wfree_in && pop_free);
 
 `ifndef UT_FV_COVER_SHALLOW
+  // A latency-class channel takes a slot while bulk channels hold all they may (in
+  // chiplet-io 6 bulk allocations first, beyond the cover depth there).
+  c_lat_reserve :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_in[0] && lat_in[alloc_chan_in[0]] && (int'(bulk_ref[0]) == SHARE - LAT_RES[0]));
+
   // In chiplet-io this takes 8 allocations, beyond the cover depth there.
   c_share_full :
   cover property (@(posedge clk) disable iff (!rst_n) !free_flag[0] && (iss_ready != '0));

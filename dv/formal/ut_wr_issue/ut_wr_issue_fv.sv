@@ -10,9 +10,12 @@
 // class, level, weight) is a free constant. Proved: a data burst is pushed only while fewer
 // than WR_BURSTS await their B, so they never exceed WR_BURSTS; an entry is pushed only
 // while one is free, so entries never run out (never below zero); while a channel is in the
-// latency class a bulk data push leaves one burst and one entry; the AW queue count equals
-// the bursts in the AW register and FIFO, within AW_QUEUE, with no write into a full AW
-// FIFO or W queue; the W read count equals the beats read and not yet taken (read stage, W
+// latency class a bulk data push leaves one burst and one entry; each AW queue (bulk and
+// latency class) stays within its depth with no write into it when full, and holds only its
+// class; a popped data burst enters the AW register or its class's queue; the AW register
+// loads a latency-class AW whenever one waits (queued or popped), so it overtakes bulk AWs
+// not yet presented; no write into a full W queue; the W read count equals the beats read
+// and not yet taken (read stage, W
 // register, W FIFO), within WOUT_CAP, with no write into a full W FIFO; so each counter is
 // at its idle value when nothing is queued.
 // Assumption: the first cycle is a reset cycle; reset may come again at any time.
@@ -241,16 +244,47 @@ module ut_wr_issue_fv
     !(pop_data && lat_any && !cfg_q[pop_chan].lat_class)
       || ((int'(outst_ref_q) + 1 < WR_BURSTS) && (int'(held_ref_q) + 1 < BT_ENTRIES)));
 
-  // AW queue: count equals its bursts, within AW_QUEUE, no write into a full FIFO.
+  // AW queues: each within its depth, no write into a full one, each written only with a
+  // data pop of its class, a data pop presented or queued.
   a_awq :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (int'(u_dut.awq_cnt_q) == int'(u_dut.aw_valid_q) + int'(u_dut.awf_level))
-      && (int'(u_dut.awq_cnt_q) <= AW_QUEUE)
-      && (!u_dut.awf_wr_valid || u_dut.awf_wr_ready));
+    (int'(u_dut.awb_level) <= AWF_DEPTH) && (int'(u_dut.awl_level) <= AWL_DEPTH)
+      && (!u_dut.awb_wr_valid || u_dut.awb_wr_ready)
+      && (!u_dut.awl_wr_valid || u_dut.awl_wr_ready));
+
+  a_awq_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!u_dut.awl_wr_valid || (pop_data && cfg_q[pop_chan].lat_class))
+      && (!u_dut.awb_wr_valid || (pop_data && !cfg_q[pop_chan].lat_class))
+      && (!pop_data || u_dut.aw_load || u_dut.awl_wr_valid || u_dut.awb_wr_valid));
+
+  // Latency class first: while a latency-class AW waits (queued or popped now) and the AW
+  // register is free, the AW register loads it: the latency queue's head, else the
+  // latency-class pop, and nothing of the bulk queue.
+  logic lat_wait;  // a latency-class AW waits and the AW register is free
+  logic lat_taken;  // the AW register loads the latency queue's head or the pop
+
+  assign lat_wait = u_dut.aw_free && (u_dut.awl_rd_valid || u_dut.pop_lat_data);
+  assign lat_taken = u_dut.awl_rd_valid
+      ? (u_dut.awl_rd_ready && (u_dut.aw_load_entry == wr_awq_t'(u_dut.awl_rd_data)))
+      : (!u_dut.awl_wr_valid && (u_dut.aw_load_entry == u_dut.pop_awq));
+
+  a_lat_aw_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !lat_wait || (u_dut.aw_load && !u_dut.awb_rd_ready && lat_taken));
+
+`ifdef UT_FV_INDUCTION
+  // ... and so the AW loaded is of a latency-class channel (with the invariant on the
+  // latency queue's entries below; k-induction tasks only: a PDR run with it was stopped
+  // undecided after 6 minutes).
+  a_lat_aw_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !lat_wait || (u_dut.aw_load && cfg_q[CH_W'(u_dut.aw_load_entry.aw.id)].lat_class));
+`endif
 
   // W queue and W output: no overflow; read count equals the beats read and not taken.
   a_wq :
-  assert property (@(posedge clk) disable iff (!rst_n) !pop_data || u_dut.wq_wr_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !u_dut.aw_load || u_dut.wq_wr_ready);
 
   a_wout :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -264,7 +298,9 @@ module ut_wr_issue_fv
 `ifdef UT_FV_INDUCTION
   // The grant register holds a channel that requested in the previous cycle; the turn of
   // each arbiter level names its holder by a one-hot vector and by its index alike; FIFO
-  // levels within their depths; the W queue holds the popped data slots not yet read.
+  // levels within their depths; the popped data slots not yet read are in the W queue
+  // (AW presented) or in the two AW queues; a queued latency-class AW has the AW register
+  // ahead of it.
   localparam int NUM_LVL = 4;
 
   logic [NUM_CH-1:0] req_q;
@@ -288,21 +324,54 @@ module ut_wr_issue_fv
 
   i_fifo_levels :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (int'(u_dut.awf_level) <= AWF_DEPTH) && (int'(u_dut.wof_level) <= WOUT_FIFO)
-      && (int'(u_dut.wq_level) == int'(inflight_q)) && (int'(inflight_q) <= WBUF_SLOTS));
+    (int'(u_dut.awb_level) <= AWF_DEPTH) && (int'(u_dut.awl_level) <= AWL_DEPTH)
+      && (int'(u_dut.wof_level) <= WOUT_FIFO)
+      && (int'(u_dut.wq_level) + int'(u_dut.awb_level) + int'(u_dut.awl_level)
+          == int'(inflight_q)) && (int'(inflight_q) <= WBUF_SLOTS)
+      && (!u_dut.awl_rd_valid || u_dut.aw_valid_q) && (!u_dut.awb_rd_valid || u_dut.aw_valid_q));
 
   i_ready_q :
   assert property (@(posedge clk) disable iff (!rst_n) (req_q & ~ready_q) == '0);
+
+  // The latency-class AW queue: pointers on its ring, and every entry it holds is of a
+  // latency-class channel (a_awq_class writes only those), so its head is one.
+  logic awl_ring_ok;
+  logic awl_class_ok;
+
+  always_comb begin
+    int      pos;
+    wr_awq_t ent;
+    awl_ring_ok  = (int'(u_dut.u_awl_fifo.rd_ptr_q) < AWL_DEPTH)
+        && (int'(u_dut.u_awl_fifo.wr_ptr_q)
+            == ((int'(u_dut.u_awl_fifo.rd_ptr_q) + int'(u_dut.u_awl_fifo.count_q)) % AWL_DEPTH));
+    awl_class_ok = 1'b1;
+    for (int k = 0; k < AWL_DEPTH; k++) begin
+      pos = (int'(u_dut.u_awl_fifo.rd_ptr_q) + k) % AWL_DEPTH;
+      ent = wr_awq_t'(u_dut.u_awl_fifo.entry_q[pos]);
+      if (k < int'(u_dut.u_awl_fifo.count_q) && !cfg_q[CH_W'(ent.aw.id)].lat_class) begin
+        awl_class_ok = 1'b0;
+      end
+    end
+  end
+
+  i_awl_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) awl_ring_ok && awl_class_ok);
 `endif
 
   // ---------------------------------------------------------------- reachability
+  // A latency-class AW overtakes a queued bulk AW.
+  c_lat_overtake :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_dut.aw_load && u_dut.awb_rd_valid && cfg_q[CH_W'(u_dut.aw_load_entry.aw.id)].lat_class);
+
 `ifndef UT_FV_COVER_SHALLOW
   // In chiplet-io these take 15 or more pushes from reset, beyond the cover depth there.
   c_bursts_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(outst_ref_q) == WR_BURSTS);
 
   c_awq_full :
-  cover property (@(posedge clk) disable iff (!rst_n) int'(u_dut.awq_cnt_q) == AW_QUEUE);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (int'(u_dut.awb_level) == AWF_DEPTH) && u_dut.aw_valid_q);
 
   c_lat_last :
   cover property (@(posedge clk) disable iff (!rst_n)
