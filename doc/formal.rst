@@ -714,7 +714,8 @@ ut_wr_issue
 ~~~~~~~~~~~
 
 Harness ``dv/formal/ut_wr_issue/ut_wr_issue_fv.sv``: the AW and W issue with its AW
-arbiter. The write buffer, the B tracking, the drains, AWREADY and WREADY are free inputs;
+arbiter and its two AW queues (bulk, AWF_DEPTH entries; latency class, AWL_DEPTH entries;
+see the AW queue section of :doc:`units/wr`). The write buffer, the B tracking, the drains, AWREADY and WREADY are free inputs;
 the configuration (latency class, level, weight) is a free constant. Contracts: a channel's
 head slot (ready, null, drop) stays until it is popped and the popped metadata agrees with
 it and fits one burst; the popped data slots not yet read plus one listed slot per ready
@@ -745,11 +746,26 @@ is also in ``ut_wr_eng_chk`` (AW handshakes less B handshakes) and ``ut_wr_btrac
        entry
      - ``a_lat_reserve``
      - ``a_lat_reserve_burst``, ``a_lat_reserve_entry``
-   * - AW queue count equals the bursts in the AW register and FIFO, within AW_QUEUE, no
-       write into a full AW FIFO (so the count is 0 when no AW is queued)
+   * - AW queues: each level within its depth, no write into a full bulk or latency-class
+       queue (the request counts the grant in flight against the level of its class)
      - ``a_awq``
-     - ``a_awq_count``, ``a_awf_room``
-   * - No write into a full W queue
+     - ``a_aw_levels``, ``a_awb_room``, ``a_awl_room``
+   * - Each AW queue is written only by a data pop of its class; a data pop enters the AW
+       register or its class's queue
+     - ``a_awq_class``
+     - ``a_aw_queue_class``, ``a_aw_load_pop``
+   * - Latency class first: while a latency-class AW waits (queued or popped) and the AW
+       register is free, the AW register loads it (the latency queue's head, else the
+       latency-class pop) and takes nothing from the bulk queue
+     - ``a_lat_aw_load``
+     - ``a_lat_aw_first`` (the class of the AW loaded, the row below; the checker has no
+       form of the entry equality)
+   * - ... and so the AW loaded is of a latency-class channel: it overtakes bulk AWs
+       granted but not yet presented (k-induction tasks only, with the invariant
+       ``i_awl_queue``; a PDR run with it was stopped undecided after 6 minutes)
+     - ``a_lat_aw_first``
+     - ``a_lat_aw_first``
+   * - No write into a full W queue (pushed as each AW enters the AW register)
      - ``a_wq``
      - ``a_wq_room``
    * - W read count equals the beats read and not taken, within WOUT_CAP, no write into a
@@ -757,12 +773,18 @@ is also in ``ut_wr_eng_chk`` (AW handshakes less B handshakes) and ``ut_wr_btrac
      - ``a_wout``
      - ``a_wocc``, ``a_wof_room``
 
-Covers: ``c_awq_full``, and in link-bringup only ``c_bursts_full`` and ``c_lat_last`` (a
-latency-class burst takes the last burst): in chiplet-io they need 15 or more pushes from
-reset, beyond the cover depth. Induction invariants (``cio_kind``, ``lb_kind``): the grant
-register holds a channel that requested in the previous cycle, each arbiter level's turn
-holder agrees with its index, the FIFO levels are within their depths and the W queue
-holds the popped data slots not yet read.
+Covers: ``c_lat_overtake`` (a latency-class AW enters the AW register while a bulk AW
+waits in its queue), and in link-bringup only ``c_bursts_full``, ``c_awq_full`` (the bulk
+queue full behind a presented AW) and ``c_lat_last`` (a latency-class burst takes the last
+burst): in chiplet-io they need 15 or more pushes from reset, beyond the cover depth.
+Induction invariants (``cio_kind``, ``lb_kind``): the grant register holds a channel that
+requested in the previous cycle, each arbiter level's turn holder agrees with its index, the
+FIFO levels are within their depths, the popped data slots not yet read are the entries of
+the W queue and of the two AW queues, an AW waits in either queue only behind a presented
+AW, and the latency-class queue's pointers are on its ring and every entry it holds is of a
+latency-class channel (``i_awl_queue``). The W order (W bursts in AW presentation order) is asserted in the checker
+(``a_w_order``, a shadow queue of presented AWs) and runs in simulation only; it has no
+sby form here.
 
 ut_wr_btrack
 ~~~~~~~~~~~~
@@ -822,16 +844,19 @@ ut_wr_buf
 ~~~~~~~~~
 
 Harness ``dv/formal/ut_wr_buf/ut_wr_buf_fv.sv``: the write buffer's slot and credit
-counters. The two writers (allocation, completion), the issue side (pop, the free at the pop
-of a null or drop slot, the free after the last W read of a data slot) and QOS.WR_CREDITS
-are free inputs; each channel's direction (writer) is a free constant. Contracts: a writer
-allocates only while its share has a free slot and the channel its credit flag, for a
-channel of its direction, and completes only a slot of its share that it holds open, with
-the slot's channel; the issue side pops only a channel whose list is not empty and frees
-only popped slots; a channel's credit changes only while it holds no slot and allocates none
-(the QOS shadow is loaded at STOPPED). The W reads and the slot data are tied off (the RAM
+counters and the latency reserve of each share (see the write-buffer latency reserve
+section of :doc:`units/wr`). The two writers (allocation, completion), the issue side (pop,
+the free at the pop of a null or drop slot, the free after the last W read of a data slot),
+QOS.WR_CREDITS and QOS.LAT_CLASS are free inputs; each channel's direction (writer) is a
+free constant. Contracts: a writer allocates only while its share has a free slot and the
+channel that writer's credit flag, for a channel of its direction, and completes only a
+slot of its share that it holds open, with the slot's channel; the issue side pops only a
+channel whose list is not empty and frees only popped slots; a channel's credit and class
+change only while it holds no slot and allocates none (the QOS shadow is loaded at
+STOPPED). The W reads and the slot data are tied off (the RAM
 model is read with ``SYNTHESIS`` undefined and left unread). Reference state: the state
-(free, open, listed, popped) and channel of each slot, from the strobes. Checker
+(free, open, listed, popped), channel and class at allocation (bulk or latency class) of
+each slot, from the strobes. Checker
 ``rtl/wr/ut_wr_buf_chk.sv``.
 
 .. list-table::
@@ -847,10 +872,19 @@ model is read with ``SYNTHESIS`` undefined and left unread). Reference state: th
    * - ... and equal to the slots allocated and not freed (never below zero)
      - ``a_held_ref``
      - ``a_held_shadow``, ``a_slots_add_up``
-   * - The credit flag is exactly "held below the credit" (of the previous cycle: a flop),
-       the same for both writers
-     - ``a_credit_flag``
-     - ``a_credit_flag``
+   * - Each writer's credit flag is exactly "held below the credit and, for a bulk channel,
+       the writer share's bulk slots below the share less its latency reserve" (credit,
+       class and counts of the previous cycle: the flag is a flop)
+     - ``a_credit_flag`` (per channel and writer)
+     - ``a_credit_flag`` (per channel and writer)
+   * - Latency reserve: per share, the slots held by bulk channels never exceed the share
+       less WBUF_IN_LAT_SLOTS or WBUF_CP_LAT_SLOTS, and a bulk allocation comes only below
+       that, so bulk channels never hold the reserved slots
+     - ``a_bulk_bound``
+     - ``a_bulk_bound``, ``a_bulk_alloc_room``
+   * - ... and the design's bulk count equals the reference's
+     - ``a_bulk_ref``
+     - ``a_bulk_count``
    * - List count is the listed slots; a pop takes a listed slot of its channel; an
        allocation takes a free slot of the writer's share
      - ``a_list_ref``, ``a_pop_listed``, ``a_alloc_free``, ``a_alloc_free_cp``
@@ -865,7 +899,10 @@ model is read with ``SYNTHESIS`` undefined and left unread). Reference state: th
 
 Covers: ``c_credit_full`` (a channel at a credit of 2 with 2 slots held has no credit flag),
 ``c_two_alloc`` (both writers allocate while two slots are freed), and in link-bringup only
-``c_share_full`` (a share without a free slot while a list is ready).
+``c_lat_reserve`` (a latency-class channel takes an ingress-share slot while bulk channels
+hold all the share less its reserve; in chiplet-io that needs 6 bulk allocations first,
+beyond the cover depth) and ``c_share_full`` (a share without a free slot while a list is
+ready).
 
 Tasks
 ~~~~~
@@ -882,57 +919,57 @@ Tasks
    * - ut_ingress lb_pdr, cio_pdr
      - abc pdr
      - unbounded
-     - 15.2, 75.4
+     - 3.5, 30.2
      - PASS
    * - ut_ingress lb_cover, cio_cover
      - smtbmc yices, BMC
      - 12
-     - 8.6, 24.1
+     - 3.7, 8.6
      - PASS
    * - ut_wr_issue lb_pdr
      - abc pdr
      - unbounded
-     - 33.2
+     - 424.9
      - PASS
    * - ut_wr_issue lb_kind, cio_kind
      - smtbmc yices, k-induction
      - 3
-     - 9.6, 26.9
+     - 8.1, 31.8
      - PASS
    * - ut_wr_issue lb_cover, cio_cover
      - smtbmc yices, BMC
      - 24, 10
-     - 11.8, 21.6
+     - 11.8, 23.5
      - PASS
    * - ut_wr_btrack lb_bmc
      - abc bmc3 (bounded, not a proof)
      - 8
-     - 42.8
+     - 22.0
      - PASS
    * - ut_wr_btrack cio_bmc
      - smtbmc yices, BMC (bounded, not a proof)
      - 6
-     - 47.0
+     - 35.9
      - PASS
    * - ut_wr_btrack lb_cover, cio_cover
      - smtbmc yices, BMC
      - 12, 8
-     - 17.2, 55.8
+     - 8.4, 38.3
      - PASS
    * - ut_wr_buf lb_bmc
      - abc bmc3 (bounded, not a proof)
      - 8
-     - 47.0
+     - 32.7
      - PASS
    * - ut_wr_buf cio_bmc
      - smtbmc yices, BMC (bounded, not a proof)
      - 4
-     - 33.4
+     - 25.9
      - PASS
    * - ut_wr_buf lb_cover, cio_cover
      - smtbmc yices, BMC
      - 12, 8
-     - 12.6, 27.9
+     - 10.4, 26.9
      - PASS
 
 What is not proved. The B tracking and the write buffer keep per-channel lists over next
@@ -963,7 +1000,7 @@ RTL file in ``build/formal/bugs/`` and runs every prove and bmc task of the bloc
 (or the tasks the script's table names for that bug). Every PDR and bmc task must find a
 counterexample. A k-induction task must find one within its depth or fail to close the
 induction (status UNKNOWN). Bugs 1 to 33 are those of the blocks above the write engine's
-section (first table); bugs 34 to 54 are the write engine's and the ingress port's (second
+section (first table); bugs 34 to 59 are the write engine's and the ingress port's (second
 table). The last column of each table is from the runs its text names.
 
 .. list-table::
@@ -1167,7 +1204,14 @@ table). The last column of each table is from the runs its text names.
 
 Deliberate test bugs of the write engine and the ingress port (as above: each is applied to
 a copy; a bug marked link-bringup only runs in ``lb_bmc`` alone, as its counterexample needs
-more cycles than the chiplet-io bounded check has):
+more cycles than the chiplet-io bounded check has: bugs 57 and 58 need the bulk slots of a
+share at the share less its reserve, 6 allocations in chiplet-io, and bug 59 was not caught
+within the 4 cycles of ``cio_bmc``). Bugs 44 and 51 were moved to the counters of the
+merged design (the bulk AW queue's room with the grant in flight, the per-writer credit
+flag) and bug 34 to the re-spaced line; bugs 55 to 59 are on the latency-class AW queue,
+the AW load order and the write buffer's latency reserve. The last column is from the runs
+of ``python3 scripts/formal.py -j 3 ut_ingress ut_wr_btrack`` and ``python3
+scripts/formal.py -j 3 ut_wr_issue ut_wr_buf`` named in What was run.
 
 .. list-table::
    :header-rows: 1
@@ -1179,14 +1223,14 @@ more cycles than the chiplet-io bounded check has):
      - Failing property
    * - 34
      - ut_ingress
-     - ``in_entry.bad           = in_open_q ? in_bad_q : tdest_bad;`` ->
-       ``in_entry.bad           = tdest_bad;``
-     - lb_pdr (counterexample): ``a_discard_rule``, ``a_drop_whole``; cio_pdr (counterexample): ``a_discard_rule``, ``a_drop_whole``
+     - ``in_entry.bad               = in_open_q ? in_bad_q : tdest_bad;`` ->
+       ``in_entry.bad               = tdest_bad;``
+     - lb_pdr (counterexample): ``a_discard_rule``, ``a_drop_whole``; cio_pdr (counterexample): ``a_offer_rule``, ``a_route_chan``, ``a_route_discard``
    * - 35
      - ut_ingress
      - ``end else if (beat_q.bad) begin`` ->
        ``end else if (beat_q.bad && !wr_ingr_desc[beat_chan]) begin``
-     - lb_pdr (counterexample): ``a_route_chan``, ``a_route_discard``; cio_pdr (counterexample): ``a_route_chan``, ``a_route_discard``
+     - lb_pdr (counterexample): ``a_route_chan``, ``a_route_discard``; cio_pdr (counterexample): ``a_no_interleave``, ``a_offer_rule``, ``a_route_chan``, ``a_route_discard``
    * - 36
      - ut_ingress
      - ``route_err_q <= (act == ACT_ROUTE) && !out_open_q;`` ->
@@ -1201,7 +1245,7 @@ more cycles than the chiplet-io bounded check has):
      - ut_ingress
      - ``end else if (out_open_q && out_mode_q == PKT_DROP) begin`` ->
        ``end else if (1'b0) begin``
-     - lb_pdr (counterexample): ``a_drop_whole``, ``a_stay_reason``, ``a_tready_reason``; cio_pdr (counterexample): ``a_drop_whole``, ``a_no_interleave``, ``a_offer_rule``
+     - lb_pdr (counterexample): ``a_drop_whole``, ``a_stay_reason``; cio_pdr (counterexample): ``a_drop_whole``, ``a_no_interleave``, ``a_offer_rule``
    * - 39
      - ut_ingress
      - ``assign s_axis_tready = !skid_valid_q;`` ->
@@ -1229,8 +1273,8 @@ more cycles than the chiplet-io bounded check has):
      - lb_pdr (counterexample): ``a_lat_reserve``; lb_kind (no longer closes): ``a_lat_reserve``; cio_kind (no longer closes): ``a_lat_reserve``
    * - 44
      - ut_wr_issue
-     - ``awq_ok = ((awq_cnt_q + AWQ_CNT_W'(grant.valid)) < AWQ_FULL);`` ->
-       ``awq_ok = (awq_cnt_q < AWQ_FULL);``
+     - ``awb_ok = ((AQ_CNT_W'(awb_level) + AQ_CNT_W'(grant.valid)) < AQ_CNT_W'(AWF_DEPTH));`` ->
+       ``awb_ok = (AQ_CNT_W'(awb_level) < AQ_CNT_W'(AWF_DEPTH));``
      - lb_pdr (counterexample): ``a_awq``; lb_kind (no longer closes): ``a_awq``; cio_kind (no longer closes): ``a_awq``
    * - 45
      - ut_wr_issue
@@ -1248,7 +1292,7 @@ more cycles than the chiplet-io bounded check has):
        ``rsp_valid_q <= rsp_load;``
      - lb_bmc (counterexample): ``a_rsp_end``; cio_bmc (counterexample): ``a_rsp_end``
    * - 48
-     - ut_wr_btrack
+     - ut_wr_btrack (link-bringup only)
      - ``b_idx     = dhead_q[b_chan];`` ->
        ``b_idx     = rhead_q[b_chan];``
      - lb_bmc (counterexample): ``a_trk_code``
@@ -1258,50 +1302,82 @@ more cycles than the chiplet-io bounded check has):
        ``outst_q     <= outst_q + BOUT_W'(push_data);``
      - lb_bmc (counterexample): ``a_outst_ref``; cio_bmc (counterexample): ``a_outst_ref``
    * - 50
-     - ut_wr_btrack
+     - ut_wr_btrack (link-bringup only)
      - ``hd_ans_d = ans_q[rm_next] || (mark && (b_idx == rm_next));`` ->
        ``hd_ans_d = ans_q[rm_next];``
      - lb_bmc (counterexample): ``a_trk_code``
    * - 51
      - ut_wr_buf
-     - ``credit_q[c] <= (CMP_W'(held_d) < CMP_W'(regs_all_cfg[c].wr_credits));`` ->
-       ``credit_q[c] <= (CMP_W'(held_d) <= CMP_W'(regs_all_cfg[c].wr_credits));``
+     - ``wcredit_q[w][c] <= (CMP_W'(held_d) < CMP_W'(regs_all_cfg[c].wr_credits))`` ->
+       ``wcredit_q[w][c] <= (CMP_W'(held_d) <= CMP_W'(regs_all_cfg[c].wr_credits))``
      - lb_bmc (counterexample): ``a_credit_flag``; cio_bmc (counterexample): ``a_credit_flag``
    * - 52
-     - ut_wr_buf
+     - ut_wr_buf (link-bringup only)
      - ``- WBUF_CNT_W'(hold_rm_a) - WBUF_CNT_W'(hold_rm_b);`` ->
        ``- WBUF_CNT_W'(hold_rm_a);``
      - lb_bmc (counterexample): ``a_held_ref``, ``a_idle``, ``a_idle_chan``
    * - 53
-     - ut_wr_buf
+     - ut_wr_buf (link-bringup only)
      - ``assign free_b_chan = slot_chan_q[iss_buf_wfree_slot];`` ->
        ``assign free_b_chan = slot_chan_q[iss_buf_free_slot];``
      - lb_bmc (counterexample): ``a_credit``, ``a_held_ref``, ``a_idle_chan``
    * - 54
-     - ut_wr_buf
+     - ut_wr_buf (link-bringup only)
      - ``head_d = (cnt_q[c] == ONE) ? add_slot : pop_next;`` ->
        ``head_d = pop_next;``
      - lb_bmc (counterexample): ``a_pop_listed``
+   * - 55
+     - ut_wr_issue
+     - ``awl_ok = ((AQ_CNT_W'(awl_level) + AQ_CNT_W'(grant.valid)) < AQ_CNT_W'(AWL_DEPTH));`` ->
+       ``awl_ok = (AQ_CNT_W'(awl_level) < AQ_CNT_W'(AWL_DEPTH));``
+     - lb_pdr (counterexample): ``a_awq``; lb_kind (no longer closes): ``a_awq``; cio_kind (no longer closes): ``a_awq``
+   * - 56
+     - ut_wr_issue
+     - ``end else if (pop_lat_data || !awb_rd_valid) begin`` ->
+       ``end else if (!awb_rd_valid) begin``
+     - lb_pdr (counterexample): ``a_lat_aw_load``; lb_kind (no longer closes): ``a_lat_aw_load``; cio_kind (no longer closes): ``a_lat_aw_load``
+   * - 57
+     - ut_wr_buf (link-bringup only)
+     - ``assign bulk_room[w] = (bulk_held_d[w] < FREE_CNT_W'(SHARE - LAT_RES[w]));`` ->
+       ``assign bulk_room[w] = (bulk_held_d[w] <= FREE_CNT_W'(SHARE - LAT_RES[w]));``
+     - lb_bmc (counterexample): ``a_bulk_bound``, ``a_credit_flag``
+   * - 58
+     - ut_wr_buf (link-bringup only)
+     - ``&& (regs_all_cfg[c].lat_class || bulk_room[w]);`` ->
+       ``&& (regs_all_cfg[c].lat_class || bulk_room[0]);``
+     - lb_bmc (counterexample): ``a_credit_flag``
+   * - 59
+     - ut_wr_buf (link-bringup only)
+     - ``assign add = w_alloc[w] && !regs_all_cfg[w_alloc_chan[w]].lat_class;`` ->
+       ``assign add = w_alloc[w];``
+     - lb_bmc (counterexample): ``a_bulk_ref``
 
 What was run
 ------------
 
-On this version, with the write-engine and ingress-port harnesses, ``make formal``
-(``scripts/formal.py`` with its default of 8 tasks at a time, the processors that ``nproc``
-reports) ran 59 tasks and 116 deliberate-bug runs: ``formal: 175 passed, 0 failed``, 633 s
-wall time for the script (10 min 45 s for the make target), on a machine that other builds
-and layout runs loaded at the same time (load average about 20 on 8 processors) and beside a
-Verilator build of this branch's tests. Of these, the harnesses of the section on the write
-engine and the ingress port took 17 tasks and 42 bug runs (ut_ingress 4 and 14, ut_wr_issue 5
-and 15, ut_wr_btrack 4 and 7, ut_wr_buf 4 and 6); their task times above and the last column
-of their bug table are from this run. Two of them, ut_wr_btrack and ut_wr_buf, are bounded
-checks, not proofs (see that section). The checkers that hold their properties as
-concurrent SVA (``ut_ingress_chk``, ``ut_wr_issue_chk``, ``ut_wr_btrack_chk``,
-``ut_wr_buf_chk``) ran in the top-level tests of both configurations with
-``scripts/run_tests.py --only``: ``s2mm_`` 50 of 50 passed, ``mm2mm_`` 38 passed and the two
-known failures of ``dv/known_issues.list`` (``mm2mm_err_order_tight``, a read-code
-granularity issue outside these checkers), ``mixed_random`` 6 of 6 passed. The rest of the
-suite was not run on this version.
+On this version (the write engine with the per-writer credit flags, the write-buffer
+latency reserve and the latency-class AW queue), the four harnesses of the section on the
+write engine and the ingress port were run by block, three tasks at a time, on a machine
+that other builds and layout runs loaded (load average about 25 on 8 processors):
+``python3 scripts/formal.py -j 3 ut_ingress ut_wr_btrack`` gave ``formal: 30 passed, 0
+failed`` (8 tasks, 22 bug runs) in 230 s, and ``python3 scripts/formal.py -j 3 ut_wr_issue
+ut_wr_buf`` gave ``formal: 38 passed, 0 failed`` (9 tasks, 29 bug runs) in 521 s, of which
+``ut_wr_issue`` lb_pdr alone took 425 s (33 s on the design before the latency-class AW
+queue, on a less loaded machine). The task times of the Tasks table and the last column of
+the second bug table are from these two runs. Two of the four, ut_wr_btrack and ut_wr_buf,
+are bounded checks, not proofs (see that section). Then the whole script ran once:
+``python3 scripts/formal.py -j 4`` (the command of ``make formal`` with four tasks at a
+time) ran 61 tasks and 131 deliberate-bug runs: ``formal: 192 passed, 0 failed``, 976 s
+wall time for the task pool (997 s for the whole script, the task listing included), on the
+same loaded machine; ``ut_wr_issue`` lb_pdr took 149 s there.
+
+The checkers that hold these properties as concurrent SVA (``ut_ingress_chk``,
+``ut_wr_issue_chk``, ``ut_wr_btrack_chk``, ``ut_wr_buf_chk``) ran in the top-level tests
+of both configurations with ``scripts/run_tests.py --jobs 2 --only``: ``s2mm_`` 54 of 54 passed, ``mm2mm_`` 46 of 46 passed,
+``mixed_random`` 6 of 6 passed, ``lat_class_both`` passed in link-bringup and failed in
+chiplet-io as the known failure listed in ``dv/known_issues.list`` (the latency-class copy's
+AWVALID target of the write side, not one of these checkers: no assertion fired).
+The rest of the suite was not run on this version.
 
 Earlier runs, before the write-engine and ingress-port harnesses:
 ``python3 scripts/formal.py -j 3`` ran 42 tasks (ut_fifo 17, ut_rr_arb 11, ut_sched 5,
