@@ -6,15 +6,17 @@ names another folder in place of build/formal; block names select blocks). A tas
 passes only when sby exits 0 and the task's status file says PASS: a failed, undecided
 (UNKNOWN) or timed-out proof, a cover that is not reached, a tool error or a missing status
 file is not a pass. Then each deliberate test bug of BUGS is applied to a copy of its RTL
-file in build/formal/bugs/<block>_<n>/ and every prove task of the block runs on the copy:
-there a pass is a counterexample (status FAIL), or for k-induction also an induction that
-no longer closes (status UNKNOWN), which shows that the proof can fail.
+file in build/formal/bugs/<block>_<n>/ and every prove and bounded (bmc) task of the block
+runs on the copy: there a pass is a counterexample (status FAIL), or for k-induction also an
+induction that no longer closes (status UNKNOWN), which shows that the check can fail. A
+bounded task checks its properties up to its depth only: it is not a proof.
 Prints one line per task and 'formal: N passed, N failed' last; exits non-zero on any task
 that did not pass.
 """
 import argparse
 import concurrent.futures as cf
 import json
+import os
 import pathlib
 import re
 import shutil
@@ -25,7 +27,8 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TASK_TIMEOUT_S = 1200
 
-# Deliberate test bugs: block, RTL file, old line text, new line text.
+# Deliberate test bugs: block, RTL file, old line text, new line text, and optionally the
+# tasks the bug runs in (default: every prove and bounded task of the block).
 BUGS = [
     ("ut_fifo", "rtl/common/ut_fifo.sv",
      "assign entry_en = wr_en && (wr_ptr_q == PTR_W'(e));",
@@ -126,6 +129,84 @@ BUGS = [
     ("ut_sched_wr", "rtl/sched/ut_sched_arb.sv",
      "if (lat_valid) begin",
      "if (lat_valid && !lvl_valid[NUM_PRIO-1]) begin"),
+    ("ut_ingress", "rtl/stream/ut_ingress.sv",
+     "in_entry.bad               = in_open_q ? in_bad_q : tdest_bad;",
+     "in_entry.bad               = tdest_bad;"),
+    ("ut_ingress", "rtl/stream/ut_ingress.sv",
+     "end else if (beat_q.bad) begin",
+     "end else if (beat_q.bad && !wr_ingr_desc[beat_chan]) begin"),
+    ("ut_ingress", "rtl/stream/ut_ingress.sv",
+     "route_err_q <= (act == ACT_ROUTE) && !out_open_q;",
+     "route_err_q <= (act == ACT_ROUTE);"),
+    ("ut_ingress", "rtl/stream/ut_ingress.sv",
+     "end else if (regs_all_cfg[beat_chan].drop_mode && !out_open_q) begin",
+     "end else if (regs_all_cfg[beat_chan].drop_mode) begin"),
+    ("ut_ingress", "rtl/stream/ut_ingress.sv",
+     "end else if (out_open_q && out_mode_q == PKT_DROP) begin",
+     "end else if (1'b0) begin"),
+    ("ut_ingress", "rtl/stream/ut_ingress.sv",
+     "assign s_axis_tready = !skid_valid_q;",
+     "assign s_axis_tready = !skid_valid_q && !beat_valid_q;"),
+    ("ut_ingress", "rtl/stream/ut_ingress.sv",
+     "end else if (ctl_all_cmd[beat_chan].drain || (out_open_q && out_mode_q == PKT_DRAIN)) begin",
+     "end else if (ctl_all_cmd[beat_chan].drain) begin"),
+    ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
+     "&& ((RES_W'(bt_iss_outst) + RES_W'(grant.valid)) < RES_W'(WR_BURSTS));",
+     "&& (RES_W'(bt_iss_outst) < RES_W'(WR_BURSTS));"),
+    ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
+     "entry_lat_ok = (RES_W'(bt_iss_free) > RES_W'(grant.valid));",
+     "entry_lat_ok = (bt_iss_free != '0);"),
+    ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
+     "need_bulk = 2'(grant.valid) + (lat_any ? 2'(WR_LAT_RESERVE) : 2'd0);",
+     "need_bulk = 2'(grant.valid);"),
+    ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
+     "awb_ok = ((AQ_CNT_W'(awb_level) + AQ_CNT_W'(grant.valid)) < AQ_CNT_W'(AWF_DEPTH));",
+     "awb_ok = (AQ_CNT_W'(awb_level) < AQ_CNT_W'(AWF_DEPTH));"),
+    ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
+     "wocc_q    <= wocc_q + WOUT_CNT_W'(rd_go) - WOUT_CNT_W'(w_fire);",
+     "wocc_q    <= wocc_q + WOUT_CNT_W'(rd_go);"),
+    ("ut_wr_btrack", "rtl/wr/ut_wr_btrack.sv",
+     "fast_code = first_err(acc_q[b_chan], first_err(ent_q[b_idx].pre_err, b_code(mb.resp)));",
+     "fast_code = first_err(ent_q[b_idx].pre_err, b_code(mb.resp));"),
+    ("ut_wr_btrack", "rtl/wr/ut_wr_btrack.sv",
+     "rsp_valid_q <= rsp_load && !ctl_all_cmd[rsp_chan].drain;",
+     "rsp_valid_q <= rsp_load;"),
+    ("ut_wr_btrack", "rtl/wr/ut_wr_btrack.sv",
+     "b_idx     = dhead_q[b_chan];",
+     "b_idx     = rhead_q[b_chan];", ("lb_bmc",)),
+    ("ut_wr_btrack", "rtl/wr/ut_wr_btrack.sv",
+     "outst_q     <= outst_q + BOUT_W'(push_data) - BOUT_W'(b_fire);",
+     "outst_q     <= outst_q + BOUT_W'(push_data);"),
+    ("ut_wr_btrack", "rtl/wr/ut_wr_btrack.sv",
+     "hd_ans_d = ans_q[rm_next] || (mark && (b_idx == rm_next));",
+     "hd_ans_d = ans_q[rm_next];", ("lb_bmc",)),
+    ("ut_wr_buf", "rtl/wr/ut_wr_buf.sv",
+     "wcredit_q[w][c] <= (CMP_W'(held_d) < CMP_W'(regs_all_cfg[c].wr_credits))",
+     "wcredit_q[w][c] <= (CMP_W'(held_d) <= CMP_W'(regs_all_cfg[c].wr_credits))"),
+    ("ut_wr_buf", "rtl/wr/ut_wr_buf.sv",
+     "- WBUF_CNT_W'(hold_rm_a) - WBUF_CNT_W'(hold_rm_b);",
+     "- WBUF_CNT_W'(hold_rm_a);", ("lb_bmc",)),
+    ("ut_wr_buf", "rtl/wr/ut_wr_buf.sv",
+     "assign free_b_chan = slot_chan_q[iss_buf_wfree_slot];",
+     "assign free_b_chan = slot_chan_q[iss_buf_free_slot];", ("lb_bmc",)),
+    ("ut_wr_buf", "rtl/wr/ut_wr_buf.sv",
+     "head_d = (cnt_q[c] == ONE) ? add_slot : pop_next;",
+     "head_d = pop_next;", ("lb_bmc",)),
+    ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
+     "awl_ok = ((AQ_CNT_W'(awl_level) + AQ_CNT_W'(grant.valid)) < AQ_CNT_W'(AWL_DEPTH));",
+     "awl_ok = (AQ_CNT_W'(awl_level) < AQ_CNT_W'(AWL_DEPTH));"),
+    ("ut_wr_issue", "rtl/wr/ut_wr_issue.sv",
+     "end else if (pop_lat_data || !awb_rd_valid) begin",
+     "end else if (!awb_rd_valid) begin"),
+    ("ut_wr_buf", "rtl/wr/ut_wr_buf.sv",
+     "assign bulk_room[w] = (bulk_held_d[w] < FREE_CNT_W'(SHARE - LAT_RES[w]));",
+     "assign bulk_room[w] = (bulk_held_d[w] <= FREE_CNT_W'(SHARE - LAT_RES[w]));", ("lb_bmc",)),
+    ("ut_wr_buf", "rtl/wr/ut_wr_buf.sv",
+     "&& (regs_all_cfg[c].lat_class || bulk_room[w]);",
+     "&& (regs_all_cfg[c].lat_class || bulk_room[0]);", ("lb_bmc",)),
+    ("ut_wr_buf", "rtl/wr/ut_wr_buf.sv",
+     "assign add = w_alloc[w] && !regs_all_cfg[w_alloc_chan[w]].lat_class;",
+     "assign add = w_alloc[w];", ("lb_bmc",)),
 ]
 
 
@@ -136,15 +217,16 @@ def task_info(sby_file):
         return None
     try:
         tasks = json.loads(out.stdout).items()
-        return {name: (info["mode"], "abc" in json.dumps(info["engines"])) for name, info in tasks}
+        return {name: (info["mode"], "pdr" in json.dumps(info["engines"])) for name, info in tasks}
     except (ValueError, KeyError, TypeError):
         return None
 
 
 def run_task(label, sby_file, task, work, timeout, expect):
-    """Run one task. expect: PASS (a proof or cover), FAIL (a deliberate bug under PDR: a
-    counterexample) or NOT_PROVED (a deliberate bug under k-induction: a counterexample, or
-    an induction that no longer closes when the counterexample lies beyond the depth)."""
+    """Run one task. expect: PASS (a proof, a bounded check or a cover), FAIL (a deliberate
+    bug under PDR or a bounded check: a counterexample) or NOT_PROVED (a deliberate bug under
+    k-induction: a counterexample, or an induction that no longer closes when the
+    counterexample lies beyond the depth)."""
     work.parent.mkdir(parents=True, exist_ok=True)
     if work.exists():
         shutil.rmtree(work)
@@ -201,7 +283,8 @@ def bug_sby(sby_file, rtl, old, new, bug_dir):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("-j", "--jobs", type=int, default=2, help="tasks run at once")
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="tasks run at once (default: the processors, as nproc)")
     parser.add_argument("--timeout", type=int, default=TASK_TIMEOUT_S, help="seconds a task")
     parser.add_argument("--no-bugs", action="store_true", help="skip the deliberate bugs")
     parser.add_argument("--build", default="build/formal",
@@ -233,7 +316,7 @@ def main():
             work = build_dir / sby_file.stem / task
             jobs.append((f"{sby_file.stem}/{task}", sby_file, task, work, "PASS"))
     if not args.no_bugs:
-        for num, (block, rtl, old, new) in enumerate(BUGS, 1):
+        for num, (block, rtl, old, new, *only) in enumerate(BUGS, 1):
             if block not in modes:
                 continue
             sby_file, info = modes[block]
@@ -243,9 +326,9 @@ def main():
                 results.append((f"bug {num} {block}", "ERROR", f"old text not in {rtl}", 0.0))
                 continue
             for task, (mode, pdr) in info.items():
-                if mode == "prove":
+                if mode in ("prove", "bmc") and (not only or task in only[0]):
                     jobs.append((f"bug {num} {block}/{task}", bug_file, task, bug_dir / task,
-                                 "FAIL" if pdr else "NOT_PROVED"))
+                                 "FAIL" if (pdr or mode == "bmc") else "NOT_PROVED"))
 
     for label, verdict, detail, _ in results:
         print(f"{verdict:5} {label} ({detail})", flush=True)
