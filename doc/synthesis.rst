@@ -17,8 +17,10 @@ Each run synthesizes ``ut_dma_top`` (Yosys with the slang frontend, flattened, m
 the RVT cells of the slow corner) and then runs ``syn/report.tcl`` on the synthesized
 netlist: cells, area and macros, and setup timing at the slow corner (WC) with ideal
 clocks and no wire parasitics, on data pins only (recovery and removal checks are off
-before placement, as the reset nets are not yet buffered). The report is
-``build/syn/<configuration>/reports/asap7/ut_dma_top/base/syn_synth.rpt``.
+before placement, as the reset nets are not yet buffered), with the number of endpoints
+under 300 ps of setup slack and the worst path of each distinct pair of start and end
+among every one of them (or among the 5,000 worst endpoints, where fewer are under 300 ps).
+The report is ``build/syn/<configuration>/reports/asap7/ut_dma_top/base/syn_synth.rpt``.
 
 Constraints (``syn/ut_dma_top.sdc``): ``clk`` 2,000 ps (500 MHz), ``pclk`` 10,000 ps
 (100 MHz), the requirement's figures. Every port but the clocks has an input or output
@@ -38,28 +40,38 @@ registers, with bus bits and per-channel instances merged, so each row is a dist
 Results
 -------
 
-All figures below were measured by ``make synth`` with the configuration named, on the RTL
-of revision ``8f5d8d1``, the design with the copy path (the copy instance of the packer,
-the copy writer in the write engine, the landing buffer's second consumer and its three
-pools, the scheduler's pool rules). The report is ``syn_synth.rpt``; chiplet-io was run as
-``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io`` (up to 200 distinct paths listed instead
-of 25), link-bringup as ``make synth CONFIG=link-bringup``. Timing is setup at the slow
-corner on the synthesized netlist: no placement, no clock tree, no wire load beyond the pin
-capacitances.
+chiplet-io was last measured by ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io
+NUM_CORES=2`` on the RTL of revision ``7a36fd9``: the design with the copy path and, since
+the run before it, the write engine's latency-class AW queue (a third load source of the AW
+register), the landing buffer's slot accounting in ``ut_lbuf_pool`` with its status field
+``free_lend``, and the read codes of a copy in transfer order (the failing beat of a landing
+slot, the failing lane in the copy packer and the copy aligner). ``SYN_PATH_ROWS=200``
+lists up to 200 distinct paths instead of 25. link-bringup was not run again: its figures
+are those of revision ``8f5d8d1`` (``make synth CONFIG=link-bringup``). The report is
+``syn_synth.rpt``. Timing is setup at the slow corner on the synthesized netlist: no
+placement, no clock tree, no wire load beyond the pin capacitances.
 
-=================  ===============  ===============  ====================================
-Figure             link-bringup     chiplet-io       Note
-=================  ===============  ===============  ====================================
-cells              154,715          655,955          standard cells and macros
-macros             0                33               see below
-area               21,201.4 um2     104,393.7 um2    cells and macros, no placement
-WNS ``clk`` (WC)   +345.0 ps        +102.8 ps        2,000 ps period
-TNS ``clk`` (WC)   0.0 ps           0.0 ps
-failing endpoints  0                0                setup, slow corner
-=================  ===============  ===============  ====================================
+=================  ===============  ===============  ===============  =====================
+Figure             chiplet-io       chiplet-io       link-bringup     Note
+                   ``7a36fd9``      ``8f5d8d1``      ``8f5d8d1``
+=================  ===============  ===============  ===============  =====================
+cells              662,283          655,955          154,715          cells and macros
+macros             33               33               0                see below
+area               104,693.9 um2    104,393.7 um2    21,201.4 um2     no placement
+WNS ``clk`` (WC)   -26.9 ps         +102.8 ps        +345.0 ps        2,000 ps period
+TNS ``clk`` (WC)   -1,337.2 ps      0.0 ps           0.0 ps
+failing endpoints  102              0                0                setup, slow corner
+=================  ===============  ===============  ===============  =====================
 
-Previous run, before the copy path (the design with the write side, the same constraints;
-it was also made before the address generators shared ``ut_seq_burst`` and ``ut_seq_pkg``):
+The chiplet-io run of ``7a36fd9`` took 57 minutes 39 seconds of wall-clock time on 2 cores
+of a shared machine (load 12 to 28 on 8 cores): Yosys 55 minutes 9 seconds (about 26
+minutes of it in ABC's mapping), with a peak resident size of 2.59 GB (the flow's log); the
+netlist's conversion 39 seconds (1.93 GB); the report about 90 seconds, the peak of the
+run, 3.18 GB (OpenROAD with the netlist loaded; ``/usr/bin/time``'s maximum resident size
+of the run). The run times and memory of the earlier runs were not recorded.
+
+Run before the copy path (the design with the write side, the same constraints; it was
+also made before the address generators shared ``ut_seq_burst`` and ``ut_seq_pkg``):
 
 =================  ===============  ===============
 Figure             link-bringup     chiplet-io
@@ -71,17 +83,19 @@ WNS ``clk`` (WC)   +281.4 ps        +118.9 ps
 TNS ``clk`` (WC)   0.0 ps           0.0 ps
 =================  ===============  ===============
 
-From that run to this one, chiplet-io has 21.5 % more cells and 19.8 % more area, 8 more
-macros (the copy share of the write buffer) and 16.1 ps less worst slack; link-bringup has
-20.1 % more cells, 18.8 % more area and 63.6 ps more worst slack, on the same start and
-end as before (port ``d_rid`` to the fetcher's ``xm1_q``). Why that path gained was not
-analysed.
+From that run to ``8f5d8d1``, chiplet-io gained 21.5 % cells and 19.8 % area, 8 macros
+(the copy share of the write buffer) and lost 16.1 ps of worst slack; link-bringup gained
+20.1 % cells, 18.8 % area and 63.6 ps of worst slack, on the same start and end as before
+(port ``d_rid`` to the fetcher's ``xm1_q``). Why that path gained was not analysed. From
+``8f5d8d1`` to ``7a36fd9``, chiplet-io gained 1.0 % cells and 0.3 % area and lost
+129.7 ps of worst slack.
 
-Both configurations meet 500 MHz at the slow corner after synthesis; no path fails. The
-margins are figures before placement: wires, the clock tree and the placement of the RAM
-macros take part of them. The page's rule: a path with less than 300 ps of slack is listed
-with its reason. In chiplet-io 48 distinct paths have less than 300 ps; none is pipelined
-further in this release, each is listed below with its reason. link-bringup has none.
+chiplet-io on ``7a36fd9`` does not meet 500 MHz at the slow corner after synthesis: 102
+endpoints fail setup, in three pairs of start and end (below, with their causes and the
+proposed register stages; none is fixed in this revision). The margins are figures before
+placement: wires, the clock tree and the placement of the RAM macros take part of them.
+The page's rule: a path with less than 300 ps of slack is pipelined or listed with its
+reason. link-bringup (``8f5d8d1``) has no path under 300 ps.
 
 chiplet-io macros (33), by instance in the synthesized netlist: the landing buffer, 4 banks
 of 64 x 512 bits, is 8 fakeram7_64x256 (2 columns per bank); the completion transfer table
@@ -91,8 +105,163 @@ share and, new with the copy path, the copy share. link-bringup has no macro: no
 that configuration is over the 4,096 bits up to which the RAM wrappers keep an array in
 flops.
 
-Paths under 300 ps, chiplet-io
-------------------------------
+Failing paths, chiplet-io
+-------------------------
+
+The three pairs of start and end with negative slack on ``7a36fd9``
+(``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io NUM_CORES=2``). The cause is read from the
+RTL along the path's start, end and depth; the path's cells were not traced one by one
+past the worst path's listing in the report. The fix is a proposal, not made in this
+revision.
+
+==========  =====  ======================================================================
+Slack (ps)  Depth  Start -> end; cause; proposed fix
+==========  =====  ======================================================================
+-26.9       44     ``u_lbuf.u_slots.rdy_q`` -> ``u_lbuf.u_slots.u_pool.sched_slots``
+                   (the worst endpoint is a bit of ``free_lend``); new since ``8f5d8d1``.
+                   The slots' ready bits give the drain requests (``drain_req``: a
+                   draining channel whose consume-list head slot is ready, a look-up by
+                   ``chead_q``), the drain arbiter's round-robin pick, the freed slot
+                   (``drain_slot``, a look-up by the picked channel) and its charge
+                   (``pool_q[drain_slot]``); in ``ut_lbuf_pool`` the charge counts the
+                   frees per pool, the next held counts (``held_d``), the free copy slots
+                   (size less two held counts), then ``free_lend``, the smaller of three
+                   (lent slots left, free copy slots, egress room), into the status
+                   register. The same start (through ``u_drain_arb.last_idx_q``) had
+                   127.5 ps into the status of ``8f5d8d1``, whose status had no
+                   ``free_lend`` and a two-term free copy count. Proposed fix, in
+                   ``rtl/lbuf/ut_lbuf_pool.sv``: take the drain free's charge last, that
+                   is compute ``status_d`` for each possible charge of the drain free (none
+                   or one of the four) from the other frees and the allocation, and select
+                   among them with ``{free_valid[2], free_pool[2]}`` in front of
+                   ``status_q`` (no change of behaviour); or register the drain free
+                   (``drain_do`` and ``pool_q[drain_slot]``) in ``ut_lbuf_slots`` so that
+                   the pool counts see it a cycle later (the status then shows a drained
+                   slot free one cycle later, and the checker that adds the pools' free
+                   counts up to the free list's must allow that cycle).
+-15.3       39     ``u_sched.sched_seq_grant`` -> ``u_seq.u_rd_agen.s1_q`` (-15.3 ps) and
+                   ``u_seq.u_rd_agen.seq_rd_cmd`` (-5.3 ps); ``seq_rd_valid`` 138.1 ps.
+                   The same pairs as ``8f5d8d1``'s 125.6 ps path (and the worst path of
+                   the run before it): the grant register's channel number selects the
+                   granted channel's read context (16 contexts, descriptor and walk
+                   fields), then the burst length (``ut_seq_burst``) and the row and
+                   plane adds of stage 1. The sequencer's RTL is the same in both
+                   revisions (no change under ``rtl/seq``); why the path lost 140.9 ps was
+                   not analysed (the scheduler's grant logic changed, and the flattened
+                   netlist is mapped as one). Proposed fix, in ``rtl/sched/ut_sched.sv``
+                   and ``rtl/seq/ut_seq_rd_agen.sv``: a one-hot copy of the grant register
+                   (``sched_seq_grant`` as one-hot beside the channel number), used by an
+                   AND-OR select of the context in the read-side address generator as on
+                   the write side, with the one-hot register duplicated per group of
+                   context bits to cut its fan-out.
+==========  =====  ======================================================================
+
+The 102 failing endpoints are all in these three pairs (the report searches every endpoint
+under 300 ps, see below; which endpoints they are was not listed one by one).
+
+Paths under 300 ps, chiplet-io (7a36fd9)
+----------------------------------------
+
+The report searches every endpoint of ``clk`` with less than 300 ps of slack (12,786 on
+``7a36fd9``) and lists the worst path of each distinct pair of start and end among them
+(the endpoint's worst path; a pair whose paths are never an endpoint's worst path is not
+listed): 69 pairs, grouped below by start and end, with the status against ``8f5d8d1``
+(*new*: a pair not in that run's list; otherwise that run's slack). The list was made by
+``syn/report.tcl`` as changed in the same commit as this page (until then the report
+searched the 5,000 worst endpoints, which on ``7a36fd9`` reached 189.8 ps only), run on the
+netlist of the synthesis above (the second ``make synth`` found the synthesis up to date
+and ran the report alone). The reasons of the pairs that are not new are those of the
+table of ``8f5d8d1`` below; the new pairs were not analysed beyond their start and end and
+have no reason yet.
+
+==========  =====  ========================================================  ======================
+Slack (ps)  Depth  Start -> end                                              ``8f5d8d1``
+==========  =====  ========================================================  ======================
+-26.9       44     ``u_lbuf.u_slots.rdy_q`` -> ``u_pool.sched_slots``        new
+-15.3       39     ``u_sched.sched_seq_grant`` -> ``u_rd_agen.s1_q``         125.6
+-5.3        38     ``u_sched.sched_seq_grant`` -> ``u_rd_agen.seq_rd_cmd``   125.6
+3.6         43     ``u_wr_agen.s1_q`` -> ``u_wr_agen.s1_q``                  new
+11.0        44     ``u_fetch.u_asm.cmp_ctx`` -> ``u_sched.u_arb`` weighted   173.6 (from
+                   round-robin state (``turn_left_q``; ``turn_valid_q``      ``asm_cmp_q``)
+                   31.1, ``turn_idx_q`` 113.7, ``turn_holder_q`` and
+                   ``last_idx_q`` 178.4)
+16.2        34     ``u_rd_agen.seq_rd_cmd`` -> ``u_rd_agen.ctx_walk_q``      new
+34.8        41     ``u_wr_agen.seq_wr_plan`` -> ``u_wr_agen.seq_wr_plan``    128.7
+38.7        41     ``u_fetch.u_asm.cmp_ctx`` -> ``u_rd_agen.ctx_walk_q``     248.7
+41.4        43     ``u_pack_cp.u_outq.rd_ptr_q`` -> the landing buffer's     128.2
+                   copy head register (``head_ready_q``; ``head`` 46.9,
+                   ``head_slot_q`` 113.0)
+43.2        40     ``u_fetch.u_asm.cmp_ctx`` -> ``u_wr_agen.ctx_walk_q``     248.7
+49.5        36     ``u_wr_agen.s1_q`` -> ``u_wr_agen.ctx_walk_q``            204.1
+52.4        43     ``u_fetch.u_asm.cmp_ctx`` -> ``u_sched.sched_seq_grant``  173.6 (from
+                                                                             ``asm_cmp_q``)
+56.6        40     ``u_fetch.u_asm.cmp_ctx`` -> ``u_wr_agen.nxt_q``          248.7
+67.2        37     ``u_fetch.u_asm.u_bytes.s2_lh_q`` ->                      262.2 (from
+                   ``u_fetch.u_asm.bytes_q``                                 ``s2_ll_q``)
+68.3        41     ``u_pack_cp.u_outq.rd_ptr_q`` ->                          121.5
+                   ``u_wr.u_cp_align.u_ctl.plan_cnt_q``
+73.5        39     ``u_wr_agen.seq_wr_plan`` -> ``u_wr_agen.q_plan_q``       128.7
+81.3        40     ``u_wr_agen.seq_wr_plan`` ->                              102.8
+                   ``u_wr.u_align.u_ctl.plan_cnt_q``
+81.4        41     ``u_pack_egr.u_outq.rd_ptr_q`` -> ``u_pool.sched_slots``  new
+87.9        32     ``u_wr_agen.s1_valid_q`` -> descriptor store RAM read     168.8
+                   address (``u_fetch.u_store.u_ram``)
+103.0       40     ``u_wr_agen.seq_wr_plan`` ->                              128.7
+                   ``u_wr_agen.seq_wr_plan_valid``
+108.6       39     ``u_regs.u_bank.batch_timeout_q`` -> completion transfer  new (153.9 from
+                   table RAM read address (``u_cpl.u_xfer_ram``)             ``u_cpl.g_chan.pop_q``)
+115.0       39     ``u_wr_agen.seq_wr_plan`` -> ``u_wr_agen.q_valid_q``      128.7
+121.4       36     ``u_fetch.u_asm.u_bytes.s2_lh_q`` ->                      new
+                   ``u_fetch.u_asm.over_q``
+132.7       28     ``u_fetch.u_store.byp_valid_q`` -> ``u_fetch.u_store``    new
+                   ``cnt_cq``
+138.1       36     ``u_sched.sched_seq_grant`` ->                            125.6
+                   ``u_rd_agen.seq_rd_valid``
+150.8       39     ``u_fetch.u_asm.asm_cmp_q`` -> ``u_fetch.u_walk`` fetch   new
+                   grant registers (``gnt_slot_q``; ``gnt_base_q`` 186.9,
+                   ``gnt_n_q`` 187.6)
+154.4       38     ``u_pack_egr.u_outq.rd_ptr_q`` ->                         243.4
+                   ``u_lbuf.u_slots.head``
+189.8       37     ``u_fetch.u_asm.cmp_ctx`` -> ``u_rd_agen.ctx_desc_q``     new
+196.7       39     ``u_wr.u_btrack.rcnt_q`` -> ``u_wr.u_btrack`` retire      231.5
+                   heads (``hd_ans_q``; ``hd_end_q`` 200.9, ``rnext_q``
+                   246.2, ``acc_q`` 260.1)
+208.6       26     port ``d_rid`` -> ``u_fetch.u_asm`` extent checks, stage  252.8
+                   1 (``s1_py_q``; ``s1_pz_q`` 217.3)
+213.4       40     ``u_regs.u_bank.batch_timeout_q`` -> ``u_cpl.u_writer``   new (153.9 from
+                   select stage (``burst_chan_q``; ``burst_left_q`` 217.9,   ``u_cpl.g_chan.pop_q``)
+                   ``s1_data_q`` 223.8, ``cpl_all_err_valid`` 230.2,
+                   ``cpl_all_err`` 241.9, ``s1_base_q`` 245.9, ``s1_irq_q``
+                   255.4, ``s1_attr_q`` 256.4, ``burst_q`` 286.0) and
+                   ``u_cpl.land_chan_q`` 266.6
+217.5       35     ``u_fetch.u_asm.cmp_ctx`` -> ``u_wr_agen.ctx_desc_q``     new
+219.8       40     ``u_fetch.u_asm.cmp_ctx`` ->                              new
+                   ``u_sched.u_arb.u_lat_arb.last_idx_q``
+230.2       35     ``u_fetch.u_asm.cmp_ctx`` -> ``seq_cpl_xfer``             new
+231.1       36     ``u_regs.u_bank.rec_bytes_s1`` -> the channels'           new
+                   ``cnt_bytes_lo_q`` (``bytes_carry_s2`` 270.9)
+246.5       38     ``u_fetch.u_asm.u_bytes.s1_yz_q`` -> ``u_bytes.s2_hh_q``  new
+                   (``s2_lh_q`` 270.5, ``s2_hl_q`` 287.3)
+262.0       40     ``u_cpl.u_coal.u_trk.rd_ptr_q`` -> ``u_cpl.u_coal``       new
+                   timers (``tmr_q``)
+272.8       31     ``u_fetch.u_store.byp_valid_q`` ->                        new
+                   ``u_wr_agen.ctx_walk_q`` (``u_fetch.u_store`` ``eop_cq``
+                   276.5, ``u_wr_agen.ctx_desc_q`` 283.5)
+273.1       35     ``u_wr_agen.seq_wr_plan`` -> ``u_wr.u_align.u_ctl``       new
+                   current plan (``cur_last_q``; ``cur_end_q`` 276.9,
+                   ``cur_q`` 277.0)
+==========  =====  ========================================================  ======================
+
+In this list ``u_rd_agen`` and ``u_wr_agen`` are ``u_seq.u_rd_agen`` and
+``u_seq.u_wr_agen``, and ``u_pool`` is ``u_lbuf.u_slots.u_pool``. Against ``8f5d8d1`` every
+pair that is in both lists lost slack, 21.5 to 210.0 ps, also in units whose RTL is the
+same in both revisions (the sequencer and the descriptor fetcher: the write side's stage 2,
+204.1 to 49.5 ps; the descriptor store's RAM address, 168.8 to 87.9 ps; the fetcher's offer
+into the contexts, 248.7 to 38.7 ps). The flow's settings and the SDC are the same in both
+revisions; why these paths lost slack was not analysed.
+
+Paths under 300 ps, chiplet-io (8f5d8d1)
+----------------------------------------
 
 The 48 distinct paths of ``clk`` with less than 300 ps of slack
 (``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io``), grouped by start and end. Depth is the

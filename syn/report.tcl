@@ -7,12 +7,15 @@
 #   and hold at both corners, all checks on, router DRC count and unrouted nets. Exits with
 #   an error on a negative slack, a DRC violation or an unrouted net.
 # Both list the worst path of each distinct pair of start and end registers (bus bits
-# merged): start, end, slack and logic depth (cells between the two).
+# merged): start, end, slack and logic depth (cells between the two), over every setup
+# endpoint under 300 ps (or the 5,000 worst endpoints where fewer are under it).
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage $::env(SYN_STAGE)
 # rows of the path list: 25, or SYN_PATH_ROWS from the environment
 set path_rows [expr {[info exists ::env(SYN_PATH_ROWS)] ? $::env(SYN_PATH_ROWS) : 25}]
+# slack under which every endpoint is searched (the page's listing limit), in ps
+set list_slack 300.0
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
   set sta_recovery_removal_checks_enabled 0
@@ -84,8 +87,19 @@ set failed 0
 foreach check $checks {
   lassign $check scene delay
   set kind [expr {$delay eq "max" ? "setup" : "hold"}]
-  set path_ends [find_timing_paths -path_delay $delay -scenes $scene -sort_by_slack \
-    -group_path_count 5000 -endpoint_path_count 1]
+  # Every endpoint under list_slack, so that no pair of start and end under it is left
+  # out; where there are fewer than 5,000 of them, the 5,000 worst endpoints of each group.
+  # (setup only; hold lists the 5,000 worst endpoints of each group).
+  set n_under 0
+  if {$delay eq "max"} {
+    set path_ends [find_timing_paths -path_delay $delay -scenes $scene -sort_by_slack \
+      -slack_max $list_slack -group_path_count 1000000 -endpoint_path_count 1]
+    set n_under [llength $path_ends]
+  }
+  if {$n_under < 5000} {
+    set path_ends [find_timing_paths -path_delay $delay -scenes $scene -sort_by_slack \
+      -group_path_count 5000 -endpoint_path_count 1]
+  }
   if {[llength $path_ends] == 0} {
     out "$scene $kind: no constrained path"
     continue
@@ -120,6 +134,9 @@ foreach check $checks {
   }
   out [format "%s %s: worst slack %.1f ps, total negative slack %.1f ps, %d failing endpoints" \
     $scene $kind $worst $tns $violators]
+  if {$delay eq "max"} {
+    out [format "%s %s: %d endpoints under %.1f ps" $scene $kind $n_under $list_slack]
+  }
   # Worst path of each distinct pair of start and end (bus bits and channels merged).
   out [format "  %8s %5s  %s" "slack" "depth" "start -> end"]
   foreach row $rows {
