@@ -260,6 +260,12 @@ same in both revisions (the sequencer and the descriptor fetcher: the write side
 into the contexts, 248.7 to 38.7 ps). The flow's settings and the SDC are the same in both
 revisions; why these paths lost slack was not analysed.
 
+One new pair was read in the RTL: ``u_wr_agen.s1_q`` -> ``u_wr_agen.s1_q`` (+3.6 ps) is
+stage 1's own channel (``s1_hold``, from ``s1_q.chan``) masking the round-robin requests
+(``arb_req``), then the pick, the one-hot select of the context, ``ut_seq_burst`` and the
+row and plane adds into ``s1_q``: the path of ``8f5d8d1``'s ``u_wr_agen.u_arb.last_idx_q``
+-> ``u_wr_agen.s1_q`` (212.7 ps), started one step earlier. Listed, not pipelined.
+
 Paths under 300 ps, chiplet-io (8f5d8d1)
 ----------------------------------------
 
