@@ -18,6 +18,7 @@ or is invalid.
 """
 import argparse
 import concurrent.futures as cf
+import os
 import pathlib
 import re
 import shutil
@@ -26,7 +27,7 @@ import sys
 import threading
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-UNITS = ["regs", "ctl", "fetch", "sched", "seq", "rd", "lbuf", "pack", "stream", "cpl"]
+UNITS = ["regs", "ctl", "fetch", "sched", "seq", "rd", "lbuf", "pack", "wr", "stream", "cpl"]
 VFLAGS = ["--binary", "--timing", "--assert", "--x-assign", "unique", "--x-initial",
           "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--error-limit", "20"]
 RUN_TIMEOUT_S = 900
@@ -82,13 +83,16 @@ def read_mutants(path):
 
 
 def read_tests(src, cfg, unit):
-    """(bench, name, seed, plusargs): tb_top tests of the configuration in list order, then
+    """(bench, name, seed, plusargs): tb_top tests of the configuration in list order
+    (dv/tests/tests.list, then tests_*.list by name), then
     the runs of the unit benches (dv/unit/<bench>/) that instantiate the mutant's unit."""
     runs = []
-    for line in (src / "dv" / "tests" / "tests.list").read_text().splitlines():
-        f = line.split("#", 1)[0].split()
-        if len(f) >= 3 and f[1] == cfg:
-            runs.append(("top", f[0], f[2], f[3:]))
+    tdir = src / "dv" / "tests"
+    for lst in [tdir / "tests.list"] + sorted(tdir.glob("tests_*.list")):
+        for line in lst.read_text().splitlines():
+            f = line.split("#", 1)[0].split()
+            if len(f) >= 3 and f[1] == cfg:
+                runs.append(("top", f[0], f[2], f[3:]))
     for line in (src / "dv" / "unit" / "unit.list").read_text().splitlines():
         f = line.split("#", 1)[0].split()
         tb = src / "dv" / "unit" / f[0] / f"tb_{f[0]}.sv" if f else None
@@ -99,7 +103,10 @@ def read_tests(src, cfg, unit):
     return runs
 
 
-def build(work, cfg, bench, sem):
+def build(work, cfg, bench, sem, ref_obj=None, keep=False, jobs=2):
+    """Verilate and compile; with ref_obj (the unmodified copy's object folder), the generated
+    files that equal the reference's take its time stamps and objects, so make compiles only
+    the files that the fault changed. Returns the simulator, or None on a build error."""
     obj = work / f"obj_{bench}_{cfg}"
     if bench == "top":
         top, extra = "tb_top", ["-f", "dv/dv.f"]
@@ -107,17 +114,38 @@ def build(work, cfg, bench, sem):
         top, extra = f"tb_{bench}", [f"dv/unit/{bench}/tb_{bench}.sv"]
         if (work / "dv" / "unit" / bench / "files.f").exists():
             extra = ["-f", f"dv/unit/{bench}/files.f"] + extra
-    cmd = ["verilator"] + VFLAGS + ["--top-module", top, "-Mdir", str(obj), "-o", "sim",
-                                    "--build", "-j", "2", "-CFLAGS", "-O1", "-f",
-                                    f"rtl/{cfg}.f", "-f", "rtl/ut_dma_chk.f"] + extra
+    # --binary without its --build: make runs after the reuse of the reference's objects.
+    flags = [f for f in VFLAGS if f != "--binary"] + ["--main", "--exe"]
+    cmd = ["verilator"] + flags + ["--top-module", top, "-Mdir", str(obj), "-o", "sim",
+                                   "-CFLAGS", "-O1", "-f", f"rtl/{cfg}.f", "-f",
+                                   "rtl/ut_dma_chk.f"] + extra
     with sem, open(work / f"build_{bench}_{cfg}.log", "w") as fh:
         rc = subprocess.call(cmd, cwd=work, stdout=fh, stderr=subprocess.STDOUT)
+        if rc == 0 and ref_obj is not None:
+            reuse(obj, ref_obj)
+        if rc == 0:
+            fh.flush()
+            rc = subprocess.call(["make", "-C", str(obj), "-f", f"V{top}.mk", "-j", str(jobs)],
+                                 cwd=work, stdout=fh, stderr=subprocess.STDOUT)
     if rc != 0:
         return None
-    for f in obj.iterdir():
-        if f.name != "sim":
-            shutil.rmtree(f) if f.is_dir() else f.unlink()
+    if not keep:
+        for f in obj.iterdir():
+            if f.name != "sim":
+                shutil.rmtree(f) if f.is_dir() else f.unlink()
     return obj / "sim"
+
+
+def reuse(obj, ref_obj):
+    """Give every generated file that equals the reference's the reference's time stamp, and
+    copy the reference's compiled files (objects, dependency lists, precompiled headers)."""
+    for f in obj.iterdir():
+        r = ref_obj / f.name
+        if f.is_file() and r.is_file() and f.read_bytes() == r.read_bytes():
+            shutil.copystat(r, f)
+    for r in ref_obj.iterdir():
+        if r.is_file() and r.suffix in (".o", ".d", ".gch", ".a") and not (obj / r.name).exists():
+            shutil.copy2(r, obj / r.name)
 
 
 def run(work, sim, bench, name, seed, plus, sem):
@@ -151,8 +179,10 @@ def run(work, sim, bench, name, seed, plus, sem):
 class Reference:
     """The unmodified copy: one build per configuration, each test run once, on demand."""
 
-    def __init__(self, src, out, bsem, ssem):
+    def __init__(self, src, out, bsem, ssem, jobs):
         self.src, self.work, self.bsem, self.ssem = src, out / "ref", bsem, ssem
+        self.prev = out / "ref_prev"
+        self.jobs = jobs  # the reference builds come first: make takes --ref-jobs
         self.lock, self.sims, self.runs = threading.Lock(), {}, {}
 
     def _memo(self, table, key, fn):
@@ -166,8 +196,17 @@ class Reference:
         return ent[1]
 
     def sim(self, cfg, bench):
-        return self._memo(self.sims, (cfg, bench), lambda: build(self.work, cfg, bench,
-                                                                  self.bsem))
+        # The objects of an earlier reference build in the same folder are reused likewise.
+        prev = self.prev / f"obj_{bench}_{cfg}"
+        return self._memo(self.sims, (cfg, bench), lambda: build(
+            self.work, cfg, bench, self.bsem, prev if prev.is_dir() else None, keep=True,
+            jobs=self.jobs))
+
+    def obj(self, cfg, bench):
+        """The reference's object folder, built first (kept for the mutants' builds)."""
+        if self.sim(cfg, bench) is None:
+            sys.exit(f"reference build of {bench} {cfg} failed: see {self.work}")
+        return self.work / f"obj_{bench}_{cfg}"
 
     def passes(self, cfg, bench, name, seed, plus):
         sim = self.sim(cfg, bench)
@@ -212,7 +251,7 @@ def do_mutant(m, src, out, ref, bsem, ssem):
     sims, ran = {}, 0
     for bench, name, seed, plus in first + [t for t in tests if t not in first]:
         if bench not in sims:
-            sims[bench] = build(work, m["cfg"], bench, bsem)
+            sims[bench] = build(work, m["cfg"], bench, bsem, ref.obj(m["cfg"], bench))
         if sims[bench] is None:
             return "invalid", f"build error (see {work.relative_to(ROOT)}/build_{bench}_" \
                 f"{m['cfg']}.log)", notes
@@ -237,8 +276,13 @@ def main():
     ap.add_argument("--only", default="", help="comma-separated mutant ids")
     ap.add_argument("--rev", default="", help="take rtl/ and dv/ from this git revision")
     ap.add_argument("--out", default="build/mutants", help="folder of the copies and logs")
-    ap.add_argument("--builds", type=int, default=2, help="builds at once (each -j 2)")
-    ap.add_argument("--sims", type=int, default=3, help="simulations at once")
+    cores = len(os.sched_getaffinity(0))  # as nproc
+    ap.add_argument("--builds", type=int, default=max(1, cores // 4),
+                    help="builds at once (each -j 2); default: a quarter of the cores")
+    ap.add_argument("--sims", type=int, default=max(1, cores // 2),
+                    help="simulations at once; default: half of the cores")
+    ap.add_argument("--ref-jobs", type=int, default=max(2, cores // 2),
+                    help="make jobs of the reference builds (before the mutants' builds)")
     opt = ap.parse_args()
     out = ROOT / opt.out
     src = out / "src"
@@ -259,8 +303,12 @@ def main():
     if opt.only:
         muts = [m for m in muts if m["id"] in opt.only.split(",")]
     bsem, ssem = threading.BoundedSemaphore(opt.builds), threading.BoundedSemaphore(opt.sims)
-    ref = Reference(src, out, bsem, ssem)
-    ref.work.mkdir(parents=True, exist_ok=True)
+    ref = Reference(src, out, bsem, ssem, opt.ref_jobs)
+    if ref.prev.exists():
+        shutil.rmtree(ref.prev)
+    if ref.work.exists():
+        ref.work.rename(ref.prev)
+    ref.work.mkdir(parents=True)
     copy_tree(src, ref.work)
     count = {"killed": 0, "survived": 0, "equivalent": 0, "waived": 0, "invalid": 0}
     bad = 0
