@@ -45,6 +45,7 @@ class ut_test_sel;
     ut_test_irq_coalesce        t_irq_coalesce;
     ut_test_regs_access         t_regs_access;
     ut_test_regs_strobe         t_regs_strobe;
+    ut_test_stop_cpl_writes     t_stop_cpl_writes;
     ut_test_chain_timeout       t_chain_timeout;
     ut_test_chain_length        t_chain_length;
     ut_test_qos_share           t_qos_share;
@@ -201,6 +202,10 @@ class ut_test_sel;
       "regs_strobe": begin
         t_regs_strobe = new(env);
         return t_regs_strobe;
+      end
+      "stop_cpl_writes": begin
+        t_stop_cpl_writes = new(env);
+        return t_stop_cpl_writes;
       end
       "regs_access": begin
         t_regs_access = new(env);
