@@ -251,7 +251,8 @@ def do_mutant(m, src, out, ref, bsem, ssem):
     sims, ran = {}, 0
     for bench, name, seed, plus in first + [t for t in tests if t not in first]:
         if bench not in sims:
-            sims[bench] = build(work, m["cfg"], bench, bsem, ref.obj(m["cfg"], bench))
+            sims[bench] = build(work, m["cfg"], bench, bsem,
+                                ref.obj(m["cfg"], bench) if ref.reuse else None)
         if sims[bench] is None:
             return "invalid", f"build error (see {work.relative_to(ROOT)}/build_{bench}_" \
                 f"{m['cfg']}.log)", notes
@@ -283,6 +284,8 @@ def main():
                     help="simulations at once; default: half of the cores")
     ap.add_argument("--ref-jobs", type=int, default=max(2, cores // 2),
                     help="make jobs of the reference builds (before the mutants' builds)")
+    ap.add_argument("--no-reuse", action="store_true",
+                    help="build the mutants beside the reference, without reusing its objects")
     opt = ap.parse_args()
     out = ROOT / opt.out
     src = out / "src"
@@ -304,6 +307,7 @@ def main():
         muts = [m for m in muts if m["id"] in opt.only.split(",")]
     bsem, ssem = threading.BoundedSemaphore(opt.builds), threading.BoundedSemaphore(opt.sims)
     ref = Reference(src, out, bsem, ssem, opt.ref_jobs)
+    ref.reuse = not opt.no_reuse
     if ref.prev.exists():
         shutil.rmtree(ref.prev)
     if ref.work.exists():
