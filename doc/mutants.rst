@@ -93,7 +93,7 @@ line are those of the draw; whitespace of the old and new text is shown condense
 table has **not** been run yet: on the shared machine of the draw one build of ``tb_top`` in
 link-bringup took 19 minutes alone and over 30 minutes beside two others (``make -j 2``, with
 the other work of the machine), and every mutant needs its own build (see "What was run and
-what was not"). No entry has an outcome yet.
+what was not"). Only the entries with an outcome below were run.
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +229,9 @@ what was not"). No entry has an outcome yet.
      - C
      - ``assign cpl_ctl_busy = chan_busy | wrt_busy | coal_busy;`` -> ``assign cpl_ctl_busy =
        chan_busy | wrt_busy;``
-     - not run (first test: stop_cpl_writes)
+     - killed by stop_cpl_writes (seed 1), the test written for this line: ``RESULT: FAIL``
+       stop_cpl_writes: STOPPED read while a completion write waits for its B (19 errors); the
+       other tests were not run against it
    * - regs-stall-reads-own
      - ``regs/ut_reg_chan.sv:517``
      - D
@@ -278,7 +280,7 @@ Survivors
 None is known: no mutant has been run against the whole suite yet. One line was read for a
 gap before its run, and a test was written for it:
 
-**cpl-busy-no-coal** (control, not run). The completion writer's per-channel busy vector to
+**cpl-busy-no-coal** (control). The completion writer's per-channel busy vector to
 the channel controller leaves out the B tracking and MSI part (``coal_busy``: record and MSI
 writes without their B, an MSI requested and not yet taken), so STOPPED can rise while the
 channel's record or MSI writes still wait for their write responses on the descriptor port;
@@ -288,7 +290,8 @@ answers writes within a few cycles in the other tests. Test written for it:
 one IRQ-flagged descriptor with MSI on and a coalescing count of 1; the channel halted as soon
 as its record write is on the port; STATUS read again and again while a write waits for its
 B, where STOPPED must read 0; then STOPPED, one MSI write and the model's record). It is the
-mutant's first test in the list; whether it kills the mutant has not been run.
+mutant's first test in the list and kills it (table); whether an older test would also kill
+it was not run (the script stops at the first kill), so the gap is argued, not shown.
 
 Waivers: none used (at most two are allowed). No equivalence proof was made; no harness is
 under ``dv/mutants/equiv/``.
@@ -296,20 +299,23 @@ under ``dv/mutants/equiv/``.
 What was run and what was not
 -----------------------------
 
-* Run: the candidates and the draw above (revision 7a36fd9), and the reference copy's build
-  of ``tb_top`` in link-bringup (the script's first step). The builds of the mutants that
-  were started (wbt-desc-eop-inverted, wbt-rsp-zero, cpl-busy-no-coal, cpl-egr-hit-in-drain,
-  walk-disc-drain-hit) were stopped before they finished (on the loaded machine each would
-  have taken 30 to 80 minutes), so that the reference build with the new test could finish;
-  none of them ran a test, and none has an outcome. The new test ``stop_cpl_writes`` on the reference copy in link-bringup,
-  seed 1: ``RESULT: PASS`` (two writes on the descriptor port, the record and the MSI, each
-  answered 400 cycles after its W beat); chiplet-io was not run, so the test is listed for
-  link-bringup only.
-* Not run: every mutant of the table (30 of 30). ``make mutants`` has not been timed; with
-  one build of ``tb_top`` per mutant it cannot finish in the 10 minutes CI aims at on 8
+* Run: the candidates and the draw above (revision 7a36fd9), and the reference copy's build of
+  ``tb_top`` in link-bringup (the script's first step). The builds of the mutants that were
+  started (wbt-desc-eop-inverted, wbt-rsp-zero, cpl-busy-no-coal, cpl-egr-hit-in-drain,
+  walk-disc-drain-hit) were stopped before they finished (on the loaded machine each would have
+  taken 30 to 80 minutes), so that the reference build with the new test could finish; none of
+  them ran a test. Then, with the new test in the copies, ``scripts/mutants.py --only`` for
+  cpl-busy-no-coal (killed by stop_cpl_writes, the table gives the message). The new test
+  ``stop_cpl_writes`` on the reference copy in link-bringup, seed 1: ``RESULT: PASS`` (two
+  writes on the descriptor port, the record and the MSI, each answered 400 cycles after its W
+  beat); chiplet-io was not run, so the test is listed for link-bringup only.
+* Not run: every other mutant of the table (29 of 30). ``make mutants`` has not been timed;
+  with one build of ``tb_top`` per mutant it cannot finish in the 10 minutes CI aims at on 8
   cores: the build compiles about 405 files, of which about 390 are the bench's classes, and
   every one of them includes the model's main header, which most faults change (it holds the
-  design's signals), so the reuse of the reference's objects saves nothing there. It does
-  save a rebuild of the reference from equal sources (measured: one link step only).
+  design's signals), so the reuse of the reference's objects saves nothing there (measured: the
+  build of cpl-busy-no-coal compiled 377 files, about 8 minutes once the machine's load had
+  fallen). It does save a rebuild of the reference from equal sources (measured: one link step
+  only).
 * The runs of ``dv/known_issues.list`` fail on the reference copy and are left out by the
   script; each mutant runs in link-bringup only, on the seed of its list line.
