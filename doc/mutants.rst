@@ -93,7 +93,9 @@ line are those of the draw; whitespace of the old and new text is shown condense
 table has **not** been run yet: on the shared machine of the draw one build of ``tb_top`` in
 link-bringup took 19 minutes alone and over 30 minutes beside two others (``make -j 2``, with
 the other work of the machine), and every mutant needs its own build (see "What was run and
-what was not"). Only the entries with an outcome below were run.
+what was not"). Only the entries with an outcome below were run: 3 of 30 (1 control, 2
+datapath), all 3 killed, 2 by assertions of the checkers bound to the units and 1 by a test
+check; none survived, none invalid.
 
 .. list-table::
    :header-rows: 1
@@ -119,7 +121,8 @@ what was not"). Only the entries with an outcome below were run.
      - ``regs/ut_reg_bank.sv:153``
      - D
      - ``acc_hit_s1 <= dec_hit;`` -> ``acc_hit_s1 <= 1'b1;``
-     - not run (first test: regs_access)
+     - killed by regs_access (seed 1): assertion ``a_chan_onehot`` (ut_reg_bank_chk.sv):
+       channel select not one-hot
    * - regs-ring-base-swap
      - ``regs/ut_reg_chan.sv:301``
      - D
@@ -189,7 +192,8 @@ what was not"). Only the entries with an outcome below were run.
      - ``wr/ut_wr_btrack.sv:184``
      - D
      - ``assign wr_cpl_rsp = rsp_q;`` -> ``assign wr_cpl_rsp = '0;``
-     - not run (first test: s2mm_aligned)
+     - killed by s2mm_aligned (seed 1): assertion ``a_rsp_per_end`` (ut_wr_btrack_chk.sv):
+       ut_wr_btrack: response without a descriptor end
    * - regs-chain-mask-inv
      - ``regs/ut_reg_bank.sv:208``
      - D
@@ -305,11 +309,12 @@ What was run and what was not
   walk-disc-drain-hit) were stopped before they finished (on the loaded machine each would have
   taken 30 to 80 minutes), so that the reference build with the new test could finish; none of
   them ran a test. Then, with the new test in the copies, ``scripts/mutants.py --only`` for
-  cpl-busy-no-coal (killed by stop_cpl_writes, the table gives the message). The new test
-  ``stop_cpl_writes`` on the reference copy in link-bringup, seed 1: ``RESULT: PASS`` (two
+  cpl-busy-no-coal (killed by stop_cpl_writes, the table gives the message) and for
+  wbt-rsp-zero (killed by s2mm_aligned) and regs-hit-always (killed by regs_access). The new
+  test ``stop_cpl_writes`` on the reference copy in link-bringup, seed 1: ``RESULT: PASS`` (two
   writes on the descriptor port, the record and the MSI, each answered 400 cycles after its W
   beat); chiplet-io was not run, so the test is listed for link-bringup only.
-* Not run: every other mutant of the table (29 of 30). ``make mutants`` has not been timed;
+* Not run: every other mutant of the table (27 of 30). ``make mutants`` has not been timed;
   with one build of ``tb_top`` per mutant it cannot finish in the 10 minutes CI aims at on 8
   cores: the build compiles about 405 files, of which about 390 are the bench's classes, and
   every one of them includes the model's main header, which most faults change (it holds the
