@@ -4,7 +4,8 @@
 # The flow reads the core period for its mapper from the first line that sets clk_period.
 set clk_period  2000
 set apb_period  10000
-# Share of the period that the logic outside the block takes on either side of a port.
+# Share of the period that the logic outside the block takes on either side of a top-level
+# port of ut_dma_top (the block's environment).
 set io_fraction 0.3
 
 set has_clk  [llength [get_ports -quiet clk]]
@@ -44,17 +45,71 @@ foreach port [all_outputs] {
     lappend core_out $port
   }
 }
-if {$has_clk && [llength $core_in]} {
-  set_input_delay [expr {$io_fraction * $clk_period}] -clock clk $core_in
+# Port delays. ut_dma_top: io_fraction of its domain's period on each top-level port. A
+# unit laid out or synthesized as its own top: the port budget rule of the synthesis page.
+# SYN_PORT_BUDGETS names the table (written by scripts/pnr_budget.py, make pnr-budgets)
+# that gives each port bit of a unit (the flow's DESIGN_NICKNAME: module and parameters)
+# its time t as a fraction of its clock's period: the input delay is t, the output delay
+# the period less t, for setup; for hold the other side is taken to change at the clock
+# edge (minimum delays of 0). A unit missing from the table, or a port bit that its entry
+# lacks, is an error. A configuration without a table (chiplet-io) gives a unit
+# io_fraction on every port, budgets that do not add up across a boundary (not a layout
+# figure; make synth prints that it used them).
+proc port_delays {ports clock period} {
+  foreach port $ports {
+    set name [get_name $port]
+    if {![dict exists $::port_time $name]} {
+      error "port budgets: no entry for port $name of $::unit_name"
+    }
+    set t [dict get $::port_time $name]
+    if {[get_property $port direction] eq "input"} {
+      set_input_delay -max [expr {$t * $period}] -clock $clock $port
+      set_input_delay -min 0 -clock $clock $port
+    } else {
+      set_output_delay -max [expr {(1.0 - $t) * $period}] -clock $clock $port
+      set_output_delay -min 0 -clock $clock $port
+    }
+  }
 }
-if {$has_clk && [llength $core_out]} {
-  set_output_delay [expr {$io_fraction * $clk_period}] -clock clk $core_out
-}
-if {$has_pclk && [llength $apb_in]} {
-  set_input_delay [expr {$io_fraction * $apb_period}] -clock pclk $apb_in
-}
-if {$has_pclk && [llength $apb_out]} {
-  set_output_delay [expr {$io_fraction * $apb_period}] -clock pclk $apb_out
+set unit_name [expr {[info exists ::env(DESIGN_NICKNAME)] ? $::env(DESIGN_NICKNAME) : \
+  $::env(DESIGN_NAME)}]
+set use_table [expr {$::env(DESIGN_NAME) ne "ut_dma_top" && \
+  [info exists ::env(SYN_PORT_BUDGETS)] && $::env(SYN_PORT_BUDGETS) ne ""}]
+if {!$use_table} {
+  if {$::env(DESIGN_NAME) ne "ut_dma_top"} {
+    puts "port budgets: no table for $unit_name, io_fraction on every port (not additive)"
+  }
+  if {$has_clk && [llength $core_in]} {
+    set_input_delay [expr {$io_fraction * $clk_period}] -clock clk $core_in
+  }
+  if {$has_clk && [llength $core_out]} {
+    set_output_delay [expr {$io_fraction * $clk_period}] -clock clk $core_out
+  }
+  if {$has_pclk && [llength $apb_in]} {
+    set_input_delay [expr {$io_fraction * $apb_period}] -clock pclk $apb_in
+  }
+  if {$has_pclk && [llength $apb_out]} {
+    set_output_delay [expr {$io_fraction * $apb_period}] -clock pclk $apb_out
+  }
+} else {
+  if {![file exists $::env(SYN_PORT_BUDGETS)]} {
+    error "port budgets: no table $::env(SYN_PORT_BUDGETS)"
+  }
+  source $::env(SYN_PORT_BUDGETS)
+  if {![dict exists $port_budgets $unit_name]} {
+    error "port budgets: unit $unit_name is not in $::env(SYN_PORT_BUDGETS)"
+  }
+  set port_time [dict get $port_budgets $unit_name]
+  if {$has_clk} {
+    port_delays [concat $core_in $core_out] clk $clk_period
+  } elseif {[llength $core_in] || [llength $core_out]} {
+    error "port budgets: core ports without clk in $unit_name"
+  }
+  if {$has_pclk} {
+    port_delays [concat $apb_in $apb_out] pclk $apb_period
+  } elseif {[llength $apb_in] || [llength $apb_out]} {
+    error "port budgets: APB ports without pclk in $unit_name"
+  }
 }
 
 # Resets are asynchronous and synchronized inside (ut_reset_sync): their assertion is not

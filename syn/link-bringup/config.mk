@@ -40,10 +40,25 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement. A unit with many ports for its area gets a lower utilization, so
 # that the die edge has room for its pins (about 9 pin positions per micron of perimeter on
-# the M4 and M5 pin layers): ut_chan_ctl has 476 ports on 25 um2 of cells, ut_sched 419 on
-# 57 um2.
+# the M4 and M5 pin layers): ut_chan_ctl has 476 port bits on 25 um2 of cells, ut_sched 430
+# on 57 um2, ut_ingress 557 on 125 um2. The landing buffer's banks (the flop array of the
+# 512-byte buffer and its read multiplexers, 24,540 cells) get 30 % for routing room: the
+# landing buffer laid out whole at 40 % had not finished detailed routing after 104 minutes.
+# Keyed by the run's name (DESIGN_NICKNAME).
 syn_util_ut_chan_ctl      = 10
 syn_util_ut_sched         = 30
-export CORE_UTILIZATION   = $(or $(syn_util_$(SYN_TOP)),40)
+syn_util_ut_ingress       = 30
+syn_util_ut_lbuf_banks    = 30
+export CORE_UTILIZATION   = $(or $(syn_util_$(DESIGN_NICKNAME)),40)
 export PLACE_DENSITY      = 0.60
 export MACRO_PLACE_HALO   = 2 2
+# Port budgets of the units (scripts/pnr_budget.py writes the table; the SDC reads it).
+export SYN_PORT_BUDGETS  ?= $(SYN_DIR)/port_budgets.tcl
+# Timing repair margins (ps) of the flow's setup and hold repair (floorplan, clock tree,
+# global routing): the repair aims past zero so that the final extraction, which differs
+# from the estimate the repair sees, keeps the slack positive. The unit inputs have a
+# minimum delay of 0 (the port budget rule), so an input that reaches a flop through few
+# cells is a hold repair.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20
+
