@@ -1,31 +1,31 @@
 #!/usr/bin/env python3
 """Write the port budget table of the unit layouts (syn/link-bringup/port_budgets.tcl).
 
-Reads the boundary times that syn/budget.tcl wrote (OpenSTA on the synthesized link-bringup
-top level with the layout units kept as hierarchy, slow corner, ideal clocks) and applies
-the rule of the synthesis page. For each pin bit on a net between two units, A is its
-latest arrival and R its earliest required time on its own side of the boundary (an
-output: at its driver, against the loads outside the unit; an input: at the unit's
-loads), and D = A + T - R the longest path through it (T the period). With
+Reads the boundary times that syn/budget.tcl wrote (OpenSTA on the synthesized and sized
+link-bringup top level with the layout units kept as hierarchy, slow corner, ideal clocks,
+a reserve on every arc between units) and applies the rule of the synthesis page. For each
+pin bit on a net between two units, A is its latest arrival and R its earliest required
+time on its own side of the boundary (an output: at its driver, against the loads outside
+the unit less the reserve; an input: at the unit's loads, the reserve in the arrival), and
+D = A + T - R the longest path through it (T the period). The pin's time is
 
-  f = T / max D  over all such pins (the longest path between units, stretched to T),
-  A' = f * A,  R' = T - f * (T - R),  t = (A' + R') / 2,
+  t = A * T / D + L
 
-each pin gets the time t: a unit's input has input delay t, its output the output delay
-T - t. Every segment of every path between units (a unit's flop to its output, input to
-output, input to flop) is stretched by f, and each boundary sits in the middle of what is
-left, so the two sides of a boundary add up to at most one period and a path through a
-unit keeps at least its synthesized delay times f. A pin on a top-level port takes the
-top level's port delay (io_fraction of the SDC: the block's environment); a reset input,
-a pin with no load or no driver, or one the timer leaves without a time (no timed path
-across the boundary) takes it too and is counted as such.
+so that every segment of the worst path through the pin (a unit's flop to its output, an
+input to an output, an input to a flop, the reserve between units) is stretched by the
+same factor T / D, and L (--latency) is the clock insertion delay that a unit's flops have
+behind its clock pin, the same in every unit (a unit output is launched L after the clock
+edge at its pin, a unit input captured L after it). A unit's input has the input delay t,
+its output the output delay T - t: the two sides of a boundary add up to one period less
+the reserve. A pin on a path longer than the period (D > T) gets the same formula, which
+then shrinks its segments; those pins are listed. A pin on a top-level port takes the top
+level's port delay (io_fraction of the SDC, the block's environment); a reset input, a pin
+with no load or no driver across the boundary, or one the timer leaves without a time (no
+timed path across the boundary) takes it too and is counted as such.
 
-Fails (exit 1) on a missing or unparsed input or a unit with no pin. f below 1 (a path
-between units longer than the period after synthesis) is printed with the unit ports on
-such paths: the budgets still add up to one period, but those segments get less than
-their synthesized delay. --comb-out writes the unit outputs on paths between units that
-are not driven straight from a flop (class comb or thru, see syn/budget.tcl) and the unit
-ports on paths over the period.
+Fails (exit 1) on a missing or unparsed input or a unit with no pin. --comb-out writes the
+unit outputs on paths between units that are not driven straight from a flop (class comb
+or thru, see syn/budget.tcl) and the unit ports on paths longer than the period.
 """
 import argparse
 import pathlib
@@ -33,7 +33,6 @@ import re
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-LAMBDA = 0.5
 
 
 def fail(msg):
@@ -55,6 +54,8 @@ def main():
     ap.add_argument("--block", action="append", default=[], metavar="PATH=UNIT",
                     help="instance path (with /) and the unit name of its layout")
     ap.add_argument("--revision", default="unknown", help="revision named in the header")
+    ap.add_argument("--latency", type=float, required=True,
+                    help="clock insertion delay of a unit's flops (ps), L of the rule")
     ap.add_argument("--out", required=True)
     ap.add_argument("--comb-out", help="list of combinational unit outputs between units")
     args = ap.parse_args()
@@ -107,15 +108,15 @@ def main():
             fail(f"unit {unit} ({path}): no pin in {args.times}")
 
     T = clk_period
+    latency = args.latency
     longest = max((float(a) + T - float(r), path, port) for path, port, d, kind, a, r, _
                   in parsed if kind == "net")
-    f = T / longest[0]
     over = sorted({(units[path], re.sub(r"\[.*", "", port), d) for path, port, d, kind, a, r, _
                    in parsed if kind == "net" and float(a) + T - float(r) > T})
-    if f < 1.0:
+    if over:
         print(f"pnr_budget: longest path between units {longest[0]:.1f} ps (through "
-              f"{units[longest[1]]} {longest[2]}) is over the period: f = {f:.4f} < 1, "
-              f"{len(over)} unit ports on such paths", file=sys.stderr)
+              f"{units[longest[1]]} {longest[2]}) is over the period; {len(over)} unit ports "
+              f"on such paths", file=sys.stderr)
 
     rows = {u: [] for u in units.values()}
     comb_out = []
@@ -125,7 +126,7 @@ def main():
         unit = units[path]
         if kind == "net":
             a, r = float(arr), float(req)
-            t = (f * a + T - f * (T - r)) / 2 / T
+            t = (a * T / (a + T - r) + latency) / T
             if d == "out" and cls in ("comb", "thru"):
                 comb_out.append((unit, base, cls))
         elif kind == "top_in":
@@ -141,8 +142,8 @@ def main():
     out.append(f"# Port budgets of the link-bringup unit layouts, from the synthesized and sized top")
     out.append(f"# level of revision {args.revision} (syn/budget.tcl). Each entry: port bit, then its")
     out.append("# time t as a fraction of its clock's period (input delay t, output delay 1 - t).")
-    out.append(f"# Longest path between units after sizing: {longest[0]:.1f} ps (through")
-    out.append(f"# {longest[1]} {longest[2]}); stretch factor f = {f:.4f}.")
+    out.append(f"# Longest path between units after sizing, reserves included: {longest[0]:.1f} ps")
+    out.append(f"# (through {longest[1]} {longest[2]}); clock latency allowance {latency:.0f} ps.")
     out.append("set port_budgets [dict create]")
     for unit, unit_rows in sorted(rows.items()):
         if not unit_rows:
@@ -157,7 +158,8 @@ def main():
         summary = ", ".join(f"{k} {v}" for k, v in sorted(kinds.items()))
         print(f"pnr_budget: {unit}: {len(unit_rows)} pin bits ({summary})")
     pathlib.Path(args.out).write_text("\n".join(out) + "\n")
-    print(f"pnr_budget: longest path between units {longest[0]:.1f} ps, f = {f:.4f}")
+    print(f"pnr_budget: longest path between units {longest[0]:.1f} ps, {len(over)} unit "
+          f"ports on paths over the period")
     print(f"pnr_budget: wrote {args.out}")
     if args.comb_out:
         bits = {}

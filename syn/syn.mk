@@ -89,13 +89,14 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: syn-check
 # keeps the layout units (and their parents) as hierarchy (the flow reads the design with
 # its hierarchy and flattens all but these), sized by the flow's resizer with its
 # hierarchy (syn/budget_size.tcl) and timed as a whole at the slow corner by syn/budget.tcl
-# (OpenSTA): each unit pin's arrival and required time. SYN_WIRE_PS would add a wire
-# reserve to every arc between units; the rule of the page has none (0). scripts/pnr_budget.py applies the rule of the
-# synthesis page to them and writes syn/link-bringup/port_budgets.tcl, which is committed
-# with its generator; make pnr-budgets writes it again for the RTL of the worktree.
-SYN_WIRE_PS := 0
-# Setup margin (ps) that the sizing of the budget synthesis aims at: the headroom that the
-# longest paths between units keep in the budgets where the resizer reaches it.
+# (OpenSTA): each unit pin's arrival and required time, with a reserve of SYN_WIRE_PS on
+# every arc between units (the input and output buffers that the flow puts on a unit's
+# ports, and the pin's wire). SYN_CLOCK_LATENCY_PS is the rule's clock latency allowance:
+# the insertion delay of a unit's clock tree, taken the same in every unit.
+SYN_WIRE_PS := 40
+SYN_CLOCK_LATENCY_PS := 100
+# Setup margin (ps) that the sizing of the budget synthesis aims at (where the resizer
+# reaches it): it sizes the paths between units up before they are budgeted.
 SYN_SIZE_MARGIN_PS := 100
 # Parents kept as hierarchy too (their own logic is in no layout unit).
 SYN_PARENTS := ut_desc_fetch:u_fetch ut_lbuf:u_lbuf
@@ -130,6 +131,7 @@ pnr-budgets: syn-check
 	  sta -no_splash -exit $(SYN_HOME)/budget.tcl > $(SYN_BUDGET_WORK)/budget_sta.log
 	python3 scripts/pnr_budget.py $(SYN_BUDGET_WORK)/boundary_times.txt \
 	  --revision "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl || echo +)" \
+	  --latency $(SYN_CLOCK_LATENCY_PS) \
 	  $(foreach u,$(SYN_LAYOUT),--block $(lastword $(subst :, ,$(u)))=$(firstword $(subst :, ,$(u)))) \
 	  --out $(SYN_HOME)/link-bringup/port_budgets.tcl \
 	  --comb-out $(SYN_BUDGET_WORK)/comb_outputs.txt
