@@ -7,6 +7,10 @@ set apb_period  10000
 # Share of the period that the logic outside the block takes on either side of a top-level
 # port of ut_dma_top (the block's environment).
 set io_fraction 0.3
+# Hold budget of a unit port (ps): the earliest change of a signal between units after the
+# clock edge at a unit's pin (the launching unit's clock latency and clock-to-output delay
+# at the fast corner), the same on both sides of every boundary.
+set hold_time 40
 
 set has_clk  [llength [get_ports -quiet clk]]
 set has_pclk [llength [get_ports -quiet pclk]]
@@ -50,9 +54,10 @@ foreach port [all_outputs] {
 # SYN_PORT_BUDGETS names the table (written by scripts/pnr_budget.py, make pnr-budgets)
 # that gives each port bit of a unit (the flow's DESIGN_NICKNAME: module and parameters)
 # its time t as a fraction of its clock's period: the input delay is t, the output delay
-# the period less t, for setup; for hold the other side is taken to change at the clock
-# edge (minimum delays of 0). A unit missing from the table, or a port bit that its entry
-# lacks, is an error. A configuration without a table (chiplet-io) gives a unit
+# the period less t, for setup. For hold, an input may change hold_time after the clock
+# edge at the unit's pin and an output must not change before it (minimum input delay
+# hold_time, minimum output delay -hold_time). A unit missing from the table, or a port
+# bit that its entry lacks, is an error. A configuration without a table (chiplet-io) gives a unit
 # io_fraction on every port, budgets that do not add up across a boundary (not a layout
 # figure; make synth prints that it used them).
 proc port_delays {ports clock period} {
@@ -64,10 +69,10 @@ proc port_delays {ports clock period} {
     set t [dict get $::port_time $name]
     if {[get_property $port direction] eq "input"} {
       set_input_delay -max [expr {$t * $period}] -clock $clock $port
-      set_input_delay -min 0 -clock $clock $port
+      set_input_delay -min $::hold_time -clock $clock $port
     } else {
       set_output_delay -max [expr {(1.0 - $t) * $period}] -clock $clock $port
-      set_output_delay -min 0 -clock $clock $port
+      set_output_delay -min [expr {-$::hold_time}] -clock $clock $port
     }
   }
 }
