@@ -254,21 +254,19 @@ registers and the write side's stage 2, as in chiplet-io.
 Layout (make pnr)
 -----------------
 
-The layout runs below were made before the write side went in, and so also before the copy
-path; the write engine (``ut_wr_eng``) and the ingress port (``ut_ingress``) are not in the
-unit list below and were not laid out, and the units that are were laid out in their versions
-before the copy path. link-bringup, the smallest configuration, synthesized then to 104,023
-cells as a whole (128,846 with the write side), past the 40,000 cells up to which the top
-level is laid out whole. It is therefore laid out unit by unit: each unit instanced in
-``ut_dma_top`` is synthesized and laid out as its own top, all with the one link-bringup
-setting file (``syn/link-bringup/config.mk``) and the one SDC (``syn/ut_dma_top.sdc``). From
-the repository root:
+link-bringup, the smallest configuration, synthesizes to 154,715 cells as a whole (above),
+past the 40,000 cells up to which the top level is laid out whole, so it is laid out unit
+by unit: each layout unit is synthesized and laid out as its own top, all with the one
+link-bringup setting file (``syn/link-bringup/config.mk``) and the one SDC
+(``syn/ut_dma_top.sdc``), whose port delays come from one port budget table
+(``syn/link-bringup/port_budgets.tcl``, below). From the repository root:
 
 .. code-block:: sh
 
-   make synth CONFIG=link-bringup UNIT=<module>   # cells, area, setup after synthesis
-   make pnr UNIT=<module>                         # layout of one unit and its report
-   make -k pnr                                    # every unit of the list, one after another
+   make pnr-budgets                 # the port budget table, from the synthesized top level
+   make pnr UNIT=<unit>             # layout of one unit and its report
+   make -k pnr                      # every unit of the list, one after another
+   python3 scripts/pnr_table.py     # the two tables below, from the units' reports
 
 ``make pnr`` runs the flow through floorplan, placement, clock tree, global and detailed
 routing, fill and the final extraction, then ``syn/report.tcl`` on the final layout: setup
@@ -276,44 +274,228 @@ and hold at the slow (WC) and fast (BC) corners with the extracted parasitics an
 propagated clocks, recovery and removal checks on, the router's DRC count and whether every
 net is routed. It fails on a negative slack, a DRC violation, an unrouted net, or a missing
 DRC report. The report is
-``build/syn/link-bringup-<module>/reports/asap7/<module>/base/syn_route.rpt``.
+``build/syn/link-bringup-<unit>/reports/asap7/<unit>/base/syn_route.rpt``; the run folder
+also gets ``revision.txt``, the commit laid out. ``scripts/pnr_table.py`` reads these reports
+(and the flow's synthesis statistics and step logs) into the tables below; a missing report,
+a missing section or an unparsed line makes it fail.
 
-A unit as top: its clock port ``clk`` (and ``pclk`` for ``ut_regs``) gets the
-requirement's period, and every other port the SDC's port delay of 30 % of the period of
-its domain, so that a path from a port to a flop, or from a flop to a port, has 70 % of the
-period and a path from an input port straight to an output port 40 %. These budgets do not
-add up across a unit boundary: a path from a flop of one unit to a flop of the next may
-take 70 % of the period on each side, 140 % in all, so units that meet them do not prove
-the paths between units, nor a chain through several units (the copy packer's paths into
-the landing buffer's head register in the chiplet-io list above run from ``ut_pack``
-through ``ut_wr_eng`` and back into ``ut_pack`` and ``ut_lbuf``). Budgets that add up
-would give each side of a boundary half of the period (port delays of 50 %) and split it
-further for a path through a unit from input to output; the figures below are at 30 %,
-and the assembled design was not timed.
+Unit list. ``SYN_LAYOUT`` in ``syn/syn.mk`` names each layout unit and its instance in
+``ut_dma_top``; a unit's name is the flow's run name (module and parameters), so the copy
+packer, ``ut_pack`` with ``COPY 1``, is the unit ``ut_pack_COPY_1`` and the egress packer
+``ut_pack``: the one module is laid out once per parameterization. Every unit instanced in
+``ut_dma_top`` is in the list, whole or as its blocks:
 
-Unit list and split. The list (``SYN_UNITS`` in ``syn/syn.mk``) holds the units in order of
-size. ``ut_pack`` has one instance (the egress packer). The descriptor fetcher
-``ut_desc_fetch`` synthesizes alone to 40,802 cells, just past the 40,000-cell limit, so
-the list lays out its three blocks in its place, without any change to the RTL:
-``ut_desc_fetch_walk`` (ring walkers and fetch issue), ``ut_desc_fetch_store`` (prefetch
-store, chain hold and offers) and ``ut_desc_fetch_asm`` (descriptor assembly, the byte-count
-product and the two extent checks).
+- whole: ``ut_regs``, ``ut_chan_ctl``, ``ut_sched``, ``ut_xfer_seq``, ``ut_rd_eng``, both
+  ``ut_pack`` parameterizations, ``ut_egress``, ``ut_cpl``, ``ut_ingress`` and ``ut_wr_eng``
+  (30,077 cells in the budget synthesis, under 40,000: laid out whole, its blocks are not
+  split);
+- the descriptor fetcher ``ut_desc_fetch`` (past 40,000 cells) as its four blocks,
+  ``ut_desc_fetch_walk`` (ring walkers and fetch issue), ``ut_desc_fetch_ctx`` (the read
+  context map), ``ut_desc_fetch_asm`` (descriptor assembly, the byte-count product and the
+  two extent checks) and ``ut_desc_fetch_store`` (prefetch store, chain hold and offers);
+- the landing buffer ``ut_lbuf`` (33,247 cells) as its three blocks, ``ut_lbuf_banks`` (the
+  four banks of the 512-byte buffer in flops and their read multiplexers, 24,540 cells),
+  ``ut_lbuf_slots`` (slot lists, pools and head registers) and ``ut_lbuf_pkt`` (the packet
+  orders). Laid out whole at 40 % it had not finished detailed routing after 104 minutes
+  (7,550 violations open after the router's first iteration); the split puts the
+  flop array, which holds three quarters of its cells, in a layout of its own with a lower
+  utilization. No RTL was changed for the split: the blocks are its existing sub-modules.
 
-Floorplan. The core utilization is 40 % and the placement density 0.60. Two small units
-have more ports than a die of that utilization has pin positions on its edge (about 9 pin
-positions per micron of perimeter on the M4 and M5 pin layers): ``ut_chan_ctl`` (476 ports
-on 25 um2 of cells; the flow's pin placer stopped with "Number of IO pins (476) exceeds
-maximum number of available positions (352)") gets 10 %, and ``ut_sched`` (419 ports on
-57 um2) 30 %. There is no macro in link-bringup.
+The fetcher's and the landing buffer's own logic between their blocks is in no layout: in
+the budget synthesis 149 cells in ``ut_desc_fetch`` (the prefetch tick counter, the poll
+and chain timer registers, the registered R ready, the R-last handshake and the busy OR)
+and 28 in ``ut_lbuf`` (the read pipelines' channel registers for the busy vector and the
+busy OR), and the top level's own 12 cells (the OR of the two packers' busy flags and the
+reset synchronizers). They are timed only in the budget
+synthesis of the top level (below), not after layout.
+
+Port budgets
+~~~~~~~~~~~~
+
+A unit laid out alone is timed against its port delays; the paths between units are
+timed in no layout. The port delays are therefore budgets, and the rule is that they add
+up: for every path between two units, the source unit's output budget (the time from the
+clock edge to its output pin) plus the destination unit's input budget (from its input
+pin to the capturing flop) is at most one period, and for a path through a unit from an
+input to an output, the two units on either side and the unit between share the period
+in the same way. Each unit pin bit on a net between units gets one time *t*, the moment
+in the period at which the signal crosses its pin: the source unit's output has the
+output delay T - *t* (it must deliver by its *t*) and each destination unit's input the
+input delay *t* (it may assume arrival at its *t*). The destination's *t* is the source's
+plus the reserve between them (below), so the two budgets of a boundary, the source's *t*
+and the destination's T - *t*, add up to one period less the reserve.
+
+*t* is derived, by ``make pnr-budgets``, from the assembled design: the link-bringup top
+level synthesized with the layout units (and the fetcher and the landing buffer above
+their blocks) kept as hierarchy, so that the unit pins exist in the netlist; then sized
+with its hierarchy by the flow's resizer (``syn/budget_size.tcl``: ``repair_design`` and
+``repair_timing`` toward a setup slack of 100 ps, ``SYN_SIZE_MARGIN_PS``), as synthesis maps
+each kept unit blind to the loads and paths outside it (one flop output of
+``ut_chan_ctl``'s command vector drove 46 loads in four units through one ``INVx1``, 211
+ps); and timed as a whole by OpenSTA (``syn/budget.tcl``) at the slow corner with ideal
+clocks and no wires, with the SDC of ``ut_dma_top`` and no recovery or removal check (the
+resets are false paths in the unit layouts). Every arc of a net from
+a unit's pin to another unit's pin carries a reserve of 40 ps (``SYN_WIRE_PS``: the output
+buffer and the input buffer that the flow puts on every port of a unit layout, and the
+pins' wires). For each unit pin bit on a net between units the timer gives the latest
+arrival *A* (an output: at its driver; an input: at the unit's loads, the reserve
+included) and the earliest required time *R* (an output: of its loads outside the unit,
+less the reserve; an input: of its loads inside), so that *D* = *A* + T - *R* is the
+longest path through the pin, reserves included. ``scripts/pnr_budget.py`` then sets
+
+  *t* = *A* T / *D*
+
+that is, every segment of the worst path through the pin (the source unit's flop to its
+output, a unit's input to its output, the reserve between two units, the destination
+unit's input to its flop) is stretched by the same factor T / *D*, so that a path with
+slack shares it among all the units it crosses in proportion to their delay, and a path
+through a unit keeps, from its input's *t* to its output's *t*, at least its synthesized
+delay (this holds for any two pins of a unit as long as no path through them is longer
+than the period). An output driven straight from a flop gets a small output budget (its
+clock-to-output time, stretched) and its destination input a large input budget; a
+combinational output, or a path from a unit's input to its output, gets its share from the
+same stretch (``syn/link-bringup/port_budgets.tcl`` lists every pin bit's *t*). A pin on a
+path longer than the period (*D* > T) gets the same formula, which then shrinks its
+segments: such a pin cannot meet its budget in both units, and it is listed below. A pin on
+a top-level port of ``ut_dma_top`` keeps the top level's port delay (30 % of its domain's
+period, the block's environment); a reset input (a false path), a pin with no driver or no
+load across the boundary, and a pin that the timer leaves without a time are given that
+delay too and are counted in the table below.
+
+Clock. The budget timing has ideal clocks; in a unit layout the clock reaches the flops one
+insertion delay after the unit's clock pin (75 ps in the ``ut_chan_ctl`` layout). The SDC
+therefore counts each unit's port delays of ``clk`` from the clock's arrival at one flop of
+the unit (``-reference_pin``: the clock pin of the first flop by name), at each corner: the
+other side of a boundary is a flop of another unit, which the top level's clock tree would
+clock at the same time. The APB ports of ``ut_regs`` (top-level ports) count from ``pclk``
+likewise. A first table without this, and with the boundary at the middle of each pin's
+window in place of the stretch, left ``ut_chan_ctl`` at -31.0 ps (WC setup) on a flop
+output (its clock tree's 75 ps was in no budget) and -22.0 ps on a path from an input to
+an output.
+
+Hold. Each side takes the other to change no earlier than the clock's arrival at its
+reference flop (``hold_time`` 0 in the SDC: minimum input delay 0 and minimum output delay
+0 from the reference pin), the same figure on both sides of a boundary. Counted from the
+clock pin instead, as in a first try, the hold checks of a unit's inputs lacked the unit's
+own clock latency: ``ut_desc_fetch_ctx`` failed hold by 48.3 ps (WC) on an input that
+arrives late for setup, and the flow's hold repair of ``ut_egress`` stopped at its buffer
+limit (220 hold buffers, -39.0 ps left). The flow's hold repair aims at 20 ps
+(``HOLD_SLACK_MARGIN``), its setup repair at 20 ps too.
+
+What the budgets do not hold: no external load on a unit output and no input slew (the
+unit layouts see neither), wires between units beyond the reserve, and skew between the
+flops of two units beyond what the reference flop stands for (the assembled design's
+clock tree is not built).
+
+The committed table was written by ``make pnr-budgets`` on the RTL of revision
+``96754e5`` (the table's header names ``83d62b5``, the commit it was run on, whose RTL is
+the same). The sizing took the budget synthesis from a worst setup slack of -65.4 ps to
++101.3 ps (2 cells resized by ``repair_design``, 11 by ``repair_timing``). With the
+reserves, the longest path between units is 2,091.2 ps, longer than the period, and 16
+unit ports are on paths longer than the period; those paths cannot meet their budgets
+on both sides (they are listed as misses with the layouts below). They are two chains of
+four boundaries in one cycle, into the consumer head registers of ``ut_lbuf_slots``
+(``head_ready_q``): ``ut_chan_ctl``'s command vector (``ctl_all_cmd``, a flop) through
+``ut_egress`` (``egr_pack_ready``) and the egress packer (``pack_lbuf_rd_valid``), or through
+``ut_wr_eng`` (``wr_cp_ready``, also from the copy packer's ``pack_egr_beat``) and the copy
+packer (``pack_lbuf_rd_valid``), then through ``ut_lbuf_banks`` (``rd_valid`` in,
+``wr_done_word`` out: the bank arbitration between the consumers' reads and the landing
+writes) into ``ut_lbuf_slots``. The ports on them: ``ut_chan_ctl`` ``ctl_all_cmd`` (out);
+``ut_egress`` ``ctl_all_cmd`` (in), ``egr_pack_ready`` (out); ``ut_pack`` ``egr_pack_ready``
+(in), ``pack_lbuf_rd_valid`` (out); ``ut_pack_COPY_1`` ``egr_pack_ready`` (in),
+``pack_egr_beat`` and ``pack_lbuf_rd_valid`` (out); ``ut_wr_eng`` ``ctl_all_cmd`` and
+``cp_wr_beat`` (in), ``wr_cp_ready`` (out); ``ut_lbuf_banks`` ``rd_valid`` (in), ``wr_done``
+and ``wr_done_word`` (out); ``ut_lbuf_slots`` ``wr_done`` and ``wr_done_word`` (in).
+
+Per unit, of its pin bits (the clock pins counted as top-level inputs): on nets between
+units, on top-level ports, and given the top level's delay as unused (no load or no driver
+across the boundary), reset, or untimed:
+
+======================  ========  =============  =========  ====================
+Unit                    Pin bits  Between units  Top level  Unused/reset/untimed
+======================  ========  =============  =========  ====================
+``ut_chan_ctl``         476       52             1          423
+``ut_sched``            430       72             1          357
+``ut_desc_fetch_ctx``   8         5              2          1
+``ut_ingress``          557       88             80         389
+``ut_egress``           186       98             77         11
+``ut_lbuf_pkt``         39        35             1          3
+``ut_rd_eng``           312       155            136        21
+``ut_desc_fetch_walk``  595       226            66         303
+``ut_pack``             211       194            1          16
+``ut_pack_COPY_1``      211       181            1          29
+``ut_lbuf_slots``       190       162            1          27
+``ut_regs``             749       628            92         29
+``ut_desc_fetch_store`` 1,201     774            1          426
+``ut_xfer_seq``         1,106     669            1          436
+``ut_cpl``              890       582            145        163
+``ut_lbuf_banks``       239       235            1          3
+``ut_desc_fetch_asm``   922       448            69         405
+``ut_wr_eng``           882       352            146        384
+======================  ========  =============  =========  ====================
+
+Unit outputs on paths between units that are not driven straight from a flop
+(``syn/budget.tcl`` follows each output's driver back through buffers and inverters; *comb*:
+logic after the unit's own flops, *thru*: a path from one of the unit's inputs reaches it),
+from the budget synthesis; each gets its share of the period from the rule above, none has
+a register at the pin. Bits in brackets. Between top-level units:
+
+- ``ut_chan_ctl``: ``ctl_regs_busy`` (2), ``ctl_regs_stopped`` (2), thru (the busy vectors
+  of the other units into the channel status).
+- ``ut_egress``: ``egr_pack_ready`` (1), ``egr_ctl_busy`` (2), thru.
+- ``ut_ingress``: ``ingr_wr_valid`` (1), ``ingr_ctl_busy`` (2), thru.
+- ``ut_pack`` and ``ut_pack_COPY_1``: ``pack_egr_beat`` (80 and 74) and ``pack_ctl_busy`` (2),
+  comb; ``pack_egr_valid``, ``pack_lbuf_chan``, ``pack_lbuf_pkt_pop``,
+  ``pack_lbuf_pop_valid``, ``pack_lbuf_rd_valid`` (1 each) and, egress packer only,
+  ``pack_lbuf_lat_pkt_pop`` (1), thru.
+- ``ut_rd_eng``: ``rd_lbuf_alloc`` (3), thru; ``rd_ctl_busy`` (2), comb.
+- ``ut_wr_eng``: ``wr_cp_ready`` (1), ``wr_ingr_ready`` (1), ``wr_ingr_desc`` (2),
+  ``wr_seq_plan_pop`` (2), thru; ``wr_seq_cut`` (2), ``wr_seq_cut_tag`` (2), ``wr_ctl_busy``
+  (2), comb.
+- ``ut_xfer_seq``: ``seq_fetch_ready`` (2), ``seq_sched_pending`` (2), thru;
+  ``seq_ctl_busy``, ``seq_pack_idle``, ``seq_sched_busy``, ``seq_wr_desc`` (2 each), comb.
+- ``ut_cpl``: ``cpl_ctl_busy`` (2), comb.
+- the fetcher's outputs: ``fetch_seq_desc`` (362, thru) and ``fetch_seq_valid`` (1, comb) of
+  ``ut_desc_fetch_store``.
+- the landing buffer's packet-order heads to the packers, ``lbuf_pack_pkt``,
+  ``lbuf_pack_lat_pkt`` and ``lbuf_cp_pkt`` (``ut_lbuf_pkt`` ``head_bulk``, ``head_lat``,
+  ``head_cp``, 1 bit each in the budget synthesis), thru.
+
+Between the blocks of the fetcher and of the landing buffer (paths between layouts, inside
+one unit of ``ut_dma_top``): ``ut_desc_fetch_asm`` ``asm_desc`` (342 comb, 19 thru),
+``asm_cmp_q`` (16) and ``asm_cmp_d`` (5) thru; ``ut_desc_fetch_store`` ``store_busy`` (2),
+thru; ``ut_desc_fetch_walk`` ``walk_gnt_valid``, ``walk_gnt_chan`` (1 each), thru, and
+``walk_discard`` (2), comb; ``ut_lbuf_banks`` ``wr_done`` (4) and ``wr_done_word`` (16),
+thru; ``ut_lbuf_slots`` ``land_bank`` (2), ``land_word`` (4), thru, and ``list_busy`` (2),
+comb; ``ut_lbuf_pkt`` ``room_eg`` and ``room_cp`` (5 each), thru, and ``pkt_busy`` (2),
+comb.
+
+Whether any of these gets a register is an RTL decision (latency budgets and the
+one-cycle handshakes depend on them); no RTL was changed here. The longest path above
+crosses four of them (``egr_pack_ready``, ``pack_lbuf_rd_valid``, ``wr_done_word``).
+
+Floorplan, corners, reset
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Floorplan. The core utilization is 40 % and the placement density 0.60. Units with more
+port bits than a die of that utilization has pin positions on its edge (about 9 pin
+positions per micron of perimeter on the M4 and M5 pin layers) get less: ``ut_chan_ctl``
+(476 port bits on 25 um2 of cells; at 40 % the flow's pin placer stopped with "Number of IO
+pins (476) exceeds maximum number of available positions (352)") 10 %, ``ut_sched`` (430 on
+57 um2) and ``ut_ingress`` (557 on 125 um2) 30 %. ``ut_lbuf_banks`` gets 30 % for routing
+room (see the unit list). The utilization is keyed by the unit's name. There is no macro
+in link-bringup. The flow's setup and hold repair aim at a slack of 20 ps
+(``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``).
 
 Corners and libraries. Setup and hold are reported at both corners after the final
 extraction: WC with the slow (SS) RVT libraries and BC with the fast (FF) ones, both with
 the parasitics of the final extraction. The timer warns, for XOR2 and XNOR2 (sizes xp5, x1
 and x2) and HAxp5, that the platform's fast-corner library has a timing group that its
-slow-corner library lacks. A delay calculation on an ``XOR2x2`` and an ``XNOR2x2`` of the
-``ut_chan_ctl`` layout showed the fast-corner tables in use at BC for the arcs both
+slow-corner library lacks. A delay calculation on an ``XOR2x2`` and an ``XNOR2x2`` of an
+earlier ``ut_chan_ctl`` layout showed the fast-corner tables in use at BC for the arcs both
 libraries have (one ``XOR2x2`` arc: 22.7 ps at BC, 51.7 ps at WC), so the BC figures of
-those cells are fast-corner delays; the other sizes were not checked one by one.
+those cells are fast-corner delays; the other sizes were not checked one by one, and the
+check was not repeated on the layouts below.
 
 Reset. A unit's ``rst_n`` is an input port and, as in the top level, a false path, so no
 recovery or removal check is timed inside a unit; in the top level the reset synchronizers
@@ -323,88 +505,5 @@ a layout of the top level.
 Results
 ~~~~~~~
 
-Measured by ``make pnr UNIT=<module> NUM_CORES=2`` on the RTL of revision ``c5d0c79``, at
-most two layouts at a time, on a shared machine (load of 7 to 16 on 8 cores). *Cells
-(layout)* and *Area* are from the final layout (physical-only cells such as taps and fill
-excluded); *Cells (synth)* from ``make synth CONFIG=link-bringup UNIT=<module>``. *Run
-time* is the layout from floorplan to the report (synthesis excluded) and *Memory* the peak
-resident size of the flow's largest step.
+RESULTS_PLACEHOLDER
 
-======================  =============  ==============  ==========  ===  ======  ========  ======
-Unit                    Cells (synth)  Cells (layout)  Area (um2)  DRC  Routed  Run time  Memory
-======================  =============  ==============  ==========  ===  ======  ========  ======
-``ut_chan_ctl``         208            272             29.1        0    yes     5 min     1.1 GB
-``ut_sched``            476            556             61.8        0    yes     6 min     1.1 GB
-``ut_egress``           908            958             140.6       0    yes     13 min    2.5 GB
-``ut_rd_eng``           1,376          1,586           227.0       0    yes     13 min    1.3 GB
-``ut_desc_fetch_walk``  2,299          2,663           336.0       0    yes     19 min    3.4 GB
-``ut_pack``             4,135          4,112           577.8       0    yes     31 min    3.2 GB
-``ut_xfer_seq``         6,222          6,369           901.1       0    yes     39 min    5.3 GB
-======================  =============  ==============  ==========  ===  ======  ========  ======
-
-Worst slack / total negative slack in ps, final layout, all paths of ``clk`` (and ``pclk``
-in ``ut_regs``), port delays included:
-
-======================  ============  ==============  ============  ===========
-Unit                    WC setup      BC setup        WC hold       BC hold
-======================  ============  ==============  ============  ===========
-``ut_chan_ctl``         +526.0 / 0.0  +677.5 / 0.0    +107.8 / 0.0  +46.2 / 0.0
-``ut_sched``            +692.1 / 0.0  +1,094.1 / 0.0  +87.1 / 0.0   +38.9 / 0.0
-``ut_egress``           +584.6 / 0.0  +699.0 / 0.0    +83.9 / 0.0   +38.5 / 0.0
-``ut_rd_eng``           +636.9 / 0.0  +729.1 / 0.0    +103.8 / 0.0  +49.8 / 0.0
-``ut_desc_fetch_walk``  +547.7 / 0.0  +1,016.0 / 0.0  +91.5 / 0.0   +41.9 / 0.0
-``ut_pack``             +47.0 / 0.0   +453.4 / 0.0    +83.1 / 0.0   +37.3 / 0.0
-``ut_xfer_seq``         +424.6 / 0.0  +636.8 / 0.0    +103.9 / 0.0  +51.5 / 0.0
-======================  ============  ==============  ============  ===========
-
-Every unit in the tables has every net routed, no router DRC violation and no negative
-slack, setup or hold, at either corner. The smallest margin is that of ``ut_pack`` at the
-slow corner, +47.0 ps (+70.1 ps after synthesis), on the path from the input
-``lbuf_pack_head`` (the landing buffer's head slot of the issue channel) through the issue
-decision to the outputs ``pack_lbuf_pkt_pop`` and ``pack_lbuf_lat_pkt_pop``: 15 cells in
-the 800 ps (40 % of the period) that the port delays leave to a path from an input to an
-output port. In the RTL of that revision the landing buffer's head look-up was
-combinational; in the design synthesized above the head is a register of the landing
-buffer (the packers' paths into it are in the chiplet-io list), and ``ut_pack`` was not
-laid out again. The worst hold slacks, 37 to 52 ps at BC, are flops that feed themselves
-through one cell.
-
-What was not run
-----------------
-
-- ``ut_lbuf`` (29,843 cells): started, did not finish in the time given to the layout
-  runs, and was stopped. It went through floorplan, placement, clock tree and global
-  routing (after global routing the flow's own estimate at WC: worst setup slack
-  +122.7 ps, no failing endpoint, no hold violation) and was stopped in detailed routing,
-  at 20 % of the router's second iteration, with 7,550 violations open after its first
-  (the router removes them in its later iterations), after 104 minutes of layout and with
-  a peak of 9.0 GB. It has no figure after routing: not finished.
-- ``ut_regs`` (7,540 cells), ``ut_desc_fetch_store`` (11,715), ``ut_cpl`` (17,992) and
-  ``ut_desc_fetch_asm`` (29,480): not run (no time was left for them after the runs
-  above, at two at a time on a shared machine).
-- ``ut_desc_fetch`` as one unit (40,802 cells): not laid out, as it is past the 40,000-cell
-  limit; its three blocks stand in its place in the list (``ut_desc_fetch_walk`` laid out,
-  the two others not run).
-- ``make -k pnr`` over the whole list was not run as one command: the units above were
-  run one by one with ``UNIT=<module>``.
-- ``ut_dma_top`` whole (104,023 cells) and chiplet-io: not laid out.
-- Hold, recovery and removal checks, and the fast corner, are not part of ``synth``.
-
-What a release layout still lacks:
-
-- The layouts of the units listed above as not run or not finished.
-- A timing of the assembled design. Each unit is timed against the SDC's port budgets
-  only, and at 30 % on each side these do not add up across a boundary (see above); the
-  paths between units, and the recovery and removal paths from the reset synchronizers of
-  ``ut_dma_top``, are not timed. Needed: port delays that add up for the unit layouts (half
-  of the period on each side of a boundary), and a timing of the top-level netlist with
-  each unit's extracted parasitics, or a top-level layout that places the unit layouts as
-  blocks.
-- The top-level test of the synthesized link-bringup netlist, and its start from X in
-  Icarus Verilog, leaving reset with every control output known. Neither exists yet: there
-  is no gate-level bench and no make target for it (the platform ships Verilog models of
-  its RVT cells, which such a run would read). Both are part of the layout sign-off of the
-  requirements; neither was run.
-- The write engine, the ingress port and the copy path (the copy instance of the packer,
-  the copy writer, the landing buffer's second consumer and pools) are in the synthesis
-  figures above but in no layout: the layout figures predate them.

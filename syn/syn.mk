@@ -94,7 +94,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: syn-check
 # ports, and the pin's wire). SYN_CLOCK_LATENCY_PS is the rule's clock latency allowance:
 # the insertion delay of a unit's clock tree, taken the same in every unit.
 SYN_WIRE_PS := 40
-SYN_CLOCK_LATENCY_PS := 100
+SYN_CLOCK_LATENCY_PS := 0
 # Setup margin (ps) that the sizing of the budget synthesis aims at (where the resizer
 # reaches it): it sizes the paths between units up before they are budgeted.
 SYN_SIZE_MARGIN_PS := 100

@@ -8,9 +8,9 @@ set apb_period  10000
 # port of ut_dma_top (the block's environment).
 set io_fraction 0.3
 # Hold budget of a unit port (ps): the earliest change of a signal between units after the
-# clock edge at a unit's pin (the launching unit's clock latency and clock-to-output delay
-# at the fast corner), the same on both sides of every boundary.
-set hold_time 40
+# clock's arrival at the flops (the reference pin below), the same on both sides of every
+# boundary.
+set hold_time 0
 
 set has_clk  [llength [get_ports -quiet clk]]
 set has_pclk [llength [get_ports -quiet pclk]]
@@ -61,6 +61,17 @@ foreach port [all_outputs] {
 # io_fraction on every port, budgets that do not add up across a boundary (not a layout
 # figure; make synth prints that it used them).
 proc port_delays {ports clock period} {
+  # The delays count from the clock's arrival at a flop of the unit (its clock pin, the
+  # first by name among the flops of the clock): the other side of a boundary is a flop of
+  # another unit, whose clock the top level's clock tree would bring at the same time.
+  set ref {}
+  foreach pin [all_registers -clock $clock -clock_pins] {
+    lappend ref [get_full_name $pin]
+  }
+  if {[llength $ref] == 0} {
+    error "port budgets: no flop of $clock in $::unit_name for the reference pin"
+  }
+  set ref_pin [get_pins [lindex [lsort $ref] 0]]
   foreach port $ports {
     set name [get_name $port]
     if {![dict exists $::port_time $name]} {
@@ -68,11 +79,11 @@ proc port_delays {ports clock period} {
     }
     set t [dict get $::port_time $name]
     if {[get_property $port direction] eq "input"} {
-      set_input_delay -max [expr {$t * $period}] -clock $clock $port
-      set_input_delay -min $::hold_time -clock $clock $port
+      set_input_delay -max [expr {$t * $period}] -reference_pin $ref_pin $port
+      set_input_delay -min $::hold_time -reference_pin $ref_pin $port
     } else {
-      set_output_delay -max [expr {(1.0 - $t) * $period}] -clock $clock $port
-      set_output_delay -min [expr {-$::hold_time}] -clock $clock $port
+      set_output_delay -max [expr {(1.0 - $t) * $period}] -reference_pin $ref_pin $port
+      set_output_delay -min [expr {-$::hold_time}] -reference_pin $ref_pin $port
     }
   }
 }
