@@ -275,7 +275,9 @@ propagated clocks, recovery and removal checks on, the router's DRC count and wh
 net is routed. It fails on a negative slack, a DRC violation, an unrouted net, or a missing
 DRC report. The report is
 ``build/syn/link-bringup-<unit>/reports/asap7/<unit>/base/syn_route.rpt``; the run folder
-also gets ``revision.txt``, the commit laid out. ``scripts/pnr_table.py`` reads these reports
+also gets ``revision.txt``, the commit at the start of ``make pnr`` (with ``+`` when
+``rtl/`` or ``syn/`` differed from it; a later ``make pnr`` in the same folder rewrites it,
+whether or not the flow reruns). ``scripts/pnr_table.py`` reads these reports
 (and the flow's synthesis statistics and step logs) into the tables below; a missing report,
 a missing section or an unparsed line makes it fail.
 
@@ -323,7 +325,8 @@ in the period at which the signal crosses its pin: the source unit's output has 
 output delay T - *t* (it must deliver by its *t*) and each destination unit's input the
 input delay *t* (it may assume arrival at its *t*). The destination's *t* is the source's
 plus the reserve between them (below), so the two budgets of a boundary, the source's *t*
-and the destination's T - *t*, add up to one period less the reserve.
+and the destination's T - *t*, add up to one period less the reserve: the reserve is in
+neither unit's budget, and a unit's own port buffers come out of its stretched segments.
 
 *t* is derived, by ``make pnr-budgets``, from the assembled design: the link-bringup top
 level synthesized with the layout units (and the fetcher and the landing buffer above
@@ -411,28 +414,28 @@ Per unit, of its pin bits (the clock pins counted as top-level inputs): on nets 
 units, on top-level ports, and given the top level's delay as unused (no load or no driver
 across the boundary), reset, or untimed:
 
-======================  ========  =============  =========  ====================
-Unit                    Pin bits  Between units  Top level  Unused/reset/untimed
-======================  ========  =============  =========  ====================
-``ut_chan_ctl``         476       52             1          423
-``ut_sched``            430       72             1          357
-``ut_desc_fetch_ctx``   8         5              2          1
-``ut_ingress``          557       88             80         389
-``ut_egress``           186       98             77         11
-``ut_lbuf_pkt``         39        35             1          3
-``ut_rd_eng``           312       155            136        21
-``ut_desc_fetch_walk``  595       226            66         303
-``ut_pack``             211       194            1          16
-``ut_pack_COPY_1``      211       181            1          29
-``ut_lbuf_slots``       190       162            1          27
-``ut_regs``             749       628            92         29
-``ut_desc_fetch_store`` 1,201     774            1          426
-``ut_xfer_seq``         1,106     669            1          436
-``ut_cpl``              890       582            145        163
-``ut_lbuf_banks``       239       235            1          3
-``ut_desc_fetch_asm``   922       448            69         405
-``ut_wr_eng``           882       352            146        384
-======================  ========  =============  =========  ====================
+=======================  ========  =============  =========  ====================
+Unit                     Pin bits  Between units  Top level  Unused/reset/untimed
+=======================  ========  =============  =========  ====================
+``ut_chan_ctl``          476       52             1          423
+``ut_sched``             430       72             1          357
+``ut_desc_fetch_ctx``    8         5              2          1
+``ut_ingress``           557       88             80         389
+``ut_egress``            186       98             77         11
+``ut_lbuf_pkt``          39        35             1          3
+``ut_rd_eng``            312       155            136        21
+``ut_desc_fetch_walk``   595       226            66         303
+``ut_pack``              211       194            1          16
+``ut_pack_COPY_1``       211       181            1          29
+``ut_lbuf_slots``        190       162            1          27
+``ut_regs``              749       628            92         29
+``ut_desc_fetch_store``  1,201     774            1          426
+``ut_xfer_seq``          1,106     669            1          436
+``ut_cpl``               890       582            145        163
+``ut_lbuf_banks``        239       235            1          3
+``ut_desc_fetch_asm``    922       448            69         405
+``ut_wr_eng``            882       352            146        384
+=======================  ========  =============  =========  ====================
 
 Unit outputs on paths between units that are not driven straight from a flop
 (``syn/budget.tcl`` follows each output's driver back through buffers and inverters; *comb*:
@@ -471,8 +474,9 @@ comb; ``ut_lbuf_pkt`` ``room_eg`` and ``room_cp`` (5 each), thru, and ``pkt_busy
 comb.
 
 Whether any of these gets a register is an RTL decision (latency budgets and the
-one-cycle handshakes depend on them); no RTL was changed here. The longest path above
-crosses four of them (``egr_pack_ready``, ``pack_lbuf_rd_valid``, ``wr_done_word``).
+one-cycle handshakes depend on them); no RTL was changed here. The two chains longer than
+the period (above) each cross three of them (``egr_pack_ready`` or ``wr_cp_ready``, then
+``pack_lbuf_rd_valid`` and ``wr_done_word``).
 
 Floorplan, corners, reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -505,5 +509,117 @@ a layout of the top level.
 Results
 ~~~~~~~
 
-RESULTS_PLACEHOLDER
+Measured by ``make pnr UNIT=<unit> NUM_CORES=2`` with the committed port budget table, at
+most two layouts at a time on a shared machine (load of 12 to 31 on 8 cores); the tables
+are the output of ``python3 scripts/pnr_table.py`` with the units named. *Revision* is the
+commit laid out (``revision.txt``): the RTL of all of them is that of ``96754e5``; the
+units being changed by others (``ut_lbuf``, ``ut_pack``, ``ut_wr_eng``, ``ut_sched``,
+``ut_rd_eng``) were laid out on that RTL too. *Cells (layout)* and *Area* are from the final
+layout (physical-only cells such as taps and fill excluded); *Cells (synth)* from the
+flow's synthesis of the unit in the same run. *Run time* is the layout from floorplan to
+the end of the flow (synthesis and the report excluded) and *Memory* the peak resident size
+of the flow's largest step.
+
+======================  =============  ==============  ==========  ===  ======  ========  ======  ============
+Unit                    Cells (synth)  Cells (layout)  Area (um2)  DRC  Routed  Run time  Memory  Revision
+======================  =============  ==============  ==========  ===  ======  ========  ======  ============
+``ut_chan_ctl``         208            273             29.2        0    yes     3 min     1.1 GB  ``0548de0``
+``ut_desc_fetch_ctx``   40             60              7.6         0    yes     3 min     0.9 GB  ``0548de0``
+``ut_sched``            516            609             68.3        0    yes     6 min     1.2 GB  ``0548de0``
+``ut_ingress``          828            978             129.9       0    yes     5 min     1.2 GB  ``0548de0``
+``ut_egress``           908            1,028           145.3       0    yes     6 min     1.2 GB  ``bceb4ab+``
+``ut_lbuf_pkt``         1,276          1,424           182.1       0    yes     6 min     1.3 GB  ``0548de0``
+``ut_rd_eng``           1,500          1,840           256.4       0    yes     12 min    1.5 GB  ``0548de0``
+``ut_desc_fetch_walk``  2,382          2,816           349.4       0    yes     18 min    1.6 GB  ``0548de0``
+======================  =============  ==============  ==========  ===  ======  ========  ======  ============
+
+Worst slack / total negative slack in ps, final layout, all paths of ``clk`` (and ``pclk``
+in ``ut_regs``), against the unit's port budgets:
+
+======================  ============  ============  ===========  ===========
+Unit                    WC setup      BC setup      WC hold      BC hold
+======================  ============  ============  ===========  ===========
+``ut_chan_ctl``         -1.4 / -1.4   +76.0 / 0.0   +54.7 / 0.0  +24.0 / 0.0
+``ut_desc_fetch_ctx``   +28.9 / 0.0   +106.4 / 0.0  +35.5 / 0.0  +19.7 / 0.0
+``ut_sched``            +116.3 / 0.0  +214.5 / 0.0  +75.8 / 0.0  +34.9 / 0.0
+``ut_ingress``          +41.4 / 0.0   +112.1 / 0.0  +38.6 / 0.0  +17.6 / 0.0
+``ut_egress``           +87.9 / 0.0   +166.4 / 0.0  +37.0 / 0.0  +17.8 / 0.0
+``ut_lbuf_pkt``         +1.7 / 0.0    +167.3 / 0.0  +56.4 / 0.0  +25.8 / 0.0
+``ut_rd_eng``           +14.7 / 0.0   +38.5 / 0.0   +17.7 / 0.0  +9.2 / 0.0
+``ut_desc_fetch_walk``  +86.5 / 0.0   +154.8 / 0.0  +38.7 / 0.0  +18.0 / 0.0
+======================  ============  ============  ===========  ===========
+
+Every path between units in these figures is met only by the rule: each unit meets its own
+side of a boundary, and the two sides add up; no timing of the assembled layouts was run.
+
+Seven of the eight units have every net routed, no router DRC violation and no negative
+slack, setup or hold, at either corner; ``ut_chan_ctl`` misses setup at WC by 1.4 ps (below).
+``ut_egress`` was laid out from the working tree just before commit ``0548de0``: its
+``rtl/`` and ``syn/`` files were those of that commit (the commit added page text only).
+The smallest margins: ``ut_lbuf_pkt`` +1.7 ps at WC setup, from the input ``pop_lat`` (the
+egress packer's latency-order pop) through 12 cells to the output ``room_eg`` (the egress
+order's room, to ``ut_lbuf_slots``), a path from an input to an output; ``ut_rd_eng`` +14.7
+ps at WC setup on the flop output ``rd_lbuf_land`` and +9.2 ps at BC hold from the input
+``seq_rd_cmd`` to the output ``rd_lbuf_alloc`` (one cell). The hold figures of 9 to 56 ps
+are set by the flow's hold repair, which aims at 20 ps (``ut_rd_eng``'s BC hold is below
+that: the repair works on its estimate before detailed routing).
+
+Misses and proposals
+~~~~~~~~~~~~~~~~~~~~
+
+- ``ut_chan_ctl``: -1.4 ps at WC setup (one endpoint), on the output ``ctl_all_cmd[2]``,
+  a port on the chains longer than the period (above): its budget, 135.8 ps from the
+  reference flop's clock, is its synthesized flop-to-output delay shrunk by the chain's
+  factor, and the layout's output buffer (25.4 ps) came on top. Best figure on this table:
+  -1.4 ps. On the first table (window midpoint, no clock reference) it had -31.0 ps; on a
+  second one (a 100 ps clock latency allowance in place of the reference pin) +23.3 ps.
+  Laid out once on this table, not again: the miss is that of the chain, not of the
+  unit.
+- The two chains of four boundaries (above) do not fit the period with the rule's
+  reserves: a register on one of their outputs (``egr_pack_ready``, ``wr_cp_ready``,
+  ``pack_lbuf_rd_valid``, ``wr_done_word``) would split them; that is an RTL decision, not
+  taken here.
+- The reserve of the rule is in neither unit's budget, while the port buffers it stands
+  for are in the unit layouts; giving each side half of it (20 ps at each pin) would be the
+  next change of the rule. It loosens every unit's budgets, so a layout that meets this
+  table meets that one too.
+
+What was not run
+----------------
+
+At the time of this page (13:30 UTC), on revision ``0548de0``:
+
+- not finished: ``ut_desc_fetch_asm`` (25,315 cells after synthesis). Started 12:10; after
+  global routing the flow's own estimate had -40.8 ps at WC setup on the output
+  ``asm_desc[1]``, from the input ``regs_all_cfg[313]`` through 7 cells (a path from an input
+  to an output, where the layout added two placement buffers to the two port buffers). Its
+  detailed router was killed by the kernel's out-of-memory killer at 13:22, after 45
+  minutes, in the router's second iteration with 3,516 violations open and 7.2 GB resident
+  (the machine's memory was taken by other work). No figure after routing.
+- running: ``ut_pack`` (the egress packer; started 13:12, in detailed routing) and
+  ``ut_regs`` (started 13:22, in global routing).
+- queued behind them, two at a time in the order given, not started: ``ut_desc_fetch_store``,
+  ``ut_cpl``, ``ut_xfer_seq``, ``ut_lbuf_banks``, ``ut_wr_eng``; and ``ut_pack_COPY_1``,
+  ``ut_lbuf_slots`` and ``ut_egress`` (again, on its commit). No figure of theirs is on this
+  page; ``ut_desc_fetch_asm`` is not queued again.
+
+- ``ut_dma_top`` whole (154,715 cells) and chiplet-io: not laid out.
+- ``make -k pnr`` over the whole list was not run as one command: the units were run one
+  by one with ``UNIT=<unit>``, two at a time.
+- Hold, recovery and removal checks, and the fast corner, are not part of ``synth``.
+
+What a release layout still lacks:
+
+- The layouts listed above as running or not run, and clean layouts of the units listed
+  as misses.
+- A timing of the assembled design after layout: each unit is timed against its budgets,
+  which add up across every boundary by the rule, but the assembled layouts (the units'
+  extracted parasitics, the wires between them, the top level's clock tree) are not timed,
+  nor the recovery and removal paths from the reset synchronizers of ``ut_dma_top``, nor
+  the logic of ``ut_desc_fetch`` and ``ut_lbuf`` between their blocks and of ``ut_dma_top``
+  itself (in no layout).
+- The top-level test of the synthesized link-bringup netlist, and its start from X in
+  Icarus Verilog, leaving reset with every control output known. Neither exists yet: there
+  is no gate-level bench and no make target for it. Both are part of the layout sign-off of
+  the requirements; neither was run.
 
