@@ -2,16 +2,18 @@
 // read bursts in flight reached (chiplet-io: 16 channels and 32 bursts), and the landing
 // slots MM2S traffic alone may hold. The data port has a long read latency and the sink is
 // always ready. Channel 0 starts first with a long packet, so its packet heads its order
-// (in the rounds with copy channels, the first copy channel starts with it and its long
-// copy heads the copy order); only a head may take the last slot of its pool while it is
-// still allocating (specification: landing buffer, slot reservation). Read credits are 2
-// in chiplet-io, so a head is still allocating when its first bursts return. The other
-// bulk channels start HeadLead cycles after the heads' first reads, while those are
-// outstanding, with a read credit of 2 each, at priority level 1 above the heads' level 0:
-// when a head's first bursts are consumed, a channel of its pool that is still short of its
-// credit (a bulk burst never takes a pool's last HEAD_RESERVE slots) takes its slot before
-// the head's next bursts take the rest and the head reserve. The last channel is in the
-// latency class with a credit of the latency reserve. In link-bringup
+// (in the rounds with copy channels, the first copy channel starts HeadStagger cycles after
+// it with a long copy that heads the copy order); only a head may take the last slot of its
+// pool while it is still allocating (specification: landing buffer, slot reservation). Read
+// credits are 2 in chiplet-io, so a head is still allocating when its first bursts return.
+// The other bulk channels start HeadLead cycles after the heads' first reads, while those
+// are outstanding, with a read credit of 2 each, at priority level 1 above the heads' level
+// 0: when a head's first bursts are consumed, a channel of its pool that is still short of
+// its credit (a bulk burst never takes a pool's last HEAD_RESERVE slots) takes its slot
+// before the head's next bursts take the rest and the head reserve. The two heads are
+// staggered so that the grants of one head's refill are not in flight while the other's
+// pool is refilled (the scheduler counts every grant in flight against every pool). The
+// last channel is in the latency class with a credit of the latency reserve. In link-bringup
 // the read engine's limit binds first and the credits stay at all bulk slots.
 // Rounds 0 and 1, every channel MM2S: egress bursts may borrow at most LBUF_CP_SLOTS -
 // (HEAD_RESERVE + 1) copy-pool slots (specification: scheduler, lending), so MM2S traffic
@@ -20,15 +22,24 @@
 // Then the copy channels (chiplet-io: LBUF_CP_SLOTS / 2 bulk channels before the
 // latency-class one, each a credit of 2; link-bringup: channel 0) are aborted and started
 // again as MM2MM. Rounds 2 and 3: the egress pool, the copy pool and the latency reserve
-// together give every landing slot to a read, and the latency-class bursts the read
-// engine's last entry, which bulk bursts leave free while a channel is in the latency
-// class: the test requires exactly RD_BURSTS bursts in flight at most. Random lengths and
-// offsets per seed. Bytes and records are checked by the scoreboards (egress packets, copy
-// writes and their destination bytes); the test also samples the monitor every cycle and
-// fails unless, in each round, all channels had read bursts in flight at once and the
-// round's figure was reached and never exceeded, and never more than RD_BURSTS.
+// together give every landing slot to a read; while a channel is in the latency class a
+// bulk burst never takes the read engine's last free entry (specification: scheduler,
+// read-engine room), so the last burst to reach RD_BURSTS is a latency-class one. The
+// latency-class channel is therefore posted in these rounds only once the bulk bursts in
+// flight reach their bound (min(RD_BURSTS - 1, LBUF_EG_SLOTS + LBUF_CP_SLOTS): no lending
+// while a channel is MM2MM), or at the latest LatLead cycles before the other channels'
+// first bursts return; its bursts then take the latency reserve and the last entry. The test
+// requires exactly RD_BURSTS bursts in flight at most. Random lengths and offsets per seed.
+// Bytes and records are checked by the scoreboards (egress packets, copy writes and their
+// destination bytes); the test also samples the monitor every cycle and fails unless, in
+// each round, all channels had read bursts in flight at once and the round's figure was
+// reached and never exceeded, and never more than RD_BURSTS.
 class ut_test_cov_inflight extends ut_test_base;
-  localparam int HeadLead = 100;  // cycles from the heads' reads to the other channels' posts
+  localparam int HeadLead = 300;  // cycles from the heads' reads to the other channels' posts
+  localparam int HeadStagger = 80;  // cycles from the egress head's post to the copy head's
+  localparam int LatLead = 100;  // latest post of the latency-class channel: cycles before
+                                 // the other channels' first bursts return
+  localparam int LatEntries = 1;  // read-engine entries bulk bursts leave to the latency class
   int max_chans;
   int max_bursts;
   slot_status_t max_slots;
@@ -65,6 +76,14 @@ class ut_test_cov_inflight extends ut_test_base;
     int n;
     n = LBUF_EG_SLOTS + (LBUF_CP_SLOTS - (HEAD_RESERVE + 1)) + LAT_SLOTS;
     return (n < RD_BURSTS) ? n : RD_BURSTS;
+  endfunction
+
+  // Bulk bursts in flight the mixed rounds allow: the egress and copy pools (no lending while
+  // a channel is MM2MM), at most the read engine's limit less the latency-class entry.
+  static function int mixed_bulk_bound();
+    int n;
+    n = LBUF_EG_SLOTS + LBUF_CP_SLOTS;
+    return (n < RD_BURSTS - LatEntries) ? n : RD_BURSTS - LatEntries;
   endfunction
 
   virtual task body();
@@ -122,6 +141,7 @@ class ut_test_cov_inflight extends ut_test_base;
       head_cp                    = mixed ? lat_ch - n_cp : 0;
       for (int c = 0; c < NUM_CH; c++) begin
         if (c != 0 && c != head_cp) continue;
+        if (c != 0) env.wait_cycles(HeadStagger);
         len = rng.range(6 * 64'(BURST_BYTES), 10 * 64'(BURST_BYTES));
         post_round(c, mixed && is_cp[c], round, len, rng);
       end
@@ -139,11 +159,27 @@ class ut_test_cov_inflight extends ut_test_base;
       // later: the heads' first bursts return (within the latency jitter) and are consumed
       // before any other burst returns, and the heads' next bursts take the freed slots and
       // their pools' head reserve while every other first burst is still in flight.
+      // In the mixed rounds the latency-class channel comes last (see above).
       env.wait_cycles(HeadLead);
       for (int c = 1; c < NUM_CH; c++) begin
-        if (c == head_cp) continue;
+        if (c == head_cp || (mixed && c == lat_ch)) continue;
         len = rng.range(3 * 64'(BURST_BYTES), 4 * 64'(BURST_BYTES));
         post_round(c, mixed && is_cp[c], round, len, rng);
+      end
+      if (mixed && lat_ch != head_cp) begin
+        t0 = env.now();
+        while (env.mon.inflight_total < mixed_bulk_bound() &&
+               env.now() - t0 < longint'(env.mcfg.rd_latency) - LatLead) begin
+          env.wait_cycles(1);
+        end
+        ut_dv_report::info($sformatf(
+                           "%s: round %0d: %0d bulk bursts in flight at the latency-class post",
+                           name,
+                           round,
+                           env.mon.inflight_total
+                           ));
+        len = rng.range(3 * 64'(BURST_BYTES), 4 * 64'(BURST_BYTES));
+        post_round(lat_ch, 1'b0, round, len, rng);
       end
       finish_and_check(300000);
       sampling = 1'b0;
