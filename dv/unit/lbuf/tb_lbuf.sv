@@ -112,7 +112,7 @@ module tb_lbuf;
   logic         [ LBANK_W-1:0]               lbuf_cp_rd_bank;
   pkt_head_t                                 lbuf_cp_pkt;
   logic                                      cp_lbuf_pkt_pop;
-  pkt_head_t                                 lbuf_cp_lat_pkt;  // not modelled by this bench
+  pkt_head_t                                 lbuf_cp_lat_pkt;
   logic                                      cp_lbuf_lat_pkt_pop;
   logic         [    CH_W-1:0]               cp_lbuf_chan;
   slot_head_t                                lbuf_cp_head;
@@ -300,7 +300,7 @@ module tb_lbuf;
       .stall                (cp_stall),
       .rd_bank              (lbuf_cp_rd_bank),
       .lbuf_pack_pkt        (lbuf_cp_pkt),
-      .lbuf_pack_lat_pkt    ('0),
+      .lbuf_pack_lat_pkt    (lbuf_cp_lat_pkt),
       .pack_lbuf_pkt_pop    (cp_lbuf_pkt_pop),
       .pack_lbuf_lat_pkt_pop(cp_lbuf_lat_pkt_pop),
       .pack_lbuf_chan       (cp_lbuf_chan),
@@ -375,7 +375,7 @@ module tb_lbuf;
   function automatic bit chan_quiet(input int c);
     return ar_q[c].size() == 0 && r_q[c].size() == 0 && land_q[c].size() == 0 &&
         count_chan(pkt_q[ORD_BULK], c) == 0 && count_chan(pkt_q[ORD_LAT], c) == 0 &&
-        count_chan(pkt_q[ORD_CP], c) == 0;
+        count_chan(pkt_q[ORD_CP], c) == 0 && count_chan(pkt_q[ORD_CP_LAT], c) == 0;
   endfunction
 
   // Drain channel c until both units show it idle, then release it.
@@ -412,12 +412,16 @@ module tb_lbuf;
            ),
            count_chan(
                pkt_q[ORD_LAT], c
+           ) + count_chan(
+               pkt_q[ORD_CP_LAT], c
            )
            ));
       $display("  consumer active %0b channel %0d, bulk head %p, latency head %p, bench order %p",
                !u_cons.idle, u_cons.cur_chan, lbuf_pack_pkt, lbuf_pack_lat_pkt, pkt_q[ORD_BULK]);
       $display("  copy consumer active %0b channel %0d, copy head %p, bench order %p", !u_cp.idle,
                u_cp.cur_chan, lbuf_cp_pkt, pkt_q[ORD_CP]);
+      $display("  copy latency head %p, bench order %p, copy mark %0d", lbuf_cp_lat_pkt,
+               pkt_q[ORD_CP_LAT], cp_mark);
       $display("  held %p pools %p status %p head %p slot_q0 %p", held, pool_used,
                lbuf_sched_slots, lbuf_pack_head, slot_q[0]);
       $display("  cons next_beat %0d pop_due %0b set %0d stall %0b seq room %0d", u_cons.next_beat,
@@ -530,7 +534,8 @@ module tb_lbuf;
     seq_stop = 1'b1;
     n        = 0;
     while (!(seq_idle && cons_idle && cp_idle && pkt_q[ORD_BULK].size() == 0 &&
-             pkt_q[ORD_LAT].size() == 0 && pkt_q[ORD_CP].size() == 0) && n < END_WAIT) begin
+             pkt_q[ORD_LAT].size() == 0 && pkt_q[ORD_CP].size() == 0 &&
+             pkt_q[ORD_CP_LAT].size() == 0) && n < END_WAIT) begin
       @(negedge clk);
       n++;
     end
@@ -817,7 +822,7 @@ module tb_lbuf;
     end_traffic(copy ? "before the copy dead-entry case" : "before the egress dead-entry case",
                 room0);
     c   = cand[$urandom_range(cand.size()-1)];
-    ord = copy ? ORD_CP : (k_lat[c] ? ORD_LAT : ORD_BULK);
+    ord = copy ? (k_lat[c] ? ORD_CP_LAT : ORD_CP) : (k_lat[c] ? ORD_LAT : ORD_BULK);
     d0  = n_dead_pops;
     if (copy) cp_stall = 1'b1;
     else cons_stall = 1'b1;
@@ -1080,7 +1085,8 @@ module tb_lbuf;
     if (lbuf_sched_head != '0 || lbuf_sched_cp_head != '0) begin
       fail($sformatf("%s: head vectors %b %b", when, lbuf_sched_head, lbuf_sched_cp_head));
     end
-    if (lbuf_pack_pkt.valid || lbuf_pack_lat_pkt.valid || lbuf_cp_pkt.valid) begin
+    if (lbuf_pack_pkt.valid || lbuf_pack_lat_pkt.valid || lbuf_cp_pkt.valid ||
+        lbuf_cp_lat_pkt.valid) begin
       fail($sformatf("%s: packet order", when));
     end
     if (rd_ctl_busy != '0 || lbuf_ctl_busy != '0) begin
@@ -1254,6 +1260,10 @@ module tb_lbuf;
     $display(
         "tb_lbuf: copy: %0d bursts (%0d latency class), %0d slots and %0d beats read, %0d drains",
         n_cp_issued, n_cp_lat, n_cp_slots_read, n_cp_beats_read, n_cp_drains);
+    $display("%s", $sformatf({"tb_lbuf: latency copy order: %0d packets taken by the copy",
+                              " consumer, %0d copy marks given to its head, %0d cycles its",
+                              " head hidden by the bulk copy head's mark"}, n_cp_lat_pkts,
+                               n_cp_mark_lat, n_cp_lat_hidden));
     $display("%s", $sformatf({"tb_lbuf: %0d slots with a failing code, %0d later failing",
                               " beats of another code, %0d drains (%0d pops sent while",
                               " draining), %0d outstanding at most"}, n_err_slots, n_multi_err,
@@ -1291,6 +1301,8 @@ module tb_lbuf;
     end
     if ((k_active & k_copy & k_lat) != '0 && n_cp_lat == 0)
       fail("no copy burst of the latency class");
+    if ((k_active & k_copy & k_lat) != '0 && (n_cp_lat_pkts == 0 || n_cp_mark_lat == 0))
+      fail("no latency copy packet taken by the copy consumer or given the copy mark");
     if ((k_active & ~k_copy & k_lat) != '0 && n_lat_res == 0)
       fail("no burst on the latency reserve");
     if (eg_bulk && n_head_res == 0) fail("no burst on the egress head reserve");

@@ -1,7 +1,9 @@
 // tb_lbuf_cons: a consumer of the lbuf unit bench, in place of a packer. COPY = 0: the
 // egress consumer (egress packer), following the egress bulk and latency-class orders
 // (latency class first at a packet boundary); COPY = 1: the copy consumer (copy packer),
-// following the copy order, one copy descriptor per packet, with no latency-class order.
+// following the bulk and latency-class copy orders, one copy descriptor per packet, the
+// latency copy head first at a descriptor boundary (the buffer hides it while the bulk copy
+// head holds the copy mark, which the bench's model of the mark predicts).
 // It looks at the current packet's channel and reads the beats of its ready head slot in
 // order, a beat only in a cycle whose bank (rd_bank, registered by the buffer) is the
 // beat's bank, (beat + rotation) mod LBUF_BANKS with the slot's rotation from the bench's
@@ -51,7 +53,9 @@ module tb_lbuf_cons
 );
 
   localparam int ORDER_SLACK = 2;  // cycles a pushed packet entry may take to show
-  localparam int MAIN = COPY ? ORD_CP : ORD_BULK;  // the consumer's (first) order
+  localparam int MAIN = COPY ? ORD_CP : ORD_BULK;  // the consumer's bulk order
+  localparam int LATO = COPY ? ORD_CP_LAT : ORD_LAT;  // the consumer's latency-class order
+  localparam int MARK_SLACK = 2;  // cycles from a change of the copy mark to the head shown
   localparam string NAME = COPY ? "copy" : "egress";
 
   typedef struct {
@@ -78,7 +82,7 @@ module tb_lbuf_cons
   task automatic pop_pkt(input bit lat);
     if (lat) begin
       pack_lbuf_lat_pkt_pop = 1'b1;
-      void'(pkt_q[ORD_LAT].pop_front());
+      void'(pkt_q[LATO].pop_front());
     end else begin
       pack_lbuf_pkt_pop = 1'b1;
       void'(pkt_q[MAIN].pop_front());
@@ -107,6 +111,27 @@ module tb_lbuf_cons
            name,
            q[0].chan,
            q[0].push_cyc
+           ));
+    end
+  endtask
+
+  // The latency copy order's head: hidden while the bulk copy head holds the copy mark (the
+  // bench's model of the mark), otherwise as any order; not compared within MARK_SLACK
+  // cycles of a change of the mark.
+  task automatic check_cp_lat_order();
+    bit hidden;
+    hidden = cp_mark >= 0 && cp_mark_ord == ORD_CP;
+    if (cp_mark_cyc + MARK_SLACK >= cyc) return;
+    if (!hidden) check_order(lbuf_pack_lat_pkt, pkt_q[LATO], "latency-class copy");
+    else if (pkt_q[LATO].size() > 0 && !lbuf_pack_lat_pkt.valid) n_cp_lat_hidden++;
+    else if (lbuf_pack_lat_pkt.valid) begin
+      fail($sformatf(
+           {
+             "latency-class copy order head valid (channel %0d) while the copy mark is on",
+             " bulk channel %0d"
+           },
+           lbuf_pack_lat_pkt.chan,
+           cp_mark
            ));
     end
   endtask
@@ -261,10 +286,7 @@ module tb_lbuf_cons
     for (int c = 0; c < NUM_CH; c++) begin
       if (chan_drain[c]) begin
         foreach (pkt_q[MAIN][i]) if (pkt_q[MAIN][i].chan == c) pkt_q[MAIN][i].dead = 1'b1;
-        if (!COPY) begin
-          foreach (pkt_q[ORD_LAT][i])
-          if (pkt_q[ORD_LAT][i].chan == c) pkt_q[ORD_LAT][i].dead = 1'b1;
-        end
+        foreach (pkt_q[LATO][i]) if (pkt_q[LATO][i].chan == c) pkt_q[LATO][i].dead = 1'b1;
       end
     end
     for (int c = 0; c < NUM_CH; c++) begin
@@ -292,9 +314,9 @@ module tb_lbuf_cons
   // The buffer removes a dead head itself (one per order and cycle); a pop of the same
   // head by the consumer in this cycle is the same pop.
   task automatic dead_pops();
-    if (!COPY && !pack_lbuf_lat_pkt_pop && pkt_q[ORD_LAT].size() > 0 &&
-        (pkt_q[ORD_LAT][0].dead || chan_drain[pkt_q[ORD_LAT][0].chan])) begin
-      void'(pkt_q[ORD_LAT].pop_front());
+    if (!pack_lbuf_lat_pkt_pop && pkt_q[LATO].size() > 0 &&
+        (pkt_q[LATO][0].dead || chan_drain[pkt_q[LATO][0].chan])) begin
+      void'(pkt_q[LATO].pop_front());
       last_pkt_pop_cyc = cyc;
       n_dead_pops++;
     end
@@ -319,11 +341,12 @@ module tb_lbuf_cons
 
   // ---------------------------------------------------------------- packet start
   task automatic start_pkt();
-    if (!COPY && lbuf_pack_lat_pkt.valid && pkt_q[ORD_LAT].size() > 0) begin
+    if (lbuf_pack_lat_pkt.valid && pkt_q[LATO].size() > 0) begin
       if (!stall) begin
         active   = 1'b1;
         cur_lat  = 1'b1;
-        cur_chan = pkt_q[ORD_LAT][0].chan;
+        cur_chan = pkt_q[LATO][0].chan;
+        if (COPY) n_cp_lat_pkts++;
       end
     end else if (lbuf_pack_pkt.valid && pkt_q[MAIN].size() > 0) begin
       if (!stall) begin
@@ -425,7 +448,8 @@ module tb_lbuf_cons
     end else begin
       // order heads as the buffer shows them in this cycle
       check_order(lbuf_pack_pkt, pkt_q[MAIN], COPY ? "copy" : "bulk");
-      if (!COPY) check_order(lbuf_pack_lat_pkt, pkt_q[ORD_LAT], "latency-class");
+      if (!COPY) check_order(lbuf_pack_lat_pkt, pkt_q[LATO], "latency-class");
+      else check_cp_lat_order();
       drain_edges();
       if (pkt_pop_due) begin
         pop_pkt(pkt_pop_due_lat);

@@ -534,6 +534,36 @@ module tb_lbuf_mon
     return v;
   endfunction
 
+  // The copy head mark (landing buffer, copy mark): its holder keeps it while it stays
+  // eligible (head_vec of its copy order: the only entry of its channel there, live, between
+  // its pkt_first and pkt_last allocations); a free mark goes to the latency copy order's
+  // eligible head first, else to the bulk copy order's. Updated every cycle after the
+  // bench's events of the cycle, as the buffer registers it from the next-state values.
+  task automatic update_cp_mark();
+    int                m;
+    int                mo;
+    logic [NUM_CH-1:0] v_lat;
+    logic [NUM_CH-1:0] v_bulk;
+    v_lat  = head_vec(ORD_CP_LAT);
+    v_bulk = head_vec(ORD_CP);
+    m      = cp_mark;
+    mo     = cp_mark_ord;
+    if (m >= 0 && !(mo == ORD_CP_LAT ? v_lat[m] : v_bulk[m])) m = -1;
+    if (m < 0 && v_lat != '0) begin
+      m  = pkt_q[ORD_CP_LAT][0].chan;
+      mo = ORD_CP_LAT;
+    end else if (m < 0 && v_bulk != '0) begin
+      m  = pkt_q[ORD_CP][0].chan;
+      mo = ORD_CP;
+    end
+    if (m != cp_mark || mo != cp_mark_ord) begin
+      cp_mark_cyc = cyc;
+      if (m >= 0 && mo == ORD_CP_LAT) n_cp_mark_lat++;
+    end
+    cp_mark     = m;
+    cp_mark_ord = mo;
+  endtask
+
   task automatic check_status();
     int                free_lat;
     int                free_bulk;
@@ -593,8 +623,9 @@ module tb_lbuf_mon
         fail($sformatf("lbuf_sched_held[%0d] %0d, expected %0d", c, lbuf_sched_held[c], held[c]));
       end
     end
-    head     = head_vec(ORD_BULK);
-    cp_head  = head_vec(ORD_CP);
+    head    = head_vec(ORD_BULK);
+    cp_head = '0;
+    if (cp_mark >= 0) cp_head[cp_mark] = 1'b1;
     lat_head = head_vec(ORD_LAT);
     // with the latency order empty: the channel of its last push (tb_lbuf_seq)
     if (pkt_q[ORD_LAT].size() == 0 && lat_last_push >= 0 && !chan_drain[lat_last_push])
@@ -630,7 +661,9 @@ module tb_lbuf_mon
     int r_eg;
     int r_cp;
     r_eg = order_room_eg();
-    r_cp = order_room(ORD_CP);
+    // the fuller copy order
+    r_cp = (order_room(ORD_CP_LAT) < order_room(ORD_CP)) ? order_room(ORD_CP_LAT) :
+        order_room(ORD_CP);
     if (free_bulk > r_eg + HEAD_RESERVE) free_bulk = r_eg + HEAD_RESERVE;
     if (free_copy > r_cp + HEAD_RESERVE) free_copy = r_cp + HEAD_RESERVE;
     if (free_lat > r_eg) free_lat = r_eg;
@@ -778,6 +811,7 @@ module tb_lbuf_mon
       check_land();
       array_cycle_end();
       check_banks();
+      update_cp_mark();
       check_status();
       check_busy();
       in_engine = 0;

@@ -5,8 +5,9 @@
 // computed here from the burst commands the bench issues and from the responses its memory
 // model returns, never from the design. Every burst command gets a serial number; its
 // record lives in a ring of records indexed by the serial. Channels are MM2S (egress
-// consumer) or MM2MM (copy consumer); the three packet orders (egress bulk, egress latency
-// class, copy), the three landing-slot pools (latency reserve, egress pool, copy pool:
+// consumer) or MM2MM (copy consumer); the four packet orders (egress bulk, egress latency
+// class, copy bulk, copy latency class) with the one copy head mark over both copy orders,
+// the three landing-slot pools (latency reserve, egress pool, copy pool:
 // specification, copy path), the copy-pool slots lent to egress bursts (at most LEND_SLOTS,
 // specification: scheduler, lending) and each channel's bank phase are modelled here. No
 // logic.
@@ -19,8 +20,9 @@ package tb_lbuf_pkg;
   // packet orders
   localparam int ORD_BULK = 0;  // egress bulk order
   localparam int ORD_LAT = 1;  // egress latency-class order
-  localparam int ORD_CP = 2;  // copy order (copy descriptors, latency class or not)
-  localparam int N_ORD = 3;
+  localparam int ORD_CP = 2;  // bulk copy order
+  localparam int ORD_CP_LAT = 3;  // latency-class copy order
+  localparam int N_ORD = 4;
   // landing-slot pools a slot is charged to at allocation
   localparam int POOL_LAT = 0;  // latency reserve
   localparam int POOL_EG = 1;  // egress pool
@@ -83,6 +85,11 @@ package tb_lbuf_pkg;
   int lent_max;  // most lent slots held at once
   int unsigned bank_phase[NUM_CH];  // beats allocated to the channel, modulo LBUF_BANKS
   int lat_last_push = -1;  // channel of the last push into the latency order (head mark)
+  // The copy head mark, one for both copy orders (landing buffer, copy mark): the channel
+  // holding it (-1: none), the copy order of its entry, and the cycle it last changed.
+  int cp_mark = -1;
+  int cp_mark_ord = ORD_CP;
+  longint cp_mark_cyc = -100;
   int unsigned stress_quota[NUM_CH];  // bank stress: packets the channel may still start
   bit stress_stream[NUM_CH];  // bank stress: the channel sends long packets
   int unsigned stress_bursts[NUM_CH];  // bursts of such a packet (0: STREAM_BURSTS)
@@ -100,6 +107,9 @@ package tb_lbuf_pkg;
   int unsigned n_cp_beats_read;
   int unsigned n_cp_issued;  // copy bursts issued
   int unsigned n_cp_lat;  // copy bursts of the latency class
+  int unsigned n_cp_lat_pkts;  // latency copy packets the copy consumer took
+  int unsigned n_cp_lat_hidden;  // cycles the latency copy head was checked hidden by the mark
+  int unsigned n_cp_mark_lat;  // copy marks given to a latency copy head
   int unsigned n_cp_head_res;  // copy bursts issued on the copy head reserve
   int unsigned n_lat_overflow;  // latency-class bursts charged to a consumer pool
   int unsigned n_lent;  // egress bursts charged to the copy pool (lent)

@@ -297,7 +297,7 @@ module tb_lbuf_seq
       p.chan     = c;
       p.push_cyc = cyc;
       p.dead     = 1'b0;
-      if (k.copy) pkt_q[ORD_CP].push_back(p);
+      if (k.copy) pkt_q[k.lat?ORD_CP_LAT : ORD_CP].push_back(p);
       else if (k.lat) pkt_q[ORD_LAT].push_back(p);
       else pkt_q[ORD_BULK].push_back(p);
       // the latency head mark of an empty latency order: the channel of its last push, until
