@@ -166,7 +166,12 @@ line:
   cells do not depend on the configuration). What each checks is in :doc:`units/common_tests`.
 - ``lbuf``: the read engine ``ut_rd_eng`` with the landing buffer ``ut_lbuf``, seeds 1 to 7 in
   chiplet-io and 1 to 5 in link-bringup, with an egress and a copy consumer (each reading in its
-  bank phase), MM2S and MM2MM channels (:doc:`units/lbuf`). A command source in place of the
+  bank phase), MM2S and MM2MM channels (:doc:`units/lbuf`), the copy consumer following both
+  copy orders (bulk and latency class, the latency copy head first at a descriptor boundary)
+  with the one copy head mark modelled by the bench (its holder, the latency copy head first
+  when the mark is free, and the latency copy head hidden while the bulk copy head holds it),
+  compared with ``lbuf_sched_cp_head`` and with the latency copy head shown. A command source
+  in place of the
   sequencer and scheduler (scheduler rules, random shorter burst limits, keyhole and null
   bursts, latency-class bursts, per-channel credits), an AXI read subordinate (random ARREADY,
   latency, gaps, out-of-order and interleaved IDs, random SLVERR, DECERR and EXOKAY beats), two
@@ -354,9 +359,15 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              class; the head packet's channel first; two
                                              rounds with every channel MM2S, then two with
                                              copy channels (chiplet-io 10 to 14,
-                                             link-bringup 0) MM2MM: fails unless, in each
-                                             round, all channels had reads in flight at once
-                                             and exactly min(RD_BURSTS, LBUF_EG_SLOTS +
+                                             link-bringup 0) MM2MM, the copy head 80 cycles
+                                             after the egress head and the latency-class
+                                             channel posted last, once the bulk bursts in
+                                             flight reach their bound (a bulk burst never
+                                             takes the read engine's last entry while a
+                                             channel is in the latency class, so the 32nd
+                                             burst is a latency-class one): fails unless,
+                                             in each round, all channels had reads in
+                                             flight at once and exactly min(RD_BURSTS, LBUF_EG_SLOTS +
                                              LBUF_CP_SLOTS - (HEAD_RESERVE + 1) + LAT_SLOTS)
                                              (chiplet-io 30) bursts were the most in flight
                                              with MM2S alone, RD_BURSTS with the copy
@@ -919,8 +930,8 @@ Scheduler and sequencer
       stalled) and ``req_abort_lat`` (1) (48 bursts beside the latency class) at top level;
       ``cov_inflight`` (1-3) (chiplet-io, rounds with copy channels: the bulk channels fill
       the egress and copy pools, and only the head packets' channels may take a pool's head
-      reserve; every slot in use is its aim, 31 of 32 reads in flight are reached (FEA-16);
-      the reservation rule is the checkers');
+      reserve; every slot in use, 32 reads in flight, is reached (FEA-16); the reservation
+      rule is the checkers');
       ``perf_copy_stall`` (1) (the MM2S channels, all but channel 0, post more one-packet
       transfers than the landing buffer holds with TREADY low; the egress pool is checked
       full, and once TREADY rises every packet and record must arrive).
@@ -956,11 +967,11 @@ Read engine, landing buffer, packer, egress
    :Assertions: ``ut_dv_axi_chk.a_rd_inflight``, ``a_ar_id``; ``ut_rd_eng_chk.a_outstanding``,
       ``a_rid_range``, ``a_rlast_beat``.
    :Cover: ``cg_inflight.cp_chans``, ``cg_inflight.cp_bursts``.
-   :Status: top level, with a known failure: ``cov_inflight`` in chiplet-io (3 seeds,
-      listed in ``dv/known_issues.list``) reaches 30 read bursts in flight with MM2S traffic
-      alone (the bound, never more) but 31, not RD_BURSTS = 32, with MM2S, MM2MM and
-      latency-class traffic together, so 32 bursts in flight are not shown at the top level
-      on this version; link-bringup reaches its 4 in every round.
+   :Status: top level: ``cov_inflight`` in chiplet-io (seeds 1 to 3) reaches 30 read bursts
+      in flight with MM2S traffic alone (the bound, never more) and RD_BURSTS = 32 with MM2S,
+      MM2MM and latency-class traffic together (the egress pool, the copy pool and the
+      latency reserve all held by bursts in flight, no read-engine entry left);
+      link-bringup reaches its 4 in every round.
 
 ``FEA-17``
    :Item: Landing buffer: banked SRAM, slot allocator, per-burst ready tracking, drain frees slots
@@ -2400,6 +2411,19 @@ its listed seed: ``qos_levels`` 2 of 2 pass (chiplet-io 6, 6, 6 and 0 of 18; 16,
 latency-class copy samples only, PERF-05), ``perf_egress`` 2 of 2 (chiplet-io 1,024 beats in
 1,024 cycles; link-bringup 6,820 cycles, logged) and ``mm2s_all_channels`` 6 of 6. ``make
 lint`` and ``make elab`` pass. The rest of the suite was not run for this change.
+
+Run for the two copy orders in the ``lbuf`` unit bench and the latency-class post of
+``cov_inflight``, on the design with the latency copy order (no RTL change), with the
+suite's build and run options: the ``lbuf`` unit bench built once per configuration and run
+on its listed seeds, 12 of 12 pass (chiplet-io seeds 1 to 7: 49 to 142 latency copy packets
+taken by the copy consumer per run, 27 to 91 copy marks given to a latency copy head, 423 to
+11,129 cycles with the latency copy head hidden by the bulk copy head's mark; link-bringup
+seeds 1 to 4 have no latency-class copy channel, seed 5: 88 packets and 57 marks, no cycle
+hidden); ``scripts/run_tests.py --only cov_inflight``: 6 of 6 pass, chiplet-io 30 read
+bursts in flight at most in the rounds with MM2S traffic alone and 32 in both rounds with
+MM2S, MM2MM and latency-class traffic on each seed (30 bulk bursts in flight when the
+latency-class channel was posted), link-bringup 4 in every round. The two tests' lines are
+out of ``dv/known_issues.list``. The rest of the suite was not run for this change.
 
 Run on the committed design with the copy path integrated, both configurations: the
 project's suite (``make test``, ``python3 scripts/run_tests.py``, every run of the five
