@@ -1,10 +1,11 @@
 // ut_cov_lbuf: functional coverage of landing-slot pool lending, bound to ut_lbuf_slots
 // (bench only, compiled by the coverage build). Keeps its own mark per slot of a copy-pool
-// slot that an egress burst holds (set at the allocation that charges an egress burst to
-// the copy pool, cleared when the egress consumer pops the slot or a drain frees it) and
-// samples at each event: an egress burst takes a lent slot, the copy pool wholly lent, a
-// copy burst allocated while egress bursts still hold lent slots (lending has stopped and
-// the slots come back), a lent slot popped by the egress consumer or freed by a drain.
+// slot that an egress burst holds (set at the allocation charged to the lent copy-pool
+// slots, POOL_LENT, cleared when the egress consumer pops the slot or a drain frees it) and
+// samples at each event: an egress burst takes a lent slot, the lent slots at their bound
+// (LBUF_LEND_SLOTS, the copy pool less the slots that are never lent), a copy burst
+// allocated while egress bursts still hold lent slots (lending has stopped and the slots
+// come back), a lent slot popped by the egress consumer or freed by a drain.
 // Reads the slot table's own allocation, pool and free signals (as its checker does).
 module ut_cov_lbuf
   import ut_cfg_pkg::*;
@@ -29,7 +30,7 @@ module ut_cov_lbuf
   covergroup cg_lend;
     cp_event: coverpoint ev {
       bins egress_lent = {0};
-      bins all_lent = {1};
+      bins lend_at_bound = {1};
       bins copy_while_lent = {2};
       bins lent_popped = {3};
       bins lent_drained = {4};
@@ -59,11 +60,11 @@ module ut_cov_lbuf
         hit(4);
       end
       if (alloc_valid && alloc_meta.copy && lent_n > 0) hit(2);
-      if (alloc_valid && !alloc_meta.copy && a_pool == POOL_CP) begin
+      if (alloc_valid && !alloc_meta.copy && a_pool == POOL_LENT) begin
         lent[alloc_slot] = 1'b1;
         lent_n++;
         hit(0);
-        if (lent_n == LBUF_CP_SLOTS) hit(1);
+        if (lent_n == LBUF_LEND_SLOTS) hit(1);
       end
     end
   end

@@ -2,13 +2,17 @@
 // ut_wr_buf (bench only, compiled by the coverage build). At each slot allocation of a
 // writer (ingress or copy) the channel's QOS.WR_CREDITS class (1, 2, 3 up to a share less
 // one, a share or more) and whether the allocation brings the channel's held slots to its
-// credit (the credit binds); each cycle a share has no free slot (the share binds). Reads
-// the buffer's ports and its held-slot counts (as its checker does).
+// credit (the credit binds); each cycle a share has no free slot (the share binds); an
+// allocation of a latency-class channel while the share's bulk slots are at their cap (the
+// share less its latency reserve), so the slot is one of the reserve. Reads the buffer's
+// ports, its held-slot counts and its bulk-slot counts (as its checker does).
 module ut_cov_wbuf
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import ut_wr_pkg::*;
-(
+#(
+    parameter int BULK_W = $clog2(WBUF_IN_SLOTS + 1)  // bulk-slot count of a share
+) (
     input logic                                   clk,
     input logic                                   rst_n,
     input chan_cfg_t [NUM_CH-1:0]                 regs_all_cfg,
@@ -18,14 +22,17 @@ module ut_cov_wbuf
     input logic      [  CH_W-1:0]                 cal_buf_alloc_chan,
     input logic                                   buf_wal_free,
     input logic                                   buf_cal_free,
-    input logic      [NUM_CH-1:0][WBUF_CNT_W-1:0] held_q
+    input logic      [NUM_CH-1:0][WBUF_CNT_W-1:0] held_q,
+    input logic      [       1:0][    BULK_W-1:0] bulk_held_q
 );
+  localparam int LAT_RES[2] = '{WBUF_IN_LAT_SLOTS, WBUF_CP_LAT_SLOTS};
   int ev;
   int full;
 
   // Per writer (ingress 0, copy 8): an allocation with credit 1 (it always reaches the
-  // credit), 2 or 3 up to a share less one (below or reaching it), or a share or more (the
-  // share's free list binds first, never the credit).
+  // credit), 2 or 3 up to a share less one (below or reaching it; a bulk channel reaches
+  // at most the share less its latency reserve), or a share or more (the share's free list
+  // or its bulk cap binds first, never the credit).
   covergroup cg_wcredit;
     cp_alloc: coverpoint ev {
       bins ingress_one_reached = {1};
@@ -47,8 +54,15 @@ module ut_cov_wbuf
     cp_full: coverpoint full {bins ingress_full = {0}; bins copy_full = {1};}
   endgroup
 
+  covergroup cg_wlat;
+    cp_reserve: coverpoint lat_w {bins ingress_reserve = {0}; bins copy_reserve = {1};}
+  endgroup
+
+  int        lat_w;
+
   cg_wcredit u_cg_wcredit = new();
   cg_wshare  u_cg_wshare = new();
+  cg_wlat    u_cg_wlat = new();
 
   function automatic void alloc(int w, logic [CH_W-1:0] c);
     int credit;
@@ -60,6 +74,10 @@ module ut_cov_wbuf
     else ev = ((credit == 2) ? 2 : 4) + int'(reach);
     ev = ev + 8 * w;
     u_cg_wcredit.sample();
+    if (regs_all_cfg[c].lat_class && int'(bulk_held_q[w]) >= WBUF_IN_SLOTS - LAT_RES[w]) begin
+      lat_w = w;
+      u_cg_wlat.sample();
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -88,5 +106,6 @@ bind ut_wr_buf ut_cov_wbuf u_cov_wbuf (
     .cal_buf_alloc_chan(cal_buf_alloc_chan),
     .buf_wal_free      (buf_wal_free),
     .buf_cal_free      (buf_cal_free),
-    .held_q            (held_q)
+    .held_q            (held_q),
+    .bulk_held_q       (bulk_held_q)
 );

@@ -1,9 +1,11 @@
 // cov_pool_lend: the copy landing-slot pool lent to egress while no channel is MM2MM, its
 // return when a channel becomes MM2MM, and lent slots freed by a drain. Round 1: channel 0
 // (MM2S) posts one packet longer than the landing buffer with TREADY low after its first
-// beat; while no channel is MM2MM egress bursts may hold every landing slot outside the
-// latency reserve, so its read bursts must reach LBUF_EG_SLOTS + LBUF_CP_SLOTS (checked from
-// the data port; the sink takes no beat meanwhile). Then channel 1 becomes MM2MM and posts
+// beat; while no channel is MM2MM egress bursts may hold the egress pool and borrow at most
+// LBUF_CP_SLOTS - (HEAD_RESERVE + 1) copy-pool slots (specification: landing buffer,
+// lending), so its read bursts must reach that sum (checked from the data port; the sink
+// takes no beat meanwhile; the packer may free a few slots into its pipeline, so the count
+// is a lower bound). Then channel 1 becomes MM2MM and posts
 // copies (lending stops; the copies wait for the borrowed slots); TREADY rises, the packet,
 // the copies and their records complete (scoreboards, model) and every copied byte is at
 // its destination. Round 2: channel 1 aborted and set up as MM2S again (lending resumes),
@@ -26,14 +28,14 @@ class ut_test_cov_pool_lend extends ut_test_mm2mm_base;
   endtask
 
   // One MM2S packet of channel 0 longer than the landing buffer, TREADY low after its
-  // first beat; returns when its read bursts reach every slot outside the reserve.
+  // first beat; returns when its read bursts reach the egress pool and the lending bound.
   local task fill_lent(int r);
     int              bulk;
     int              beats0;
     int              reads0;
     bit              ok;
     longint unsigned len;
-    bulk   = LBUF_EG_SLOTS + LBUF_CP_SLOTS;
+    bulk   = LBUF_EG_SLOTS + (LBUF_CP_SLOTS - (HEAD_RESERVE + 1));
     len    = 64'(bulk + 8) * 64'(BURST_BYTES);
     reads0 = rd_bursts(0);
     beats0 = env.sink.beats;

@@ -11,6 +11,7 @@ class ut_test_sel_cov;
     ut_test_cov_apb_hold  t_cov_apb_hold;
     ut_test_cov_coal_hold t_cov_coal_hold;
     ut_test_cov_msi_turn  t_cov_msi_turn;
+    ut_test_cov_lat_wr    t_cov_lat_wr;
     case (name)
       "cov_wr_limits": begin
         t_cov_wr_limits = new(env);
@@ -43,6 +44,10 @@ class ut_test_sel_cov;
       "cov_msi_turn": begin
         t_cov_msi_turn = new(env);
         return t_cov_msi_turn;
+      end
+      "cov_lat_wr": begin
+        t_cov_lat_wr = new(env);
+        return t_cov_lat_wr;
       end
       default: return null;
     endcase

@@ -8,3 +8,4 @@
 `include "ut_test_cov_apb_hold.svh"
 `include "ut_test_cov_coal_hold.svh"
 `include "ut_test_cov_msi_turn.svh"
+`include "ut_test_cov_lat_wr.svh"
