@@ -69,7 +69,7 @@ Covergroups
 -----------
 
 ``ut_cov`` (``dv/coverage/ut_cov.svh``) is sampled by the reference model, the egress
-scoreboard and the AXI monitor; two modules of ``dv/coverage`` are bound into the design for
+scoreboard and the AXI monitor; four modules of ``dv/coverage`` are bound into the design for
 events that only the design has (they read the same unit signals as that unit's checker,
 so a renamed signal makes the coverage build fail rather than a bin go unsampled).
 The groups of the read side are those of the test plan (section Cover points); the write side
@@ -118,9 +118,19 @@ Covergroup        Cover points (bins)                                        Sam
                   destination burst x its position; which side decided the
                   code (read only, write only, read first, write first)
 ``cg_lend``       an egress burst charged to a copy-pool slot (lent); the    ``ut_cov_lbuf``
-                  copy pool wholly lent; a copy burst allocated while        (bound to
-                  egress bursts still hold lent slots; a lent slot freed by  ``ut_lbuf_slots``)
-                  the egress consumer, by a drain
+                  lent slots at their bound (``LBUF_LEND_SLOTS``); a copy    (bound to
+                  burst allocated while egress bursts still hold lent        ``ut_lbuf_slots``)
+                  slots; a lent slot freed by the egress consumer, by a
+                  drain
+``cg_wlat``       per share (ingress, copy): a latency-class allocation      ``ut_cov_wbuf``
+                  while the share's bulk slots are at their cap (the slot
+                  is one of the latency reserve)
+``cg_waw_lat``    a latency-class AW loaded into the AW register (from the   ``ut_cov_wiss``
+                  latency queue's head or a latency-class pop) while a bulk  (bound to
+                  AW waits in the bulk AW queue: it overtakes it             ``ut_wr_issue``)
+``cg_lat_copy``   a pop of the latency-class copy order (the copy packer     ``ut_cov_lpkt``
+                  took a latency-class copy)                                 (bound to
+                                                                             ``ut_lbuf_pkt``)
 ================  =========================================================  ====================
 
 Exclusions
@@ -149,7 +159,7 @@ code, not on a proof.
      - Checker modules bound to the units: assertion support logic, not design logic.
    * - ``ut_fifo.sv``: the three ``if (flush)`` arms
      - all
-     - The flush input is tied low in all ten instances (read engine, write issue,
+     - The flush input is tied low at every instance (read engine, write issue,
        landing-buffer banks and packet orders, completion coalescing and writer); the
        unit bench of the cell drives it.
    * - ``ut_fifo.sv``: the write-pointer step, module copy of the landing-buffer bank
@@ -184,10 +194,8 @@ code, not on a proof.
      - link-bringup
      - RD_BURSTS equals the AR queue (4) and the bursts in flight count the queued
        commands, so the burst room is never above the queue room.
-   * - ``ut_pack_issue.sv``: ``sel_lat``, copy packer
-     - all
-     - COPY = 1 has no latency packet order: ``sel_lat`` is constant 0.
-   * - ``ut_pack_issue.sv``: the ``acc_full ?`` operands of a read, copy packer
+   * - ``ut_pack_issue.sv``: the ``acc_full ?`` operands of a read (code, failing lane,
+       fill), copy packer
      - all
      - One descriptor per copy packet: the beat with a copy's last byte leaves with the
        packet end, so the accumulator is never full at a read (read from the RTL).
@@ -204,6 +212,11 @@ code, not on a proof.
      - all
      - More read bursts in flight than RD_BURSTS would break the read engine's limit:
        an illegal value, not a goal.
+   * - bin ``cg_waw_lat.cp_over.lat_over_bulk``
+     - link-bringup
+     - WR_BURSTS is 2 and, while a channel is in the latency class, a bulk data pop leaves
+       one burst for it, so a bulk pop needs no burst outstanding: no bulk AW waits in the
+       bulk AW queue when a latency-class AW is loaded (read from the RTL, not proved).
    * - bin ``cg_in_route.cp_route.beyond``
      - chiplet-io
      - TDEST has 4 bits and chiplet-io has 16 channels: no TDEST is beyond the channels
@@ -212,37 +225,49 @@ code, not on a proof.
 Results
 -------
 
-Measured with ``make coverage``'s command (``python3 scripts/coverage.py --jobs 8``, its own
-build folder) on the tree of commit ``d46698b`` of this branch, which has the write side and
-the copy path (the RTL as committed there; other units may change their RTL after it, and the
-figures hold for that revision only). Every run of the six top-level lists in both
-configurations: 323 runs passed and were merged, 2 known failures (``mm2mm_err_order_tight``
-in both configurations, listed in ``dv/known_issues.list``) were reported and not merged; the
-exclusion list matched in full; the script exited 0 (target met).
+Measured with ``python3 scripts/coverage.py --jobs 4 --build <folder>`` (``make coverage``'s
+script with 4 jobs) on the tree of commit ``9cc53d2`` of this branch: the final RTL of the
+release (the latency-class copy order, the pool accounting of ``ut_lbuf_pool`` with bounded
+lending, the write buffer's latency reserve, the latency-class AW queue, the copy read
+codes with a failing-beat index and lane). Every run of the six top-level lists in both
+configurations, 339 in all: 335 passed and were merged; 4 known failures
+(``cov_inflight`` of chiplet-io, seeds 1 to 3, and ``lat_class_both`` of chiplet-io,
+listed in ``dv/known_issues.list``) were reported and not merged; no run failed otherwise;
+the exclusion list matched in full. The script exited 1: **chiplet-io misses the bin
+target** (three bins, below); link-bringup meets every target.
 
 ==========  ====================  ====================  ====================  ====================
 Unit        CIO lines             CIO branches          LB lines              LB branches
 ==========  ====================  ====================  ====================  ====================
-common      128/128 (100.0 %)     180/180 (100.0 %)     128/128 (100.0 %)     178/178 (100.0 %)
+common      128/128 (100.0 %)     208/208 (100.0 %)     128/128 (100.0 %)     206/206 (100.0 %)
 cpl         337/337 (100.0 %)     1088/1102 (98.7 %)    340/340 (100.0 %)     208/210 (99.0 %)
 ctl         45/45 (100.0 %)       18/18 (100.0 %)       45/45 (100.0 %)       18/18 (100.0 %)
 fetch       608/608 (100.0 %)     146/146 (100.0 %)     609/609 (100.0 %)     146/146 (100.0 %)
-lbuf        468/468 (100.0 %)     124/124 (100.0 %)     468/468 (100.0 %)     124/124 (100.0 %)
-pack        256/256 (100.0 %)     112/112 (100.0 %)     256/256 (100.0 %)     112/112 (100.0 %)
-rd          123/123 (100.0 %)     34/34 (100.0 %)       122/122 (100.0 %)     32/32 (100.0 %)
-regs        294/294 (100.0 %)     624/668 (93.4 %)      298/298 (100.0 %)     138/140 (98.6 %)
-sched       115/115 (100.0 %)     22/22 (100.0 %)       115/115 (100.0 %)     22/22 (100.0 %)
+lbuf        490/490 (100.0 %)     130/130 (100.0 %)     490/490 (100.0 %)     130/130 (100.0 %)
+pack        279/279 (100.0 %)     132/132 (100.0 %)     279/279 (100.0 %)     132/132 (100.0 %)
+rd          124/124 (100.0 %)     34/34 (100.0 %)       123/123 (100.0 %)     32/32 (100.0 %)
+regs        298/298 (100.0 %)     688/732 (94.0 %)      302/302 (100.0 %)     146/148 (98.6 %)
+sched       114/114 (100.0 %)     22/22 (100.0 %)       114/114 (100.0 %)     22/22 (100.0 %)
 seq         375/375 (100.0 %)     56/56 (100.0 %)       377/377 (100.0 %)     58/58 (100.0 %)
-stream      164/164 (100.0 %)     52/52 (100.0 %)       164/164 (100.0 %)     52/52 (100.0 %)
-wr          549/549 (100.0 %)     306/306 (100.0 %)     549/549 (100.0 %)     306/306 (100.0 %)
-**total**   3462/3462 (100.0 %)   2762/2820 (97.9 %)    3471/3471 (100.0 %)   1394/1398 (99.7 %)
+stream      165/165 (100.0 %)     52/52 (100.0 %)       165/165 (100.0 %)     52/52 (100.0 %)
+wr          580/580 (100.0 %)     319/320 (99.7 %)      580/580 (100.0 %)     316/320 (98.8 %)
+**total**   3543/3543 (100.0 %)   2893/2952 (98.0 %)    3552/3552 (100.0 %)   1466/1474 (99.5 %)
 ==========  ====================  ====================  ====================  ====================
 
-Branches per source point (an arm taken in any module copy): chiplet-io 1055/1056 (99.9 %),
-link-bringup 1063/1064 (99.9 %). Covergroup bins hit: chiplet-io 757 of 757, link-bringup 542
-of 542 (two bins excluded in chiplet-io, one in link-bringup, see above), so every cover point
-of the test plan and of the write-side and copy-path covergroups above is hit. Against the
-target: lines, branches and bins meet it in both configurations.
+Branches per source point (an arm taken in any module copy): chiplet-io 1083/1084 (99.9 %),
+link-bringup 1091/1092 (99.9 %). Covergroup bins hit: chiplet-io 758 of 761 (two bins
+excluded), link-bringup 545 of 545 (two bins excluded), see above. Against the target:
+lines and branches meet it in both configurations; bins meet it in link-bringup and miss it
+in chiplet-io by three bins, all of ``cg_inflight`` (read bursts in flight at an AR, sampled
+by the AXI monitor):
+
+* ``cg_inflight.cp_bursts.n[30]`` and ``n[31]`` (30 and 31 read bursts in flight) and
+  ``cg_inflight.cp_chans.n[15]`` (15 channels with read bursts in flight). Only
+  ``cov_inflight`` reaches them (its log shows 30 with MM2S traffic alone and 31 with MM2S,
+  MM2MM and the latency class), and all three of its chiplet-io runs are known failures (it
+  expects 32, RD_BURSTS, with mixed traffic and sees 31), so their data is not merged. The
+  bins are reachable and not excluded; they close when ``cov_inflight`` passes or when a
+  passing test reaches those counts.
 
 Which tests closed the holes of the write side and the copy path (all in
 ``dv/tests/tests_cov.list``, seed 1, both configurations; each is also part of ``make test``):
@@ -250,9 +275,15 @@ Which tests closed the holes of the write side and the copy path (all in
 * ``cov_wr_limits``: BURST.MAX_WR_LOG2 = 0 (one-beat write bursts, the data port limited to
   one beat) and 3 (clamped in link-bringup); QOS.WR_CREDITS 1, 2 and 3 on the ingress and the
   copy writer, with the write buffer filled by a slow write port.
-* ``cov_pool_lend``: the copy pool lent to egress (the MM2S channel's read bursts reach every
-  slot outside the reserve with TREADY low), a channel becoming MM2MM while the slots are lent
-  (its copies wait for them and complete after the sink resumes), lent slots freed by a drain.
+* ``cov_pool_lend``: the copy pool lent to egress (the MM2S channel's read bursts reach the
+  egress pool and the lending bound, ``LBUF_LEND_SLOTS``, with TREADY low), a channel
+  becoming MM2MM while the slots are lent (its copies wait for them and complete after the
+  sink resumes), lent slots freed by a drain.
+* ``cov_lat_wr``: the write buffer's latency reserve and the latency-class AW queue: with
+  AWREADY and WREADY low, a bulk S2MM channel fills the ingress share up to its bulk cap and a
+  latency-class S2MM channel takes the reserve (the share full); after the release the
+  latency-class AW comes second and bulk AWs follow it; the same with copies on the copy
+  share.
 * ``cov_wr_err``: EXOKAY, SLVERR and DECERR on a single-burst S2MM buffer and copy, on a copy's
   single source word and on a keyhole source word; a read error deciding over a later write
   error and a write error deciding over a later read error.
@@ -269,33 +300,40 @@ Which tests closed the holes of the write side and the copy path (all in
 * ``cov_msi_turn``: MSI writes of one channel waiting behind another channel's record bursts
   (link-bringup's completion writer arm).
 
-Time of the run above (8 jobs; the machine was shared, its load average 14 to 16 from other
-work during the run): 657 s in all; chiplet-io built in 383 s (``-j 5``), link-bringup in
-293 s (``-j 3``, its runs started then), the last run ended at 635 s, merge and reports
-22 s. The longest runs were ``cov_inflight`` of chiplet-io (about 100 s each, seeds 1 to 3),
-``cov_coal_hold`` (74 s) and ``mm2mm_offsets`` (67 s) of chiplet-io. The target of about
-10 minutes with 8 cores was not shown on a quiet machine; with 2 jobs on the same shared
-machine the same flow took 1,120 s (builds 722 s). A machine with 2 cores takes its jobs from
-``nproc`` and needs about that long.
+Time of the run above (4 jobs; the machine was shared, its load average 16 to 24 from other
+work during the run): 585 s in all; link-bringup built in 273 s (``-j 2``, its runs started
+then), chiplet-io in 374 s (``-j 2``), the last run ended at 566 s, merge and reports 19 s.
+The longest runs were ``cov_inflight`` of chiplet-io (67 to 68 s each, seeds 1 to 3),
+``lat_class_both`` (38 s), ``cov_coal_hold`` (28 s) and ``mm2mm_offsets`` (26 s) of
+chiplet-io. The target of about 10 minutes with 8 cores was not shown on a quiet machine.
 
 Remaining holes
 ---------------
 
-Arms never taken in the run above (module copies that missed them), none excluded, each
-reachable:
+Arms never taken in the run above (module copies that missed them), none excluded:
 
 * ``ut_cpl_chan.sv`` 420 (chiplet-io 13 of 16, link-bringup 1 of 2): a record batch cut at
   the 4 KB boundary of the completion ring on the channels ``batch_cuts`` does not use (it
-  runs channel 0). Stimulus: ``batch_cuts`` on every channel.
-* ``ut_reg_chan.sv`` 348 (15 of 16; 1 of 2): ERR_LOG cleared by software on the channels
-  other than 0; 459 (chiplet-io 14 of 16): CNT_DROPS on channels other than 0 and 1; 479 (15
-  of 16; 1 of 2): CNT_CHAIN_STALL on channels other than 0. Stimulus: the ERR_LOG clear of
-  ``error_resume``, the drop of ``s2mm_drop`` and the stall of ``chain_timeout`` on every
-  channel.
+  runs channel 0). Reachable; stimulus: ``batch_cuts`` on every channel.
+* ``ut_reg_chan.sv`` 357 (15 of 16; 1 of 2): ERR_LOG cleared by software on the channels
+  other than 0; 468 (chiplet-io 14 of 16): CNT_DROPS on channels other than 0 and 1; 488 (15
+  of 16; 1 of 2): CNT_CHAIN_STALL on channels other than 0. Reachable; stimulus: the ERR_LOG
+  clear of ``error_resume``, the drop of ``s2mm_drop`` and the stall of ``chain_timeout`` on
+  every channel.
 * ``ut_cpl_coal.sv`` 167: COAL_COUNT = 0, which the completion writer page says acts as 1. No
   test: the reference model predicts no interrupt for COAL_COUNT = 0 (it counts only when
   COAL_COUNT is above 0), against the specification, so a test would fail on the model; the
   model needs that fix first.
+* ``ut_wr_align_ctl.sv`` 294 ``cond_else`` (ingress writer, both configurations) and, in
+  link-bringup only, 155 and 156 ``cond_then`` (copy writer) and 158 ``cond_then``
+  (ingress writer): the arms of the code-lane logic added with the failing-lane read codes.
+  Read from the RTL (not proved, not excluded): the copy packer never sets ``keep_err``, so
+  155 and 156 cannot take their first operand in the copy writer; the ingress port gives
+  ``src_err_lane`` 0, so in the ingress writer ``code_lane`` is 0, 158 cannot take its first
+  operand and ``cur_coded`` (294) is always true. They look unreachable in those copies and
+  are candidates for exclusion. Chiplet-io counts 155, 156 and 158 as taken in every copy,
+  perhaps from their evaluation on the random initial state before reset (see below); that
+  was not checked, and no exclusion is written until it is.
 
 What was not measured
 ---------------------
