@@ -335,6 +335,17 @@ Arms never taken in the run above (module copies that missed them), none exclude
   perhaps from their evaluation on the random initial state before reset (see below); that
   was not checked, and no exclusion is written until it is.
 
+Excluded arms that the run above counts as taken (an exclusion removes an arm whatever its
+count, so these contradict, or at least do not support, the reason given for them): in the
+copy writer (``u_cp_align.u_ctl``) the ``beat_cut`` arm of ``if (beat_go && beat_cut)``
+once in chiplet-io, and the ``d_null`` operand of the ``beat_op.d_cur`` line 44 times in
+link-bringup. Whether these counts come from evaluations on the random initial state before
+reset (see below) or from a real cut or empty beat in the copy writer was not determined;
+until it is, those two exclusions rest on a reading of the RTL that the data does not
+confirm. The other excluded arms of the copy instances (``acc_full ?`` of the copy
+packer, the null-slot arms of the copy writer) have a count of 0 where the reason says they
+cannot be taken.
+
 What was not measured
 ---------------------
 
