@@ -85,15 +85,19 @@ module ut_lbuf_pool
   end
 
   // ---------------------------------------------------------------- held slots
+  // held_p: the counts after the allocation and both consumers' pops; the drain free
+  // (free 2) comes last, as its charge is read from the slot the drain pick chose late in
+  // the cycle.
+  logic [CHARGES-1:0][PCNT_W-1:0] held_p;
   logic [CHARGES-1:0][PCNT_W-1:0] held_d;
 
   always_comb begin
     for (int p = 0; p < CHARGES; p++) begin
-      logic [1:0] n_rel;
-      n_rel = 2'(free_valid[0] && (free_pool[0] == pool_e'(p))) +
-              2'(free_valid[1] && (free_pool[1] == pool_e'(p))) +
-              2'(free_valid[2] && (free_pool[2] == pool_e'(p)));
-      held_d[p] = held_q[p] + PCNT_W'(alloc_valid && (alloc_pool == pool_e'(p))) - PCNT_W'(n_rel);
+      logic [1:0] n_pop;
+      n_pop = 2'(free_valid[0] && (free_pool[0] == pool_e'(p))) +
+              2'(free_valid[1] && (free_pool[1] == pool_e'(p)));
+      held_p[p] = held_q[p] + PCNT_W'(alloc_valid && (alloc_pool == pool_e'(p))) - PCNT_W'(n_pop);
+      held_d[p] = held_p[p] - PCNT_W'(free_valid[2] && (free_pool[2] == pool_e'(p)));
     end
   end
 
@@ -115,30 +119,55 @@ module ut_lbuf_pool
   // room plus HEAD_RESERVE and free_lend (egress bursts) at the egress room keeps the pushes
   // into each order within its room, dead entries included. The caps bind only while dead
   // entries (a drained channel's) wait in an order.
-  logic         [PCNT_W-1:0] f_lat;  // free slots of each pool after this cycle
-  logic         [PCNT_W-1:0] f_eg;
-  logic         [PCNT_W-1:0] f_cp;
-  logic         [PCNT_W-1:0] f_lend;  // lent slots left after this cycle
-  logic         [PCNT_W-1:0] room_lat_s;  // room of both consumers' orders
-  logic         [  PCNT_W:0] cap_eg_s;
-  logic         [  PCNT_W:0] cap_cp_s;
-  logic         [PCNT_W-1:0] lend_s;  // lent slots left, at most the free copy slots
-  slot_status_t              status_d;
-  slot_status_t              status_q;
+  // Timing: the status is computed for each outcome of the drain free (none, or one slot of
+  // each charge) from held_p in parallel, and {free_valid[2], free_pool[2]} selects it in
+  // the last multiplexer before status_q. Variant 0 is no drain free, variant 1 + c a drain
+  // free of charge c; the selected variant equals the status of held_d.
+  localparam int VARIANTS = CHARGES + 1;
+
+  logic [VARIANTS-1:0][CHARGES-1:0][PCNT_W-1:0] held_v;  // held_d of each outcome
+  logic [VARIANTS-1:0][PCNT_W-1:0] f_lat;  // free slots of each pool after this cycle
+  logic [VARIANTS-1:0][PCNT_W-1:0] f_eg;
+  logic [VARIANTS-1:0][PCNT_W-1:0] f_cp;
+  logic [VARIANTS-1:0][PCNT_W-1:0] f_lend;  // lent slots left after this cycle
+  logic [VARIANTS-1:0][PCNT_W-1:0] lend_s;  // lent slots left, at most the free copy
+  logic [PCNT_W-1:0] room_lat_s;  // room of both consumers' orders
+  logic [PCNT_W:0] cap_eg_s;
+  logic [PCNT_W:0] cap_cp_s;
+  slot_status_t [VARIANTS-1:0] status_v;  // status of each outcome
+  slot_status_t status_d;
+  slot_status_t status_q;
 
   always_comb begin
-    f_lat              = PCNT_W'(LAT_SLOTS) - held_d[POOL_LAT];
-    f_eg               = PCNT_W'(LBUF_EG_SLOTS) - held_d[POOL_EG];
-    f_cp               = PCNT_W'(LBUF_CP_SLOTS) - held_d[POOL_CP] - held_d[POOL_LENT];
-    f_lend             = PCNT_W'(LBUF_LEND_SLOTS) - held_d[POOL_LENT];
-    room_lat_s         = (room_eg < room_cp) ? room_eg : room_cp;
-    cap_eg_s           = (PCNT_W + 1)'(room_eg) + (PCNT_W + 1)'(HEAD_RESERVE);
-    cap_cp_s           = (PCNT_W + 1)'(room_cp) + (PCNT_W + 1)'(HEAD_RESERVE);
-    lend_s             = (f_lend < f_cp) ? f_lend : f_cp;
-    status_d.free_lat  = (f_lat < room_lat_s) ? f_lat : room_lat_s;
-    status_d.free_bulk = ((PCNT_W + 1)'(f_eg) < cap_eg_s) ? f_eg : PCNT_W'(cap_eg_s);
-    status_d.free_copy = ((PCNT_W + 1)'(f_cp) < cap_cp_s) ? f_cp : PCNT_W'(cap_cp_s);
-    status_d.free_lend = (lend_s < room_eg) ? lend_s : room_eg;
+    room_lat_s = (room_eg < room_cp) ? room_eg : room_cp;
+    cap_eg_s   = (PCNT_W + 1)'(room_eg) + (PCNT_W + 1)'(HEAD_RESERVE);
+    cap_cp_s   = (PCNT_W + 1)'(room_cp) + (PCNT_W + 1)'(HEAD_RESERVE);
+  end
+
+  always_comb begin
+    for (int v = 0; v < VARIANTS; v++) begin
+      held_v[v] = held_p;
+      if (v > 0) held_v[v][v-1] = held_p[v-1] - PCNT_W'(1);
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < VARIANTS; v++) begin
+      f_lat[v]              = PCNT_W'(LAT_SLOTS) - held_v[v][POOL_LAT];
+      f_eg[v]               = PCNT_W'(LBUF_EG_SLOTS) - held_v[v][POOL_EG];
+      f_cp[v]               = PCNT_W'(LBUF_CP_SLOTS) - held_v[v][POOL_CP] - held_v[v][POOL_LENT];
+      f_lend[v]             = PCNT_W'(LBUF_LEND_SLOTS) - held_v[v][POOL_LENT];
+      lend_s[v]             = (f_lend[v] < f_cp[v]) ? f_lend[v] : f_cp[v];
+      status_v[v].free_lat  = (f_lat[v] < room_lat_s) ? f_lat[v] : room_lat_s;
+      status_v[v].free_bulk = ((PCNT_W + 1)'(f_eg[v]) < cap_eg_s) ? f_eg[v] : PCNT_W'(cap_eg_s);
+      status_v[v].free_copy = ((PCNT_W + 1)'(f_cp[v]) < cap_cp_s) ? f_cp[v] : PCNT_W'(cap_cp_s);
+      status_v[v].free_lend = (lend_s[v] < room_eg) ? lend_s[v] : room_eg;
+    end
+  end
+
+  always_comb begin
+    status_d = status_v[0];
+    if (free_valid[2]) status_d = status_v[1+int'(free_pool[2])];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -6,7 +6,8 @@
 // reserve go only to an egress burst with the latency head mark, those of the egress pool
 // only to a burst with the bulk head mark; a lent slot leaves the copy pool more than
 // HEAD_RESERVE free slots whenever no copy burst holds one; the held counts follow the
-// allocations and frees; the status is within the pools.
+// allocations and frees; the status is within the pools and equals the serial computation
+// from the held counts and the order rooms of the previous cycle.
 module ut_lbuf_pool_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -22,6 +23,8 @@ module ut_lbuf_pool_chk
     input logic         [ NUM_CH-1:0]           mark_lat,
     input logic         [        2:0]           free_valid,
     input pool_e        [        2:0]           free_pool,
+    input logic         [   SLOT_W:0]           room_eg,
+    input logic         [   SLOT_W:0]           room_cp,
     input logic         [CHARGES-1:0][SLOT_W:0] held_q,
     input slot_status_t                         sched_slots
 );
@@ -109,6 +112,56 @@ module ut_lbuf_pool_chk
     (int'(sched_slots.free_lend) <= LBUF_LEND_SLOTS))
   else $error("ut_lbuf_pool: scheduler status out of range");
 
+  // Serial reference of the status: the registered status is the status of the held
+  // counts it registered with (held_q now) and the rooms of the previous cycle, computed
+  // without the parallel outcomes of the drain free.
+  logic [SLOT_W:0] room_eg_q;
+  logic [SLOT_W:0] room_cp_q;
+  logic            ref_valid_q;  // a cycle out of reset: the rooms of the previous cycle held
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_eg_q   <= '0;
+      room_cp_q   <= '0;
+      ref_valid_q <= 1'b0;
+    end else begin
+      room_eg_q   <= room_eg;
+      room_cp_q   <= room_cp;
+      ref_valid_q <= 1'b1;
+    end
+  end
+
+  int r_lat;
+  int r_eg;
+  int r_cp;
+  int r_lend;
+  int r_room_lat;
+  int exp_lat;
+  int exp_bulk;
+  int exp_copy;
+  int exp_lend;
+
+  always_comb begin
+    r_lat      = LAT_SLOTS - int'(held_q[POOL_LAT]);
+    r_eg       = LBUF_EG_SLOTS - int'(held_q[POOL_EG]);
+    r_cp       = LBUF_CP_SLOTS - int'(held_q[POOL_CP]) - int'(held_q[POOL_LENT]);
+    r_lend     = LBUF_LEND_SLOTS - int'(held_q[POOL_LENT]);
+    r_room_lat = (room_eg_q < room_cp_q) ? int'(room_eg_q) : int'(room_cp_q);
+    exp_lat    = (r_lat < r_room_lat) ? r_lat : r_room_lat;
+    exp_bulk   = (r_eg < int'(room_eg_q) + HEAD_RESERVE) ? r_eg : int'(room_eg_q) + HEAD_RESERVE;
+    exp_copy   = (r_cp < int'(room_cp_q) + HEAD_RESERVE) ? r_cp : int'(room_cp_q) + HEAD_RESERVE;
+    exp_lend   = (r_lend < r_cp) ? r_lend : r_cp;
+    exp_lend   = (exp_lend < int'(room_eg_q)) ? exp_lend : int'(room_eg_q);
+  end
+
+  a_status_serial :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ref_valid_q |-> ((int'(sched_slots.free_lat) == exp_lat) &&
+                     (int'(sched_slots.free_bulk) == exp_bulk) &&
+                     (int'(sched_slots.free_copy) == exp_copy) &&
+                     (int'(sched_slots.free_lend) == exp_lend)))
+  else $error("ut_lbuf_pool: status %p differs from the serial computation", sched_slots);
+
 endmodule
 
 bind ut_lbuf_pool ut_lbuf_pool_chk u_lbuf_pool_chk (
@@ -122,6 +175,8 @@ bind ut_lbuf_pool ut_lbuf_pool_chk u_lbuf_pool_chk (
     .mark_lat   (mark_lat),
     .free_valid (free_valid),
     .free_pool  (free_pool),
+    .room_eg    (room_eg),
+    .room_cp    (room_cp),
     .held_q     (held_q),
     .sched_slots(sched_slots)
 );

@@ -271,6 +271,15 @@ package ut_pkg;
     logic [CH_W-1:0] chan;
   } grant_t;
 
+  // Read-scheduler grant to the sequencer: the binary channel and a one-hot copy of it,
+  // registered side by side (chan_1h is zero without a grant), so that stage 1 selects the
+  // granted channel's context with an AND-OR instead of a decoder and a 16:1 multiplexer.
+  typedef struct packed {
+    logic              valid;
+    logic [CH_W-1:0]   chan;
+    logic [NUM_CH-1:0] chan_1h;  // one-hot of chan while valid, zero otherwise
+  } seq_grant_t;
+
   // Landing-slot status for the scheduler, registered in the landing buffer: the free
   // slots of each pool (specification: landing-slot pools).
   typedef struct packed {

@@ -24,7 +24,7 @@ module ut_sched
     // sequencer
     input  logic         [  NUM_CH-1:0]               seq_sched_pending,
     input  logic         [  NUM_CH-1:0]               seq_sched_busy,
-    output grant_t                                    sched_seq_grant,
+    output seq_grant_t                                sched_seq_grant,
     // landing buffer and read engine
     input  slot_status_t                              lbuf_sched_slots,
     input  logic         [  NUM_CH-1:0]               lbuf_sched_head,      // egress order head
@@ -49,17 +49,23 @@ module ut_sched
   end
 
   // ---------------------------------------------------------------- grant registers
-  grant_t grant_d;
-  grant_t grant_q;  // grant register (sequencer stage 1 reads it in cycle G)
-  grant_t grant_s1_q;  // previous grant: in the sequencer's stage 1 (allocating)
+  // The grant register holds the binary channel and its one-hot copy (the arbiter's
+  // one-hot winner); the sequencer's stage 1 selects the context with the one-hot copy.
+  grant_t                  grant_d;
+  logic       [NUM_CH-1:0] win_1h;  // granted channel, one-hot or zero (the arbiter's)
+  seq_grant_t              grant_q;  // grant register (sequencer stage 1 reads it in cycle G)
+  grant_t                  grant_s1_q;  // previous grant: in the sequencer's stage 1
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_q    <= '0;
       grant_s1_q <= '0;
     end else begin
-      grant_q    <= grant_d;
-      grant_s1_q <= grant_q;
+      grant_q.valid    <= grant_d.valid;
+      grant_q.chan     <= grant_d.chan;
+      grant_q.chan_1h  <= win_1h;
+      grant_s1_q.valid <= grant_q.valid;
+      grant_s1_q.chan  <= grant_q.chan;
     end
   end
 
@@ -198,8 +204,6 @@ module ut_sched
   end
 
   // ---------------------------------------------------------------- arbitration
-  logic [NUM_CH-1:0] win_1h;  // granted channel, one-hot or zero
-
   ut_sched_arb u_arb (
       .clk         (clk),
       .rst_n       (rst_n),

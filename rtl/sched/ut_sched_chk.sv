@@ -5,7 +5,8 @@
 // under the pool rules: the reserve's head rule, the consumer's pool, the copy-pool slots
 // egress may still borrow (free_lend) while no channel is MM2MM; grants in flight) and
 // checks that every grant went to a channel eligible in the cycle before and that the
-// design's eligible vector is the same; the one-hot select; that the slot accounting of the
+// design's eligible vector is the same; the one-hot select and the grant register's one-hot
+// copy of the channel; that the slot accounting of the
 // three pools (latency reserve, egress pool, copy pool), the room and the credits never go
 // negative and a bulk grant leaves the read-engine reserve; and a
 // fairness bound: a channel that stays eligible while no channel of a higher class or level
@@ -23,7 +24,7 @@ module ut_sched_chk
     // verilator lint_on UNUSEDSIGNAL
     input logic         [  NUM_CH-1:0]               seq_sched_pending,
     input logic         [  NUM_CH-1:0]               seq_sched_busy,
-    input grant_t                                    sched_seq_grant,
+    input seq_grant_t                                sched_seq_grant,
     input slot_status_t                              lbuf_sched_slots,
     input logic         [  NUM_CH-1:0]               lbuf_sched_head,
     input logic         [  NUM_CH-1:0]               lbuf_sched_lat_head,
@@ -46,14 +47,14 @@ module ut_sched_chk
   localparam int FAIR_BOUND = NUM_CH * (WEIGHT_MAX + 1) * 3;
 
   // ---------------------------------------------------------------- reference eligibility
-  grant_t              prev_grant_q;  // grant visible in the previous cycle
-  int                  n_flight;
-  int                  n_eg_flight;  // grants in flight of egress (MM2S) channels
-  int                  n_cp_flight;  // ... of copy (MM2MM) channels
-  int                  n_eg_bulk_flight;  // ... of egress channels not in the latency class
-  int                  n_cp_bulk_flight;  // ... of copy channels not in the latency class
-  logic   [NUM_CH-1:0] elig_ref;
-  logic   [NUM_CH-1:0] elig_ref_q;
+  seq_grant_t              prev_grant_q;  // grant visible in the previous cycle
+  int                      n_flight;
+  int                      n_eg_flight;  // grants in flight of egress (MM2S) channels
+  int                      n_cp_flight;  // ... of copy (MM2MM) channels
+  int                      n_eg_bulk_flight;  // ... of egress channels not in the latency class
+  int                      n_cp_bulk_flight;  // ... of copy channels not in the latency class
+  logic       [NUM_CH-1:0] elig_ref;
+  logic       [NUM_CH-1:0] elig_ref_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,7 +107,7 @@ module ut_sched_chk
   end
 
   always_comb begin
-    grant_t g[2];
+    seq_grant_t g[2];
     g[0]             = sched_seq_grant;
     g[1]             = prev_grant_q;
     n_flight         = 0;
@@ -186,6 +187,21 @@ module ut_sched_chk
       win_1h
   ) && (grant_d.valid == (win_1h != '0)) && (!grant_d.valid || win_1h[grant_d.chan]))
   else $error("ut_sched: grant select not one-hot or not matching the grant");
+
+  // The grant register's one-hot copy equals the binary channel of a valid grant and is
+  // zero without one (the sequencer's stage 1 selects the context with it).
+  a_grant_chan_1h :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      sched_seq_grant.chan_1h
+  ) && (sched_seq_grant.valid ? (sched_seq_grant.chan_1h == (NUM_CH'(1) << sched_seq_grant.chan)) :
+        (sched_seq_grant.chan_1h == '0)))
+  else
+    $error(
+        "ut_sched: one-hot grant copy %b does not match channel %0d (valid %b)",
+        sched_seq_grant.chan_1h,
+        sched_seq_grant.chan,
+        sched_seq_grant.valid
+    );
 
   a_grant_chan_range :
   assert property (@(posedge clk) disable iff (!rst_n)

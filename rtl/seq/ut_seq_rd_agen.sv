@@ -32,7 +32,7 @@ module ut_seq_rd_agen
     output logic [NUM_CH-1:0] agen_acc_ctx_valid,  // context of the channel in use
     output logic [NUM_CH-1:0] agen_acc_pkt_open,  // a burst issued since pkt_last
     // scheduler
-    input grant_t sched_seq_grant,
+    input seq_grant_t sched_seq_grant,  // chan_1h selects the context
     output logic [NUM_CH-1:0] agen_seq_s1_hold,  // the stage-1 registers hold c
     // read burst commands
     output logic seq_rd_valid,
@@ -206,10 +206,32 @@ module ut_seq_rd_agen
   logic      s1_desc_end;
   s1_t       s1_d;
 
-  assign g_desc = ctx_desc_q[sched_seq_grant.chan];
-  assign g_walk = ctx_walk_q[sched_seq_grant.chan];
-  assign s1_take = sched_seq_grant.valid && ctx_valid_q[sched_seq_grant.chan]
-                && !ctl_agen_drain[sched_seq_grant.chan];
+  // The granted channel's context and flags by an AND-OR select on the grant register's
+  // one-hot copy of the channel (zero without a grant, so every selected field is zero
+  // then; stage 1 loads only on s1_take).
+  logic      g_lat;  // latency class of the granted channel
+  axi_attr_t g_attr;
+  logic      g_open;  // packet open on the granted channel
+  logic      g_take;  // the granted channel has a context and is not draining
+
+  always_comb begin
+    g_desc = '0;
+    g_walk = '0;
+    g_lat  = 1'b0;
+    g_attr = '0;
+    g_open = 1'b0;
+    g_take = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      g_desc = g_desc | (ctx_desc_q[c] & {$bits(ctx_desc_t) {sched_seq_grant.chan_1h[c]}});
+      g_walk = g_walk | (ctx_walk_q[c] & {$bits(ctx_walk_t) {sched_seq_grant.chan_1h[c]}});
+      g_attr = g_attr | (regs_agen_attr[c] & {$bits(axi_attr_t) {sched_seq_grant.chan_1h[c]}});
+      g_lat  = g_lat | (regs_agen_lat_class[c] && sched_seq_grant.chan_1h[c]);
+      g_open = g_open | (pkt_open_q[c] && sched_seq_grant.chan_1h[c]);
+      g_take = g_take | (ctx_valid_q[c] && !ctl_agen_drain[c] && sched_seq_grant.chan_1h[c]);
+    end
+  end
+
+  assign s1_take = sched_seq_grant.valid && g_take;
 
   // Burst length: the three boundary compares in parallel, then a select.
   logic [BBYTES_W-1:0] s1_len_bytes;
@@ -238,10 +260,10 @@ module ut_seq_rd_agen
     s1_d.chan        = sched_seq_grant.chan;
     s1_d.addr        = g_walk.addr;
     s1_d.fixed       = g_desc.fixed && !g_desc.null_burst;
-    s1_d.lat         = regs_agen_lat_class[sched_seq_grant.chan];
+    s1_d.lat         = g_lat;
     s1_d.copy        = g_desc.copy;
-    s1_d.attr        = regs_agen_attr[sched_seq_grant.chan];
-    s1_d.pkt_first   = !pkt_open_q[sched_seq_grant.chan];
+    s1_d.attr        = g_attr;
+    s1_d.pkt_first   = !g_open;
     s1_d.row_end     = s1_row_end;
     s1_d.last_row    = s1_last_row;
     s1_d.x_len       = g_desc.x_len;

@@ -14,41 +14,41 @@ module ut_xfer_seq
   import ut_cfg_pkg::*;
   import ut_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                    clk,
+    input  logic                    rst_n,
     // Only dir, lat_class and attr of the channel configuration are read.
     // verilator lint_off UNUSEDSIGNAL
-    input  chan_cfg_t [NUM_CH-1:0] regs_all_cfg,
+    input  chan_cfg_t  [NUM_CH-1:0] regs_all_cfg,
     // Only the read and write burst limits of the global configuration are read.
-    input  glb_cfg_t               regs_all_glb,
+    input  glb_cfg_t                regs_all_glb,
     // verilator lint_on UNUSEDSIGNAL
-    input  chan_cmd_t [NUM_CH-1:0] ctl_all_cmd,
+    input  chan_cmd_t  [NUM_CH-1:0] ctl_all_cmd,
     // descriptors from the fetcher
-    input  logic                   fetch_seq_valid,
-    input  desc_t                  fetch_seq_desc,
-    output logic      [NUM_CH-1:0] seq_fetch_ready,
+    input  logic                    fetch_seq_valid,
+    input  desc_t                   fetch_seq_desc,
+    output logic       [NUM_CH-1:0] seq_fetch_ready,
     // completion transfer entries
-    input  logic      [NUM_CH-1:0] cpl_seq_room,
-    output logic                   seq_cpl_xfer_valid,
-    output cpl_xfer_t              seq_cpl_xfer,
+    input  logic       [NUM_CH-1:0] cpl_seq_room,
+    output logic                    seq_cpl_xfer_valid,
+    output cpl_xfer_t               seq_cpl_xfer,
     // scheduler
-    input  grant_t                 sched_seq_grant,
-    output logic      [NUM_CH-1:0] seq_sched_pending,
-    output logic      [NUM_CH-1:0] seq_sched_busy,
+    input  seq_grant_t              sched_seq_grant,
+    output logic       [NUM_CH-1:0] seq_sched_pending,
+    output logic       [NUM_CH-1:0] seq_sched_busy,
     // read burst commands
-    output logic                   seq_rd_valid,
-    output rd_cmd_t                seq_rd_cmd,
+    output logic                    seq_rd_valid,
+    output rd_cmd_t                 seq_rd_cmd,
     // status
-    output logic      [NUM_CH-1:0] seq_pack_idle,
+    output logic       [NUM_CH-1:0] seq_pack_idle,
     // write burst plans to the write engine
-    output logic      [NUM_CH-1:0] seq_wr_plan_valid,   // head of each channel's plan queue
-    output wr_cmd_t   [NUM_CH-1:0] seq_wr_plan,
-    output logic      [NUM_CH-1:0] seq_wr_desc,         // write context valid or plans queued
-    input  logic      [NUM_CH-1:0] wr_seq_plan_pop,
-    input  logic      [NUM_CH-1:0] wr_seq_cut,          // registered pulse
-    input  logic      [NUM_CH-1:0] wr_seq_cut_tag,
+    output logic       [NUM_CH-1:0] seq_wr_plan_valid,   // head of each channel's plan queue
+    output wr_cmd_t    [NUM_CH-1:0] seq_wr_plan,
+    output logic       [NUM_CH-1:0] seq_wr_desc,         // write context valid or plans queued
+    input  logic       [NUM_CH-1:0] wr_seq_plan_pop,
+    input  logic       [NUM_CH-1:0] wr_seq_cut,          // registered pulse
+    input  logic       [NUM_CH-1:0] wr_seq_cut_tag,
     // status
-    output logic      [NUM_CH-1:0] seq_ctl_busy
+    output logic       [NUM_CH-1:0] seq_ctl_busy
 );
 
   // ---------------------------------------------------------------- configuration fields

@@ -15,37 +15,40 @@ module ut_xfer_seq_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
+    input logic                    clk,
+    input logic                    rst_n,
     // Only dir of the channel configuration is read.
     // verilator lint_off UNUSEDSIGNAL
-    input chan_cfg_t [NUM_CH-1:0] regs_all_cfg,
+    input chan_cfg_t  [NUM_CH-1:0] regs_all_cfg,
     // Only the read burst limit of the global configuration is read (the write one is
     // checked in ut_seq_wr_agen_chk).
-    input glb_cfg_t               regs_all_glb,
+    input glb_cfg_t                regs_all_glb,
     // Only accept and drain of the commands are read.
-    input chan_cmd_t [NUM_CH-1:0] ctl_all_cmd,
+    input chan_cmd_t  [NUM_CH-1:0] ctl_all_cmd,
     // Only chan, src_keyhole, eop, bytes and err of the descriptor are read.
-    input desc_t                  fetch_seq_desc,
+    input desc_t                   fetch_seq_desc,
     // Only chan, bytes and early_err of the completion entry are read.
-    input cpl_xfer_t              seq_cpl_xfer,
+    input cpl_xfer_t               seq_cpl_xfer,
     // The AXI attributes, the address and the latency flag are not all checked here.
-    input rd_cmd_t                seq_rd_cmd,
+    input rd_cmd_t                 seq_rd_cmd,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                   fetch_seq_valid,
-    input logic      [NUM_CH-1:0] seq_fetch_ready,
-    input logic      [NUM_CH-1:0] cpl_seq_room,
-    input logic                   seq_cpl_xfer_valid,
-    input grant_t                 sched_seq_grant,
-    input logic      [NUM_CH-1:0] seq_sched_pending,
-    input logic      [NUM_CH-1:0] seq_sched_busy,
-    input logic                   seq_rd_valid,
+    input logic                    fetch_seq_valid,
+    input logic       [NUM_CH-1:0] seq_fetch_ready,
+    input logic       [NUM_CH-1:0] cpl_seq_room,
+    input logic                    seq_cpl_xfer_valid,
+    // The one-hot channel copy of the grant is checked in the scheduler's checker.
+    // verilator lint_off UNUSEDSIGNAL
+    input seq_grant_t              sched_seq_grant,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic       [NUM_CH-1:0] seq_sched_pending,
+    input logic       [NUM_CH-1:0] seq_sched_busy,
+    input logic                    seq_rd_valid,
     // design internals
-    input logic      [NUM_CH-1:0] agen_acc_ctx_valid,
-    input logic      [NUM_CH-1:0] wagen_acc_ctx_free,
-    input logic      [NUM_CH-1:0] wagen_acc_copy_free,
-    input logic      [NUM_CH-1:0] acc_agen_load,
-    input logic      [NUM_CH-1:0] acc_wagen_load
+    input logic       [NUM_CH-1:0] agen_acc_ctx_valid,
+    input logic       [NUM_CH-1:0] wagen_acc_ctx_free,
+    input logic       [NUM_CH-1:0] wagen_acc_copy_free,
+    input logic       [NUM_CH-1:0] acc_agen_load,
+    input logic       [NUM_CH-1:0] acc_wagen_load
 );
 
   localparam int PAGE_BYTES = 4096;

@@ -240,7 +240,7 @@ module ut_dma_top
   logic         [  NUM_CH-1:0]               cpl_seq_room;
   logic                                      seq_cpl_xfer_valid;
   cpl_xfer_t                                 seq_cpl_xfer;
-  grant_t                                    sched_seq_grant;
+  seq_grant_t                                sched_seq_grant;
   logic         [  NUM_CH-1:0]               seq_sched_pending;
   logic         [  NUM_CH-1:0]               seq_sched_busy;
   logic                                      seq_rd_valid;

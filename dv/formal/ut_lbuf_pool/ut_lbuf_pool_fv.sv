@@ -101,7 +101,7 @@ module ut_lbuf_pool_fv
       ((mark_bulk_in & mark_cp_in) == '0) && ((mark_lat_in & (mark_bulk_in | mark_cp_in)) == '0));
 
   // ---------------------------------------------------------------- scheduler
-  grant_t                                    sched_seq_grant;
+  seq_grant_t                                sched_seq_grant;
   slot_status_t                              slots;
   logic         [  NUM_CH-1:0][CREDIT_W-1:0] held_ch_q;  // slots held per channel
   logic         [CREDIT_W-1:0]               rd_used_q;  // read-engine entries in use
@@ -122,13 +122,13 @@ module ut_lbuf_pool_fv
   );
 
   // ---------------------------------------------------------------- grant pipeline
-  grant_t              alloc_grant_q;  // the grant visible in the previous cycle
-  logic   [NUM_CH-1:0] bulk_g_q;  // marks of the decision of the visible grant
-  logic   [NUM_CH-1:0] bulk_a_q;  // ... of the grant allocating now
-  logic   [NUM_CH-1:0] lat_g_q;
-  logic   [NUM_CH-1:0] lat_a_q;
-  logic   [NUM_CH-1:0] cp_g_q;
-  logic   [NUM_CH-1:0] cp_a_q;
+  seq_grant_t              alloc_grant_q;  // the grant visible in the previous cycle
+  logic       [NUM_CH-1:0] bulk_g_q;  // marks of the decision of the visible grant
+  logic       [NUM_CH-1:0] bulk_a_q;  // ... of the grant allocating now
+  logic       [NUM_CH-1:0] lat_g_q;
+  logic       [NUM_CH-1:0] lat_a_q;
+  logic       [NUM_CH-1:0] cp_g_q;
+  logic       [NUM_CH-1:0] cp_a_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

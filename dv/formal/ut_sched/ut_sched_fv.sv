@@ -28,8 +28,9 @@
 // class, whatever the latency class holds); while a channel is in the latency class, bulk
 // bursts never hold the reserved entry; egress bursts never hold more than
 // LBUF_LEND_SLOTS copy-pool slots; the slot, credit and room counts stay within their
-// bounds. Each property
-// is one clocked expression, the form that the formal front end accepts.
+// bounds; the grant register's one-hot copy of the channel equals the channel number (zero
+// without a grant). Each property is one clocked expression, the form that the formal
+// front end accepts.
 // Assumption: the first cycle is a reset cycle; reset may come again at any time and then
 // also resets the abstract landing buffer and read engine.
 // With UT_FV_INDUCTION defined, invariants over the two grants in flight are added (and
@@ -111,7 +112,7 @@ module ut_sched_fv
   end
 
   // ---------------------------------------------------------------- design under proof
-  grant_t                                    sched_seq_grant;
+  seq_grant_t                                sched_seq_grant;
   slot_status_t                              lbuf_sched_slots;
   logic         [  NUM_CH-1:0][CREDIT_W-1:0] lbuf_sched_held;
   logic         [CREDIT_W-1:0]               rd_sched_room;
@@ -133,18 +134,18 @@ module ut_sched_fv
 
   // ---------------------------------------------------------------- grant pipeline
   // The grant visible in cycle G allocates in G+1; the decision was taken in G-1.
-  grant_t              alloc_grant_q;  // grant visible in the previous cycle
-  logic   [NUM_CH-1:0] pending_q;  // inputs of the decision cycle of the visible grant
-  logic   [NUM_CH-1:0] busy_q;
-  logic   [NUM_CH-1:0] head_now;  // c issues the head entry of its consumer's order
-  logic   [NUM_CH-1:0] head_g_q;  // head marks of the decision cycle of the visible grant
-  logic   [NUM_CH-1:0] head_a_q;  // ... and of the grant allocating now
-  logic   [NUM_CH-1:0] lath_now;  // egress channel c issues the latency order's head packet
-  logic   [NUM_CH-1:0] lath_g_q;  // latency head marks of the decision of the visible grant
-  logic   [NUM_CH-1:0] lath_a_q;  // ... and of the grant allocating now
-  logic   [ SUM_W-1:0] res_now;  // read-engine reserve of this cycle's decision
-  logic   [ SUM_W-1:0] res_g_q;  // ... of the decision of the visible grant
-  logic   [ SUM_W-1:0] res_a_q;  // ... and of the grant allocating now
+  seq_grant_t              alloc_grant_q;  // grant visible in the previous cycle
+  logic       [NUM_CH-1:0] pending_q;  // inputs of the decision cycle of the visible grant
+  logic       [NUM_CH-1:0] busy_q;
+  logic       [NUM_CH-1:0] head_now;  // c issues the head entry of its consumer's order
+  logic       [NUM_CH-1:0] head_g_q;  // head marks of the decision cycle of the visible grant
+  logic       [NUM_CH-1:0] head_a_q;  // ... and of the grant allocating now
+  logic       [NUM_CH-1:0] lath_now;  // egress channel c issues the latency order's head packet
+  logic       [NUM_CH-1:0] lath_g_q;  // latency head marks of the decision of the visible grant
+  logic       [NUM_CH-1:0] lath_a_q;  // ... and of the grant allocating now
+  logic       [ SUM_W-1:0] res_now;  // read-engine reserve of this cycle's decision
+  logic       [ SUM_W-1:0] res_g_q;  // ... of the decision of the visible grant
+  logic       [ SUM_W-1:0] res_a_q;  // ... and of the grant allocating now
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -537,6 +538,11 @@ module ut_sched_fv
   ) <= 1) && (u_dut.grant_d.valid == (u_dut.win_1h != '0)) &&
       (!u_dut.grant_d.valid || u_dut.win_1h[u_dut.grant_d.chan]));
 
+  // The grant register's one-hot copy names the binary channel, zero without a grant.
+  a_grant_chan_1h :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_seq_grant.chan_1h == (sched_seq_grant.valid ? (NUM_CH'(1) << sched_seq_grant.chan) : '0));
+
   a_grant_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
     !sched_seq_grant.valid || pending_q[sched_seq_grant.chan]);
@@ -556,13 +562,13 @@ module ut_sched_fv
   // (sched_seq_grant), which allocates next cycle. The scheduler's copy of the first is the
   // wrapper's; the counts leave room for both, and each finds its slot class with a margin
   // of the allocations still before it.
-  grant_t              next_grant;
-  logic   [ SUM_W-1:0] n_pend;  // grants in flight
-  logic   [ SUM_W-1:0] margin;  // allocations before the visible grant
-  logic                next_lat;
-  logic                next_head;
-  logic                next_lath;
-  logic   [NUM_CH-1:0] credit_inv;
+  seq_grant_t              next_grant;
+  logic       [ SUM_W-1:0] n_pend;  // grants in flight
+  logic       [ SUM_W-1:0] margin;  // allocations before the visible grant
+  logic                    next_lat;
+  logic                    next_head;
+  logic                    next_lath;
+  logic       [NUM_CH-1:0] credit_inv;
 
   assign next_grant = sched_seq_grant;
   assign n_pend     = SUM_W'(alloc_grant_q.valid) + SUM_W'(next_grant.valid);
@@ -593,7 +599,9 @@ module ut_sched_fv
   end
 
   i_s1_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) u_dut.grant_s1_q == alloc_grant_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (u_dut.grant_s1_q.valid == alloc_grant_q.valid) &&
+    (u_dut.grant_s1_q.chan == alloc_grant_q.chan));
 
   i_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
