@@ -1006,7 +1006,8 @@ RTL file in ``build/formal/bugs/`` and runs every prove and bmc task of the bloc
 counterexample. A k-induction task must find one within its depth or fail to close the
 induction (status UNKNOWN). Bugs 1 to 33 are those of the blocks above the write engine's
 section (first table); bugs 34 to 59 are the write engine's and the ingress port's (second
-table). The last column of each table is from the runs its text names.
+table); bugs 60 and 61 are those of the one-hot read grant and the landing-buffer status
+(third table). The last column of each table is from the runs its text names.
 
 .. list-table::
    :header-rows: 1
@@ -1167,13 +1168,14 @@ table). The last column of each table is from the runs its text names.
        ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
    * - 26
      - ut_lbuf_pool
-     - ``f_lend             = PCNT_W'(LBUF_LEND_SLOTS) - held_d[POOL_LENT];`` ->
-       ``f_lend             = PCNT_W'(LBUF_LEND_SLOTS);``
-     - lb_pdr (counterexample): ``a_status``, ``a_unmarked_eg``
+     - ``f_lend[v]             = PCNT_W'(LBUF_LEND_SLOTS) - held_v[v][POOL_LENT];`` ->
+       ``f_lend[v]             = PCNT_W'(LBUF_LEND_SLOTS);``
+     - lb_pdr (counterexample): ``a_unmarked_eg`` (the run of the one-hot grant and the
+       parallel status, see What was run; before it ``a_status`` and ``a_unmarked_eg``)
    * - 27
      - ut_lbuf_pool
-     - ``status_d.free_lend = (lend_s < room_eg) ? lend_s : room_eg;`` ->
-       ``status_d.free_lend = lend_s;``
+     - ``status_v[v].free_lend = (lend_s[v] < room_eg) ? lend_s[v] : room_eg;`` ->
+       ``status_v[v].free_lend = lend_s[v];``
      - lb_pdr (counterexample): ``a_order_room``, ``a_status``
    * - 28
      - ut_lbuf_pool
@@ -1187,13 +1189,13 @@ table). The last column of each table is from the runs its text names.
      - lb_pdr (counterexample): ``a_unmarked_lat``
    * - 30
      - ut_lbuf_pool
-     - ``2'(free_valid[2] && (free_pool[2] == pool_e'(p)));`` ->
-       ``2'(1'b0);``
+     - ``held_d[p] = held_p[p] - PCNT_W'(free_valid[2] && (free_pool[2] == pool_e'(p)));``
+       -> ``held_d[p] = held_p[p];``
      - lb_pdr (counterexample): ``a_held_count``, ``a_status``
    * - 31
      - ut_lbuf_pool
-     - ``status_d.free_lat  = (f_lat < room_lat_s) ? f_lat : room_lat_s;`` ->
-       ``status_d.free_lat  = f_lat;``
+     - ``status_v[v].free_lat  = (f_lat[v] < room_lat_s) ? f_lat[v] : room_lat_s;`` ->
+       ``status_v[v].free_lat  = f_lat[v];``
      - lb_pdr (counterexample): ``a_status``
    * - 32
      - ut_sched_wr
@@ -1357,8 +1359,44 @@ scripts/formal.py -j 3 ut_wr_issue ut_wr_buf`` named in What was run.
        ``assign add = w_alloc[w];``
      - lb_bmc (counterexample): ``a_bulk_ref``
 
+Deliberate test bugs of the one-hot read grant and of the landing-buffer status taken
+for each outcome of the drain free (as above: each is applied to a copy). The last column
+is from the run of ``python3 scripts/formal.py -j 3 ut_sched ut_lbuf_pool`` named in What
+was run; the texts of bugs 26, 27, 30 and 31 moved to the new lines of ``ut_lbuf_pool.sv``
+in the same change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 36 26
+
+   * - Bug
+     - Block
+     - Old text -> new text
+     - Failing property
+   * - 60
+     - ut_sched
+     - ``grant_q.chan_1h  <= win_1h;`` ->
+       ``grant_q.chan_1h  <= win_1h & {NUM_CH{grant_d.chan[0]}};``
+     - lb_pdr (counterexample): ``a_grant_chan_1h``; lb_kind and cio_kind (no longer
+       close): ``a_grant_chan_1h``
+   * - 61
+     - ut_lbuf_pool
+     - ``if (free_valid[2]) status_d = status_v[1+int'(free_pool[2])];`` ->
+       ``status_d = status_v[1+int'(free_pool[2])];``
+     - lb_pdr (counterexample): ``a_status``
+
 What was run
 ------------
+
+The one-hot read grant (``seq_grant_t.chan_1h``, ``a_grant_chan_1h`` added to the ut_sched
+harness, ``i_s1_copy`` comparing the valid bit and the channel) and the landing-buffer
+status computed for each outcome of the drain free: ``python3 scripts/formal.py -j 3
+--build <folder> ut_sched ut_lbuf_pool`` gave ``formal: 56 passed, 0 failed`` in 309.5 s
+(7 tasks: ut_lbuf_pool lb_pdr 90.1 s, lb_cover 59.2 s; ut_sched lb_pdr 8.5 s, lb_kind
+1.3 s, cio_kind 10.1 s, lb_cover 17.0 s, cio_cover 7.3 s; 49 deliberate-bug runs, bugs 13
+to 31, 60 and 61, each caught). The run before it, with ``i_s1_copy`` still comparing the
+whole grant structures, failed lb_kind and cio_kind (induction did not close on
+``i_s1_copy``); the harness was corrected, not the design.
 
 The latency copy order (this version: four packet orders in the harness, ``room_cp`` the
 fuller copy order's room, two covers added): ``python3 scripts/formal.py --build <folder>

@@ -92,7 +92,8 @@ From that run to ``8f5d8d1``, chiplet-io gained 21.5 % cells and 19.8 % area, 8 
 
 chiplet-io on ``7a36fd9`` does not meet 500 MHz at the slow corner after synthesis: 102
 endpoints fail setup, in three pairs of start and end (below, with their causes and the
-proposed register stages; none is fixed in this revision). The margins are figures before
+proposed register stages; the first two are changed in the RTL since, see "Changes after
+the run" below, not yet synthesized). The margins are figures before
 placement: wires, the clock tree and the placement of the RAM macros take part of them.
 The page's rule: a path with less than 300 ps of slack is pipelined or listed with its
 reason. link-bringup (``8f5d8d1``) has no path under 300 ps.
@@ -111,8 +112,8 @@ Failing paths, chiplet-io
 The three pairs of start and end with negative slack on ``7a36fd9``
 (``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io NUM_CORES=2``). The cause is read from the
 RTL along the path's start, end and depth; the path's cells were not traced one by one
-past the worst path's listing in the report. The fix is a proposal, not made in this
-revision.
+past the worst path's listing in the report. The fixes were proposals on ``7a36fd9``; the
+first fix of each row is now made in the RTL (below), without a synthesis run of it yet.
 
 ==========  =====  ======================================================================
 Slack (ps)  Depth  Start -> end; cause; proposed fix
@@ -155,6 +156,33 @@ Slack (ps)  Depth  Start -> end; cause; proposed fix
                    the write side, with the one-hot register duplicated per group of
                    context bits to cut its fan-out.
 ==========  =====  ======================================================================
+
+Changes after the run
+~~~~~~~~~~~~~~~~~~~~~
+
+Both fixes keep every cycle of behaviour; they are not yet measured by synthesis, so the
+figures above stand for the RTL of ``7a36fd9`` only, and whether 500 MHz is met after them
+is open until ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io`` is run on them.
+
+- Landing-buffer status (``rtl/lbuf/ut_lbuf_pool.sv``): the held counts after the allocation
+  and both consumers' pops are computed first; the status (the four counts with their
+  order-room caps) is computed from them for each outcome of the drain free (none, or one
+  slot of each of the four charges) in parallel, and ``{free_valid[2], free_pool[2]}``
+  selects one in the last multiplexer before ``status_q``. The drain pick, the freed slot
+  and its charge then pass only that multiplexer. ``ut_lbuf_pool_chk`` compares the status
+  with a serial computation from the held counts and the previous cycle's rooms
+  (``a_status_serial``); the formal harness's ``a_status`` checks the same against its own
+  counts.
+- Read grant (``rtl/sched/ut_sched.sv``, ``rtl/pkg/ut_pkg.sv``,
+  ``rtl/seq/ut_seq_rd_agen.sv``): the scheduler's grant register holds, beside the channel
+  number, the arbiter's one-hot winner (``seq_grant_t.chan_1h``, zero without a grant);
+  stage 1 of the read-side address generator selects the granted context, the packet-open
+  and context-valid flags, the drain bit, the latency class and the attributes with an
+  AND-OR on it, so no decoder or 16:1 multiplexer on the channel number precedes the burst
+  length and the row and plane adds. The one-hot register is not duplicated per group of
+  context bits (Yosys merges identical flops unless they are kept apart; left for the
+  synthesis figures to decide). Asserted equal to the number (``a_grant_chan_1h``, in
+  ``ut_sched_chk`` and in the formal harness).
 
 The 102 failing endpoints are all in these three pairs (the report searches every endpoint
 under 300 ps, see below; which endpoints they are was not listed one by one).

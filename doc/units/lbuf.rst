@@ -430,7 +430,14 @@ Scheduler status
 ----------------
 
 Registered, from the next-state counts, so each includes every allocation, pop and drain
-free up to the previous cycle:
+free up to the previous cycle. The drain free's charge is known last in the cycle (the
+drain pick, the freed slot, then its charge), so ``ut_lbuf_pool`` computes the status for
+each of its five outcomes (no drain free, or one slot of each of the four charges) in
+parallel from the counts after the allocation and both pops, and selects one with
+``{free_valid[2], free_pool[2]}`` in the last multiplexer before the status register. The
+result equals the status computed from the next-state counts (asserted in
+``ut_lbuf_pool_chk``, ``a_status_serial``, against a serial computation from the held
+counts and the rooms):
 
 - ``free_lat`` = ``LAT_SLOTS`` less the slots charged to the reserve;
 - ``free_bulk`` = ``LBUF_EG_SLOTS`` less the slots charged to the egress pool;
@@ -600,7 +607,9 @@ Assertions
   (``a_eg_head_reserve``); a lent slot leaves the copy pool more than ``HEAD_RESERVE`` free
   slots while no copy burst holds one (``a_lend_keeps``); the held counts follow the
   allocations and frees (``a_held_count``), a free names a charge that holds a slot
-  (``a_free_held``); the status within the pools (``a_status``).
+  (``a_free_held``); the status within the pools (``a_status``) and equal to the serial
+  computation from the held counts and the rooms of the previous cycle
+  (``a_status_serial``).
 - ``ut_lbuf_banks_chk``: at most one write arrives per cycle; every queued write finds a free
   pool entry and room in its bank queue; pending writes of each bank at most ``WQ_BOUND`` and
   of all banks at most ``POOL_BOUND``; the two phases half the banks apart, stepping every
@@ -628,6 +637,15 @@ Assertions
 
 What was run
 ------------
+
+The status computed for each outcome of the drain free and selected last
+(``a_status_serial`` added to ``ut_lbuf_pool_chk``), both configurations, checkers bound: ``make lint`` and ``make elab`` pass; ``python3 scripts/run_tests.py --jobs 2 --only``
+perf_fetch_to_data (2 passed) and perf_lat_class (2 passed), and the tests of perf_egress (2),
+perf_copy (6), lbuf_lend (4), mm2s_all_channels (6), mixed3_random (7), drain (20) and
+req\_ (20) on the simulators that run built, all passed; lat_class_both: 1 passed and its
+listed known failure with the same figures as before (20 to 22 and 84 cycles). ``python3
+scripts/formal.py -j 3 ut_sched ut_lbuf_pool``: 56 passed, 0 failed (:doc:`../formal`).
+Synthesis of this version: not run yet (:doc:`../synthesis`).
 
 The latency copy order (this version: four packet orders, one copy mark for both copy orders
 kept by its holder, the latency copy head hidden while the bulk copy head holds the mark, the

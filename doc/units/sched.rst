@@ -45,7 +45,11 @@ slots egress may still borrow), ``lbuf_sched_head``
 (head of the egress order), ``lbuf_sched_lat_head`` (head of the egress latency order),
 ``lbuf_sched_cp_head`` (one mark for the heads of the bulk and latency copy orders),
 ``lbuf_sched_held``, ``rd_sched_room``. Output:
-``sched_seq_grant`` (registered).
+``sched_seq_grant`` (registered: valid, the channel number and its one-hot copy
+``chan_1h``, zero without a grant; the one-hot copy is the arbiter's one-hot winner,
+registered beside the number, and the sequencer's stage 1 selects the granted context with
+it; asserted equal to the number in ``ut_sched_chk`` and proved in the formal harness,
+``a_grant_chan_1h``).
 
 Eligibility
 -----------
@@ -345,6 +349,16 @@ was run in simulation only (:doc:`wr`, AW and W issue).
 
 What was run
 ------------
+
+The one-hot copy of the granted channel in the grant register (``seq_grant_t.chan_1h``,
+``a_grant_chan_1h`` in ``ut_sched_chk`` and the harness), both configurations, checkers
+bound: ``make lint`` and ``make elab`` pass; ``python3 scripts/run_tests.py --jobs 2 --only``
+perf_fetch_to_data (2 passed) and perf_lat_class (2 passed), and the tests of perf_egress (2),
+perf_copy (6), lbuf_lend (4), mm2s_all_channels (6), mixed3_random (7), drain (20) and
+req\_ (20) on the simulators that run built, all passed; lat_class_both: 1 passed and its
+listed known failure with the same figures as before (20 to 22 and 84 cycles). ``python3
+scripts/formal.py -j 3 ut_sched ut_lbuf_pool``: 56 passed, 0 failed (:doc:`../formal`).
+Synthesis of this version: not run yet (:doc:`../synthesis`).
 
 Bounded lending and the read-engine reserve kept whatever the latency class holds
 (``ut_sched``, ``ut_sched_chk``, the ``ut_sched`` harness, this version of the page), both

@@ -126,8 +126,9 @@ Cycle G is the cycle in which ``sched_seq_grant`` is visible.
 =======  ===================================================================================
 Cycle    Work
 =======  ===================================================================================
-G        Stage 1: the granted channel's context is read (multiplexer on the grant's channel
-         number). INCR: bytes to the next 4 KB boundary (4096 - addr[11:0]), bytes to the
+G        Stage 1: the granted channel's context is read (AND-OR select on the grant
+         register's one-hot copy of the channel, ``sched_seq_grant.chan_1h``). INCR:
+         bytes to the next 4 KB boundary (4096 - addr[11:0]), bytes to the
          next burst-limit boundary (limit - (addr mod limit), so bursts after the head are
          aligned), bytes left in the row; the three compares run in parallel, then a 3:1
          select gives the minimum. FIXED: the minimum of the limit and the bytes left in the
@@ -164,7 +165,10 @@ so the 4 KB term never gives a shorter INCR burst than the burst-limit term; it 
 rule is stated.
 
 Each stage holds at most one 48-bit add or a 48-bit compare against a 13-bit value, after
-the 16-to-1 context multiplexer in stage 1. Synthesized for chiplet-io with the
+the 16-way AND-OR context select in stage 1 (the scheduler registers the one-hot copy of
+the granted channel beside its number, so stage 1 has no decoder in front of the select;
+the context flags, the latency class and the attributes are selected the same way, the
+binary number goes only into the stage-1 registers). Synthesized for chiplet-io with the
 OpenROAD-flow-scripts synthesis step on asap7 and timed at the slow corner before placement
 (no wire load, inputs at the clock edge), the longest path was 0.89 ns (stage 2 into the
 context), the longest into the stage-1 registers 0.82 ns, the longest from the fetcher's offer
@@ -466,6 +470,15 @@ loads again; after a drain nothing is shown.
 
 What was run
 ------------
+
+The AND-OR context select of stage 1 on the grant's one-hot channel copy, both
+configurations, checkers bound: ``make lint`` and ``make elab`` pass; ``python3 scripts/run_tests.py --jobs 2 --only``
+perf_fetch_to_data (2 passed) and perf_lat_class (2 passed), and the tests of perf_egress (2),
+perf_copy (6), lbuf_lend (4), mm2s_all_channels (6), mixed3_random (7), drain (20) and
+req\_ (20) on the simulators that run built, all passed; lat_class_both: 1 passed and its
+listed known failure with the same figures as before (20 to 22 and 84 cycles). ``python3
+scripts/formal.py -j 3 ut_sched ut_lbuf_pool``: 56 passed, 0 failed (:doc:`../formal`).
+Synthesis of this version: not run yet (:doc:`../synthesis`).
 
 This version (write-side next entry, MM2MM acceptance with the next entry):
 
