@@ -576,8 +576,9 @@ Invariants
    :Item: No read burst without landing room for all its beats; RREADY never low while RVALID is
       high, however long the sink stalls
    :Tests: ``req_sink_stall`` (1); ``cov_inflight`` (1-3) (every landing slot of chiplet-io
-      holding a read in flight is its aim in the rounds with MM2S, MM2MM and latency-class
-      traffic, where it reaches 31 of 32: a known failure, FEA-16); in every top-level test
+      holding a read in flight, 32, in the rounds with MM2S, MM2MM and latency-class traffic,
+      with the latency-class channel posted last, FEA-16; 30 with MM2S alone, the lending
+      bound); in every top-level test
       the data-port memory model counts RVALID waiting for RREADY as a violation that fails
       the run; ``lbuf`` unit bench.
    :Assertions: ``ut_dv_axi_chk.a_rready`` (both ports), ``ut_rd_eng_chk.a_rready``,
@@ -1141,7 +1142,7 @@ Formats, ports and configurations
       WSTRB rules); ``ut_wr_align_chk``, ``ut_wr_buf_chk``, ``ut_wr_issue_chk``,
       ``ut_wr_btrack_chk``, ``ut_wr_eng_chk`` (all).
    :Status: top level for the write engine, S2MM (WR-01 to WR-07, with the limits stated
-      there) and MM2MM (CP-01 to CP-06, with the known failure stated under CP-03).
+      there) and MM2MM (CP-01 to CP-07).
 
 ``FEA-34``
    :Item: Next release: SEC-DED ECC with error injection, inline CRC32C, token-bucket regulators,
@@ -1814,11 +1815,11 @@ formal                         ``make formal`` (``scripts/formal.py``): harnesse
                                ``ut_cdc_handshake_chk`` and ``ut_sched_chk``
 mutants (30 one-line faults)   ``make mutants`` (``scripts/mutants.py``, list
                                ``dv/mutants/mutants.list``, :doc:`mutants`): 30 lines drawn
-                               once with shuf (15 control, 15 datapath), run in link-bringup:
-                               24 killed by the suite, 1 equivalent (proved with SymbiYosys,
-                               not with eqy or mcy), 5 test gaps closed by ``regs_strobe``,
-                               which kills all five; none waived. Not run again since the
-                               write side and the copy path went in. Not in CI. The
+                               once with shuf across every unit of revision 7a36fd9 (15
+                               control, 15 datapath), to run in link-bringup: 3 run, all 3
+                               killed (one by ``stop_cpl_writes``, written for it), 27 not
+                               run (one bench build per fault, 8 to 80 minutes each on the
+                               shared machine). Not in CI. The
                                hand-picked faults of :doc:`dv_faults` are a separate table.
 gate-level test (synthesized   ``make gate`` (``scripts/gate.py sim``, :doc:`synthesis`, section
 link-bringup netlist)          Gate-level and X-start): ``tb_top`` with its bound port checkers
@@ -1896,9 +1897,8 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   whether the write engine's latency reserve held a bulk burst back is not measured.
   WR_DECODE combined with other early failures: not tested.
 - MM2MM error order within one read burst: ``mm2mm_err_order_tight`` and
-  ``mm2mm_err_order_random`` (1-3) fail in both configurations (known failures, CP-03): read
-  codes are carried per read burst and packed beat, not per byte, so a read error is
-  reported ahead of a write error on earlier bytes of the same read burst.
+  ``mm2mm_err_order_random`` (1-3) pass in both configurations with the read code carried
+  per read beat to its first byte (CP-03).
 - Lending of the copy pool (no channel MM2MM): ``lbuf_lend_drains`` and
   ``lbuf_lend_switch`` (CP-07) pass in both configurations on the design with bounded
   lending; the order caps at their limit are not reached by a test (CP-07).
@@ -1909,8 +1909,7 @@ Items with no test, or a weaker one than the requirement asks, one line each:
 - Halt with a packet's closing beat cut at every cycle after an acceptance (TC-MM-20 sweep):
   three positions in ``req_halt_gather``, not a cycle sweep.
 - No assertion that a chain is released only with its EOP descriptor in the store.
-- Mutants: the equivalent survivor is proved with SymbiYosys, not with eqy or mcy as the
-  requirements name.
+- Mutants: 27 of the 30 faults of the table have not run (:doc:`mutants`).
 
 Write side (S2MM)
 -----------------
@@ -2313,11 +2312,8 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
    :Tests: ``mm2mm_rd_err``, ``mm2mm_wr_err``, ``mm2mm_err_order``, ``mm2mm_err_order_tight``,
       ``mm2mm_err_order_random`` (1-3), ``mm2mm_early_err``; the model's orders in
       ``mm2mm_model``.
-   :Status: top level, with one known failure: ``mm2mm_err_order_tight`` fails in both
-      configurations (listed in ``dv/known_issues.list``): read codes are carried per read
-      burst and packed beat, not per byte, so a read error is reported ahead of a write
-      error on earlier bytes of the same read burst (got RD_SLAVE, expected WR_SLAVE). The
-      other tests of the item pass. The model's code rule is checked by ``mm2mm_model``,
+   :Status: top level: every test of the item passes in both configurations,
+      ``mm2mm_err_order_tight`` and ``mm2mm_err_order_random`` (1-3) included. The model's code rule is checked by ``mm2mm_model``,
       which passes in both configurations. ``mm2mm_err_order_random`` (1-3), run on this
       branch's design (without the per-byte fix), fails on every seed in both
       configurations with the same cause (records RD_SLAVE or RD_DECODE where the model

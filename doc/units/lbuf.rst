@@ -704,15 +704,13 @@ the unit), both configurations, with the checkers bound:
   slots); ``qos_levels`` fails in both configurations (listed): its windows assume that the
   landing slots are not yet the limit, and with lending bounded the channels behind the
   egress order's head packet stop inside them (:doc:`sched`, What was run).
-- The unit bench ``dv/unit/lbuf`` fails in all 12 runs (listed in ``dv/known_issues.list``):
-  its sequencer grants a lent egress burst on ``free_copy``, the rule before the bound, and
-  its lending phase expects all ``LBUF_CP_SLOTS`` lent; the grants beyond the bound fall
-  back to the egress pool's last slot (``a_eg_head_reserve`` or ``a_alloc_slot`` of
-  ``ut_lbuf_pool_chk`` fires, about 170 us into each run, in that phase). On a copy of the
-  bench outside the repository with the lent rule on ``free_lend`` and the phase expecting
-  ``LBUF_CP_SLOTS - (HEAD_RESERVE + 1)`` lent slots and ``HEAD_RESERVE + 1`` copy slots free
-  (three changed lines), all 12 runs pass. The committed bench does not yet follow this
-  page.
+- The unit bench ``dv/unit/lbuf`` failed in all 12 runs on this version before it was
+  brought to the rule; it now grants lent egress bursts on ``free_lend``, checks the lending
+  bound every cycle, and models both copy orders and the one copy head mark (the latency
+  copy head hidden while the bulk copy head holds the mark): 12 of 12 runs pass (the figures
+  are in :doc:`../testplan`). It never produces the tie in which both copy heads become
+  eligible while the copy mark is free, so the rule that gives the mark to the latency copy
+  head first is not tested there.
 - Formal: ``ut_lbuf_pool`` with the scheduler (:doc:`../formal`).
 - Not run: a test of the bound for a channel that becomes MM2MM (the 16 cycles above are
   reasoned, the top-level test is written from this page); a test that fills an order with
