@@ -225,16 +225,15 @@ code, not on a proof.
 Results
 -------
 
-Measured with ``python3 scripts/coverage.py --jobs 4 --build <folder>`` (``make coverage``'s
-script with 4 jobs) on the tree of commit ``9cc53d2`` of this branch: the final RTL of the
-release (the latency-class copy order, the pool accounting of ``ut_lbuf_pool`` with bounded
-lending, the write buffer's latency reserve, the latency-class AW queue, the copy read
-codes with a failing-beat index and lane). Every run of the six top-level lists in both
-configurations, 339 in all: 335 passed and were merged; 4 known failures
-(``cov_inflight`` of chiplet-io, seeds 1 to 3, and ``lat_class_both`` of chiplet-io,
-listed in ``dv/known_issues.list``) were reported and not merged; no run failed otherwise;
-the exclusion list matched in full. The script exited 1: **chiplet-io misses the bin
-target** (three bins, below); link-bringup meets every target.
+Measured by ``make coverage`` (8 jobs, from ``nproc``) as ``.ci/run`` runs it, on a fresh
+clone of revision ``ebfd15c``: the final RTL of the release (the latency-class copy order,
+the pool accounting of ``ut_lbuf_pool`` with bounded lending and the timing changes of its
+status, the one-hot read grant, the write buffer's latency reserve, the latency-class AW
+queue, the copy read codes with a failing-beat index and lane). Every run of the six
+top-level lists in both configurations, 340 in all: 339 passed and were merged; 1 known
+failure (``lat_class_both`` of chiplet-io, listed in ``dv/known_issues.list``) was reported
+and not merged; no run failed otherwise; the exclusion list matched in full. The script
+exited 0: **both configurations meet every target**.
 
 ==========  ====================  ====================  ====================  ====================
 Unit        CIO lines             CIO branches          LB lines              LB branches
@@ -243,31 +242,23 @@ common      128/128 (100.0 %)     208/208 (100.0 %)     128/128 (100.0 %)     20
 cpl         337/337 (100.0 %)     1088/1102 (98.7 %)    340/340 (100.0 %)     208/210 (99.0 %)
 ctl         45/45 (100.0 %)       18/18 (100.0 %)       45/45 (100.0 %)       18/18 (100.0 %)
 fetch       608/608 (100.0 %)     146/146 (100.0 %)     609/609 (100.0 %)     146/146 (100.0 %)
-lbuf        490/490 (100.0 %)     130/130 (100.0 %)     490/490 (100.0 %)     130/130 (100.0 %)
+lbuf        499/499 (100.0 %)     134/134 (100.0 %)     499/499 (100.0 %)     134/134 (100.0 %)
 pack        279/279 (100.0 %)     132/132 (100.0 %)     279/279 (100.0 %)     132/132 (100.0 %)
 rd          124/124 (100.0 %)     34/34 (100.0 %)       123/123 (100.0 %)     32/32 (100.0 %)
 regs        298/298 (100.0 %)     688/732 (94.0 %)      302/302 (100.0 %)     146/148 (98.6 %)
-sched       114/114 (100.0 %)     22/22 (100.0 %)       114/114 (100.0 %)     22/22 (100.0 %)
-seq         375/375 (100.0 %)     56/56 (100.0 %)       377/377 (100.0 %)     58/58 (100.0 %)
+sched       117/117 (100.0 %)     22/22 (100.0 %)       117/117 (100.0 %)     22/22 (100.0 %)
+seq         389/389 (100.0 %)     56/56 (100.0 %)       391/391 (100.0 %)     58/58 (100.0 %)
 stream      165/165 (100.0 %)     52/52 (100.0 %)       165/165 (100.0 %)     52/52 (100.0 %)
 wr          580/580 (100.0 %)     319/320 (99.7 %)      580/580 (100.0 %)     316/320 (98.8 %)
-**total**   3543/3543 (100.0 %)   2893/2952 (98.0 %)    3552/3552 (100.0 %)   1466/1474 (99.5 %)
+**total**   3569/3569 (100.0 %)   2897/2956 (98.0 %)    3578/3578 (100.0 %)   1470/1478 (99.5 %)
 ==========  ====================  ====================  ====================  ====================
 
-Branches per source point (an arm taken in any module copy): chiplet-io 1083/1084 (99.9 %),
-link-bringup 1091/1092 (99.9 %). Covergroup bins hit: chiplet-io 758 of 761 (two bins
-excluded), link-bringup 545 of 545 (two bins excluded), see above. Against the target:
-lines and branches meet it in both configurations; bins meet it in link-bringup and miss it
-in chiplet-io by three bins, all of ``cg_inflight`` (read bursts in flight at an AR, sampled
-by the AXI monitor):
-
-* ``cg_inflight.cp_bursts.n[30]`` and ``n[31]`` (30 and 31 read bursts in flight) and
-  ``cg_inflight.cp_chans.n[15]`` (15 channels with read bursts in flight). Only
-  ``cov_inflight`` reaches them (its log shows 30 with MM2S traffic alone and 31 with MM2S,
-  MM2MM and the latency class), and all three of its chiplet-io runs are known failures (it
-  expects 32, RD_BURSTS, with mixed traffic and sees 31), so their data is not merged. The
-  bins are reachable and not excluded; they close when ``cov_inflight`` passes or when a
-  passing test reaches those counts.
+Branches per source point (an arm taken in any module copy): chiplet-io 1087/1088 (99.9 %),
+link-bringup 1095/1096 (99.9 %). Covergroup bins hit: chiplet-io 761 of 761 (two bins
+excluded), link-bringup 545 of 545 (two bins excluded), see above. The three
+``cg_inflight`` bins of chiplet-io that an earlier run (revision ``9cc53d2``) missed (30 and 31
+read bursts in flight, 15 channels with read bursts in flight) are hit by ``cov_inflight``,
+which now passes (32 read bursts in flight with MM2S, MM2MM and latency-class traffic).
 
 Which tests closed the holes of the write side and the copy path (all in
 ``dv/tests/tests_cov.list``, seed 1, both configurations; each is also part of ``make test``):
@@ -300,12 +291,12 @@ Which tests closed the holes of the write side and the copy path (all in
 * ``cov_msi_turn``: MSI writes of one channel waiting behind another channel's record bursts
   (link-bringup's completion writer arm).
 
-Time of the run above (4 jobs; the machine was shared, its load average 16 to 24 from other
-work during the run): 585 s in all; link-bringup built in 273 s (``-j 2``, its runs started
-then), chiplet-io in 374 s (``-j 2``), the last run ended at 566 s, merge and reports 19 s.
-The longest runs were ``cov_inflight`` of chiplet-io (67 to 68 s each, seeds 1 to 3),
-``lat_class_both`` (38 s), ``cov_coal_hold`` (28 s) and ``mm2mm_offsets`` (26 s) of
-chiplet-io. The target of about 10 minutes with 8 cores was not shown on a quiet machine.
+Time of the run above (8 jobs, on a machine with no other work): 253 s in all; chiplet-io
+built in 155 s (``-j 5``) and link-bringup in 105 s (``-j 3``), the runs done after 231 s,
+merge and reports 22 s. The longest runs were ``cov_inflight`` of chiplet-io (45 to 46 s
+each, seeds 1 to 3), ``lat_class_both`` (25 s) and ``cov_coal_hold`` (19 s) of chiplet-io.
+An earlier run (revision ``9cc53d2``) with 4 jobs on a machine loaded by other work took
+585 s.
 
 Remaining holes
 ---------------

@@ -1388,6 +1388,13 @@ in the same change.
 What was run
 ------------
 
+The release: ``make formal`` (``python3 scripts/formal.py``, 8 tasks at a time from
+``nproc``) as ``.ci/run`` runs it, on a fresh clone of revision ``ebfd15c`` (the final RTL):
+61 tasks (proofs, bounded checks and covers, both configurations where a harness has both)
+and 135 deliberate-bug runs, ``formal: 196 passed, 0 failed``, 237 s wall time on a machine
+with no other work. The per-task times in the sections above and in the paragraphs below
+are from the earlier runs they name.
+
 The one-hot read grant (``seq_grant_t.chan_1h``, ``a_grant_chan_1h`` added to the ut_sched
 harness, ``i_s1_copy`` comparing the valid bit and the channel) and the landing-buffer
 status computed for each outcome of the drain free: ``python3 scripts/formal.py -j 3
