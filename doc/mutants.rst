@@ -89,13 +89,10 @@ Results
 -------
 
 The table is the list of revision 7a36fd9 (the draw). Kind: C control, D datapath. File and
-line are those of the draw; whitespace of the old and new text is shown condensed. The whole
-table has **not** been run yet: on the shared machine of the draw one build of ``tb_top`` in
-link-bringup took 19 minutes alone and over 30 minutes beside two others (``make -j 2``, with
-the other work of the machine), and every mutant needs its own build (see "What was run and
-what was not"). Only the entries with an outcome below were run: 3 of 30 (1 control, 2
-datapath), all 3 killed, 2 by assertions of the checkers bound to the units and 1 by a test
-check; none survived, none invalid.
+line are those of the draw; whitespace of the old and new text is shown condensed. Every
+entry has been run, in link-bringup (see "What was run and what was not"): 30 of 30, **25
+killed, 5 survived**, 0 equivalent, 0 waived, 0 invalid. ``make mutants`` therefore exits 1
+(a survivor without a proof or a waiver); it is not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -111,12 +108,12 @@ check; none survived, none invalid.
      - D
      - ``iss_bt_push.desc_eop = buf_iss_head_meta.desc_eop;`` -> ``iss_bt_push.desc_eop =
        !buf_iss_head_meta.desc_eop;``
-     - not run (first test: s2mm_short_pkt)
+     - killed by s2mm_short_pkt (seed 1): a test check (RESULT: FAIL)
    * - wbt-head-end-lost
      - ``wr/ut_wr_btrack.sv:234``
      - C
      - ``hd_end_d = hd_end_q[c];`` -> ``hd_end_d = 1'b0;``
-     - not run (first test: s2mm_multi_desc)
+     - killed by s2mm_multi_desc (seed 1): an assertion of ut_wr_btrack_chk.sv
    * - regs-hit-always
      - ``regs/ut_reg_bank.sv:153``
      - D
@@ -128,66 +125,66 @@ check; none survived, none invalid.
      - D
      - ``assign regs_all_cfg.ring_base = ADDR_W'({rw_q[RW_RING_HI], rw_q[RW_RING_LO]});`` ->
        ``assign regs_all_cfg.ring_base = ADDR_W'({rw_q[RW_RING_LO], rw_q[RW_RING_HI]});``
-     - not run (first test: mm2s_smoke)
+     - killed by mm2s_smoke (seed 1): a test check (RESULT: FAIL)
    * - wbt-fast-rsp-any
      - ``wr/ut_wr_btrack.sv:113``
      - C
      - ``fast_rsp = fast && hd_end_q[b_chan];`` -> ``fast_rsp = fast;``
-     - not run (first test: s2mm_multi_desc)
+     - killed by s2mm_multi_desc (seed 1): an assertion of ut_wr_btrack_chk.sv
    * - store-write-all-chan
      - ``fetch/ut_desc_fetch_store.sv:127``
      - C
      - ``wr_c = store_wr && (cmp_chan == CH_W'(c));`` -> ``wr_c = store_wr;``
-     - not run (first test: mm2s_all_channels)
+     - killed by mm2s_all_channels (seed 1): an assertion of ut_desc_fetch_chk.sv
    * - cpl-user-tag-zero
      - ``cpl/ut_cpl_chan.sv:124``
      - D
      - ``push_entry.user_tag = seq_cpl_xfer.user_tag;`` -> ``push_entry.user_tag = '0;``
-     - not run (first test: mm2s_smoke)
+     - killed by mm2s_smoke (seed 1): a test check (RESULT: FAIL)
    * - lbuf-cp-pop-chan-eg
      - ``lbuf/ut_lbuf.sv:108``
      - D
      - ``cons_pop_chan[CONS_CP] = cp_lbuf_pop_chan;`` -> ``cons_pop_chan[CONS_CP] =
        pack_lbuf_pop_chan;``
-     - not run (first test: mm2mm_aligned)
+     - killed by mm2mm_aligned (seed 1): an assertion of ut_lbuf_slots_chk.sv
    * - wbt-null-slot-counted
      - ``wr/ut_wr_btrack.sv:222``
      - C
      - ``dadd = add && !iss_bt_push.null_slot;`` -> ``dadd = add;``
-     - not run (first test: s2mm_short_pkt)
+     - killed by cov_s2mm_ends (seed 1): an assertion of ut_wr_btrack_chk.sv
    * - pool-eg-lend-ignored
      - ``lbuf/ut_lbuf_pool.sv:80``
      - C
      - ``(mark_bulk[alloc_chan] && (free_eg_q != '0)) || !lend_ok_q;`` ->
        ``(mark_bulk[alloc_chan] && (free_eg_q != '0));``
-     - not run (first test: mm2s_all_channels)
+     - **survived**: passed all 175 runs of link_bringup (tb_top, tb_lbuf)
    * - apb-state-frozen
      - ``regs/ut_apb_front.sv:83``
      - C
      - ``apb_state_q <= apb_state_d;`` -> ``apb_state_q <= APB_IDLE;``
-     - not run (first test: mm2s_smoke)
+     - killed by mm2s_smoke (seed 1): an assertion of ut_apb_front_chk.sv
    * - pool-lat-reserve-ge
      - ``lbuf/ut_lbuf_pool.sv:77``
      - C
      - ``((int'(free_lat_q) > HEAD_RESERVE) || (!alloc_copy && mark_lat[alloc_chan]) ||`` ->
        ``((int'(free_lat_q) >= HEAD_RESERVE) || (!alloc_copy && mark_lat[alloc_chan]) ||``
-     - not run (first test: lat_class_lb)
+     - killed by lat_class_lb (seed 1): an assertion of ut_lbuf_pool_chk.sv
    * - walk-disc-drain-hit
      - ``fetch/ut_desc_fetch_walk.sv:236``
      - C
      - ``disc_d = res_q[c] - OCC_W'(cmp_hit);`` -> ``disc_d = res_q[c];``
-     - not run (first test: mm2s_drain)
+     - **survived**: passed all 170 runs of link_bringup (tb_top)
    * - wbt-slow-next-b
      - ``wr/ut_wr_btrack.sv:193``
      - C
      - ``assign s_rnext = rnext_q[s_idx];`` -> ``assign s_rnext = rnext_q[b_idx];``
-     - not run (first test: s2mm_3d)
+     - killed by cov_btrack (seed 1): an assertion of ut_wr_btrack_chk.sv
    * - regs-ring-size-plus1
      - ``regs/ut_reg_chan.sv:302``
      - D
      - ``assign regs_all_cfg.ring_size_log2 = rw_q[RW_RING_SIZE][RING_LOG_W-1:0];`` -> ``assign
        regs_all_cfg.ring_size_log2 = rw_q[RW_RING_SIZE][RING_LOG_W-1:0] + 1'b1;``
-     - not run (first test: mm2s_ring_wrap)
+     - killed by mm2s_ring_wrap (seed 1): the cycle watchdog
    * - wbt-rsp-zero
      - ``wr/ut_wr_btrack.sv:184``
      - D
@@ -199,35 +196,35 @@ check; none survived, none invalid.
      - D
      - ``assign wr_chain = (chain_timeout_q & ~acc_byte_mask_s1[TIMER_W-1:0]) |`` -> ``assign
        wr_chain = (chain_timeout_q & acc_byte_mask_s1[TIMER_W-1:0]) |``
-     - not run (first test: regs_strobe)
+     - killed by chain_timeout (seed 1): a test check (RESULT: FAIL)
    * - cpl-ram-irq-inverted
      - ``cpl/ut_cpl.sv:159``
      - D
      - ``ram_wr_data.irq = seq_cpl_xfer.irq;`` -> ``ram_wr_data.irq = !seq_cpl_xfer.irq;``
-     - not run (first test: irq_coalesce)
+     - killed by irq_coalesce (seed 1): a test check (RESULT: FAIL)
    * - cpl-egr-hit-in-drain
      - ``cpl/ut_cpl_chan.sv:118``
      - C
      - ``assign egr_hit = egr_cpl_rsp_valid && (egr_cpl_rsp.chan == CH_ID) && !drain;`` ->
        ``assign egr_hit = egr_cpl_rsp_valid && (egr_cpl_rsp.chan == CH_ID);``
-     - not run (first test: mm2s_drain)
+     - **survived**: passed all 170 runs of link_bringup (tb_top)
    * - regs-batch-to-mask-low
      - ``regs/ut_reg_bank.sv:213``
      - D
      - ``acc_byte_mask_s1[BATCH_TIMEOUT_LSB +: TIMER_W]);`` ->
        ``acc_byte_mask_s1[TIMER_W-1:0]);``
-     - not run (first test: regs_strobe)
+     - killed by regs_strobe (seed 1): a test check (RESULT: FAIL)
    * - lbuf-eg-rdata-valid-cp
      - ``lbuf/ut_lbuf.sv:113``
      - C
      - ``assign lbuf_pack_rdata_valid = cons_rdata_valid[CONS_EG];`` -> ``assign
        lbuf_pack_rdata_valid = cons_rdata_valid[CONS_CP];``
-     - not run (first test: mm2s_smoke)
+     - killed by mm2s_smoke (seed 1): an assertion of ut_pack_chk.sv
    * - store-break-desc-zero
      - ``fetch/ut_desc_fetch_store.sv:64``
      - D
      - ``r = d;`` -> ``r = '0;``
-     - not run (first test: mm2s_smoke)
+     - killed by mm2s_smoke (seed 1): an assertion of ut_xfer_seq_chk.sv
    * - cpl-busy-no-coal
      - ``cpl/ut_cpl.sv:287``
      - C
@@ -241,48 +238,69 @@ check; none survived, none invalid.
      - D
      - ``page_word[W_CNT_STALL] = cnt_chain_stall_q;`` -> ``page_word[W_CNT_STALL] =
        cnt_own_miss_q;``
-     - not run (first test: chain_timeout)
+     - **survived**: passed all 170 runs of link_bringup (tb_top)
    * - regs-word-slice-short
      - ``regs/ut_reg_bank.sv:123``
      - D
      - ``assign dec_word = cdc_bank_addr[PAGE_LSB-1:2];`` -> ``assign dec_word =
        cdc_bank_addr[PAGE_LSB-2:2];``
-     - not run (first test: regs_access)
+     - **survived**: passed all 170 runs of link_bringup (tb_top)
    * - pool-eg-reserve-ge
      - ``lbuf/ut_lbuf_pool.sv:79``
      - C
      - ``a_eg_take = (int'(free_eg_q) > HEAD_RESERVE) ||`` -> ``a_eg_take = (int'(free_eg_q) >=
        HEAD_RESERVE) ||``
-     - not run (first test: mm2s_all_channels)
+     - killed by mm2s_random (seed 1): an assertion of ut_lbuf_pool_chk.sv
    * - wbt-outst-no-dec
      - ``wr/ut_wr_btrack.sv:174``
      - C
      - ``outst_q <= outst_q + BOUT_W'(push_data) - BOUT_W'(b_fire);`` -> ``outst_q <= outst_q +
        BOUT_W'(push_data);``
-     - not run (first test: s2mm_aligned)
+     - killed by s2mm_aligned (seed 1): an assertion of ut_wr_btrack_chk.sv
    * - regs-hit-unaligned
      - ``regs/ut_reg_bank.sv:127``
      - D
      - ``assign dec_hit = (cdc_bank_addr[1:0] == 2'b00) &&`` -> ``assign dec_hit = (1'b1) &&``
-     - not run (first test: regs_access)
+     - killed by regs_access (seed 1): a test check (RESULT: FAIL)
    * - pkt-skip-no-drain
      - ``lbuf/ut_lbuf_pkt.sv:281``
      - C
      - ``chan_skip[c][o] = chan_drain[c] || (dead_q[c][o] != '0);`` -> ``chan_skip[c][o] =
        (dead_q[c][o] != '0);``
-     - not run (first test: mm2s_drain)
+     - killed by mm2s_drain (seed 1): an assertion of ut_lbuf_pkt_chk.sv
    * - store-byp-chan-late
      - ``fetch/ut_desc_fetch_store.sv:84``
      - D
      - ``assign byp_chan = asm_store_cmp_d.chan;`` -> ``assign byp_chan =
        asm_store_cmp_q.chan;``
-     - not run (first test: mm2s_all_channels)
+     - killed by mm2s_all_channels (seed 1): an assertion of ut_desc_fetch_chk.sv
 
 Survivors
 ---------
 
-None is known: no mutant has been run against the whole suite yet. One line was read for a
-gap before its run, and a test was written for it:
+Five mutants survived every counted run of link-bringup (``tb_top``, and ``tb_lbuf`` for the
+landing-buffer line). None has a new test, an equivalence proof or a waiver yet; each is a
+gap of the suite until one of them is made (README, known issues):
+
+* **walk-disc-drain-hit** (control, ``fetch/ut_desc_fetch_walk.sv``): the walker's count of
+  reserved prefetch entries to discard no longer falls when a fetch of a draining channel
+  completes in the same cycle; no test tells the difference.
+* **cpl-egr-hit-in-drain** (control, ``cpl/ut_cpl_chan.sv``): an egress response of a
+  draining channel is taken by its completion queue. The flush of a drain clears the queue
+  in every cycle in which the completion writer is not collecting the channel, and no record
+  is requested while the drain lasts; that the fault is equivalent is argued, not proved.
+* **regs-stall-reads-own** (datapath, ``regs/ut_reg_chan.sv``): CNT_CHAIN_STALL reads the
+  ownership-miss counter. No link-bringup test reads the two counters with different values.
+* **regs-word-slice-short** (datapath, ``regs/ut_reg_bank.sv``): the word decode of a page
+  drops its top bit, so the upper half of a page aliases the lower half; no link-bringup test
+  tells a register of the upper half from its alias.
+* **pool-eg-lend-ignored** (control, ``lbuf/ut_lbuf_pool.sv``): an egress burst without the
+  bulk head mark that finds only the egress pool's last slots is charged to the egress pool
+  when no copy slot may be lent. The scheduler grants such a burst only on a lendable copy
+  slot, so the fault may be unreachable from the product's scheduler (the ``ut_lbuf_pool``
+  proof, which drives the pool from the scheduler, is not run on mutants); not proved.
+
+One line was read for a gap before its run, and a test was written for it:
 
 **cpl-busy-no-coal** (control). The completion writer's per-channel busy vector to
 the channel controller leaves out the B tracking and MSI part (``coal_busy``: record and MSI
@@ -300,6 +318,11 @@ it was not run (the script stops at the first kill), so the gap is argued, not s
 Waivers: none used (at most two are allowed). No equivalence proof was made; no harness is
 under ``dv/mutants/equiv/``.
 
+The 27 entries not run at the draw were run afterwards with ``python3 scripts/mutants.py
+--only <ids> --builds 2`` and ``--builds 3`` (two processes, each with its own reference
+build) on revision 6b2a20f, whose RTL equals the draw's at every drawn line (each old text
+still occurs exactly once): 22 killed, 5 survived (above), in about 35 minutes.
+
 What was run and what was not
 -----------------------------
 
@@ -314,7 +337,8 @@ What was run and what was not
   test ``stop_cpl_writes`` on the reference copy in link-bringup, seed 1: ``RESULT: PASS`` (two
   writes on the descriptor port, the record and the MSI, each answered 400 cycles after its W
   beat); chiplet-io was not run, so the test is listed for link-bringup only.
-* Not run: every other mutant of the table (27 of 30). ``make mutants`` has not been timed;
+* The other 27 mutants: run later, as said under Survivors. ``make mutants`` has not been timed
+  as one command;
   with one build of ``tb_top`` per mutant it cannot finish in the 10 minutes CI aims at on 8
   cores: the build compiles about 405 files, of which about 390 are the bench's classes, and
   every one of them includes the model's main header, which most faults change (it holds the

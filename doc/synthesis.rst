@@ -897,6 +897,8 @@ Unit                    Cells (synth)  Cells (layout)  Area (um2)  DRC  Routed  
 ``ut_lbuf_pkt``         1,276          1,424           182.1       0    yes     6 min     1.3 GB  ``0548de0``
 ``ut_rd_eng``           1,500          1,840           256.4       0    yes     12 min    1.5 GB  ``0548de0``
 ``ut_desc_fetch_walk``  2,382          2,816           349.4       0    yes     18 min    1.6 GB  ``0548de0``
+``ut_pack``             5,636          5,637           812.5       0    yes     22 min    3.3 GB  ``0548de0``
+``ut_regs``             7,710          8,961           1,190.4     0    yes     25 min    3.1 GB  ``0548de0``
 ======================  =============  ==============  ==========  ===  ======  ========  ======  ============
 
 Worst slack / total negative slack in ps, final layout, all paths of ``clk`` (and ``pclk``
@@ -913,13 +915,16 @@ Unit                    WC setup      BC setup      WC hold      BC hold
 ``ut_lbuf_pkt``         +1.7 / 0.0    +167.3 / 0.0  +56.4 / 0.0  +25.8 / 0.0
 ``ut_rd_eng``           +14.7 / 0.0   +38.5 / 0.0   +17.7 / 0.0  +9.2 / 0.0
 ``ut_desc_fetch_walk``  +86.5 / 0.0   +154.8 / 0.0  +38.7 / 0.0  +18.0 / 0.0
+``ut_pack``             +23.6 / 0.0   +50.2 / 0.0   +39.9 / 0.0  +20.4 / 0.0
+``ut_regs``             +31.3 / 0.0   +108.9 / 0.0  +43.7 / 0.0  +19.7 / 0.0
 ======================  ============  ============  ===========  ===========
 
 Every path between units in these figures is met only by the rule: each unit meets its own
 side of a boundary, and the two sides add up; no timing of the assembled layouts was run.
 
-Seven of the eight units have every net routed, no router DRC violation and no negative
-slack, setup or hold, at either corner; ``ut_chan_ctl`` misses setup at WC by 1.4 ps (below).
+Nine of the ten units have every net routed, no router DRC violation and no negative
+slack, setup or hold, at either corner (``ut_pack`` and ``ut_regs`` finished after 13:30,
+read by ``python3 scripts/pnr_table.py ut_pack ut_regs``); ``ut_chan_ctl`` misses setup at WC by 1.4 ps (below).
 ``ut_egress`` was laid out from the working tree just before commit ``0548de0``: its
 ``rtl/`` and ``syn/`` files were those of that commit (the commit added page text only).
 The smallest margins: ``ut_lbuf_pkt`` +1.7 ps at WC setup, from the input ``pop_lat`` (the
@@ -962,12 +967,11 @@ At the time of this page (13:30 UTC), on revision ``0548de0``:
   detailed router was killed by the kernel's out-of-memory killer at 13:22, after 45
   minutes, in the router's second iteration with 3,516 violations open and 7.2 GB resident
   (the machine's memory was taken by other work). No figure after routing.
-- running: ``ut_pack`` (the egress packer; started 13:12, in detailed routing) and
-  ``ut_regs`` (started 13:22, in global routing).
-- queued behind them, two at a time in the order given, not started: ``ut_desc_fetch_store``,
-  ``ut_cpl``, ``ut_xfer_seq``, ``ut_lbuf_banks``, ``ut_wr_eng``; and ``ut_pack_COPY_1``,
-  ``ut_lbuf_slots`` and ``ut_egress`` (again, on its commit). No figure of theirs is on this
-  page; ``ut_desc_fetch_asm`` is not queued again.
+- ``ut_pack`` and ``ut_regs``, running then, finished clean (tables above).
+- not run (the queue was stopped to leave the machine to the other sign-off runs):
+  ``ut_desc_fetch_store``, ``ut_cpl``, ``ut_xfer_seq``, ``ut_lbuf_banks``, ``ut_wr_eng``,
+  ``ut_pack_COPY_1``, ``ut_lbuf_slots`` and ``ut_egress`` again on its commit. No figure of
+  theirs is on this page; ``ut_desc_fetch_asm`` is not queued again.
 
 - ``ut_dma_top`` whole (154,715 cells) and chiplet-io: not laid out.
 - ``make -k pnr`` over the whole list was not run as one command: the units were run one
