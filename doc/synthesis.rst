@@ -40,6 +40,69 @@ registers, with bus bits and per-channel instances merged, so each row is a dist
 Results
 -------
 
+The release: ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io NUM_CORES=4`` on revision
+``a0cc6ff`` (its RTL is that of ``ebfd15c``, the revision ``.ci/run`` passed on: the design
+with the timing fixes of the landing-buffer status and the one-hot read grant), 47 minutes
+of wall-clock time on a machine with little other work. **WC setup: worst slack +109.8 ps,
+total negative slack 0.0 ps, 0 failing endpoints** at 500 MHz before placement; 653,769
+cells (653,736 standard cells, 33 macros), area 104,728.0 um2; 2,926 endpoints under
+300 ps. The worst path of each distinct pair of start and end under 300 ps of the ``clk``
+domain, as the report lists them (slack in ps, logic depth, start -> end):
+
+.. code-block:: text
+
+   109.8    32  u_seq.u_rd_agen.seq_rd_cmd[17]$_SDFFCE_PP0P_/Q -> u_seq.u_rd_agen.ctx_walk_q[77]$_DFFE_PP_/D
+   121.4    36  u_pack_cp.u_outq.rd_ptr_q[1]$_DFFE_PN0P_/QN -> u_seq.u_wr_agen.seq_wr_plan[1005]$_DFFE_PP_/D
+   134.3    32  u_seq.u_wr_agen.s1_q[373]$_DFFE_PP_/Q -> u_seq.u_wr_agen.ctx_walk_q[751]$_DFFE_PP_/D
+   139.6    35  u_pack_cp.u_outq.rd_ptr_q[1]$_DFFE_PN0P_/QN -> u_seq.u_wr_agen.q_plan_q[427]$_DFFE_PP_/D
+   148.7    33  u_wr.u_align.u_ctl.hold_valid_q$_DFFE_PN0P_/QN -> u_wr.u_align.u_ctl.plan_cnt_q[6]$_DFFE_PN0P_/D
+   154.7    37  u_lbuf.u_slots.u_drain_arb.last_idx_q[9]$_DFF_PN0_/QN -> u_lbuf.u_slots.chead_q[65]$_DFFE_PN0P_/D
+   157.1    36  u_pack_cp.u_outq.rd_ptr_q[1]$_DFFE_PN0P_/QN -> u_seq.u_wr_agen.seq_wr_plan_valid[0]$_DFFE_PN0P_/D
+   164.5    34  u_lbuf.u_slots.head[58]$_DFF_P_/Q -> u_lbuf.u_slots.u_pool.sched_slots[0]$_DFF_PN0_/D
+   172.9    36  u_lbuf.u_slots.u_drain_arb.last_idx_q[9]$_DFF_PN0_/QN -> u_lbuf.u_slots.u_pool.sched_slots[17]$_DFF_PN0_/D
+   179.3    36  u_lbuf.u_slots.u_drain_arb.last_idx_q[9]$_DFF_PN0_/QN -> u_lbuf.u_slots.u_pool.held[17]$_DFF_PN0_/D
+   181.4    32  u_seq.u_wr_agen.s1_valid_q$_DFF_PN0_/QN -> u_fetch.u_store.u_ram.g_macro.g_row[0].g_col[0].g_m.u_macro/raddr_in[1]
+   204.7    35  u_pack_cp.u_outq.rd_ptr_q[1]$_DFFE_PN0P_/QN -> u_wr.u_cp_align.u_ctl.plan_cnt_q[8]$_DFFE_PN0P_/D
+   212.3    35  u_pack_cp.u_outq.rd_ptr_q[1]$_DFFE_PN0P_/QN -> u_seq.u_wr_agen.q_valid_q[7]$_DFFE_PN0P_/D
+   219.7    25  d_rid[0] -> u_fetch.u_asm.u_dst_extent.s1_pz_q[41]$_DFFE_PP_/D
+   219.7    25  d_rid[0] -> u_fetch.u_asm.u_src_extent.s1_pz_q[41]$_DFFE_PP_/D
+   221.6    35  u_cpl.g_chan[15].u_chan.pop_q$_DFF_PN0_/QN -> u_cpl.u_xfer_ram.g_macro.g_row[0].g_col[0].g_m.u_macro/raddr_in[0]
+   225.3    36  u_fetch.u_asm.cmp_ctx[0]$_DFFE_PP_/Q -> u_seq.u_rd_agen.ctx_walk_q[1018]$_DFFE_PP_/D
+   226.7    37  u_fetch.u_asm.cmp_ctx[0]$_DFFE_PP_/Q -> u_sched.u_arb.g_lvl[3].u_wrr.turn_left_q[3]$_DFFE_PN0P_/D
+   232.4    36  u_pack_cp.u_outq.rd_ptr_q[1]$_DFFE_PN0P_/QN -> u_lbuf.u_slots.head[49]$_SDFF_PP0_/D
+   239.5    36  u_wr.u_btrack.rcnt_q[65]$_DFF_PN0_/QN -> u_wr.u_btrack.hd_end_q[3]$_DFFE_PN0P_/D
+   240.0    25  d_rid[0] -> u_fetch.u_asm.u_dst_extent.s1_py_q[41]$_DFFE_PP_/D
+   240.0    25  d_rid[0] -> u_fetch.u_asm.u_src_extent.s1_py_q[41]$_DFFE_PP_/D
+   242.8    38  u_pack_egr.u_outq.rd_ptr_q[1]$_DFFE_PN0P_/QN -> u_lbuf.u_slots.head[5]$_SDFF_PP0_/D
+   247.4    37  u_pack_egr.u_outq.rd_ptr_q[1]$_DFFE_PN0P_/QN -> u_lbuf.u_slots.g_head[0].head_ready_q$_DFF_PN0_/D
+   251.2    36  u_wr.u_btrack.rcnt_q[65]$_DFF_PN0_/QN -> u_wr.u_btrack.acc_q[0]$_DFFE_PN0P_/D
+   252.8    35  u_cpl.g_chan[15].u_chan.pop_q$_DFF_PN0_/QN -> u_cpl.u_writer.s1_data_q[105]$_DFFE_PP_/D
+   255.0    35  u_seq.u_wr_agen.u_arb.last_idx_q[1]$_DFF_PN0_/QN -> u_seq.u_wr_agen.s1_q[319]$_DFFE_PP_/D
+   258.9    36  u_pack_cp.u_outq.rd_ptr_q[1]$_DFFE_PN0P_/QN -> u_lbuf.u_slots.g_head[1].head_ready_q$_DFF_PN0_/D
+   262.3    35  u_cpl.g_chan[15].u_chan.pop_q$_DFF_PN0_/QN -> u_cpl.u_writer.s1_base_q[15]$_DFFE_PP_/D
+   263.7    36  u_wr.u_btrack.rcnt_q[65]$_DFF_PN0_/QN -> u_wr.u_btrack.hd_ans_q[2]$_DFFE_PN0P_/D
+   266.1    36  u_fetch.u_asm.cmp_ctx[0]$_DFFE_PP_/Q -> u_sched.u_arb.g_lvl[3].u_wrr.turn_valid_q$_DFFE_PN0P_/D
+   280.7    35  u_cpl.g_chan[15].u_chan.pop_q$_DFF_PN0_/QN -> u_cpl.u_writer.s1_attr_q[0]$_DFFE_PP_/D
+   280.8    35  u_cpl.g_chan[15].u_chan.pop_q$_DFF_PN0_/QN -> u_cpl.u_writer.cpl_all_err[0]$_DFFE_PP_/D
+   285.5    35  u_wr.u_btrack.rcnt_q[65]$_DFF_PN0_/QN -> u_wr.u_btrack.wr_cpl_rsp[0]$_DFFE_PP_/D
+   287.7    21  d_rdata[32] -> u_fetch.u_asm.zero_q[7]$_DFFE_PP_/D
+   291.7    36  u_fetch.u_asm.cmp_ctx[0]$_DFFE_PP_/Q -> u_seq.u_wr_agen.ctx_walk_q[1695]$_DFFE_PP_/D
+   295.4    35  u_cpl.g_chan[15].u_chan.pop_q$_DFF_PN0_/QN -> u_cpl.u_writer.s1_last_q$_DFFE_PP_/D
+   296.2    37  u_fetch.u_asm.cmp_ctx[0]$_DFFE_PP_/Q -> u_sched.sched_seq_grant[17]$_DFF_PN0_/D
+   299.2    34  u_cpl.g_chan[15].u_chan.pop_q$_DFF_PN0_/QN -> u_cpl.u_writer.burst_left_q[3]$_DFFE_PN0P_/D
+
+Reasons: the pairs that were on the list of ``8f5d8d1`` keep the reasons given in the
+tables below (the sequencer's walk adds, the copy packer's output-queue pointer into the
+write-side plans and the landing buffer's head, the completion writer's record select, the
+fetcher's extent products on the descriptor read data, the scheduler's grant from the
+fetcher's compare context); the pairs new since then, the landing-buffer drain pick into
+the status and the held counts (154.7 to 179.3 ps, now in the last multiplexer) and the
+B tracking's response count (239.5 to 323.2 ps), have no reason written yet. None is
+negative; none was pipelined further for this run. link-bringup was not synthesized again
+on this revision (its figures below are of ``8f5d8d1``).
+
+The runs before it:
+
 chiplet-io was last measured by ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io
 NUM_CORES=2`` on the RTL of revision ``7a36fd9``: the design with the copy path and, since
 the run before it, the write engine's latency-class AW queue (a third load source of the AW
@@ -93,7 +156,8 @@ From that run to ``8f5d8d1``, chiplet-io gained 21.5 % cells and 19.8 % area, 8 
 chiplet-io on ``7a36fd9`` does not meet 500 MHz at the slow corner after synthesis: 102
 endpoints fail setup, in three pairs of start and end (below, with their causes and the
 proposed register stages; the first two are changed in the RTL since, see "Changes after
-the run" below, not yet synthesized). The margins are figures before
+the run" below, synthesized in the release run above: no failing path). The margins are
+figures before
 placement: wires, the clock tree and the placement of the RAM macros take part of them.
 The page's rule: a path with less than 300 ps of slack is pipelined or listed with its
 reason. link-bringup (``8f5d8d1``) has no path under 300 ps.
@@ -160,9 +224,8 @@ Slack (ps)  Depth  Start -> end; cause; proposed fix
 Changes after the run
 ~~~~~~~~~~~~~~~~~~~~~
 
-Both fixes keep every cycle of behaviour; they are not yet measured by synthesis, so the
-figures above stand for the RTL of ``7a36fd9`` only, and whether 500 MHz is met after them
-is open until ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io`` is run on them.
+Both fixes keep every cycle of behaviour; the release run at the top of this section
+(``a0cc6ff``) synthesizes them: +109.8 ps, no failing endpoint.
 
 - Landing-buffer status (``rtl/lbuf/ut_lbuf_pool.sv``): the held counts after the allocation
   and both consumers' pops are computed first; the status (the four counts with their

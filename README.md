@@ -6,10 +6,12 @@ descriptor port, 128 bits) and the die-to-die link adapter (AXI4-Stream egress a
 ingress, 512 bits). Software controls it over an APB4 port on its own clock. The
 specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 
-This release builds all three directions end to end: memory to egress stream (MM2S),
-ingress stream to memory (S2MM) and memory to memory (MM2MM, through the landing buffer's
-copy order, a second packer and a second write aligner). What is not met or not built is
-listed in the known issues.
+Release 1.0 (VERSION register 0x0001_0000). It builds all three directions end to end:
+memory to egress stream (MM2S), ingress stream to memory (S2MM) and memory to memory
+(MM2MM, through the landing buffer's copy orders, a second packer and a second write
+aligner). The features of the next release (ECC, CRC32C, rate regulators, channel groups,
+fill descriptors) are not built. What is not met, not run or not built is listed in the
+known issues; release 1.0 is not signed off while that list holds misses.
 
 ## Block diagram
 
@@ -48,19 +50,24 @@ listed in the known issues.
   descriptor is fetched, poll timer and partial-chain timeout, range and zero-length
   checks.
 - Scheduler: one grant per cycle, 4 priority levels with weighted round-robin, per-channel
-  read credits, a latency class with reserved landing slots and one reserved read-engine
-  entry in every configuration; the same arbitration core issues the write side's AW, where
-  one write-burst entry is kept for the latency class.
+  read credits, a latency class with reserved landing slots and one read-engine entry kept
+  free of bulk bursts while any channel is in the latency class; the same arbitration core
+  issues the write side's AW, where one write-burst entry is kept for the latency class.
+  A QOS credit field written 0 is stored as 1 and reads back 1, so no credit value stops a
+  channel or the ingress stream.
 - Sequencer: two-stage 3-D read and write address generators (x length, y and z counts
   with signed strides), unaligned heads and tails, 4 KB and burst-length splits (read and
   write burst limits), keyhole (FIXED) source and destination.
 - Read engine and landing buffer: 32 read bursts in flight, a landing slot allocated at
   issue (RREADY high out of reset, however long the sink stalls), ARID = channel, banked
   one-port SRAM read by two consumers (egress and copy) in fixed bank phases, per-burst
-  ready, first-failing-beat error capture; slots counted in three pools (latency reserve,
-  copy pool, egress pool; the copy pool is lent to egress while no channel is MM2MM), each
-  with a head reserve for its consumer's head packet; a drain cancels the channel's
-  commands not yet on the bus (no AR, slot freed at once).
+  ready, first-failing-beat error capture (code and beat index per slot); slots counted in
+  three pools (latency reserve, copy pool, egress pool), each with a head reserve for its
+  consumer's head packet; while no channel is MM2MM egress may borrow at most
+  LBUF_LEND_SLOTS copy-pool slots (8 of 10, 2 of 4), every grant capped by the room of the
+  packet order it enters; four packet orders (bulk and latency-class egress, bulk and
+  latency-class copy, the latency-class orders taken first at a packet boundary); a drain
+  cancels the channel's commands not yet on the bus (no AR, slot freed at once).
 - Packer and egress port: pipelined 64-lane byte rotator, gather descriptors of one packet
   joined without gaps, TKEEP all ones but on the last beat, TLAST only there, outputs from
   flops, one packet at a time.
@@ -69,7 +76,10 @@ listed in the known issues.
   drop mode for packets that find no descriptor (CNT_DROPS), TKEEP format errors
   (STREAM_FORMAT); a pipelined write aligner into write-buffer slots of one burst; a burst
   issued only when its slot is complete, AW and W from flops, W without gaps, WSTRB for
-  partial and keyhole words, AWID = channel, 16 bursts between AW and B; a packet that
+  partial and keyhole words, AWID = channel, 16 bursts between AW and B; write-buffer
+  slots kept for the latency class in both shares (2 of 8 per share in chiplet-io, 1 of 4
+  in link-bringup) and a latency-class AW queue served first (the W order is fixed when an
+  AW is presented, so W follows AW order); a packet that
   ends early completes its descriptor with the bytes received and EOP = 1, a buffer that
   fills first with EOP = 0; the first failing write response decides the code.
 - Memory-to-memory copy (MM2MM): each copy descriptor is its own transfer; 3-D source and
@@ -77,7 +87,9 @@ listed in the known issues.
   offsets; the copy packer joins the source rows into a packed stream that the copy aligner
   writes into destination-aligned bursts of the write buffer's copy share; the next copy
   descriptor's reads start while the previous one's writes are pending; data of a failing
-  read is written and the record's code is the first failing event (read or write).
+  read is written and the record's code is the first failing event in transfer order, byte
+  by byte (a read error from the first byte of the failing read beat on, against the write
+  bursts' responses).
 - Completion writer: records in descriptor order per channel, written only after the sink
   accepted the descriptor's last beat or after its last write response; batching up to 8
   records under a timeout; interrupt coalescing by count and timer; MSI write and level
@@ -114,24 +126,39 @@ listed in the known issues.
 Test command (what CI runs, through `.ci/run`):
 
 ```
-make lint test elab
+make lint test elab coverage formal
 ```
 
 - `make lint`: Verilator `-Wall` and slang on both configurations with the checkers,
-  Verible format check of every SystemVerilog file. Waivers are in `lint/` with reasons.
+  Verible format check of every SystemVerilog file, the C driver compiled as C99. Waivers
+  are in `lint/` with reasons.
 - `make test`: the unit benches of `dv/unit/unit.list` and the top-level tests of
-  `dv/tests/tests.list` and `tests_*.list` (read side, write side, copy, copy performance;
-  both configurations, fixed
-  seeds, random initial state, assertions on), run by `scripts/run_tests.py`. Runs listed
-  in `dv/known_issues.list` are reported as known failures.
+  `dv/tests/tests.list` and `tests_*.list` (read side, write side, copy, copy performance,
+  coverage holes; both configurations, fixed seeds, random initial state, assertions on),
+  run by `scripts/run_tests.py`. Runs listed in `dv/known_issues.list` are reported as
+  known failures; a listed run that could not build or timed out fails.
 - `make elab`: Yosys `read_slang` of the whole design in both configurations: no latch,
   no combinational loop, no undriven or multiply driven net.
+- `make coverage`: line, branch and covergroup coverage of every top-level test list in
+  both configurations against 90 % lines, 90 % branches and every bin not excluded
+  (`dv/coverage/exclusions.list`, each with its reason; `doc/coverage.rst`).
+- `make formal`: the SymbiYosys tasks of `dv/formal/` and every deliberate test bug of
+  `scripts/formal.py` applied to a copy (`doc/formal.rst`).
 
-Tools: Verilator 5, slang, Verible, Yosys with `read_slang`, Python 3, the asap7 Liberty
-files of the OpenROAD flow scripts (`FLOW_HOME`, default `/opt/orfs/flow`) for the macro
-black boxes in `make elab`.
+On this machine (8 cores, no other work) `.ci/run` took 14 minutes on revision ebfd15c.
 
-## Measured results (chiplet-io, `make test`)
+Outside CI, each run by its make target: `make mutants` (the one-line faults of
+`dv/mutants/mutants.list`, `doc/mutants.rst`), `make synth` (synthesis and timing),
+`make pnr-budgets` and `make pnr UNIT=<unit>` (link-bringup unit layouts,
+`doc/synthesis.rst`), `make gate` (a top-level test on the synthesized link-bringup
+netlist) and `make xstart` (that netlist from X in Icarus Verilog).
+
+Tools: Verilator 5, slang, Verible, Yosys with `read_slang`, SymbiYosys with yices and
+abc, Python 3, Icarus Verilog (`make xstart`), and the OpenROAD flow scripts with the
+asap7 platform (`FLOW_HOME`, default `/opt/orfs/flow`: its Liberty files for the macro
+black boxes in `make elab`, its cell models for `make gate` and `make xstart`).
+
+## Measured results (chiplet-io, `make test`, revision ebfd15c)
 
 | Target (requirements)                                 | Measured                | Test          |
 |-------------------------------------------------------|-------------------------|---------------|
@@ -140,96 +167,123 @@ black boxes in `make elab`.
 | last desc. R beat to first data AR: at most 4      | 4 cycles             | perf_fetch_to_data |
 | last egress beat to record AWVALID, no batching: <= 3 | 3 cycles                | perf_cpl      |
 | latency class: last desc. R beat to data AR, reads saturated: <= 8 | worst 6 cycles | perf_lat_class |
-| latency class, both directions saturated (MM2S, S2MM, MM2MM on 15 channels): <= 8 | worst 5 cycles (10 saturated samples of 16) | lat_class_both |
+| latency class, both directions saturated (MM2S, S2MM, MM2MM on 15 channels): <= 8 | worst 6 cycles (10 saturated samples of 16); first sample after a channel joins the class 6 cycles | lat_class_both |
+| latency-class one-burst S2MM packet, TLAST to AWVALID, both directions saturated: <= 8 | worst 6 cycles (8 samples) | lat_class_both |
+| latency-class one-burst copy, last R beat to AWVALID, both directions saturated: <= 16 | **not met**: 20 to 22 cycles in 7 of 8 samples, 84 in one | lat_class_both (known failure) |
+| 32 read bursts in flight | 32 (MM2S, MM2MM and the latency class); 30 with MM2S alone, the lending bound | cov_inflight |
 | unaligned copy, 40-cycle read and write latency: >= 0.9 read and 0.9 write beats / cycle (first AR to last B) | 0.946 / 0.947 (lane 5 to 43), 0.932 / 0.932 (lane 61 to 2) | perf_copy |
 | the same, egress sink stalled, egress pool held | 0.946 / 0.946, 0.931 / 0.931 | perf_copy_stall |
 | S2MM 64 KiB, 100-cycle write latency, aligned and unaligned destination: first to last ingress beat <= beats + 2 | 1,024 beats, 1,024 cycles | perf_s2mm |
 | last write response to record AWVALID, no batching: <= 3 | 3 cycles | perf_s2mm |
+| a channel that becomes MM2MM while the egress sink stalls with lent slots held: first copy AR within 16 cycles of its descriptor | 4 cycles | lbuf_lend_switch |
 
 Each performance test fails when its target is missed (chiplet-io); in link-bringup it
 logs the figure only. Logged, not enforced: 64 KiB egress at 100-cycle latency beside
 copies on three channels, 1,024 beats in 1,228 cycles (perf_copy_egress); sixteen copy
 descriptors back to back, 0.936 / 0.937 (perf_copy); link-bringup copy 0.162 / 0.162 beats
-per cycle (2 write bursts in flight, a 4-slot copy pool). `lat_class_lb` also enforces the
-latency-class figure (8 cycles) in link-bringup, where it measures 4 cycles.
+per cycle and S2MM 1,024 beats in 13,647 cycles (2 write bursts in flight). `lat_class_lb`
+also enforces the latency-class figure (8 cycles) in link-bringup, where it measures 4
+cycles. `make test` on revision ebfd15c: 393 passed, 0 failed, 1 known failure
+(`lat_class_both`, chiplet-io).
 
-Other measurements (not part of CI, each run by its make target):
+Sign-off figures, each run by its make target (revision named):
 
 | Figure (make target)                    | chiplet-io     | link-bringup   | Target     |
 |-----------------------------------------|----------------|----------------|------------|
-| setup WNS, slow corner, 500 MHz (synth) | +102.8 ps      | +345.0 ps      | >= 0 ps    |
-| cells, macros (synth)                   | 655,955, 33    | 154,715, 0     |            |
-| paths under 300 ps before placement (synth) | 48, listed with reasons | none | pipelined or listed |
-| RTL lines (coverage, before the write side) | 99.6 %     | 99.7 %         | 90 %       |
-| RTL branches (coverage, before the write side) | 90.4 % | 97.3 %         | 90 %       |
-| covergroup bins hit (coverage, before the write side) | 388 of 388 | 228 of 228 | all |
-| proofs and bug runs (formal)            | 116 passed, 0 failed (42 proofs and covers, 74 bug runs), both configurations | | all |
+| setup WNS, slow corner, 500 MHz (synth) | +109.8 ps (a0cc6ff) | +345.0 ps (8f5d8d1) | >= 0 ps |
+| cells, macros (synth)                   | 653,769, 33 | 154,715, 0 (96754e5) | |
+| paths under 300 ps before placement (synth) | 2,926 endpoints; pairs listed, the new ones without a reason yet | none (8f5d8d1) | pipelined or listed with reasons |
+| RTL lines (coverage, ebfd15c)           | 100.0 % (3,569) | 100.0 % (3,578) | 90 % |
+| RTL branches (coverage, ebfd15c)        | 98.0 %         | 99.5 %         | 90 %       |
+| covergroup bins hit (coverage, ebfd15c) | 761 of 761     | 545 of 545     | all        |
+| proofs, bounded checks, covers and bug runs (formal, ebfd15c) | 196 passed, 0 failed (61 tasks, 135 bug runs), both configurations | | all pass |
+| mutants (mutants, drawn on 7a36fd9)     | 30 run in link-bringup: 25 killed, 5 survived | | survivors tested, proved or waived (at most 2) |
+| layout, unit by unit (pnr)              | | 10 of 18 units laid out (0548de0): 9 clean, ut_chan_ctl -1.4 ps WC setup | 18 clean |
+| netlist test, mixed3_random seed 1 (gate) | | passes (netlist of 96754e5) | passes |
+| netlist from X, control outputs known after reset (xstart) | | 15 of 15 known (netlist of 96754e5) | all known |
 
-Details: `doc/synthesis.rst`, `doc/coverage.rst`, `doc/formal.rst`. Synthesis timing has
-ideal clocks and no wires. Layout (`make pnr UNIT=<module>`, link-bringup, unit by unit, run
-before the write side): 7 of 12 units routed with 0 DRC violations and no negative setup or
-hold slack at either corner; see the layout section of `doc/synthesis.rst`.
+Details: `doc/synthesis.rst` (synthesis, layout, gate level), `doc/coverage.rst`,
+`doc/formal.rst`, `doc/mutants.rst`. Synthesis timing has ideal clocks and no wires.
 
 ## Known issues
 
-- The read code of a copy is carried per read burst and per packed beat, not per byte: a
-  read error response is reported ahead of a write error on earlier bytes of the same read
-  burst (`mm2mm_err_order_tight` fails in both configurations and is listed in
-  `dv/known_issues.list`; the specification asks for the first failing byte in transfer
-  order).
-- `lat_class_both` cannot show every bulk landing slot and read-engine entry taken when the
-  latency-class descriptor arrives: bulk bursts never take a pool's last (head-reserve)
-  slot, and the 30 bulk landing slots cannot fill the 31 bulk read-engine entries; the log
-  shows 1 or 2 egress-pool slots, 1 copy-pool slot and 3 or 4 read entries free at arrival.
-- The latency class on the write side: a latency-class AW can wait behind up to 4 bulk AWs
-  already queued in the AW queue (no reserve there), and the write buffer keeps no slot for
-  the latency class (a latency-class S2MM packet waits behind earlier ingress packets).
-- While no channel is MM2MM the copy landing-slot pool is lent to egress; a channel that
-  becomes MM2MM then waits for the lent slots to be consumed, which a stalled egress sink
-  delays. While lending, the egress order's room does not cap the lent grants (repeated
-  drains behind a stalled egress head could overfill the egress order; not tested).
+Release 1.0 is not signed off: the misses below stand.
+
+- Latency-class copy (chiplet-io): from the last R beat of a one-burst (8-beat)
+  latency-class copy to its AWVALID takes 20 to 22 cycles, and 84 in one sample of 8, while
+  the other 15 channels saturate both directions (target 16; `lat_class_both`, listed in
+  `dv/known_issues.list`). Two attempts were made: a latency-class write-buffer reserve and
+  AW queue (the write engine's part is now 5 cycles), then a latency-class copy order taken
+  first by the copy packer (from 152 to 510 cycles down to 20 to 22). What remains: a
+  landing slot is read only once its last beat has landed, so a full burst costs 11 + n + w
+  cycles (n beats, w = 0 to 3 cycles of bank phase); and a bulk copy descriptor already
+  issuing keeps the copy head mark, so a latency-class copy waits for it (the 84-cycle
+  sample). The next step would be to let the copy consumer read a latency-class slot's
+  beats as they land.
+- Synthesis (`make synth`, chiplet-io, a0cc6ff) meets 500 MHz at the slow corner before
+  placement (+109.8 ps), but the pairs under 300 ps that are new since the last run with
+  reasons (the landing-buffer drain pick into the status, the B tracking's response count)
+  have no reason written yet; link-bringup was not synthesized again (figures of 8f5d8d1).
+- Layout (link-bringup, `make pnr`) is incomplete: 10 of 18 units laid out against the port
+  budgets of `make pnr-budgets` (revision 0548de0, before the copy order and the timing
+  fixes), 9 clean at both corners; `ut_chan_ctl` misses WC setup by 1.4 ps on a port of a
+  chain across units longer than the period; the router of `ut_desc_fetch_asm` was killed
+  for lack of memory; the copy instance of `ut_pack`, `ut_cpl`, `ut_xfer_seq`,
+  `ut_desc_fetch_store`, `ut_lbuf_banks`, `ut_lbuf_slots` and `ut_wr_eng` were not run. Two
+  combinational chains cross four unit boundaries in one cycle (the command vector through
+  the egress or write-engine ready and the packer's read into the landing buffer's bank
+  arbitration and head register): 2,091.2 ps with the budget rule's reserves against a 2,000
+  ps period; they need a register in the RTL. The assembled design is not timed after
+  layout; the fetcher's, landing buffer's and top level's own glue logic is in no layout.
+- Mutants: of the 30 faults drawn once across every unit (revision 7a36fd9), 25 are killed
+  and 5 survive with no new test, proof or waiver yet (`doc/mutants.rst`, Survivors): a
+  drain-time discard count of the fetcher's walker, an egress response taken by a draining
+  channel's completion queue (argued equivalent, not proved), CNT_CHAIN_STALL read from the
+  ownership-miss counter, the upper half of a register page aliasing the lower half, and a
+  pool charge of the landing buffer that the scheduler may never reach. `make mutants`
+  therefore fails, and it is not in CI: one bench build per fault takes about 8 minutes.
+- Formal: the write engine's B tracking and write-buffer credit counters are bounded model
+  checks only (link-bringup 8 cycles from reset, chiplet-io 4 and 6), not proofs; PDR did not
+  decide them. The landing-slot pool proof (`ut_lbuf_pool`) runs in link-bringup only (the
+  chiplet-io PDR did not finish in 25 minutes), and it assumes, as argued in
+  `doc/units/lbuf.rst`, that a head mark is stable between a grant's decision and its
+  allocation and that no two grants are made while the latency order looks empty. The W
+  order equal to the AW presentation order is asserted in simulation only.
+- Coverage: each configuration has two excluded bins and a few excluded lines, each with its
+  reason in `dv/coverage/exclusions.list`; the unreachable ones rest on a reading of the RTL,
+  not a proof (`doc/coverage.rst` lists them and the branches not taken).
+- Gate level: the netlist checks run on the link-bringup netlist after synthesis, not after
+  layout, and on revision 96754e5 (before the release's design fixes). `make gate` runs
+  in Verilator with the flow's combinational cell models and two flop models of the project
+  (Verilator orders the flow's flop models wrongly at zero delay) and takes about 25
+  minutes, nearly all of it the Verilator build; `lat_class_both` and `perf_copy_stall`
+  cannot run on the netlist (they read RTL nets it does not keep). `make xstart` uses every
+  cell model of the flow, unchanged, in Icarus Verilog.
+- While no channel is MM2MM egress borrows at most `LBUF_LEND_SLOTS` copy-pool slots, so
+  MM2S traffic alone holds at most 30 landing slots and 30 reads in flight in chiplet-io;
+  32 needs traffic of both consumers and the latency class (`cov_inflight`).
+- While a channel is in the latency class, bulk bursts leave one read-engine entry free
+  whatever that class holds; latency-class bursts may still take every entry, and a channel
+  joining the class then waits for one to return.
+- The write-buffer latency reserve costs bulk traffic 2 of 8 slots per share in chiplet-io
+  and 1 of 4 in link-bringup at all times (the performance figures above are measured with
+  it).
 - The landing buffer's two consumers read in fixed bank phases: a packet start or a read
   gap waits up to 3 cycles for its bank (the egress figures above include it).
-- The deadlock freedom of the three landing-slot pools with the latency-reserve head rule is
-  argued in `doc/units/lbuf.rst` and the scheduler side is proved on an abstract buffer
-  (`make formal FORMAL_ARGS=ut_sched`); the landing buffer's charge rule is not proved.
-- Most directed copy tests (`mm2mm_*` but `mm2mm_3d`) run the memory model at its default
-  latency without stalls, so further seeds change little; the random tests (`mixed3_random`,
-  `mixed_random`) and `mm2mm_3d` vary with the seed. A probe of 2,653 runs on further
-  seeds found no design fault; it found `req_abort_lat_cp` sampling its starting condition
-  once (24 of 200 seeds failed there), which the test now waits for, bounded (seeds 1 to
-  120 pass in both configurations); the condition is checked when the abort's register
-  write is issued, about 36 cycles before it takes effect.
-- link-bringup S2MM and copy are bound by its 2 write bursts in flight: perf_s2mm logs
-  1,024 beats in 13,643 cycles, perf_copy 0.162 beats per cycle (the targets are
-  chiplet-io's).
-- A channel whose QOS.WR_CREDITS is 0 stalls the ingress writer, and so the ingress
-  stream for every channel, at its first beat (the writer handles one packet at a time).
-- A drain of an S2MM channel whose packet is open on the ingress stream ends only when the
-  link sends that packet's TLAST (the port accepts and discards the channel's beats to it).
-- The read-engine entry reserved for the latency class is kept only while some channel is
-  in the latency class and no latency-class burst holds an entry: a channel that starts in
-  the latency class while bulk bursts hold every entry waits once for one to return.
 - A latency-class packet of more bursts than the reserved latency slots may wait behind
   bulk traffic when the bulk slots are scarce.
-- The landing buffer caps its reported free slots by the room of the packet orders (dead
-  entries of drained channels hold no slot); the bound is argued in `doc/units/lbuf.rst`,
-  not proved, and no test fills an order with dead entries.
-- Per-group register pages for virtual functions are reserved in the map, not built.
-- Not part of CI yet: `make coverage`, `make formal`, `make mutants`, `make synth`. The
-  coverage, mutant and layout figures above are from before the write side; `make
-  coverage`, `make mutants` and the layout were not run again (their pages say so);
-  `make formal` and `make synth` were run on this release.
-- Layout is incomplete: link-bringup is laid out unit by unit (`make pnr`); before the
-  write side, 7 of 12 units were clean, ut_lbuf did not finish routing, ut_regs, ut_cpl and
-  the fetcher's store and assembly blocks were not run; the write-side units were not run.
-  The per-unit port delays do not budget the paths between units, so the assembled design
-  is not timed after layout. There is no gate-level test of the netlist and no start from
-  X in Icarus.
-- Apart from `mm2mm_err_order_tight` (above), no test fails. Cases the tests do not reach yet, or
-  reach only in part (for example QOS and DIR writes while a channel has traffic, a write
-  credit of 0, MAX_WR_LOG2 = 0, the producer-count wrap), are listed one a line at the end
-  of `doc/testplan.rst`.
-- Mutants (`doc/mutants.rst`): of 30 drawn faults, 29 are killed (5 of them by the test
-  added for them), 1 is equivalent, proved with SymbiYosys rather than eqy or mcy; the
-  proof harness is not in the repository. The table predates the write side.
+- A drain of an S2MM channel whose packet is open on the ingress stream ends only when the
+  link sends that packet's TLAST (the port accepts and discards the channel's beats to it).
+- link-bringup S2MM and copy are bound by its 2 write bursts in flight (figures above; the
+  targets are chiplet-io's).
+- The lbuf unit bench never produces the tie in which both copy heads become eligible while
+  the copy mark is free, so the rule that gives the mark to the latency copy head first is
+  not tested there.
+- Most directed copy tests (`mm2mm_*` but `mm2mm_3d`) run the memory model at its default
+  latency without stalls, so further seeds change little; the random tests (`mixed3_random`,
+  `mixed_random`, `mm2mm_err_order_random`) and `mm2mm_3d` vary with the seed.
+- Next-release features are not built: SEC-DED ECC with error injection, inline CRC32C,
+  token-bucket rate regulators, channel groups with register pages for virtual functions
+  (reserved in the map), fill and pattern-write descriptors.
+- Apart from `lat_class_both` (above), no test fails. Cases the tests do not reach yet, or
+  reach only in part, are listed one a line at the end of `doc/testplan.rst`.
