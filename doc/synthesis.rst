@@ -41,7 +41,7 @@ Results
 -------
 
 The release: ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io NUM_CORES=4`` on revision
-``a0cc6ff`` (its RTL is that of ``ebfd15c``, the revision ``.ci/run`` passed on: the design
+``e71e7a5`` (its RTL is that of ``ebfd15c``, the revision ``.ci/run`` passed on: the design
 with the timing fixes of the landing-buffer status and the one-hot read grant), 47 minutes
 of wall-clock time on a machine with little other work. **WC setup: worst slack +109.8 ps,
 total negative slack 0.0 ps, 0 failing endpoints** at 500 MHz before placement; 653,769
@@ -225,7 +225,7 @@ Changes after the run
 ~~~~~~~~~~~~~~~~~~~~~
 
 Both fixes keep every cycle of behaviour; the release run at the top of this section
-(``a0cc6ff``) synthesizes them: +109.8 ps, no failing endpoint.
+(``e71e7a5``) synthesizes them: +109.8 ps, no failing endpoint.
 
 - Landing-buffer status (``rtl/lbuf/ut_lbuf_pool.sv``): the held counts after the allocation
   and both consumers' pops are computed first; the status (the four counts with their

@@ -190,7 +190,7 @@ Sign-off figures, each run by its make target (revision named):
 
 | Figure (make target)                    | chiplet-io     | link-bringup   | Target     |
 |-----------------------------------------|----------------|----------------|------------|
-| setup WNS, slow corner, 500 MHz (synth) | +109.8 ps (a0cc6ff) | +345.0 ps (8f5d8d1) | >= 0 ps |
+| setup WNS, slow corner, 500 MHz (synth) | +109.8 ps (e71e7a5) | +345.0 ps (8f5d8d1) | >= 0 ps |
 | cells, macros (synth)                   | 653,769, 33 | 154,715, 0 (96754e5) | |
 | paths under 300 ps before placement (synth) | 2,926 endpoints; pairs listed, the new ones without a reason yet | none (8f5d8d1) | pipelined or listed with reasons |
 | RTL lines (coverage, ebfd15c)           | 100.0 % (3,569) | 100.0 % (3,578) | 90 % |
@@ -220,7 +220,7 @@ Release 1.0 is not signed off: the misses below stand.
   issuing keeps the copy head mark, so a latency-class copy waits for it (the 84-cycle
   sample). The next step would be to let the copy consumer read a latency-class slot's
   beats as they land.
-- Synthesis (`make synth`, chiplet-io, a0cc6ff) meets 500 MHz at the slow corner before
+- Synthesis (`make synth`, chiplet-io, e71e7a5) meets 500 MHz at the slow corner before
   placement (+109.8 ps), but the pairs under 300 ps that are new since the last run with
   reasons (the landing-buffer drain pick into the status, the B tracking's response count)
   have no reason written yet; link-bringup was not synthesized again (figures of 8f5d8d1).
