@@ -320,8 +320,8 @@ under ``dv/mutants/equiv/``.
 
 The 27 entries not run at the draw were run afterwards with ``python3 scripts/mutants.py
 --only <ids> --builds 2`` and ``--builds 3`` (two processes, each with its own reference
-build) on revision 6b2a20f, whose RTL equals the draw's at every drawn line (each old text
-still occurs exactly once): 22 killed, 5 survived (above), in about 35 minutes.
+build) on the ``rtl/`` and ``dv/`` of revision ``ebfd15c``, where each drawn old text still
+occurs exactly once: 22 killed, 5 survived (above), in about 35 minutes.
 
 What was run and what was not
 -----------------------------
