@@ -227,6 +227,7 @@ module ut_lbuf_pkt
     logic [ORDERS-1:0][PKT_CNT_W-1:0] cnt_d;
     logic [ORDERS-1:0][PKT_CNT_W-1:0] dead_d;
     logic                             open_d;
+    logic [ORDERS-1:0]                sole_d;  // c's only entry in order o is its live head
 
     assign alloc_c = alloc_valid && (alloc_chan == CH_W'(c));
 
@@ -254,26 +255,25 @@ module ut_lbuf_pkt
       end
     end
 
-    assign sched_head_d[c] = head_valid_d[ORDER_BULK] &&
-                             (head_chan_d[ORDER_BULK] == CH_W'(c)) &&
-                             (cnt_d[ORDER_BULK] == ONE_ENTRY) && (dead_d[ORDER_BULK] == '0) &&
-                             open_d;
+    // In each order: c is the head, its only entry there is that live head, and c is
+    // between a pkt_first and its pkt_last allocation.
+    always_comb begin
+      for (int o = 0; o < ORDERS; o++) begin
+        sole_d[o] = head_valid_d[o] && (head_chan_d[o] == CH_W'(c)) &&
+                    (cnt_d[o] == ONE_ENTRY) && (dead_d[o] == '0) && open_d;
+      end
+    end
+
+    assign sched_head_d[c] = sole_d[ORDER_BULK];
 
     // The latency order: as the bulk order, or, with the order empty, its last pusher.
-    assign sched_lat_head_d[c] = (head_valid_d[ORDER_LAT] &&
-                                  (head_chan_d[ORDER_LAT] == CH_W'(c)) &&
-                                  (cnt_d[ORDER_LAT] == ONE_ENTRY) &&
-                                  (dead_d[ORDER_LAT] == '0) && open_d) ||
+    assign sched_lat_head_d[c] = sole_d[ORDER_LAT] ||
                                  (!head_valid_d[ORDER_LAT] && lat_last_valid_d &&
                                   (lat_last_chan_d == CH_W'(c)));
 
     // A copy head that may hold the copy mark, in each copy order.
-    assign cp_elig_d[c] = head_valid_d[ORDER_CP] && (head_chan_d[ORDER_CP] == CH_W'(c)) &&
-                          (cnt_d[ORDER_CP] == ONE_ENTRY) && (dead_d[ORDER_CP] == '0) && open_d;
-    assign cp_lat_elig_d[c] = head_valid_d[ORDER_CP_LAT] &&
-                              (head_chan_d[ORDER_CP_LAT] == CH_W'(c)) &&
-                              (cnt_d[ORDER_CP_LAT] == ONE_ENTRY) &&
-                              (dead_d[ORDER_CP_LAT] == '0) && open_d;
+    assign cp_elig_d[c] = sole_d[ORDER_CP];
+    assign cp_lat_elig_d[c] = sole_d[ORDER_CP_LAT];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
