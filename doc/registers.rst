@@ -11,22 +11,31 @@ Address map
 =================  ==========================================================================
 Offsets            Content
 =================  ==========================================================================
-0x0000 - 0x0FFF    Global page. Registers at 0x000 - 0x044 (below); every other offset of
-                   the page is unmapped.
+0x0000 - 0x0FFF    Global page of the physical function. Registers at 0x000 - 0x058
+                   (below); every other offset of the page is unmapped.
 0x1000 - 0x1FFF    Channel pages: channel ``c`` at ``0x1000 + c x 0x100``, for the 16
                    channels of the map. Pages of channels the configuration does not have
                    (``c >= NUM_CH``, channels 2 to 15 in link-bringup) are unmapped.
 0x2000 - 0x3FFF    Unmapped.
-0x4000 - 0xFFFF    Kept for the per-group register pages of a later release (channel groups
-                   for virtual functions). Unmapped in this release.
+0x4000 - 0xBFFF    Group pages (virtual functions): group ``g`` at ``0x4000 + g x 0x1000``,
+                   for the 8 groups of the map (section "Channel groups"). Pages of groups
+                   the configuration does not have (``g >= NUM_GROUPS``, groups 2 to 7 in
+                   link-bringup) are unmapped.
+0xC000 - 0xFFFF    Unmapped.
 =================  ==========================================================================
 
 Access rules
 ------------
 
-- **PSLVERR.** An access to an unmapped offset, to the page of a channel the configuration
-  does not have, or to an address with ``PADDR[1:0] != 0`` completes with PSLVERR = 1; a
-  write has no effect and a read returns 0.
+- **PSLVERR.** An access to an unmapped offset, to the page of a channel or group the
+  configuration does not have, or to an address with ``PADDR[1:0] != 0`` completes with
+  PSLVERR = 1; a write has no effect and a read returns 0. Whether an access gets PSLVERR
+  depends on its address and the configuration only, never on register contents (the
+  group map and enables included).
+- **Read as zero, write ignored.** An access to a mapped offset of a disabled group's page,
+  or to the channel sub-page of a local channel number that the group does not have,
+  completes with PSLVERR = 0; a read returns 0 and a write has no effect (section "Channel
+  groups", Access rules of the group pages).
 - **RO** registers and fields ignore writes, without an error.
 - **RW** fields are written byte by byte: a byte whose PSTRB bit is 0 keeps its value. Bits
   that the table does not list read 0 and ignore writes.
@@ -60,7 +69,15 @@ Offset        Register         Access  Reset
 0x030         BURST            RW      0x0000_0303 (chiplet-io), 0x0000_0202 (link-bringup)
 0x040         GERR             RW1C    0x0000_0000
 0x044         IRQ_SUMMARY      RO      0x0000_0000
+0x048         GRP_CAP          RO      configuration (section "Channel groups")
+0x04C         GRP_EN           RW      0x0000_0000
+0x050         GRP_MAP0         RW      0x0000_0000
+0x054         GRP_MAP1         RW      0x0000_0000
+0x058         GRP_IRQ_STATUS   RO      0x0000_0000
 ============  ===============  ======  ==============================================
+
+Offsets 0x048 to 0x07C are the channel-group registers of the physical function; 0x05C to
+0x07C are unmapped in this map.
 
 **VERSION**: [31:16] major version, [15:0] minor version.
 
@@ -339,15 +356,162 @@ event is counted two core cycles after it arrives; the upper half of CNT_BYTES f
 lower half one cycle later. Software reads the 64-bit count as HI, LO, HI and repeats when
 the two HI values differ.
 
+Channel groups
+--------------
+
+The physical function (the global page and the channel pages above) assigns each channel
+to one of NUM_GROUPS groups (8 in chiplet-io, 2 in link-bringup) or to none, and enables
+each group. Each group has its own 4 KiB page for a virtual function. Through it the group
+sees only its own channels, numbered from 0 within the group in physical channel order
+(*local channel numbers*), with every register of the channel page at the same offsets, and
+its own interrupt cause register, level line and error log. The group page has no path to
+the global page, to the channel pages of the physical function or to another group's
+channels. The physical function still reaches every channel at its own page; IRQ_SUMMARY,
+the level line ``irq`` and GERR do not change with the groups.
+
+**GRP_CAP** (RO): [7:0] NUM_GROUPS, groups of the configuration (8 in chiplet-io, 2 in
+link-bringup). Reads 0x0000_0008 and 0x0000_0002.
+
+**GRP_EN** (RW): bit ``g`` (``g < NUM_GROUPS``) EN, group ``g`` is enabled; reset 0. Other
+bits read 0. A group that is not enabled has no channels in its page (every mapped offset
+reads 0 and ignores writes), its level line is low, and its group registers (GIRQ_CTRL,
+GERR_LOG) are held at their reset values, so a group enabled again starts from reset
+values. GRP_EN can be written at any time; it does not change any channel's state or
+registers (a running channel of a disabled group keeps running; the physical function
+controls it at its own page).
+
+**GRP_MAP0 / GRP_MAP1** (RW): one 4-bit field per channel, channels 0 to 7 in GRP_MAP0 and
+8 to 15 in GRP_MAP1; channel ``c``'s field is at bits ``[4 x (c mod 8) + 3 : 4 x (c mod
+8)]``:
+
+=======  ========  ======================================================================
+Bits     Field     Meaning
+=======  ========  ======================================================================
+2:0      GROUP     the group of the channel (GRP_W bits implemented: 3 in chiplet-io, 1 in
+                   link-bringup, where bits 2:1 read 0)
+3        MEMBER    1: the channel belongs to group GROUP; 0: to no group (only the
+                   physical function reaches it)
+=======  ========  ======================================================================
+
+All fields reset to 0 (no channel in a group). The fields of channels the configuration
+does not have (channels 2 to 15 in link-bringup) read 0 and ignore writes. A field is
+written when the byte strobe of its byte is set (a byte holds two channels' fields).
+
+*Reassignment.* A channel may be moved only while it is stopped: the field of a channel
+whose STATUS.STATE is not STOPPED (RUNNING, HALTING, DRAINING, ERROR or ABORTING) ignores
+the write and reads back its current value; the fields of the other channels in the same
+write take it, and the write completes without PSLVERR. Software reads the register back to
+see which fields were taken. (A channel in ERROR is moved after an abort, which ends in
+STOPPED.) The local numbers follow the map: moving a channel into or out of a group
+renumbers the group's channels above it, so the physical function changes a group's
+membership while that group is disabled. A map or enable write takes effect for the group
+pages, the group interrupts and the error logs in the core cycle after its write strobe,
+before the next register access.
+
+**GRP_IRQ_STATUS** (RO): bit ``g`` (``g < NUM_GROUPS``) is the level of the group's line
+``irq_grp[g]`` (below).
+
+Group page map
+~~~~~~~~~~~~~~
+
+Offsets within the page of group ``g`` (``0x4000 + g x 0x1000``):
+
+===============  ===========================================================================
+Offset           Content
+===============  ===========================================================================
+0x000 - 0x00F    Group registers (below).
+0x010 - 0x7FF    Unmapped.
+0x800 - 0xFFF    Channel sub-pages: local channel ``l`` at ``0x800 + l x 0x80`` (``l <
+                 16``). Each sub-page holds the registers of the channel page at the same
+                 offsets (0x00 - 0x7F, every register of the channel page, with the same
+                 access and the same unmapped offsets); the sub-pages of local numbers
+                 ``l >= NUM_CH`` (2 to 15 in link-bringup) are unmapped.
+===============  ===========================================================================
+
+Local channel ``l`` of group ``g`` is the ``(l+1)``-th channel, in increasing physical
+channel number, whose map field has MEMBER = 1 and GROUP = ``g``. A sub-page access is an
+address translation: it performs the access of the same offset at the page of that
+physical channel, with the same effects (a DOORBELL write is the channel's doorbell, a CTRL
+write its run, drain or abort request, RW1C clears its status), and the same read data.
+
+====== ============  =======  ==============================================================
+Offset Register      Access   Reset
+====== ============  =======  ==============================================================
+0x000  GINFO         RO       the group's channels
+0x004  GIRQ_CTRL     RW       0x0000_0000
+0x008  GIRQ_CAUSE    RO       0x0000_0000
+0x00C  GERR_LOG      RO,      0x0000_0000
+                     RW1C
+====== ============  =======  ==============================================================
+
+**GINFO** (RO): [7:0] NCH, the number of channels in the group (local numbers 0 to NCH - 1);
+[19:16] GROUP, the group number ``g``.
+
+**GIRQ_CTRL** (RW): [0] IRQ_EN, any GIRQ_CAUSE bit drives the group's line; [1] ERR_EN,
+GERR_LOG.VALID drives the group's line. Reset 0.
+
+**GIRQ_CAUSE** (RO): bit ``l`` (``l < NCH``) is 1 when local channel ``l``'s IRQ_STATUS is
+not zero and its IRQ_CTRL.IRQ_EN is 1 (its IRQ_SUMMARY bit); the other bits read 0. A cause
+is cleared by clearing the channel's IRQ_STATUS (RW1C) in its sub-page.
+
+**Group level interrupt.** ``irq_grp[g]`` is registered: GRP_EN.EN of ``g`` and ((IRQ_EN and
+any GIRQ_CAUSE bit) or (ERR_EN and GERR_LOG.VALID)). Like ``irq`` it rises two core cycles
+after the event that sets a channel's IRQ_STATUS and falls two core cycles after the write
+strobe that clears the last cause. GCTRL.LEVEL_IRQ_EN gates ``irq`` only. A channel's
+IRQ_STATUS drives its group's line and, as before, IRQ_SUMMARY and ``irq``. MSI address,
+data and coalescing are per channel, in the channel's (sub-)page.
+
+**GERR_LOG** (RO, VALID RW1C)
+
+=======  ======  ======  ===================================================================
+Bits     Field   Access  Meaning
+=======  ======  ======  ===================================================================
+3:0      CODE    RO      error code of the logged event (see :doc:`formats`)
+8        VALID   RW1C    an event is logged
+15:12    LCHAN   RO      local channel number of the channel of the logged event
+31:16    INDEX   RO      ring slot of the descriptor of the logged event
+=======  ======  ======  ===================================================================
+
+The first error event among the group's channels (the events of ERR_LOG: a descriptor read
+error from the fetcher, or a record with a code other than OK from the completion writer) is
+logged with VALID = 1, one core cycle after the event reaches the channel's ERR_LOG, with
+the channel's local number at that time. Later events do not overwrite it until software
+clears VALID; CODE, LCHAN and INDEX keep their values after the clear. An event in the
+cycle of the clearing write is logged. When both sources report channels of the group in
+the same cycle, the completion writer's event is logged. Events of a channel that is in no
+group, or in a disabled group, are logged in no group log. The channel's own ERR_LOG is
+unchanged and is also read in its sub-page.
+
+Access rules of the group pages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===============================================  ==========================================
+Access                                           Result
+===============================================  ==========================================
+page of a group ``g >= NUM_GROUPS``              PSLVERR (unmapped)
+offset 0x010 - 0x7FF, or an offset that the      PSLVERR (unmapped)
+group registers or the channel page do not
+list, or sub-page ``l >= NUM_CH``
+mapped offset of a disabled group                read 0, write ignored, no PSLVERR
+sub-page of a local number ``l >= NCH`` (no      read 0, write ignored, no PSLVERR
+channel of the group has that number)
+sub-page of a local channel of an enabled group  the access of that channel's page
+===============================================  ==========================================
+
+Since a sub-page names a local number, a group page cannot name a channel outside its group:
+a number past its channels reads 0. Nothing in a group page reads or writes the global page
+or a channel of another group.
+
 Fields of units not in this release
 -----------------------------------
-
-The per-group register pages for virtual functions are not in this release:
 
 ====================  ======================================================================
 Field or range        In this release
 ====================  ======================================================================
-0x4000 - 0xFFFF       unmapped (PSLVERR); no per-group pages
+0x4000 - 0xBFFF       the group pages (section "Channel groups"); unmapped (PSLVERR) in
+                      release 1.0
+0xC000 - 0xFFFF       unmapped (PSLVERR)
+0x05C - 0x07C         unmapped (PSLVERR); kept for channel-group registers
 ====================  ======================================================================
 
 Memory-to-memory copy

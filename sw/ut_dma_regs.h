@@ -18,9 +18,20 @@
 #define UT_DMA_CH_PAGE_BASE          0x1000u
 #define UT_DMA_CH_PAGE_SIZE          0x0100u
 #define UT_DMA_MAP_MAX_CH            16u
-#define UT_DMA_GROUP_PAGE_BASE       0x4000u      /* later release; unmapped now */
+#define UT_DMA_GROUP_PAGE_BASE       0x4000u      /* group g's page (virtual function) */
+#define UT_DMA_GROUP_PAGE_SIZE       0x1000u
+#define UT_DMA_MAP_MAX_GROUPS        8u
 #define UT_DMA_CH_REG(c, off) \
   (UT_DMA_CH_PAGE_BASE + (unsigned)(c) * UT_DMA_CH_PAGE_SIZE + (unsigned)(off))
+/* Group g's page; a group register (UT_DMA_GP_*) of group g. */
+#define UT_DMA_GRP_PAGE(g) \
+  (UT_DMA_GROUP_PAGE_BASE + (unsigned)(g) * UT_DMA_GROUP_PAGE_SIZE)
+#define UT_DMA_GRP_REG(g, off) (UT_DMA_GRP_PAGE(g) + (unsigned)(off))
+/* Channel register off (UT_DMA_CH_*) of local channel l of group g. */
+#define UT_DMA_GP_CH_BASE            0x800u
+#define UT_DMA_GP_CH_SIZE            0x080u
+#define UT_DMA_GRP_CH_REG(g, l, off) \
+  (UT_DMA_GRP_PAGE(g) + UT_DMA_GP_CH_BASE + (unsigned)(l) * UT_DMA_GP_CH_SIZE + (unsigned)(off))
 
 /* ------------------------------------------------------------------ global page */
 #define UT_DMA_REG_ID                0x0000u      /* RO */
@@ -35,6 +46,11 @@
 #define UT_DMA_REG_BURST             0x0030u      /* RW */
 #define UT_DMA_REG_GERR              0x0040u      /* RW1C */
 #define UT_DMA_REG_IRQ_SUMMARY       0x0044u      /* RO */
+#define UT_DMA_REG_GRP_CAP           0x0048u      /* RO */
+#define UT_DMA_REG_GRP_EN            0x004Cu      /* RW */
+#define UT_DMA_REG_GRP_MAP0          0x0050u      /* RW channels 0 to 7 */
+#define UT_DMA_REG_GRP_MAP1          0x0054u      /* RW channels 8 to 15 */
+#define UT_DMA_REG_GRP_IRQ_STATUS    0x0058u      /* RO */
 
 /* CAP0 */
 #define UT_DMA_CAP0_NUM_CH_SHIFT         0u
@@ -87,6 +103,36 @@
 #define UT_DMA_GERR_CPL_WRITE            (1u << 0)
 #define UT_DMA_GERR_MSI_WRITE            (1u << 1)
 #define UT_DMA_GERR_IN_ROUTE             (1u << 2)
+/* GRP_CAP */
+#define UT_DMA_GRP_CAP_NUM_GROUPS_MASK   0x000000FFu
+/* GRP_MAP0/1: channel c's 4-bit field at bit 4 * (c % 8) of GRP_MAP0 (c < 8) or GRP_MAP1 */
+#define UT_DMA_GRP_MAP_REG(c)            (UT_DMA_REG_GRP_MAP0 + 4u * ((unsigned)(c) / 8u))
+#define UT_DMA_GRP_MAP_SHIFT(c)          (4u * ((unsigned)(c) % 8u))
+#define UT_DMA_GRP_MAP_GROUP_MASK        0x7u         /* field bits 2:0 */
+#define UT_DMA_GRP_MAP_MEMBER            0x8u         /* field bit 3 */
+#define UT_DMA_GRP_MAP_FIELD_MASK        0xFu
+
+/* ------------------------------------------------------------------ group page */
+#define UT_DMA_GP_GINFO              0x000u       /* RO */
+#define UT_DMA_GP_GIRQ_CTRL          0x004u       /* RW */
+#define UT_DMA_GP_GIRQ_CAUSE         0x008u       /* RO, bit l = local channel l */
+#define UT_DMA_GP_GERR_LOG           0x00Cu       /* RO, VALID RW1C */
+/* GINFO */
+#define UT_DMA_GINFO_NCH_SHIFT           0u
+#define UT_DMA_GINFO_NCH_MASK            0x000000FFu
+#define UT_DMA_GINFO_GROUP_SHIFT         16u
+#define UT_DMA_GINFO_GROUP_MASK          0x000F0000u
+/* GIRQ_CTRL */
+#define UT_DMA_GIRQ_CTRL_IRQ_EN          (1u << 0)
+#define UT_DMA_GIRQ_CTRL_ERR_EN          (1u << 1)
+/* GERR_LOG */
+#define UT_DMA_GERR_LOG_CODE_SHIFT       0u
+#define UT_DMA_GERR_LOG_CODE_MASK        0x0000000Fu
+#define UT_DMA_GERR_LOG_VALID            (1u << 8)    /* RW1C */
+#define UT_DMA_GERR_LOG_LCHAN_SHIFT      12u
+#define UT_DMA_GERR_LOG_LCHAN_MASK       0x0000F000u
+#define UT_DMA_GERR_LOG_INDEX_SHIFT      16u
+#define UT_DMA_GERR_LOG_INDEX_MASK       0xFFFF0000u
 
 /* ------------------------------------------------------------------ channel page */
 #define UT_DMA_CH_CTRL               0x00u        /* RW (DRAIN, ABORT write-one pulses) */

@@ -24,6 +24,10 @@ ut_reg_bank       decode, access pipeline, global page, doorbell, level interrup
 ut_reg_chan       one channel page: RW registers, QoS and direction shadows, control
                   request pulses, error log, interrupt status, counters, first read-mux
                   level
+ut_reg_grp        channel groups: the group registers of the global page (GRP_EN,
+                  GRP_MAP0/1, GRP_CAP, GRP_IRQ_STATUS), the per-channel group tags used by
+                  the decode's translation, the group registers of each group page
+                  (GINFO, GIRQ_CTRL, GIRQ_CAUSE, GERR_LOG) and the group level lines
 ================  =========================================================================
 
 Interfaces
@@ -32,7 +36,8 @@ Interfaces
 The APB4 slave ports are those of ``ut_dma_top`` (:doc:`../integration`). Towards the
 units the bank drives ``regs_all_cfg``, ``regs_all_glb``, ``regs_fetch_db_valid`` /
 ``regs_fetch_db`` and ``regs_ctl_req``, and takes the status and event inputs listed in
-:doc:`../interfaces` (configuration and control). All outputs come straight from flops.
+:doc:`../interfaces` (configuration and control). It drives the level lines ``irq`` and
+``irq_grp[NUM_GROUPS-1:0]``. All outputs come straight from flops.
 
 APB front end
 -------------
@@ -57,17 +62,21 @@ acknowledge. The bank answers every request exactly three cycles later (cycle 0 
 Cycle  Work
 =====  ===================================================================================
 0      Decode from the crossing's request register: region (global page, channel pages,
-       other), channel number and one-hot, word one-hot of the 64 words of a page,
-       alignment, and "mapped" (``GLB_WORD_MAP`` / ``CH_WORD_MAP`` of ``ut_reg_pkg``,
-       channel below NUM_CH). Registered into the s1 registers with the write data and
-       strobes.
+       group pages, other), channel number and one-hot, word one-hot of the 64 words of a
+       page, alignment, and "mapped" (``GLB_WORD_MAP`` and ``GLB_GRP_WORD_MAP``,
+       ``CH_WORD_MAP``, ``GRP_WORD_MAP`` of ``ut_reg_pkg``; channel below NUM_CH, group
+       below NUM_GROUPS, local number below NUM_CH). A group channel sub-page is
+       translated here (section "Channel groups" below) into the channel one-hot and
+       number of a channel page access. Registered into the s1 registers with the write
+       data and strobes.
 1      Write strobe: the addressed register takes the byte-merged value at the end of the
        cycle (visible in cycle 2). Read: the first mux level, a one-hot AND-OR over the
        words of the global page and, in parallel, of each channel page, into the s2
        registers (only the addressed page's register is enabled).
-2      Page select: one-hot AND-OR over the channel pages, or the global word; 0 for
-       writes and unmapped accesses; into the s3 response registers with PSLVERR =
-       not mapped.
+2      Page select: one-hot AND-OR over the channel pages, or the global word, or the
+       group page's register word; 0 for writes, unmapped accesses and accesses that
+       select no channel or a disabled group; into the s3 response registers with
+       PSLVERR = not mapped.
 3      ``dst_ack`` high with the response registers.
 =====  ===================================================================================
 
@@ -75,6 +84,53 @@ Each stage holds at most one AND-OR of up to 24 inputs (about three 4:1 levels) 
 32-bit compare and mux, within the 500 MHz budget. Measured in the smoke runs: with pclk at
 100 MHz and clk at 500 MHz the APB access phase lasted 5 pclk cycles including the PREADY
 cycle (4 wait states); with other pclk periods and phases, 4 to 5 cycles.
+
+Channel groups
+--------------
+
+``ut_reg_grp`` holds GRP_EN and the map fields (MEMBER and GRP_W bits of GROUP per
+channel). A map field is written only when its byte strobe is set and its channel's
+``ctl_regs_state`` is ST_STOPPED; otherwise it keeps its value. The channel state changes
+out of STOPPED only on a ``run_set``, which comes from a register write, so no map write
+races a start.
+
+**Tags.** From the map and the enables the unit registers, per channel, a tag {valid,
+group, local number}: valid = MEMBER and the group's EN; the local number is the count of
+lower-numbered channels with MEMBER = 1 and the same GROUP (one equality compare of GRP_W
+bits per pair of channels and a population count of at most NUM_CH - 1 bits, from flops
+into flops). The tags follow a map or enable write one cycle after its write strobe (cycle
+2 of that access); the next access is decoded at the earliest four cycles later.
+
+**Translation (cycle 0).** A group page access decodes the group ``g`` = PADDR[15:12] - 4
+(regions 4 to 11: ``g`` = {PADDR[15], PADDR[13:12]}), and in a sub-page the local number ``l`` from PADDR[10:7] and the word
+from PADDR[6:2] (the channel page's words 0 to 31). Each channel compares its tag with
+{1, ``g``, ``l``}: an equality of 1 + GRP_W + CH_W bits per channel, the same depth as the
+channel page decode's compares. The compare result is the channel one-hot of a channel
+page access; it has at most one bit set, as the local numbers of one group are distinct.
+Its encoding is the channel number (for the doorbell). From cycle 1 on the access is a
+channel page access of that channel, with the same word one-hot, so every register of the
+channel page (and any register a later change adds to ``CH_WORD_MAP``) appears in the
+sub-page without a change in the group logic. "Mapped" (PSLVERR) depends on the address
+alone; a translation that selects no channel (``l`` past the group's channels, or a
+disabled group) makes an access that strobes no page: a read returns 0 and a write does
+nothing, with PSLVERR = 0. A group page access never strobes the global page.
+
+**Group registers.** A group header access carries the group one-hot, gated by the
+group's EN, into cycle 1. Read in cycle 1: GINFO (a population count of the addressed
+group's members), GIRQ_CTRL, GIRQ_CAUSE (for each local number ``l``, the OR over the
+channels of the addressed group whose local number is ``l`` of their pending bit, the bit
+of IRQ_SUMMARY), GERR_LOG, into one s2 register. While a group's EN is 0 its GIRQ_CTRL and
+GERR_LOG are held at reset.
+
+**Group error logs.** The fetcher's and the completion writer's error events are
+registered once in ``ut_reg_grp``; in the next cycle each is looked up in the tags (a
+NUM_CH to 1 multiplexer of the event channel's tag) and offered to the log of its group,
+if the tag is valid. A log takes an event when free (VALID = 0 or being cleared in that
+cycle); the completion writer's event wins a same-cycle tie within one group.
+
+**Group lines.** ``irq_grp[g]`` is registered from EN, GIRQ_CTRL and (the OR of the pending
+bits of the channels whose tag is valid with group ``g``, or GERR_LOG.VALID), the same two
+cycles from a status event as ``irq``.
 
 Doorbell
 --------
@@ -138,9 +194,11 @@ register written by the previous access sees the new value.
 Error handling
 --------------
 
-PSLVERR for an unaligned address, an unmapped offset, the page of a channel the
-configuration does not have, and the offsets kept for the per-group pages; such a write
-changes nothing and such a read returns 0. Writes to RO registers are ignored without
+PSLVERR for an unaligned address, an unmapped offset, the page of a channel or group the
+configuration does not have, and a group sub-page of a local number at or above NUM_CH;
+such a write changes nothing and such a read returns 0. A mapped offset of a disabled
+group, or a sub-page whose local number the group does not have, reads 0 and ignores
+writes without PSLVERR. Writes to RO registers are ignored without
 PSLVERR. RING_SIZE saturates at 16, BATCH.SIZE at 8 and the BURST limits at
 log2(BURST_BEATS); the reserved CTRL.DIR value 3 leaves DIR unchanged.
 
@@ -195,7 +253,14 @@ outstanding, ``src_done`` and ``src_fail`` only for an outstanding access.
 until the acknowledge, the acknowledge exactly three cycles after the request; one-hot word,
 channel and page strobes; the doorbell pulse one cycle long, registered from a DOORBELL
 write strobe, for an existing channel; the control request pulses one cycle long and
-``run_set`` only with RUN.
+``run_set`` only with RUN; a group page access selects at most one channel, and only a
+channel whose tag is valid with the accessed group and the accessed local number; a group
+page access never strobes the global page; the group one-hot of a group header access is
+one-hot (or zero for a disabled group) and names an enabled group.
+``ut_reg_grp_chk`` (bound to ``ut_reg_grp``): the tags of one group have distinct local
+numbers, below the group's member count; a map field changes only for a STOPPED channel
+(or at reset); a group line high only for an enabled group; a disabled group's GIRQ_CTRL
+and GERR_LOG at reset values.
 
 What was run
 ------------
@@ -237,6 +302,5 @@ so it needed no change for the copy path.
 Not in this release
 -------------------
 
-- Per-group register pages (0x4000 - 0xFFFF) for channel groups of virtual functions.
 - An atomic snapshot of the 64-bit byte counter (software uses the HI, LO, HI read).
 - Registers of the next release's features (ECC, CRC, rate regulators).

@@ -26,6 +26,7 @@ package ut_cfg_pkg;
                                          // latency class
   localparam int WBUF_CP_LAT_SLOTS = 1;  // copy-share write-buffer slots kept for the
                                          // latency class
+  localparam int NUM_GROUPS = 2;  // channel groups (register pages for virtual functions)
 `else
   localparam string CFG_NAME = "chiplet-io";
   localparam int NUM_CH = 16;
@@ -45,6 +46,7 @@ package ut_cfg_pkg;
   localparam int LBUF_CP_SLOTS = 10;
   localparam int WBUF_IN_LAT_SLOTS = 2;
   localparam int WBUF_CP_LAT_SLOTS = 2;
+  localparam int NUM_GROUPS = 8;
 `endif
 
   // Bulk slots the egress and copy consumers keep for the head of their order

@@ -7,6 +7,7 @@ package ut_pkg;
 
   // ---------------------------------------------------------------- widths
   localparam int CH_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam int GRP_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;  // group number
   localparam int AXI_ID_W = 6;
   localparam int DATA_BYTES = DATA_W / 8;
   localparam int LANE_W = $clog2(DATA_BYTES);  // byte lane index

@@ -1,7 +1,8 @@
 // ut_reg_pkg: register map of the APB4 port (byte offsets and field positions).
 // The map is the specification's (Registers); sw/ut_dma_regs.h mirrors it for software.
-// Global page at 0x0000; channel c's page at CH_PAGE_BASE + c * CH_PAGE_SIZE; offsets
-// from 0x4000 up are kept free for the per-group pages of a later release. No logic.
+// Global page at 0x0000; channel c's page at CH_PAGE_BASE + c * CH_PAGE_SIZE; group g's
+// page at GROUP_PAGE_BASE + g * GROUP_PAGE_SIZE, with local channel l's sub-page at
+// GP_CH_BASE + l * GP_CH_SIZE inside it. No logic.
 package ut_reg_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h5554_444D;  // "UTDM"
@@ -20,6 +21,12 @@ package ut_reg_pkg;
   localparam logic [15:0] REG_BURST = 16'h0030;  // RW
   localparam logic [15:0] REG_GERR = 16'h0040;  // RW1C
   localparam logic [15:0] REG_IRQ_SUMMARY = 16'h0044;  // RO
+  // channel groups (0x048 to 0x07C kept for them)
+  localparam logic [15:0] REG_GRP_CAP = 16'h0048;  // RO NUM_GROUPS
+  localparam logic [15:0] REG_GRP_EN = 16'h004C;  // RW group enables
+  localparam logic [15:0] REG_GRP_MAP0 = 16'h0050;  // RW channels 0 to 7
+  localparam logic [15:0] REG_GRP_MAP1 = 16'h0054;  // RW channels 8 to 15
+  localparam logic [15:0] REG_GRP_IRQ_STATUS = 16'h0058;  // RO group line levels
 
   // ---------------------------------------------------------------- channel pages
   localparam logic [15:0] CH_PAGE_BASE = 16'h1000;
@@ -49,6 +56,17 @@ package ut_reg_pkg;
   localparam logic [7:0] CH_CNT_DROPS = 8'h5C;  // RO
   localparam logic [7:0] CH_CNT_OWN_MISS = 8'h60;  // RO
   localparam logic [7:0] CH_CNT_CHAIN_STALL = 8'h64;  // RO
+
+  // ---------------------------------------------------------------- group pages
+  localparam int MAP_MAX_GROUPS = 8;  // group pages kept in the map
+  localparam logic [15:0] GROUP_PAGE_SIZE = 16'h1000;
+  // Offsets within a group page: group registers, then the local channel sub-pages.
+  localparam logic [11:0] GP_GINFO = 12'h000;  // RO NCH, GROUP
+  localparam logic [11:0] GP_GIRQ_CTRL = 12'h004;  // RW IRQ_EN, ERR_EN
+  localparam logic [11:0] GP_GIRQ_CAUSE = 12'h008;  // RO one bit per local channel
+  localparam logic [11:0] GP_GERR_LOG = 12'h00C;  // RO, VALID bit RW1C
+  localparam logic [11:0] GP_CH_BASE = 12'h800;  // local channel sub-pages
+  localparam logic [11:0] GP_CH_SIZE = 12'h080;  // a sub-page: channel offsets 0x00-0x7F
 
   // ---------------------------------------------------------------- field positions
   // GCTRL
@@ -87,7 +105,7 @@ package ut_reg_pkg;
   localparam logic [15:0] GLB_PAGE_BASE = 16'h0000;
   localparam logic [15:0] GLB_PAGE_SIZE = 16'h1000;
   localparam int MAP_MAX_CH = 16;  // channel pages kept in the map
-  localparam logic [15:0] GROUP_PAGE_BASE = 16'h4000;  // later release, unmapped now
+  localparam logic [15:0] GROUP_PAGE_BASE = 16'h4000;
 
   // Words decoded in a page (offsets 0x00 to 0xFC); a set bit marks a register.
   localparam int PAGE_WORDS = 64;
@@ -98,6 +116,15 @@ package ut_reg_pkg;
       (64'd1 << (REG_POLL_INTERVAL >> 2)) | (64'd1 << (REG_CHAIN_TIMEOUT >> 2)) |
       (64'd1 << (REG_BATCH >> 2))         | (64'd1 << (REG_BURST >> 2))         |
       (64'd1 << (REG_GERR >> 2))          | (64'd1 << (REG_IRQ_SUMMARY >> 2));
+  // Channel-group registers of the global page (0x048 to 0x07C).
+  localparam logic [63:0] GLB_GRP_WORD_MAP =
+      (64'd1 << (REG_GRP_CAP >> 2))       | (64'd1 << (REG_GRP_EN >> 2))        |
+      (64'd1 << (REG_GRP_MAP0 >> 2))      | (64'd1 << (REG_GRP_MAP1 >> 2))      |
+      (64'd1 << (REG_GRP_IRQ_STATUS >> 2));
+  // Group registers in the first words of a group page.
+  localparam logic [63:0] GRP_WORD_MAP =
+      (64'd1 << (GP_GINFO >> 2))          | (64'd1 << (GP_GIRQ_CTRL >> 2))      |
+      (64'd1 << (GP_GIRQ_CAUSE >> 2))     | (64'd1 << (GP_GERR_LOG >> 2));
   localparam logic [63:0] CH_WORD_MAP =
       (64'd1 << (CH_CTRL >> 2))           | (64'd1 << (CH_STATUS >> 2))         |
       (64'd1 << (CH_QOS >> 2))            | (64'd1 << (CH_AXI_ATTR >> 2))       |
@@ -193,5 +220,28 @@ package ut_reg_pkg;
   localparam logic [7:0] IRQ_CTRL_COAL_COUNT_RESET = 8'd1;
   localparam int IRQ_CTRL_COAL_TIMER_LSB = 16;
   localparam int IRQ_CTRL_COAL_TIMER_W = 16;
+  // GRP_CAP: NUM_GROUPS [7:0]
+  localparam int GRP_CAP_NUM_GROUPS_LSB = 0;
+  // GRP_MAP0/1: one 4-bit field per channel (channel c mod 8 at bit 4 * (c mod 8)):
+  // GROUP [2:0] (GRP_W bits implemented), MEMBER [3]
+  localparam int GRP_MAP_FIELD_W = 4;
+  localparam int GRP_MAP_CH_PER_REG = 8;
+  localparam int GRP_MAP_GROUP_LSB = 0;
+  localparam int GRP_MAP_GROUP_W = 3;
+  localparam int GRP_MAP_MEMBER = 3;
+  // GINFO: NCH [7:0], GROUP [19:16]
+  localparam int GINFO_NCH_LSB = 0;
+  localparam int GINFO_NCH_W = 8;
+  localparam int GINFO_GROUP_LSB = 16;
+  localparam int GINFO_GROUP_W = 4;
+  // GIRQ_CTRL: IRQ_EN [0], ERR_EN [1]
+  localparam int GIRQ_CTRL_IRQ_EN = 0;
+  localparam int GIRQ_CTRL_ERR_EN = 1;
+  // GERR_LOG: CODE [3:0], VALID [8] (RW1C), LCHAN [15:12], INDEX [31:16]
+  localparam int GERR_LOG_CODE_LSB = 0;
+  localparam int GERR_LOG_VALID = 8;
+  localparam int GERR_LOG_LCHAN_LSB = 12;
+  localparam int GERR_LOG_LCHAN_W = 4;
+  localparam int GERR_LOG_INDEX_LSB = 16;
 
 endpackage
