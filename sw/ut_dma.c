@@ -7,14 +7,16 @@
 
 #define UT_DMA_RING_MAX_LOG2 UT_DMA_RING_SIZE_MAX
 
+/* Channel registers are reached at the channel's page: its own page (physical function)
+ * or its sub-page in a group page (virtual function), the same offsets in both. */
 static uint32_t rd(const ut_dma_chan_t *ch, uint32_t off)
 {
-  return ut_dma_reg_read(ch->dev, UT_DMA_CH_REG(ch->chan, off));
+  return ut_dma_reg_read(ch->dev, ch->page + off);
 }
 
 static void wr(const ut_dma_chan_t *ch, uint32_t off, uint32_t v)
 {
-  ut_dma_reg_write(ch->dev, UT_DMA_CH_REG(ch->chan, off), v);
+  ut_dma_reg_write(ch->dev, ch->page + off, v);
 }
 
 /* Lap parity of a cumulative count: 1 on the first lap, flipping at each wrap. */
@@ -76,10 +78,10 @@ int ut_dma_probe(void *dev)
   return (int)((cap0 & UT_DMA_CAP0_NUM_CH_MASK) >> UT_DMA_CAP0_NUM_CH_SHIFT);
 }
 
-int ut_dma_chan_init(ut_dma_chan_t *ch, void *dev, unsigned chan,
-                     volatile ut_dma_desc_t *ring, uint64_t ring_bus,
-                     volatile ut_dma_cpl_t *cpl, uint64_t cpl_bus,
-                     unsigned size_log2, unsigned dir, uint32_t options)
+static int chan_init_at(ut_dma_chan_t *ch, void *dev, unsigned chan, uint32_t page,
+                        volatile ut_dma_desc_t *ring, uint64_t ring_bus,
+                        volatile ut_dma_cpl_t *cpl, uint64_t cpl_bus,
+                        unsigned size_log2, unsigned dir, uint32_t options)
 {
   const uint32_t opt_mask = UT_DMA_CTRL_CONT_ON_ERR | UT_DMA_CTRL_DROP_MODE |
                             UT_DMA_CTRL_POLL_EN;
@@ -92,6 +94,7 @@ int ut_dma_chan_init(ut_dma_chan_t *ch, void *dev, unsigned chan,
   }
   ch->dev = dev;
   ch->chan = chan;
+  ch->page = page;
   ch->ring = ring;
   ch->cpl = cpl;
   ch->size_log2 = size_log2;
@@ -108,6 +111,113 @@ int ut_dma_chan_init(ut_dma_chan_t *ch, void *dev, unsigned chan,
   wr(ch, UT_DMA_CH_RING_SIZE, size_log2);
   wr(ch, UT_DMA_CH_CTRL, ch->ctrl);
   return UT_DMA_OK;
+}
+
+int ut_dma_chan_init(ut_dma_chan_t *ch, void *dev, unsigned chan,
+                     volatile ut_dma_desc_t *ring, uint64_t ring_bus,
+                     volatile ut_dma_cpl_t *cpl, uint64_t cpl_bus,
+                     unsigned size_log2, unsigned dir, uint32_t options)
+{
+  return chan_init_at(ch, dev, chan, UT_DMA_CH_REG(chan, 0u), ring, ring_bus, cpl, cpl_bus,
+                      size_log2, dir, options);
+}
+
+int ut_dma_grp_chan_init(ut_dma_chan_t *ch, void *dev, unsigned group, unsigned lchan,
+                         volatile ut_dma_desc_t *ring, uint64_t ring_bus,
+                         volatile ut_dma_cpl_t *cpl, uint64_t cpl_bus,
+                         unsigned size_log2, unsigned dir, uint32_t options)
+{
+  if (group >= UT_DMA_MAP_MAX_GROUPS) {
+    return UT_DMA_E_ARG;
+  }
+  return chan_init_at(ch, dev, lchan, UT_DMA_GRP_CH_REG(group, lchan, 0u), ring, ring_bus,
+                      cpl, cpl_bus, size_log2, dir, options);
+}
+
+/* ------------------------------------------------------------------ channel groups */
+int ut_dma_grp_assign(void *dev, unsigned chan, int group)
+{
+  uint32_t reg;
+  uint32_t shift;
+  uint32_t field;
+  uint32_t v;
+
+  if (chan >= UT_DMA_MAP_MAX_CH || group >= (int)UT_DMA_MAP_MAX_GROUPS) {
+    return UT_DMA_E_ARG;
+  }
+  reg = UT_DMA_GRP_MAP_REG(chan);
+  shift = UT_DMA_GRP_MAP_SHIFT(chan);
+  field = (group < 0) ? 0u : (UT_DMA_GRP_MAP_MEMBER | (uint32_t)group);
+  v = ut_dma_reg_read(dev, reg);
+  v = (v & ~(UT_DMA_GRP_MAP_FIELD_MASK << shift)) | (field << shift);
+  ut_dma_reg_write(dev, reg, v);
+  /* The engine keeps the field of a channel that is not STOPPED. */
+  if (((ut_dma_reg_read(dev, reg) >> shift) & UT_DMA_GRP_MAP_FIELD_MASK) != field) {
+    return UT_DMA_E_BUSY;
+  }
+  return UT_DMA_OK;
+}
+
+void ut_dma_grp_enable(void *dev, unsigned group, int on)
+{
+  uint32_t v = ut_dma_reg_read(dev, UT_DMA_REG_GRP_EN);
+
+  if (on) {
+    v |= 1u << group;
+  } else {
+    v &= ~(1u << group);
+  }
+  ut_dma_reg_write(dev, UT_DMA_REG_GRP_EN, v);
+}
+
+uint32_t ut_dma_grp_page(unsigned group)
+{
+  return UT_DMA_GRP_PAGE(group);
+}
+
+uint32_t ut_dma_grp_chan_reg(unsigned group, unsigned lchan, uint32_t off)
+{
+  return UT_DMA_GRP_CH_REG(group, lchan, off);
+}
+
+unsigned ut_dma_grp_channels(void *dev, unsigned group)
+{
+  uint32_t v = ut_dma_reg_read(dev, UT_DMA_GRP_REG(group, UT_DMA_GP_GINFO));
+
+  return (unsigned)((v & UT_DMA_GINFO_NCH_MASK) >> UT_DMA_GINFO_NCH_SHIFT);
+}
+
+void ut_dma_grp_set_irq(void *dev, unsigned group, int irq_en, int err_en)
+{
+  uint32_t v = (irq_en ? UT_DMA_GIRQ_CTRL_IRQ_EN : 0u) | (err_en ? UT_DMA_GIRQ_CTRL_ERR_EN : 0u);
+
+  ut_dma_reg_write(dev, UT_DMA_GRP_REG(group, UT_DMA_GP_GIRQ_CTRL), v);
+}
+
+uint32_t ut_dma_grp_irq_cause(void *dev, unsigned group)
+{
+  return ut_dma_reg_read(dev, UT_DMA_GRP_REG(group, UT_DMA_GP_GIRQ_CAUSE));
+}
+
+int ut_dma_grp_err_log(void *dev, unsigned group, unsigned *code, unsigned *lchan,
+                       unsigned *index)
+{
+  uint32_t v = ut_dma_reg_read(dev, UT_DMA_GRP_REG(group, UT_DMA_GP_GERR_LOG));
+
+  if ((v & UT_DMA_GERR_LOG_VALID) == 0u) {
+    return 0;
+  }
+  if (code != NULL) {
+    *code = (unsigned)((v & UT_DMA_GERR_LOG_CODE_MASK) >> UT_DMA_GERR_LOG_CODE_SHIFT);
+  }
+  if (lchan != NULL) {
+    *lchan = (unsigned)((v & UT_DMA_GERR_LOG_LCHAN_MASK) >> UT_DMA_GERR_LOG_LCHAN_SHIFT);
+  }
+  if (index != NULL) {
+    *index = (unsigned)((v & UT_DMA_GERR_LOG_INDEX_MASK) >> UT_DMA_GERR_LOG_INDEX_SHIFT);
+  }
+  ut_dma_reg_write(dev, UT_DMA_GRP_REG(group, UT_DMA_GP_GERR_LOG), UT_DMA_GERR_LOG_VALID);
+  return 1;
 }
 
 void ut_dma_set_qos(ut_dma_chan_t *ch, unsigned prio, unsigned weight, int lat_class,

@@ -109,7 +109,8 @@ typedef struct {
 /* Software state of one channel. */
 typedef struct {
   void                  *dev;        /* passed to the register access functions */
-  unsigned               chan;
+  unsigned               chan;       /* channel number; local number in a group page */
+  uint32_t               page;       /* APB offset of the channel's register page */
   volatile ut_dma_desc_t *ring;      /* CPU view of the descriptor ring */
   volatile ut_dma_cpl_t  *cpl;       /* CPU view of the completion ring */
   unsigned               size_log2;  /* ring entries = 2**size_log2 */
@@ -136,6 +137,16 @@ int ut_dma_chan_init(ut_dma_chan_t *ch, void *dev, unsigned chan,
                      volatile ut_dma_desc_t *ring, uint64_t ring_bus,
                      volatile ut_dma_cpl_t *cpl, uint64_t cpl_bus,
                      unsigned size_log2, unsigned dir, uint32_t options);
+
+/* The same for local channel lchan of a group (a virtual function): every register access
+ * of the channel goes to its sub-page in group page `group`, so the driver's other channel
+ * functions work unchanged on it. ch->chan is the local number. UT_DMA_E_ARG for a group
+ * at or above UT_DMA_MAP_MAX_GROUPS; a local number the group does not have reads 0 (the
+ * STATUS check then passes and the writes are ignored): check ut_dma_grp_channels first. */
+int ut_dma_grp_chan_init(ut_dma_chan_t *ch, void *dev, unsigned group, unsigned lchan,
+                         volatile ut_dma_desc_t *ring, uint64_t ring_bus,
+                         volatile ut_dma_cpl_t *cpl, uint64_t cpl_bus,
+                         unsigned size_log2, unsigned dir, uint32_t options);
 
 /* QoS (loaded by the engine while the channel is stopped) and interrupt settings. A credit
  * of 0 (rd_credits or wr_credits, in the field's implemented bits) is stored as
@@ -213,5 +224,35 @@ int ut_dma_err_log(ut_dma_chan_t *ch, unsigned *code, unsigned *index);
 
 /* STATUS of the channel. */
 uint32_t ut_dma_status(ut_dma_chan_t *ch);
+
+/* ------------------------------------------------------------------ channel groups */
+/* Physical function: puts channel chan into group `group` (group < 0: into no group).
+ * UT_DMA_E_BUSY when the engine kept the old assignment because the channel is not
+ * STOPPED. Moving a channel renumbers the local channels above it in both groups: change
+ * a group's channels while the group is disabled. */
+int ut_dma_grp_assign(void *dev, unsigned chan, int group);
+
+/* Physical function: enables or disables a group page (GRP_EN). */
+void ut_dma_grp_enable(void *dev, unsigned group, int on);
+
+/* APB offset of a group's page, and of register off of its local channel lchan. */
+uint32_t ut_dma_grp_page(unsigned group);
+uint32_t ut_dma_grp_chan_reg(unsigned group, unsigned lchan, uint32_t off);
+
+/* Group page (virtual function): number of channels of the group (GINFO.NCH; 0 while the
+ * group is disabled). */
+unsigned ut_dma_grp_channels(void *dev, unsigned group);
+
+/* Group page: GIRQ_CTRL (channel causes, error log) of the group's level line. */
+void ut_dma_grp_set_irq(void *dev, unsigned group, int irq_en, int err_en);
+
+/* Group page: GIRQ_CAUSE, bit l for local channel l with an enabled pending IRQ_STATUS
+ * (acknowledged with ut_dma_irq_ack on that channel). */
+uint32_t ut_dma_grp_irq_cause(void *dev, unsigned group);
+
+/* Group page: reads the group's error log. Returns 1 and clears VALID when an error was
+ * logged, with its code, local channel and ring index (each pointer may be NULL). */
+int ut_dma_grp_err_log(void *dev, unsigned group, unsigned *code, unsigned *lchan,
+                       unsigned *index);
 
 #endif /* UT_DMA_H */

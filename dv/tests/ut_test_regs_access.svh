@@ -3,7 +3,9 @@
 // registers and fields (ID, CAP, STATUS, FETCH_IDX, CPL_IDX, counters, ERR_LOG CODE and
 // INDEX) are ignored without PSLVERR; W1P bits read 0. PSLVERR with read data 0 and no
 // effect: unmapped global and channel offsets, the pages of channels the configuration does
-// not have, the unmapped ranges above the channel pages and an address with PADDR[1:0] set.
+// not have, the unmapped ranges above the channel pages (between the channel pages and the
+// group pages, inside a group page, above the group pages) and an address with PADDR[1:0]
+// set.
 // After traffic (packets of known sizes and one zero-length descriptor), CNT_DESC counts
 // the records and CNT_BYTES_LO/HI the sum of their BYTES; GCTRL.CNT_CLEAR clears them.
 class ut_test_regs_access extends ut_test_base;
@@ -76,7 +78,8 @@ class ut_test_regs_access extends ut_test_base;
     unmapped(16'h0014);
     unmapped(16'h001C);
     unmapped(16'h0034);
-    unmapped(16'h0048);
+    unmapped(16'h005C);
+    unmapped(16'h007C);
     unmapped(16'h0800);
     unmapped(16'h0FFC);
     unmapped(env.sw.ch_reg(0, 8'h48));
@@ -89,7 +92,10 @@ class ut_test_regs_access extends ut_test_base;
     end
     unmapped(16'h2000);
     unmapped(16'h3FFC);
-    unmapped(16'h4000);
+    unmapped(16'h4010);
+    unmapped(16'h47FC);
+    unmapped(16'hC000);
+    if (NUM_GROUPS < 8) unmapped(16'h4000 + 16'(NUM_GROUPS) * 16'h1000);
     unmapped(16'hFFFC);
     env.apb.write(REG_BATCH + 16'd2, 32'h0000_0008, 1'b1);
     expect_reg(REG_BATCH, 32'h0000_0001, "BATCH after a misaligned write", 32'h0000_000F);

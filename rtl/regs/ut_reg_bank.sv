@@ -1,12 +1,14 @@
-// ut_reg_bank: core-domain register bank (global page, channel pages, read pipeline).
-// Handshake: one access per bank_req pulse from the crossing; bank_ack answers exactly
-// BANK_LAT = 3 cycles later with read data and PSLVERR, and no new request comes before.
-// Pipeline: cycle 0 the request is decoded (page, channel one-hot, word one-hot, mapped)
-// into the s1 registers; cycle 1 is the write strobe (registers change at its end) and
-// the first read-mux level (global word, each channel's page word, into s2 registers);
+// ut_reg_bank: core-domain register bank (global page, channel pages, group pages, read
+// pipeline). Handshake: one access per bank_req pulse from the crossing; bank_ack answers
+// exactly BANK_LAT = 3 cycles later with read data and PSLVERR, and no new request comes
+// before. Pipeline: cycle 0 the request is decoded (page, channel one-hot, word one-hot,
+// mapped; a group channel sub-page translated into a channel one-hot) into the s1
+// registers; cycle 1 is the write strobe (registers change at its end) and the first
+// read-mux level (global word, group word, each channel's page word, into s2 registers);
 // cycle 2 selects the page (s3 registers); cycle 3 bank_ack is visible.
 // The doorbell pulse regs_fetch_db_valid is registered from the write strobe (visible in
-// cycle 2). irq is registered: GCTRL.LEVEL_IRQ_EN and (any IRQ_SUMMARY bit or GERR).
+// cycle 2). irq is registered: GCTRL.LEVEL_IRQ_EN and (any IRQ_SUMMARY bit or GERR);
+// irq_grp (ut_reg_grp) per group.
 module ut_reg_bank
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -51,8 +53,9 @@ module ut_reg_bank
     input logic [GERR_W-1:0] cpl_regs_gerr_set,  // completion writer bits and IN_ROUTE
     // ingress port events
     input logic [NUM_CH-1:0] ingr_regs_drop,
-    // level interrupt
-    output logic irq
+    // level interrupts
+    output logic irq,
+    output logic [NUM_GROUPS-1:0] irq_grp
 );
 
   // ---------------------------------------------------------------- elaboration checks
@@ -69,6 +72,14 @@ module ut_reg_bank
   begin : g_chk_map
     $fatal(1, "the channel pages overlap the group pages");
   end
+  if (GROUP_PAGE_SIZE != GLB_PAGE_SIZE || int'(GP_CH_BASE) != int'(GROUP_PAGE_SIZE) / 2 ||
+      int'(GP_CH_SIZE) * MAP_MAX_CH != int'(GROUP_PAGE_SIZE) / 2 || (GRP_WORD_MAP >> 4) != 0)
+  begin : g_chk_grp_map
+    $fatal(1, "the group page decode assumes 4 KiB pages, 16 sub-pages of 0x80 at 0x800");
+  end
+  if ((CH_WORD_MAP >> (int'(GP_CH_SIZE) / 4)) != 0) begin : g_chk_ch_words
+    $fatal(1, "a channel register lies outside the group sub-page (offsets 0x00 to 0x7F)");
+  end
   if (GERR_CPL_WRITE >= GERR_W || GERR_MSI_WRITE >= GERR_W || GERR_IN_ROUTE != 2) begin : g_chk_gerr
     $fatal(1, "GERR bits: completion writer bits 1:0 inside GERR_W, IN_ROUTE bit 2");
   end
@@ -84,6 +95,11 @@ module ut_reg_bank
   localparam int REGION_W = APB_ADDR_W - REGION_LSB;
   localparam logic [REGION_W-1:0] GLB_REGION = GLB_PAGE_BASE[APB_ADDR_W-1:REGION_LSB];
   localparam logic [REGION_W-1:0] CH_REGION = CH_PAGE_BASE[APB_ADDR_W-1:REGION_LSB];
+  localparam logic [REGION_W-1:0] GRP_REGION = GROUP_PAGE_BASE[APB_ADDR_W-1:REGION_LSB];
+  localparam int GRP_NUM_W = $clog2(MAP_MAX_GROUPS);  // 3
+  localparam int SUB_LSB = $clog2(int'(GP_CH_SIZE));  // 7
+  localparam int SUB_W = REGION_LSB - 1 - SUB_LSB;  // 4: local channel field
+  localparam logic [63:0] GLB_ALL_WORD_MAP = GLB_WORD_MAP | GLB_GRP_WORD_MAP;
 
   localparam int G_ID = int'(REG_ID) / 4;
   localparam int G_VERSION = int'(REG_VERSION) / 4;
@@ -111,28 +127,75 @@ module ut_reg_bank
       (32'(CPL_DEPTH)   << CAP2_CPL_DEPTH_LSB) | (32'(FETCH_INFLIGHT) << CAP2_FETCH_INFL_LSB);
 
   // ---------------------------------------------------------------- stage 0: decode
-  logic [ REGION_W-1:0] dec_region;
-  logic [PAGE_CH_W-1:0] dec_page;
-  logic [   WORD_W-1:0] dec_word;
-  logic                 dec_glb;
-  logic                 dec_ch;
-  logic                 dec_hit;
+  logic [  REGION_W-1:0]            dec_region;
+  logic [ PAGE_CH_W-1:0]            dec_page;
+  logic [    WORD_W-1:0]            dec_word;
+  logic                             dec_glb;
+  logic                             dec_ch;
+  logic                             dec_hit;
+  logic [  REGION_W-1:0]            dec_grp_off;
+  logic [ GRP_NUM_W-1:0]            dec_grp_num;
+  logic                             dec_grp;
+  logic                             dec_ghdr;
+  logic                             dec_gsub;
+  logic [     SUB_W-1:0]            dec_lch;
+  logic [    NUM_CH-1:0]            xlat_oh;
+  logic [    NUM_CH-1:0]            dec_chan_oh;
+  logic [      CH_W-1:0]            dec_chan;
+  logic [NUM_GROUPS-1:0]            grp_en;
+  logic [    NUM_CH-1:0]            grp_member;
+  logic [    NUM_CH-1:0][GRP_W-1:0] grp_group;
 
   assign dec_region = cdc_bank_addr[APB_ADDR_W-1:REGION_LSB];
   assign dec_page = cdc_bank_addr[REGION_LSB-1:PAGE_LSB];
-  assign dec_word = cdc_bank_addr[PAGE_LSB-1:2];
+  // A group channel sub-page holds the channel page's words 0 to 31 (offsets 0x00-0x7F).
+  assign dec_word = dec_gsub ? {1'b0, cdc_bank_addr[SUB_LSB-1:2]} : cdc_bank_addr[PAGE_LSB-1:2];
   // The global registers sit in the first 64 words of the global page.
   assign dec_glb = (dec_region == GLB_REGION) && (dec_page == '0);
   assign dec_ch = (dec_region == CH_REGION) && (32'(dec_page) < NUM_CH);
+  // Group pages: regions 4 to 11; the group registers in the first words, the local
+  // channel sub-pages in the upper half.
+  assign dec_grp_off = dec_region - GRP_REGION;
+  assign dec_grp_num = dec_grp_off[GRP_NUM_W-1:0];
+  assign dec_grp = (dec_grp_off < REGION_W'(MAP_MAX_GROUPS)) && (32'(dec_grp_num) < NUM_GROUPS);
+  assign dec_ghdr = dec_grp && !cdc_bank_addr[REGION_LSB-1] && (dec_page == '0);
+  assign dec_gsub = dec_grp && cdc_bank_addr[REGION_LSB-1];
+  assign dec_lch = cdc_bank_addr[REGION_LSB-2:SUB_LSB];
   assign dec_hit    = (cdc_bank_addr[1:0] == 2'b00) &&
-                      ((dec_glb && GLB_WORD_MAP[dec_word]) ||
-                       (dec_ch && CH_WORD_MAP[dec_word]));
+                      ((dec_glb && GLB_ALL_WORD_MAP[dec_word]) ||
+                       (dec_ch && CH_WORD_MAP[dec_word]) ||
+                       (dec_ghdr && GRP_WORD_MAP[dec_word]) ||
+                       (dec_gsub && (32'(dec_lch) < NUM_CH) && CH_WORD_MAP[dec_word]));
+
+  // Translation of a sub-page: the channel whose group tag is {valid, group, local
+  // number}; none when the group is disabled or has no channel of that number. The
+  // access is then a channel page access of that channel (or of none).
+  always_comb begin
+    dec_chan_oh = NUM_CH'(1) << dec_page;
+    dec_chan    = CH_W'(dec_page);
+    if (dec_gsub) begin
+      // Local numbers at or above NUM_CH are unmapped; their bits above CH_W are not
+      // compared, so they select nothing here.
+      dec_chan_oh = xlat_oh & {NUM_CH{32'(dec_lch) < NUM_CH}};
+      dec_chan    = '0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        dec_chan = dec_chan | (CH_W'(c) & {CH_W{dec_chan_oh[c]}});
+      end
+    end
+  end
 
   // ---------------------------------------------------------------- stage 1 registers
   logic                  acc_valid_s1;
   logic                  acc_write_s1;
   logic                  acc_hit_s1;
   logic                  acc_glb_s1;
+  logic                  acc_ch_s1;  // a channel page access, direct or translated
+  logic                  acc_chsel_s1;  // ... that selects a channel
+  logic                  acc_gsub_s1;
+  logic                  acc_ghdr_s1;
+  logic [NUM_GROUPS-1:0] acc_grp_oh_s1;  // group of a group register access, if enabled
+  logic [ GRP_NUM_W-1:0] acc_grp_num_s1;
+  logic [     SUB_W-1:0] acc_lch_s1;
   logic [      CH_W-1:0] acc_chan_s1;
   logic [    NUM_CH-1:0] acc_chan_oh_s1;
   logic [PAGE_WORDS-1:0] acc_word_oh_s1;
@@ -152,8 +215,15 @@ module ut_reg_bank
       acc_write_s1   <= cdc_bank_write;
       acc_hit_s1     <= dec_hit;
       acc_glb_s1     <= dec_glb;
-      acc_chan_s1    <= CH_W'(dec_page);
-      acc_chan_oh_s1 <= NUM_CH'(1) << dec_page;
+      acc_ch_s1      <= dec_ch || dec_gsub;
+      acc_chsel_s1   <= dec_ch || (dec_gsub && (|dec_chan_oh));
+      acc_gsub_s1    <= dec_gsub;
+      acc_ghdr_s1    <= dec_ghdr;
+      acc_grp_oh_s1  <= (NUM_GROUPS'(1) << dec_grp_num) & grp_en & {NUM_GROUPS{dec_ghdr}};
+      acc_grp_num_s1 <= dec_grp_num;
+      acc_lch_s1     <= dec_lch;
+      acc_chan_s1    <= dec_chan;
+      acc_chan_oh_s1 <= dec_chan_oh;
       acc_word_oh_s1 <= PAGE_WORDS'(1) << dec_word;
       acc_wdata_s1   <= cdc_bank_wdata;
       acc_strb_s1    <= cdc_bank_strb;
@@ -171,8 +241,8 @@ module ut_reg_bank
   assign acc_wr_s1 = acc_valid_s1 && acc_write_s1 && acc_hit_s1;
   assign acc_rd_s1 = acc_valid_s1 && !acc_write_s1 && acc_hit_s1;
   assign glb_wr = acc_wr_s1 && acc_glb_s1;
-  assign chan_wr = {NUM_CH{acc_wr_s1 && !acc_glb_s1}} & acc_chan_oh_s1;
-  assign chan_rd = {NUM_CH{acc_rd_s1 && !acc_glb_s1}} & acc_chan_oh_s1;
+  assign chan_wr = {NUM_CH{acc_wr_s1 && acc_ch_s1}} & acc_chan_oh_s1;
+  assign chan_rd = {NUM_CH{acc_rd_s1 && acc_ch_s1}} & acc_chan_oh_s1;
   assign acc_byte_mask_s1 = {
     {8{acc_strb_s1[3]}}, {8{acc_strb_s1[2]}}, {8{acc_strb_s1[1]}}, {8{acc_strb_s1[0]}}
   };
@@ -366,7 +436,7 @@ module ut_reg_bank
   logic                   db_valid_q;
   doorbell_t              db_q;
 
-  assign db_wr = acc_wr_s1 && !acc_glb_s1 && acc_word_oh_s1[W_DOORBELL];
+  assign db_wr = acc_wr_s1 && acc_chsel_s1 && acc_word_oh_s1[W_DOORBELL];
 
   always_comb begin
     db_value = '0;
@@ -397,6 +467,8 @@ module ut_reg_bank
   logic [PAGE_WORDS-1:0][31:0] glb_word;
   logic [          31:0]       glb_rdata;
   logic [          31:0]       glb_rdata_s2;
+  logic [          31:0]       grp_glb_rdata;
+  logic [          31:0]       grp_pg_rdata_s2;
 
   always_comb begin
     glb_word                                         = '0;
@@ -417,11 +489,39 @@ module ut_reg_bank
   end
 
   always_comb begin
-    glb_rdata = '0;
+    glb_rdata = grp_glb_rdata;
     for (int w = 0; w < PAGE_WORDS; w++) begin
       glb_rdata = glb_rdata | (glb_word[w] & {32{acc_word_oh_s1[w]}});
     end
   end
+
+  // ---------------------------------------------------------------- channel groups
+  ut_reg_grp u_grp (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bank_grp_glb_wr     (glb_wr),
+      .bank_grp_word       (acc_word_oh_s1),
+      .bank_grp_wdata      (acc_wdata_s1),
+      .bank_grp_strb       (acc_strb_s1),
+      .grp_bank_glb_rdata  (grp_glb_rdata),
+      .bank_grp_pg_wr      (acc_wr_s1 && acc_ghdr_s1),
+      .bank_grp_pg_rd      (acc_rd_s1 && acc_ghdr_s1),
+      .bank_grp_pg_oh      (acc_grp_oh_s1),
+      .grp_bank_pg_rdata_s2(grp_pg_rdata_s2),
+      .bank_grp_xlat_grp   (GRP_W'(dec_grp_num)),
+      .bank_grp_xlat_lch   (CH_W'(dec_lch)),
+      .grp_bank_xlat_oh    (xlat_oh),
+      .grp_bank_en         (grp_en),
+      .grp_bank_member     (grp_member),
+      .grp_bank_group      (grp_group),
+      .ctl_regs_state      (ctl_regs_state),
+      .bank_grp_irq_pend   (chan_irq_pend),
+      .fetch_all_err_valid (fetch_all_err_valid),
+      .fetch_all_err       (fetch_all_err),
+      .cpl_all_err_valid   (cpl_all_err_valid),
+      .cpl_all_err         (cpl_all_err),
+      .irq_grp             (irq_grp)
+  );
 
   always_ff @(posedge clk) begin
     if (acc_rd_s1 && acc_glb_s1) glb_rdata_s2 <= glb_rdata;
@@ -432,6 +532,7 @@ module ut_reg_bank
   logic              acc_rd_s2;
   logic              acc_hit_s2;
   logic              acc_glb_s2;
+  logic              acc_ghdr_s2;
   logic [NUM_CH-1:0] acc_chan_oh_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -447,6 +548,7 @@ module ut_reg_bank
       acc_rd_s2      <= acc_rd_s1;
       acc_hit_s2     <= acc_hit_s1;
       acc_glb_s2     <= acc_glb_s1;
+      acc_ghdr_s2    <= acc_ghdr_s1;
       acc_chan_oh_s2 <= acc_chan_oh_s1;
     end
   end
@@ -462,8 +564,11 @@ module ut_reg_bank
     end
   end
 
-  // Writes and unmapped addresses return zero read data.
-  assign rsp_rdata = !acc_rd_s2 ? '0 : (acc_glb_s2 ? glb_rdata_s2 : page_rdata);
+  // Writes and unmapped addresses return zero read data; so do accesses that select no
+  // channel or a disabled group (their channel one-hot or group one-hot is zero).
+  assign rsp_rdata = !acc_rd_s2 ? '0 :
+                     acc_glb_s2 ? glb_rdata_s2 :
+                     acc_ghdr_s2 ? grp_pg_rdata_s2 : page_rdata;
 
   // ---------------------------------------------------------------- stage 3: response
   logic        ack_s3;

@@ -377,7 +377,10 @@ module ut_dma_top
       .cpl_regs_gerr_set     (cpl_regs_gerr_set),
       .ingr_regs_drop        (ingr_regs_drop),
       .ingr_regs_route_err   (ingr_regs_route_err),
-      .irq                   (irq)
+      .irq                   (irq),
+      /* verilator lint_off PINCONNECTEMPTY */  // group lines: not yet a top-level port
+      .irq_grp               ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------- channel controller
