@@ -33,7 +33,10 @@ egress stream          AXI4-Stream manager ``eg_tdata eg_tkeep eg_tlast eg_tid e
                        eg_tready``; TID = channel
 ingress stream         AXI4-Stream subordinate ``in_tdata in_tkeep in_tlast in_tdest
                        in_tvalid in_tready``; TDEST selects the channel
-interrupt              ``irq``: level, registered
+interrupt              ``irq``: level, registered (the physical function's line)
+group interrupts       ``irq_grp[NUM_GROUPS-1:0]``: one level line per channel group (8 in
+                       chiplet-io, 2 in link-bringup), registered, for the virtual function
+                       of that group's page (:doc:`registers`, section "Channel groups")
 =====================  =====================================================================
 
 Read return order of the descriptor port: the subordinate (or interconnect) may return the
@@ -111,4 +114,11 @@ Software
 
 ``sw/ut_dma_regs.h`` is the register header; ``sw/ut_dma.h`` and ``sw/ut_dma.c`` are a small
 driver (ring setup, start, posting descriptors with the phase bit, doorbells, completion
-polling, halt, drain, abort, interrupt acknowledge).
+polling, halt, drain, abort, interrupt acknowledge). For channel groups the physical
+function assigns channels and enables groups (``ut_dma_grp_assign``, ``ut_dma_grp_enable``);
+a virtual function opens its local channels at its group page
+(``ut_dma_grp_chan_init``, after which every channel function of the driver works on the
+sub-page) and reads its group registers (``ut_dma_grp_channels``, ``ut_dma_grp_set_irq``,
+``ut_dma_grp_irq_cause``, ``ut_dma_grp_err_log``); ``ut_dma_grp_page`` and
+``ut_dma_grp_chan_reg`` give the offsets. Each group page lies in its own 4 KiB, so an
+integrator can map one page into each virtual function's address space.

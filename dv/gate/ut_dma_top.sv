@@ -128,8 +128,9 @@ module ut_dma_top
     input  logic [            3:0] in_tdest,   // channel
     input  logic                   in_tvalid,
     output logic                   in_tready,
-    // ---------------------------------------------------------------- interrupt
-    output logic                   irq         // level, OR of enabled status bits
+    // ---------------------------------------------------------------- interrupts
+    output logic                   irq,        // level, OR of enabled status bits
+    output logic [ NUM_GROUPS-1:0] irq_grp     // level, one per channel group
 );
 
   ut_dma_top_netlist u_net (.*);

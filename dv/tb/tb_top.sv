@@ -88,6 +88,7 @@ module tb_top;
   logic [DESC_STRB_W-1:0] d_wstrb;
   logic [       CH_W-1:0] eg_tid;
   logic                   irq;
+  logic [ NUM_GROUPS-1:0] irq_grp;
 
   assign axi_d.wdata   = DATA_W'(d_wdata);
   assign axi_d.wstrb   = DATA_BYTES'(d_wstrb);
@@ -204,8 +205,9 @@ module tb_top;
       .in_tdest (ing.tid),
       .in_tvalid(ing.tvalid),
       .in_tready(ing.tready),
-      // interrupt
-      .irq      (irq)
+      // interrupts
+      .irq      (irq),
+      .irq_grp  (irq_grp)
   );
 
   // ---------------------------------------------------------------- watchdog

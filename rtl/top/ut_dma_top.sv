@@ -131,8 +131,9 @@ module ut_dma_top
     input  logic [            3:0] in_tdest,   // channel
     input  logic                   in_tvalid,
     output logic                   in_tready,
-    // ---------------------------------------------------------------- interrupt
-    output logic                   irq         // level, OR of enabled status bits
+    // ---------------------------------------------------------------- interrupts
+    output logic                   irq,        // level, OR of enabled status bits
+    output logic [ NUM_GROUPS-1:0] irq_grp     // level per channel group (group pages)
 );
 
   // ---------------------------------------------------------------- elaboration checks
@@ -378,9 +379,7 @@ module ut_dma_top
       .ingr_regs_drop        (ingr_regs_drop),
       .ingr_regs_route_err   (ingr_regs_route_err),
       .irq                   (irq),
-      /* verilator lint_off PINCONNECTEMPTY */  // group lines: not yet a top-level port
-      .irq_grp               ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .irq_grp               (irq_grp)
   );
 
   // ---------------------------------------------------------------- channel controller
