@@ -25,8 +25,7 @@ top level         a run of ``tb_top`` on ``ut_dma_top`` checks it (a test check,
 unit only         only a unit bench of ``dv/unit`` checks it
 assertion only    only a concurrent assertion of a bound checker covers it; the assertion
                   runs in every test, but no test is written to reach the case
-not built         the function is not in this release (the per-group register pages; the
-                  features of the next release)
+not built         the function is not in this release (the features of the next release)
 not tested        built, and no test or assertion checks it
 ================  ==========================================================================
 
@@ -1146,8 +1145,25 @@ Formats, ports and configurations
 
 ``FEA-34``
    :Item: Next release: SEC-DED ECC with error injection, inline CRC32C, token-bucket regulators,
-      channel groups, fill and pattern-write descriptors
+      fill and pattern-write descriptors
    :Status: not built.
+
+``FEA-35``
+   :Item: Channel groups with register pages for virtual functions (:doc:`registers`, section
+      "Channel groups"): the map and enables, the group pages' address translation, access
+      rules, reassignment only while STOPPED, group interrupts and error logs.
+   :Tests: ``grp_smoke`` (1), a directed check of the wiring in both configurations (list
+      ``dv/tests/tests_groups.list``): two groups, every local channel reached both ways
+      through one RW register each, a number past the group's channels, a disabled group,
+      unmapped group offsets, one map write refused for a RUNNING channel, one error event
+      into GERR_LOG with GIRQ_CAUSE and the group line read through GRP_IRQ_STATUS. Traffic
+      of several groups driven through their own pages at once, isolation on every register
+      class and reassignment under traffic are not tested yet.
+   :Assertions: ``ut_reg_bank_chk`` (``a_grp_chan_onehot0``, ``a_grp_chan_in_group``,
+      ``a_grp_chan_found``, ``a_grp_no_global``, ``a_grp_hdr_onehot0``), ``ut_reg_grp_chk``
+      (all).
+   :Status: top level (directed smoke test only); the ``irq_grp`` port level is not checked
+      by a test (read through GRP_IRQ_STATUS, which is the line's flop).
 
 Error codes
 -----------

@@ -282,6 +282,16 @@ configurations; the crossing's own bench and proof cover the resets of one domai
 ``reset_core_alone`` reset one domain alone under traffic (:doc:`../testplan`); they were not
 run for this page.
 
+Channel groups (this page's section "Channel groups"): ``make lint`` (Verilator ``-Wall``,
+slang, Verible, the C driver as C99) in both configurations; the top-level tests
+``regs_access`` and ``regs_strobe`` and 27 other tests that use the registers (error logs,
+interrupts and coalescing, MSI, both independent resets, the APB crossing, doorbells, QoS,
+counters, 54 runs) in both configurations with the group decode and its bound assertions;
+the directed ``grp_smoke`` in both configurations (:doc:`../testplan`, FEA-35). The
+top-level tests of several groups under traffic are not written yet. The group logic was
+not synthesized: its timing (the tag population count, the cycle-1 cause and member count
+of the addressed group) is argued from its depth, not measured.
+
 The write-side fields are in use: CTRL.DROP_MODE goes to the ingress port, QOS.WR_CREDITS
 (shadowed) to the write engine, BURST.MAX_WR_LOG2 to the sequencer's write-side address
 generator; CNT_DROPS counts the ingress port's drop pulses and GERR.IN_ROUTE records its

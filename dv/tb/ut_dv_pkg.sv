@@ -89,6 +89,7 @@ package ut_dv_pkg;
   `include "ut_test_irq_coalesce.svh"
   `include "ut_test_regs_access.svh"
   `include "ut_test_regs_strobe.svh"
+  `include "ut_test_grp_smoke.svh"
   `include "ut_test_stop_cpl_writes.svh"
   `include "ut_test_chain_timeout.svh"
   `include "ut_test_chain_length.svh"

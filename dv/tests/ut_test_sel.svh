@@ -45,6 +45,7 @@ class ut_test_sel;
     ut_test_irq_coalesce        t_irq_coalesce;
     ut_test_regs_access         t_regs_access;
     ut_test_regs_strobe         t_regs_strobe;
+    ut_test_grp_smoke           t_grp_smoke;
     ut_test_stop_cpl_writes     t_stop_cpl_writes;
     ut_test_chain_timeout       t_chain_timeout;
     ut_test_chain_length        t_chain_length;
@@ -210,6 +211,10 @@ class ut_test_sel;
       "regs_access": begin
         t_regs_access = new(env);
         return t_regs_access;
+      end
+      "grp_smoke": begin
+        t_grp_smoke = new(env);
+        return t_grp_smoke;
       end
       "chain_length": begin
         t_chain_length = new(env);

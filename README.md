@@ -9,8 +9,9 @@ specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 Release 1.0 (VERSION register 0x0001_0000). It builds all three directions end to end:
 memory to egress stream (MM2S), ingress stream to memory (S2MM) and memory to memory
 (MM2MM, through the landing buffer's copy orders, a second packer and a second write
-aligner). The features of the next release (ECC, CRC32C, rate regulators, channel groups,
-fill descriptors) are not built. What is not met, not run or not built is listed in the
+aligner). The features of the next release (ECC, CRC32C, rate regulators, fill
+descriptors) are not built; channel groups with register pages for virtual functions are
+built (see the known issues for what checks them). What is not met, not run or not built is listed in the
 known issues; release 1.0 is not signed off while that list holds misses.
 
 ## Block diagram
@@ -283,7 +284,9 @@ Release 1.0 is not signed off: the misses below stand.
   latency without stalls, so further seeds change little; the random tests (`mixed3_random`,
   `mixed_random`, `mm2mm_err_order_random`) and `mm2mm_3d` vary with the seed.
 - Next-release features are not built: SEC-DED ECC with error injection, inline CRC32C,
-  token-bucket rate regulators, channel groups with register pages for virtual functions
-  (reserved in the map), fill and pattern-write descriptors.
+  token-bucket rate regulators, fill and pattern-write descriptors. Channel groups with
+  register pages for virtual functions (specification, Registers, section Channel
+  groups) are built and checked by a directed smoke test (`grp_smoke`) and bound
+  assertions only; their top-level tests are not written yet.
 - Apart from `lat_class_both` (above), no test fails. Cases the tests do not reach yet, or
   reach only in part, are listed one a line at the end of `doc/testplan.rst`.
