@@ -283,14 +283,19 @@ configurations; the crossing's own bench and proof cover the resets of one domai
 run for this page.
 
 Channel groups (this page's section "Channel groups"): ``make lint`` (Verilator ``-Wall``,
-slang, Verible, the C driver as C99) in both configurations; the top-level tests
-``regs_access`` and ``regs_strobe`` and 27 other tests that use the registers (error logs,
-interrupts and coalescing, MSI, both independent resets, the APB crossing, doorbells, QoS,
-counters, 54 runs) in both configurations with the group decode and its bound assertions;
-the directed ``grp_smoke`` in both configurations (:doc:`../testplan`, FEA-35). The
-top-level tests of several groups under traffic are not written yet. The group logic was
-not synthesized: its timing (the tag population count, the cycle-1 cause and member count
-of the addressed group) is argued from its depth, not measured.
+slang, Verible, the C driver as C99) and ``make elab`` (no latch, loop, undriven or multiply
+driven net) in both configurations; with the ``irq_grp`` port, the top-level tests
+``regs_access``, ``regs_strobe``, ``grp_smoke`` (:doc:`../testplan`, FEA-35) and 21 other
+tests that use the registers (error logs, interrupts and coalescing, MSI, both independent
+resets, the APB crossing, doorbells, QoS, counters), 60 runs in both configurations, all
+passed with the group decode and its bound assertions. Two deliberate faults on a copy of
+the RTL, each run with ``grp_smoke`` in link-bringup: local numbers counted over every
+member instead of the channel's group (``ut_reg_grp_chk``, ``a_lidx_below_count``, fired),
+and the translation without its group compare (``ut_reg_bank_chk``, two channel pages
+strobed by one group access, fired). No formal task covers the
+register bank. The top-level tests of several groups under traffic are not written yet.
+The group logic was not synthesized: its timing (the tag population count, the cycle-1
+cause and member count of the addressed group) is argued from its depth, not measured.
 
 The write-side fields are in use: CTRL.DROP_MODE goes to the ingress port, QOS.WR_CREDITS
 (shadowed) to the write engine, BURST.MAX_WR_LOG2 to the sequencer's write-side address
