@@ -502,6 +502,16 @@ Since a sub-page names a local number, a group page cannot name a channel outsid
 a number past its channels reads 0. Nothing in a group page reads or writes the global page
 or a channel of another group.
 
+What the group page does not isolate: it gives the virtual function every register of its
+channels, so it sets their QOS (priority, weight, latency class, credits, which share the
+engine with the other groups) and AXI_ATTR (AxCACHE, AxPROT, AxQOS of their bursts), and
+the ring, completion and MSI addresses are not checked against any range. Memory isolation
+between groups is left to the interconnect: the data-port IDs and the descriptor port's AR
+IDs are the channel number, so an IOMMU or firewall keyed by ID, programmed by the physical
+function with the same map, can separate those accesses; the completion record and MSI
+writes of every channel share AWID 0 on the descriptor port (:doc:`units/cpl`), so no ID
+tells their group.
+
 Fields of units not in this release
 -----------------------------------
 
