@@ -1926,6 +1926,13 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   three positions in ``req_halt_gather``, not a cycle sweep.
 - No assertion that a chain is released only with its EOP descriptor in the store.
 - Mutants: 27 of the 30 faults of the table have not run (:doc:`mutants`).
+- Channel groups (FEA-35): only the directed ``grp_smoke``; no test drives traffic through
+  group pages (rings, doorbells and records of local channels), two groups at once,
+  isolation on every register class, a reassignment under traffic, the group lines at the
+  ``irq_grp`` port, or a group error log tie of the two event sources.
+- Channel groups: the physical function's ``irq`` and the group's line both follow a
+  channel's IRQ_STATUS and IRQ_EN; no register keeps a group channel's interrupt off the
+  physical function's line other than GCTRL.LEVEL_IRQ_EN for every channel.
 
 Write side (S2MM)
 -----------------
