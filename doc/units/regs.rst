@@ -294,8 +294,15 @@ member instead of the channel's group (``ut_reg_grp_chk``, ``a_lidx_below_count`
 and the translation without its group compare (``ut_reg_bank_chk``, two channel pages
 strobed by one group access, fired). No formal task covers the
 register bank. The top-level tests of several groups under traffic are not written yet.
-The group logic was not synthesized: its timing (the tag population count, the cycle-1
-cause and member count of the addressed group) is argued from its depth, not measured.
+Synthesis of ``ut_regs`` alone in chiplet-io (``make synth CONFIG=chiplet-io UNIT=ut_regs``,
+ideal clocks, no wires, slow corner, 500 MHz): 60,672 cells and 8,170.6 um2 against 55,317
+cells and 7,533.3 um2 for the bank without groups (the revision before them, synthesized the
+same way); worst setup slack +718.3 ps (+804.4 ps before), on the record counter path that
+the groups do not change; the worst path into group logic is the group register read (the
+addressed group's select into the s2 register) at +1,063.0 ps; the translation (tags into
+the s1 channel select) and the tag computation are not among the 25 worst endpoints
+(slack above +1,208.7 ps). Link-bringup was not synthesized for the groups, and no layout
+was run.
 
 The write-side fields are in use: CTRL.DROP_MODE goes to the ingress port, QOS.WR_CREDITS
 (shadowed) to the write engine, BURST.MAX_WR_LOG2 to the sequencer's write-side address
