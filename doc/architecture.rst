@@ -80,9 +80,15 @@ of the egress packet order, rotates and joins their bytes into lane-0 packed bea
 egress port sends them. When the sink accepts the beat that holds a descriptor's last byte,
 the egress port reports it to the completion writer, which writes the record.
 
-MM2MM. As MM2S up to the landing buffer; the copy packer follows the copy descriptor order
-and feeds the copy aligner of the write engine, which turns the packed stream into
-destination-aligned write bursts planned by the write-side address generator.
+MM2MM. As MM2S up to the landing buffer; then one of two copy lanes of the same structure:
+bulk copy channels go through the bulk copy order, the copy packer and the bulk copy aligner,
+latency-class copy channels (``QOS.LAT_CLASS`` = 1) through the latency copy order, a second
+copy packer and a second copy aligner with write-buffer slots of their own. Each copy
+aligner turns its packed stream into destination-aligned write bursts planned by the
+write-side address generator. The lanes share the copy consumer's bank phase of the landing
+buffer (the latency lane reads first, and reads a latency-class slot's beats as they land),
+the AW and W issue (latency-class AWs first) and the B tracking (:doc:`interfaces`, copy
+path).
 
 S2MM. The ingress port routes beats by TDEST to the ingress aligner of the write engine; a
 packet that ends before its descriptor's buffer is full completes the descriptor with the

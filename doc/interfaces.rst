@@ -182,11 +182,14 @@ Landing buffer to egress packer
    named in the previous cycle (the packer names its next cycle's channel), its presence,
    readiness and metadata, with every event of that cycle. After a pop in cycle X the head
    shown in X+1 is the next slot. ``meta.err`` and ``meta.err_beat`` of a ready slot are
-   final (every beat has landed).
+   final (every beat has landed). ``wbeats``: for a latency-class slot the number of its
+   leading beats written in the array, else 0 (cut-through, copy path below).
 
 ``pack_lbuf_rd_valid``, ``pack_lbuf_rd``, ``lbuf_pack_rdata_valid``, ``lbuf_pack_rdata``
-   One beat read per cycle, of a ready slot; the data returns ``LBUF_RD_LAT`` cycles later,
-   in request order. A consumer read never waits.
+   One beat read per cycle, beat ``b`` of the head slot only when the slot is ready or
+   ``b < wbeats`` (a latency-class slot is read as its beats land); the data returns
+   ``LBUF_RD_LAT`` cycles later, in request order. A consumer read never waits. The egress
+   packer has no read enable (``ut_pack``'s ``lbuf_pack_rd_en`` is tied high there).
 
 ``pack_lbuf_pop_valid``, ``pack_lbuf_pop_chan``
    Frees the head slot of the channel. It may come in the same cycle as the last beat read
@@ -329,41 +332,133 @@ latency order one of the reserve's last ``HEAD_RESERVE`` slots, and the copy pat
 waits for a stalled egress sink (:doc:`units/lbuf`, landing-slot pools).
 
 ``lbuf_sched_cp_head[c]``
-   From flops, at most one bit: as ``lbuf_sched_head`` for the copy order (the head entry is
-   ``c``'s only entry in the copy order and ``c`` is issuing that descriptor).
+   From flops, at most one bit: one mark for both copy orders (bulk and latency class). A
+   head is eligible while it is ``c``'s only entry in its copy order, live, and ``c`` is
+   between that descriptor's ``pkt_first`` and ``pkt_last`` allocations. The holder keeps
+   the mark while it stays eligible (until its ``pkt_last`` allocation or its drain); a free
+   mark goes to an eligible head, the head of the order that did not take the mark last
+   first (the latency copy order's first after reset and after a bulk holder, the bulk copy
+   order's first after a latency-class holder). Neither copy head is ever hidden for the
+   mark.
 
-Landing buffer to copy packer. The same signals as to the egress packer with ``cp`` in place
-of ``pack`` (``lbuf_cp_pkt``, ``cp_lbuf_pkt_pop``, ``cp_lbuf_chan``, ``lbuf_cp_head``,
-``cp_lbuf_rd_valid``, ``cp_lbuf_rd``, ``lbuf_cp_rdata_valid``, ``lbuf_cp_rdata``,
-``cp_lbuf_pop_valid``, ``cp_lbuf_pop_chan``) and the same timing. ``lbuf_cp_pkt`` is the head
-of the copy order: one entry per copy descriptor (latency class or not), pushed when its
-``pkt_first`` burst is allocated with ``copy = 1``. There is no latency-class copy order.
+Copy lanes. The copy path has two lanes of the same structure: the bulk copy lane (MM2MM
+channels with ``QOS.LAT_CLASS`` = 0: the bulk copy order, the copy packer ``u_pack_cp``, the
+bulk copy writer ``u_cp_align`` and the bulk part of the write buffer's copy share) and the
+latency copy lane (MM2MM channels with ``QOS.LAT_CLASS`` = 1: the latency copy order, the
+latency copy packer ``u_pack_cl``, a second ``ut_pack`` with ``COPY = 1``, the latency copy
+writer ``u_cl_align``, a third ``ut_wr_align`` with ``COPY = 1``, and the copy share's
+latency slots). ``QOS.LAT_CLASS`` and the direction are shadows loaded only while the channel
+is STOPPED, so a channel never changes lane while it has work in flight. A lane's units see
+only the channels of their lane; the two lanes share only the copy consumer's bank phase of
+the landing buffer (below), the slot pools, the B tracking and the AW and W issue.
 
-``lbuf_pack_rd_bank``, ``lbuf_cp_rd_bank``
-   Registered: the bank each consumer may read in this cycle. The buffer steps a phase
-   counter every cycle; the egress consumer's bank is the phase, the copy consumer's bank is
-   the phase plus ``LBUF_BANKS / 2``. A consumer reads a beat only in a cycle whose bank is
-   the beat's bank (``(beat + rot) mod LBUF_BANKS``, from its head register); since a
-   channel's beats visit the banks in rotation, a consumer streaming one channel reads one
-   beat per cycle, and the two consumers never read the same bank. A read of another bank
-   is an error (asserted).
+Landing buffer to the copy lanes. Each lane has the signals of the egress packer, with
+``cp`` (bulk copy lane) or ``cl`` (latency copy lane) in place of ``pack``, and the same
+timing:
 
-Copy packer to write engine: ``cp_wr_valid``, ``cp_wr_beat`` (``pkt_beat_t``),
-``wr_cp_ready``: valid/ready; ``wr_cp_ready`` is a function of the write engine's flops and
-of ``cp_wr_beat.chan`` (from the packer's flops), never of ``cp_wr_valid``. ``last`` marks
+- bulk copy lane: ``lbuf_cp_pkt``, ``cp_lbuf_pkt_pop``, ``cp_lbuf_chan``, ``lbuf_cp_head``,
+  ``cp_lbuf_rd_valid``, ``cp_lbuf_rd``, ``lbuf_cp_rdata_valid``, ``lbuf_cp_rdata``,
+  ``cp_lbuf_pop_valid``, ``cp_lbuf_pop_chan``, ``lbuf_cp_rd_bank``, and ``lbuf_cp_rd_en``
+  (below);
+- latency copy lane: ``lbuf_cl_pkt``, ``cl_lbuf_pkt_pop``, ``cl_lbuf_chan``, ``lbuf_cl_head``,
+  ``cl_lbuf_rd_valid``, ``cl_lbuf_rd``, ``lbuf_cl_rdata_valid``, ``lbuf_cl_rdata``,
+  ``cl_lbuf_pop_valid``, ``cl_lbuf_pop_chan``, ``lbuf_cl_rd_bank``.
+
+``lbuf_cp_pkt`` is the head of the bulk copy order and ``lbuf_cl_pkt`` the head of the latency
+copy order: one entry per copy descriptor, pushed when its ``pkt_first`` burst is allocated
+with ``copy = 1`` (``lat`` selects the order). Each packer has one order: the latency-order
+input of both copy packers (``lbuf_pack_lat_pkt`` of ``ut_pack``) is tied to zero and its pop
+left open. A copy packer pops its order's head when the descriptor's ``pkt_last`` slot is in
+its head register, as the egress packer does.
+
+``lbuf_cp_rd_bank``, ``lbuf_cl_rd_bank``, ``lbuf_cp_rd_en``
+   Registered. Both copy lanes read in the copy consumer's bank phase:
+   ``lbuf_cp_rd_bank`` and ``lbuf_cl_rd_bank`` carry the same value, the egress phase plus
+   ``LBUF_BANKS / 2``. Lane arbitration, latency lane first in every cycle:
+   ``lbuf_cp_rd_en`` is low in exactly the cycles in which ``lbuf_cl_head`` shows a present
+   latency copy slot (``meta.copy`` = 1, ``meta.lat`` = 1) with at least one beat in the array
+   (``wbeats`` above 0); it is loaded from the same next-state values as ``lbuf_cl_head``, so
+   it is a register, never a function of this cycle's reads. The bulk copy lane reads only in
+   cycles with ``lbuf_cp_rd_en`` high; the latency copy lane reads whenever the beat it needs
+   is in the array and in the phase's bank. So the two lanes never read in one cycle, a
+   latency-class beat never waits for a bulk read at the landing buffer, and the bulk lane
+   loses the copy-phase cycles from the cycle a beat of the latency lane's head slot is in
+   the array to the cycle after the lane pops that slot (the slot boundary). The bank array
+   has one read port in the copy phase: it takes the read of the lane that reads, and the
+   data returns ``LBUF_RD_LAT`` cycles later on both lanes' data buses with
+   ``lbuf_cp_rdata_valid`` or ``lbuf_cl_rdata_valid`` of the lane that read (the lane is
+   registered with the read).
+
+``cp_lbuf_pop_valid``, ``cl_lbuf_pop_valid``
+   A copy lane pops a slot only with the read of its last beat (copy slots are never null),
+   so the two copy lanes never pop in one cycle (asserted); the landing buffer frees their
+   slots through one port of its free list.
+
+Cut-through of latency-class slots (``slot_head_t.wbeats``, ``BEAT_W + 1`` bits). For a slot
+with ``meta.lat`` = 1 (an egress latency-class burst or a latency-class copy burst) a head
+register shows ``wbeats``, the number of the slot's leading beats that are written in the
+array: beats 0 to ``wbeats - 1`` are in their banks. A beat still waiting in a bank's write
+queue is not counted, nor is any beat after it, even if written (the banks write in arrival
+order per bank, not per slot). A write performed in cycle W counts in the head register
+shown in W+1. For slots with ``meta.lat`` = 0 ``wbeats`` is 0. A consumer reads beat ``b``
+of its head slot when ``ready`` is high or ``b < wbeats``: so the latency copy lane and the
+egress consumer read a latency-class slot's beats as they land, and bulk slots keep the
+per-burst ready. ``meta.err`` and ``meta.err_beat`` shown for a slot that is not yet ready
+are the first failing response among the beats landed so far: a beat is written only after
+it landed and beats land in order, so the code of every beat up to ``wbeats - 1`` is known;
+they are final once the last beat is written. The packer takes a beat's code from them at
+its read, and the descriptor's code at its last beat, as before. RREADY stays high out of
+reset: cut-through changes no landing rule.
+
+Copy packers to write engine: ``cp_wr_valid``, ``cp_wr_beat``, ``wr_cp_ready`` (bulk copy
+lane) and ``cl_wr_valid``, ``cl_wr_beat``, ``wr_cl_ready`` (latency copy lane), each
+``pkt_beat_t`` valid/ready; each ready is a function of the write engine's flops and of the
+beat's ``chan`` (from the packer's flops), never of the valid. ``last`` marks
 the beat with the descriptor's last byte (``desc_ends = 1`` there, ``desc_errs[0]`` the
 descriptor's read code); ``err`` is the read code of the descriptor up to this beat's
 last byte, in transfer order: the code of the descriptor's first failing read beat, carried
 by that beat's bytes and every later byte; ``err_lane`` is the lowest lane that carries it
 (below ``count``; 0 in every beat after the one where the code starts, and 0 with
 ERR_OK). The bytes below ``err_lane`` were read without error. The write engine shows each
-writer the plans of the channels of its direction only (S2MM to the ingress writer, MM2MM to
-the copy writer) and maps the beat to ``in_beat_t`` (``src_err = err``, ``src_err_lane =
+writer the plans of its channels only (S2MM to the ingress writer, MM2MM with
+``QOS.LAT_CLASS`` = 0 to the bulk copy writer, MM2MM with ``QOS.LAT_CLASS`` = 1 to the latency
+copy writer) and maps each copy beat to ``in_beat_t`` (``src_err = err``, ``src_err_lane =
 err_lane``, ``keep_err = 0``) for its copy aligner. A copy beat's bytes are written
 whatever its code (the read channel delivers the data of a failing beat); the descriptor's
 code is the first failing one in transfer order: a write slot carries the read code of its
 bytes (``wslot_meta_t.pre_err``: set only if the slot holds a byte at or after the first
 failing read byte), which comes before the slot's own write response.
 
-Busy. The packers' busy vectors are ORed into ``pack_ctl_busy``; ``wr_ctl_busy`` covers both
-aligners.
+Write buffer of the copy lanes. The copy share (slot numbers ``WBUF_CP_BASE`` to
+``WBUF_SLOTS - 1``) is split by slot number: the bulk copy writer allocates only slots
+``WBUF_CP_BASE`` to ``WBUF_CL_BASE - 1`` and the latency copy writer only slots
+``WBUF_CL_BASE = WBUF_SLOTS - WBUF_CP_LAT_SLOTS`` to ``WBUF_SLOTS - 1`` (the copy share's
+latency reserve: 2 of 8 in chiplet-io, 1 of 4 in link-bringup). Each part has its own RAM
+(``ut_ram_1r1w``, its slots x ``BURST_BEATS`` words), its own free list and its own writer
+port, so the lanes never share a write port or a slot; the W reader reads the RAM of the
+slot's part, selected by the slot number and registered with the read. The latency copy
+lane's slots are never held by a bulk burst, as the reserve was before; a bulk copy channel
+has the same 6 of 8 (3 of 4) slots as before. From the slot lists on, the two lanes share the
+AW and W issue: a latency-class slot is granted first and its AW goes through the
+latency-class AW queue, so it waits at most for the one AW already in the AW register
+(:doc:`units/wr`, AW queues and overtaking), and its W beats for that burst's.
+
+A latency-class beat waits behind at most one bulk burst at each stage: the landing-buffer
+copy read (none: the latency lane reads first), the packer and the aligner (its own), the
+write buffer (its own slots, RAM and port), the AW arbiter (the AW in the AW register).
+
+Drain, abort and error-halt of a channel act in the units of its lane only (its packer drops
+its packet, its aligner drops its open slot, the landing buffer frees its slots); the other
+lane does not see the channel and goes on.
+
+Busy. The three packers' busy vectors are ORed into ``pack_ctl_busy``; ``wr_ctl_busy`` covers
+the three aligners, the buffer, the B tracking and the response register.
+
+Latency of a one-burst latency-class copy of ``n`` beats, from the last R beat ``T`` of its
+read to its AWVALID, when the latency copy lane is idle or in this descriptor (chiplet-io):
+last beat landed and written T+1 (T+1+q when it waits ``q`` cycles in its bank's write
+queue), shown in ``wbeats`` T+2+q, read T+2+q+w (``w`` = 0 to 3 cycles of bank-phase wait;
+the earlier beats were read as they landed), last packed beat at the packer's output
+T+7+q+w, slot complete in the latency copy writer T+9+q+w, listed T+10+q+w, granted and in
+the AW register T+11+q+w, AWVALID T+12+q+w: 12 to 15 cycles with ``q`` = 0, whatever ``n``.
+The target is 16.

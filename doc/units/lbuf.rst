@@ -9,10 +9,11 @@ it. It has ``LBUF_SLOTS`` slots of ``BURST_BEATS`` beats in ``LBUF_BANKS`` one-p
 free list of slots, per-slot metadata with the burst's first failing response and the pool
 the slot is charged to, per-burst ready tracking, per channel two in-order slot lists, the
 packet orders (egress bulk and latency class, copy bulk and latency class), and the slot
-status the scheduler needs. It has two consumers: the egress packer (signals ``pack_*``)
-and the copy packer (signals ``cp_*``, the second ``ut_pack`` instance), each with its own
-orders, head register,
-read port, read pipeline and pops. Each consumer reads at most one beat per cycle, in the
+status the scheduler needs. It has three consumers: the egress packer (signals ``pack_*``),
+the bulk copy lane's packer (signals ``cp_*``) and the latency copy lane's packer (signals
+``cl_*``), each with its own orders, head register, read request and pops; the two copy
+lanes share the copy bank phase and its read pipeline, the latency lane first (Copy lanes
+and cut-through). Each consumer reads at most one beat per cycle, in the
 bank its fixed bank phase allows; R writes never wait, so RREADY of the data port never
 drops; consumer reads never wait and return data ``LBUF_RD_LAT`` = 2 cycles after the
 request.
@@ -311,15 +312,15 @@ egress latency order (it is in the latency copy order).
 *Copy mark.* ``lbuf_sched_cp_head`` is one mark for both copy orders (bulk and latency
 class), given to a head that is eligible as above (its channel's only entry in its order,
 live, between its ``pkt_first`` and ``pkt_last`` allocations): the holder keeps it while it
-stays eligible, that is until its ``pkt_last`` allocation or its drain; a free mark goes to
-the latency copy order's eligible head first, else to the bulk copy order's. While the bulk
-copy head holds the mark, the latency copy head is hidden from the copy consumer
-(``lbuf_cp_lat_pkt.valid`` low; a function of flops). The copy consumer takes the latency
-head first at a descriptor boundary (:doc:`pack`), so it always takes the marked packet when
-one is marked: a packet it is in and that still issues bursts holds the mark, and no other
-packet takes the copy pool's last ``HR`` slots meanwhile. The mark moves only by its
-holder's own last allocation or drain, or to a channel that had none, so a grant made on the
-mark finds it at its allocation (asserted: ``a_cp_mark_kept``).
+stays eligible, that is until its ``pkt_last`` allocation or its drain; a free mark goes to an
+eligible head, that of the order that did not take the mark last first (a flop records the
+order of the last taker: the latency copy order's head first after reset and after a bulk
+holder, the bulk copy order's head first after a latency-class holder). Each copy order has
+its own consumer (the bulk copy lane and the latency copy lane, Copy lanes below), which
+takes its order's head at once at a descriptor boundary; no head is hidden for the mark.
+The mark moves only by its holder's own last allocation or drain, or to a channel when it
+was free, so a grant made on the mark finds it at its allocation (asserted:
+``a_cp_mark_kept``).
 
 *Lending.* While no channel's direction is MM2MM (``regs_all_cfg[c].dir``, a shadow loaded
 while the channel is stopped) the scheduler lets an egress burst borrow a copy-pool slot
@@ -393,33 +394,34 @@ for the packet at the head of the order that pool serves:
   the bound: the unmarked one took a reserve slot only with more than ``HR`` free. The
   argument uses ``HR`` = 1 and ``LAT_SLOTS`` at most 2, the values of both configurations;
   a general ``HR`` needs the mark to count the slots its head packet holds.
-- Copy pool and the two copy orders. Every copy descriptor is its own packet; the copy
-  consumer takes the latency copy order's head first at a descriptor boundary, and the one
-  copy mark (above) follows the packet the consumer is in or takes next. Let ``M`` be the
-  marked packet. Only ``M``'s bursts take one of the copy pool's last ``HR`` slots (the
-  scheduler grants a copy burst without the mark only on ``free_copy - n > HR``). If the
-  consumer is in a packet ``P`` that still issues bursts, ``P`` holds the mark: it took the
-  mark when it became eligible (the consumer had taken it, as the consumer takes the marked
-  head when there is one and the latency head while none is marked and the latency head is
-  shown; ``P`` is eligible from the cycle its entry is the head), or it held it already
-  (the consumer takes the marked head: the latency head is hidden while the bulk head holds
-  the mark, and the latency head is taken first when it holds it); the holder keeps it until
-  its last burst. So every other copy packet holds only slots taken while more than ``HR``
-  were free, and once the consumer has freed ``P``'s landed slots ``P`` finds the last ``HR``
-  slots free or its own. When the consumer is between packets (finishing a popped one, whose
-  bursts are all issued), it next takes ``M`` (or, with no mark, a head whose bursts are all
-  issued, which needs no slot), and ``M`` finds the last ``HR`` slots by the same count. The
-  consumer frees each packet's slots as they land, which needs nothing but the memory and the
-  write buffer's copy share (:doc:`wr`): a copy packet never waits for the egress consumer,
-  and the packet the copy consumer is in always finishes. A latency-class copy descriptor is
-  never marked in the egress latency order, so it takes a reserve slot only while more than
-  ``HR`` are free (in link-bringup never: it uses the copy pool) or when the copy pool has
-  none, and those slots are freed by the copy consumer. Slots borrowed by egress bursts are freed
+- Copy pool and the two copy orders. Every copy descriptor is its own packet, and each copy
+  order has its own consumer: the bulk copy lane takes the bulk copy order's head, the
+  latency copy lane the latency copy order's head, each at once at a descriptor boundary.
+  Let ``M`` be the packet holding the one copy mark. Only ``M``'s bursts take one of the copy
+  pool's last ``HR`` slots (the scheduler grants a copy burst without the mark only on
+  ``free_copy - n > HR``). ``M`` is eligible, so it is the head of its order, and its lane is
+  in ``M`` or finishing the packet before it (popped, every burst issued, which needs no
+  slot): ``M`` finds the last ``HR`` slots free or its own and finishes issuing, as its lane
+  frees ``M``'s slots as they land (which needs nothing but the memory and the lane's own
+  write-buffer slots, :doc:`wr`). At ``M``'s last allocation the mark is free and goes to the
+  other order's eligible head first, so a lane that is in a packet ``P`` still issuing bursts
+  without the mark gets it after at most one descriptor of the other lane has finished
+  issuing (``P`` is eligible while it waits: it is its order's head and issuing). Every
+  packet that holds no mark holds only slots taken while more than ``HR`` were free. Hence
+  neither lane waits for the other without bound, and the packet each lane is in always
+  finishes: no deadlock, and no starvation of either order by a stream of the other. The
+  two lanes share the copy consumer's bank phase, the latency lane first (Copy lanes
+  below); the latency lane holds the phase only while its head slot has a beat in the array,
+  which its lane reads without waiting for anything but its own output queue, so the bulk
+  lane's reads are delayed, never stopped, by it. A latency-class copy descriptor is never
+  marked in the egress latency order, so it takes a reserve slot only while more than ``HR``
+  are free (in link-bringup never: it uses the copy pool) or when the copy pool has none, and
+  those slots are freed by the latency copy lane. Slots borrowed by egress bursts are freed
   by the egress consumer (above); while any channel is MM2MM no new slot is lent, and the
-  borrowed ones never exceed ``LBUF_LEND_SLOTS``, so the copy order's head finds the copy
-  pool's last ``HR`` slots (and the first burst of a new copy channel one more) even while a
-  stalled egress sink holds every borrowed slot: a copy channel never waits for the egress
-  consumer.
+  borrowed ones never exceed ``LBUF_LEND_SLOTS``, so the copy orders' marked head finds the
+  copy pool's last ``HR`` slots (and the first burst of a new copy channel one more) even
+  while a stalled egress sink holds every borrowed slot: a copy channel never waits for the
+  egress consumer.
 
 The deadlock that the reserve had without its head rule (the egress consumer in one
 latency-class packet, the reserve held by a younger latency-class packet behind it, the
@@ -464,6 +466,58 @@ counts and the rooms):
 - ``lbuf_sched_cp_head``: one mark for both copy orders (a copy channel issuing the
   descriptor at the head of its copy order; kept by its holder until its last burst, given
   to the latency copy head first: Landing-slot pools, copy mark).
+
+Copy lanes and cut-through
+--------------------------
+
+*Three consumers.* The buffer has three consumers, each with its own orders, head register,
+read request, read-data valid and pops: the egress packer (``pack_*``, the two egress
+orders), the bulk copy lane (``cp_*``, the bulk copy order) and the latency copy lane
+(``cl_*``, the latency copy order). The slot table keeps three head registers (index
+``CONS_EG``, ``CONS_CP``, ``CONS_CL``), each loaded as before from its consumer's named
+channel. The bank array keeps two read ports, one per bank phase: the egress phase and the
+copy phase, which both copy lanes share.
+
+*Lane arbitration.* Latency lane first, in every cycle, decided from registers: the buffer
+registers ``lbuf_cp_rd_en`` with the latency lane's head register, high unless the head
+being loaded is present, of a latency copy slot (``copy`` and ``lat``) and has at least one
+beat in the array (``wbeats`` above 0). The latency lane reads only beats that are in the
+array, so in a cycle in which it reads, ``lbuf_cp_rd_en`` is low and the bulk lane does not
+read: the copy phase's read port serves one lane per cycle (asserted). The bulk lane's reads
+wait, at most, while the latency lane's head slot has landed beats that the lane has not yet
+popped, that is for the latency burst being read; a latency-class beat in the array never
+waits for a bulk read. Both lanes' read requests go to the copy port through a select that
+is one-hot or zero (the bulk lane's read, or the latency lane's); the lane of the read is
+registered in the copy read pipeline with the bank, and selects which of
+``lbuf_cp_rdata_valid`` and ``lbuf_cl_rdata_valid`` rises in R+2 (both data buses carry the
+port's output register).
+
+*Pops.* A copy lane pops only with the read of a slot's last beat, so the two copy lanes
+never pop in one cycle (asserted). Their pops go to the free list and to the pool accounting
+through one port (the copy pop, the latency lane's when it pops): the free list still takes
+one allocation and three frees per cycle.
+
+*Cut-through.* Per slot a written-beat mask (``BURST_BEATS`` flops, cleared at allocation):
+each write the array reports in a cycle (at most one per bank, with its word) sets the bit
+of its beat, ``beat = {word mod (BURST_BEATS / LBUF_BANKS), (bank - rot) mod LBUF_BANKS}``
+(a concatenation and a ``LBANK_W``-bit subtract). A head register shows ``wbeats``, the
+number of leading ones of the mask after this cycle's writes (the beats 0 to ``wbeats - 1``
+are in their banks), for a slot with ``lat`` = 1, and 0 for a bulk slot. The count of
+leading ones, not the number of writes, is shown because writes of one slot may be performed
+out of beat order: a beat that meets a read in its bank waits in that bank's queue while the
+next beat, in another bank, is written at once. A consumer reads beat ``b`` of a slot only
+when it is ready or ``b < wbeats``; so a beat is never read before its bank write (asserted
+against a mask the checker keeps from the write reports). The written-beat count and the
+ready bit stay as before (the drain free, the busy vector and bulk slots use the ready bit).
+The first failing code of the slot is set at landing, before the beat's write, so for every
+beat below ``wbeats`` the code shown includes that beat.
+
+*Busy and drain.* The read-pipeline channel tags cover the latency lane's reads; a drain of a
+channel on either lane acts on that channel's slots and order entries only.
+
+Storage added (flops): the mask, ``LBUF_SLOTS x BURST_BEATS`` (chiplet-io 256, link-bringup
+64); a third head register; the lane tag of the copy read pipeline (2 flops); the read enable
+register; the last-mark-taker flop.
 
 Pipeline and latency
 --------------------

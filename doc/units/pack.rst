@@ -36,7 +36,8 @@ Interfaces
 See :doc:`../interfaces` (landing buffer to egress packer; packer to egress port; copy path).
 Parameter ``COPY`` (``bit``, default 0). Inputs: ``ctl_all_cmd`` (``halt`` and ``drain``),
 ``seq_pack_idle``, ``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt``, ``lbuf_pack_head`` (with the head
-slot's bank rotation ``rot``), ``lbuf_pack_rd_bank``, ``lbuf_pack_rdata_valid`` /
+slot's bank rotation ``rot`` and the written-beat count ``wbeats``), ``lbuf_pack_rd_bank``,
+``lbuf_pack_rd_en`` (see `Read enable and cut-through`_), ``lbuf_pack_rdata_valid`` /
 ``lbuf_pack_rdata``, ``egr_pack_ready``. Outputs: ``pack_lbuf_pkt_pop``,
 ``pack_lbuf_lat_pkt_pop``, ``pack_lbuf_chan``, ``pack_lbuf_rd_valid`` / ``pack_lbuf_rd``,
 ``pack_lbuf_pop_valid`` / ``pack_lbuf_pop_chan``, ``pack_egr_valid`` / ``pack_egr_beat``,
@@ -56,24 +57,42 @@ sequencer's context is cleared in the same cycle).
 Copy mode
 ---------
 
-With ``COPY = 1`` the packer follows the two copy orders: the bulk copy order (the
-instance's ``lbuf_pack_pkt``) and the latency copy order (``lbuf_pack_lat_pkt``), one entry
-per copy descriptor. It takes the latency copy head first at a descriptor boundary, as the
-egress packer takes the latency head at a packet boundary; the landing buffer hides the
-latency copy head while the bulk copy head holds the copy mark (a bulk copy descriptor that
-is issuing its bursts and may hold the copy pool's last slots, :doc:`lbuf`, Landing-slot
-pools), so the copy packer never enters a packet while another one that still issues bursts
-holds that mark. Every copy descriptor is one packet: its first burst
-has ``pkt_first``, its last ``pkt_last`` and ``desc_last``, and no null burst is issued. Halt
-finishes the accepted descriptor, so a copy packet is never left open by a halt: the close
-operation is elaborated out, and the checker asserts that its condition (packet open, no
-slot present, halt, sequencer idle) never arises. Rows of a 3-D source are joined and a
-keyhole (FIXED) source is packed from lane 0 exactly as for egress; every beat is full but
-the descriptor's last, which has ``last`` = 1, ``desc_ends`` = 1 and ``desc_errs[0]`` = the
-descriptor's read code (equal to that beat's ``err``). The output handshake is the same
+With ``COPY = 1`` the packer follows one copy order, its instance's ``lbuf_pack_pkt``: the
+bulk copy lane's instance ``u_pack_cp`` the bulk copy order (``lbuf_cp_pkt``), the latency
+copy lane's instance ``u_pack_cl`` the latency copy order (``lbuf_cl_pkt``). The latency
+order input ``lbuf_pack_lat_pkt`` of both copy instances is tied to zero (its pop is left
+open), so each copy instance takes its order's head at once at a descriptor boundary and
+never waits for a descriptor of the other lane. Every copy descriptor is one packet: its
+first burst has ``pkt_first``, its last ``pkt_last`` and ``desc_last``, and no null burst is
+issued. Halt finishes the accepted descriptor, so a copy packet is never left open by a halt:
+the close operation is elaborated out, and the checker asserts that its condition (packet
+open, no slot present, halt, sequencer idle) never arises. Rows of a 3-D source are joined
+and a keyhole (FIXED) source is packed from lane 0 exactly as for egress; every beat is full
+but the descriptor's last, which has ``last`` = 1, ``desc_ends`` = 1 and ``desc_errs[0]`` =
+the descriptor's read code (equal to that beat's ``err``). The output handshake is the same
 valid/ready; the copy writer's ready may stay low for many cycles (the output queue holds the
 beats, see `Flow control`_). Drain, halt and the busy vector act as for egress
-(`Drain, halt, abort`_).
+(`Drain, halt, abort`_), each instance on its own lane's channels.
+
+Read enable and cut-through
+---------------------------
+
+Input ``lbuf_pack_rd_en`` (registered in the landing buffer): the instance may read in this
+cycle. The egress instance has it tied high; the bulk copy instance gets ``lbuf_cp_rd_en``
+(low while the latency copy lane's head slot has a beat in the array, :doc:`lbuf`, copy lanes
+and cut-through); the latency copy instance has it tied high (it is served first). A read
+needs ``lbuf_pack_rd_en`` beside the bank phase; a cycle without it is a cycle without a
+read (the slot waits, a full accumulator may spill, as in a bank wait).
+
+The issue stage reads beat ``b`` of the head slot when the slot is ready or ``b <
+lbuf_pack_head.wbeats``: the landing buffer shows ``wbeats`` (the slot's leading beats in
+the array) for latency-class slots only, so the egress instance reads egress latency-class
+slots and the latency copy instance latency-class copy slots as their beats land, and bulk
+slots only once ready, as before. Nothing else changes: the pop comes with the read of the
+last beat (all beats are then in the array), the beat's code is taken from the head's
+``meta.err`` and ``meta.err_beat`` at the read (they include every landed beat, so every beat
+below ``wbeats``), the descriptor's code at its last beat, and a null slot is popped on
+``ready``.
 
 Bank phase
 ----------
@@ -251,8 +270,11 @@ at a descriptor boundary, so it waits at most for the descriptor it is in or for
 bulk copy descriptor that holds the copy mark. The write side adds 5 cycles to AWVALID
 (:doc:`wr`, latency class: budgets): 11 + n + w, 19 to 22 cycles for a full 8-beat burst
 against the target of 16 (``lat_class_both``, chiplet-io: 20 to 22 cycles in 7 of 8
-samples, 84 in one). The packer reads a slot only once it is ready (its last beat written);
-reading a latency-class slot's beats as they land is not in this version.
+samples, 84 in one) before the latency copy lane and cut-through. With them (this version)
+the latency copy lane reads the burst's beats as they land, its last read is in T+2+q+w
+(``q`` cycles of the last beat in its bank's write queue), the last packed beat at the
+output in T+7+q+w and AWVALID in T+12+q+w: 12 to 15 cycles with ``q`` = 0, whatever ``n``
+(:doc:`../interfaces`, copy path).
 
 Flow control
 ------------

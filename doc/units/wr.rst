@@ -136,6 +136,24 @@ completed for it and no response is given). The drain also ends the channel's op
 in the aligner, so that the next beat, after the ingress port has discarded the rest of the
 packet, may be of another channel.
 
+Copy writers
+------------
+
+Two copy writers, one per copy lane (:doc:`../interfaces`, copy path): the bulk copy writer
+``u_cp_align`` (MM2MM channels with ``QOS.LAT_CLASS`` = 0, beats ``cp_wr_*`` from the copy
+packer ``u_pack_cp``) and the latency copy writer ``u_cl_align`` (MM2MM channels with
+``QOS.LAT_CLASS`` = 1, beats ``cl_wr_*`` from the latency copy packer ``u_pack_cl``), both
+``ut_wr_align`` with ``COPY`` = 1 and everything below. The engine masks the plan interface
+per writer with the channel's direction and class (shadows loaded while the channel is
+STOPPED): ``seq_wr_plan_valid`` and ``seq_wr_desc`` of S2MM channels to the ingress writer,
+of MM2MM bulk channels to the bulk copy writer, of MM2MM latency-class channels to the
+latency copy writer; the three pop and cut vectors are ORed (disjoint channels, asserted).
+The bulk copy writer allocates the copy share's bulk slots, the latency copy writer the copy
+share's latency slots (Write buffer, below); each has its own buffer port. A drain, abort
+or error-halt of a channel acts in the writer of its lane only.
+
+Microarchitecture: :doc:`wr_align` (instances ``u_cp_align`` and ``u_cl_align``, ``COPY`` = 1).
+
 Copy writer
 -----------
 
@@ -191,6 +209,19 @@ Abort acts through drain and touches no other channel.
 
 Write buffer
 ------------
+
+Latency copy part (this version): the copy share's last ``WBUF_CP_LAT_SLOTS`` slot numbers,
+``WBUF_CL_BASE = WBUF_SLOTS - WBUF_CP_LAT_SLOTS`` to ``WBUF_SLOTS - 1``, have their own RAM
+(``WBUF_CP_LAT_SLOTS x BURST_BEATS`` words: 16 x 512 in chiplet-io, 4 x 64 in link-bringup),
+their own free list and a third writer port, written only by the latency copy writer; the
+bulk copy RAM and free list keep slots ``WBUF_CP_BASE`` to ``WBUF_CL_BASE - 1`` (its RAM
+keeps the full share's depth; the words of the latency slots there are not used). The three
+writer ports each take one allocation, one word and one completion per cycle; completions of
+one cycle are of different channels (a channel has one writer). A W read selects the RAM of
+its slot's part (the part index registered with the read). The copy share's bulk rule
+becomes the split itself: a bulk copy channel can hold only the bulk part, a latency-class
+copy channel only the latency part, so neither waits for a slot of the other lane; the
+ingress share keeps its latency reserve as below.
 
 Size: WBUF_BYTES = 8 KiB in chiplet-io (16 slots of one 512-byte burst), 256 bytes in
 link-bringup (8 slots of 32 bytes), in two equal shares: the ingress share (WBUF_IN_SLOTS,

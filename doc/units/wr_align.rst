@@ -5,10 +5,14 @@ Function
 --------
 
 ``ut_wr_align`` is the write aligner of one writer of the write engine (:doc:`wr`). The
-engine has two instances: the ingress writer (``COPY`` = 0, ``SLOT_BASE`` = 0, ``SLOTS`` =
-``WBUF_IN_SLOTS``, fed by the ingress port, S2MM channels) and the copy writer (``COPY`` = 1,
-``SLOT_BASE`` = ``WBUF_IN_SLOTS``, ``SLOTS`` = ``WBUF_CP_SLOTS``, fed by the copy packer,
-MM2MM channels). It takes lane-0 packed beats (``in_beat_t``), follows the write burst plans
+engine has three instances: the ingress writer (``COPY`` = 0, ``SLOT_BASE`` = 0, ``SLOTS`` =
+``WBUF_IN_SLOTS``, fed by the ingress port, S2MM channels), the bulk copy writer
+(``u_cp_align``, ``COPY`` = 1, ``SLOT_BASE`` = ``WBUF_CP_BASE``, ``SLOTS`` = ``WBUF_CP_SLOTS -
+WBUF_CP_LAT_SLOTS``, fed by the bulk copy lane's packer, MM2MM channels with
+``QOS.LAT_CLASS`` = 0) and the latency copy writer (``u_cl_align``, ``COPY`` = 1,
+``SLOT_BASE`` = ``WBUF_CL_BASE``, ``SLOTS`` = ``WBUF_CP_LAT_SLOTS``, fed by the latency copy
+lane's packer, MM2MM channels with ``QOS.LAT_CLASS`` = 1). The two copy instances are the
+same module with the same rules; each sees only its lane's channels. It takes lane-0 packed beats (``in_beat_t``), follows the write burst plans
 of the sequencer (``wr_cmd_t``, one plan per write burst) and writes each plan's bytes into
 one write-buffer slot at their destination lanes: INCR plans at any first lane, FIXED
 (keyhole) plans from lane 0. It carries the descriptor ends (``desc_end``, ``desc_eop``,
