@@ -681,6 +681,20 @@ Assertions
   and in a copy order at once; order FIFOs
   never written when full; order room at most ``LBUF_SLOTS``; entry counts within range,
   dead entries at most the entries, all entries dead the cycle after a drain cycle.
+- Copy lanes and cut-through (this version): ``ut_lbuf_chk``: the copy port's read select
+  one-hot or zero (``a_copy_port_onehot``), the bulk copy lane reads only with
+  ``lbuf_cp_rd_en`` (``a_cp_rd_en``) and never while the latency lane's head shows a latency
+  copy beat in the array (``a_lat_first``: a latency-class beat waits behind no bulk read),
+  each consumer's read data exactly ``LBUF_RD_LAT`` cycles after its own read and only then
+  (``a_rdata_own``); ``ut_lbuf_slots_chk``: no beat read before its bank write, against a
+  written-beat mask the checker keeps from the write reports (``a_read_written``), each copy
+  lane reads only slots of its class (``a_read_lane``), a read of a slot that is not ready
+  only of a latency-class slot and of a beat below the head's ``wbeats``, the head's
+  ``wbeats`` equal to the leading written beats of the table and of the checker's mask, no
+  two consumers pop one channel in a cycle, the two copy lanes never free a slot in one
+  cycle (``a_copy_pops_apart``); ``ut_lbuf_pkt_chk``: the latency copy head shown exactly
+  when live (``a_cp_lat_shown``), a free copy mark taken while both copy heads are eligible
+  goes to the order that did not take it last (``a_cp_mark_alternates``).
 - ``ut_lbuf_chk``: each consumer reads only in its bank phase (the beat's bank from its head
   register equals ``lbuf_pack_rd_bank`` or ``lbuf_cp_rd_bank``); no consumer read of a
   channel with dead packet entries; no two of the three head vectors name one channel; no

@@ -597,48 +597,37 @@ reserve or a free slot is left (latency-class bursts of other channels may hold 
 latency-class channel is granted in the same cycle; the latency-class AW queue has room.
 
 MM2MM copy of one burst of ``n`` beats (``T``: the cycle of the last R beat of its read;
-read-side stages from :doc:`lbuf` and :doc:`pack`, "Pipeline and latency"):
+read-side stages from :doc:`lbuf` and :doc:`pack`, "Pipeline and latency" and the copy lanes;
+this version: the latency copy lane reads the slot's beats as they land):
 
 ==================  ==============================================================
 Cycle               Stage
 ==================  ==============================================================
 T                   last R beat handshake
-T+1                 beat landed in the landing buffer
-T+2                 slot ready at the copy consumer's head
-T+2+w               first read of the slot, ``w`` = 0 to ``LBUF_BANKS - 1`` = 3
-                    cycles of bank-phase wait
-T+1+w+n             last read (one beat per cycle)
-T+6+w+n             last packed beat at the copy packer's output (read data 2,
-                    rotator 2, output queue 1), taken by the copy writer
-T+8+w+n             copy aligner: last word written, slot complete
-T+9+w+n             slot in the list, request
-T+10+w+n            grant, pop, AW register (or the latency-class AW queue)
-T+11+w+n            AWVALID
+T+1                 beat landed and written in its bank (T+1+q when it waits ``q``
+                    cycles in the bank's write queue)
+T+2+q               the beat counts in the latency copy lane's head (``wbeats``)
+T+2+q+w             last read, ``w`` = 0 to ``LBUF_BANKS - 1`` = 3 cycles of
+                    bank-phase wait (the earlier beats were read as they landed)
+T+7+q+w             last packed beat at the latency copy packer's output (read data 2,
+                    rotator 2, output queue 1), taken by the latency copy writer
+T+9+q+w             latency copy aligner: last word written, slot complete
+T+10+q+w            slot in the list, request
+T+11+q+w            grant, pop, AW register (or the latency-class AW queue)
+T+12+q+w            AWVALID
 ==================  ==============================================================
 
-Budget: ``11 + n + w`` cycles: 12 to 15 for a single-beat burst, 19 to 22 for a full 8-beat
-burst. Target 16: met for bursts of up to 2 beats at any bank phase (up to 5 beats with no
-bank wait); not met for longer bursts. The write side's part is 5 cycles (copy beat to
-AWVALID); the rest is the read side: a landing slot is ready only once its last beat has
-landed, and the copy packer then reads its ``n`` beats. The budget also assumes that the
-copy packer is idle or already in this descriptor when the slot is ready. The landing buffer
-has a latency copy order beside the bulk copy order, and the copy packer takes its head
-first at a descriptor boundary (:doc:`lbuf`, :doc:`pack`, copy mode), so a latency-class
-copy waits at most for the copy descriptor the packer is in, or for the one bulk copy
-descriptor that holds the copy mark (it was issuing its bursts when the latency-class copy
-arrived), not for every copy descriptor queued ahead of it.
+Budget: ``12 + q + w`` cycles whatever ``n``: 12 to 15 cycles with ``q = 0``. Target 16.
+The budget assumes the latency copy lane idle or in this descriptor (it serves only
+latency-class copies, one order, so it waits only for an earlier latency-class copy), its
+write-buffer slots free (only latency-class copy channels use them) and no other
+latency-class AW granted in the same cycle; no bulk copy is in its path (:doc:`../interfaces`,
+copy path). Before the copy lanes the budget was ``11 + n + w`` (19 to 22 cycles for a full
+burst; measured 20 to 22 and 84 cycles, the last behind a bulk copy descriptor).
 
-Stage by stage for a full burst (chiplet-io, ``n`` = 8): landing 2 cycles (landing
-register, slot ready), bank-phase wait ``w`` = 0 to 3, copy packer ``n - 1`` reads after
-the first and 5 cycles to its output (read data 2, rotator 2, output queue 1), copy aligner
-2, write buffer 1 (slot in the list, request), AW 2 (grant and pop, AWVALID): 11 + 8 + ``w``
-= 19 to 22 cycles. Measured by ``lat_class_both`` (chiplet-io, seed 1, 8 samples): 20, 20,
-20, 22, 22, 22, 22 cycles and one sample of 84 cycles (the packer was in, or took first, a
-bulk copy descriptor); the target of 16 cycles is not met for a full burst, by 4 to 6
-cycles in the pipeline alone. Meeting it needs the copy packer to read a latency-class
-slot's beats as they land instead of after its last beat (which would remove ``n - 1``
-cycles of the budget), or stages removed from the packer and aligner path; neither is in
-this version. Before the latency copy order the same measure gave 152 to 510 cycles.
+Measured by ``lat_class_both`` (chiplet-io, seed 1, 8 samples, this version): 14, 14, 15,
+16, 12, 13, 15 and 15 cycles, worst 16 (target met); link-bringup (logged): 15, 13, 14, 13,
+14, 13, 12, 12. The sample of 16 cycles is one with ``q + w`` = 4.
 
 State and storage
 -----------------

@@ -1,17 +1,20 @@
 // ut_lbuf: landing buffer: banked one-port SRAM, slot allocator, per-channel in-order
 // slot lists, per-burst ready tracking, slot pools, egress and copy packet orders.
-// Two consumers, the egress packer (pack_*) and the copy packer (cp_*), each read one beat
-// per cycle in the bank of its fixed phase (lbuf_pack_rd_bank, lbuf_cp_rd_bank,
-// registered); R beats never wait: a write that meets a read in its bank waits in a
-// per-bank queue. Reads return data LBUF_RD_LAT cycles after the request.
+// Three consumers, the egress packer (pack_*), the bulk copy lane (cp_*) and the latency
+// copy lane (cl_*), each read at most one beat per cycle in the bank of its phase
+// (lbuf_pack_rd_bank; the copy lanes share the copy phase, lbuf_cp_rd_bank = lbuf_cl_rd_bank,
+// the latency lane first: lbuf_cp_rd_en, registered, is low while the latency lane's head
+// has a beat in the array); R beats never wait: a write that meets a read in its bank
+// waits in a per-bank queue. Reads return data LBUF_RD_LAT cycles after the request. A
+// latency-class slot is read as its beats land (slot_head_t.wbeats), a bulk slot once ready.
 // Allocation: lbuf_rd_alloc_slot is the free-list head (from flops); the slot is linked at
 // the channel's tails and charged to a pool (by the head marks; the copy pool is lent to
 // egress bursts that find only the egress head reserve) in the cycle of
 // rd_lbuf_alloc_valid; a pkt_first burst pushes its packet into the bulk or latency order
 // of its consumer (meta.copy, meta.lat). Landing: each registered R beat is written at
 // its channel's landing slot and beat; a slot is ready the cycle after its last beat is in
-// the array. Consumers: lbuf_pack_head / lbuf_cp_head are registers, the head slot of the
-// channel pack_lbuf_chan / cp_lbuf_chan named in the previous cycle; a pop frees it (the
+// the array. Consumers: lbuf_pack_head / lbuf_cp_head / lbuf_cl_head are registers, the head
+// slot of the channel pack_lbuf_chan / cp_lbuf_chan / cl_lbuf_chan named in the previous cycle; a pop frees it (the
 // head after a pop in X is shown in X+1). Drain: pops of a draining channel are ignored
 // and its ready head slots are freed here, cancelled slots (rd_lbuf_cancel_valid) alike.
 // Scheduler status and the three head vectors are registered; lbuf_ctl_busy is from flops.
@@ -53,11 +56,9 @@ module ut_lbuf
     input logic pack_lbuf_pop_valid,  // free the head slot
     input logic [CH_W-1:0] pack_lbuf_pop_chan,
     output logic [LBANK_W-1:0] lbuf_pack_rd_bank,  // bank the egress consumer may read now
-    // copy consumer
+    // bulk copy lane
     output pkt_head_t lbuf_cp_pkt,  // bulk copy order head
-    output pkt_head_t lbuf_cp_lat_pkt,  // latency-class copy order head
     input logic cp_lbuf_pkt_pop,
-    input logic cp_lbuf_lat_pkt_pop,
     input logic [CH_W-1:0] cp_lbuf_chan,  // channel whose head to show next cycle
     output slot_head_t lbuf_cp_head,
     input logic cp_lbuf_rd_valid,
@@ -66,7 +67,20 @@ module ut_lbuf
     output logic [DATA_W-1:0] lbuf_cp_rdata,
     input logic cp_lbuf_pop_valid,
     input logic [CH_W-1:0] cp_lbuf_pop_chan,
-    output logic [LBANK_W-1:0] lbuf_cp_rd_bank,  // bank the copy consumer may read now
+    output logic [LBANK_W-1:0] lbuf_cp_rd_bank,  // bank the copy lanes may read now
+    output logic lbuf_cp_rd_en,  // the bulk copy lane may read now (registered)
+    // latency copy lane
+    output pkt_head_t lbuf_cl_pkt,  // latency-class copy order head
+    input logic cl_lbuf_pkt_pop,
+    input logic [CH_W-1:0] cl_lbuf_chan,  // channel whose head to show next cycle
+    output slot_head_t lbuf_cl_head,
+    input logic cl_lbuf_rd_valid,
+    input lbuf_rd_t cl_lbuf_rd,
+    output logic lbuf_cl_rdata_valid,
+    output logic [DATA_W-1:0] lbuf_cl_rdata,
+    input logic cl_lbuf_pop_valid,
+    input logic [CH_W-1:0] cl_lbuf_pop_chan,
+    output logic [LBANK_W-1:0] lbuf_cl_rd_bank,  // the copy phase (as lbuf_cp_rd_bank)
     // status
     output logic [NUM_CH-1:0] lbuf_ctl_busy
 );
@@ -86,38 +100,61 @@ module ut_lbuf
   end
 
   // ---------------------------------------------------------------- consumer ports
-  // Index CONS_EG is the egress packer, CONS_CP the copy packer.
-  logic       [CONS-1:0][  CH_W-1:0] cons_chan;
-  slot_head_t [CONS-1:0]             cons_head;
-  logic       [CONS-1:0]             cons_rd_valid;
-  lbuf_rd_t   [CONS-1:0]             cons_rd;
-  logic       [CONS-1:0]             cons_rdata_valid;
-  logic       [CONS-1:0][DATA_W-1:0] cons_rdata;
-  logic       [CONS-1:0]             cons_pop_valid;
-  logic       [CONS-1:0][  CH_W-1:0] cons_pop_chan;
-  logic       [CONS-1:0][BANK_W-1:0] cons_phase;
+  // Index CONS_EG is the egress packer, CONS_CP the bulk copy lane, CONS_CL the latency
+  // copy lane. The bank array has one read port per phase: PORT_EG for the egress packer,
+  // PORT_CP for the copy lane that reads (never both lanes in one cycle).
+  logic       [    CONS-1:0][  CH_W-1:0] cons_chan;
+  slot_head_t [    CONS-1:0]             cons_head;
+  logic       [    CONS-1:0]             cons_rd_valid;
+  lbuf_rd_t   [    CONS-1:0]             cons_rd;
+  logic       [    CONS-1:0]             cons_rdata_valid;
+  logic       [    CONS-1:0]             cons_pop_valid;
+  logic       [    CONS-1:0][  CH_W-1:0] cons_pop_chan;
+  logic       [RD_PORTS-1:0][BANK_W-1:0] port_phase;
+  logic       [RD_PORTS-1:0]             port_rd_valid;
+  logic       [RD_PORTS-1:0][WORD_W-1:0] port_rd_word;
+  logic       [RD_PORTS-1:0]             port_rdata_valid;
+  logic       [RD_PORTS-1:0][DATA_W-1:0] port_rdata;
+  logic                                  cp_rd_en;
+  // The bank each consumer may read now (the copy lanes share the copy phase): checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [    CONS-1:0][BANK_W-1:0] cons_phase;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     cons_chan[CONS_EG]      = pack_lbuf_chan;
     cons_chan[CONS_CP]      = cp_lbuf_chan;
+    cons_chan[CONS_CL]      = cl_lbuf_chan;
     cons_rd_valid[CONS_EG]  = pack_lbuf_rd_valid;
     cons_rd_valid[CONS_CP]  = cp_lbuf_rd_valid;
+    cons_rd_valid[CONS_CL]  = cl_lbuf_rd_valid;
     cons_rd[CONS_EG]        = pack_lbuf_rd;
     cons_rd[CONS_CP]        = cp_lbuf_rd;
+    cons_rd[CONS_CL]        = cl_lbuf_rd;
     cons_pop_valid[CONS_EG] = pack_lbuf_pop_valid;
     cons_pop_valid[CONS_CP] = cp_lbuf_pop_valid;
+    cons_pop_valid[CONS_CL] = cl_lbuf_pop_valid;
     cons_pop_chan[CONS_EG]  = pack_lbuf_pop_chan;
     cons_pop_chan[CONS_CP]  = cp_lbuf_pop_chan;
+    cons_pop_chan[CONS_CL]  = cl_lbuf_pop_chan;
   end
 
   assign lbuf_pack_head        = cons_head[CONS_EG];
   assign lbuf_cp_head          = cons_head[CONS_CP];
+  assign lbuf_cl_head          = cons_head[CONS_CL];
   assign lbuf_pack_rdata_valid = cons_rdata_valid[CONS_EG];
   assign lbuf_cp_rdata_valid   = cons_rdata_valid[CONS_CP];
-  assign lbuf_pack_rdata       = cons_rdata[CONS_EG];
-  assign lbuf_cp_rdata         = cons_rdata[CONS_CP];
-  assign lbuf_pack_rd_bank     = cons_phase[CONS_EG];
-  assign lbuf_cp_rd_bank       = cons_phase[CONS_CP];
+  assign lbuf_cl_rdata_valid   = cons_rdata_valid[CONS_CL];
+  assign lbuf_pack_rdata       = port_rdata[PORT_EG];
+  assign lbuf_cp_rdata         = port_rdata[PORT_CP];
+  assign lbuf_cl_rdata         = port_rdata[PORT_CP];
+  assign lbuf_pack_rd_bank     = port_phase[PORT_EG];
+  assign lbuf_cp_rd_bank       = port_phase[PORT_CP];
+  assign lbuf_cl_rd_bank       = port_phase[PORT_CP];
+  assign lbuf_cp_rd_en         = cp_rd_en;
+  assign cons_phase[CONS_EG]   = port_phase[PORT_EG];
+  assign cons_phase[CONS_CP]   = port_phase[PORT_CP];
+  assign cons_phase[CONS_CL]   = port_phase[PORT_CP];
 
   // ---------------------------------------------------------------- slot table
   logic [    BANK_W-1:0]             land_bank;
@@ -158,6 +195,7 @@ module ut_lbuf
       .rd_word     (rd_word),
       .pop_valid   (cons_pop_valid),
       .pop_chan    (cons_pop_chan),
+      .cp_rd_en    (cp_rd_en),
       .mark_bulk   (lbuf_sched_head),
       .mark_lat    (lbuf_sched_lat_head),
       .room_eg     (room_eg),
@@ -166,6 +204,36 @@ module ut_lbuf
       .sched_held  (lbuf_sched_held),
       .list_busy   (list_busy)
   );
+
+  // ---------------------------------------------------------------- copy read port
+  // The copy phase's port takes the read of the lane that reads: the latency lane reads
+  // only beats in the array, and the bulk lane only while cp_rd_en is high, which it is not
+  // while the latency lane's head has such a beat, so the select is one-hot or zero
+  // (asserted). The lane of each read is kept with it to route the read-data valid.
+  logic cp_port_cl;  // the copy port's read is the latency lane's
+  logic cl_s1_q;
+  logic cl_s2_q;
+
+  always_comb begin
+    cp_port_cl                = cons_rd_valid[CONS_CL];
+    port_rd_valid[PORT_EG]    = cons_rd_valid[CONS_EG];
+    port_rd_valid[PORT_CP]    = cons_rd_valid[CONS_CP] || cons_rd_valid[CONS_CL];
+    port_rd_word[PORT_EG]     = rd_word[CONS_EG];
+    port_rd_word[PORT_CP]     = cp_port_cl ? rd_word[CONS_CL] : rd_word[CONS_CP];
+    cons_rdata_valid[CONS_EG] = port_rdata_valid[PORT_EG];
+    cons_rdata_valid[CONS_CP] = port_rdata_valid[PORT_CP] && !cl_s2_q;
+    cons_rdata_valid[CONS_CL] = port_rdata_valid[PORT_CP] && cl_s2_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cl_s1_q <= 1'b0;
+      cl_s2_q <= 1'b0;
+    end else begin
+      cl_s1_q <= cp_port_cl;
+      cl_s2_q <= cl_s1_q;
+    end
+  end
 
   // ---------------------------------------------------------------- bank array
   // The landing list tracks beats by count; RLAST is checked against it in the read
@@ -182,11 +250,11 @@ module ut_lbuf
   ut_lbuf_banks u_banks (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rd_phase    (cons_phase),
-      .rd_valid    (cons_rd_valid),
-      .rd_word     (rd_word),
-      .rdata_valid (cons_rdata_valid),
-      .rdata       (cons_rdata),
+      .rd_phase    (port_phase),
+      .rd_valid    (port_rd_valid),
+      .rd_word     (port_rd_word),
+      .rdata_valid (port_rdata_valid),
+      .rdata       (port_rdata),
       .wr_valid    (rd_lbuf_land_valid),
       .wr_bank     (land_bank),
       .wr_word     (land_word),
@@ -218,9 +286,9 @@ module ut_lbuf
       .pop_bulk       (pack_lbuf_pkt_pop),
       .pop_lat        (pack_lbuf_lat_pkt_pop),
       .head_cp        (lbuf_cp_pkt),
-      .head_cp_lat    (lbuf_cp_lat_pkt),
+      .head_cp_lat    (lbuf_cl_pkt),
       .pop_cp         (cp_lbuf_pkt_pop),
-      .pop_cp_lat     (cp_lbuf_lat_pkt_pop),
+      .pop_cp_lat     (cl_lbuf_pkt_pop),
       .sched_head     (lbuf_sched_head),
       .sched_lat_head (lbuf_sched_lat_head),
       .sched_cp_head  (lbuf_sched_cp_head),
@@ -231,7 +299,7 @@ module ut_lbuf
   );
 
   // ---------------------------------------------------------------- reads in flight
-  // The channel of each read in the two read pipelines, for the busy vector: the channel
+  // The channel of each consumer's reads in its read pipeline, for the busy vector: the channel
   // of the head slot read (reads are of the registered head, asserted).
   logic [CONS-1:0]           rd_s1_valid_q;
   logic [CONS-1:0][CH_W-1:0] rd_s1_chan_q;

@@ -1,7 +1,7 @@
 // ut_lbuf_banks: bank array of the landing buffer with its write queues.
 // LBUF_BANKS one-port banks (ut_ram_1p, BANK_WORDS x DATA_W). Two consumer reads per
 // cycle at fixed bank phases: a phase counter steps every cycle; the egress consumer may
-// read bank rd_phase[CONS_EG] (the counter), the copy consumer bank rd_phase[CONS_CP] (the
+// read bank rd_phase[PORT_EG] (the counter), the copy consumer bank rd_phase[PORT_CP] (the
 // counter plus LBUF_BANKS / 2), both registered, so the reads never meet and every bank is
 // free of reads at least every other cycle. Per bank and cycle: a consumer read has
 // priority; else the oldest queued write of the bank; else the arriving R write. An
@@ -21,11 +21,11 @@ module ut_lbuf_banks
     input  logic                              clk,
     input  logic                              rst_n,
     // consumer reads (egress, copy), each of the bank of its phase
-    output logic [      CONS-1:0][BANK_W-1:0] rd_phase,      // bank each may read now
-    input  logic [      CONS-1:0]             rd_valid,
-    input  logic [      CONS-1:0][WORD_W-1:0] rd_word,
-    output logic [      CONS-1:0]             rdata_valid,
-    output logic [      CONS-1:0][DATA_W-1:0] rdata,
+    output logic [  RD_PORTS-1:0][BANK_W-1:0] rd_phase,      // bank each may read now
+    input  logic [  RD_PORTS-1:0]             rd_valid,
+    input  logic [  RD_PORTS-1:0][WORD_W-1:0] rd_word,
+    output logic [  RD_PORTS-1:0]             rdata_valid,
+    output logic [  RD_PORTS-1:0][DATA_W-1:0] rdata,
     // R write
     input  logic                              wr_valid,
     input  logic [    BANK_W-1:0]             wr_bank,
@@ -80,15 +80,15 @@ module ut_lbuf_banks
   // banks (its own register, so both outputs come straight from flops).
   localparam logic [BANK_W-1:0] HALF_BANKS = BANK_W'(LBUF_BANKS / 2);
 
-  logic [CONS-1:0][BANK_W-1:0] phase_q;
+  logic [RD_PORTS-1:0][BANK_W-1:0] phase_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q[CONS_EG] <= '0;
-      phase_q[CONS_CP] <= HALF_BANKS;
+      phase_q[PORT_EG] <= '0;
+      phase_q[PORT_CP] <= HALF_BANKS;
     end else begin
-      phase_q[CONS_EG] <= phase_q[CONS_EG] + 1'b1;
-      phase_q[CONS_CP] <= phase_q[CONS_CP] + 1'b1;
+      phase_q[PORT_EG] <= phase_q[PORT_EG] + 1'b1;
+      phase_q[PORT_CP] <= phase_q[PORT_CP] + 1'b1;
     end
   end
 
@@ -122,9 +122,9 @@ module ut_lbuf_banks
     // The bank selection of a read is a decode of the phase flops; the consumer's bank
     // is asserted to be its phase (ut_lbuf_chk).
     always_comb begin
-      rd_cp_k[k]  = rd_valid[CONS_CP] && (phase_q[CONS_CP] == BANK_W'(k));
-      rd_k[k]     = (rd_valid[CONS_EG] && (phase_q[CONS_EG] == BANK_W'(k))) || rd_cp_k[k];
-      rd_addr     = rd_cp_k[k] ? rd_word[CONS_CP] : rd_word[CONS_EG];
+      rd_cp_k[k]  = rd_valid[PORT_CP] && (phase_q[PORT_CP] == BANK_W'(k));
+      rd_k[k]     = (rd_valid[PORT_EG] && (phase_q[PORT_EG] == BANK_W'(k))) || rd_cp_k[k];
+      rd_addr     = rd_cp_k[k] ? rd_word[PORT_CP] : rd_word[PORT_EG];
       arr_k[k]    = wr_valid && (wr_bank == BANK_W'(k));
       serve_k[k]  = !rd_k[k] && q_valid;
       direct_k[k] = arr_k[k] && !rd_k[k] && !q_valid;
@@ -228,10 +228,10 @@ module ut_lbuf_banks
 
   // ---------------------------------------------------------------- read pipelines
   // One per consumer; the bank read is the consumer's phase of the request cycle.
-  logic [CONS-1:0]             rd_s1_valid_q;
-  logic [CONS-1:0][BANK_W-1:0] rd_s1_bank_q;
-  logic [CONS-1:0]             rd_s2_valid_q;
-  logic [CONS-1:0][DATA_W-1:0] rd_s2_data_q;
+  logic [RD_PORTS-1:0]             rd_s1_valid_q;
+  logic [RD_PORTS-1:0][BANK_W-1:0] rd_s1_bank_q;
+  logic [RD_PORTS-1:0]             rd_s2_valid_q;
+  logic [RD_PORTS-1:0][DATA_W-1:0] rd_s2_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,7 +243,7 @@ module ut_lbuf_banks
     end
   end
 
-  for (genvar i = 0; i < CONS; i++) begin : g_rd
+  for (genvar i = 0; i < RD_PORTS; i++) begin : g_rd
     always_ff @(posedge clk) begin
       if (rd_valid[i]) rd_s1_bank_q[i] <= phase_q[i];
     end

@@ -13,9 +13,9 @@ module ut_lbuf_banks_chk
 (
     input logic                                clk,
     input logic                                rst_n,
-    input logic [      CONS-1:0][  BANK_W-1:0] phase_q,
-    input logic [      CONS-1:0]               rd_valid,
-    input logic [      CONS-1:0]               rdata_valid,
+    input logic [  RD_PORTS-1:0][  BANK_W-1:0] phase_q,
+    input logic [  RD_PORTS-1:0]               rd_valid,
+    input logic [  RD_PORTS-1:0]               rdata_valid,
     input logic [LBUF_BANKS-1:0]               rd_k,
     input logic [LBUF_BANKS-1:0]               arr_k,
     input logic [LBUF_BANKS-1:0]               serve_k,
@@ -45,14 +45,14 @@ module ut_lbuf_banks_chk
 
   a_phase_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phase_q[CONS_CP] == phase_q[CONS_EG] + HALF_BANKS)
+    phase_q[PORT_CP] == phase_q[PORT_EG] + HALF_BANKS)
   else $error("ut_lbuf: bank phases not half the banks apart");
 
   a_phase_step :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) |-> (phase_q[CONS_EG] == $past(
-      phase_q[CONS_EG]
+  ) |-> (phase_q[PORT_EG] == $past(
+      phase_q[PORT_EG]
   ) + 1'b1))
   else $error("ut_lbuf: bank phase did not step");
 
@@ -72,7 +72,7 @@ module ut_lbuf_banks_chk
     else $error("ut_lbuf: more than one access to bank %0d", k);
   end
 
-  for (genvar i = 0; i < CONS; i++) begin : g_cons
+  for (genvar i = 0; i < RD_PORTS; i++) begin : g_cons
     a_rd_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid[i] |-> ##LBUF_RD_LAT rdata_valid[i])

@@ -6,6 +6,10 @@
 // three head vectors (bulk egress, latency, copy) never name one channel; no packet order
 // overflows, dead entries included (every push finds room in the order's FIFO); the copy
 // pool's last HEAD_RESERVE free slots go only to a copy burst of the copy order's head.
+// Copy lanes: the copy port's read select is one-hot or zero (never both lanes in one
+// cycle); the bulk lane reads only with lbuf_cp_rd_en, and never while the latency lane's
+// head has a latency copy beat in the array (a latency-class beat waits behind no bulk read);
+// each consumer's read data returns LBUF_RD_LAT cycles after its own read, and only then.
 module ut_lbuf_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -29,8 +33,34 @@ module ut_lbuf_chk
     input logic                                alloc_valid,
     input logic       [  CH_W-1:0]             alloc_chan,
     input pool_e                               alloc_pool,
-    input logic       [  SLOT_W:0]             free_cp
+    input logic       [  SLOT_W:0]             free_cp,
+    input logic       [  CONS-1:0]             cons_rdata_valid,
+    input logic                                lbuf_cp_rd_en
 );
+
+  a_copy_port_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {cons_rd_valid[CONS_CP], cons_rd_valid[CONS_CL]}
+  ))
+  else $error("ut_lbuf: both copy lanes read in one cycle");
+
+  a_cp_rd_en :
+  assert property (@(posedge clk) disable iff (!rst_n) cons_rd_valid[CONS_CP] |-> lbuf_cp_rd_en)
+  else $error("ut_lbuf: the bulk copy lane reads without lbuf_cp_rd_en");
+
+  a_lat_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cons_rd_valid[CONS_CP] |-> !(cons_head[CONS_CL].present && cons_head[CONS_CL].meta.copy &&
+                                 cons_head[CONS_CL].meta.lat && (cons_head[CONS_CL].wbeats != '0)))
+  else $error("ut_lbuf: the bulk copy lane reads while a latency copy beat waits in the array");
+
+  for (genvar i = 0; i < CONS; i++) begin : g_rdata
+    a_rdata_own :
+    assert property (@(posedge clk) disable iff (!rst_n) cons_rdata_valid[i] == $past(
+        cons_rd_valid[i], LBUF_RD_LAT
+    ))
+    else $error("ut_lbuf: read data of consumer %0d not exactly LBUF_RD_LAT after its read", i);
+  end
 
   for (genvar i = 0; i < CONS; i++) begin : g_cons
     a_read_in_phase :
@@ -93,5 +123,7 @@ bind ut_lbuf ut_lbuf_chk u_lbuf_chk (
     .alloc_valid        (rd_lbuf_alloc_valid),
     .alloc_chan         (rd_lbuf_alloc.chan),
     .alloc_pool         (u_slots.u_pool.alloc_pool),
-    .free_cp            (u_slots.u_pool.free_cp_q)
+    .free_cp            (u_slots.u_pool.free_cp_q),
+    .cons_rdata_valid   (cons_rdata_valid),
+    .lbuf_cp_rd_en      (lbuf_cp_rd_en)
 );

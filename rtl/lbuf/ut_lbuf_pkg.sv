@@ -16,11 +16,17 @@ package ut_lbuf_pkg;
   localparam int SPAN_W = BBYTES_W;  // first_lane + bytes - 1
 
   // ---------------------------------------------------------------- consumers
-  // The egress packer and the copy packer each read one beat per cycle, in the bank of
-  // their fixed phase (egress: the phase counter; copy: the counter plus LBUF_BANKS / 2).
-  localparam int CONS = 2;
+  // The egress packer, the bulk copy lane and the latency copy lane. The egress packer reads
+  // in the egress phase (the phase counter), the two copy lanes share the copy phase (the
+  // counter plus LBUF_BANKS / 2), the latency lane first: the bank array has one read port
+  // per phase (RD_PORTS), the copy port serving one lane per cycle.
+  localparam int CONS = 3;
   localparam int CONS_EG = 0;
   localparam int CONS_CP = 1;
+  localparam int CONS_CL = 2;
+  localparam int RD_PORTS = 2;
+  localparam int PORT_EG = 0;
+  localparam int PORT_CP = 1;
 
   // ---------------------------------------------------------------- write queues
   // Each bank is read in at most every other cycle, and each channel's landing beats visit
@@ -93,6 +99,17 @@ package ut_lbuf_pkg;
     linear = {slot, beat};
     return WORD_W'(linear >> BANK_W);
   endfunction
+
+  // Beat of a slot held in a bank word, given the bank less the slot's rotation: the row of
+  // the beat in the slot (the word's low ROW_W bits) above that bank offset.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [BEAT_W-1:0] word_beat(logic [WORD_W-1:0] word,
+                                                  logic [BANK_W-1:0] bank_off);
+    logic [WORD_W+BANK_W-1:0] linear;
+    linear = {word, bank_off};
+    return BEAT_W'(linear);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Slot of a bank word.
   function automatic logic [SLOT_W-1:0] word_slot(logic [WORD_W-1:0] word);

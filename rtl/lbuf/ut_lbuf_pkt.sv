@@ -12,9 +12,10 @@
 // sched_lat_head name the egress bulk / latency head channel h while h has one live entry
 // there and is allocating it (sched_lat_head also, with its order empty, the channel of its
 // last push); sched_cp_head, one mark for both copy orders, the same for a copy head, kept
-// by its holder until its last burst, given to the latency copy head first; while the bulk
-// copy head holds it the latency copy head is hidden, so the copy consumer takes the marked
-// packet. room_eg / room_cp: next-state room of the fuller egress and copy order.
+// by its holder until its last burst; a free mark goes to the eligible head of the copy
+// order that did not take it last first (latency copy order first after reset). Each copy
+// order has its own consumer (bulk and latency copy lane); no head is hidden for the mark.
+// room_eg / room_cp: next-state room of the fuller egress and copy order.
 module ut_lbuf_pkt
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -35,7 +36,7 @@ module ut_lbuf_pkt
     output pkt_head_t              head_lat,
     input  logic                   pop_bulk,
     input  logic                   pop_lat,
-    // copy consumer
+    // copy lanes: the bulk copy order (bulk lane), the latency copy order (latency lane)
     output pkt_head_t              head_cp,
     output pkt_head_t              head_cp_lat,
     input  logic                   pop_cp,
@@ -306,13 +307,33 @@ module ut_lbuf_pkt
 
   // One copy mark for both copy orders: the holder keeps it until its last burst (or its
   // drain), so a mark never moves away from a burst granted on it; a free mark goes to the
-  // latency copy head before the bulk copy head. Each vector has at most one bit (the head
-  // channel of its order), so the result has at most one bit.
+  // eligible head of the order that did not take it last first (cp_last_lat_q), so a lane in
+  // a packet that needs the copy pool's last slots gets the mark after at most one
+  // descriptor of the other lane. Each vector has at most one bit (the head channel of its
+  // order), so the result has at most one bit.
+  logic cp_last_lat_q;  // the last mark taken went to the latency copy order
+  logic cp_last_lat_d;
+
   always_comb begin
-    cp_keep_d = sched_cp_head_q & (cp_elig_d | cp_lat_elig_d);
-    if (cp_keep_d != '0) sched_cp_head_d = cp_keep_d;
-    else if (cp_lat_elig_d != '0) sched_cp_head_d = cp_lat_elig_d;
-    else sched_cp_head_d = cp_elig_d;
+    cp_keep_d     = sched_cp_head_q & (cp_elig_d | cp_lat_elig_d);
+    cp_last_lat_d = cp_last_lat_q;
+    if (cp_keep_d != '0) begin
+      sched_cp_head_d = cp_keep_d;
+    end else if ((cp_lat_elig_d != '0) && (!cp_last_lat_q || (cp_elig_d == '0))) begin
+      sched_cp_head_d = cp_lat_elig_d;
+      cp_last_lat_d   = 1'b1;
+    end else begin
+      sched_cp_head_d = cp_elig_d;
+      if (cp_elig_d != '0) cp_last_lat_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_last_lat_q <= 1'b0;
+    end else begin
+      cp_last_lat_q <= cp_last_lat_d;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -327,19 +348,13 @@ module ut_lbuf_pkt
     end
   end
 
-  assign sched_head     = sched_head_q;
-  assign sched_lat_head = sched_lat_head_q;
-  assign sched_cp_head  = sched_cp_head_q;
+  assign sched_head        = sched_head_q;
+  assign sched_lat_head    = sched_lat_head_q;
+  assign sched_cp_head     = sched_cp_head_q;
 
-  // The latency copy head is hidden while the bulk copy head holds the copy mark (it is
-  // issuing its descriptor and keeps the copy pool's last HEAD_RESERVE slots until its last
-  // burst): the copy consumer takes the marked packet first, so the packet it is in never
-  // waits for slots that a packet it does not read holds.
-  logic cp_bulk_marked;  // the bulk copy head holds the copy mark (flops)
-
-  assign cp_bulk_marked = head_valid_q[ORDER_CP] && sched_cp_head_q[head_chan_q[ORDER_CP]];
-  assign head_cp_lat.valid = head_valid_q[ORDER_CP_LAT] && !head_dead[ORDER_CP_LAT] &&
-                             !cp_bulk_marked;
-  assign head_cp_lat.chan = head_chan_q[ORDER_CP_LAT];
+  // The latency copy order has its own consumer (the latency copy lane): its head is shown
+  // like every other, whoever holds the copy mark.
+  assign head_cp_lat.valid = head_valid_q[ORDER_CP_LAT] && !head_dead[ORDER_CP_LAT];
+  assign head_cp_lat.chan  = head_chan_q[ORDER_CP_LAT];
 
 endmodule

@@ -3,7 +3,7 @@
 // order head's channel (the latency vector with its order empty: the channel of the last
 // push; the copy vector the head of either copy order), never a channel with dead entries
 // there; the copy mark leaves its holder only when the holder's packet is no longer open;
-// the latency copy head is visible only while the bulk copy head holds no mark; a consumer
+// each copy head is shown whenever it is live (no head is hidden for the mark); a consumer
 // pop only of an order with a head entry, never of a dead head; a visible head is live and
 // its channel not draining; no channel has entries in an egress and a copy order at once; the
 // order FIFOs are never written when full; per channel the entry counts stay within range,
@@ -36,6 +36,11 @@ module ut_lbuf_pkt_chk
     input logic      [NUM_CH-1:0]                            sched_lat_head,
     input logic      [NUM_CH-1:0]                            sched_cp_head,
     input logic                                              lat_last_valid_q,
+    input logic      [NUM_CH-1:0]                            sched_cp_head_q,
+    input logic      [NUM_CH-1:0]                            sched_cp_head_d,
+    input logic      [NUM_CH-1:0]                            cp_elig_d,
+    input logic      [NUM_CH-1:0]                            cp_lat_elig_d,
+    input logic                                              cp_last_lat_q,
     input logic      [  CH_W-1:0]                            lat_last_chan_q
 );
 
@@ -82,10 +87,21 @@ module ut_lbuf_pkt_chk
     else $error("ut_lbuf: copy mark left channel %0d inside its packet", c);
   end
 
-  a_cp_lat_hidden :
+  // Each copy order has its own consumer: the latency copy head is never hidden for the mark.
+  a_cp_lat_shown :
   assert property (@(posedge clk) disable iff (!rst_n)
-    head_cp_lat_valid |-> !(head_valid_q[ORDER_CP] && sched_cp_head[head_chan_q[ORDER_CP]]))
-  else $error("ut_lbuf: latency copy head shown while the bulk copy head holds the copy mark");
+    head_cp_lat_valid == (head_valid_q[ORDER_CP_LAT] && !chan_drain[head_chan_q[ORDER_CP_LAT]] &&
+                          (dead_q[head_chan_q[ORDER_CP_LAT]][ORDER_CP_LAT] == '0)))
+  else $error("ut_lbuf: latency copy head hidden while live");
+
+  // A free mark taken while both copy heads were eligible goes to the order that did not
+  // take it last.
+  a_cp_mark_alternates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((sched_cp_head_q == '0) || ((sched_cp_head_q & (cp_elig_d | cp_lat_elig_d)) == '0)) &&
+    (cp_elig_d != '0) && (cp_lat_elig_d != '0) |->
+      (sched_cp_head_d == (cp_last_lat_q ? cp_elig_d : cp_lat_elig_d)))
+  else $error("ut_lbuf: free copy mark not given to the other copy order first");
 
   a_pop_cp :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -97,10 +113,6 @@ module ut_lbuf_pkt_chk
     pop_cp_lat |-> head_valid_q[ORDER_CP_LAT] &&
                    (dead_q[head_chan_q[ORDER_CP_LAT]][ORDER_CP_LAT] == '0))
   else $error("ut_lbuf: consumer pop of an empty latency copy order or of a dead entry");
-
-  a_pop_cp_one :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pop_cp && pop_cp_lat))
-  else $error("ut_lbuf: copy consumer pops both copy orders in one cycle");
 
   a_head_live_cp :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -216,5 +228,10 @@ bind ut_lbuf_pkt ut_lbuf_pkt_chk u_lbuf_pkt_chk (
     .sched_lat_head   (sched_lat_head),
     .sched_cp_head    (sched_cp_head),
     .lat_last_valid_q (lat_last_valid_q),
+    .sched_cp_head_q  (sched_cp_head_q),
+    .sched_cp_head_d  (sched_cp_head_d),
+    .cp_elig_d        (cp_elig_d),
+    .cp_lat_elig_d    (cp_lat_elig_d),
+    .cp_last_lat_q    (cp_last_lat_q),
     .lat_last_chan_q  (lat_last_chan_q)
 );

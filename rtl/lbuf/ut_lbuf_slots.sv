@@ -6,9 +6,13 @@
 // Allocation: the free-list head is linked at the channel's tails in the cycle of
 // alloc_valid and charged to a pool. Landing: land_bank and land_word (from flops, per
 // channel) address the arriving beat. Ready: the cycle after the last beat is written to
-// the array (a null slot the cycle after allocation). Heads: one register per consumer
-// (egress, copy), loaded with the head slot of its head_chan as the table will be in the
-// next cycle; the read's bank rotation comes with it. Pops of a draining channel are
+// the array (a null slot the cycle after allocation); a latency-class slot's head also shows
+// its leading beats in the array (written-beat mask), so it is read as its beats land. Heads:
+// one register per consumer (egress, bulk copy lane, latency copy lane), loaded with the
+// head slot of its head_chan as the table will be in the next cycle; the read's bank
+// rotation comes with it. cp_rd_en, registered with the latency lane's head, lets the bulk
+// copy lane read only while that head has no beat in the array (latency lane first). The
+// two copy lanes pop only with a last read, never in one cycle: one free port serves both. Pops of a draining channel are
 // ignored; a draining channel's ready head slots are freed here, one per cycle (round
 // robin among draining channels), in the same cycle as pops of both consumers. Cancel
 // (cancel_valid): the named channel's next landing slot will get no beats (its command
@@ -39,7 +43,8 @@ module ut_lbuf_slots
     // writes performed in the bank array in this cycle
     input  logic         [LBUF_BANKS-1:0]               wr_done,
     input  logic         [LBUF_BANKS-1:0][  WORD_W-1:0] wr_done_word,
-    // consumers (index CONS_EG: egress packer, CONS_CP: copy packer)
+    // consumers (index CONS_EG: egress packer, CONS_CP: bulk copy lane, CONS_CL: latency
+    // copy lane)
     input  logic         [      CONS-1:0][    CH_W-1:0] head_chan,
     output slot_head_t   [      CONS-1:0]               head,
     input  logic         [      CONS-1:0]               rd_valid,
@@ -48,6 +53,7 @@ module ut_lbuf_slots
     output logic         [      CONS-1:0][  WORD_W-1:0] rd_word,
     input  logic         [      CONS-1:0]               pop_valid,
     input  logic         [      CONS-1:0][    CH_W-1:0] pop_chan,
+    output logic                                        cp_rd_en,      // bulk copy lane may read
     // head marks of the packet orders (registered, as shown to the scheduler)
     input  logic         [    NUM_CH-1:0]               mark_bulk,     // bulk egress order head
     input  logic         [    NUM_CH-1:0]               mark_lat,      // latency order head
@@ -62,38 +68,42 @@ module ut_lbuf_slots
   localparam logic [CREDIT_W-1:0] ONE_SLOT = CREDIT_W'(1);
 
   // ---------------------------------------------------------------- per-slot state
-  slot_info_t [LBUF_SLOTS-1:0]               info_q;  // metadata without the code
-  logic       [LBUF_SLOTS-1:0][  BANK_W-1:0] rot_q;  // bank of beat 0
-  logic       [LBUF_SLOTS-1:0][NBEATS_W-1:0] nb_q;  // beats of the burst
-  logic       [LBUF_SLOTS-1:0][  SLOT_W-1:0] cnext_q;  // consume-list successor
-  logic       [LBUF_SLOTS-1:0][  SLOT_W-1:0] lnext_q;  // landing-list successor
-  err_e       [LBUF_SLOTS-1:0]               err_q;  // first failing response
-  logic       [LBUF_SLOTS-1:0][  BEAT_W-1:0] ebeat_q;  // beat of the first failing response
-  logic       [LBUF_SLOTS-1:0][NBEATS_W-1:0] wcnt_q;  // beats written to the array
-  logic       [LBUF_SLOTS-1:0]               rdy_q;  // every beat is in the array
-  logic       [LBUF_SLOTS-1:0]               rdy_nx;  // next-state ready bit
-  err_e       [LBUF_SLOTS-1:0]               err_nx;  // next-state code
-  logic       [LBUF_SLOTS-1:0][  BEAT_W-1:0] ebeat_nx;  // next-state failing beat
-  pool_e      [LBUF_SLOTS-1:0]               pool_q;  // pool the slot is charged to
+  slot_info_t [LBUF_SLOTS-1:0] info_q;  // metadata without the code
+  logic [LBUF_SLOTS-1:0][BANK_W-1:0] rot_q;  // bank of beat 0
+  logic [LBUF_SLOTS-1:0][NBEATS_W-1:0] nb_q;  // beats of the burst
+  logic [LBUF_SLOTS-1:0][SLOT_W-1:0] cnext_q;  // consume-list successor
+  logic [LBUF_SLOTS-1:0][SLOT_W-1:0] lnext_q;  // landing-list successor
+  err_e [LBUF_SLOTS-1:0] err_q;  // first failing response
+  logic [LBUF_SLOTS-1:0][BEAT_W-1:0] ebeat_q;  // beat of the first failing response
+  logic [LBUF_SLOTS-1:0][NBEATS_W-1:0] wcnt_q;  // beats written to the array
+  logic [LBUF_SLOTS-1:0] rdy_q;  // every beat is in the array
+  logic [LBUF_SLOTS-1:0] rdy_nx;  // next-state ready bit
+  logic [LBUF_SLOTS-1:0][BURST_BEATS-1:0] wm_q;  // beats written to the array
+  logic [LBUF_SLOTS-1:0][BURST_BEATS-1:0] wm_nx;  // next-state written-beat mask
+  err_e [LBUF_SLOTS-1:0] err_nx;  // next-state code
+  logic [LBUF_SLOTS-1:0][BEAT_W-1:0] ebeat_nx;  // next-state failing beat
+  pool_e [LBUF_SLOTS-1:0] pool_q;  // pool the slot is charged to
 
   // ---------------------------------------------------------------- per-channel state
-  logic       [    NUM_CH-1:0][  SLOT_W-1:0] chead_q;  // consume list: head (next to consume)
-  logic       [    NUM_CH-1:0][  SLOT_W-1:0] ctail_q;
-  logic       [    NUM_CH-1:0][CREDIT_W-1:0] ccnt_q;  // slots in the consume list
-  logic       [    NUM_CH-1:0][  SLOT_W-1:0] lhead_q;  // landing list: the slot landing next
-  logic       [    NUM_CH-1:0][  SLOT_W-1:0] ltail_q;
-  logic       [    NUM_CH-1:0][CREDIT_W-1:0] lcnt_q;  // slots in the landing list
-  logic       [    NUM_CH-1:0][  BEAT_W-1:0] lbeat_q;  // beat of the landing slot that lands next
-  logic       [    NUM_CH-1:0][  BANK_W-1:0] lbank_q;  // its bank
-  logic       [    NUM_CH-1:0][NBEATS_W-1:0] lnb_q;  // beats of the landing slot
-  logic       [    NUM_CH-1:0][  BANK_W-1:0] phase_q;  // bank after the last allocated beat
+  logic [NUM_CH-1:0][SLOT_W-1:0] chead_q;  // consume list: head (next to consume)
+  logic [NUM_CH-1:0][SLOT_W-1:0] ctail_q;
+  logic [NUM_CH-1:0][CREDIT_W-1:0] ccnt_q;  // slots in the consume list
+  logic [NUM_CH-1:0][SLOT_W-1:0] lhead_q;  // landing list: the slot landing next
+  logic [NUM_CH-1:0][SLOT_W-1:0] ltail_q;
+  logic [NUM_CH-1:0][CREDIT_W-1:0] lcnt_q;  // slots in the landing list
+  logic [NUM_CH-1:0][BEAT_W-1:0] lbeat_q;  // beat of the landing slot that lands next
+  logic [NUM_CH-1:0][BANK_W-1:0] lbank_q;  // its bank
+  logic [NUM_CH-1:0][NBEATS_W-1:0] lnb_q;  // beats of the landing slot
+  logic [NUM_CH-1:0][BANK_W-1:0] phase_q;  // bank after the last allocated beat
 
   // ---------------------------------------------------------------- free list
-  logic       [      CONS-1:0]               pop_do;
-  logic       [      CONS-1:0][  SLOT_W-1:0] pop_slot;
-  logic                                      drain_do;
-  logic       [    SLOT_W-1:0]               drain_slot;
-  logic       [FREE_CNT_W-1:0]               free_cnt;
+  logic [CONS-1:0] pop_do;
+  logic [CONS-1:0][SLOT_W-1:0] pop_slot;
+  logic drain_do;
+  logic [SLOT_W-1:0] drain_slot;
+  logic cp_pop_do;  // a copy lane frees a slot
+  logic [SLOT_W-1:0] cp_pop_slot;
+  logic [FREE_CNT_W-1:0] free_cnt;
 
   ut_lbuf_free u_free (
       .clk         (clk),
@@ -102,8 +112,8 @@ module ut_lbuf_slots
       .head        (alloc_slot),
       .free_a_valid(pop_do[CONS_EG]),
       .free_a_slot (pop_slot[CONS_EG]),
-      .free_b_valid(pop_do[CONS_CP]),
-      .free_b_slot (pop_slot[CONS_CP]),
+      .free_b_valid(cp_pop_do),
+      .free_b_slot (cp_pop_slot),
       .free_c_valid(drain_do),
       .free_c_slot (drain_slot),
       .count       (free_cnt)
@@ -166,7 +176,9 @@ module ut_lbuf_slots
   assign x_next = lnext_q[x_slot];
 
   // ---------------------------------------------------------------- consumer pops
-  // The two consumers never pop one channel (a channel has one direction; asserted).
+  // The consumers never pop one channel (a channel has one direction and one class;
+  // asserted). The two copy lanes pop only with the read of a slot's last beat, and they
+  // never read in one cycle, so their pops share one free port (asserted).
   logic [CONS-1:0][SLOT_W-1:0] pop_next;
 
   always_comb begin
@@ -175,6 +187,8 @@ module ut_lbuf_slots
       pop_next[i] = cnext_q[pop_slot[i]];
       pop_do[i]   = pop_valid[i] && !chan_drain[pop_chan[i]] && (ccnt_q[pop_chan[i]] != '0);
     end
+    cp_pop_do   = pop_do[CONS_CP] || pop_do[CONS_CL];
+    cp_pop_slot = pop_do[CONS_CL] ? pop_slot[CONS_CL] : pop_slot[CONS_CP];
   end
 
   // ---------------------------------------------------------------- drain free
@@ -225,6 +239,7 @@ module ut_lbuf_slots
     logic                add;
     logic                rm_pop_eg;
     logic                rm_pop_cp;
+    logic                rm_pop_cl;
     logic                rm_drain;
     logic                rm;
     logic [  SLOT_W-1:0] rm_next;
@@ -246,9 +261,13 @@ module ut_lbuf_slots
       add       = alloc_valid && (a_chan == CH_W'(c));
       rm_pop_eg = pop_do[CONS_EG] && (pop_chan[CONS_EG] == CH_W'(c));
       rm_pop_cp = pop_do[CONS_CP] && (pop_chan[CONS_CP] == CH_W'(c));
+      rm_pop_cl = pop_do[CONS_CL] && (pop_chan[CONS_CL] == CH_W'(c));
       rm_drain  = drain_grant[c];
-      rm        = rm_pop_eg || rm_pop_cp || rm_drain;
-      rm_next   = rm_pop_eg ? pop_next[CONS_EG] : (rm_pop_cp ? pop_next[CONS_CP] : drain_next);
+      rm        = rm_pop_eg || rm_pop_cp || rm_pop_cl || rm_drain;
+      rm_next   = drain_next;
+      if (rm_pop_eg) rm_next = pop_next[CONS_EG];
+      else if (rm_pop_cp) rm_next = pop_next[CONS_CP];
+      else if (rm_pop_cl) rm_next = pop_next[CONS_CL];
       ladd      = add && (a_nb != '0);
       lput      = land_valid && (land_chan == CH_W'(c));
       lcan      = cancel_valid && (cancel_chan == CH_W'(c));
@@ -347,26 +366,35 @@ module ut_lbuf_slots
 
   // ---------------------------------------------------------------- per-slot updates
   for (genvar s = 0; s < LBUF_SLOTS; s++) begin : g_slot
-    logic                alloc_s;
-    logic                land_s;
-    logic                cancel_s;
-    logic [NBEATS_W-1:0] inc;
-    logic [NBEATS_W-1:0] wcnt_d;
-    logic                rdy_d;
-    err_e                err_d;
-    logic [  BEAT_W-1:0] ebeat_d;
+    logic                   alloc_s;
+    logic                   land_s;
+    logic                   cancel_s;
+    logic [   NBEATS_W-1:0] inc;
+    logic [BURST_BEATS-1:0] wm_set;  // beats of this slot written in this cycle
+    logic [   NBEATS_W-1:0] wcnt_d;
+    logic                   rdy_d;
+    err_e                   err_d;
+    logic [     BEAT_W-1:0] ebeat_d;
 
     assign alloc_s  = alloc_valid && (alloc_slot == SLOT_W'(s));
     assign land_s   = land_valid && (l_slot == SLOT_W'(s));
     assign cancel_s = cancel_valid && (x_slot == SLOT_W'(s));
 
     // Writes of this slot performed in this cycle, one per bank at most.
+    // The beat of a write: its row in the slot (the word's low bits) and its bank less the
+    // slot's rotation.
     always_comb begin
-      inc = '0;
+      inc    = '0;
+      wm_set = '0;
       for (int k = 0; k < LBUF_BANKS; k++) begin
-        if (wr_done[k] && (word_slot(wr_done_word[k]) == SLOT_W'(s))) inc = inc + 1'b1;
+        if (wr_done[k] && (word_slot(wr_done_word[k]) == SLOT_W'(s))) begin
+          inc                                                     = inc + 1'b1;
+          wm_set[word_beat(wr_done_word[k], BANK_W'(k)-rot_q[s])] = 1'b1;
+        end
       end
     end
+
+    assign wm_nx[s] = alloc_s ? '0 : (wm_q[s] | wm_set);
 
     always_comb begin
       wcnt_d = alloc_s ? '0 : wcnt_q[s] + inc;
@@ -400,11 +428,13 @@ module ut_lbuf_slots
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wcnt_q[s]  <= '0;
+        wm_q[s]    <= '0;
         rdy_q[s]   <= 1'b0;
         err_q[s]   <= ERR_OK;
         ebeat_q[s] <= '0;
       end else begin
         wcnt_q[s]  <= wcnt_d;
+        wm_q[s]    <= wm_nx[s];
         rdy_q[s]   <= rdy_d;
         err_q[s]   <= err_d;
         ebeat_q[s] <= ebeat_d;
@@ -444,7 +474,21 @@ module ut_lbuf_slots
   // so it equals a look-up of the table in the next cycle. The candidates (current head,
   // its successor, the slot allocated now) are looked up from flops; this cycle's removal
   // (a pop or drain free of head_chan[i]) only selects among them.
-  logic [CONS-1:0][BANK_W-1:0] head_rot_q;  // bank rotation of each head slot
+  logic       [CONS-1:0][BANK_W-1:0] head_rot_q;  // bank rotation of each head slot
+  slot_head_t [CONS-1:0]             head_nx;  // next-state head registers
+
+  // Leading ones of a written-beat mask: the beats read may go up to, in beat order.
+  function automatic logic [BEAT_W:0] lead_ones(logic [BURST_BEATS-1:0] m);
+    logic [BEAT_W:0] n;
+    logic            run;
+    n   = '0;
+    run = 1'b1;
+    for (int b = 0; b < BURST_BEATS; b++) begin
+      run = run && m[b];
+      if (run) n = (BEAT_W + 1)'(b + 1);
+    end
+    return n;
+  endfunction
 
   for (genvar i = 0; i < CONS; i++) begin : g_head
     logic                    h_add;  // head_chan allocates in this cycle
@@ -458,16 +502,17 @@ module ut_lbuf_slots
 
     always_comb begin
       h_chan = head_chan[i];
-      h_cur = chead_q[h_chan];
+      h_cur  = chead_q[h_chan];
       h_succ = cnext_q[h_cur];
-      h_add = alloc_valid && (a_chan == h_chan);
-      h_rm       = (pop_do[CONS_EG] && (pop_chan[CONS_EG] == h_chan)) ||
-                   (pop_do[CONS_CP] && (pop_chan[CONS_CP] == h_chan)) ||
-                   (drain_do && (drain_chan == h_chan));
-      h_pick = h_rm ? h_succ : h_cur;
+      h_add  = alloc_valid && (a_chan == h_chan);
+      h_rm   = drain_do && (drain_chan == h_chan);
+      for (int j = 0; j < CONS; j++) begin
+        h_rm = h_rm || (pop_do[j] && (pop_chan[j] == h_chan));
+      end
+      h_pick     = h_rm ? h_succ : h_cur;
       // empty list, or its only slot leaves: the slot allocated now (if any) is the head
       h_take_new = (ccnt_q[h_chan] == '0) || (h_rm && (ccnt_q[h_chan] == ONE_SLOT));
-      head_d = '0;
+      head_d     = '0;
       if (h_take_new) begin
         head_d.present         = h_add;
         head_d.ready           = (a_nb == '0);
@@ -484,6 +529,7 @@ module ut_lbuf_slots
         head_d.meta.err        = ERR_OK;
         head_d.meta.err_beat   = '0;
         head_d.rot             = a_rot;
+        head_d.wbeats          = '0;
       end else begin
         head_d.present         = 1'b1;
         head_d.ready           = rdy_nx[h_pick];
@@ -500,12 +546,16 @@ module ut_lbuf_slots
         head_d.meta.err        = err_nx[h_pick];
         head_d.meta.err_beat   = ebeat_nx[h_pick];
         head_d.rot             = rot_q[h_pick];
+        head_d.wbeats          = info_q[h_pick].lat ? lead_ones(wm_nx[h_pick]) : '0;
       end
     end
+
+    assign head_nx[i] = head_d;
 
     // present and ready are control state; the rest is qualified by present.
     logic                    head_present_q;
     logic                    head_ready_q;
+    logic       [  BEAT_W:0] head_wbeats_q;
     logic       [SLOT_W-1:0] head_slot_q;
     slot_meta_t              head_meta_q;
 
@@ -513,9 +563,11 @@ module ut_lbuf_slots
       if (!rst_n) begin
         head_present_q <= 1'b0;
         head_ready_q   <= 1'b0;
+        head_wbeats_q  <= '0;
       end else begin
         head_present_q <= head_d.present;
         head_ready_q   <= head_d.ready;
+        head_wbeats_q  <= head_d.wbeats;
       end
     end
 
@@ -531,6 +583,7 @@ module ut_lbuf_slots
       head[i].slot    = head_slot_q;
       head[i].meta    = head_meta_q;
       head[i].rot     = head_rot_q[i];
+      head[i].wbeats  = head_wbeats_q;
     end
 
     // Read address of a consumer read: reads are of the head slot (asserted), so its
@@ -541,6 +594,23 @@ module ut_lbuf_slots
       rd_word[i] = slot_word(rd[i].slot, rd[i].beat);
     end
   end
+
+  // Lane arbitration of the copy phase, latency lane first: the bulk lane may read in the
+  // next cycle unless the latency lane's head then shows a latency copy slot with a beat in
+  // the array (the latency lane reads only such beats). Registered from the head's next
+  // state, so it is a flop, equal to a function of the latency lane's head register.
+  logic cp_rd_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_rd_en_q <= 1'b1;
+    end else begin
+      cp_rd_en_q <= !(head_nx[CONS_CL].present && head_nx[CONS_CL].meta.copy &&
+                      head_nx[CONS_CL].meta.lat && (head_nx[CONS_CL].wbeats != '0));
+    end
+  end
+
+  assign cp_rd_en = cp_rd_en_q;
 
   // rd_valid only qualifies the reads in the banks.
   // verilator lint_off UNUSEDSIGNAL
@@ -564,8 +634,8 @@ module ut_lbuf_slots
       .alloc_pool (a_pool),
       .mark_bulk  (mark_bulk),
       .mark_lat   (mark_lat),
-      .free_valid ({drain_do, pop_do[CONS_CP], pop_do[CONS_EG]}),
-      .free_pool  ({pool_q[drain_slot], pool_q[pop_slot[CONS_CP]], pool_q[pop_slot[CONS_EG]]}),
+      .free_valid ({drain_do, cp_pop_do, pop_do[CONS_EG]}),
+      .free_pool  ({pool_q[drain_slot], pool_q[cp_pop_slot], pool_q[pop_slot[CONS_EG]]}),
       .room_eg    (room_eg),
       .room_cp    (room_cp),
       .sched_slots(sched_slots),

@@ -1,6 +1,8 @@
 // ut_lbuf_slots_chk: assertions of the landing-buffer slot table (ut_lbuf_slots), bound
-// below. Per consumer: a read names a ready slot at the head of its channel's consume
-// list, of that consumer (copy flag), and a beat of the burst; a pop (of a channel not
+// below. Per consumer: a read names a slot at the head of its channel's consume list, of
+// that consumer (copy flag; the latency copy lane only latency-class slots, the bulk copy
+// lane only bulk ones), ready or latency class, and a beat of the burst that is written in
+// the array (a mask kept here from the write reports: no beat read before its bank write); a pop (of a channel not
 // draining) names a present, ready head of that consumer; the head register equals a
 // look-up of the table for the channel named in the previous cycle, and a read names its
 // slot. The two pops of a cycle name different channels; a landing beat finds a landing
@@ -17,43 +19,47 @@ module ut_lbuf_slots_chk
   import ut_pkg::*;
   import ut_lbuf_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic         [    NUM_CH-1:0]               chan_drain,
-    input logic                                        alloc_valid,
-    input logic         [  NBEATS_W-1:0]               a_nb,
-    input logic                                        land_valid,
-    input logic         [      CH_W-1:0]               land_chan,
-    input logic         [    BANK_W-1:0]               land_bank,
-    input logic                                        cancel_valid,
-    input logic         [      CH_W-1:0]               cancel_chan,
-    input logic         [    SLOT_W-1:0]               x_slot,
-    input logic         [LBUF_SLOTS-1:0][NBEATS_W-1:0] wcnt_q,
-    input logic         [    NUM_CH-1:0][  BEAT_W-1:0] lbeat_q,
-    input logic         [      CONS-1:0]               rd_valid,
-    input lbuf_rd_t     [      CONS-1:0]               rd,
-    input logic         [      CONS-1:0][    CH_W-1:0] head_chan,
-    input slot_head_t   [      CONS-1:0]               head_q,
-    input logic         [      CONS-1:0][  BANK_W-1:0] head_rot_q,
-    input logic         [LBUF_SLOTS-1:0][  BANK_W-1:0] rot_q,
-    input err_e         [LBUF_SLOTS-1:0]               err_q,
-    input logic         [LBUF_SLOTS-1:0][  BEAT_W-1:0] ebeat_q,
-    input logic         [      CONS-1:0]               pop_valid,
-    input logic         [      CONS-1:0][    CH_W-1:0] pop_chan,
-    input logic         [      CONS-1:0]               pop_do,
-    input logic         [      CONS-1:0][  SLOT_W-1:0] pop_slot,
-    input logic                                        drain_do,
-    input logic         [    SLOT_W-1:0]               drain_slot,
-    input logic         [    NUM_CH-1:0]               drain_grant,
-    input slot_info_t   [LBUF_SLOTS-1:0]               info_q,
-    input logic         [LBUF_SLOTS-1:0][NBEATS_W-1:0] nb_q,
-    input logic         [LBUF_SLOTS-1:0]               rdy_q,
-    input logic         [    NUM_CH-1:0][  SLOT_W-1:0] chead_q,
-    input logic         [    NUM_CH-1:0][CREDIT_W-1:0] ccnt_q,
-    input logic         [    NUM_CH-1:0][CREDIT_W-1:0] lcnt_q,
-    input logic         [FREE_CNT_W-1:0]               free_cnt,
-    input logic         [   CHARGES-1:0][    SLOT_W:0] held_q,
-    input slot_status_t                                sched_slots
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic         [    NUM_CH-1:0]                  chan_drain,
+    input logic                                           alloc_valid,
+    input logic         [  NBEATS_W-1:0]                  a_nb,
+    input logic                                           land_valid,
+    input logic         [      CH_W-1:0]                  land_chan,
+    input logic         [    BANK_W-1:0]                  land_bank,
+    input logic                                           cancel_valid,
+    input logic         [      CH_W-1:0]                  cancel_chan,
+    input logic         [    SLOT_W-1:0]                  x_slot,
+    input logic         [LBUF_SLOTS-1:0][   NBEATS_W-1:0] wcnt_q,
+    input logic         [    NUM_CH-1:0][     BEAT_W-1:0] lbeat_q,
+    input logic         [      CONS-1:0]                  rd_valid,
+    input lbuf_rd_t     [      CONS-1:0]                  rd,
+    input logic         [      CONS-1:0][       CH_W-1:0] head_chan,
+    input slot_head_t   [      CONS-1:0]                  head_q,
+    input logic         [      CONS-1:0][     BANK_W-1:0] head_rot_q,
+    input logic         [LBUF_SLOTS-1:0][     BANK_W-1:0] rot_q,
+    input err_e         [LBUF_SLOTS-1:0]                  err_q,
+    input logic         [LBUF_SLOTS-1:0][     BEAT_W-1:0] ebeat_q,
+    input logic         [      CONS-1:0]                  pop_valid,
+    input logic         [      CONS-1:0][       CH_W-1:0] pop_chan,
+    input logic         [      CONS-1:0]                  pop_do,
+    input logic         [      CONS-1:0][     SLOT_W-1:0] pop_slot,
+    input logic                                           drain_do,
+    input logic         [    SLOT_W-1:0]                  drain_slot,
+    input logic         [    NUM_CH-1:0]                  drain_grant,
+    input slot_info_t   [LBUF_SLOTS-1:0]                  info_q,
+    input logic         [LBUF_SLOTS-1:0][   NBEATS_W-1:0] nb_q,
+    input logic         [LBUF_SLOTS-1:0]                  rdy_q,
+    input logic         [    NUM_CH-1:0][     SLOT_W-1:0] chead_q,
+    input logic         [    NUM_CH-1:0][   CREDIT_W-1:0] ccnt_q,
+    input logic         [    NUM_CH-1:0][   CREDIT_W-1:0] lcnt_q,
+    input logic         [LBUF_SLOTS-1:0][BURST_BEATS-1:0] wm_q,
+    input logic         [    SLOT_W-1:0]                  alloc_slot,
+    input logic         [LBUF_BANKS-1:0]                  wr_done,
+    input logic         [LBUF_BANKS-1:0][     WORD_W-1:0] wr_done_word,
+    input logic         [FREE_CNT_W-1:0]                  free_cnt,
+    input logic         [   CHARGES-1:0][       SLOT_W:0] held_q,
+    input slot_status_t                                   sched_slots
 );
 
   int held_sum;
@@ -80,16 +86,56 @@ module ut_lbuf_slots_chk
     end
   end
 
+  // Beats written to the array, per slot, from the write reports (independent of the
+  // table's mask): cleared at allocation.
+  logic [LBUF_SLOTS-1:0][BURST_BEATS-1:0] chk_wm_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_wm_q <= '0;
+    end else begin
+      for (int k = 0; k < LBUF_BANKS; k++) begin
+        if (wr_done[k]) begin
+          chk_wm_q[word_slot(wr_done_word[k])][
+              word_beat(wr_done_word[k], BANK_W'(k)-rot_q[word_slot(wr_done_word[k])])] <= 1'b1;
+        end
+      end
+      if (alloc_valid) chk_wm_q[alloc_slot] <= '0;
+    end
+  end
+
+  function automatic logic [BEAT_W:0] chk_lead(logic [BURST_BEATS-1:0] m);
+    logic [BEAT_W:0] n;
+    logic            run;
+    n   = '0;
+    run = 1'b1;
+    for (int b = 0; b < BURST_BEATS; b++) begin
+      run = run && m[b];
+      if (run) n = (BEAT_W + 1)'(b + 1);
+    end
+    return n;
+  endfunction
+
   for (genvar i = 0; i < CONS; i++) begin : g_cons
     logic [CH_W-1:0] rd_chan;
     logic            is_cp;
 
     assign rd_chan = info_q[rd[i].slot].chan;
-    assign is_cp   = (i == CONS_CP);
+    assign is_cp   = (i != CONS_EG);
+
+    a_read_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid[i] |-> chk_wm_q[rd[i].slot][rd[i].beat])
+    else $error("ut_lbuf: consumer %0d reads beat %0d before its bank write", i, rd[i].beat);
+
+    a_read_lane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid[i] && (i != CONS_EG) |-> (info_q[rd[i].slot].lat == (i == CONS_CL)))
+    else $error("ut_lbuf: copy lane %0d reads a slot of the other lane's class", i);
 
     a_read_ready_head :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid[i] |-> (rdy_q[rd[i].slot] && (ccnt_q[rd_chan] != '0) &&
+      rd_valid[i] |-> ((rdy_q[rd[i].slot] || info_q[rd[i].slot].lat) && (ccnt_q[rd_chan] != '0) &&
                        (chead_q[rd_chan] == rd[i].slot) &&
                        (NBEATS_W'(rd[i].beat) < nb_q[rd[i].slot])))
     else
@@ -120,7 +166,14 @@ module ut_lbuf_slots_chk
           (head_q[i].meta.copy == info_q[head_q[i].slot].copy) &&
           (head_q[i].meta.pkt_first == info_q[head_q[i].slot].pkt_first) &&
           (head_q[i].meta.pkt_last == info_q[head_q[i].slot].pkt_last) &&
-          (head_q[i].meta.desc_last == info_q[head_q[i].slot].desc_last))))
+          (head_q[i].meta.desc_last == info_q[head_q[i].slot].desc_last) &&
+          (head_q[i].wbeats == (info_q[head_q[i].slot].lat ? chk_lead(
+        wm_q[head_q[i].slot]
+    ) : '0)) && (!info_q[head_q[i].slot].lat || (chk_lead(
+        wm_q[head_q[i].slot]
+    ) == chk_lead(
+        chk_wm_q[head_q[i].slot]
+    ))))))
     else
       $error(
           "ut_lbuf: head register %0d differs from the slot table's head of channel %0d",
@@ -130,7 +183,8 @@ module ut_lbuf_slots_chk
 
     a_read_head_reg :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid[i] |-> head_q[i].present && head_q[i].ready && (head_q[i].slot == rd[i].slot))
+      rd_valid[i] |-> head_q[i].present && (head_q[i].slot == rd[i].slot) &&
+                      (head_q[i].ready || ((BEAT_W + 1)'(rd[i].beat) < head_q[i].wbeats)))
     else $error("ut_lbuf: consumer %0d reads a slot other than its registered head", i);
 
     a_pop_present :
@@ -147,10 +201,20 @@ module ut_lbuf_slots_chk
     else $error("ut_lbuf: a pop of consumer %0d and the drain free the same slot", i);
   end
 
-  a_pops_differ :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (pop_valid[CONS_EG] && pop_valid[CONS_CP]) |-> (pop_chan[CONS_EG] != pop_chan[CONS_CP]))
-  else $error("ut_lbuf: both consumers pop channel %0d", pop_chan[CONS_EG]);
+  for (genvar i = 0; i < CONS; i++) begin : g_pop_i
+    for (genvar j = i + 1; j < CONS; j++) begin : g_pop_j
+      a_pops_differ :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (pop_valid[i] && pop_valid[j]) |-> (pop_chan[i] != pop_chan[j]))
+      else $error("ut_lbuf: consumers %0d and %0d pop channel %0d", i, j, pop_chan[i]);
+    end
+  end
+
+  // The two copy lanes pop only with a last read and never read in one cycle: their pops
+  // share the free list's copy port (a pop of a draining channel is ignored, frees nothing).
+  a_copy_pops_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pop_do[CONS_CP] && pop_do[CONS_CL]))
+  else $error("ut_lbuf: both copy lanes free a slot in one cycle");
 
   // Rotation of each channel's landed beats: the bank after the previous landed beat.
   logic [NUM_CH-1:0]             landed_q;
@@ -258,6 +322,10 @@ bind ut_lbuf_slots ut_lbuf_slots_chk u_lbuf_slots_chk (
     .chead_q     (chead_q),
     .ccnt_q      (ccnt_q),
     .lcnt_q      (lcnt_q),
+    .wm_q        (wm_q),
+    .alloc_slot  (alloc_slot),
+    .wr_done     (wr_done),
+    .wr_done_word(wr_done_word),
     .free_cnt    (free_cnt),
     .held_q      (pool_held),
     .sched_slots (sched_slots)

@@ -1,7 +1,9 @@
 // ut_pack: realigner and packer; egress instance (COPY = 0) or copy instance (COPY = 1).
 // Follows its packet order (egress: latency class first at a packet boundary; copy: the
-// copy order, each copy descriptor one packet), reads each packet's ready landing slots in
-// order, one beat per cycle in the consumer's bank phase (lbuf_pack_rd_bank), rotates the
+// copy order, each copy descriptor one packet), reads each packet's landing slots in order
+// (a bulk slot once ready, a latency-class slot's beats as they are written: wbeats), one
+// beat per cycle in the consumer's bank phase (lbuf_pack_rd_bank) while lbuf_pack_rd_en is
+// high (the bulk copy lane yields the copy phase to the latency copy lane), rotates the
 // valid bytes to the fill position (ut_byte_rotator) and emits full lane-0 packed beats,
 // joining rows, bursts and descriptors without gaps; each beat carries its descriptor's
 // read code from the first failing read beat's bytes on and its first lane (err, err_lane).
@@ -32,6 +34,7 @@ module ut_pack
     output logic [CH_W-1:0] pack_lbuf_chan,
     input slot_head_t lbuf_pack_head,
     input logic [LBANK_W-1:0] lbuf_pack_rd_bank,  // bank this consumer may read now
+    input logic lbuf_pack_rd_en,  // this consumer may read now (registered)
     output logic pack_lbuf_rd_valid,
     output lbuf_rd_t pack_lbuf_rd,
     input logic lbuf_pack_rdata_valid,
@@ -75,6 +78,7 @@ module ut_pack
       .pack_lbuf_chan       (pack_lbuf_chan),
       .lbuf_pack_head       (lbuf_pack_head),
       .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
+      .lbuf_pack_rd_en      (lbuf_pack_rd_en),
       .pack_lbuf_rd_valid   (pack_lbuf_rd_valid),
       .pack_lbuf_rd         (pack_lbuf_rd),
       .pack_lbuf_pop_valid  (pack_lbuf_pop_valid),

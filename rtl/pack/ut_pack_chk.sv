@@ -37,6 +37,7 @@ module ut_pack_chk
     input logic       [   CH_W-1:0] pack_lbuf_chan,
     input slot_head_t               lbuf_pack_head,
     input logic       [LBANK_W-1:0] lbuf_pack_rd_bank,
+    input logic                     lbuf_pack_rd_en,
     input logic                     pack_lbuf_rd_valid,
     input lbuf_rd_t                 pack_lbuf_rd,
     input logic                     lbuf_pack_rdata_valid,
@@ -101,11 +102,17 @@ module ut_pack_chk
 
   a_rd_ready_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pack_lbuf_rd_valid |-> lbuf_pack_head.present && lbuf_pack_head.ready &&
+    pack_lbuf_rd_valid |-> lbuf_pack_head.present &&
+                           (lbuf_pack_head.ready ||
+                            ((BEAT_W + 1)'(pack_lbuf_rd.beat) < lbuf_pack_head.wbeats)) &&
                            (lbuf_pack_head.meta.bytes != '0) &&
                            (pack_lbuf_rd.slot == lbuf_pack_head.slot) &&
                            (lbuf_pack_head.meta.chan == rd_chan) && (named_q == rd_chan))
-  else $error("ut_pack: read of a slot that is not the ready head slot");
+  else $error("ut_pack: read of a beat that is not in the array, or not of the head slot");
+
+  a_rd_en :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_lbuf_rd_valid |-> lbuf_pack_rd_en)
+  else $error("ut_pack: read without the read enable");
 
   a_rd_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -141,15 +148,16 @@ module ut_pack_chk
     pack_lbuf_pkt_pop |-> lbuf_pack_pkt.valid || ctl_all_cmd[pack_lbuf_pop_chan].drain)
   else $error("ut_pack: pop of an empty bulk packet order");
 
-  // The landing buffer hides the latency copy head while the bulk copy head holds the copy
-  // mark, which may happen after the copy packer took it: the copy packer's pop of the
-  // latency copy order is checked there (a live head, ut_lbuf_pkt_chk).
-  if (!COPY) begin : g_lat_pop
-    a_lat_pkt_pop_valid :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      pack_lbuf_lat_pkt_pop |-> lbuf_pack_lat_pkt.valid || ctl_all_cmd[pack_lbuf_pop_chan].drain)
-    else $error("ut_pack: pop of an empty latency-class packet order");
+  // A copy instance has one order: its latency order input is tied off.
+  if (COPY) begin : g_cp_one_order
+    a_cp_no_lat_pop :
+    assert property (@(posedge clk) disable iff (!rst_n) !pack_lbuf_lat_pkt_pop)
+    else $error("ut_pack: copy instance pops a latency order");
   end
+  a_lat_pkt_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_lbuf_lat_pkt_pop |-> lbuf_pack_lat_pkt.valid || ctl_all_cmd[pack_lbuf_pop_chan].drain)
+  else $error("ut_pack: pop of an empty latency-class packet order");
 
   // An entry is popped when its packet's pkt_last slot is shown (every burst of the packet
   // has its slot), at a drop, or at a close (halt, sequencer idle, no slot).

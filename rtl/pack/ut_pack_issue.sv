@@ -1,9 +1,10 @@
 // ut_pack_issue: issue stage of the packer (egress, or copy with COPY = 1).
 // Takes packets in the packet orders, the latency-class head first at a packet boundary
-// (copy: one descriptor per packet, no close; the landing buffer shows the latency copy
-// head only while the bulk copy head holds no copy mark), reads the current
-// channel's ready head slot one beat per cycle, each beat only in the cycle its bank is the
-// consumer's bank phase (lbuf_pack_rd_bank), pops the slot with its last read and goes on
+// (copy: one copy order per instance, one descriptor per packet, no close), reads the
+// current channel's head slot one beat per cycle, a beat once the slot is ready or the beat
+// is below the slot's wbeats (a latency-class slot read as it lands), each beat only in a
+// cycle with lbuf_pack_rd_en whose bank is the consumer's bank phase (lbuf_pack_rd_bank),
+// pops the slot with its last read and goes on
 // with the next slot. From the slot metadata alone it decides per beat the rotation, the
 // fill position and every output beat (count, last, descriptor ends and codes, read code err
 // from the slot's failing beat err_beat on, its first lane err_lane), keeping the
@@ -35,6 +36,7 @@ module ut_pack_issue
     output logic       [   CH_W-1:0] pack_lbuf_chan,
     input  slot_head_t               lbuf_pack_head,
     input  logic       [LBANK_W-1:0] lbuf_pack_rd_bank,      // bank this consumer may read now
+    input  logic                     lbuf_pack_rd_en,        // this consumer may read now
     output logic                     pack_lbuf_rd_valid,
     output lbuf_rd_t                 pack_lbuf_rd,
     output logic                     pack_lbuf_pop_valid,
@@ -131,7 +133,8 @@ module ut_pack_issue
   err_e              beat_code;  // the descriptor's code up to and including this beat
   logic              acc_same;  // the accumulator's failing bytes are of this descriptor
   logic [LANE_W-1:0] code_lane;  // first lane of the assembled beat carrying beat_code
-  logic              bank_ok;  // the beat's bank is this cycle's bank phase
+  logic              bank_ok;  // the beat's bank is this cycle's bank phase, read enabled
+  logic              beat_in;  // the beat is in the array (slot ready, or below wbeats)
 
   always_comb begin
     span_m1    = SPAN_W'(head_meta.first_lane) + head_meta.bytes - 1'b1;
@@ -152,7 +155,9 @@ module ut_pack_issue
     acc_same   = !desc_new_q && (acc_err_q != ERR_OK);
     code_lane  = (beat_code == ERR_OK) ? '0 : (acc_same ? acc_lane_q : fill_q[LANE_W-1:0]);
     // (beat + rot) mod LBUF_BANKS: a LBANK_W-bit add and compare of flops
-    bank_ok    = ((LBANK_W'(beat_q) + lbuf_pack_head.rot) == lbuf_pack_rd_bank);
+    bank_ok    = ((LBANK_W'(beat_q) + lbuf_pack_head.rot) == lbuf_pack_rd_bank) && lbuf_pack_rd_en;
+    // a BEAT_W + 1-bit compare of flops (beat counter, head register)
+    beat_in    = lbuf_pack_head.ready || ({1'b0, beat_q} < lbuf_pack_head.wbeats);
   end
 
   // ---------------------------------------------------------------- operation select
@@ -178,9 +183,9 @@ module ut_pack_issue
     op_drop = pkt_active_q && cur_drain;
     op_go = pkt_active_q && !cur_drain && credit_ok;
     op_flush = op_go && flush_q;
-    slot_go = op_go && !flush_q && lbuf_pack_head.present && lbuf_pack_head.ready;
-    op_read = slot_go && !slot_null && bank_ok;
-    op_null = slot_go && slot_null;
+    slot_go = op_go && !flush_q && lbuf_pack_head.present;
+    op_read = slot_go && !slot_null && beat_in && bank_ok;
+    op_null = slot_go && slot_null && lbuf_pack_head.ready;
     close_cond = op_go && !flush_q && !lbuf_pack_head.present && cur_halt && cur_seq_idle;
     op_close = !COPY && close_cond;
     // also while a ready slot waits for its bank

@@ -228,6 +228,7 @@ module ut_dma_top
   logic         [  NUM_CH-1:0]               pack_ctl_busy;
   logic         [  NUM_CH-1:0]               pack_egr_busy;
   logic         [  NUM_CH-1:0]               pack_cp_busy;
+  logic         [  NUM_CH-1:0]               pack_cl_busy;
   logic         [  NUM_CH-1:0]               egr_ctl_busy;
   logic         [  NUM_CH-1:0]               wr_ctl_busy;
   logic         [  NUM_CH-1:0]               ingr_ctl_busy;
@@ -279,11 +280,9 @@ module ut_dma_top
   logic                                      pack_lbuf_pop_valid;
   logic         [    CH_W-1:0]               pack_lbuf_pop_chan;
   logic         [ LBANK_W-1:0]               lbuf_pack_rd_bank;
-  // landing buffer to copy packer
+  // landing buffer to the bulk copy lane's packer
   pkt_head_t                                 lbuf_cp_pkt;
-  pkt_head_t                                 lbuf_cp_lat_pkt;
   logic                                      cp_lbuf_pkt_pop;
-  logic                                      cp_lbuf_lat_pkt_pop;
   logic         [    CH_W-1:0]               cp_lbuf_chan;
   slot_head_t                                lbuf_cp_head;
   logic                                      cp_lbuf_rd_valid;
@@ -293,10 +292,31 @@ module ut_dma_top
   logic                                      cp_lbuf_pop_valid;
   logic         [    CH_W-1:0]               cp_lbuf_pop_chan;
   logic         [ LBANK_W-1:0]               lbuf_cp_rd_bank;
-  // copy packer to write engine
+  logic                                      lbuf_cp_rd_en;
+  // landing buffer to the latency copy lane's packer
+  pkt_head_t                                 lbuf_cl_pkt;
+  logic                                      cl_lbuf_pkt_pop;
+  logic         [    CH_W-1:0]               cl_lbuf_chan;
+  slot_head_t                                lbuf_cl_head;
+  logic                                      cl_lbuf_rd_valid;
+  lbuf_rd_t                                  cl_lbuf_rd;
+  logic                                      lbuf_cl_rdata_valid;
+  logic         [  DATA_W-1:0]               lbuf_cl_rdata;
+  logic                                      cl_lbuf_pop_valid;
+  logic         [    CH_W-1:0]               cl_lbuf_pop_chan;
+  logic         [ LBANK_W-1:0]               lbuf_cl_rd_bank;
+  // copy packers to write engine
   logic                                      cp_wr_valid;
   pkt_beat_t                                 cp_wr_beat;
   logic                                      wr_cp_ready;
+  logic                                      cl_wr_valid;
+  pkt_beat_t                                 cl_wr_beat;
+  logic                                      wr_cl_ready;
+  // A copy packer has one order: its latency-order pop is never raised.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                      cp_unused_lat_pop;
+  logic                                      cl_unused_lat_pop;
+  // verilator lint_on UNUSEDSIGNAL
   // packer to egress port, egress port to completion writer
   logic                                      pack_egr_valid;
   logic                                      egr_pack_ready;
@@ -532,9 +552,7 @@ module ut_dma_top
       .pack_lbuf_pop_chan   (pack_lbuf_pop_chan),
       .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
       .lbuf_cp_pkt          (lbuf_cp_pkt),
-      .lbuf_cp_lat_pkt      (lbuf_cp_lat_pkt),
       .cp_lbuf_pkt_pop      (cp_lbuf_pkt_pop),
-      .cp_lbuf_lat_pkt_pop  (cp_lbuf_lat_pkt_pop),
       .cp_lbuf_chan         (cp_lbuf_chan),
       .lbuf_cp_head         (lbuf_cp_head),
       .cp_lbuf_rd_valid     (cp_lbuf_rd_valid),
@@ -544,6 +562,18 @@ module ut_dma_top
       .cp_lbuf_pop_valid    (cp_lbuf_pop_valid),
       .cp_lbuf_pop_chan     (cp_lbuf_pop_chan),
       .lbuf_cp_rd_bank      (lbuf_cp_rd_bank),
+      .lbuf_cp_rd_en        (lbuf_cp_rd_en),
+      .lbuf_cl_pkt          (lbuf_cl_pkt),
+      .cl_lbuf_pkt_pop      (cl_lbuf_pkt_pop),
+      .cl_lbuf_chan         (cl_lbuf_chan),
+      .lbuf_cl_head         (lbuf_cl_head),
+      .cl_lbuf_rd_valid     (cl_lbuf_rd_valid),
+      .cl_lbuf_rd           (cl_lbuf_rd),
+      .lbuf_cl_rdata_valid  (lbuf_cl_rdata_valid),
+      .lbuf_cl_rdata        (lbuf_cl_rdata),
+      .cl_lbuf_pop_valid    (cl_lbuf_pop_valid),
+      .cl_lbuf_pop_chan     (cl_lbuf_pop_chan),
+      .lbuf_cl_rd_bank      (lbuf_cl_rd_bank),
       .lbuf_ctl_busy        (lbuf_ctl_busy)
   );
 
@@ -568,14 +598,16 @@ module ut_dma_top
       .pack_lbuf_pop_valid  (pack_lbuf_pop_valid),
       .pack_lbuf_pop_chan   (pack_lbuf_pop_chan),
       .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
+      .lbuf_pack_rd_en      (1'b1),
       .pack_egr_valid       (pack_egr_valid),
       .egr_pack_ready       (egr_pack_ready),
       .pack_egr_beat        (pack_egr_beat),
       .pack_ctl_busy        (pack_egr_busy)
   );
 
-  // ---------------------------------------------------------------- copy packer
-  // The copy consumer has two orders (bulk and latency-class copy descriptors).
+  // ---------------------------------------------------------------- copy packers
+  // Bulk copy lane: the bulk copy order; it reads the copy phase only while the latency
+  // copy lane leaves it (lbuf_cp_rd_en).
   ut_pack #(
       .COPY(1'b1)
   ) u_pack_cp (
@@ -584,9 +616,9 @@ module ut_dma_top
       .ctl_all_cmd          (ctl_all_cmd),
       .seq_pack_idle        (seq_pack_idle),
       .lbuf_pack_pkt        (lbuf_cp_pkt),
-      .lbuf_pack_lat_pkt    (lbuf_cp_lat_pkt),
+      .lbuf_pack_lat_pkt    ('0),
       .pack_lbuf_pkt_pop    (cp_lbuf_pkt_pop),
-      .pack_lbuf_lat_pkt_pop(cp_lbuf_lat_pkt_pop),
+      .pack_lbuf_lat_pkt_pop(cp_unused_lat_pop),
       .pack_lbuf_chan       (cp_lbuf_chan),
       .lbuf_pack_head       (lbuf_cp_head),
       .pack_lbuf_rd_valid   (cp_lbuf_rd_valid),
@@ -596,13 +628,42 @@ module ut_dma_top
       .pack_lbuf_pop_valid  (cp_lbuf_pop_valid),
       .pack_lbuf_pop_chan   (cp_lbuf_pop_chan),
       .lbuf_pack_rd_bank    (lbuf_cp_rd_bank),
+      .lbuf_pack_rd_en      (lbuf_cp_rd_en),
       .pack_egr_valid       (cp_wr_valid),
       .egr_pack_ready       (wr_cp_ready),
       .pack_egr_beat        (cp_wr_beat),
       .pack_ctl_busy        (pack_cp_busy)
   );
 
-  assign pack_ctl_busy = pack_egr_busy | pack_cp_busy;
+  // Latency copy lane: the latency copy order; served first in the copy phase.
+  ut_pack #(
+      .COPY(1'b1)
+  ) u_pack_cl (
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .ctl_all_cmd          (ctl_all_cmd),
+      .seq_pack_idle        (seq_pack_idle),
+      .lbuf_pack_pkt        (lbuf_cl_pkt),
+      .lbuf_pack_lat_pkt    ('0),
+      .pack_lbuf_pkt_pop    (cl_lbuf_pkt_pop),
+      .pack_lbuf_lat_pkt_pop(cl_unused_lat_pop),
+      .pack_lbuf_chan       (cl_lbuf_chan),
+      .lbuf_pack_head       (lbuf_cl_head),
+      .pack_lbuf_rd_valid   (cl_lbuf_rd_valid),
+      .pack_lbuf_rd         (cl_lbuf_rd),
+      .lbuf_pack_rdata_valid(lbuf_cl_rdata_valid),
+      .lbuf_pack_rdata      (lbuf_cl_rdata),
+      .pack_lbuf_pop_valid  (cl_lbuf_pop_valid),
+      .pack_lbuf_pop_chan   (cl_lbuf_pop_chan),
+      .lbuf_pack_rd_bank    (lbuf_cl_rd_bank),
+      .lbuf_pack_rd_en      (1'b1),
+      .pack_egr_valid       (cl_wr_valid),
+      .egr_pack_ready       (wr_cl_ready),
+      .pack_egr_beat        (cl_wr_beat),
+      .pack_ctl_busy        (pack_cl_busy)
+  );
+
+  assign pack_ctl_busy = pack_egr_busy | pack_cp_busy | pack_cl_busy;
 
   // ---------------------------------------------------------------- egress stream port
   ut_egress u_egress (
@@ -693,6 +754,9 @@ module ut_dma_top
       .cp_wr_valid      (cp_wr_valid),
       .cp_wr_beat       (cp_wr_beat),
       .wr_cp_ready      (wr_cp_ready),
+      .cl_wr_valid      (cl_wr_valid),
+      .cl_wr_beat       (cl_wr_beat),
+      .wr_cl_ready      (wr_cl_ready),
       .seq_wr_plan_valid(seq_wr_plan_valid),
       .seq_wr_plan      (seq_wr_plan),
       .seq_wr_desc      (seq_wr_desc),

@@ -1,22 +1,23 @@
-// ut_wr_buf: write buffer: one RAM per writer share (ut_ram_1r1w, BURST_BEATS words of
-// DATA_W bits per slot: the ingress share, slots 0 to WBUF_IN_SLOTS - 1, written by the
-// ingress aligner; the copy share, slots WBUF_IN_SLOTS and up, written by the copy
-// aligner), a free list per share (ut_wr_free), slots held per channel against the
-// channel's wr_credits, the latency reserve of each share (bulk channels hold at most the
-// share less WBUF_IN_LAT_SLOTS / WBUF_CP_LAT_SLOTS slots), slot metadata and per-channel
-// lists of complete slots in completion order (next pointers in flops, no search).
-// Writer side, per share: free, slot and credit come from flops and include every
+// ut_wr_buf: write buffer: one RAM per writer part (ut_ram_1r1w, BURST_BEATS words of
+// DATA_W bits per slot: the ingress share, slots 0 to WBUF_IN_SLOTS - 1, ingress aligner;
+// the copy share, slots WBUF_IN_SLOTS and up, split into the bulk copy part written by the
+// bulk copy aligner and its last WBUF_CP_LAT_SLOTS slots written by the latency copy
+// aligner), a free list per part (ut_wr_free), slots held per channel against the
+// channel's wr_credits, the ingress share's latency reserve (bulk channels hold at most
+// the share less WBUF_IN_LAT_SLOTS), slot metadata and per-channel lists of complete slots
+// in completion order (next pointers in flops, no search).
+// Writer side, per part: free, slot and credit come from flops and include every
 // allocation up to the previous cycle; one allocation, one beat write and one slot
-// completion per cycle and share. The two completions of a cycle are of different
-// channels (a channel has one direction, so one writer), so each channel's list takes one
+// completion per cycle and part. The completions of a cycle are of different channels (a
+// channel has one direction and class, so one writer), so each channel's list takes one
 // append per cycle; a completed slot is in its channel's list from the next cycle.
 // Issue side: list status and head flags per channel from flops; the head slot and its
 // metadata of iss_buf_pop_chan are looked up combinationally; a pop takes the head in that
 // cycle. Frees: a popped null or drop slot, and a data slot after its last W beat is read
-// (two per cycle, each to its share's free list); a freed slot can be allocated from the
-// next cycle. W reads: by slot number from the share's RAM, rd_data the cycle after rd_en
-// (the share select is registered with the read), so reads of both shares follow each
-// other without a gap.
+// (two per cycle, each to its part's free list); a freed slot can be allocated from the
+// next cycle. W reads: by slot number from the part's RAM, rd_data the cycle after rd_en
+// (the part select is registered with the read), so reads of all parts follow each other
+// without a gap.
 module ut_wr_buf
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -48,6 +49,16 @@ module ut_wr_buf
     input  wbuf_wr_t                  cal_buf_wr,
     input  logic                      cal_buf_done_valid,
     input  wslot_done_t               cal_buf_done,
+    // latency copy writer (aligner) part of the copy share
+    output logic                      buf_lal_free,
+    output logic        [WSLOT_W-1:0] buf_lal_slot,
+    output logic        [ NUM_CH-1:0] buf_lal_credit,
+    input  logic                      lal_buf_alloc,
+    input  logic        [   CH_W-1:0] lal_buf_alloc_chan,
+    input  logic                      lal_buf_wr_valid,
+    input  wbuf_wr_t                  lal_buf_wr,
+    input  logic                      lal_buf_done_valid,
+    input  wslot_done_t               lal_buf_done,
     // complete-slot lists, issue side
     output logic        [ NUM_CH-1:0] buf_iss_ready,        // the list is not empty
     output logic        [ NUM_CH-1:0] buf_iss_null,         // its head slot is null
@@ -71,12 +82,19 @@ module ut_wr_buf
 );
 
   // ---------------------------------------------------------------- sizes
-  localparam int NW = 2;  // writers: 0 ingress, 1 copy
+  localparam int NW = 3;  // writers: 0 ingress, 1 bulk copy, 2 latency copy
   localparam int SHARE = WBUF_IN_SLOTS;  // slots of each share
   localparam int LS_W = WSHARE_W;
   localparam int RAM_DEPTH = SHARE * BURST_BEATS;
   localparam int RAM_AW = LS_W + BEAT_W;
   localparam int FREE_CNT_W = $clog2(SHARE + 1);
+  // Per writer part: its slots, its first slot number, its RAM's words (the bulk copy RAM
+  // keeps the share's depth; the latency copy RAM has its own slots only).
+  localparam int PART_N[NW] = '{WBUF_IN_SLOTS, WBUF_CPB_SLOTS, WBUF_CL_SLOTS};
+  localparam int PART_BASE[NW] = '{WBUF_IN_BASE, WBUF_CP_BASE, WBUF_CL_BASE};
+  localparam int PART_DEPTH[NW] = '{RAM_DEPTH, RAM_DEPTH, WBUF_CL_SLOTS * BURST_BEATS};
+  // share index of the first latency copy slot
+  localparam logic [LS_W-1:0] CL_IDX0 = LS_W'(WBUF_CPB_SLOTS);
   localparam int CMP_W = ((WBUF_CNT_W > CREDIT_W) ? WBUF_CNT_W : CREDIT_W) + 1;
   localparam logic [WBUF_CNT_W-1:0] ONE = WBUF_CNT_W'(1);
 
@@ -97,6 +115,9 @@ module ut_wr_buf
   if (WBUF_CP_LAT_SLOTS < 1 || WBUF_CP_LAT_SLOTS >= SHARE) begin : g_chk_cp_lat
     $fatal(1, "ut_wr_buf: WBUF_CP_LAT_SLOTS must be at least 1 and below WBUF_CP_SLOTS");
   end
+  if (WBUF_CL_BASE + WBUF_CL_SLOTS != WBUF_SLOTS) begin : g_chk_cl
+    $fatal(1, "ut_wr_buf: the latency copy part must be the copy share's last slots");
+  end
   if ((BURST_BEATS & (BURST_BEATS - 1)) != 0 || BURST_BEATS < 2) begin : g_chk_beats
     $fatal(1, "ut_wr_buf: BURST_BEATS must be a power of two, at least 2");
   end
@@ -113,6 +134,21 @@ module ut_wr_buf
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Writer part of a slot: the ingress share, the bulk copy part, or the latency copy part
+  // (the copy share's indices from CL_IDX0 on). A compare of the index with a constant.
+  function automatic logic [1:0] wpart(logic [WSLOT_W-1:0] slot);
+    if (!shr(slot)) return 2'd0;
+    return (sidx(slot) >= CL_IDX0) ? 2'd2 : 2'd1;
+  endfunction
+
+  // RAM word of a beat in its part's RAM (the latency copy RAM starts at its first slot).
+  function automatic logic [RAM_AW-1:0] part_addr(logic [WSLOT_W-1:0] slot,
+                                                  logic [BEAT_W-1:0] beat);
+    logic [LS_W-1:0] idx;
+    idx = (wpart(slot) == 2'd2) ? sidx(slot) - CL_IDX0 : sidx(slot);
+    return {idx, beat};
+  endfunction
+
   // ---------------------------------------------------------------- writer ports
   logic        [NW-1:0]              w_alloc;
   logic        [NW-1:0][   CH_W-1:0] w_alloc_chan;
@@ -125,49 +161,58 @@ module ut_wr_buf
   logic        [NW-1:0][ DATA_W-1:0] w_rd_data;
   logic        [NW-1:0]              w_rd_en;
 
-  assign w_alloc      = {cal_buf_alloc, wal_buf_alloc};
-  assign w_alloc_chan = {cal_buf_alloc_chan, wal_buf_alloc_chan};
-  assign w_wr_valid   = {cal_buf_wr_valid, wal_buf_wr_valid};
-  assign w_wr         = {cal_buf_wr, wal_buf_wr};
-  assign w_done_valid = {cal_buf_done_valid, wal_buf_done_valid};
-  assign w_done       = {cal_buf_done, wal_buf_done};
+  assign w_alloc      = {lal_buf_alloc, cal_buf_alloc, wal_buf_alloc};
+  assign w_alloc_chan = {lal_buf_alloc_chan, cal_buf_alloc_chan, wal_buf_alloc_chan};
+  assign w_wr_valid   = {lal_buf_wr_valid, cal_buf_wr_valid, wal_buf_wr_valid};
+  assign w_wr         = {lal_buf_wr, cal_buf_wr, wal_buf_wr};
+  assign w_done_valid = {lal_buf_done_valid, cal_buf_done_valid, wal_buf_done_valid};
+  assign w_done       = {lal_buf_done, cal_buf_done, wal_buf_done};
   assign buf_wal_free = w_free[0];
   assign buf_wal_slot = w_slot[0];
   assign buf_cal_free = w_free[1];
   assign buf_cal_slot = w_slot[1];
+  assign buf_lal_free = w_free[2];
+  assign buf_lal_slot = w_slot[2];
 
   // ---------------------------------------------------------------- RAMs and free lists
-  // Share w: its writer's beat writes, the W reads of its slots, the frees of its slots.
+  // Part w: its writer's beat writes, the W reads of its slots, the frees of its slots.
   logic [NW-1:0][FREE_CNT_W-1:0] free_cnt;
 
   for (genvar w = 0; w < NW; w++) begin : g_share
+    localparam int PAW = (PART_DEPTH[w] > 1) ? $clog2(PART_DEPTH[w]) : 1;
+    localparam int PCW = $clog2(PART_N[w] + 1);
+    // The latency copy RAM uses the low PAW bits of the part address only.
+    // verilator lint_off UNUSEDSIGNAL
     logic [RAM_AW-1:0] ram_wr_addr;
     logic [RAM_AW-1:0] ram_rd_addr;
+    // verilator lint_on UNUSEDSIGNAL
     logic              free_a;
     logic              free_b;
+    logic [   PCW-1:0] part_cnt;
 
-    assign ram_wr_addr = {sidx(w_wr[w].slot), w_wr[w].beat};
-    assign ram_rd_addr = {sidx(iss_buf_rd_slot), iss_buf_rd_beat};
-    assign w_rd_en[w]  = iss_buf_rd_en && (shr(iss_buf_rd_slot) == 1'(w));
-    assign free_a      = iss_buf_free_valid && (shr(iss_buf_free_slot) == 1'(w));
-    assign free_b      = iss_buf_wfree_valid && (shr(iss_buf_wfree_slot) == 1'(w));
+    assign ram_wr_addr = part_addr(w_wr[w].slot, w_wr[w].beat);
+    assign ram_rd_addr = part_addr(iss_buf_rd_slot, iss_buf_rd_beat);
+    assign w_rd_en[w]  = iss_buf_rd_en && (wpart(iss_buf_rd_slot) == 2'(w));
+    assign free_a      = iss_buf_free_valid && (wpart(iss_buf_free_slot) == 2'(w));
+    assign free_b      = iss_buf_wfree_valid && (wpart(iss_buf_wfree_slot) == 2'(w));
+    assign free_cnt[w] = FREE_CNT_W'(part_cnt);
 
     ut_ram_1r1w #(
         .WIDTH(DATA_W),
-        .DEPTH(RAM_DEPTH)
+        .DEPTH(PART_DEPTH[w])
     ) u_ram (
         .clk    (clk),
         .wr_en  (w_wr_valid[w]),
-        .wr_addr(ram_wr_addr),
+        .wr_addr(PAW'(ram_wr_addr)),
         .wr_data(w_wr[w].data),
         .rd_en  (w_rd_en[w]),
-        .rd_addr(ram_rd_addr),
+        .rd_addr(PAW'(ram_rd_addr)),
         .rd_data(w_rd_data[w])
     );
 
     ut_wr_free #(
-        .N    (SHARE),
-        .BASE (w * SHARE),
+        .N    (PART_N[w]),
+        .BASE (PART_BASE[w]),
         .IDX_W(WSLOT_W)
     ) u_free (
         .clk         (clk),
@@ -179,19 +224,25 @@ module ut_wr_buf
         .free_a_idx  (iss_buf_free_slot),
         .free_b_valid(free_b),
         .free_b_idx  (iss_buf_wfree_slot),
-        .count       (free_cnt[w])
+        .count       (part_cnt)
     );
   end
 
-  // W read data: the share of the read, registered with it (RAM data the next cycle), so
-  // consecutive reads may alternate between the shares.
-  logic rd_sel_q;
+  // W read data: the part of the read, registered with it (RAM data the next cycle), so
+  // consecutive reads may alternate between the parts.
+  logic [1:0] rd_sel_q;
 
   always_ff @(posedge clk) begin
-    if (iss_buf_rd_en) rd_sel_q <= shr(iss_buf_rd_slot);
+    if (iss_buf_rd_en) rd_sel_q <= wpart(iss_buf_rd_slot);
   end
 
-  assign buf_iss_rd_data = rd_sel_q ? w_rd_data[1] : w_rd_data[0];
+  always_comb begin
+    case (rd_sel_q)
+      2'd1:    buf_iss_rd_data = w_rd_data[1];
+      2'd2:    buf_iss_rd_data = w_rd_data[2];
+      default: buf_iss_rd_data = w_rd_data[0];
+    endcase
+  end
 
   // ---------------------------------------------------------------- per-slot state
   logic        [WBUF_SLOTS-1:0][   CH_W-1:0] slot_chan_q;  // channel holding the slot
@@ -210,15 +261,17 @@ module ut_wr_buf
   end
 
   // ---------------------------------------------------------------- latency reserve
-  // Per share, the slots held by bulk channels (not in the latency class when they took
+  // Per part, the slots held by bulk channels (not in the latency class when they took
   // the slot: the class bit is kept per slot, so the count stays exact whatever the
-  // shadows do). A bulk channel may take a slot only while its share's bulk slots stay
-  // below the share less the reserve; a latency-class channel may take any free slot, the
-  // reserve first in effect. So the last LAT_RES[w] slots of share w are never held by bulk
+  // shadows do). A bulk channel may take a slot only while its part's bulk slots stay
+  // below the part less the reserve; a latency-class channel may take any free slot, the
+  // reserve first in effect. So the last LAT_RES[w] slots of part w are never held by bulk
   // bursts, and a latency-class burst finds a slot once earlier latency-class bursts leave
   // one, whatever the bulk traffic holds. The reserve is kept at all times, as the landing
-  // buffer's latency slots are.
-  localparam int LAT_RES[NW] = '{WBUF_IN_LAT_SLOTS, WBUF_CP_LAT_SLOTS};
+  // buffer's latency slots are. The copy share's reserve is its latency copy part: the bulk
+  // copy writer (bulk channels only) never allocates it, the latency copy writer (latency
+  // class only) only it, so neither copy part needs a reserve of its own.
+  localparam int LAT_RES[NW] = '{WBUF_IN_LAT_SLOTS, 0, 0};
 
   logic [NW-1:0][FREE_CNT_W-1:0] bulk_held_q;  // slots of the share held by bulk channels
   logic [NW-1:0][FREE_CNT_W-1:0] bulk_held_d;
@@ -231,15 +284,15 @@ module ut_wr_buf
     logic rm_b;
 
     assign add = w_alloc[w] && !regs_all_cfg[w_alloc_chan[w]].lat_class;
-    assign rm_a = iss_buf_free_valid && (shr(
+    assign rm_a = iss_buf_free_valid && (wpart(
         iss_buf_free_slot
-    ) == 1'(w)) && !slot_lat_q[iss_buf_free_slot];
-    assign rm_b = iss_buf_wfree_valid && (shr(
+    ) == 2'(w)) && !slot_lat_q[iss_buf_free_slot];
+    assign rm_b = iss_buf_wfree_valid && (wpart(
         iss_buf_wfree_slot
-    ) == 1'(w)) && !slot_lat_q[iss_buf_wfree_slot];
+    ) == 2'(w)) && !slot_lat_q[iss_buf_wfree_slot];
     assign bulk_held_d[w] = bulk_held_q[w] + FREE_CNT_W'(add) - FREE_CNT_W'(rm_a)
                             - FREE_CNT_W'(rm_b);
-    assign bulk_room[w] = (bulk_held_d[w] < FREE_CNT_W'(SHARE - LAT_RES[w]));
+    assign bulk_room[w] = (bulk_held_d[w] < FREE_CNT_W'(PART_N[w] - LAT_RES[w]));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -287,9 +340,11 @@ module ut_wr_buf
         hold_add[w] = w_alloc[w] && (w_alloc_chan[w] == CH_W'(c));
       end
       add      = |add_w;
-      add_slot = add_w[1] ? done_slot[1] : done_slot[0];
-      rm       = iss_buf_pop && (iss_buf_pop_chan == CH_W'(c));
-      keep[c]  = (cnt_q[c] != '0) && !(rm && (cnt_q[c] == ONE));
+      add_slot = done_slot[0];
+      if (add_w[1]) add_slot = done_slot[1];
+      if (add_w[2]) add_slot = done_slot[2];
+      rm      = iss_buf_pop && (iss_buf_pop_chan == CH_W'(c));
+      keep[c] = (cnt_q[c] != '0) && !(rm && (cnt_q[c] == ONE));
     end
 
     always_comb begin
@@ -307,7 +362,7 @@ module ut_wr_buf
       hold_rm_a = iss_buf_free_valid && (free_a_chan == CH_W'(c));
       hold_rm_b = iss_buf_wfree_valid && (free_b_chan == CH_W'(c));
       held_d = held_q[c] + WBUF_CNT_W'(hold_add[0]) + WBUF_CNT_W'(hold_add[1])
-               - WBUF_CNT_W'(hold_rm_a) - WBUF_CNT_W'(hold_rm_b);
+               + WBUF_CNT_W'(hold_add[2]) - WBUF_CNT_W'(hold_rm_a) - WBUF_CNT_W'(hold_rm_b);
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -347,6 +402,7 @@ module ut_wr_buf
 
   assign buf_wal_credit = wcredit_q[0];
   assign buf_cal_credit = wcredit_q[1];
+  assign buf_lal_credit = wcredit_q[2];
 
   // ---------------------------------------------------------------- per-slot updates
   // A slot is allocated, written and completed by its share's writer; the tail of a
@@ -361,7 +417,8 @@ module ut_wr_buf
   end
 
   for (genvar s = 0; s < WBUF_SLOTS; s++) begin : g_slot
-    localparam int W = s / SHARE;  // share of the slot
+    // writer part of the slot
+    localparam int W = (s < WBUF_CP_BASE) ? 0 : ((s < WBUF_CL_BASE) ? 1 : 2);
     logic alloc_s;
     logic done_s;
     logic next_s;

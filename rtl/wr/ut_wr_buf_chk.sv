@@ -1,22 +1,23 @@
 // ut_wr_buf_chk: assertions of the write buffer (ut_wr_buf), bound below.
 // A shadow state per slot (free, open, listed, popped) kept here from the strobes of both
-// writers: each writer allocates, writes and completes only slots of its own share;
+// writers: each writer allocates, writes and completes only slots of its own part (the
+// ingress share, the copy share's bulk part, its latency part);
 // writes and completion only of an open slot (or one allocated in that cycle), pops only
 // of listed slots, in completion order per channel (shadow queues), frees only of popped
 // slots, W reads only of popped slots. Allocation only with a free slot and the channel's
-// credit; the two writers of a cycle allocate and complete for different channels; slots
-// held per channel never above its wr_credits; the held counts and the two free lists add
+// credit; the writers of a cycle allocate and complete for different channels; slots
+// held per channel never above its wr_credits; the held counts and the free lists add
 // up to the buffer; slot contents within one burst. Latency reserve: a bulk channel takes
-// a slot only while the bulk slots of the share stay below the share less its reserve, so
-// the reserve is never held by a bulk burst (shadow count per share, from the class at
-// allocation), and the design's bulk count equals the shadow.
+// a slot only while the bulk slots of the part stay below the part less its reserve, so
+// the reserve is never held by a bulk burst (shadow count per part, from the class at
+// allocation), and the design's bulk count equals the shadow; no bulk channel ever holds
+// a slot of the latency copy part.
 module ut_wr_buf_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import ut_wr_pkg::*;
 #(
-    parameter int NW         = 2,
-    parameter int SHARE      = 8,
+    parameter int NW         = 3,
     parameter int FREE_CNT_W = 4
 ) (
     input logic                                      clk,
@@ -59,8 +60,17 @@ module ut_wr_buf_chk
   bit bulk_q[WBUF_SLOTS];  // the slot was taken by a bulk channel
   int order_q[NUM_CH][$];  // listed slots per channel, completion order
 
+  localparam int PART_N[3] = '{WBUF_IN_SLOTS, WBUF_CPB_SLOTS, WBUF_CL_SLOTS};
+  localparam int PART_BASE[3] = '{WBUF_IN_BASE, WBUF_CP_BASE, WBUF_CL_BASE};
+
+  // verilator lint_off UNUSEDSIGNAL
   function automatic bit in_share(logic [WSLOT_W-1:0] s, int w);
-    return (int'(s) >= w * SHARE) && (int'(s) < (w + 1) * SHARE);
+    return (int'(s) >= PART_BASE[w]) && (int'(s) < PART_BASE[w] + PART_N[w]);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic int part_of(int s);
+    return (s < WBUF_CP_BASE) ? 0 : ((s < WBUF_CL_BASE) ? 1 : 2);
   endfunction
 
   // ---------------------------------------------------------------- shadow state
@@ -138,28 +148,30 @@ module ut_wr_buf_chk
   end
 
   // ---------------------------------------------------------------- latency reserve
-  localparam int LAT_RES[NW] = '{WBUF_IN_LAT_SLOTS, WBUF_CP_LAT_SLOTS};
+  localparam int LAT_RES[NW] = '{WBUF_IN_LAT_SLOTS, 0, 0};
 
-  int bulk_cnt[NW];  // slots of each share held (not free) by bulk channels, shadow
+  int bulk_cnt[NW];  // slots of each part held (not free) by bulk channels, shadow
 
   always_comb begin
-    for (int w = 0; w < NW; w++) begin
-      bulk_cnt[w] = 0;
-      for (int s = w * SHARE; s < (w + 1) * SHARE; s++) begin
-        if (st_q[s] != S_FREE && bulk_q[s]) bulk_cnt[w]++;
-      end
+    for (int w = 0; w < NW; w++) bulk_cnt[w] = 0;
+    for (int s = 0; s < WBUF_SLOTS; s++) begin
+      if (st_q[s] != S_FREE && bulk_q[s]) bulk_cnt[part_of(s)]++;
     end
   end
+
+  a_cl_part_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) bulk_cnt[2] == 0)
+  else $error("ut_wr_buf: a bulk channel holds a slot of the latency copy part");
 
   for (genvar w = 0; w < NW; w++) begin : g_reserve
     a_bulk_alloc_room :
     assert property (@(posedge clk) disable iff (!rst_n)
       (w_alloc[w] && !regs_all_cfg[w_alloc_chan[w]].lat_class) |->
-        (bulk_cnt[w] < SHARE - LAT_RES[w]))
+        (bulk_cnt[w] < PART_N[w] - LAT_RES[w]))
     else $error("ut_wr_buf: a bulk channel took a slot of the latency reserve of share %0d", w);
 
     a_bulk_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) bulk_cnt[w] <= SHARE - LAT_RES[w])
+    assert property (@(posedge clk) disable iff (!rst_n) bulk_cnt[w] <= PART_N[w] - LAT_RES[w])
     else $error("ut_wr_buf: bulk channels hold the latency reserve of share %0d", w);
 
     a_bulk_count :
@@ -167,16 +179,21 @@ module ut_wr_buf_chk
     else $error("ut_wr_buf: bulk slot count of share %0d differs from the shadow", w);
   end
 
-  // The two writers serve different channels (a channel has one direction).
-  a_alloc_two_chan :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    w_alloc[0] && w_alloc[1] |-> (w_alloc_chan[0] != w_alloc_chan[1]))
-  else $error("ut_wr_buf: both writers allocated for one channel in one cycle");
+  // The writers serve different channels (a channel has one direction and class).
+  for (genvar i = 0; i < NW; i++) begin : g_pair_i
+    for (genvar j = i + 1; j < NW; j++) begin : g_pair_j
+      a_alloc_two_chan :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        w_alloc[i] && w_alloc[j] |-> (w_alloc_chan[i] != w_alloc_chan[j]))
+      else $error("ut_wr_buf: writers %0d and %0d allocated for one channel in one cycle", i, j);
 
-  a_done_two_chan :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    w_done_valid[0] && w_done_valid[1] |-> (w_done[0].meta.chan != w_done[1].meta.chan))
-  else $error("ut_wr_buf: both writers completed slots of one channel in one cycle");
+      a_done_two_chan :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        w_done_valid[i] && w_done_valid[j] |-> (w_done[i].meta.chan != w_done[j].meta.chan))
+      else
+        $error("ut_wr_buf: writers %0d and %0d completed slots of one channel in one cycle", i, j);
+    end
+  end
 
   // ---------------------------------------------------------------- issue side
   a_pop_listed :
@@ -202,15 +219,17 @@ module ut_wr_buf_chk
 
   // ---------------------------------------------------------------- counts
   int held_sum;
+  int free_sum;
 
   always_comb begin
     held_sum = 0;
     for (int c = 0; c < NUM_CH; c++) held_sum += int'(held_q[c]);
+    free_sum = 0;
+    for (int w = 0; w < NW; w++) free_sum += int'(free_cnt[w]);
   end
 
   a_slots_add_up :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    held_sum + int'(free_cnt[0]) + int'(free_cnt[1]) == WBUF_SLOTS)
+  assert property (@(posedge clk) disable iff (!rst_n) held_sum + free_sum == WBUF_SLOTS)
   else $error("ut_wr_buf: held slots and free lists do not add up to the buffer");
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
@@ -263,7 +282,7 @@ module ut_wr_buf_chk
     for (int w = 0; w < NW; w++) cr_free[w] = 0;
     for (int s = 0; s < WBUF_SLOTS; s++) begin
       if (st_q[s] == S_FREE) begin
-        cr_free[s/SHARE]++;
+        cr_free[part_of(s)]++;
       end else begin
         cr_held[int'(cr_chan_q[s])]++;
         if (st_q[s] == S_LISTED) cr_listed[int'(cr_chan_q[s])]++;
@@ -286,7 +305,7 @@ module ut_wr_buf_chk
       logic flag_exp;  // held below the credit and, for a bulk channel, bulk room
 
       assign flag_exp = (int'(held_q[c]) < int'(cr_cred_q[c]))
-          && (cr_lat_q[c] || (bulk_cnt[w] < SHARE - LAT_RES[w]));
+          && (cr_lat_q[c] || (bulk_cnt[w] < PART_N[w] - LAT_RES[w]));
 
       a_credit_flag :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -299,23 +318,24 @@ module ut_wr_buf_chk
     else $error("ut_wr_buf: list of channel %0d ready without a listed slot, or not ready", c);
   end
 
-  a_free_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (int'(free_cnt[0]) == cr_free[0]) && (int'(free_cnt[1]) == cr_free[1])
-      && (w_free[0] == (cr_free[0] != 0)) && (w_free[1] == (cr_free[1] != 0)))
-  else $error("ut_wr_buf: free count of a share differs from its free slots");
+  for (genvar w = 0; w < NW; w++) begin : g_free
+    a_free_shadow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(free_cnt[w]) == cr_free[w]) && (w_free[w] == (cr_free[w] != 0)))
+    else $error("ut_wr_buf: free count of part %0d differs from its free slots", w);
+  end
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((cr_free[0] == SHARE) && (cr_free[1] == SHARE)) |->
-      ((int'(free_cnt[0]) == SHARE) && (int'(free_cnt[1]) == SHARE) && (buf_iss_ready == '0)))
+    ((cr_free[0] == PART_N[0]) && (cr_free[1] == PART_N[1]) && (cr_free[2] == PART_N[2])) |->
+      ((int'(free_cnt[0]) == PART_N[0]) && (int'(free_cnt[1]) == PART_N[1]) &&
+       (int'(free_cnt[2]) == PART_N[2]) && (buf_iss_ready == '0)))
   else $error("ut_wr_buf: counters not at their idle values with no slot held");
 
 endmodule
 
 bind ut_wr_buf ut_wr_buf_chk #(
     .NW        (NW),
-    .SHARE     (SHARE),
     .FREE_CNT_W(FREE_CNT_W)
 ) u_wr_buf_chk (
     .clk                (clk),

@@ -1,14 +1,16 @@
-// ut_wr_eng: write engine: instances and wiring of the two write aligners (ut_wr_align:
-// the ingress writer, slots 0 to WBUF_IN_SLOTS - 1, for S2MM channels; the copy writer,
-// COPY = 1, slots WBUF_IN_SLOTS and up, for MM2MM channels), the write buffer (ut_wr_buf,
-// one RAM per share), the AW and W issue (ut_wr_issue, with the AW arbiter ut_sched_wr)
-// and the B tracking (ut_wr_btrack), and the busy vector. Both writers share the plan
-// interface: each sees and pops only the plans of its own channels (by direction).
+// ut_wr_eng: write engine: instances and wiring of the three write aligners (ut_wr_align:
+// the ingress writer, slots 0 to WBUF_IN_SLOTS - 1, for S2MM channels; the bulk copy
+// writer, COPY = 1, the copy share's bulk part, for MM2MM channels outside the latency
+// class; the latency copy writer, COPY = 1, the copy share's last WBUF_CP_LAT_SLOTS slots,
+// for latency-class MM2MM channels), the write buffer (ut_wr_buf, one RAM per part), the
+// AW and W issue (ut_wr_issue, with the AW arbiter ut_sched_wr) and the B tracking
+// (ut_wr_btrack), and the busy vector. The writers share the plan interface: each sees
+// and pops only the plans of its own channels (by direction and latency class).
 // Latency: a slot completed in cycle D is listed in D+1, granted in D+2 (AW register
 // loaded), AWVALID in D+3; its first W beat is visible in D+5 (two cycles after AWVALID). The
 // descriptor's response is visible in the cycle after the B handshake of its last burst
 // (after a null slot reached the head of the channel's B order, one cycle later).
-// Handshakes: ingress and copy beats valid/ready (each ready from its aligner's and the
+// Handshakes: ingress and both copy lanes' beats valid/ready (each ready from its aligner's and the
 // buffer's flops and the beat's channel), plan pop and cut strobes, AW and W from flops,
 // BREADY a flop high after reset, the response a registered pulse with no ready.
 module ut_wr_eng
@@ -30,6 +32,10 @@ module ut_wr_eng
     input  logic                   cp_wr_valid,
     input  pkt_beat_t              cp_wr_beat,
     output logic                   wr_cp_ready,
+    // latency copy packer
+    input  logic                   cl_wr_valid,
+    input  pkt_beat_t              cl_wr_beat,
+    output logic                   wr_cl_ready,
     // sequencer write burst plans
     input  logic      [NUM_CH-1:0] seq_wr_plan_valid,
     input  wr_cmd_t   [NUM_CH-1:0] seq_wr_plan,
@@ -55,15 +61,18 @@ module ut_wr_eng
 );
 
   // ---------------------------------------------------------------- writers' channels
-  // A channel writes through the writer of its direction (a shadow, stable while the
-  // channel is not stopped): each writer sees the plans and descriptors of its channels
-  // only, so it pops, cuts and null-ends nothing of the other's.
+  // A channel writes through the writer of its direction and, for MM2MM, its latency
+  // class (shadows, stable while the channel is not stopped): each writer sees the plans
+  // and descriptors of its channels only, so it pops, cuts and null-ends nothing of the
+  // others'.
   logic [NUM_CH-1:0] in_chan;
-  logic [NUM_CH-1:0] cp_chan;
+  logic [NUM_CH-1:0] cp_chan;  // bulk copy lane
+  logic [NUM_CH-1:0] cl_chan;  // latency copy lane
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_dir
     assign in_chan[c] = (regs_all_cfg[c].dir == DIR_S2MM);
-    assign cp_chan[c] = (regs_all_cfg[c].dir == DIR_MM2MM);
+    assign cp_chan[c] = (regs_all_cfg[c].dir == DIR_MM2MM) && !regs_all_cfg[c].lat_class;
+    assign cl_chan[c] = (regs_all_cfg[c].dir == DIR_MM2MM) && regs_all_cfg[c].lat_class;
   end
 
   // ---------------------------------------------------------------- ingress aligner
@@ -129,33 +138,44 @@ module ut_wr_eng
   logic        [ NUM_CH-1:0] cal_seq_pop;
   logic        [ NUM_CH-1:0] cal_seq_cut;
   logic        [ NUM_CH-1:0] cal_seq_cut_tag;
-  // The copy packer does not wait on descriptors: the copy writer's descriptor view is
+  // The copy packers do not wait on descriptors: the copy writers' descriptor views are
   // not used.
   // verilator lint_off UNUSEDSIGNAL
   logic        [ NUM_CH-1:0] cal_src_desc;
+  logic        [ NUM_CH-1:0] lal_src_desc;
+  // verilator lint_on UNUSEDSIGNAL
+  in_beat_t                  cl_beat;
+
+  // The descriptor ends of a copy beat are not used (below).
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic in_beat_t copy_beat(pkt_beat_t b);
+    in_beat_t r;
+    r              = '0;
+    r.data         = b.data;
+    r.count        = b.count;
+    r.last         = b.last;
+    r.chan         = b.chan;
+    r.keep_err     = 1'b0;
+    r.src_err      = b.err;
+    r.src_err_lane = b.err_lane;
+    return r;
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  always_comb begin
-    cp_beat              = '0;
-    cp_beat.data         = cp_wr_beat.data;
-    cp_beat.count        = cp_wr_beat.count;
-    cp_beat.last         = cp_wr_beat.last;
-    cp_beat.chan         = cp_wr_beat.chan;
-    cp_beat.keep_err     = 1'b0;
-    cp_beat.src_err      = cp_wr_beat.err;
-    cp_beat.src_err_lane = cp_wr_beat.err_lane;
-  end
+  assign cp_beat = copy_beat(cp_wr_beat);
+  assign cl_beat = copy_beat(cl_wr_beat);
 
   // The descriptor ends and their codes of a copy beat are for the egress response path;
   // the write side ends descriptors at last and takes the code from err.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_cp_ends;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_cp_ends = ^{cp_wr_beat.desc_ends, cp_wr_beat.desc_errs};
+  assign unused_cp_ends = ^{cp_wr_beat.desc_ends, cp_wr_beat.desc_errs, cl_wr_beat.desc_ends,
+                            cl_wr_beat.desc_errs};
 
   ut_wr_align #(
       .SLOT_BASE(WBUF_CP_BASE),
-      .SLOTS    (WBUF_CP_SLOTS),
+      .SLOTS    (WBUF_CPB_SLOTS),
       .COPY     (1'b1)
   ) u_cp_align (
       .clk               (clk),
@@ -183,12 +203,59 @@ module ut_wr_eng
       .wal_busy          (cal_busy)
   );
 
-  // Pops and cuts of the two writers are of disjoint channels (ut_wr_eng_chk).
+  // ---------------------------------------------------------------- latency copy aligner
+  logic                      buf_lal_free;
+  logic        [WSLOT_W-1:0] buf_lal_slot;
+  logic        [ NUM_CH-1:0] buf_lal_credit;
+  logic                      lal_buf_alloc;
+  logic        [   CH_W-1:0] lal_buf_alloc_chan;
+  logic                      lal_buf_wr_valid;
+  wbuf_wr_t                  lal_buf_wr;
+  logic                      lal_buf_done_valid;
+  wslot_done_t               lal_buf_done;
+  logic        [ NUM_CH-1:0] lal_busy;
+  logic        [ NUM_CH-1:0] lal_seq_pop;
+  logic        [ NUM_CH-1:0] lal_seq_cut;
+  logic        [ NUM_CH-1:0] lal_seq_cut_tag;
+
+  ut_wr_align #(
+      .SLOT_BASE(WBUF_CL_BASE),
+      .SLOTS    (WBUF_CL_SLOTS),
+      .COPY     (1'b1)
+  ) u_cl_align (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_all_cmd       (ctl_all_cmd),
+      .src_wal_valid     (cl_wr_valid),
+      .src_wal_beat      (cl_beat),
+      .wal_src_ready     (wr_cl_ready),
+      .wal_src_desc      (lal_src_desc),
+      .seq_wal_plan_valid(seq_wr_plan_valid & cl_chan),
+      .seq_wal_plan      (seq_wr_plan),
+      .seq_wal_desc      (seq_wr_desc & cl_chan),
+      .wal_seq_pop       (lal_seq_pop),
+      .wal_seq_cut       (lal_seq_cut),
+      .wal_seq_cut_tag   (lal_seq_cut_tag),
+      .buf_wal_free      (buf_lal_free),
+      .buf_wal_slot      (buf_lal_slot),
+      .buf_wal_credit    (buf_lal_credit),
+      .wal_buf_alloc     (lal_buf_alloc),
+      .wal_buf_alloc_chan(lal_buf_alloc_chan),
+      .wal_buf_wr_valid  (lal_buf_wr_valid),
+      .wal_buf_wr        (lal_buf_wr),
+      .wal_buf_done_valid(lal_buf_done_valid),
+      .wal_buf_done      (lal_buf_done),
+      .wal_busy          (lal_busy)
+  );
+
+  // Pops and cuts of the three writers are of disjoint channels (ut_wr_eng_chk).
   always_comb begin
-    wr_seq_plan_pop = wal_seq_pop | cal_seq_pop;
-    wr_seq_cut      = wal_seq_cut | cal_seq_cut;
+    wr_seq_plan_pop = wal_seq_pop | cal_seq_pop | lal_seq_pop;
+    wr_seq_cut      = wal_seq_cut | cal_seq_cut | lal_seq_cut;
     for (int c = 0; c < NUM_CH; c++) begin
-      wr_seq_cut_tag[c] = cal_seq_cut[c] ? cal_seq_cut_tag[c] : wal_seq_cut_tag[c];
+      wr_seq_cut_tag[c] = wal_seq_cut_tag[c];
+      if (cal_seq_cut[c]) wr_seq_cut_tag[c] = cal_seq_cut_tag[c];
+      if (lal_seq_cut[c]) wr_seq_cut_tag[c] = lal_seq_cut_tag[c];
     end
   end
 
@@ -232,6 +299,15 @@ module ut_wr_eng
       .cal_buf_wr         (cal_buf_wr),
       .cal_buf_done_valid (cal_buf_done_valid),
       .cal_buf_done       (cal_buf_done),
+      .buf_lal_free       (buf_lal_free),
+      .buf_lal_slot       (buf_lal_slot),
+      .buf_lal_credit     (buf_lal_credit),
+      .lal_buf_alloc      (lal_buf_alloc),
+      .lal_buf_alloc_chan (lal_buf_alloc_chan),
+      .lal_buf_wr_valid   (lal_buf_wr_valid),
+      .lal_buf_wr         (lal_buf_wr),
+      .lal_buf_done_valid (lal_buf_done_valid),
+      .lal_buf_done       (lal_buf_done),
       .buf_iss_ready      (buf_iss_ready),
       .buf_iss_null       (buf_iss_null),
       .buf_iss_drop       (buf_iss_drop),
@@ -312,6 +388,6 @@ module ut_wr_eng
   // slots it holds in the buffer (allocation to free), to its B-tracking entries (pop to
   // retire) and to the response register; each part rises on or before the edge where the
   // previous one falls, and the AW register and W queue hold only slots with an entry.
-  assign wr_ctl_busy = wal_busy | cal_busy | buf_busy | bt_busy;
+  assign wr_ctl_busy = wal_busy | cal_busy | lal_busy | buf_busy | bt_busy;
 
 endmodule

@@ -3,9 +3,11 @@
 // whose B has not returned; AW handshakes less B handshakes never above WR_BURSTS; BREADY
 // high from the first cycle after reset; the response only as a one-cycle pulse per
 // retire (a valid with the same payload in two cycles is two responses and allowed only
-// for two descriptors, so only the channel range is checked here). The two aligners pop
+// for two descriptors, so only the channel range is checked here). The three aligners pop
 // and cut plans of disjoint channels: never the same channel in one cycle, and a channel
-// only of its writer's direction.
+// only of its writer's direction and, for the two copy writers, latency class. Each copy
+// lane's beats are of its own class only (the latency copy lane's beats never pass a bulk
+// aligner and the reverse).
 module ut_wr_eng_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -22,10 +24,17 @@ module ut_wr_eng_chk
     input logic [    CH_W-1:0] rsp_chan,
     input logic [  NUM_CH-1:0] in_chan,
     input logic [  NUM_CH-1:0] cp_chan,
+    input logic [  NUM_CH-1:0] cl_chan,
     input logic [  NUM_CH-1:0] wal_seq_pop,
     input logic [  NUM_CH-1:0] cal_seq_pop,
+    input logic [  NUM_CH-1:0] lal_seq_pop,
     input logic [  NUM_CH-1:0] wal_seq_cut,
-    input logic [  NUM_CH-1:0] cal_seq_cut
+    input logic [  NUM_CH-1:0] cal_seq_cut,
+    input logic [  NUM_CH-1:0] lal_seq_cut,
+    input logic                cp_wr_valid,
+    input logic [    CH_W-1:0] cp_wr_chan,
+    input logic                cl_wr_valid,
+    input logic [    CH_W-1:0] cl_wr_chan
 );
 
   localparam int OUT_W = $clog2(WR_BURSTS + 2);
@@ -81,17 +90,29 @@ module ut_wr_eng_chk
   else $error("ut_wr_eng: response channel out of range");
 
   a_pop_disjoint :
-  assert property (@(posedge clk) disable iff (!rst_n) (wal_seq_pop & cal_seq_pop) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((wal_seq_pop & cal_seq_pop) == '0) && ((wal_seq_pop & lal_seq_pop) == '0) &&
+    ((cal_seq_pop & lal_seq_pop) == '0))
   else $error("ut_wr_eng: both aligners popped a plan of one channel in one cycle");
 
   a_cut_disjoint :
-  assert property (@(posedge clk) disable iff (!rst_n) (wal_seq_cut & cal_seq_cut) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((wal_seq_cut & cal_seq_cut) == '0) && ((wal_seq_cut & lal_seq_cut) == '0) &&
+    ((cal_seq_cut & lal_seq_cut) == '0))
   else $error("ut_wr_eng: both aligners cut a descriptor of one channel in one cycle");
 
   a_pop_dir :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((wal_seq_pop & ~in_chan) == '0) && ((cal_seq_pop & ~cp_chan) == '0))
-  else $error("ut_wr_eng: a plan popped by the aligner of another direction");
+    ((wal_seq_pop & ~in_chan) == '0) && ((cal_seq_pop & ~cp_chan) == '0) &&
+    ((lal_seq_pop & ~cl_chan) == '0))
+  else $error("ut_wr_eng: a plan popped by the aligner of another direction or class");
+
+  // Each copy lane carries only its class's channels (the lane of a channel is fixed while
+  // it runs), so a latency-class beat never waits in the bulk lane.
+  a_lane_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!cp_wr_valid || cp_chan[cp_wr_chan]) && (!cl_wr_valid || cl_chan[cl_wr_chan]))
+  else $error("ut_wr_eng: a copy beat offered on the lane of the other latency class");
 
 endmodule
 
@@ -108,8 +129,15 @@ bind ut_wr_eng ut_wr_eng_chk u_wr_eng_chk (
     .rsp_chan        (wr_cpl_rsp.chan),
     .in_chan         (in_chan),
     .cp_chan         (cp_chan),
+    .cl_chan         (cl_chan),
     .wal_seq_pop     (wal_seq_pop),
     .cal_seq_pop     (cal_seq_pop),
+    .lal_seq_pop     (lal_seq_pop),
     .wal_seq_cut     (wal_seq_cut),
-    .cal_seq_cut     (cal_seq_cut)
+    .cal_seq_cut     (cal_seq_cut),
+    .lal_seq_cut     (lal_seq_cut),
+    .cp_wr_valid     (cp_wr_valid),
+    .cp_wr_chan      (cp_wr_beat.chan),
+    .cl_wr_valid     (cl_wr_valid),
+    .cl_wr_chan      (cl_wr_beat.chan)
 );

@@ -30,8 +30,8 @@ module ut_wr_free #(
   localparam logic [PTR_W-1:0] PTR_LAST = PTR_W'(N - 1);
   localparam logic [COUNT_W-1:0] COUNT_FULL = COUNT_W'(N);
 
-  if (N < 2) begin : g_chk_n
-    $fatal(1, "ut_wr_free: N must be at least 2");
+  if (N < 1) begin : g_chk_n
+    $fatal(1, "ut_wr_free: N must be at least 1");
   end
   if (BASE < 0 || BASE + N > (1 << IDX_W)) begin : g_chk_idx
     $fatal(1, "ut_wr_free: the indices do not fit IDX_W");

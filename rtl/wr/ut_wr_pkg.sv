@@ -9,6 +9,12 @@ package ut_wr_pkg;
   localparam int WBUF_CNT_W = WSLOT_W + 1;  // slots of a share or of a channel, 0..WBUF_SLOTS
   localparam int WBUF_IN_BASE = 0;  // first slot number of the ingress share
   localparam int WBUF_CP_BASE = WBUF_IN_SLOTS;  // first slot number of the copy share
+  // The copy share is split by slot number: the bulk copy writer's part first, then the
+  // latency copy writer's WBUF_CP_LAT_SLOTS slots (the copy share's latency reserve), each
+  // with its own RAM and free list.
+  localparam int WBUF_CPB_SLOTS = WBUF_CP_SLOTS - WBUF_CP_LAT_SLOTS;  // bulk copy part
+  localparam int WBUF_CL_BASE = WBUF_CP_BASE + WBUF_CPB_SLOTS;  // first latency copy slot
+  localparam int WBUF_CL_SLOTS = WBUF_CP_LAT_SLOTS;
   // Slot numbers: the top bit selects the share (both shares are WBUF_SLOTS / 2, checked
   // in ut_wr_buf), the other bits are the slot's index in its share's RAM and free list.
   localparam int WSHARE_W = WSLOT_W - 1;

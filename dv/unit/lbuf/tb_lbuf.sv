@@ -112,8 +112,23 @@ module tb_lbuf;
   logic         [ LBANK_W-1:0]               lbuf_cp_rd_bank;
   pkt_head_t                                 lbuf_cp_pkt;
   logic                                      cp_lbuf_pkt_pop;
+  logic                                      lbuf_cp_rd_en;
+  logic                                      cp_unused_lat_pop;
+  // latency copy lane
   pkt_head_t                                 lbuf_cp_lat_pkt;
   logic                                      cp_lbuf_lat_pkt_pop;
+  logic                                      cl_unused_lat_pop;
+  logic         [    CH_W-1:0]               cl_lbuf_chan;
+  slot_head_t                                lbuf_cl_head;
+  logic                                      cl_lbuf_rd_valid;
+  lbuf_rd_t                                  cl_lbuf_rd;
+  logic                                      lbuf_cl_rdata_valid;
+  logic         [  DATA_W-1:0]               lbuf_cl_rdata;
+  logic                                      cl_lbuf_pop_valid;
+  logic         [    CH_W-1:0]               cl_lbuf_pop_chan;
+  logic         [ LBANK_W-1:0]               lbuf_cl_rd_bank;
+  bit                                        cl_idle;
+  bit                                        cp_lane_stall;
   logic         [    CH_W-1:0]               cp_lbuf_chan;
   slot_head_t                                lbuf_cp_head;
   logic                                      cp_lbuf_rd_valid;
@@ -209,9 +224,7 @@ module tb_lbuf;
       .pack_lbuf_pop_chan   (pack_lbuf_pop_chan),
       .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
       .lbuf_cp_pkt          (lbuf_cp_pkt),
-      .lbuf_cp_lat_pkt      (lbuf_cp_lat_pkt),
       .cp_lbuf_pkt_pop      (cp_lbuf_pkt_pop),
-      .cp_lbuf_lat_pkt_pop  (cp_lbuf_lat_pkt_pop),
       .cp_lbuf_chan         (cp_lbuf_chan),
       .lbuf_cp_head         (lbuf_cp_head),
       .cp_lbuf_rd_valid     (cp_lbuf_rd_valid),
@@ -221,6 +234,18 @@ module tb_lbuf;
       .cp_lbuf_pop_valid    (cp_lbuf_pop_valid),
       .cp_lbuf_pop_chan     (cp_lbuf_pop_chan),
       .lbuf_cp_rd_bank      (lbuf_cp_rd_bank),
+      .lbuf_cp_rd_en        (lbuf_cp_rd_en),
+      .lbuf_cl_pkt          (lbuf_cp_lat_pkt),
+      .cl_lbuf_pkt_pop      (cp_lbuf_lat_pkt_pop),
+      .cl_lbuf_chan         (cl_lbuf_chan),
+      .lbuf_cl_head         (lbuf_cl_head),
+      .cl_lbuf_rd_valid     (cl_lbuf_rd_valid),
+      .cl_lbuf_rd           (cl_lbuf_rd),
+      .lbuf_cl_rdata_valid  (lbuf_cl_rdata_valid),
+      .lbuf_cl_rdata        (lbuf_cl_rdata),
+      .cl_lbuf_pop_valid    (cl_lbuf_pop_valid),
+      .cl_lbuf_pop_chan     (cl_lbuf_pop_chan),
+      .lbuf_cl_rd_bank      (lbuf_cl_rd_bank),
       .lbuf_ctl_busy        (lbuf_ctl_busy)
   );
 
@@ -297,12 +322,12 @@ module tb_lbuf;
       .clk                  (clk),
       .rst_n                (rst_n),
       .read_pct             (k_cp_read_pct),
-      .stall                (cp_stall),
+      .stall                (cp_lane_stall),
       .rd_bank              (lbuf_cp_rd_bank),
       .lbuf_pack_pkt        (lbuf_cp_pkt),
-      .lbuf_pack_lat_pkt    (lbuf_cp_lat_pkt),
+      .lbuf_pack_lat_pkt    ('0),
       .pack_lbuf_pkt_pop    (cp_lbuf_pkt_pop),
-      .pack_lbuf_lat_pkt_pop(cp_lbuf_lat_pkt_pop),
+      .pack_lbuf_lat_pkt_pop(cp_unused_lat_pop),
       .pack_lbuf_chan       (cp_lbuf_chan),
       .lbuf_pack_head       (lbuf_cp_head),
       .pack_lbuf_rd_valid   (cp_lbuf_rd_valid),
@@ -312,6 +337,34 @@ module tb_lbuf;
       .pack_lbuf_pop_valid  (cp_lbuf_pop_valid),
       .pack_lbuf_pop_chan   (cp_lbuf_pop_chan),
       .idle                 (cp_idle)
+  );
+
+  // The bulk copy lane reads only while the buffer leaves it the copy phase.
+  assign cp_lane_stall = cp_stall || !lbuf_cp_rd_en;
+
+  // latency copy lane: the latency copy order, served first in the copy phase
+  tb_lbuf_cons #(
+      .COPY    (1'b1),
+      .LAT_LANE(1'b1)
+  ) u_cl (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .read_pct             (k_cp_read_pct),
+      .stall                (cp_stall),
+      .rd_bank              (lbuf_cl_rd_bank),
+      .lbuf_pack_pkt        (lbuf_cp_lat_pkt),
+      .lbuf_pack_lat_pkt    ('0),
+      .pack_lbuf_pkt_pop    (cp_lbuf_lat_pkt_pop),
+      .pack_lbuf_lat_pkt_pop(cl_unused_lat_pop),
+      .pack_lbuf_chan       (cl_lbuf_chan),
+      .lbuf_pack_head       (lbuf_cl_head),
+      .pack_lbuf_rd_valid   (cl_lbuf_rd_valid),
+      .pack_lbuf_rd         (cl_lbuf_rd),
+      .lbuf_pack_rdata_valid(lbuf_cl_rdata_valid),
+      .lbuf_pack_rdata      (lbuf_cl_rdata),
+      .pack_lbuf_pop_valid  (cl_lbuf_pop_valid),
+      .pack_lbuf_pop_chan   (cl_lbuf_pop_chan),
+      .idle                 (cl_idle)
   );
 
   // The landing buffer's charge of the allocation in this cycle (its pool accounting),
@@ -533,7 +586,7 @@ module tb_lbuf;
     int n;
     seq_stop = 1'b1;
     n        = 0;
-    while (!(seq_idle && cons_idle && cp_idle && pkt_q[ORD_BULK].size() == 0 &&
+    while (!(seq_idle && cons_idle && cp_idle && cl_idle && pkt_q[ORD_BULK].size() == 0 &&
              pkt_q[ORD_LAT].size() == 0 && pkt_q[ORD_CP].size() == 0 &&
              pkt_q[ORD_CP_LAT].size() == 0) && n < END_WAIT) begin
       @(negedge clk);

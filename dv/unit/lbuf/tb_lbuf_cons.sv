@@ -1,9 +1,11 @@
 // tb_lbuf_cons: a consumer of the lbuf unit bench, in place of a packer. COPY = 0: the
 // egress consumer (egress packer), following the egress bulk and latency-class orders
 // (latency class first at a packet boundary); COPY = 1: the copy consumer (copy packer),
-// following the bulk and latency-class copy orders, one copy descriptor per packet, the
-// latency copy head first at a descriptor boundary (the buffer hides it while the bulk copy
-// head holds the copy mark, which the bench's model of the mark predicts).
+// following one copy order, one copy descriptor per packet: the bulk copy lane (LAT_LANE =
+// 0, the bulk copy order) or the latency copy lane (LAT_LANE = 1, the latency copy order).
+// A copy lane pops a slot only in the cycle of its last read (the copy lanes share one free
+// port of the buffer), and the bench's bulk copy lane reads only while the buffer's
+// lbuf_cp_rd_en is high (given as stall by the bench).
 // It looks at the current packet's channel and reads the beats of its ready head slot in
 // order, a beat only in a cycle whose bank (rd_bank, registered by the buffer) is the
 // beat's bank, (beat + rotation) mod LBUF_BANKS with the slot's rotation from the bench's
@@ -26,7 +28,8 @@ module tb_lbuf_cons
   import ut_pkg::*;
   import tb_lbuf_pkg::*;
 #(
-    parameter bit COPY = 1'b0  // the copy consumer
+    parameter bit COPY     = 1'b0,  // a copy consumer
+    parameter bit LAT_LANE = 1'b0   // with COPY: the latency copy lane
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -53,10 +56,10 @@ module tb_lbuf_cons
 );
 
   localparam int ORDER_SLACK = 2;  // cycles a pushed packet entry may take to show
-  localparam int MAIN = COPY ? ORD_CP : ORD_BULK;  // the consumer's bulk order
+  // the consumer's (bulk) order
+  localparam int MAIN = COPY ? (LAT_LANE ? ORD_CP_LAT : ORD_CP) : ORD_BULK;
   localparam int LATO = COPY ? ORD_CP_LAT : ORD_LAT;  // the consumer's latency-class order
-  localparam int MARK_SLACK = 2;  // cycles from a change of the copy mark to the head shown
-  localparam string NAME = COPY ? "copy" : "egress";
+  localparam string NAME = COPY ? (LAT_LANE ? "latency copy" : "copy") : "egress";
 
   typedef struct {
     bit                    valid;
@@ -111,27 +114,6 @@ module tb_lbuf_cons
            name,
            q[0].chan,
            q[0].push_cyc
-           ));
-    end
-  endtask
-
-  // The latency copy order's head: hidden while the bulk copy head holds the copy mark (the
-  // bench's model of the mark), otherwise as any order; not compared within MARK_SLACK
-  // cycles of a change of the mark.
-  task automatic check_cp_lat_order();
-    bit hidden;
-    hidden = cp_mark >= 0 && cp_mark_ord == ORD_CP;
-    if (cp_mark_cyc + MARK_SLACK >= cyc) return;
-    if (!hidden) check_order(lbuf_pack_lat_pkt, pkt_q[LATO], "latency-class copy");
-    else if (pkt_q[LATO].size() > 0 && !lbuf_pack_lat_pkt.valid) n_cp_lat_hidden++;
-    else if (lbuf_pack_lat_pkt.valid) begin
-      fail($sformatf(
-           {
-             "latency-class copy order head valid (channel %0d) while the copy mark is on",
-             " bulk channel %0d"
-           },
-           lbuf_pack_lat_pkt.chan,
-           cp_mark
            ));
     end
   endtask
@@ -314,7 +296,7 @@ module tb_lbuf_cons
   // The buffer removes a dead head itself (one per order and cycle); a pop of the same
   // head by the consumer in this cycle is the same pop.
   task automatic dead_pops();
-    if (!pack_lbuf_lat_pkt_pop && pkt_q[LATO].size() > 0 &&
+    if (!COPY && !pack_lbuf_lat_pkt_pop && pkt_q[LATO].size() > 0 &&
         (pkt_q[LATO][0].dead || chan_drain[pkt_q[LATO][0].chan])) begin
       void'(pkt_q[LATO].pop_front());
       last_pkt_pop_cyc = cyc;
@@ -331,7 +313,7 @@ module tb_lbuf_cons
   // Pops of a draining channel, which the buffer must ignore, in a quarter of the free cycles.
   task automatic spurious_pop();
     int c;
-    if (pack_lbuf_pop_valid || $urandom_range(3) != 0) return;
+    if (pack_lbuf_pop_valid || $urandom_range(3) != 0 || LAT_LANE) return;
     c = $urandom_range(NUM_CH - 1);
     if (!chan_drain[c] || chan_copy[c] != COPY) return;
     pack_lbuf_pop_valid = 1'b1;
@@ -341,7 +323,7 @@ module tb_lbuf_cons
 
   // ---------------------------------------------------------------- packet start
   task automatic start_pkt();
-    if (lbuf_pack_lat_pkt.valid && pkt_q[LATO].size() > 0) begin
+    if (!COPY && lbuf_pack_lat_pkt.valid && pkt_q[LATO].size() > 0) begin
       if (!stall) begin
         active   = 1'b1;
         cur_lat  = 1'b1;
@@ -353,6 +335,7 @@ module tb_lbuf_cons
         active   = 1'b1;
         cur_lat  = 1'b0;
         cur_chan = pkt_q[MAIN][0].chan;
+        if (LAT_LANE) n_cp_lat_pkts++;
       end
     end
     if (active) begin
@@ -399,11 +382,11 @@ module tb_lbuf_cons
     end
     if (next_beat == cmds[ring(
             s
-        )].beats && (read_now ? ($urandom_range(
+        )].beats && (COPY ? read_now : (read_now ? ($urandom_range(
             1
         ) == 1) : ($urandom_range(
             99
-        ) < read_pct))) begin
+        ) < read_pct)))) begin
       pack_lbuf_pop_valid = 1'b1;
       pack_lbuf_pop_chan  = CH_W'(cur_chan);
       void'(slot_q[cur_chan].pop_front());
@@ -447,9 +430,8 @@ module tb_lbuf_cons
       for (int c = 0; c < NUM_CH; c++) drain_seen[c] = 1'b0;
     end else begin
       // order heads as the buffer shows them in this cycle
-      check_order(lbuf_pack_pkt, pkt_q[MAIN], COPY ? "copy" : "bulk");
+      check_order(lbuf_pack_pkt, pkt_q[MAIN], COPY ? NAME : "bulk");
       if (!COPY) check_order(lbuf_pack_lat_pkt, pkt_q[LATO], "latency-class");
-      else check_cp_lat_order();
       drain_edges();
       if (pkt_pop_due) begin
         pop_pkt(pkt_pop_due_lat);

@@ -536,9 +536,12 @@ module tb_lbuf_mon
 
   // The copy head mark (landing buffer, copy mark): its holder keeps it while it stays
   // eligible (head_vec of its copy order: the only entry of its channel there, live, between
-  // its pkt_first and pkt_last allocations); a free mark goes to the latency copy order's
-  // eligible head first, else to the bulk copy order's. Updated every cycle after the
-  // bench's events of the cycle, as the buffer registers it from the next-state values.
+  // its pkt_first and pkt_last allocations); a free mark goes to the eligible head of the
+  // copy order that did not take it last first (the latency copy order's after reset).
+  // Updated every cycle after the bench's events of the cycle, as the buffer registers it
+  // from the next-state values.
+  bit cp_last_lat = 1'b0;  // the last free mark went to the latency copy order
+
   task automatic update_cp_mark();
     int                m;
     int                mo;
@@ -549,12 +552,14 @@ module tb_lbuf_mon
     m      = cp_mark;
     mo     = cp_mark_ord;
     if (m >= 0 && !(mo == ORD_CP_LAT ? v_lat[m] : v_bulk[m])) m = -1;
-    if (m < 0 && v_lat != '0) begin
-      m  = pkt_q[ORD_CP_LAT][0].chan;
-      mo = ORD_CP_LAT;
+    if (m < 0 && v_lat != '0 && (!cp_last_lat || v_bulk == '0)) begin
+      m           = pkt_q[ORD_CP_LAT][0].chan;
+      mo          = ORD_CP_LAT;
+      cp_last_lat = 1'b1;
     end else if (m < 0 && v_bulk != '0) begin
-      m  = pkt_q[ORD_CP][0].chan;
-      mo = ORD_CP;
+      m           = pkt_q[ORD_CP][0].chan;
+      mo          = ORD_CP;
+      cp_last_lat = 1'b0;
     end
     if (m != cp_mark || mo != cp_mark_ord) begin
       cp_mark_cyc = cyc;
@@ -794,6 +799,7 @@ module tb_lbuf_mon
       max_outstanding = 0;
       n_ar            = 0;
       n_status_checks = 0;
+      cp_last_lat     = 1'b0;
       ar_wait         = 1'b0;
       r_prev          = 1'b0;
       bank_prev_v     = 1'b0;

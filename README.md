@@ -8,8 +8,8 @@ specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 
 Release 1.0 (VERSION register 0x0001_0000). It builds all three directions end to end:
 memory to egress stream (MM2S), ingress stream to memory (S2MM) and memory to memory
-(MM2MM, through the landing buffer's copy orders, a second packer and a second write
-aligner). The features of the next release (ECC, CRC32C, rate regulators, channel groups,
+(MM2MM, through the landing buffer's copy orders and two copy lanes: a bulk lane and a
+latency-class lane, each with its own packer and write aligner). The features of the next release (ECC, CRC32C, rate regulators, channel groups,
 fill descriptors) are not built. What is not met, not run or not built is listed in the
 known issues; release 1.0 is not signed off while that list holds misses.
 
@@ -169,7 +169,7 @@ black boxes in `make elab`, its cell models for `make gate` and `make xstart`).
 | latency class: last desc. R beat to data AR, reads saturated: <= 8 | worst 6 cycles | perf_lat_class |
 | latency class, both directions saturated (MM2S, S2MM, MM2MM on 15 channels): <= 8 | worst 6 cycles (10 saturated samples of 16); first sample after a channel joins the class 6 cycles | lat_class_both |
 | latency-class one-burst S2MM packet, TLAST to AWVALID, both directions saturated: <= 8 | worst 6 cycles (8 samples) | lat_class_both |
-| latency-class one-burst copy, last R beat to AWVALID, both directions saturated: <= 16 | **not met**: 20 to 22 cycles in 7 of 8 samples, 84 in one | lat_class_both (known failure) |
+| latency-class one-burst copy, last R beat to AWVALID, both directions saturated: <= 16 | worst 16 cycles (8 samples: 14, 14, 15, 16, 12, 13, 15, 15), measured after ebfd15c on the version with the copy lanes and cut-through | lat_class_both |
 | 32 read bursts in flight | 32 (MM2S, MM2MM and the latency class); 30 with MM2S alone, the lending bound | cov_inflight |
 | unaligned copy, 40-cycle read and write latency: >= 0.9 read and 0.9 write beats / cycle (first AR to last B) | 0.946 / 0.947 (lane 5 to 43), 0.932 / 0.932 (lane 61 to 2) | perf_copy |
 | the same, egress sink stalled, egress pool held | 0.946 / 0.946, 0.931 / 0.931 | perf_copy_stall |
@@ -209,17 +209,6 @@ Details: `doc/synthesis.rst` (synthesis, layout, gate level), `doc/coverage.rst`
 
 Release 1.0 is not signed off: the misses below stand.
 
-- Latency-class copy (chiplet-io): from the last R beat of a one-burst (8-beat)
-  latency-class copy to its AWVALID takes 20 to 22 cycles, and 84 in one sample of 8, while
-  the other 15 channels saturate both directions (target 16; `lat_class_both`, listed in
-  `dv/known_issues.list`). Two attempts were made: a latency-class write-buffer reserve and
-  AW queue (the write engine's part is now 5 cycles), then a latency-class copy order taken
-  first by the copy packer (from 152 to 510 cycles down to 20 to 22). What remains: a
-  landing slot is read only once its last beat has landed, so a full burst costs 11 + n + w
-  cycles (n beats, w = 0 to 3 cycles of bank phase); and a bulk copy descriptor already
-  issuing keeps the copy head mark, so a latency-class copy waits for it (the 84-cycle
-  sample). The next step would be to let the copy consumer read a latency-class slot's
-  beats as they land.
 - Synthesis (`make synth`, chiplet-io, e71e7a5) meets 500 MHz at the slow corner before
   placement (+109.8 ps), but the pairs under 300 ps that are new since the last run with
   reasons (the landing-buffer drain pick into the status, the B tracking's response count)
@@ -285,5 +274,12 @@ Release 1.0 is not signed off: the misses below stand.
 - Next-release features are not built: SEC-DED ECC with error injection, inline CRC32C,
   token-bucket rate regulators, channel groups with register pages for virtual functions
   (reserved in the map), fill and pattern-write descriptors.
-- Apart from `lat_class_both` (above), no test fails. Cases the tests do not reach yet, or
+- The copy lanes share the landing buffer's copy bank phase, the latency lane first: while
+  the latency copy lane's head slot has landed beats it has not popped, the bulk copy lane
+  does not read (also while the latency lane waits for its own output queue), so bulk copy
+  reads are delayed by latency-class copy traffic (not measured).
+- The latency copy lane writes only into the copy share's latency part (2 of 8 write-buffer
+  slots in chiplet-io, 1 of 4 in link-bringup), so a long latency-class copy is bound by
+  those slots and the write latency (not measured).
+- No test fails (the latency-class copy target is met since the copy lanes). Cases the tests do not reach yet, or
   reach only in part, are listed one a line at the end of `doc/testplan.rst`.
