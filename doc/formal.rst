@@ -850,7 +850,11 @@ ut_wr_buf
 
 Harness ``dv/formal/ut_wr_buf/ut_wr_buf_fv.sv``: the write buffer's slot and credit
 counters and the latency reserve of each share (see the write-buffer latency reserve
-section of :doc:`units/wr`). The two writers (allocation, completion), the issue side (pop,
+section of :doc:`units/wr`). With the copy lanes the harness has three writers (ingress,
+bulk copy, latency copy: the copy share split into its bulk part and its latency part); a
+copy writer allocates only for copy channels of its class; the properties are per part (the
+latency copy part never held by a bulk channel), and the covers add both copy writers
+allocating in one cycle and the latency copy part full with a slot listed. The writers (allocation, completion), the issue side (pop,
 the free at the pop of a null or drop slot, the free after the last W read of a data slot),
 QOS.WR_CREDITS and QOS.LAT_CLASS are free inputs; each channel's direction (writer) is a
 free constant. Contracts: a writer allocates only while its share has a free slot and the

@@ -348,8 +348,13 @@ module ut_wr_buf_fv
   cover property (@(posedge clk) disable iff (!rst_n)
     alloc_in[0] && alloc_in[1] && wfree_in && pop_free);
 
-  c_three_alloc :
-  cover property (@(posedge clk) disable iff (!rst_n) alloc_in[0] && alloc_in[1] && alloc_in[2]);
+  // Both copy writers allocate in one cycle (a bulk and a latency-class copy channel), and
+  // the latency copy part is full with a slot listed.
+  c_copy_parts :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_in[1] && alloc_in[2]);
+
+  c_cl_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !free_flag[2] && (iss_ready != '0));
 
 `ifndef UT_FV_COVER_SHALLOW
   // A latency-class channel takes a slot while bulk channels hold all they may (in
