@@ -143,6 +143,15 @@ its own consumer frees, and the argument above holds for each consumer order and
 alone: a stalled egress sink stalls the egress consumer only, and the copy consumer keeps
 its whole pool however long the sink stalls.
 
+The copy pool serves two consumers, the bulk and the latency copy lane, each with its own
+copy order. One copy head mark covers both orders: only the marked packet takes the copy
+pool's last HEAD_RESERVE slots, its holder keeps it until its last burst, and a free mark
+goes to the other order's eligible head first. So the packet each copy lane is in gets the
+mark after at most one descriptor of the other lane has finished issuing, and neither lane
+waits for the other without bound (:doc:`units/lbuf`, landing-slot pools). The two lanes
+share the copy bank phase (the latency lane first), which delays the bulk lane's reads only
+while the latency lane reads a slot it is consuming.
+
 Clocks, resets and the crossing
 -------------------------------
 

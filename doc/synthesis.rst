@@ -1011,8 +1011,14 @@ Misses and proposals
   unit.
 - The two chains of four boundaries (above) do not fit the period with the rule's
   reserves: a register on one of their outputs (``egr_pack_ready``, ``wr_cp_ready``,
-  ``pack_lbuf_rd_valid``, ``wr_done_word``) would split them; that is an RTL decision, not
-  taken here.
+  ``pack_lbuf_rd_valid``, ``wr_done_word``) would split them. Taken after this table, in the
+  version with the copy lanes: each packer registers its output queue's pop before it
+  returns the entry to the issue stage (:doc:`units/pack`, flow control), so neither ready
+  reaches ``pack_lbuf_rd_valid`` in the same cycle; the chains end at that register, and
+  what is left into the head registers starts at the packer's flops (and at
+  ``ctl_all_cmd``'s drain, a flop of ``ut_chan_ctl``, through the packer, the bank array and
+  the slot table: three boundaries). ``make pnr-budgets`` was not run again on that version,
+  so the new longest path between units is not known.
 - The reserve of the rule is in neither unit's budget, while the port buffers it stands
   for are in the unit layouts; giving each side half of it (20 ps at each pin) would be the
   next change of the rule. It loosens every unit's budgets, so a layout that meets this

@@ -706,6 +706,31 @@ Assertions
 What was run
 ------------
 
+On the version with the copy lanes and cut-through (three consumers, the latency copy lane
+first in the copy phase, written-beat masks and ``wbeats``, the copy mark alternating
+between the copy orders), both configurations, checkers bound:
+
+- ``make lint`` and ``make elab``: pass.
+- Top-level tests (the seeds of the test lists): ``lat_class_both``, ``mm2mm_*``,
+  ``req_*_cp``, ``perf_*``, ``cov_inflight``, ``lat_class*``, ``lbuf_lend_*``: 90 of 90 pass.
+  ``lat_class_both`` chiplet-io: the one-burst latency-class copy from its last R beat to
+  its AWVALID 14, 14, 15, 16, 12, 13, 15 and 15 cycles (target 16, met; it was 20 to 22 and
+  84 before), the read-side latency class worst 6 cycles with 10 saturated samples, the
+  S2MM latency class worst 6; link-bringup (logged) 12 to 15 cycles. The performance
+  figures are unchanged (``perf_egress`` 1,024 beats in 1,024 cycles, ``perf_copy`` 0.946 /
+  0.947 and 0.932 / 0.932, ``perf_copy_stall`` 0.946 / 0.946 and 0.931 / 0.931,
+  ``cov_inflight`` 32 bursts in flight). The same tests in chiplet-io (45 of 45) again after
+  the packers' registered output-queue pop, with the same figures.
+- Unit bench ``dv/unit/lbuf`` (now with a second copy consumer for the latency copy order,
+  the bulk copy consumer reading only with ``lbuf_cp_rd_en``, copy consumers popping with
+  their last read, the copy mark model alternating): 12 of 12 pass; the bench's consumers
+  read only ready slots, so cut-through is not exercised there (only at the top level), and
+  it does not count how often the bulk copy lane waited for the latency lane.
+- Formal: ``ut_lbuf_pool`` (lb_pdr, lb_cover) pass; this unit's other modules have no
+  formal block.
+- Not run: synthesis, layout and the budget table of this version; a test that measures
+  how long the bulk copy lane waits for the latency lane.
+
 The status computed for each outcome of the drain free and selected last
 (``a_status_serial`` added to ``ut_lbuf_pool_chk``), both configurations, checkers bound: ``make lint`` and ``make elab`` pass; ``python3 scripts/run_tests.py --jobs 2 --only``
 perf_fetch_to_data (2 passed) and perf_lat_class (2 passed), and the tests of perf_egress (2),

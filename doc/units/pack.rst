@@ -281,15 +281,21 @@ Flow control
 
 The landing buffer has no ready and its read data cannot wait, so the merge pipeline never
 stalls (the rotator's enable is tied high). Every operation that sends a beat reserves an
-output-queue entry at issue; the reservation returns when the beat leaves the queue. An
-operation is issued only while fewer than ``OUTQ_DEPTH`` entries are reserved or one leaves
-in the same cycle. The round trip is ``MERGE_LAT + 1`` = 5 cycles, so 5 entries would sustain
-one beat per cycle. After a ready stall that used every entry, the next read waits up to
-``LBUF_BANKS - 1`` cycles for its bank; so that the queue does not run dry meanwhile,
-``OUTQ_DEPTH = MERGE_LAT + LBUF_BANKS`` = 8: when the ready returns, the 8 reserved beats
-cover the pops until the beat of the first new read (issued at most 3 cycles later, at the
-queue head 5 cycles after its issue) arrives. A ready stall of ``n`` cycles therefore costs
-the stream ``n`` cycles; with 5 entries it would cost up to ``n + 3``. The handshake is
+output-queue entry at issue; the reservation returns in the cycle after the beat leaves the
+queue: the queue's pop is registered (``pop_q``) before the issue stage uses it, so the
+sink's ready (``egr_pack_ready`` or a copy writer's ready, each a function of the channel
+commands) never reaches the read decision, which goes on into the landing buffer's bank
+arbitration and head registers in the same cycle (the chains across four unit boundaries of
+:doc:`../synthesis`). An operation is issued only while fewer than ``OUTQ_DEPTH`` entries are
+reserved or one returns in the same cycle. The round trip is ``MERGE_LAT + 2`` = 6 cycles, so
+6 entries would sustain one beat per cycle. After a ready stall that used every entry, the
+next read waits up to ``LBUF_BANKS - 1`` cycles for its bank; so that the queue does not run
+dry meanwhile, ``OUTQ_DEPTH = MERGE_LAT + 1 + LBUF_BANKS`` = 9: when the ready returns, the 9
+reserved beats cover the pops until the beat of the first new read (issued at most 1 + 3
+cycles later, at the queue head 5 cycles after its issue) arrives. A ready stall of ``n``
+cycles therefore costs the stream ``n`` cycles. (Before the registered pop: round trip 5,
+``OUTQ_DEPTH`` = 8; the entry added costs one output-queue entry of 553 bits per instance in
+chiplet-io.) The handshake is
 ``pack_egr_valid`` / ``egr_pack_ready`` on the queue head (from flops).
 
 Ordering
@@ -379,8 +385,10 @@ Assertions
   of the hidden head of a current packet dropped by a drain); packed beats with count 1 to
   ``DATA_BYTES``, full unless last, no code beyond ``desc_ends``; valid and payload held until
   ready unless the channel drains; one packet at a time; the offered beat's channel busy;
-  (egress) a latency-class pop only of a shown head or a drained one (the copy instance may
-  pop the latency copy head it took after the landing buffer hid it: checked there). Copy
+  a latency-class pop only of a shown head or a drained one; a copy instance never pops a
+  latency order (``a_cp_no_lat_pop``: each copy instance has one order); reads only with
+  ``lbuf_pack_rd_en`` (``a_rd_en``), of a beat that is in the array (the slot ready, or the
+  beat below ``wbeats``). Copy
   instance: no null slot, ``desc_last`` equal to ``pkt_last`` on every
   slot read; a beat has ``desc_ends`` = 1 exactly when it is last, and then ``err`` =
   ``desc_errs[0]``; ``err`` of a packet, once not ERR_OK, stays the same to its end, with
@@ -402,6 +410,19 @@ Assertions
 
 What was run
 ------------
+
+The copy lanes (this version: one order per copy instance, the latency copy instance
+``u_pack_cl`` beside the bulk one, ``lbuf_pack_rd_en``, reads of latency-class slots below
+``wbeats``, then the registered output-queue pop with ``OUTQ_DEPTH`` = 9), both
+configurations, checkers bound: ``make lint``, ``make elab`` pass; the unit bench
+``dv/unit/pack`` 16 of 16 before the registered pop (its model shows ``wbeats`` = 0 and
+``lbuf_pack_rd_en`` high, so neither is exercised there; the run after the registered pop
+is listed in the commit that made it); top level ``lat_class_both`` (chiplet-io: latency copy
+worst 16 cycles, target 16), ``mm2mm_*``, ``req_*_cp``, ``perf_*``, ``cov_inflight``,
+``lat_class*``, ``lbuf_lend_*``: 90 of 90, and the chiplet-io half (45) again after the
+registered pop, with the same performance figures (:doc:`lbuf`, What was run). Not run:
+synthesis of either copy instance; the flop counts of `State and storage`_ are of the
+version before.
 
 The latency copy order (this version: the copy packer takes the latency copy head first at a
 descriptor boundary; ``a_cp_no_lat`` and ``a_cp_no_lat_pop`` removed, ``a_lat_first`` for

@@ -746,6 +746,21 @@ Bound checker modules (``rtl/wr/wr_chk.f``), besides the aligner's:
 Verification status
 -------------------
 
+Copy writers and the split copy share (this version), both configurations, checkers bound:
+
+- ``make lint`` and ``make elab``: pass.
+- Top-level tests (the seeds of the lists): ``lat_class_both``, ``mm2mm_*``, ``req_*_cp``,
+  ``perf_*``, ``cov_inflight``, ``lat_class*``, ``lbuf_lend_*``: 90 of 90 pass;
+  ``lat_class_both`` chiplet-io latency copy worst 16 cycles (Latency class: budgets);
+  ``perf_s2mm`` 1,024 beats in 1,024 cycles, ``perf_copy`` and ``perf_copy_stall`` as
+  before.
+- Formal: ``ut_wr_buf`` with three writers (lb_bmc, cio_bmc, lb_cover, cio_cover) pass and
+  its 8 deliberate bugs each give a counterexample; ``ut_wr_issue`` (not changed) run again
+  (figures in the commit).
+- Not run: the unit bench ``dv/unit/wr_align`` (its aligner is unchanged; the latency copy
+  writer is a third instance of it), ``s2mm_*``, ``mixed*`` and ``qos_*`` on this version,
+  synthesis.
+
 Latency reserve of the write buffer, latency-class AW queue and W order (this version):
 
 - ``make lint`` and ``make elab`` (both configurations): clean.

@@ -1,22 +1,19 @@
 // ut_lbuf: landing buffer: banked one-port SRAM, slot allocator, per-channel in-order
 // slot lists, per-burst ready tracking, slot pools, egress and copy packet orders.
-// Three consumers, the egress packer (pack_*), the bulk copy lane (cp_*) and the latency
-// copy lane (cl_*), each read at most one beat per cycle in the bank of its phase
-// (lbuf_pack_rd_bank; the copy lanes share the copy phase, lbuf_cp_rd_bank = lbuf_cl_rd_bank,
-// the latency lane first: lbuf_cp_rd_en, registered, is low while the latency lane's head
-// has a beat in the array); R beats never wait: a write that meets a read in its bank
-// waits in a per-bank queue. Reads return data LBUF_RD_LAT cycles after the request. A
-// latency-class slot is read as its beats land (slot_head_t.wbeats), a bulk slot once ready.
+// Three consumers: the egress packer (pack_*), the bulk copy lane (cp_*) and the latency
+// copy lane (cl_*), each at most one beat per cycle in the bank of its phase; the copy lanes
+// share the copy phase, the latency lane first (lbuf_cp_rd_en, registered, low while the
+// latency lane's head has a beat in the array). R beats never wait: a write that meets a
+// read in its bank waits in a per-bank queue. Read data LBUF_RD_LAT cycles after the read.
 // Allocation: lbuf_rd_alloc_slot is the free-list head (from flops); the slot is linked at
-// the channel's tails and charged to a pool (by the head marks; the copy pool is lent to
-// egress bursts that find only the egress head reserve) in the cycle of
-// rd_lbuf_alloc_valid; a pkt_first burst pushes its packet into the bulk or latency order
-// of its consumer (meta.copy, meta.lat). Landing: each registered R beat is written at
-// its channel's landing slot and beat; a slot is ready the cycle after its last beat is in
-// the array. Consumers: lbuf_pack_head / lbuf_cp_head / lbuf_cl_head are registers, the head
-// slot of the channel pack_lbuf_chan / cp_lbuf_chan / cl_lbuf_chan named in the previous cycle; a pop frees it (the
-// head after a pop in X is shown in X+1). Drain: pops of a draining channel are ignored
-// and its ready head slots are freed here, cancelled slots (rd_lbuf_cancel_valid) alike.
+// the channel's tails and charged to a pool in the cycle of rd_lbuf_alloc_valid; a
+// pkt_first burst pushes its packet into its consumer's order (meta.copy, meta.lat).
+// Landing: each registered R beat is written at its channel's landing slot and beat; a slot
+// is ready the cycle after its last beat is in the array, a latency-class slot is read as
+// its beats are written (slot_head_t.wbeats). Heads: lbuf_pack_head, lbuf_cp_head and
+// lbuf_cl_head are registers, the head slot of the channel each consumer named in the
+// previous cycle; a pop frees it (the next head is shown in the next cycle). Drain: pops of
+// a draining channel are ignored, its ready head slots and cancelled slots are freed here.
 // Scheduler status and the three head vectors are registered; lbuf_ctl_busy is from flops.
 // Submodules: ut_lbuf_slots (slot table, pools), ut_lbuf_banks (bank array, phases and
 // write queues), ut_lbuf_pkt (packet orders).

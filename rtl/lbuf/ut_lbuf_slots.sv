@@ -1,24 +1,21 @@
 // ut_lbuf_slots: slot table of the landing buffer.
 // Free list (ut_lbuf_free), per-slot metadata, pool charge, first failing code and beat, bank
-// rotation, beat count, written-beat count and ready bit, and per channel two in-order
+// rotation, beat count, written-beat count and mask, ready bit, and per channel two in-order
 // lists over next-pointer arrays: the consume list (every slot, allocation order) and the
 // landing list (non-null slots, with the beat counter). Pointers only, no search.
 // Allocation: the free-list head is linked at the channel's tails in the cycle of
 // alloc_valid and charged to a pool. Landing: land_bank and land_word (from flops, per
-// channel) address the arriving beat. Ready: the cycle after the last beat is written to
-// the array (a null slot the cycle after allocation); a latency-class slot's head also shows
-// its leading beats in the array (written-beat mask), so it is read as its beats land. Heads:
-// one register per consumer (egress, bulk copy lane, latency copy lane), loaded with the
-// head slot of its head_chan as the table will be in the next cycle; the read's bank
-// rotation comes with it. cp_rd_en, registered with the latency lane's head, lets the bulk
-// copy lane read only while that head has no beat in the array (latency lane first). The
-// two copy lanes pop only with a last read, never in one cycle: one free port serves both. Pops of a draining channel are
-// ignored; a draining channel's ready head slots are freed here, one per cycle (round
-// robin among draining channels), in the same cycle as pops of both consumers. Cancel
-// (cancel_valid): the named channel's next landing slot will get no beats (its command
-// was cancelled by a drain); it leaves the landing list as if its last beat had landed
-// and is ready, empty, the next cycle. Pool charges and the scheduler status are counted
-// in ut_lbuf_pool.
+// channel) address the arriving beat. Ready: the cycle after the last beat is written (a
+// null slot the cycle after allocation); a latency-class head shows its leading written
+// beats (wbeats). Heads: one register per consumer (egress, bulk and latency copy lane),
+// the head slot of its head_chan as the table will be in the next cycle, with the bank
+// rotation. cp_rd_en (a register with the latency lane's head) lets the bulk copy lane read
+// only while that head has no beat in the array. The copy lanes pop only with a last read,
+// so one free port serves both. Pops of a draining channel are ignored; its ready head slots
+// are freed here, one per cycle (round robin), beside the consumers' pops. Cancel: the
+// named channel's next landing slot gets no beats (cancelled by a drain); it leaves the
+// landing list as if its last beat had landed and is ready, empty, the next cycle. Pool
+// charges and the scheduler status are counted in ut_lbuf_pool.
 module ut_lbuf_slots
   import ut_cfg_pkg::*;
   import ut_pkg::*;

@@ -2,10 +2,11 @@
 // below. Per consumer: a read names a slot at the head of its channel's consume list, of
 // that consumer (copy flag; the latency copy lane only latency-class slots, the bulk copy
 // lane only bulk ones), ready or latency class, and a beat of the burst that is written in
-// the array (a mask kept here from the write reports: no beat read before its bank write); a pop (of a channel not
-// draining) names a present, ready head of that consumer; the head register equals a
-// look-up of the table for the channel named in the previous cycle, and a read names its
-// slot. The two pops of a cycle name different channels; a landing beat finds a landing
+// the array (a mask kept here from the write reports: no beat read before its bank
+// write); a pop (of a channel not draining) names a present, ready head of that
+// consumer; the head register equals a look-up of the table for the channel named in the
+// previous cycle, and a read names its slot. The pops of a cycle name different channels,
+// the two copy lanes never free a slot in one cycle; a landing beat finds a landing
 // slot and lies in the bank after the channel's previous landed beat (the rotation the
 // write-queue bound rests on); a burst has at most BURST_BEATS beats; slots are conserved
 // (consume lists plus free list = LBUF_SLOTS; the pools' held plus free slots =

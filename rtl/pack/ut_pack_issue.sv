@@ -15,7 +15,8 @@
 // the packet's pkt_last slot is at the head, so the next packet follows without an idle
 // cycle; a read after a cycle without one waits up to LBUF_BANKS - 1 cycles for its bank.
 // Head slot and bank are registers of the landing buffer: every decision starts from flops.
-// Flow control: an operation that sends a beat reserves an output-queue entry.
+// Flow control: an operation that sends a beat reserves an output-queue entry; a pop of
+// the queue returns it from the next cycle (registered, so no sink ready reaches the reads).
 module ut_pack_issue
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -175,7 +176,14 @@ module ut_pack_issue
   logic acc_full;
   logic acc_empty;
 
-  assign credit_ok = (credit_q != CREDIT_MAX) || outq_issue_pop;
+  // The output-queue pop returns its credit one cycle later (pop_q): the pop depends on the
+  // sink's ready (the egress port's or a copy writer's, which depend on the channel
+  // commands), and a register here keeps that chain out of the read decision, which goes on
+  // into the landing buffer's bank arbitration and head registers in the same cycle. The
+  // round trip grows by one cycle, within OUTQ_DEPTH (see ut_pack_pkg).
+  logic pop_q;
+
+  assign credit_ok = (credit_q != CREDIT_MAX) || pop_q;
   assign acc_full  = (fill_q == BEAT_FULL);
   assign acc_empty = (fill_q == '0);
 
@@ -462,10 +470,18 @@ module ut_pack_issue
 
   always_comb begin
     credit_d = credit_q;
-    if (op_send && !outq_issue_pop) begin
+    if (op_send && !pop_q) begin
       credit_d = credit_q + 1'b1;
-    end else if (!op_send && outq_issue_pop) begin
+    end else if (!op_send && pop_q) begin
       credit_d = credit_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_q <= 1'b0;
+    end else begin
+      pop_q <= outq_issue_pop;
     end
   end
 

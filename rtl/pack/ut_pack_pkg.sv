@@ -12,11 +12,12 @@ package ut_pack_pkg;
   // Cycles from an operation at issue to its merge (read latency, then the rotator).
   localparam int MERGE_LAT = LBUF_RD_LAT + ROT_STAGES;
   // Output queue entries. An operation that sends a beat reserves one at issue, and the
-  // entry returns when the beat leaves the queue, at the earliest MERGE_LAT + 1 cycles
-  // later: that many entries sustain one beat per cycle. After a stall of the ready that
+  // entry returns in the cycle after the beat leaves the queue (the pop is registered
+  // before it reaches the issue stage), at the earliest MERGE_LAT + 2 cycles after the
+  // issue: that many entries sustain one beat per cycle. After a stall of the ready that
   // used every entry, the next read waits up to LBUF_BANKS - 1 cycles for its bank phase;
   // LBUF_BANKS - 1 entries more keep the queue from running dry meanwhile.
-  localparam int OUTQ_DEPTH = MERGE_LAT + LBUF_BANKS;
+  localparam int OUTQ_DEPTH = MERGE_LAT + 1 + LBUF_BANKS;
   localparam int OUTQ_CNT_W = $clog2(OUTQ_DEPTH + 1);
 
   // Fields of an output beat other than its data, decided at issue.

@@ -222,7 +222,12 @@ Release 1.0 is not signed off: the misses below stand.
   combinational chains cross four unit boundaries in one cycle (the command vector through
   the egress or write-engine ready and the packer's read into the landing buffer's bank
   arbitration and head register): 2,091.2 ps with the budget rule's reserves against a 2,000
-  ps period; they need a register in the RTL. The assembled design is not timed after
+  ps period (measured before the copy lanes). Since the copy lanes each packer registers its
+  output queue's pop before the issue stage uses it, so no sink ready reaches the reads into
+  the landing buffer in the same cycle (the output queue has one entry more for it, 9); the
+  budgets were not computed again, so the new longest path between units is not known,
+  and the copy lanes' new units (the latency copy packer and aligner, the third head
+  register and the written-beat masks) are in no layout or synthesis run. The assembled design is not timed after
   layout; the fetcher's, landing buffer's and top level's own glue logic is in no layout.
 - Mutants: of the 30 faults drawn once across every unit (revision 7a36fd9), 25 are killed
   and 5 survive with no new test, proof or waiver yet (`doc/mutants.rst`, Survivors): a
