@@ -720,7 +720,14 @@ between the copy orders), both configurations, checkers bound:
   figures are unchanged (``perf_egress`` 1,024 beats in 1,024 cycles, ``perf_copy`` 0.946 /
   0.947 and 0.932 / 0.932, ``perf_copy_stall`` 0.946 / 0.946 and 0.931 / 0.931,
   ``cov_inflight`` 32 bursts in flight). The same tests in chiplet-io (45 of 45) again after
-  the packers' registered output-queue pop, with the same figures.
+  the packers' registered output-queue pop, with the same figures, and in both
+  configurations on that version ``mm2s_*``, the runs with ``drain`` in their name,
+  ``mixed*``, ``s2mm_*``, ``qos_*``, ``desc_*``, ``cov_*`` (189 of 189) and ``req_*`` of the
+  egress path, ``halt_held_bytes``, ``long_backpressure``, ``err_halt_codes``,
+  ``error_resume``, ``burst_limits``, ``early_codes``, ``chain_*``, ``batch_cuts``,
+  ``ar_attrs``, ``stop_cpl_writes`` (37 of 37). Not run on it: the register, self-test,
+  reset, interrupt and completion-batching tests (``regs_*``, ``selftest_*``, ``reset_*``,
+  ``irq_coalesce``, ``cpl_*``, ``doorbell_no_work``), coverage.
 - Unit bench ``dv/unit/lbuf`` (now with a second copy consumer for the latency copy order,
   the bulk copy consumer reading only with ``lbuf_cp_rd_en``, copy consumers popping with
   their last read, the copy mark model alternating): 12 of 12 pass; the bench's consumers

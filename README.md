@@ -270,9 +270,11 @@ Release 1.0 is not signed off: the misses below stand.
   link sends that packet's TLAST (the port accepts and discards the channel's beats to it).
 - link-bringup S2MM and copy are bound by its 2 write bursts in flight (figures above; the
   targets are chiplet-io's).
-- The lbuf unit bench never produces the tie in which both copy heads become eligible while
-  the copy mark is free, so the rule that gives the mark to the latency copy head first is
-  not tested there.
+- The lbuf unit bench's consumers read only ready slots, so the cut-through reads of
+  latency-class slots are tested at the top level only; how often its runs give both copy
+  heads eligible while the copy mark is free (the alternation rule, asserted in
+  `ut_lbuf_pkt_chk`) was not counted; how long the bulk copy lane waits for the latency copy
+  lane is measured by no test.
 - Most directed copy tests (`mm2mm_*` but `mm2mm_3d`) run the memory model at its default
   latency without stalls, so further seeds change little; the random tests (`mixed3_random`,
   `mixed_random`, `mm2mm_err_order_random`) and `mm2mm_3d` vary with the seed.
