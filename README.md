@@ -285,6 +285,12 @@ Release 1.0 is not signed off: the misses below stand.
   the latency copy lane's head slot has landed beats it has not popped, the bulk copy lane
   does not read (also while the latency lane waits for its own output queue), so bulk copy
   reads are delayed by latency-class copy traffic (not measured).
+- The latency-class copy figure (worst 16 cycles against 16) has no margin: its budget is
+  12 + q + w cycles, with w = 0 to 3 cycles of bank-phase wait and q the cycles the burst's
+  last beat waits in its bank's write queue behind reads and older queued writes of other
+  channels (at most 2 x WQ_BOUND = 16 cycles by the write-queue bound); latency-class writes
+  have no priority in those queues, so a sample above 16 cycles is possible under other
+  traffic (not seen in the 8 samples of `lat_class_both`).
 - The latency copy lane writes only into the copy share's latency part (2 of 8 write-buffer
   slots in chiplet-io, 1 of 4 in link-bringup), so a long latency-class copy is bound by
   those slots and the write latency (not measured).
