@@ -36,7 +36,8 @@ Interfaces
 See :doc:`../interfaces` (landing buffer to egress packer; packer to egress port; copy path).
 Parameter ``COPY`` (``bit``, default 0). Inputs: ``ctl_all_cmd`` (``halt`` and ``drain``),
 ``seq_pack_idle``, ``lbuf_pack_pkt``, ``lbuf_pack_lat_pkt``, ``lbuf_pack_head`` (with the head
-slot's bank rotation ``rot``), ``lbuf_pack_rd_bank``, ``lbuf_pack_rdata_valid`` /
+slot's bank rotation ``rot`` and the written-beat count ``wbeats``), ``lbuf_pack_rd_bank``,
+``lbuf_pack_rd_en`` (see `Read enable and cut-through`_), ``lbuf_pack_rdata_valid`` /
 ``lbuf_pack_rdata``, ``egr_pack_ready``. Outputs: ``pack_lbuf_pkt_pop``,
 ``pack_lbuf_lat_pkt_pop``, ``pack_lbuf_chan``, ``pack_lbuf_rd_valid`` / ``pack_lbuf_rd``,
 ``pack_lbuf_pop_valid`` / ``pack_lbuf_pop_chan``, ``pack_egr_valid`` / ``pack_egr_beat``,
@@ -56,24 +57,42 @@ sequencer's context is cleared in the same cycle).
 Copy mode
 ---------
 
-With ``COPY = 1`` the packer follows the two copy orders: the bulk copy order (the
-instance's ``lbuf_pack_pkt``) and the latency copy order (``lbuf_pack_lat_pkt``), one entry
-per copy descriptor. It takes the latency copy head first at a descriptor boundary, as the
-egress packer takes the latency head at a packet boundary; the landing buffer hides the
-latency copy head while the bulk copy head holds the copy mark (a bulk copy descriptor that
-is issuing its bursts and may hold the copy pool's last slots, :doc:`lbuf`, Landing-slot
-pools), so the copy packer never enters a packet while another one that still issues bursts
-holds that mark. Every copy descriptor is one packet: its first burst
-has ``pkt_first``, its last ``pkt_last`` and ``desc_last``, and no null burst is issued. Halt
-finishes the accepted descriptor, so a copy packet is never left open by a halt: the close
-operation is elaborated out, and the checker asserts that its condition (packet open, no
-slot present, halt, sequencer idle) never arises. Rows of a 3-D source are joined and a
-keyhole (FIXED) source is packed from lane 0 exactly as for egress; every beat is full but
-the descriptor's last, which has ``last`` = 1, ``desc_ends`` = 1 and ``desc_errs[0]`` = the
-descriptor's read code (equal to that beat's ``err``). The output handshake is the same
+With ``COPY = 1`` the packer follows one copy order, its instance's ``lbuf_pack_pkt``: the
+bulk copy lane's instance ``u_pack_cp`` the bulk copy order (``lbuf_cp_pkt``), the latency
+copy lane's instance ``u_pack_cl`` the latency copy order (``lbuf_cl_pkt``). The latency
+order input ``lbuf_pack_lat_pkt`` of both copy instances is tied to zero (its pop is left
+open), so each copy instance takes its order's head at once at a descriptor boundary and
+never waits for a descriptor of the other lane. Every copy descriptor is one packet: its
+first burst has ``pkt_first``, its last ``pkt_last`` and ``desc_last``, and no null burst is
+issued. Halt finishes the accepted descriptor, so a copy packet is never left open by a halt:
+the close operation is elaborated out, and the checker asserts that its condition (packet
+open, no slot present, halt, sequencer idle) never arises. Rows of a 3-D source are joined
+and a keyhole (FIXED) source is packed from lane 0 exactly as for egress; every beat is full
+but the descriptor's last, which has ``last`` = 1, ``desc_ends`` = 1 and ``desc_errs[0]`` =
+the descriptor's read code (equal to that beat's ``err``). The output handshake is the same
 valid/ready; the copy writer's ready may stay low for many cycles (the output queue holds the
 beats, see `Flow control`_). Drain, halt and the busy vector act as for egress
-(`Drain, halt, abort`_).
+(`Drain, halt, abort`_), each instance on its own lane's channels.
+
+Read enable and cut-through
+---------------------------
+
+Input ``lbuf_pack_rd_en`` (registered in the landing buffer): the instance may read in this
+cycle. The egress instance has it tied high; the bulk copy instance gets ``lbuf_cp_rd_en``
+(low while the latency copy lane's head slot has a beat in the array, :doc:`lbuf`, copy lanes
+and cut-through); the latency copy instance has it tied high (it is served first). A read
+needs ``lbuf_pack_rd_en`` beside the bank phase; a cycle without it is a cycle without a
+read (the slot waits, a full accumulator may spill, as in a bank wait).
+
+The issue stage reads beat ``b`` of the head slot when the slot is ready or ``b <
+lbuf_pack_head.wbeats``: the landing buffer shows ``wbeats`` (the slot's leading beats in
+the array) for latency-class slots only, so the egress instance reads egress latency-class
+slots and the latency copy instance latency-class copy slots as their beats land, and bulk
+slots only once ready, as before. Nothing else changes: the pop comes with the read of the
+last beat (all beats are then in the array), the beat's code is taken from the head's
+``meta.err`` and ``meta.err_beat`` at the read (they include every landed beat, so every beat
+below ``wbeats``), the descriptor's code at its last beat, and a null slot is popped on
+``ready``.
 
 Bank phase
 ----------
@@ -251,23 +270,32 @@ at a descriptor boundary, so it waits at most for the descriptor it is in or for
 bulk copy descriptor that holds the copy mark. The write side adds 5 cycles to AWVALID
 (:doc:`wr`, latency class: budgets): 11 + n + w, 19 to 22 cycles for a full 8-beat burst
 against the target of 16 (``lat_class_both``, chiplet-io: 20 to 22 cycles in 7 of 8
-samples, 84 in one). The packer reads a slot only once it is ready (its last beat written);
-reading a latency-class slot's beats as they land is not in this version.
+samples, 84 in one) before the latency copy lane and cut-through. With them (this version)
+the latency copy lane reads the burst's beats as they land, its last read is in T+2+q+w
+(``q`` cycles of the last beat in its bank's write queue), the last packed beat at the
+output in T+7+q+w and AWVALID in T+12+q+w: 12 to 15 cycles with ``q`` = 0, whatever ``n``
+(:doc:`../interfaces`, copy path).
 
 Flow control
 ------------
 
 The landing buffer has no ready and its read data cannot wait, so the merge pipeline never
 stalls (the rotator's enable is tied high). Every operation that sends a beat reserves an
-output-queue entry at issue; the reservation returns when the beat leaves the queue. An
-operation is issued only while fewer than ``OUTQ_DEPTH`` entries are reserved or one leaves
-in the same cycle. The round trip is ``MERGE_LAT + 1`` = 5 cycles, so 5 entries would sustain
-one beat per cycle. After a ready stall that used every entry, the next read waits up to
-``LBUF_BANKS - 1`` cycles for its bank; so that the queue does not run dry meanwhile,
-``OUTQ_DEPTH = MERGE_LAT + LBUF_BANKS`` = 8: when the ready returns, the 8 reserved beats
-cover the pops until the beat of the first new read (issued at most 3 cycles later, at the
-queue head 5 cycles after its issue) arrives. A ready stall of ``n`` cycles therefore costs
-the stream ``n`` cycles; with 5 entries it would cost up to ``n + 3``. The handshake is
+output-queue entry at issue; the reservation returns in the cycle after the beat leaves the
+queue: the queue's pop is registered (``pop_q``) before the issue stage uses it, so the
+sink's ready (``egr_pack_ready`` or a copy writer's ready, each a function of the channel
+commands) never reaches the read decision, which goes on into the landing buffer's bank
+arbitration and head registers in the same cycle (the chains across four unit boundaries of
+:doc:`../synthesis`). An operation is issued only while fewer than ``OUTQ_DEPTH`` entries are
+reserved or one returns in the same cycle. The round trip is ``MERGE_LAT + 2`` = 6 cycles, so
+6 entries would sustain one beat per cycle. After a ready stall that used every entry, the
+next read waits up to ``LBUF_BANKS - 1`` cycles for its bank; so that the queue does not run
+dry meanwhile, ``OUTQ_DEPTH = MERGE_LAT + 1 + LBUF_BANKS`` = 9: when the ready returns, the 9
+reserved beats cover the pops until the beat of the first new read (issued at most 1 + 3
+cycles later, at the queue head 5 cycles after its issue) arrives. A ready stall of ``n``
+cycles therefore costs the stream ``n`` cycles. (Before the registered pop: round trip 5,
+``OUTQ_DEPTH`` = 8; the entry added costs one output-queue entry of 553 bits per instance in
+chiplet-io.) The handshake is
 ``pack_egr_valid`` / ``egr_pack_ready`` on the queue head (from flops).
 
 Ordering
@@ -357,8 +385,10 @@ Assertions
   of the hidden head of a current packet dropped by a drain); packed beats with count 1 to
   ``DATA_BYTES``, full unless last, no code beyond ``desc_ends``; valid and payload held until
   ready unless the channel drains; one packet at a time; the offered beat's channel busy;
-  (egress) a latency-class pop only of a shown head or a drained one (the copy instance may
-  pop the latency copy head it took after the landing buffer hid it: checked there). Copy
+  a latency-class pop only of a shown head or a drained one; a copy instance never pops a
+  latency order (``a_cp_no_lat_pop``: each copy instance has one order); reads only with
+  ``lbuf_pack_rd_en`` (``a_rd_en``), of a beat that is in the array (the slot ready, or the
+  beat below ``wbeats``). Copy
   instance: no null slot, ``desc_last`` equal to ``pkt_last`` on every
   slot read; a beat has ``desc_ends`` = 1 exactly when it is last, and then ``err`` =
   ``desc_errs[0]``; ``err`` of a packet, once not ERR_OK, stays the same to its end, with
@@ -380,6 +410,19 @@ Assertions
 
 What was run
 ------------
+
+The copy lanes (this version: one order per copy instance, the latency copy instance
+``u_pack_cl`` beside the bulk one, ``lbuf_pack_rd_en``, reads of latency-class slots below
+``wbeats``, then the registered output-queue pop with ``OUTQ_DEPTH`` = 9), both
+configurations, checkers bound: ``make lint``, ``make elab`` pass; the unit bench
+``dv/unit/pack`` 16 of 16 before the registered pop (its model shows ``wbeats`` = 0 and
+``lbuf_pack_rd_en`` high, so neither is exercised there; the run after the registered pop
+is listed in the commit that made it); top level ``lat_class_both`` (chiplet-io: latency copy
+worst 16 cycles, target 16), ``mm2mm_*``, ``req_*_cp``, ``perf_*``, ``cov_inflight``,
+``lat_class*``, ``lbuf_lend_*``: 90 of 90, and the chiplet-io half (45) again after the
+registered pop, with the same performance figures (:doc:`lbuf`, What was run). Not run:
+synthesis of either copy instance; the flop counts of `State and storage`_ are of the
+version before.
 
 The latency copy order (this version: the copy packer takes the latency copy head first at a
 descriptor boundary; ``a_cp_no_lat`` and ``a_cp_no_lat_pop`` removed, ``a_lat_first`` for

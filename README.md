@@ -8,10 +8,10 @@ specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 
 Release 1.0 (VERSION register 0x0001_0000). It builds all three directions end to end:
 memory to egress stream (MM2S), ingress stream to memory (S2MM) and memory to memory
-(MM2MM, through the landing buffer's copy orders, a second packer and a second write
-aligner). The features of the next release (ECC, CRC32C, rate regulators, fill
-descriptors) are not built; channel groups with register pages for virtual functions are
-built (see the known issues for what checks them). What is not met, not run or not built is listed in the
+(MM2MM, through the landing buffer's copy orders and two copy lanes: a bulk lane and a
+latency-class lane, each with its own packer and write aligner). Of the features of the
+next release, channel groups with register pages for virtual functions are built; ECC,
+CRC32C, rate regulators and fill descriptors are not. What is not met, not run or not built is listed in the
 known issues; release 1.0 is not signed off while that list holds misses.
 
 ## Block diagram
@@ -170,7 +170,7 @@ black boxes in `make elab`, its cell models for `make gate` and `make xstart`).
 | latency class: last desc. R beat to data AR, reads saturated: <= 8 | worst 6 cycles | perf_lat_class |
 | latency class, both directions saturated (MM2S, S2MM, MM2MM on 15 channels): <= 8 | worst 6 cycles (10 saturated samples of 16); first sample after a channel joins the class 6 cycles | lat_class_both |
 | latency-class one-burst S2MM packet, TLAST to AWVALID, both directions saturated: <= 8 | worst 6 cycles (8 samples) | lat_class_both |
-| latency-class one-burst copy, last R beat to AWVALID, both directions saturated: <= 16 | **not met**: 20 to 22 cycles in 7 of 8 samples, 84 in one | lat_class_both (known failure) |
+| latency-class one-burst copy, last R beat to AWVALID, both directions saturated: <= 16 | worst 16 cycles (8 samples: 14, 14, 15, 16, 12, 13, 15, 15), measured after ebfd15c on the version with the copy lanes and cut-through | lat_class_both |
 | 32 read bursts in flight | 32 (MM2S, MM2MM and the latency class); 30 with MM2S alone, the lending bound | cov_inflight |
 | unaligned copy, 40-cycle read and write latency: >= 0.9 read and 0.9 write beats / cycle (first AR to last B) | 0.946 / 0.947 (lane 5 to 43), 0.932 / 0.932 (lane 61 to 2) | perf_copy |
 | the same, egress sink stalled, egress pool held | 0.946 / 0.946, 0.931 / 0.931 | perf_copy_stall |
@@ -210,17 +210,6 @@ Details: `doc/synthesis.rst` (synthesis, layout, gate level), `doc/coverage.rst`
 
 Release 1.0 is not signed off: the misses below stand.
 
-- Latency-class copy (chiplet-io): from the last R beat of a one-burst (8-beat)
-  latency-class copy to its AWVALID takes 20 to 22 cycles, and 84 in one sample of 8, while
-  the other 15 channels saturate both directions (target 16; `lat_class_both`, listed in
-  `dv/known_issues.list`). Two attempts were made: a latency-class write-buffer reserve and
-  AW queue (the write engine's part is now 5 cycles), then a latency-class copy order taken
-  first by the copy packer (from 152 to 510 cycles down to 20 to 22). What remains: a
-  landing slot is read only once its last beat has landed, so a full burst costs 11 + n + w
-  cycles (n beats, w = 0 to 3 cycles of bank phase); and a bulk copy descriptor already
-  issuing keeps the copy head mark, so a latency-class copy waits for it (the 84-cycle
-  sample). The next step would be to let the copy consumer read a latency-class slot's
-  beats as they land.
 - Synthesis (`make synth`, chiplet-io, e71e7a5) meets 500 MHz at the slow corner before
   placement (+109.8 ps), but the pairs under 300 ps that are new since the last run with
   reasons (the landing-buffer drain pick into the status, the B tracking's response count)
@@ -234,7 +223,12 @@ Release 1.0 is not signed off: the misses below stand.
   combinational chains cross four unit boundaries in one cycle (the command vector through
   the egress or write-engine ready and the packer's read into the landing buffer's bank
   arbitration and head register): 2,091.2 ps with the budget rule's reserves against a 2,000
-  ps period; they need a register in the RTL. The assembled design is not timed after
+  ps period (measured before the copy lanes). Since the copy lanes each packer registers its
+  output queue's pop before the issue stage uses it, so no sink ready reaches the reads into
+  the landing buffer in the same cycle (the output queue has one entry more for it, 9); the
+  budgets were not computed again, so the new longest path between units is not known,
+  and the copy lanes' new units (the latency copy packer and aligner, the third head
+  register and the written-beat masks) are in no layout or synthesis run. The assembled design is not timed after
   layout; the fetcher's, landing buffer's and top level's own glue logic is in no layout.
 - Mutants: of the 30 faults drawn once across every unit (revision 7a36fd9), 25 are killed
   and 5 survive with no new test, proof or waiver yet (`doc/mutants.rst`, Survivors): a
@@ -277,9 +271,11 @@ Release 1.0 is not signed off: the misses below stand.
   link sends that packet's TLAST (the port accepts and discards the channel's beats to it).
 - link-bringup S2MM and copy are bound by its 2 write bursts in flight (figures above; the
   targets are chiplet-io's).
-- The lbuf unit bench never produces the tie in which both copy heads become eligible while
-  the copy mark is free, so the rule that gives the mark to the latency copy head first is
-  not tested there.
+- The lbuf unit bench's consumers read only ready slots, so the cut-through reads of
+  latency-class slots are tested at the top level only; how often its runs give both copy
+  heads eligible while the copy mark is free (the alternation rule, asserted in
+  `ut_lbuf_pkt_chk`) was not counted; how long the bulk copy lane waits for the latency copy
+  lane is measured by no test.
 - Most directed copy tests (`mm2mm_*` but `mm2mm_3d`) run the memory model at its default
   latency without stalls, so further seeds change little; the random tests (`mixed3_random`,
   `mixed_random`, `mm2mm_err_order_random`) and `mm2mm_3d` vary with the seed.
@@ -288,5 +284,18 @@ Release 1.0 is not signed off: the misses below stand.
   register pages for virtual functions (specification, Registers, section Channel
   groups) are built and checked by a directed smoke test (`grp_smoke`) and bound
   assertions only; their top-level tests are not written yet.
-- Apart from `lat_class_both` (above), no test fails. Cases the tests do not reach yet, or
+- The copy lanes share the landing buffer's copy bank phase, the latency lane first: while
+  the latency copy lane's head slot has landed beats it has not popped, the bulk copy lane
+  does not read (also while the latency lane waits for its own output queue), so bulk copy
+  reads are delayed by latency-class copy traffic (not measured).
+- The latency-class copy figure (worst 16 cycles against 16) has no margin: its budget is
+  12 + q + w cycles, with w = 0 to 3 cycles of bank-phase wait and q the cycles the burst's
+  last beat waits in its bank's write queue behind reads and older queued writes of other
+  channels (at most 2 x WQ_BOUND = 16 cycles by the write-queue bound); latency-class writes
+  have no priority in those queues, so a sample above 16 cycles is possible under other
+  traffic (not seen in the 8 samples of `lat_class_both`).
+- The latency copy lane writes only into the copy share's latency part (2 of 8 write-buffer
+  slots in chiplet-io, 1 of 4 in link-bringup), so a long latency-class copy is bound by
+  those slots and the write latency (not measured).
+- No test fails (the latency-class copy target is met since the copy lanes). Cases the tests do not reach yet, or
   reach only in part, are listed one a line at the end of `doc/testplan.rst`.
