@@ -725,9 +725,12 @@ between the copy orders), both configurations, checkers bound:
   ``mixed*``, ``s2mm_*``, ``qos_*``, ``desc_*``, ``cov_*`` (189 of 189) and ``req_*`` of the
   egress path, ``halt_held_bytes``, ``long_backpressure``, ``err_halt_codes``,
   ``error_resume``, ``burst_limits``, ``early_codes``, ``chain_*``, ``batch_cuts``,
-  ``ar_attrs``, ``stop_cpl_writes`` (37 of 37). Not run on it: the register, self-test,
-  reset, interrupt and completion-batching tests (``regs_*``, ``selftest_*``, ``reset_*``,
-  ``irq_coalesce``, ``cpl_*``, ``doorbell_no_work``), coverage.
+  ``ar_attrs``, ``stop_cpl_writes`` (37 of 37), then the register, self-test, reset,
+  interrupt and completion-batching tests (``regs_*``, ``selftest_*``, ``reset_*``,
+  ``irq_coalesce``, ``cpl_*``, ``doorbell_no_work``: 36 of 36): every one of the 340 runs of
+  the top-level test lists passed at least once on that version (run directly on one build
+  per configuration, not through ``make test``). Not run: coverage, the other unit benches
+  (``wr_align`` and the common blocks).
 - Unit bench ``dv/unit/lbuf`` (now with a second copy consumer for the latency copy order,
   the bulk copy consumer reading only with ``lbuf_cp_rd_en``, copy consumers popping with
   their last read, the copy mark model alternating): 12 of 12 pass; the bench's consumers

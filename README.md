@@ -184,7 +184,10 @@ descriptors back to back, 0.936 / 0.937 (perf_copy); link-bringup copy 0.162 / 0
 per cycle and S2MM 1,024 beats in 13,647 cycles (2 write bursts in flight). `lat_class_lb`
 also enforces the latency-class figure (8 cycles) in link-bringup, where it measures 4
 cycles. `make test` on revision ebfd15c: 393 passed, 0 failed, 1 known failure
-(`lat_class_both`, chiplet-io).
+(`lat_class_both`, chiplet-io). With the copy lanes, cut-through and the packers' registered
+output-queue pop, every one of the 340 runs of the top-level lists passed (run one by one on
+one build per configuration, not as `make test`), as did the `pack` (16) and `lbuf` (12)
+unit benches; the figures in the table are unchanged but the latency-class copy.
 
 Sign-off figures, each run by its make target (revision named):
 
