@@ -367,3 +367,54 @@ failing read byte), which comes before the slot's own write response.
 
 Busy. The packers' busy vectors are ORed into ``pack_ctl_busy``; ``wr_ctl_busy`` covers both
 aligners.
+
+Rate regulators
+---------------
+
+``ut_sched_rate`` (instance ``u_rate`` of ``ut_dma_top``; :doc:`units/sched`, section "Rate
+regulators") sits between the register bank, the scheduler, the sequencer and the write
+engine. Types of ``ut_pkg``: ``rate_cfg_t``, ``wr_rate_ev_t``, ``rate_ev_t``; constants
+``RATE_W`` = 32, ``RATE_FRAC`` = 20, ``RATE_DEPTH_W`` = 20.
+
+``regs_rate_cfg[c]`` (``rate_cfg_t``)
+   Registered, from the register bank. ``en``: the copy of RATE_CTRL.EN (loaded while the
+   channel is STOPPED); ``fill``: hold the bucket full (``en`` 0 or the channel STOPPED, and
+   the cycle after); ``rate``: RATE, live (the register itself); ``thr``: RATE_DEPTH's copy
+   minus BURST_BYTES (loaded while STOPPED; the stored depth is at least BURST_BYTES, so
+   ``thr >= 0``).
+
+``rate_sched_ok[c]``
+   Registered, to ``ut_sched``: channel ``c``'s next read burst may be granted (its
+   regulator is off, or its bucket holds BURST_BYTES with every earlier pay of ``c`` in it).
+   An eligibility term ANDed with the work and resource terms (``ready``), so a turn holder
+   held by its regulator ends its turn. Low in the three cycles after ``sched_seq_grant``
+   names ``c`` (the cycle of the grant register's ``c`` is masked by ``ut_sched`` itself).
+
+``rate_wr_ok[c]``
+   Registered, to ``ut_wr_eng`` (its one added input, passed to ``ut_wr_issue``): the same
+   for the write bursts of an S2MM channel; high for every channel that is not S2MM. It
+   gates the AW request (``sched_ready``) of a data head slot only: a null slot, a drop
+   slot and a slot of a draining channel are popped whatever the regulator says (they pay
+   nothing).
+
+``wr_rate_ev`` (``wr_rate_ev_t``)
+   From ``ut_wr_eng`` (``ut_wr_issue``'s pop stage, not registered: the regulator registers
+   it first). ``pop`` and ``chan``: the AW grant register (from flops); ``data`` and
+   ``bytes``: the popped slot is a data slot (not null, not dropped, channel not draining)
+   of ``bytes`` bytes; ``want[c]``: ``c`` has a complete data head slot and is not in the
+   grant register (for CNT_RATE_HELD).
+
+``seq_sched_pending``, ``seq_sched_busy``, ``sched_seq_grant``, ``seq_rd_valid``,
+``seq_rd_cmd``, ``regs_all_cfg`` (``dir``)
+   Read by the regulator as they are (the existing signals): the grant and the read command
+   of each read burst (``seq_rd_cmd.bytes`` is the read side's pay), the work vector for
+   CNT_RATE_HELD, the direction to choose the paying side.
+
+``rate_regs_ev`` (``rate_ev_t``)
+   Registered, to the register bank: the read pay and the write pay of the regulator's pay
+   stage (``rd_valid``, ``rd_chan``, ``rd_bytes``; ``wr_valid``, ``wr_chan``, ``wr_bytes``;
+   never the same channel in one cycle) and ``held[c]``, a cycle held by the regulator. The
+   bank's channel pages count them (CNT_RATE_BYTES, CNT_RATE_HELD; :doc:`registers`).
+
+With every regulator off (reset), ``rate_sched_ok`` and ``rate_wr_ok`` are all ones and no
+grant, pop or burst differs from a design without the regulators.

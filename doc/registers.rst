@@ -108,9 +108,9 @@ Bit    Field           Access  Reset  Meaning
 =====  ==============  ======  =====  =========================================================
 0      LEVEL_IRQ_EN    RW      1      enables the level line ``irq``
 1      CNT_CLEAR       W1P     0      clears every counter of every channel (CNT_DESC,
-                                      CNT_BYTES, CNT_DROPS, CNT_OWN_MISS, CNT_CHAIN_STALL);
-                                      an event that arrives in the clearing cycle is not
-                                      counted
+                                      CNT_BYTES, CNT_DROPS, CNT_OWN_MISS, CNT_CHAIN_STALL,
+                                      CNT_RATE_BYTES, CNT_RATE_HELD); an event that
+                                      arrives in the clearing cycle is not counted
 =====  ==============  ======  =====  =========================================================
 
 **POLL_INTERVAL** (RW): [15:0] INTERVAL, in units of 16 core cycles; 0 turns the poll timer
@@ -160,7 +160,7 @@ Channel page
 ------------
 
 Offsets within the page of channel ``c`` (``0x1000 + c x 0x100``). Offsets 0x48, 0x4C and
-0x68 to 0xFC are unmapped.
+0x80 to 0xFC are unmapped.
 
 ======  ==================  ======  ===========================================================
 Offset  Register            Access  Reset
@@ -190,6 +190,13 @@ Offset  Register            Access  Reset
 0x5C    CNT_DROPS           RO      0x0000_0000
 0x60    CNT_OWN_MISS        RO      0x0000_0000
 0x64    CNT_CHAIN_STALL     RO      0x0000_0000
+0x68    RATE_CTRL           RW      0x0000_0000
+0x6C    RATE                RW      0x4000_0000 (chiplet-io), 0x0800_0000 (link-bringup):
+                                    DATA_BYTES bytes per cycle
+0x70    RATE_DEPTH          RW      0x0000_1000 (4,096 bytes)
+0x74    CNT_RATE_BYTES_LO   RO      0x0000_0000
+0x78    CNT_RATE_BYTES_HI   RO      0x0000_0000
+0x7C    CNT_RATE_HELD       RO      0x0000_0000
 ======  ==================  ======  ===========================================================
 
 **CTRL** (RW)
@@ -338,6 +345,81 @@ Counters wrap at ``2**32`` (CNT_BYTES at ``2**64``) and are cleared by GCTRL.CNT
 event is counted two core cycles after it arrives; the upper half of CNT_BYTES follows its
 lower half one cycle later. Software reads the 64-bit count as HI, LO, HI and repeats when
 the two HI values differ.
+
+Rate regulator registers
+------------------------
+
+Each channel has a token-bucket rate regulator (:doc:`units/sched`, section "Rate
+regulators"). It regulates the channel's bursts on one side: the read bursts of an MM2S or
+MM2MM channel (in the read scheduler) and the write bursts of an S2MM channel (in the AW
+arbiter of the write engine); the write bursts of an MM2MM channel are not regulated.
+
+**RATE_CTRL** (RW)
+
+=====  ======  ======  =====  ==============================================================
+Bit    Field   Access  Reset  Meaning
+=====  ======  ======  =====  ==============================================================
+0      EN      RW      0      1: the regulator gates the channel's bursts. Shadowed as QOS
+                              (reaches the regulator while the channel is STOPPED)
+=====  ======  ======  =====  ==============================================================
+
+**RATE** (RW, live): [31:0] the fill rate in bytes per core cycle, an unsigned fixed-point
+number with 20 fraction bits (bytes per cycle = RATE / 2**20; resolution 2**-20 bytes per
+cycle, about 477 bytes per second at 500 MHz). Reset: DATA_BYTES bytes per cycle
+(0x4000_0000 in chiplet-io, 0x0800_0000 in link-bringup). Examples at 500 MHz: 1 MB/s is
+0.002 bytes per cycle, RATE = 0x0000_0831 (2,097, error -0.007 %); the full port rate of
+chiplet-io, 32 GB/s, is 64 bytes per cycle, 0x4000_0000. A value at or above DATA_BYTES x
+2**20 never limits the channel below the port. RATE = 0 stops the channel's regulated
+bursts once the bucket is empty (a drain or an abort still completes). Not shadowed: a write
+takes effect while the channel runs, at the point stated below (rate change point); the
+bucket's level is kept across the change.
+
+**RATE_DEPTH** (RW, shadowed as QOS): [19:0] DEPTH, the bucket depth in bytes, 1 to
+1,048,575. A write whose DEPTH is below BURST_BYTES (512 in chiplet-io, 32 in link-bringup)
+stores BURST_BYTES (the least depth that holds the largest burst, so no register value keeps
+a regulated channel from ever issuing). Bits 31:20 read 0. Reset 0x0000_1000.
+
+**Counters** (RO, wrap, cleared by GCTRL.CNT_CLEAR as the other counters):
+
+=================  =======================================================================
+Register           Counts
+=================  =======================================================================
+CNT_RATE_BYTES     bytes granted: the bytes of every burst of the channel's regulated side
+LO/HI              (read bursts of MM2S and MM2MM, write bursts of S2MM), counted when the
+                   burst pays, whether EN is 1 or 0; a 64-bit count (LO bits 31:0, HI
+                   63:32), read as CNT_BYTES (HI, LO, HI)
+CNT_RATE_HELD      cycles held by the regulator: cycles in which EN is 1, the channel has a
+                   burst to issue on its regulated side (read: ``seq_sched_pending`` and
+                   not in the scheduler's grant register or the sequencer's stage 1;
+                   write: a complete data head slot, not in the AW grant register) and the
+                   regulator's output for the channel is low
+=================  =======================================================================
+
+A burst pays in the regulator's pay stage, two core cycles after its grant is visible
+(:doc:`units/sched`); it is counted in CNT_RATE_BYTES two core cycles after that, the upper
+half one cycle later. A held cycle is counted three core cycles after it.
+
+**Shadowing and reset of the bucket.** EN and DEPTH reach the regulator through copies that
+follow the registers while the channel is STOPPED and hold in every other state (as QOS).
+While EN (its copy) is 0 or the channel is STOPPED, and in the first cycle after, the bucket
+is held full (level = DEPTH); so a regulated channel starts with a full bucket.
+
+**Rate change point.** A RATE write whose core-domain write strobe is in cycle W (cycle 1 of
+the bank's access pipeline, :doc:`units/regs`) is visible in the register in W+1; the
+regulator's refills from cycle W+2 on use the new value (a refill that happens in W+2 or later
+adds NUM_CH x the new rate). With R1 the old rate and R2 the new one, the bytes granted up to
+cycle t >= W+2 are thus bounded by the level before, R1 up to W+1 and R2 from W+2 on (below).
+
+**Bounds** (proved for the bucket in the formal block of the regulator, :doc:`units/sched`).
+With the regulator enabled, rate ``r`` (bytes per cycle, RATE / 2**20) and depth ``D``, over
+every window of ``T`` consecutive cycles the bytes that pay (CNT_RATE_BYTES) are at most
+``D + r x NUM_CH x ceil(T / NUM_CH)`` (at most ``D + r x (T + NUM_CH - 1)``): the bucket never
+goes below 0 and a refill adds NUM_CH x ``r`` once every NUM_CH cycles. In the long run the
+rate is exact: over ``T`` cycles in which the channel always has a burst waiting and the
+bucket never reaches its depth, the bytes paid are ``r x T`` within ``D + r x NUM_CH``. The
+bucket reaches its depth only while the channel is kept from a grant by something else than
+its regulator (another channel, credits, landing slots) for ``(D - BURST_BYTES) / r`` cycles
+or more; the refill cut off at the depth is lost (a token bucket's rule).
 
 Fields of units not in this release
 -----------------------------------

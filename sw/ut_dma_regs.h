@@ -113,6 +113,12 @@
 #define UT_DMA_CH_CNT_DROPS          0x5Cu        /* RO */
 #define UT_DMA_CH_CNT_OWN_MISS       0x60u        /* RO */
 #define UT_DMA_CH_CNT_CHAIN_STALL    0x64u        /* RO */
+#define UT_DMA_CH_RATE_CTRL          0x68u        /* RW, EN shadowed while stopped */
+#define UT_DMA_CH_RATE               0x6Cu        /* RW, live */
+#define UT_DMA_CH_RATE_DEPTH         0x70u        /* RW, shadowed while stopped */
+#define UT_DMA_CH_CNT_RATE_BYTES_LO  0x74u        /* RO */
+#define UT_DMA_CH_CNT_RATE_BYTES_HI  0x78u        /* RO */
+#define UT_DMA_CH_CNT_RATE_HELD      0x7Cu        /* RO */
 
 /* CTRL */
 #define UT_DMA_CTRL_RUN                  (1u << 0)
@@ -126,6 +132,11 @@
 #define UT_DMA_DIR_MM2S                  0u
 #define UT_DMA_DIR_S2MM                  1u
 #define UT_DMA_DIR_MM2MM                 2u
+/* RATE_CTRL, RATE, RATE_DEPTH: RATE is bytes per core cycle x 2^UT_DMA_RATE_FRAC */
+#define UT_DMA_RATE_CTRL_EN              (1u << 0)
+#define UT_DMA_RATE_FRAC                 20u
+#define UT_DMA_RATE_DEPTH_MASK           0x000FFFFFu  /* bytes; below BURST_BYTES stores it */
+#define UT_DMA_RATE_DEPTH_RESET          4096u
 /* STATUS */
 #define UT_DMA_STATUS_STATE_SHIFT        0u
 #define UT_DMA_STATUS_STATE_MASK         0x00000007u

@@ -30,8 +30,12 @@ ut_sched_wrr     one priority level: a ``ut_rr_arb`` and the weighted turn (four
                  instances per core)
 ut_rr_arb        common round-robin arbiter (five instances per core: latency class, four
                  levels)
+ut_sched_rate    per-channel token-bucket rate regulators (section "Rate regulators"),
+                 instanced in ``ut_dma_top``: the read scheduler's and the AW arbiter's
+                 regulator outputs, the events of the rate counters
 ut_sched_chk     assertions, bound to ``ut_sched``
 ut_sched_wr_chk  assertions, bound to ``ut_sched_wr``
+ut_sched_rate_chk  assertions, bound to ``ut_sched_rate``
 ===============  ==========================================================================
 
 Interfaces
@@ -44,7 +48,8 @@ Inputs: ``regs_all_cfg`` (``dir``, ``prio``, ``weight``, ``lat_class``, ``rd_cre
 slots egress may still borrow), ``lbuf_sched_head``
 (head of the egress order), ``lbuf_sched_lat_head`` (head of the egress latency order),
 ``lbuf_sched_cp_head`` (one mark for the heads of the bulk and latency copy orders),
-``lbuf_sched_held``, ``rd_sched_room``. Output:
+``lbuf_sched_held``, ``rd_sched_room``, ``rate_sched_ok`` (the rate regulators, section
+"Rate regulators"). Output:
 ``sched_seq_grant`` (registered: valid, the channel number and its one-hot copy
 ``chan_1h``, zero without a grant; the one-hot copy is the arbiter's one-hot winner,
 registered beside the number, and the sequencer's stage 1 selects the granted context with
@@ -61,6 +66,7 @@ cycle); the scheduler keeps a copy of the previous grant for this. With ``n`` th
 these grants in flight (0 to 2) and ``f[c]`` those of channel ``c``:
 
 - work: ``seq_sched_pending[c]``;
+- rate: ``rate_sched_ok[c]`` (high for every channel whose regulator is off);
 - not masked: ``c`` is not in the grant register and ``seq_sched_busy[c]`` is low;
 - read credit: ``lbuf_sched_held[c] + f[c] < rd_credits[c]``;
 - read-engine room: latency-class channel ``rd_sched_room - n > 0``; bulk channel
@@ -346,6 +352,126 @@ and cio_kind (no longer closes). The engine side of the order (a latency-class c
 a complete data head slot requests whenever a bulk data burst could) is not in this harness,
 whose request vector is free: it is asserted by ``a_lat_ahead`` of ``ut_wr_issue_chk`` and
 was run in simulation only (:doc:`wr`, AW and W issue).
+
+Rate regulators
+---------------
+
+``ut_sched_rate`` holds one token bucket per channel. Its configuration is RATE_CTRL.EN,
+RATE and RATE_DEPTH of the channel page (:doc:`../registers`, rate regulator registers). A
+channel's bucket regulates one side: the read bursts of an MM2S or MM2MM channel
+(``rate_sched_ok``, an eligibility term of ``ut_sched``) and the write bursts of an S2MM
+channel (``rate_wr_ok``, a request term of the AW arbiter in ``ut_wr_issue``); a channel's
+direction is a shadow, so each bucket has one payer at a time. The write bursts of an MM2MM
+channel are not regulated and do not pay.
+
+Units and representation. Amounts are in units of 2**-20 byte (``RATE_FRAC`` = 20 fraction
+bits, RATE's format). The bucket keeps its empty room ``E = D - L`` (``D`` the depth, ``L``
+the level, ``0 <= E <= D``), 40 bits (20 integer bits for ``D <= 2**20 - 1``, 20 fraction
+bits). ``B`` is BURST_BYTES, the largest burst of any channel (512 bytes in chiplet-io, 32 in
+link-bringup); the register bank keeps ``D >= B`` and gives the regulator ``THR = D - B``
+(20 bits, computed when the depth copy loads).
+
+"Holds its bytes". A burst of channel ``c`` is eligible on its regulated side only when the
+bucket holds the largest burst the channel can issue, ``L >= B`` (``E <= THR x 2**20``), and
+no burst of ``c`` is between its grant and its pay (below); it then pays the burst's actual
+bytes ``b`` (``0 <= b <= B``: the read burst's ``rd_cmd_t.bytes``, a null burst 0; the
+popped write slot's bytes) when they are known, in the pay stage. Grants that the sequencer
+drops pay nothing. So the level before each pay is at least ``B >= b``: the bucket never goes
+below 0 and pays only what it holds. A channel whose regulator is off (EN = 0) is never held
+(its output is high) and its bucket stays full; its bursts still count in CNT_RATE_BYTES.
+
+Update (pay stage, one cycle, per channel; in priority order):
+
+- the bucket is held full (``E := 0``) while ``fill[c]``: EN's copy 0, or the channel
+  STOPPED (and the cycle after);
+- refill: one channel per cycle, ``k`` counting 0 to NUM_CH - 1 (NUM_CH is a power of two,
+  checked at elaboration); channel ``k`` gets ``E := max(0, E + op)`` with ``op = p x 2**20 -
+  NUM_CH x r``, ``r`` the channel's RATE and ``p`` the bytes it pays in this cycle (0 when it
+  does not pay). ``op`` is computed in the cycle before (the refill counter, the RATE
+  multiplexer by ``k + 1`` and the pre-pay inputs of that cycle), so the stage is one 41-bit
+  add and a saturation on its sign. Paying before filling, ``L := min(D, L - p + NUM_CH x
+  r)``, is the order the bounds below use.
+- pay, any other channel: ``E_int := E_int + p`` on the 20 integer bits (no fraction, no
+  saturation: ``E + p x 2**20 <= D x 2**20`` by the rule above). A read pay and a write pay
+  in one cycle name different channels (a channel has one direction; asserted).
+
+Pipeline (cycles in which a value is visible; the same for both sides):
+
+=====  ===================================================================================
+Cycle  Read side (``ut_sched``) and write side (AW arbiter in ``ut_wr_issue``)
+=====  ===================================================================================
+X      ``rate_sched_ok[c]`` (resp. ``rate_wr_ok[c]``) high; ``c`` wins the arbiter
+X+1    grant register names ``c`` (``sched_seq_grant``; the AW grant register, the engine's
+       pop stage, ``wr_rate_ev.pop``); both arbiters mask ``c`` here themselves
+X+2    pre-pay: ``seq_rd_valid`` with ``seq_rd_cmd`` of ``c`` (``b`` bytes); on the write
+       side the regulator's register of ``wr_rate_ev`` (data pop, ``b`` bytes)
+X+3    pay stage: the bucket of ``c`` takes ``b`` (above)
+X+4    the bucket holds the paid level; the compare ``E <= THR x 2**20`` (registered)
+X+5    ``rate_*_ok[c]`` from the paid level
+=====  ===================================================================================
+
+The output of a channel is low in X+2, X+3 and X+4 (the regulator sees the grant or the
+pop in X+1, the pre-pay in X+2 and the pay in X+3), so each decision reads a level that
+includes every earlier pay of the channel. The cost: a regulated channel is granted at most
+once every five cycles on either side (an unregulated one every three cycles on the read
+side, every two on the write side); with bursts of BURST_BYTES that is 102 bytes per cycle
+in chiplet-io, above the port, and 6.4 bytes per cycle (80 % of the port) in link-bringup.
+Those cycles count in CNT_RATE_HELD when the channel has a burst waiting.
+
+Timing: every stage has at most one add or compare of at most 41 bits: the ``op``
+precompute (a 16:1 RATE multiplexer by the refill counter, a shift and a 41-bit subtract), the
+refill add with its sign saturation, the per-channel 20-bit pay adds, the per-channel 20-bit
+compare of ``E`` with ``THR`` (and the zero test of the fraction), and the output AND with the
+pay masks; the outputs come from flops. No divide, no multiply (NUM_CH x ``r`` is a shift).
+The regulator reads ``seq_sched_pending`` (the sequencer's bypass) only into the flop of the
+held counter's event. State: per channel ``E`` (40 bits) and the two output bits; the refill
+counter; ``op`` (41 bits); the pre-pay and pay registers of each side; the event registers:
+about 820 flops in chiplet-io (estimate before synthesis).
+
+Bounds. With ``L`` the level and pays taken in the pay stage:
+
+- Never below zero, never above the depth, no overflow: ``0 <= E <= D x 2**20 < 2**40``
+  in every cycle. A decision in cycle X reads the compare of the level in X - 1, and the
+  masks guarantee that every earlier pay of the channel is in that level; between X - 1 and
+  the pay stage X + 3 the level only rises (refills, fill). So at the pay ``L >= B >= b``.
+- Depth bound over every window: in cycles ``t1`` to ``t2 - 1`` (``T = t2 - t1``), the
+  bytes paid are ``L(t1) - L(t2) + refills - cut``, with ``refills`` at most NUM_CH x ``r``
+  x ceil(T / NUM_CH) (one refill of the channel every NUM_CH cycles) and ``cut >= 0`` (refill
+  lost at the depth), ``L(t1) <= D`` and ``L(t2) >= 0``: at most ``D + NUM_CH x r x ceil(T /
+  NUM_CH) <= D + r x (T + NUM_CH - 1)`` bytes. A RATE change within the window bounds it
+  with each refill's own rate.
+- Long-run rate: the same identity with ``cut = 0`` gives ``|paid - r x T| <= D + NUM_CH x
+  r``. ``cut`` is 0 while the channel is backlogged and granted within ``(D - B) / r``
+  cycles of its bucket allowing it (its regulator then is its limit); in a test, the error
+  over ``T`` cycles is thus at most ``(D + NUM_CH x r) / (r x T)``, 1 % for ``T >= 100 x (D /
+  r + NUM_CH)``.
+
+A regulated channel never blocks an unregulated one in the arbiters: its output is an
+eligibility (request) term like credit or room, so a held channel is skipped, a turn
+holder held by its bucket ends its turn (it is no longer ready) and the next channel of the
+level goes on. The latency class still wins at the next burst boundary; a regulated
+latency-class channel also pays and is held like any other. What the arbiters do not
+change: the egress stream and the copy lane carry packets in their packet orders (:doc:`lbuf`),
+so while a regulated channel's packet is at the head of the egress order (or its copy
+descriptor at the head of a copy order) the consumer waits for that packet's regulated
+bursts; other channels' bursts are still granted while their credits and landing slots last.
+Packets of one burst, or a depth that holds a whole packet, avoid this. On the write side
+the ingress stream takes one packet at a time: a regulated S2MM channel whose packet has
+filled its WR_CREDITS holds the ingress stream until its bucket lets the next AW go.
+
+Counters: the regulator gives the register bank, registered, the read pay and the write pay
+of each cycle (``valid``, channel, bytes) and a held vector (``held[c]`` = EN's copy,
+the channel has a burst to issue on its regulated side, the output low); the bank's channel
+page counts them into CNT_RATE_BYTES (64 bits, as CNT_BYTES) and CNT_RATE_HELD.
+
+Formal (``dv/formal/ut_sched_rate``): the regulator with a free environment that keeps the
+arbiters' contract (a grant or pop only for a channel whose output was high in the cycle
+before and that was not granted in the cycle before; a pre-pay only one cycle after a grant
+of its channel, ``b <= B``; the configuration free, with EN and DEPTH changing only while
+``fill``): ``E <= D x 2**20`` (``a_no_underflow``, the level never below zero), the refill
+sum within its width (``a_no_overflow``), each pay at most the level (``a_pay_held``),
+``E >= 0`` after saturation, and the window bound of the channel tracked by the harness.
+Each property is also an assertion of ``ut_sched_rate_chk``, bound in simulation.
 
 What was run
 ------------

@@ -49,6 +49,12 @@ package ut_reg_pkg;
   localparam logic [7:0] CH_CNT_DROPS = 8'h5C;  // RO
   localparam logic [7:0] CH_CNT_OWN_MISS = 8'h60;  // RO
   localparam logic [7:0] CH_CNT_CHAIN_STALL = 8'h64;  // RO
+  localparam logic [7:0] CH_RATE_CTRL = 8'h68;  // RW, EN shadowed while stopped
+  localparam logic [7:0] CH_RATE = 8'h6C;  // RW, live
+  localparam logic [7:0] CH_RATE_DEPTH = 8'h70;  // RW, shadowed while stopped
+  localparam logic [7:0] CH_CNT_RATE_BYTES_LO = 8'h74;  // RO
+  localparam logic [7:0] CH_CNT_RATE_BYTES_HI = 8'h78;  // RO
+  localparam logic [7:0] CH_CNT_RATE_HELD = 8'h7C;  // RO
 
   // ---------------------------------------------------------------- field positions
   // GCTRL
@@ -166,6 +172,13 @@ package ut_reg_pkg;
   localparam int QOS_RD_CREDITS_LSB = 16;
   localparam int QOS_WR_CREDITS_LSB = 24;
   localparam int QOS_CREDITS_W = 6;  // field width; implemented CREDIT_W
+  // RATE_CTRL: EN [0]. RATE [31:0]: bytes per cycle x 2**RATE_FRAC (ut_pkg), reset
+  // DATA_BYTES bytes per cycle. RATE_DEPTH: DEPTH [19:0] bytes, reset 4096; a write below
+  // BURST_BYTES stores BURST_BYTES.
+  localparam int RATE_CTRL_EN = 0;
+  localparam int RATE_DEPTH_LSB = 0;
+  localparam int RATE_DEPTH_FIELD_W = 20;
+  localparam logic [19:0] RATE_DEPTH_RESET = 20'd4096;
   // AXI_ATTR
   localparam int AXI_ATTR_CACHE_LSB = 0;
   localparam int AXI_ATTR_PROT_LSB = 4;
