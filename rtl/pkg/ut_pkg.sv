@@ -280,6 +280,41 @@ package ut_pkg;
     logic [NUM_CH-1:0] chan_1h;  // one-hot of chan while valid, zero otherwise
   } seq_grant_t;
 
+  // ---------------------------------------------------------------- rate regulators
+  // Token buckets (specification: scheduler, rate regulators). Amounts are in units of
+  // 2**-RATE_FRAC byte; RATE is bytes per cycle in that format; depths are whole bytes.
+  localparam int RATE_W = 32;
+  localparam int RATE_FRAC = 20;
+  localparam int RATE_DEPTH_W = 20;
+
+  // Regulator configuration of one channel, registered in the register bank.
+  typedef struct packed {
+    logic                    en;    // RATE_CTRL.EN copy (loaded while stopped)
+    logic                    fill;  // hold the bucket full: en 0 or stopped
+    logic [RATE_W-1:0]       rate;  // RATE, live
+    logic [RATE_DEPTH_W-1:0] thr;   // depth copy minus BURST_BYTES
+  } rate_cfg_t;
+
+  // Write engine pop stage to the regulators (not registered).
+  typedef struct packed {
+    logic                pop;    // the AW grant register holds a grant (pop stage)
+    logic [CH_W-1:0]     chan;   // its channel
+    logic                data;   // the popped slot is a data slot that goes to AW
+    logic [BBYTES_W-1:0] bytes;  // its bytes
+    logic [NUM_CH-1:0]   want;   // complete data head slot, not in the grant register
+  } wrate_ev_t;
+
+  // Regulator pays and held cycles to the register bank counters (registered).
+  typedef struct packed {
+    logic                rd_valid;
+    logic [CH_W-1:0]     rd_chan;
+    logic [BBYTES_W-1:0] rd_bytes;
+    logic                wr_valid;
+    logic [CH_W-1:0]     wr_chan;
+    logic [BBYTES_W-1:0] wr_bytes;
+    logic [NUM_CH-1:0]   held;      // a cycle held by the channel's regulator
+  } rate_ev_t;
+
   // Landing-slot status for the scheduler, registered in the landing buffer: the free
   // slots of each pool (specification: landing-slot pools).
   typedef struct packed {
