@@ -373,7 +373,7 @@ Rate regulators
 
 ``ut_sched_rate`` (instance ``u_rate`` of ``ut_dma_top``; :doc:`units/sched`, section "Rate
 regulators") sits between the register bank, the scheduler, the sequencer and the write
-engine. Types of ``ut_pkg``: ``rate_cfg_t``, ``wr_rate_ev_t``, ``rate_ev_t``; constants
+engine. Types of ``ut_pkg``: ``rate_cfg_t``, ``wrate_ev_t``, ``rate_ev_t``; constants
 ``RATE_W`` = 32, ``RATE_FRAC`` = 20, ``RATE_DEPTH_W`` = 20.
 
 ``regs_rate_cfg[c]`` (``rate_cfg_t``)
@@ -397,7 +397,7 @@ engine. Types of ``ut_pkg``: ``rate_cfg_t``, ``wr_rate_ev_t``, ``rate_ev_t``; co
    slot and a slot of a draining channel are popped whatever the regulator says (they pay
    nothing).
 
-``wr_rate_ev`` (``wr_rate_ev_t``)
+``wr_rate_ev`` (``wrate_ev_t``)
    From ``ut_wr_eng`` (``ut_wr_issue``'s pop stage, not registered: the regulator registers
    it first). ``pop`` and ``chan``: the AW grant register (from flops); ``data`` and
    ``bytes``: the popped slot is a data slot (not null, not dropped, channel not draining)

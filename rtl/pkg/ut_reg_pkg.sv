@@ -116,7 +116,10 @@ package ut_reg_pkg;
       (64'd1 << (CH_MSI_DATA >> 2))       | (64'd1 << (CH_IRQ_STATUS >> 2))     |
       (64'd1 << (CH_CNT_DESC >> 2))       | (64'd1 << (CH_CNT_BYTES_LO >> 2))   |
       (64'd1 << (CH_CNT_BYTES_HI >> 2))   | (64'd1 << (CH_CNT_DROPS >> 2))      |
-      (64'd1 << (CH_CNT_OWN_MISS >> 2))   | (64'd1 << (CH_CNT_CHAIN_STALL >> 2));
+      (64'd1 << (CH_CNT_OWN_MISS >> 2))   | (64'd1 << (CH_CNT_CHAIN_STALL >> 2)) |
+      (64'd1 << (CH_RATE_CTRL >> 2))      | (64'd1 << (CH_RATE >> 2))           |
+      (64'd1 << (CH_RATE_DEPTH >> 2))     | (64'd1 << (CH_CNT_RATE_BYTES_LO >> 2)) |
+      (64'd1 << (CH_CNT_RATE_BYTES_HI >> 2)) | (64'd1 << (CH_CNT_RATE_HELD >> 2));
 
   // Mask of a field of w bits at bit lsb of a 32-bit register (constant use only).
   function automatic logic [31:0] field_mask(int lsb, int w);

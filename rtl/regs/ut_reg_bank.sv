@@ -26,6 +26,8 @@ module ut_reg_bank
     // configuration to all units
     output chan_cfg_t [NUM_CH-1:0] regs_all_cfg,
     output glb_cfg_t regs_all_glb,
+    output rate_cfg_t [NUM_CH-1:0] regs_rate_cfg,  // rate regulators
+    input rate_ev_t rate_regs_ev,  // regulator pays and held cycles (registered)
     // doorbell to the fetcher
     output logic regs_fetch_db_valid,
     output doorbell_t regs_fetch_db,
@@ -318,9 +320,23 @@ module ut_reg_bank
   end
 
   // ---------------------------------------------------------------- channel pages
-  logic [NUM_CH-1:0][      31:0] chan_rdata_s2;
-  logic [NUM_CH-1:0][PIDX_W-1:0] chan_db_next;
-  logic [NUM_CH-1:0]             chan_irq_pend;
+  logic [NUM_CH-1:0][        31:0] chan_rdata_s2;
+  logic [NUM_CH-1:0][  PIDX_W-1:0] chan_db_next;
+  logic [NUM_CH-1:0]               chan_irq_pend;
+
+  // Regulator events of each channel: a read pay and a write pay never name one channel in
+  // the same cycle (a channel has one direction; asserted in ut_sched_rate_chk).
+  logic [NUM_CH-1:0]               rate_pay;
+  logic [NUM_CH-1:0][BBYTES_W-1:0] rate_bytes;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      rate_pay[c] = (rate_regs_ev.rd_valid && (rate_regs_ev.rd_chan == CH_W'(c)))
+                 || (rate_regs_ev.wr_valid && (rate_regs_ev.wr_chan == CH_W'(c)));
+      rate_bytes[c] = (rate_regs_ev.rd_valid && (rate_regs_ev.rd_chan == CH_W'(c))) ?
+          rate_regs_ev.rd_bytes : rate_regs_ev.wr_bytes;
+    end
+  end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
     ut_reg_chan #(
@@ -348,11 +364,15 @@ module ut_reg_bank
         .cpl_regs_cpl_idx      (cpl_regs_cpl_idx[c]),
         .cpl_regs_irq_set      (cpl_regs_irq_set[c]),
         .ingr_regs_drop        (ingr_regs_drop[c]),
+        .rate_regs_pay         (rate_pay[c]),
+        .rate_regs_bytes       (rate_bytes[c]),
+        .rate_regs_held        (rate_regs_ev.held[c]),
         .fetch_all_err_valid   (fetch_all_err_valid),
         .fetch_all_err         (fetch_all_err),
         .cpl_all_err_valid     (cpl_all_err_valid),
         .cpl_all_err           (cpl_all_err),
         .regs_all_cfg          (regs_all_cfg[c]),
+        .regs_rate_cfg         (regs_rate_cfg[c]),
         .regs_ctl_req          (regs_ctl_req[c]),
         .chan_bank_irq_pend    (chan_irq_pend[c])
     );

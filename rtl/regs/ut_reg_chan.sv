@@ -1,6 +1,7 @@
 // ut_reg_chan: the register page of one channel (core domain), part of the register bank.
-// Holds the channel's RW registers, the QoS and direction shadows, the error log, the
-// interrupt status and the counters; drives the channel's configuration and its control
+// Holds the channel's RW registers, the QoS, direction and rate-regulator shadows, the error
+// log, the interrupt status and the counters; drives the channel's configuration, its
+// regulator configuration (RATE live, EN and depth shadowed) and its control
 // requests. Access comes from the bank's decode stage: a write takes effect at the end of
 // that cycle (registers visible one cycle later); a read loads chan_bank_rdata_s2 at the
 // end of that cycle (one cycle of latency, the first level of the bank's read mux).
@@ -41,12 +42,16 @@ module ut_reg_chan
     input logic [PIDX_W-1:0] cpl_regs_cpl_idx,
     input logic cpl_regs_irq_set,
     input logic ingr_regs_drop,
+    input logic rate_regs_pay,  // the channel's regulator took a pay (registered)
+    input logic [BBYTES_W-1:0] rate_regs_bytes,  // its bytes
+    input logic rate_regs_held,  // a cycle held by the channel's regulator (registered)
     input logic fetch_all_err_valid,
     input err_event_t fetch_all_err,
     input logic cpl_all_err_valid,
     input err_event_t cpl_all_err,
     // configuration, control requests, interrupt state of this channel
     output chan_cfg_t regs_all_cfg,
+    output rate_cfg_t regs_rate_cfg,
     output chan_req_t regs_ctl_req,
     output logic chan_bank_irq_pend  // IRQ_STATUS non-zero and IRQ_EN
 );
@@ -63,6 +68,13 @@ module ut_reg_chan
   end
   if (PIDX_W != DOORBELL_W || PIDX_W != IDX_FIELD_W) begin : g_chk_pidx_w
     $fatal(1, "PIDX_W must match the DOORBELL and index fields");
+  end
+  if (BURST_BYTES >= (1 << RATE_DEPTH_W) || RATE_DEPTH_W != RATE_DEPTH_FIELD_W ||
+      int'(RATE_DEPTH_RESET) < BURST_BYTES) begin : g_chk_rate_depth
+    $fatal(1, "RATE_DEPTH: field width, reset at least BURST_BYTES, BURST_BYTES below 2**20");
+  end
+  if (RATE_W != 32) begin : g_chk_rate_w
+    $fatal(1, "RATE is one 32-bit register");
   end
   if (CHAN_IDX >= NUM_CH) begin : g_chk_chan
     $fatal(1, "CHAN_IDX out of range");
@@ -93,6 +105,12 @@ module ut_reg_chan
   localparam int W_CNT_DROPS = int'(CH_CNT_DROPS) / 4;
   localparam int W_CNT_OWN = int'(CH_CNT_OWN_MISS) / 4;
   localparam int W_CNT_STALL = int'(CH_CNT_CHAIN_STALL) / 4;
+  localparam int W_RATE_CTRL = int'(CH_RATE_CTRL) / 4;
+  localparam int W_RATE = int'(CH_RATE) / 4;
+  localparam int W_RATE_DEPTH = int'(CH_RATE_DEPTH) / 4;
+  localparam int W_CNT_RB_LO = int'(CH_CNT_RATE_BYTES_LO) / 4;
+  localparam int W_CNT_RB_HI = int'(CH_CNT_RATE_BYTES_HI) / 4;
+  localparam int W_CNT_HELD = int'(CH_CNT_RATE_HELD) / 4;
 
   // ---------------------------------------------------------------- RW registers
   // Each RW register is a 32-bit image; bits outside its mask are constant zero.
@@ -109,7 +127,10 @@ module ut_reg_chan
   localparam int RW_MSI_LO = 10;
   localparam int RW_MSI_HI = 11;
   localparam int RW_MSI_DATA = 12;
-  localparam int RW_N = 13;
+  localparam int RW_RATE_CTRL = 13;
+  localparam int RW_RATE = 14;
+  localparam int RW_RATE_DEPTH = 15;
+  localparam int RW_N = 16;
 
   localparam int ADDR_HI_W = ADDR_W - 32;
   localparam int COUNTER_W = 32;
@@ -146,6 +167,8 @@ module ut_reg_chan
   localparam logic [31:0] IRQ_CTRL_RESET =
       32'(IRQ_CTRL_COAL_COUNT_RESET) << IRQ_CTRL_COAL_COUNT_LSB;
   localparam logic [CTRL_DIR_W-1:0] DIR_RESERVED = CTRL_DIR_W'(3);
+  localparam logic [31:0] RATE_RESET = 32'(DATA_BYTES) << RATE_FRAC;
+  localparam logic [RATE_DEPTH_W-1:0] DEPTH_MIN = RATE_DEPTH_W'(BURST_BYTES);
 
   localparam logic [31:0] RW_MASK[RW_N] = '{
       CTRL_MASK,
@@ -160,7 +183,10 @@ module ut_reg_chan
       IRQ_CTRL_MASK,
       field_mask(MSI_ADDR_ALIGN_BITS, 32 - MSI_ADDR_ALIGN_BITS),
       HI_MASK,
-      32'hFFFF_FFFF
+      32'hFFFF_FFFF,
+      field_mask(RATE_CTRL_EN, 1),
+      32'hFFFF_FFFF,
+      field_mask(RATE_DEPTH_LSB, RATE_DEPTH_W)
   };
   localparam logic [31:0] RW_RESET[RW_N] = '{
       32'd0,
@@ -175,7 +201,10 @@ module ut_reg_chan
       IRQ_CTRL_RESET,
       32'd0,
       32'd0,
-      32'd0
+      32'd0,
+      32'd0,
+      RATE_RESET,
+      32'(RATE_DEPTH_RESET) << RATE_DEPTH_LSB
   };
   localparam int RW_WORD[RW_N] = '{
       W_CTRL,
@@ -190,7 +219,10 @@ module ut_reg_chan
       W_IRQ_CTRL,
       W_MSI_LO,
       W_MSI_HI,
-      W_MSI_DATA
+      W_MSI_DATA,
+      W_RATE_CTRL,
+      W_RATE,
+      W_RATE_DEPTH
   };
 
   logic [RW_N-1:0][31:0] rw_q;
@@ -234,6 +266,10 @@ module ut_reg_chan
     end
     if (rw_merged[RW_CTRL][CTRL_DIR_LSB+:CTRL_DIR_W] == DIR_RESERVED) begin
       rw_d[RW_CTRL][CTRL_DIR_LSB+:CTRL_DIR_W] = rw_q[RW_CTRL][CTRL_DIR_LSB+:CTRL_DIR_W];
+    end
+    // A depth below the largest burst would never let a regulated burst go.
+    if (rw_merged[RW_RATE_DEPTH][RATE_DEPTH_LSB+:RATE_DEPTH_W] < DEPTH_MIN) begin
+      rw_d[RW_RATE_DEPTH][RATE_DEPTH_LSB+:RATE_DEPTH_W] = DEPTH_MIN;
     end
   end
 
@@ -296,6 +332,38 @@ module ut_reg_chan
       shadow_wr_credits_q <= rw_q[RW_QOS][QOS_WR_CREDITS_LSB+:CREDIT_W];
     end
   end
+
+  // Regulator copies: EN and the depth threshold (depth - BURST_BYTES, never negative: the
+  // stored depth is at least BURST_BYTES) load while the channel is STOPPED, as the QoS
+  // shadows. The bucket is held full while EN's copy is 0 or the channel is STOPPED, and in
+  // the first cycle after (fill is registered from the state), so a depth or enable change
+  // never meets a partly used bucket. RATE is live (the RW register itself).
+  logic                    shadow_rate_en_q;
+  logic [RATE_DEPTH_W-1:0] shadow_rate_thr_q;
+  logic                    rate_fill_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_rate_en_q  <= 1'b0;
+      shadow_rate_thr_q <= RATE_DEPTH_RESET - DEPTH_MIN;
+    end else if (shadow_load) begin
+      shadow_rate_en_q  <= rw_q[RW_RATE_CTRL][RATE_CTRL_EN];
+      shadow_rate_thr_q <= rw_q[RW_RATE_DEPTH][RATE_DEPTH_LSB+:RATE_DEPTH_W] - DEPTH_MIN;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_fill_q <= 1'b1;
+    end else begin
+      rate_fill_q <= shadow_load || !shadow_rate_en_q;
+    end
+  end
+
+  assign regs_rate_cfg.en = shadow_rate_en_q;
+  assign regs_rate_cfg.fill = rate_fill_q;
+  assign regs_rate_cfg.rate = rw_q[RW_RATE];
+  assign regs_rate_cfg.thr = shadow_rate_thr_q;
 
   // ---------------------------------------------------------------- configuration
   assign regs_all_cfg.ring_base = ADDR_W'({rw_q[RW_RING_HI], rw_q[RW_RING_LO]});
@@ -400,6 +468,14 @@ module ut_reg_chan
   logic                 bytes_hi_en_s2;
   logic                 bytes_carry_s2;
   logic [COUNTER_W-1:0] bytes_hi_add_s2;
+  logic                 ev_rate_pay_s1;
+  logic [ BBYTES_W-1:0] ev_rate_bytes_s1;
+  logic                 ev_rate_held_s1;
+  logic [COUNTER_W-1:0] cnt_rate_bytes_lo_q;
+  logic [COUNTER_W-1:0] cnt_rate_bytes_hi_q;
+  logic [COUNTER_W-1:0] cnt_rate_held_q;
+  logic [  COUNTER_W:0] rate_lo_sum;
+  logic                 rate_hi_en_s2;
 
   assign bytes_lo_sum = {1'b0, cnt_bytes_lo_q} + {1'b0, bank_chan_rec_bytes[COUNTER_W-1:0]};
 
@@ -460,6 +536,62 @@ module ut_reg_chan
     end
   end
 
+  // Rate counters: pays and held cycles are registered first; the 64-bit byte count adds
+  // its carry into the upper half one cycle after the lower half (as CNT_BYTES).
+  assign rate_lo_sum = {1'b0, cnt_rate_bytes_lo_q} + (COUNTER_W + 1)'(ev_rate_bytes_s1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_rate_pay_s1  <= 1'b0;
+      ev_rate_held_s1 <= 1'b0;
+    end else begin
+      ev_rate_pay_s1  <= rate_regs_pay;
+      ev_rate_held_s1 <= rate_regs_held;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rate_regs_pay) ev_rate_bytes_s1 <= rate_regs_bytes;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_rate_bytes_lo_q <= '0;
+    end else if (bank_chan_cnt_clear) begin
+      cnt_rate_bytes_lo_q <= '0;
+    end else if (ev_rate_pay_s1) begin
+      cnt_rate_bytes_lo_q <= rate_lo_sum[COUNTER_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_hi_en_s2 <= 1'b0;
+    end else begin
+      rate_hi_en_s2 <= ev_rate_pay_s1 && !bank_chan_cnt_clear && rate_lo_sum[COUNTER_W];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_rate_bytes_hi_q <= '0;
+    end else if (bank_chan_cnt_clear) begin
+      cnt_rate_bytes_hi_q <= '0;
+    end else if (rate_hi_en_s2) begin
+      cnt_rate_bytes_hi_q <= cnt_rate_bytes_hi_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_rate_held_q <= '0;
+    end else if (bank_chan_cnt_clear) begin
+      cnt_rate_held_q <= '0;
+    end else if (ev_rate_held_s1) begin
+      cnt_rate_held_q <= cnt_rate_held_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_drops_q <= '0;
@@ -515,6 +647,9 @@ module ut_reg_chan
     page_word[W_CNT_DROPS]                                   = cnt_drops_q;
     page_word[W_CNT_OWN]                                     = cnt_own_miss_q;
     page_word[W_CNT_STALL]                                   = cnt_chain_stall_q;
+    page_word[W_CNT_RB_LO]                                   = cnt_rate_bytes_lo_q;
+    page_word[W_CNT_RB_HI]                                   = cnt_rate_bytes_hi_q;
+    page_word[W_CNT_HELD]                                    = cnt_rate_held_q;
   end
 
   // One-hot AND-OR select of the addressed word.

@@ -33,6 +33,9 @@ module ut_regs
     // configuration to all units
     output chan_cfg_t [NUM_CH-1:0] regs_all_cfg,
     output glb_cfg_t regs_all_glb,
+    // rate regulators
+    output rate_cfg_t [NUM_CH-1:0] regs_rate_cfg,
+    input rate_ev_t rate_regs_ev,  // pays and held cycles, counted in the channel pages
     // doorbell to the fetcher
     output logic regs_fetch_db_valid,
     output doorbell_t regs_fetch_db,
@@ -157,6 +160,8 @@ module ut_regs
       .bank_cdc_slverr       (bank_cdc_slverr),
       .regs_all_cfg          (regs_all_cfg),
       .regs_all_glb          (regs_all_glb),
+      .regs_rate_cfg         (regs_rate_cfg),
+      .rate_regs_ev          (rate_regs_ev),
       .regs_fetch_db_valid   (regs_fetch_db_valid),
       .regs_fetch_db         (regs_fetch_db),
       .regs_ctl_req          (regs_ctl_req),

@@ -1,7 +1,7 @@
 // ut_sched: channel scheduler: one registered grant per cycle among eligible channels.
 // Latency class first (round-robin), then priority levels 3 to 0, weighted round-robin
-// inside a level (arbitration core ut_sched_arb). Eligible: a burst to issue, not in the
-// grant register nor in the sequencer's stage 1, read credit, read-engine room (while a
+// inside a level (arbitration core ut_sched_arb). Eligible: a burst to issue, the rate
+// regulator's consent, not in the grant register nor in the sequencer's stage 1, read credit, read-engine room (while a
 // channel is in the latency class, a bulk burst leaves the RD_LAT_RESERVE entry free,
 // whatever the latency class holds) and a landing slot under the pool rules (latency
 // reserve, egress pool for MM2S, copy pool for MM2MM, up to LBUF_LEND_SLOTS of it lent to
@@ -25,6 +25,8 @@ module ut_sched
     input  logic         [  NUM_CH-1:0]               seq_sched_pending,
     input  logic         [  NUM_CH-1:0]               seq_sched_busy,
     output seq_grant_t                                sched_seq_grant,
+    // rate regulators (registered): high for a channel whose regulator is off
+    input  logic         [  NUM_CH-1:0]               rate_sched_ok,
     // landing buffer and read engine
     input  slot_status_t                              lbuf_sched_slots,
     input  logic         [  NUM_CH-1:0]               lbuf_sched_head,      // egress order head
@@ -198,8 +200,9 @@ module ut_sched
   logic [NUM_CH-1:0] ready;  // work and resources
   logic [NUM_CH-1:0] elig;  // ready and not in the sequencer pipeline
 
+  // The regulator's term is part of ready: a turn holder held by its bucket ends its turn.
   always_comb begin
-    ready = seq_sched_pending & res_ok;
+    ready = seq_sched_pending & rate_sched_ok & res_ok;
     elig  = ready & ~in_grant & ~seq_sched_busy;
   end
 

@@ -23,6 +23,7 @@ module ut_sched_chk
     input chan_cfg_t    [  NUM_CH-1:0]               regs_all_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input logic         [  NUM_CH-1:0]               seq_sched_pending,
+    input logic         [  NUM_CH-1:0]               rate_sched_ok,
     input logic         [  NUM_CH-1:0]               seq_sched_busy,
     input seq_grant_t                                sched_seq_grant,
     input slot_status_t                              lbuf_sched_slots,
@@ -157,7 +158,7 @@ module ut_sched_chk
             (int'(lbuf_sched_slots.free_lat) - n_flight > 0)))) begin
         slot = 1'b1;
       end
-      elig_ref[c] = seq_sched_pending[c] && !seq_sched_busy[c]
+      elig_ref[c] = seq_sched_pending[c] && rate_sched_ok[c] && !seq_sched_busy[c]
                  && !(sched_seq_grant.valid && sched_seq_grant.chan == CH_W'(c))
                  && (int'(lbuf_sched_held[c]) + fl_c < int'(regs_all_cfg[c].rd_credits))
                  && (int'(rd_sched_room) - n_flight > room_min)
@@ -357,6 +358,7 @@ bind ut_sched ut_sched_chk u_sched_chk (
     .rst_n              (rst_n),
     .regs_all_cfg       (regs_all_cfg),
     .seq_sched_pending  (seq_sched_pending),
+    .rate_sched_ok      (rate_sched_ok),
     .seq_sched_busy     (seq_sched_busy),
     .sched_seq_grant    (sched_seq_grant),
     .lbuf_sched_slots   (lbuf_sched_slots),

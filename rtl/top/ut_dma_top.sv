@@ -246,6 +246,12 @@ module ut_dma_top
   logic                                      seq_rd_valid;
   rd_cmd_t                                   seq_rd_cmd;
   logic         [  NUM_CH-1:0]               seq_pack_idle;
+  // rate regulators
+  rate_cfg_t    [  NUM_CH-1:0]               regs_rate_cfg;
+  rate_ev_t                                  rate_regs_ev;
+  logic         [  NUM_CH-1:0]               rate_sched_ok;
+  logic         [  NUM_CH-1:0]               rate_wr_ok;
+  wrate_ev_t                                 wr_rate_ev;
   // read engine and landing buffer
   logic         [CREDIT_W-1:0]               rd_sched_room;
   // Channels holding read-engine entries: observed by verification only (the scheduler's
@@ -356,6 +362,8 @@ module ut_dma_top
       .pslverr               (pslverr),
       .regs_all_cfg          (regs_all_cfg),
       .regs_all_glb          (regs_all_glb),
+      .regs_rate_cfg         (regs_rate_cfg),
+      .rate_regs_ev          (rate_regs_ev),
       .regs_fetch_db_valid   (regs_fetch_db_valid),
       .regs_fetch_db         (regs_fetch_db),
       .regs_ctl_req          (regs_ctl_req),
@@ -440,12 +448,32 @@ module ut_dma_top
       .seq_sched_pending  (seq_sched_pending),
       .seq_sched_busy     (seq_sched_busy),
       .sched_seq_grant    (sched_seq_grant),
+      .rate_sched_ok      (rate_sched_ok),
       .lbuf_sched_slots   (lbuf_sched_slots),
       .lbuf_sched_head    (lbuf_sched_head),
       .lbuf_sched_cp_head (lbuf_sched_cp_head),
       .lbuf_sched_lat_head(lbuf_sched_lat_head),
       .lbuf_sched_held    (lbuf_sched_held),
       .rd_sched_room      (rd_sched_room)
+  );
+
+  // ---------------------------------------------------------------- rate regulators
+  // Token buckets: read bursts of MM2S and MM2MM channels gate the scheduler, write bursts
+  // of S2MM channels the AW arbiter of the write engine.
+  ut_sched_rate u_rate (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .regs_all_cfg     (regs_all_cfg),
+      .regs_rate_cfg    (regs_rate_cfg),
+      .seq_sched_pending(seq_sched_pending),
+      .seq_sched_busy   (seq_sched_busy),
+      .sched_seq_grant  (sched_seq_grant),
+      .seq_rd_valid     (seq_rd_valid),
+      .seq_rd_cmd       (seq_rd_cmd),
+      .rate_sched_ok    (rate_sched_ok),
+      .wr_rate_ev       (wr_rate_ev),
+      .rate_wr_ok       (rate_wr_ok),
+      .rate_regs_ev     (rate_regs_ev)
   );
 
   // ---------------------------------------------------------------- transfer sequencer
@@ -686,6 +714,8 @@ module ut_dma_top
       .rst_n            (core_rst_n),
       .regs_all_cfg     (regs_all_cfg),
       .ctl_all_cmd      (ctl_all_cmd),
+      .rate_wr_ok       (rate_wr_ok),
+      .wr_rate_ev       (wr_rate_ev),
       .ingr_wr_valid    (ingr_wr_valid),
       .ingr_wr_beat     (ingr_wr_beat),
       .wr_ingr_ready    (wr_ingr_ready),

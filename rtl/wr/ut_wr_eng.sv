@@ -21,6 +21,8 @@ module ut_wr_eng
     // configuration and channel commands
     input  chan_cfg_t [NUM_CH-1:0] regs_all_cfg,       // lat_class, prio, weight, credits, attr
     input  chan_cmd_t [NUM_CH-1:0] ctl_all_cmd,        // halt, drain
+    input  logic      [NUM_CH-1:0] rate_wr_ok,         // rate regulators: AW requests
+    output wrate_ev_t              wr_rate_ev,         // pop stage to the regulators
     // ingress port
     input  logic                   ingr_wr_valid,
     input  in_beat_t               ingr_wr_beat,
@@ -261,6 +263,8 @@ module ut_wr_eng
       .rst_n              (rst_n),
       .regs_all_cfg       (regs_all_cfg),
       .ctl_all_cmd        (ctl_all_cmd),
+      .rate_wr_ok         (rate_wr_ok),
+      .wr_rate_ev         (wr_rate_ev),
       .buf_iss_ready      (buf_iss_ready),
       .buf_iss_null       (buf_iss_null),
       .buf_iss_drop       (buf_iss_drop),

@@ -29,6 +29,9 @@ module ut_wr_issue
     input  chan_cfg_t   [  NUM_CH-1:0] regs_all_cfg,
     input  chan_cmd_t   [  NUM_CH-1:0] ctl_all_cmd,          // drain
     // verilator lint_on UNUSEDSIGNAL
+    // rate regulators: a data head slot requests only with rate_wr_ok (registered)
+    input  logic        [  NUM_CH-1:0] rate_wr_ok,
+    output wrate_ev_t                  wr_rate_ev,           // pop stage, not registered
     // write buffer: lists of complete slots
     input  logic        [  NUM_CH-1:0] buf_iss_ready,
     input  logic        [  NUM_CH-1:0] buf_iss_null,
@@ -167,6 +170,9 @@ module ut_wr_issue
       end else begin
         sched_ready[c] = buf_iss_ready[c] && (buf_iss_null[c] ? entry_bulk_ok : data_bulk_ok);
       end
+      // The regulator holds data slots only; null, drop and drained slots pay nothing.
+      wr_rate_ev.want[c] = buf_iss_ready[c] && !kill_head[c] && !buf_iss_null[c] && !in_grant[c];
+      if (!kill_head[c] && !buf_iss_null[c]) sched_ready[c] = sched_ready[c] && rate_wr_ok[c];
     end
     sched_req = sched_ready & ~in_grant;
   end
@@ -226,6 +232,10 @@ module ut_wr_issue
     pop_wq.last_lane  = pop_span_m1[LANE_W-1:0];
   end
 
+  assign wr_rate_ev.pop     = grant.valid;
+  assign wr_rate_ev.chan    = pop_chan;
+  assign wr_rate_ev.data    = pop_data;
+  assign wr_rate_ev.bytes   = buf_iss_head_meta.bytes;
   assign iss_buf_pop        = grant.valid;
   assign iss_buf_pop_chan   = pop_chan;
   assign iss_buf_free_valid = grant.valid && (pop_kill || pop_null);

@@ -46,6 +46,7 @@ module ut_wr_issue_chk
     input logic      [    NUM_CH-1:0] in_grant,
     input logic      [    NUM_CH-1:0] buf_iss_ready,
     input logic      [    NUM_CH-1:0] buf_iss_null,
+    input logic      [    NUM_CH-1:0] rate_wr_ok,
     input logic      [    NUM_CH-1:0] kill_head,
     input logic      [      CH_W-1:0] head_chan,
     input logic                       pop_data,
@@ -183,16 +184,16 @@ module ut_wr_issue_chk
   else $error("ut_wr_issue: bulk burst took a burst of the latency reserve");
 
   // A latency-class channel whose head is a complete data slot (not in the grant register,
-  // not freed without AW) requests whenever a bulk data burst could (a bulk pop needs the
-  // reserve beyond a latency-class pop's resources), so the next grant is never a bulk data
-  // burst: the latency class wins the next AW burst boundary.
+  // not freed without AW, not held by its rate regulator) requests whenever a bulk data burst
+  // could (a bulk pop needs the reserve beyond a latency-class pop's resources), so the next
+  // grant is never a bulk data burst: the latency class wins the next AW burst boundary.
   logic [NUM_CH-1:0] lat_data_head;
   logic              lat_data_wait_q;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       lat_data_head[c] = regs_all_cfg[c].lat_class && buf_iss_ready[c] && !buf_iss_null[c]
-          && !kill_head[c] && !in_grant[c];
+          && !kill_head[c] && !in_grant[c] && rate_wr_ok[c];
     end
   end
 
@@ -349,6 +350,7 @@ bind ut_wr_issue ut_wr_issue_chk #(
     .in_grant     (in_grant),
     .buf_iss_ready(buf_iss_ready),
     .buf_iss_null (buf_iss_null),
+    .rate_wr_ok   (rate_wr_ok),
     .kill_head    (kill_head),
     .head_chan    (buf_iss_head_meta.chan),
     .pop_data     (pop_data),

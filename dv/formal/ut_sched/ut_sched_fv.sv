@@ -45,6 +45,7 @@ module ut_sched_fv
     input chan_cfg_t [     NUM_CH-1:0] cfg_in,
     // sequencer
     input logic      [     NUM_CH-1:0] seq_sched_pending,
+    input logic      [     NUM_CH-1:0] rate_sched_ok,        // rate regulators, free
     input logic      [     NUM_CH-1:0] seq_sched_busy,
     input logic                        seq_drop,             // the grant allocating now is dropped
     // landing buffer and read engine
@@ -124,6 +125,7 @@ module ut_sched_fv
       .seq_sched_pending  (seq_sched_pending),
       .seq_sched_busy     (seq_sched_busy),
       .sched_seq_grant    (sched_seq_grant),
+      .rate_sched_ok      (rate_sched_ok),
       .lbuf_sched_slots   (lbuf_sched_slots),
       .lbuf_sched_head    (lbuf_sched_head),
       .lbuf_sched_lat_head(lbuf_sched_lat_head),
@@ -499,7 +501,7 @@ module ut_sched_fv
       slot = (free_pool > n_fl + HEAD_RES) || (head && (free_pool > n_fl))
           || ((cfg_q[c].dir != DIR_MM2MM) && lend && (free_lend > n_fl))
           || (cfg_q[c].lat_class && ((free_lat > n_fl + HEAD_RES) || (lath && (free_lat > n_fl))));
-      elig_ref[c] = seq_sched_pending[c] && !seq_sched_busy[c]
+      elig_ref[c] = seq_sched_pending[c] && rate_sched_ok[c] && !seq_sched_busy[c]
                  && !(sched_seq_grant.valid && (sched_seq_grant.chan == CH_W'(c)))
                  && (SUM_W'(lbuf_sched_held[c]) + f_c < SUM_W'(cfg_q[c].rd_credits))
                  && (SUM_W'(rd_sched_room) > n_fl + room_min)

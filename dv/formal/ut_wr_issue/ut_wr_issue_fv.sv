@@ -106,6 +106,8 @@ module ut_wr_issue_fv
       .rst_n              (rst_n),
       .regs_all_cfg       (cfg_q),
       .ctl_all_cmd        (cmd),
+      .rate_wr_ok         ('1),
+      .wr_rate_ev         (),
       .buf_iss_ready      (ready_in),
       .buf_iss_null       (null_in),
       .buf_iss_drop       (drop_in),
