@@ -141,6 +141,38 @@ void ut_dma_set_irq(ut_dma_chan_t *ch, int irq_en, int msi_en, unsigned coal_cou
   wr(ch, UT_DMA_CH_IRQ_CTRL, v);
 }
 
+void ut_dma_set_rate(ut_dma_chan_t *ch, uint64_t bytes_per_s, uint64_t clk_hz,
+                     uint32_t depth, int en)
+{
+  uint64_t rate = 0xFFFFFFFFu;
+
+  /* bytes per cycle x 2**20, rounded; the shift fits 64 bits below 2**43 bytes per second */
+  if (clk_hz != 0u && bytes_per_s < ((uint64_t)1 << 43)) {
+    rate = ((bytes_per_s << UT_DMA_RATE_FRAC) + clk_hz / 2u) / clk_hz;
+    if (rate > 0xFFFFFFFFu) rate = 0xFFFFFFFFu;
+  }
+  wr(ch, UT_DMA_CH_RATE, (uint32_t)rate);
+  wr(ch, UT_DMA_CH_RATE_DEPTH, depth & UT_DMA_RATE_DEPTH_MASK);
+  wr(ch, UT_DMA_CH_RATE_CTRL, en ? UT_DMA_RATE_CTRL_EN : 0u);
+}
+
+uint64_t ut_dma_rate_bytes(ut_dma_chan_t *ch)
+{
+  uint32_t hi;
+  uint32_t lo;
+
+  do {
+    hi = rd(ch, UT_DMA_CH_CNT_RATE_BYTES_HI);
+    lo = rd(ch, UT_DMA_CH_CNT_RATE_BYTES_LO);
+  } while (rd(ch, UT_DMA_CH_CNT_RATE_BYTES_HI) != hi);
+  return ((uint64_t)hi << 32) | lo;
+}
+
+uint32_t ut_dma_rate_held(ut_dma_chan_t *ch)
+{
+  return rd(ch, UT_DMA_CH_CNT_RATE_HELD);
+}
+
 void ut_dma_start(ut_dma_chan_t *ch)
 {
   wr(ch, UT_DMA_CH_CTRL, ch->ctrl | UT_DMA_CTRL_RUN);

@@ -145,6 +145,17 @@ void ut_dma_set_qos(ut_dma_chan_t *ch, unsigned prio, unsigned weight, int lat_c
 void ut_dma_set_irq(ut_dma_chan_t *ch, int irq_en, int msi_en, unsigned coal_count,
                     unsigned coal_timer, uint64_t msi_addr, uint32_t msi_data);
 
+/* Rate regulator: bytes_per_s at a core clock of clk_hz (RATE = bytes_per_s x 2**20 /
+ * clk_hz, rounded to nearest, saturated at 0xFFFFFFFF), the bucket depth in bytes (the
+ * engine stores a depth below BURST_BYTES as BURST_BYTES; at most UT_DMA_RATE_DEPTH_MASK)
+ * and the enable. EN and the depth reach the engine while the channel is stopped; RATE is
+ * live (the new rate applies from the second core cycle after the write). */
+void ut_dma_set_rate(ut_dma_chan_t *ch, uint64_t bytes_per_s, uint64_t clk_hz,
+                     uint32_t depth, int en);
+/* The regulator's counters: bytes granted (64-bit, read HI, LO, HI) and held cycles. */
+uint64_t ut_dma_rate_bytes(ut_dma_chan_t *ch);
+uint32_t ut_dma_rate_held(ut_dma_chan_t *ch);
+
 /* Starts (or resumes after a halt or an error) the channel: CTRL with RUN = 1. */
 void ut_dma_start(ut_dma_chan_t *ch);
 
