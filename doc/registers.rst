@@ -410,7 +410,9 @@ regulator's refills from cycle W+2 on use the new value (a refill that happens i
 adds NUM_CH x the new rate). With R1 the old rate and R2 the new one, the bytes granted up to
 cycle t >= W+2 are thus bounded by the level before, R1 up to W+1 and R2 from W+2 on (below).
 
-**Bounds** (proved for the bucket in the formal block of the regulator, :doc:`units/sched`).
+**Bounds** (the level bounds below are proved for the bucket in the formal block of the
+regulator; the window bound follows from them by the argument of :doc:`units/sched`, section
+"Rate regulators", and is checked in that block by a bounded run only).
 With the regulator enabled, rate ``r`` (bytes per cycle, RATE / 2**20) and depth ``D``, over
 every window of ``T`` consecutive cycles the bytes that pay (CNT_RATE_BYTES) are at most
 ``D + r x NUM_CH x ceil(T / NUM_CH)`` (at most ``D + r x (T + NUM_CH - 1)``): the bucket never

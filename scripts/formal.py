@@ -213,6 +213,21 @@ BUGS = [
     ("ut_lbuf_pool", "rtl/lbuf/ut_lbuf_pool.sv",
      "if (free_valid[2]) status_d = status_v[1+int'(free_pool[2])];",
      "status_d = status_v[1+int'(free_pool[2])];"),
+    ("ut_sched_rate", "rtl/sched/ut_sched_rate.sv",
+     "|| (seq_rd_valid && (seq_rd_cmd.chan == CH_W'(c)))",
+     "|| 1'b0", ("lb_kind", "cio_kind")),
+    ("ut_sched_rate", "rtl/sched/ut_sched_rate.sv",
+     "|| (wr_rate_ev.pop && (wr_rate_ev.chan == CH_W'(c)))",
+     "|| 1'b0", ("lb_kind", "cio_kind")),
+    ("ut_sched_rate", "rtl/sched/ut_sched_rate.sv",
+     "e_d[c] = e_sum[c][SUM_W-1] ? '0 : e_sum[c][E_W-1:0];",
+     "e_d[c] = e_sum[c][E_W-1:0];", ("lb_kind", "cio_kind")),
+    ("ut_sched_rate", "rtl/sched/ut_sched_rate.sv",
+     "|| ((e_q[c][E_W-1-:INT_W] == regs_rate_cfg[c].thr) && (e_q[c][RATE_FRAC-1:0] == '0));",
+     "|| (e_q[c][E_W-1-:INT_W] == regs_rate_cfg[c].thr);", ("lb_kind", "cio_kind")),
+    ("ut_sched_rate", "rtl/sched/ut_sched_rate.sv",
+     "if (pre_rd_valid && (pre_rd_chan == k_next)) op_pay = pre_rd_bytes;",
+     "if (1'b0) op_pay = pre_rd_bytes;", ("lb_win_bmc",)),
 ]
 
 

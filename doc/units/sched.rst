@@ -464,14 +464,40 @@ of each cycle (``valid``, channel, bytes) and a held vector (``held[c]`` = EN's 
 the channel has a burst to issue on its regulated side, the output low); the bank's channel
 page counts them into CNT_RATE_BYTES (64 bits, as CNT_BYTES) and CNT_RATE_HELD.
 
-Formal (``dv/formal/ut_sched_rate``): the regulator with a free environment that keeps the
-arbiters' contract (a grant or pop only for a channel whose output was high in the cycle
-before and that was not granted in the cycle before; a pre-pay only one cycle after a grant
-of its channel, ``b <= B``; the configuration free, with EN and DEPTH changing only while
-``fill``): ``E <= D x 2**20`` (``a_no_underflow``, the level never below zero), the refill
-sum within its width (``a_no_overflow``), each pay at most the level (``a_pay_held``),
-``E >= 0`` after saturation, and the window bound of the channel tracked by the harness.
-Each property is also an assertion of ``ut_sched_rate_chk``, bound in simulation.
+Formal (``dv/formal/ut_sched_rate``): the regulator alone with an environment that keeps
+the interface contract and nothing more. The register bank's copies: EN and the depth
+threshold load in any cycle in which a free "stopped" input is high, the bucket is held full
+in the next cycle and while EN is 0, RATE is free in every cycle (live). The read scheduler
+grants a channel that is not S2MM only in a cycle in which its output is high, never twice
+in consecutive cycles (the grant register's mask); the sequencer issues the read command one
+cycle after the grant with any bytes up to BURST_BYTES, or drops it. The AW arbiter pops a
+data slot of a channel only when its output was high, null and drop slots of any channel
+at any time, never one channel in consecutive cycles. The direction is a free constant. A
+STOPPED channel has no burst between its command (or data pop) and its pay, and a grant
+visible while it is STOPPED produces no command: the read and write engines count such a
+burst in their busy vectors, which keep the channel from STOPPED (a contract of the design,
+not checked by this harness). Properties, per channel: ``a_no_underflow`` (``E <= D x
+2**20`` while the bucket is not held full: the level never below zero), ``a_pay_held``
+(``E + b x 2**20 <= D x 2**20`` at every pay: the bucket pays only what it holds),
+``a_no_overflow`` (the refill sum in its width before the saturation), ``a_pay_fits`` (the
+integer pay add without carry), ``a_one_pay``; for a tracked channel (a free constant) and
+every window (restarted at a free input, at most 1,024 cycles, broken by a hold full):
+``a_window_acct`` (bytes paid x 2**20 + ``E`` at the window's start <= ``E`` now + the
+refills, each NUM_CH x the RATE of the cycle before, on the harness's own refill schedule)
+and ``a_window_bound`` (bytes paid <= ``D`` + refills), with ``a_window_sizes`` (the sums in
+their widths). The window properties are only in the bounded task ``lb_win_bmc`` (10 cycles
+from reset, link-bringup): a k-induction of them (with the bucket properties proved or
+assumed) did not finish within 10 minutes at depths 2 to 8, so they are checked, not
+proved; the window bound rests on the proved level bounds and the update rule (the argument
+above). PDR (``abc pdr``) on link-bringup had not finished after 13 minutes (frame 43)
+and is not a task. Induction invariants (tasks ``lb_kind``, ``cio_kind``, depth 6): a burst in flight and a high output
+each imply ``E <= THR x 2**20``; bytes in flight at most BURST_BYTES; directions of the
+pays; the refill counter and operand. Covers: a held cycle, a refill that saturates at the
+depth, a pay of the whole level, two grants of a regulated channel five cycles apart. The
+bucket properties are also assertions of ``ut_sched_rate_chk`` (bound in every top-level
+test), with the contract checks of the environment (grants and data pops only after a high
+output, read command one cycle after its grant, bytes at most BURST_BYTES, one pay per
+channel and cycle); the window bound is stated there as the level bound it follows from.
 
 What was run
 ------------

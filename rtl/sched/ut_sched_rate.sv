@@ -12,28 +12,28 @@ module ut_sched_rate
   import ut_cfg_pkg::*;
   import ut_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                    clk,
+    input  logic                    rst_n,
     // Only dir of the configuration is read.
     // verilator lint_off UNUSEDSIGNAL
-    input  chan_cfg_t [NUM_CH-1:0] regs_all_cfg,
+    input  chan_cfg_t  [NUM_CH-1:0] regs_all_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  rate_cfg_t [NUM_CH-1:0] regs_rate_cfg,
+    input  rate_cfg_t  [NUM_CH-1:0] regs_rate_cfg,
     // read side: scheduler and sequencer
-    input  logic      [NUM_CH-1:0] seq_sched_pending,
-    input  logic      [NUM_CH-1:0] seq_sched_busy,
+    input  logic       [NUM_CH-1:0] seq_sched_pending,
+    input  logic       [NUM_CH-1:0] seq_sched_busy,
     // Only valid and chan of the grant are read.
     // verilator lint_off UNUSEDSIGNAL
-    input  seq_grant_t             sched_seq_grant,
-    input  logic                   seq_rd_valid,
-    input  rd_cmd_t                seq_rd_cmd,
+    input  seq_grant_t              sched_seq_grant,
+    input  logic                    seq_rd_valid,
+    input  rd_cmd_t                 seq_rd_cmd,
     // verilator lint_on UNUSEDSIGNAL
-    output logic      [NUM_CH-1:0] rate_sched_ok,     // registered
+    output logic       [NUM_CH-1:0] rate_sched_ok,      // registered
     // write side: AW arbiter of the write engine
-    input  wrate_ev_t            wr_rate_ev,        // pop stage, not registered
-    output logic      [NUM_CH-1:0] rate_wr_ok,        // registered
+    input  wrate_ev_t               wr_rate_ev,         // pop stage, not registered
+    output logic       [NUM_CH-1:0] rate_wr_ok,         // registered
     // counters of the register bank
-    output rate_ev_t               rate_regs_ev       // registered
+    output rate_ev_t                rate_regs_ev        // registered
 );
 
   // ---------------------------------------------------------------- sizes and checks

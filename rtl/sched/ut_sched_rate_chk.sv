@@ -14,36 +14,36 @@ module ut_sched_rate_chk
     parameter int SUM_W = 42,
     parameter int INT_W = 20
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
+    input logic                                 clk,
+    input logic                                 rst_n,
     // Only the fields named below of the structures are read.
     // verilator lint_off UNUSEDSIGNAL
-    input rate_cfg_t   [NUM_CH-1:0]          regs_rate_cfg,
-    input seq_grant_t                        sched_seq_grant,
-    input logic                              seq_rd_valid,
-    input rd_cmd_t                           seq_rd_cmd,
-    input logic        [NUM_CH-1:0]          rate_sched_ok,
-    input wrate_ev_t                       wr_rate_ev,
-    input logic        [NUM_CH-1:0]          rate_wr_ok,
-    input rate_ev_t                          rate_regs_ev,
+    input rate_cfg_t  [  NUM_CH-1:0]            regs_rate_cfg,
+    input seq_grant_t                           sched_seq_grant,
+    input logic                                 seq_rd_valid,
+    input rd_cmd_t                              seq_rd_cmd,
+    input logic       [  NUM_CH-1:0]            rate_sched_ok,
+    input wrate_ev_t                            wr_rate_ev,
+    input logic       [  NUM_CH-1:0]            rate_wr_ok,
+    input rate_ev_t                             rate_regs_ev,
     // verilator lint_on UNUSEDSIGNAL
     // design internals
-    input logic        [NUM_CH-1:0][E_W-1:0] e_q,
-    input logic        [NUM_CH-1:0][SUM_W-1:0] e_sum,
-    input logic        [  CH_W-1:0]          k_q,
-    input logic        [NUM_CH-1:0]          pay_hit_rd,
-    input logic        [NUM_CH-1:0]          pay_hit_wr,
-    input logic        [BBYTES_W-1:0]        pay_rd_bytes_q,
-    input logic        [BBYTES_W-1:0]        pay_wr_bytes_q
+    input logic       [  NUM_CH-1:0][  E_W-1:0] e_q,
+    input logic       [  NUM_CH-1:0][SUM_W-1:0] e_sum,
+    input logic       [    CH_W-1:0]            k_q,
+    input logic       [  NUM_CH-1:0]            pay_hit_rd,
+    input logic       [  NUM_CH-1:0]            pay_hit_wr,
+    input logic       [BBYTES_W-1:0]            pay_rd_bytes_q,
+    input logic       [BBYTES_W-1:0]            pay_wr_bytes_q
 );
 
   localparam int CMP_W = E_W + 2;
 
   // ---------------------------------------------------------------- environment contract
-  logic [NUM_CH-1:0] sched_ok_prev_q;
-  logic [NUM_CH-1:0] wr_ok_prev_q;
+  logic       [NUM_CH-1:0] sched_ok_prev_q;
+  logic       [NUM_CH-1:0] wr_ok_prev_q;
   // verilator lint_off UNUSEDSIGNAL
-  seq_grant_t        grant_prev_q;  // its one-hot copy is not read
+  seq_grant_t              grant_prev_q;  // its one-hot copy is not read
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -119,8 +119,9 @@ module ut_sched_rate_chk
     else $error("ut_sched_rate: integer pay add of bucket %0d overflows", c);
 
     a_held_en :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rate_regs_ev.held[c] |-> $past(regs_rate_cfg[c].en))
+    assert property (@(posedge clk) disable iff (!rst_n) rate_regs_ev.held[c] |-> $past(
+        regs_rate_cfg[c].en
+    ))
     else $error("ut_sched_rate: held cycle of channel %0d with its regulator off", c);
   end
 

@@ -1,0 +1,14 @@
+// ut_test_sel_rate: the rate regulators' smoke check; create() returns the test named by
+// +UT_TEST, or null.
+class ut_test_sel_rate;
+  static function ut_test_base create(string name, ut_env env);
+    ut_test_rate_smoke t_rate_smoke;
+    case (name)
+      "rate_smoke": begin
+        t_rate_smoke = new(env);
+        return t_rate_smoke;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass
