@@ -8,7 +8,8 @@
 // base (row_base + Y_STRIDE, computed by the caller in stage 1) becomes row base and
 // address and the row length reloads; at a plane end, plane_next becomes row base and
 // address, the plane after next (plane_next + Z_STRIDE, stage 1) the next plane base, and
-// the row counter reloads. So stage 2 holds one 48-bit add and a select.
+// the row counter reloads. So stage 2 holds one 48-bit add and a select. Stage 1 of both
+// reads the picked channel's side and walk fields by one AND-OR select on a one-hot channel.
 package ut_seq_pkg;
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -29,6 +30,34 @@ package ut_seq_pkg;
     logic [SEQ_COUNT_W-1:0] rows_left;    // rows of the plane from the current one on
     logic [SEQ_COUNT_W-1:0] planes_left;  // planes from the current one on
   } seq_walk_t;
+
+  // Fields of one side fixed for the whole descriptor (loaded at acceptance): keyhole, the
+  // signed strides and the reload values of the row length and the row counter.
+  typedef struct packed {
+    logic                    fixed;     // keyhole side: FIXED bursts, strides ignored
+    logic [SEQ_STRIDE_W-1:0] y_stride;  // signed
+    logic [SEQ_STRIDE_W-1:0] z_stride;  // signed
+    logic [SEQ_XLEN_W-1:0]   x_len;
+    logic [SEQ_COUNT_W-1:0]  y_count;
+  } seq_side_t;
+
+  // The part of a context that stage 1 reads: the side's fixed fields and its walk.
+  typedef struct packed {
+    seq_side_t side;
+    seq_walk_t walk;
+  } seq_ctx_t;
+
+  // Stage-1 context select: an AND-OR on a one-hot channel vector (no index decoder and no
+  // NUM_CH:1 multiplexer on the path). Zero when no bit is set; at most one may be set.
+  function automatic seq_ctx_t seq_ctx_sel(input seq_ctx_t [NUM_CH-1:0] ctx,
+                                           input logic [NUM_CH-1:0] sel_1h);
+    logic [$bits(seq_ctx_t)-1:0] v;
+    v = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      v = v | ({$bits(seq_ctx_t) {sel_1h[c]}} & ctx[c]);
+    end
+    return seq_ctx_t'(v);
+  endfunction
 
   // Walk fields at acceptance, from one side of the descriptor.
   function automatic seq_walk_t seq_walk_load(

@@ -43,7 +43,6 @@ module ut_seq_rd_agen
   localparam int PAGE_W = 12;  // 4 KB boundary
   localparam int COUNT_W = 16;  // Y_COUNT, Z_COUNT
   localparam int XLEN_W = 32;
-  localparam int STRIDE_W = 32;
 
   localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
 
@@ -51,14 +50,10 @@ module ut_seq_rd_agen
   // ---------------------------------------------------------------- types
   // Context fields fixed for the whole descriptor (loaded at acceptance).
   typedef struct packed {
-    logic                null_burst;  // only a null burst is due
-    logic                fixed;       // keyhole source: FIXED bursts, strides ignored
-    logic                copy;        // MM2MM: copy bursts
-    logic                eop;         // the descriptor ends a packet (always for a copy)
-    logic [STRIDE_W-1:0] y_stride;    // signed
-    logic [STRIDE_W-1:0] z_stride;    // signed
-    logic [XLEN_W-1:0]   x_len;
-    logic [COUNT_W-1:0]  y_count;
+    logic      null_burst;  // only a null burst is due
+    logic      copy;        // MM2MM: copy bursts
+    logic      eop;         // the descriptor ends a packet (always for a copy)
+    seq_side_t side;        // keyhole, strides, row length and count of the source
   } ctx_desc_t;
 
   // Context fields the walk updates: ut_seq_pkg.
@@ -108,14 +103,14 @@ module ut_seq_rd_agen
   // SRC_ADDR + SRC_Z_STRIDE (one add, from the fetcher's output flops). Keyhole: the word
   // address, the whole descriptor as one row.
   always_comb begin
-    load_desc.null_burst = acc_agen_load_null;
-    load_desc.fixed      = acc_agen_load_desc.src_keyhole;
-    load_desc.copy       = 1'b0;
-    load_desc.eop        = acc_agen_load_desc.eop;
-    load_desc.y_stride   = acc_agen_load_desc.src_y_stride;
-    load_desc.z_stride   = acc_agen_load_desc.src_z_stride;
-    load_desc.x_len      = acc_agen_load_desc.x_len;
-    load_desc.y_count    = acc_agen_load_desc.y_count;
+    load_desc.null_burst    = acc_agen_load_null;
+    load_desc.copy          = 1'b0;
+    load_desc.eop           = acc_agen_load_desc.eop;
+    load_desc.side.fixed    = acc_agen_load_desc.src_keyhole;
+    load_desc.side.y_stride = acc_agen_load_desc.src_y_stride;
+    load_desc.side.z_stride = acc_agen_load_desc.src_z_stride;
+    load_desc.side.x_len    = acc_agen_load_desc.x_len;
+    load_desc.side.y_count  = acc_agen_load_desc.y_count;
   end
 
   // The direction is a shadow, constant while the channel has work: taken per channel at
@@ -197,33 +192,51 @@ module ut_seq_rd_agen
   assign agen_acc_pkt_open  = pkt_open_q;
 
   // ---------------------------------------------------------------- stage 1: burst length
-  ctx_desc_t g_desc;  // context of the granted channel
-  ctx_walk_t g_walk;
-  logic      s1_take;
-  logic      s1_row_end;
-  logic      s1_last_row;
-  logic      s1_last_plane;
-  logic      s1_desc_end;
-  s1_t       s1_d;
+  seq_ctx_t  [NUM_CH-1:0] ctx_view;  // the side and walk fields stage 1 reads
+  seq_ctx_t               g_sel;  // those of the granted channel
+  seq_side_t              g_side;
+  ctx_walk_t              g_walk;
+  logic                   s1_take;
+  logic                   s1_row_end;
+  logic                   s1_last_row;
+  logic                   s1_last_plane;
+  logic                   s1_desc_end;
+  s1_t                    s1_d;
 
   // The granted channel's context and flags by an AND-OR select on the grant register's
   // one-hot copy of the channel (zero without a grant, so every selected field is zero
-  // then; stage 1 loads only on s1_take).
-  logic      g_lat;  // latency class of the granted channel
-  axi_attr_t g_attr;
-  logic      g_open;  // packet open on the granted channel
-  logic      g_take;  // the granted channel has a context and is not draining
+  // then; stage 1 loads only on s1_take): the side and walk fields by the sequencer's
+  // shared select (ut_seq_pkg), the read side's own flags beside it.
+  logic                   g_null;  // only a null burst is due on the granted channel
+  logic                   g_copy;
+  logic                   g_eop;
+  logic                   g_lat;  // latency class of the granted channel
+  axi_attr_t              g_attr;
+  logic                   g_open;  // packet open on the granted channel
+  logic                   g_take;  // the granted channel has a context and is not draining
 
   always_comb begin
-    g_desc = '0;
-    g_walk = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      ctx_view[c].side = ctx_desc_q[c].side;
+      ctx_view[c].walk = ctx_walk_q[c];
+    end
+    g_sel  = seq_ctx_sel(ctx_view, sched_seq_grant.chan_1h);
+    g_side = g_sel.side;
+    g_walk = g_sel.walk;
+  end
+
+  always_comb begin
+    g_null = 1'b0;
+    g_copy = 1'b0;
+    g_eop  = 1'b0;
     g_lat  = 1'b0;
     g_attr = '0;
     g_open = 1'b0;
     g_take = 1'b0;
     for (int c = 0; c < NUM_CH; c++) begin
-      g_desc = g_desc | (ctx_desc_q[c] & {$bits(ctx_desc_t) {sched_seq_grant.chan_1h[c]}});
-      g_walk = g_walk | (ctx_walk_q[c] & {$bits(ctx_walk_t) {sched_seq_grant.chan_1h[c]}});
+      g_null = g_null | (ctx_desc_q[c].null_burst && sched_seq_grant.chan_1h[c]);
+      g_copy = g_copy | (ctx_desc_q[c].copy && sched_seq_grant.chan_1h[c]);
+      g_eop  = g_eop | (ctx_desc_q[c].eop && sched_seq_grant.chan_1h[c]);
       g_attr = g_attr | (regs_agen_attr[c] & {$bits(axi_attr_t) {sched_seq_grant.chan_1h[c]}});
       g_lat  = g_lat | (regs_agen_lat_class[c] && sched_seq_grant.chan_1h[c]);
       g_open = g_open | (pkt_open_q[c] && sched_seq_grant.chan_1h[c]);
@@ -243,7 +256,7 @@ module ut_seq_rd_agen
       .cfg_burst_log2(regs_agen_burst_log2),
       .s1_addr_page  (g_walk.addr[PAGE_W-1:0]),
       .s1_row_left   (g_walk.row_left),
-      .s1_fixed      (g_desc.fixed),
+      .s1_fixed      (g_side.fixed),
       .s1_bytes      (s1_len_bytes),
       .s1_row_end    (s1_len_row_end)
   );
@@ -259,28 +272,28 @@ module ut_seq_rd_agen
   always_comb begin
     s1_d.chan        = sched_seq_grant.chan;
     s1_d.addr        = g_walk.addr;
-    s1_d.fixed       = g_desc.fixed && !g_desc.null_burst;
+    s1_d.fixed       = g_side.fixed && !g_null;
     s1_d.lat         = g_lat;
-    s1_d.copy        = g_desc.copy;
+    s1_d.copy        = g_copy;
     s1_d.attr        = g_attr;
     s1_d.pkt_first   = !g_open;
     s1_d.row_end     = s1_row_end;
     s1_d.last_row    = s1_last_row;
-    s1_d.x_len       = g_desc.x_len;
-    s1_d.y_count     = g_desc.y_count;
+    s1_d.x_len       = g_side.x_len;
+    s1_d.y_count     = g_side.y_count;
     s1_d.walk        = g_walk;
     // The next row base and the plane after next depend on the context only, so they are
     // added here beside the burst length; stage 2 keeps one add (the next byte) and a select.
-    s1_d.row_next    = g_walk.row_base + ADDR_W'($signed(g_desc.y_stride));
-    s1_d.plane_after = g_walk.plane_next + ADDR_W'($signed(g_desc.z_stride));
-    if (g_desc.null_burst) begin
+    s1_d.row_next    = g_walk.row_base + ADDR_W'($signed(g_side.y_stride));
+    s1_d.plane_after = g_walk.plane_next + ADDR_W'($signed(g_side.z_stride));
+    if (g_null) begin
       s1_d.bytes     = '0;
       s1_d.pkt_last  = 1'b1;
       s1_d.desc_last = 1'b0;
       s1_d.ctx_end   = 1'b1;
     end else begin
       s1_d.bytes     = s1_len_bytes;
-      s1_d.pkt_last  = g_desc.eop && s1_desc_end;
+      s1_d.pkt_last  = g_eop && s1_desc_end;
       s1_d.desc_last = s1_desc_end;
       s1_d.ctx_end   = s1_desc_end;
     end

@@ -47,7 +47,6 @@ module ut_seq_wr_agen
   localparam int PAGE_W = 12;  // 4 KB boundary
   localparam int COUNT_W = 16;  // Y_COUNT, Z_COUNT
   localparam int XLEN_W = 32;
-  localparam int STRIDE_W = 32;
   localparam int QD = WPLAN_DEPTH;  // plan queue entries per channel
   localparam int QCNT_W = $clog2(QD + 1);
 
@@ -60,13 +59,8 @@ module ut_seq_wr_agen
 
   // ---------------------------------------------------------------- types
   // Context fields fixed for the whole descriptor (loaded at acceptance).
-  typedef struct packed {
-    logic                fixed;     // keyhole destination: FIXED plans, strides ignored
-    logic [STRIDE_W-1:0] y_stride;  // signed
-    logic [STRIDE_W-1:0] z_stride;  // signed
-    logic [XLEN_W-1:0]   x_len;
-    logic [COUNT_W-1:0]  y_count;
-  } ctx_desc_t;
+  // Keyhole destination (FIXED plans, strides ignored), strides, row length and count.
+  typedef seq_side_t ctx_desc_t;
 
   // Context fields the walk updates: ut_seq_pkg.
   typedef seq_walk_t ctx_walk_t;
@@ -100,9 +94,6 @@ module ut_seq_wr_agen
     logic [ADDR_W-1:0]  plane_after;  // plane_next + Z_STRIDE, computed in stage 1
     ctx_walk_t          walk;
   } s1_t;
-
-  localparam int CTX_DESC_BITS = $bits(ctx_desc_t);
-  localparam int CTX_WALK_BITS = $bits(ctx_walk_t);
 
   // ---------------------------------------------------------------- state
   logic      [NUM_CH-1:0]         ctx_valid_q;
@@ -310,28 +301,28 @@ module ut_seq_wr_agen
   end
 
   // ---------------------------------------------------------------- stage 1: plan length
-  ctx_desc_t p_desc;  // context of the picked channel
-  ctx_walk_t p_walk;
-  logic      p_tag;
-  logic      s1_row_end;
-  logic      s1_last_row;
-  logic      s1_last_plane;
-  s1_t       s1_d;
+  seq_ctx_t  [NUM_CH-1:0] ctx_view;  // the side and walk fields stage 1 reads
+  seq_ctx_t               p_ctx;  // those of the picked channel
+  ctx_desc_t              p_desc;
+  ctx_walk_t              p_walk;
+  logic                   p_tag;
+  logic                   s1_row_end;
+  logic                   s1_last_row;
+  logic                   s1_last_plane;
+  s1_t                    s1_d;
 
-  // AND-OR multiplexer on the one-hot grant (no index decode on the path).
+  // The sequencer's shared AND-OR select (ut_seq_pkg) on the one-hot grant (no index
+  // decode on the path), the tag beside it.
   always_comb begin
-    logic [CTX_DESC_BITS-1:0] desc_v;
-    logic [CTX_WALK_BITS-1:0] walk_v;
-    desc_v = '0;
-    walk_v = '0;
-    p_tag  = 1'b0;
+    p_tag = 1'b0;
     for (int c = 0; c < NUM_CH; c++) begin
-      desc_v = desc_v | ({CTX_DESC_BITS{arb_grant[c]}} & ctx_desc_q[c]);
-      walk_v = walk_v | ({CTX_WALK_BITS{arb_grant[c]}} & ctx_walk_q[c]);
-      p_tag  = p_tag | (arb_grant[c] && tag_q[c]);
+      ctx_view[c].side = ctx_desc_q[c];
+      ctx_view[c].walk = ctx_walk_q[c];
+      p_tag            = p_tag | (arb_grant[c] && tag_q[c]);
     end
-    p_desc = ctx_desc_t'(desc_v);
-    p_walk = ctx_walk_t'(walk_v);
+    p_ctx  = seq_ctx_sel(ctx_view, arb_grant);
+    p_desc = p_ctx.side;
+    p_walk = p_ctx.walk;
   end
 
   // Burst length: the three boundary compares in parallel, then a select.
