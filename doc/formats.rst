@@ -20,10 +20,14 @@ Word      Bits      Field
 0         3         IRQ: count this completion for interrupt coalescing
 0         4         SRC_KEYHOLE: the source is a keyhole (FIFO window)
 0         5         DST_KEYHOLE: the destination is a keyhole
-0         7:6       reserved, written zero
-0         11:8      OPCODE: 0 = move; every other value is reserved and completes with
-                    DESC_FORMAT
-0         31:12     reserved, written zero
+0         7:6       reserved, written zero (kept for the inline CRC control of a later
+                    release)
+0         11:8      OPCODE: 0 = move, 1 = FILL (fill and pattern write, below); 2 to 15
+                    are reserved and complete with DESC_FORMAT
+0         13:12     FILL_MODE (FILL descriptors only; written zero otherwise): 0 constant
+                    byte, 1 64-bit pattern repeated, 2 incrementing 32-bit pattern from a
+                    seed, 3 reserved (DESC_FORMAT)
+0         31:14     reserved, written zero
 0         63:32     X_LEN: bytes per row
 0         79:64     Y_COUNT: rows per plane
 0         95:80     Z_COUNT: planes
@@ -36,7 +40,11 @@ Word      Bits      Field
 2         63:48     reserved, written zero
 2         95:64     DST_Y_STRIDE: signed
 2         127:96    DST_Z_STRIDE: signed
-3         127:0     reserved for the next release (fill pattern, CRC control), written zero
+3         63:0      FILL_PATTERN (FILL descriptors only; written zero otherwise): the
+                    constant byte in bits 7:0 (FILL_MODE 0), the 64-bit pattern (FILL_MODE
+                    1), the 32-bit seed in bits 31:0 (FILL_MODE 2)
+3         127:64    reserved, written zero (kept for the inline CRC control of a later
+                    release)
 ========  ========  ======================================================================
 
 Byte ``k`` of a descriptor's block (``0 <= k < X_LEN x Y_COUNT x Z_COUNT``) lies in row
@@ -44,8 +52,8 @@ Byte ``k`` of a descriptor's block (``0 <= k < X_LEN x Y_COUNT x Z_COUNT``) lies
 ``o = k mod X_LEN``, at address ``ADDR + p x Z_STRIDE + r x Y_STRIDE + o`` of each side. A
 keyhole side ignores its strides: every beat of that side uses the word address (ADDR with
 the low bits of the data width cleared) in FIXED bursts, and the bytes are packed from lane
-0. The unused side (the source of an S2MM channel, the destination of an MM2S channel) is
-ignored. The engine computes these addresses with adders and counters only.
+0. The unused side (the source of an S2MM channel or of a FILL descriptor, the destination
+of an MM2S channel) is ignored. The engine computes these addresses with adders and counters only.
 
 Completion record
 -----------------
@@ -95,8 +103,9 @@ ERR   Name            Meaning                                             Bus ac
                       EXOKAY
 5     WR_DECODE       write DECERR, or the destination extent is beyond   none for the range
                       the address space                                   case
-6     DESC_FORMAT     reserved OPCODE, SOP/EOP out of sequence, or a      none
-                      byte count above 2**48 - 1
+6     DESC_FORMAT     reserved OPCODE, a FILL descriptor on a channel     none
+                      that is not MM2MM or with FILL_MODE 3, SOP/EOP
+                      out of sequence, or a byte count above 2**48 - 1
 7     CHAIN_TIMEOUT   an egress chain's EOP descriptor did not arrive     none
                       within the partial-chain timeout
 8     CHAIN_LENGTH    an egress chain is longer than the prefetch depth   none
@@ -110,7 +119,8 @@ The range check covers the whole 3-D extent with signed strides: lowest byte
 extent is beyond the address space when the lowest byte is below 0 or the highest above
 ``2**ADDR_W - 1`` (in link-bringup, an address with bits above bit 31 set is beyond it). A
 keyhole side checks its one word. When several early checks fail, the first in the order
-DESC_FORMAT, INTERNAL, RD_DECODE, WR_DECODE is the code. Within a transfer the first failing
+DESC_FORMAT, INTERNAL, RD_DECODE, WR_DECODE is the code (a FILL descriptor has no source
+check). Within a transfer the first failing
 beat decides the code; on the write side the unit is the write burst: the first burst of the
 descriptor, in address-walk order, whose write response failed (DECERR: WR_DECODE; SLVERR or
 EXOKAY: WR_SLAVE) or which holds bytes of an ingress beat with a TKEEP that is not packed
@@ -142,6 +152,58 @@ early code), its EOP the descriptor's EOP flag, its ERR the early code (DESC_FOR
 INTERNAL, RD_DECODE for the source extent, WR_DECODE for the destination extent, in that
 order, with no bus access) or else the first failing event in transfer order (above). The
 record is written after the last write response of the descriptor.
+
+Fill descriptors
+----------------
+
+A descriptor with OPCODE 1 (FILL) writes its destination block (DST_ADDR, DST_Y_STRIDE,
+DST_Z_STRIDE, DST_KEYHOLE, the shape X_LEN x Y_COUNT x Z_COUNT) with bytes generated from
+FILL_MODE and FILL_PATTERN, without any read: strides, keyhole, unaligned heads and tails
+and the 4 KB and burst-limit splits are those of a copy's destination. SRC_ADDR, the source
+strides and SRC_KEYHOLE are ignored (software writes them zero).
+
+Directions. Only a channel whose direction is MM2MM accepts a FILL descriptor; it shares
+the channel's ring with its copy descriptors (move, OPCODE 0), in any mix. A FILL
+descriptor on an MM2S or S2MM channel, and a FILL descriptor with FILL_MODE 3, completes with
+DESC_FORMAT and no bus access. FILL_MODE is read only when OPCODE is 1.
+
+Bytes. Byte ``k`` of a fill descriptor (``0 <= k < X_LEN x Y_COUNT x Z_COUNT``, its index in
+the descriptor's transfer order: ``k = (p x Y_COUNT + r) x X_LEN + o`` for offset ``o`` of row
+``r`` of plane ``p``, as in the descriptor's block above) is written at the address of byte
+``k`` of the destination block (for a keyhole destination: into the keyhole word, in order,
+packed from lane 0 in each beat, as a copy's). Its value, with ``P`` = FILL_PATTERN:
+
+=========  =================================================================================
+FILL_MODE  Byte ``k``
+=========  =================================================================================
+0          ``P[7:0]`` (P[63:8] ignored)
+1          byte ``k mod 8`` of ``P``: ``P[8j+7:8j]`` with ``j = k mod 8``
+2          byte ``k mod 4`` of the 32-bit value ``(P[31:0] + (k div 4)) mod 2**32``: bits
+           ``8j+7:8j`` with ``j = k mod 4`` (P[63:32] ignored)
+3          reserved: the descriptor completes with DESC_FORMAT
+=========  =================================================================================
+
+The pattern's phase is the byte's index in the descriptor, not its address: byte 0 of the
+pattern goes to DST_ADDR whatever its lane, and the pattern runs on across row and plane
+ends (row ``r`` of plane ``p`` starts with pattern byte ``((p x Y_COUNT + r) x X_LEN) mod
+8`` in mode 1). So in mode 2, the little-endian 32-bit words of a contiguous destination
+(Y_STRIDE = X_LEN, Z_STRIDE = X_LEN x Y_COUNT) starting at DST_ADDR hold seed, seed + 1,
+seed + 2, ... modulo 2**32, and a last partial word holds the low bytes of its value.
+
+Checks and record. The early checks are those of an MM2MM descriptor without the source:
+DESC_FORMAT (as above, and every condition of the table), INTERNAL (X_LEN, Y_COUNT or
+Z_COUNT is 0), WR_DECODE for the destination extent (the range check of the destination
+only; the source extent is not checked and a fill never gives RD_DECODE), first in that order,
+with no bus access. The SOP/EOP sequence check applies as to every descriptor (software
+writes SOP = EOP = 1, or a legal sequence that only sets the records' EOP). Each fill
+descriptor is a transfer of its own; its record, in descriptor order with the channel's copy
+descriptors, is written after the last write response of the descriptor: BYTES =
+X_LEN x Y_COUNT x Z_COUNT (0 for an early code), EOP = the descriptor's EOP flag, ERR = the
+early code, or else the code of the first write burst of the descriptor, in destination-walk
+order, whose write response failed (DECERR: WR_DECODE; SLVERR or EXOKAY: WR_SLAVE); the
+bytes of later bursts are still written. Halt, drain and abort act on a fill as on a copy
+descriptor of the channel: a halt lets it finish, a drain or abort stops its generation,
+lets the bursts already issued complete and writes no record.
 
 Descriptor read errors on the descriptor port and completion or MSI write errors write no
 record: a descriptor read error sets the channel's error log (RD_SLAVE or RD_DECODE and the

@@ -65,6 +65,12 @@ DESC_FORMAT, INTERNAL (zero count), RD_DECODE (source extent), WR_DECODE (destin
 extent); a descriptor with an early code gets no bus access. ``desc_t.bytes`` is
 X_LEN x Y_COUNT x Z_COUNT.
 
+Fill fields: ``desc_t.fill`` is 1 for OPCODE 1 (FILL), ``fill_mode`` is FILL_MODE and
+``fill_pattern`` is FILL_PATTERN (word 3, bits 63:0); all three are 0 for a move
+descriptor. For a FILL descriptor ``desc_t.err`` is DESC_FORMAT (also for FILL_MODE 3 and
+for a channel whose direction is not MM2MM), INTERNAL or WR_DECODE (destination extent),
+first in that order; the source extent is not checked, so a fill never carries RD_DECODE.
+
 Sequencer, scheduler, completion entries
 ----------------------------------------
 
@@ -367,3 +373,84 @@ failing read byte), which comes before the slot's own write response.
 
 Busy. The packers' busy vectors are ORed into ``pack_ctl_busy``; ``wr_ctl_busy`` covers both
 aligners.
+
+Fill path (FILL descriptors of MM2MM channels)
+----------------------------------------------
+
+A fill descriptor (``desc_t.fill``, :doc:`formats`, fill descriptors) is accepted by the
+sequencer under the MM2MM rule, with one more term (below); it loads the write context (or
+the next entry) from the destination fields as a copy does and loads no read context: no
+read burst, no landing slot, no ``seq_sched_pending``. Its bytes are made by a fill generator
+(``ut_fill_gen``) and enter the copy writer's input through a merge (``ut_fill_merge``) in
+front of it, between the copy packer's descriptors. The writer sees a fill descriptor as a
+copy descriptor whose bytes came from the packer: the same plans, beats and response. Both
+modules take a parameter ``LANE`` naming the copy lane they serve (``FILL_LANE_BULK``: the
+MM2MM channels with ``lat_class`` 0, ``FILL_LANE_LAT``: those with ``lat_class`` 1,
+``FILL_LANE_ALL``: every MM2MM channel, the one copy lane of this release); one generator and
+one merge sit in front of each copy writer input. All the signals below are registered or
+from flops unless said otherwise.
+
+``seq_fill_valid``, ``seq_fill_cmd``
+   Registered: one ``fill_cmd_t`` (``chan``, ``mode``, ``pattern``, ``bytes``) per accepted
+   fill descriptor without an early code, visible the cycle after acceptance (with the
+   completion entry). No ready: the sequencer accepted it only with ``fill_seq_room[chan]``
+   high. Every generator sees it and takes the commands of the channels of its lane.
+
+``fill_seq_room[c]``
+   From flops of the generators (ORed over the lanes; each channel belongs to one lane): the
+   generator serving ``c`` can take a fill command of ``c``: its command register of ``c`` is
+   empty and ``seq_fill_cmd`` does not hold a command of ``c`` in this cycle. The sequencer
+   ANDs it into ``seq_fetch_ready[c]`` of an MM2MM channel, for every descriptor (the ready
+   does not depend on the offered descriptor): a copy of ``c`` is not accepted while a fill of
+   ``c`` waits in the generator (the ordering rule below needs that).
+
+``seq_fill_head[c]``
+   From flops of the sequencer: the head of ``c``'s plan queue (``seq_wr_plan_valid[c]``) is
+   the first plan of a fill descriptor.
+
+``wr_seq_plan_pop[c]``
+   (Write side, above) also read by the generators, to see the pop of a fill's first plan.
+
+``fill_mrg_valid``, ``fill_mrg_beat``, ``mrg_fill_ready``
+   Generator to merge, valid/ready, ``pkt_beat_t`` from the generator's output register:
+   lane-0 packed, ``count`` = DATA_BYTES on every beat but a descriptor's last, ``last`` on
+   the beat with the descriptor's last byte (``desc_ends`` = 1 there, ``desc_errs`` and
+   ``err`` ERR_OK, ``err_lane`` 0). ``mrg_fill_ready`` is a function of the merge's flops, of
+   the writer's ready and of the beat's channel. A beat of a draining channel is not offered
+   (it is dropped).
+
+``cp_mrg_valid``, ``cp_mrg_beat``, ``mrg_cp_ready``
+   The copy packer's output (the former ``cp_wr_*``, same timing) into the merge;
+   ``mrg_cp_ready`` is a function of the merge's flops, of the writer's ready, of
+   ``cp_mrg_beat.chan`` and of the sequencer's plan-queue heads (flops), never of
+   ``cp_mrg_valid``.
+
+``cp_wr_valid``, ``cp_wr_beat``, ``wr_cp_ready``
+   Merge to copy writer, as before: the beat of the source the merge's select register
+   names (a multiplexer on flops: the channel comes from flops, so ``wr_cp_ready`` keeps its
+   rule), valid only when that source may pass (below).
+
+Merge. The select register names the packer or the generator and changes only at a
+descriptor boundary: after a beat with ``last`` is taken, while no descriptor is open, or
+when the open descriptor's channel drains. At a boundary the merge turns to the other
+source when that source may pass and either the current one has just ended a descriptor or
+may not pass, so the two alternate by descriptor under load. The packer's first beat of a
+descriptor of ``c`` may pass only while ``seq_wr_plan_valid[c]`` is high and
+``seq_fill_head[c]`` low; the generator's beats always may (its pick waited for its turn).
+
+Generator pick. A fill command of ``c`` waits in the generator's command register of ``c``
+(one per channel). It is picked (round-robin among the waiting channels) when the generator
+is free, ``seq_fill_head[c]`` is high, no earlier pick of ``c`` waits for the pop of its
+first plan, and ``c`` does not drain; its beats then follow at one per cycle.
+
+Ordering rule. Per channel, descriptors complete in order and the copy aligner consumes a
+channel's plans in order, so the bytes of each descriptor of ``c`` must reach the writer
+after those of every earlier descriptor of ``c`` and before those of every later one. The
+proof (:doc:`units/seq`, fill descriptors) rests on three facts: the plan queue of ``c``
+shows plans in descriptor order and the writer pops a plan only with its first byte; the
+merge switches only at descriptor boundaries; a fill of ``c`` waiting in the generator blocks
+the acceptance of every later descriptor of ``c``.
+
+Busy: ``fill_ctl_busy[c]`` (command register, generator or output register of ``c``) of each
+generator is ORed into ``pack_ctl_busy``; the merge holds no state of a channel beyond a
+beat in transit, which its sources' busy bits cover.

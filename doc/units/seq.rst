@@ -40,10 +40,11 @@ See :doc:`../interfaces` (fetcher to sequencer; sequencer, scheduler, completion
 write side). Inputs: ``regs_all_cfg`` (``dir``, ``lat_class``, ``attr``), ``regs_all_glb``
 (``max_rd_burst_log2``, ``max_wr_burst_log2``), ``ctl_all_cmd``, ``fetch_seq_valid`` /
 ``fetch_seq_desc``, ``cpl_seq_room``, ``sched_seq_grant``, ``wr_seq_plan_pop``,
-``wr_seq_cut`` / ``wr_seq_cut_tag``. Outputs: ``seq_fetch_ready``, ``seq_cpl_xfer_valid`` /
+``wr_seq_cut`` / ``wr_seq_cut_tag``, ``fill_seq_room`` (fill path). Outputs: ``seq_fetch_ready``, ``seq_cpl_xfer_valid`` /
 ``seq_cpl_xfer``, ``seq_sched_pending``, ``seq_sched_busy``, ``seq_rd_valid`` /
 ``seq_rd_cmd``, ``seq_pack_idle``, ``seq_wr_plan_valid`` / ``seq_wr_plan``,
-``seq_wr_desc``, ``seq_ctl_busy``.
+``seq_wr_desc``, ``seq_ctl_busy``, and for the fill path (:doc:`../interfaces`, fill path)
+``seq_fill_valid`` / ``seq_fill_cmd`` and ``seq_fill_head``.
 
 Acceptance
 ----------
@@ -349,6 +350,73 @@ channel when the cut names the context's tag. From X+1 no plan of that descripto
 computed or queued, and the context, if it held it, is free. A cut whose tag names nothing
 of the channel changes nothing. The writer does not pop ``c`` in cycle X (checked); if it
 did, the head would leave as a pop and the cut would drop the entries of its tag.
+
+Fill descriptors
+----------------
+
+A fill descriptor (``desc_t.fill``, :doc:`../formats`, fill descriptors) arrives only on an
+MM2MM channel without an early code (the fetcher gives DESC_FORMAT to a fill of another
+direction or with FILL_MODE 3, and an early-coded fill is handled as an early-coded MM2MM
+descriptor: no context, no burst, no plan, no command).
+
+- Acceptance: ``seq_fetch_ready[c]`` of an MM2MM channel is the copy rule (read context free,
+  next entry empty, ``accept``, completion room) AND ``fill_seq_room[c]``, for every
+  descriptor: the ready does not depend on the offered descriptor. So while a fill of ``c``
+  waits in the generator's command register, nothing of ``c`` is accepted (a copy or a
+  second fill waits at the fetcher).
+- A fill without an early code loads the write context or the next entry from the
+  destination fields exactly as a copy (the same plans: 4 KB, burst-limit and row splits,
+  keyhole, tag), with the context's ``fill`` flag set; it loads no read context and raises no
+  ``seq_sched_pending`` (no read burst, no landing slot). The first plan a context with
+  ``fill`` computes carries a ``fill_first`` flag in the plan queue (the flag of the context
+  clears when that plan is picked): ``seq_fill_head[c]`` = the head entry of ``c``'s queue is
+  valid and has ``fill_first`` (flops).
+- In the acceptance edge the fill command register loads ``fill_cmd_t`` (channel,
+  FILL_MODE, FILL_PATTERN, byte count), shown as ``seq_fill_valid`` / ``seq_fill_cmd`` in the
+  next cycle, with the completion entry. The register is counted in ``seq_ctl_busy`` of its
+  channel. ``fill_seq_room[c]`` is low while the register holds a command of ``c`` (the
+  generator computes it), so the room covers the command in transit.
+- The completion entry is that of an MM2MM descriptor: bytes X_LEN x Y_COUNT x Z_COUNT, the
+  descriptor's EOP, the early code.
+
+Ordering of fills and copies of one channel
+   Claim: the bytes of every descriptor of channel ``c`` reach the copy writer's input in
+   the channel's descriptor order, and the bytes of one descriptor are contiguous there.
+   Facts used: (1) ``c``'s plan queue shows the plans of ``c``'s descriptors in descriptor
+   order (write context and next entry load in acceptance order, above); (2) the writer pops
+   a plan of ``c`` only in the cycle in which a byte of that plan is placed, and every byte
+   of a beat belongs to one descriptor (a copy beat ends at its descriptor's ``last``; a
+   fill beat too), so a plan is popped only after a byte of its own descriptor has passed
+   the merge; (3) the merge changes source only at a descriptor boundary, and the packer
+   gives a descriptor's beats back to back (the copy order), so once the first beat of a
+   descriptor has passed, the descriptor's remaining beats pass before any other; (4) the
+   generator produces its picks in pick order, one at a time; (5) ``fill_seq_room[c]`` blocks
+   the acceptance of any descriptor of ``c`` while a fill of ``c`` waits in its command register.
+
+   Earlier copies before a fill F of ``c``: F is picked only while ``seq_fill_head[c]``
+   shows F's first plan (the ``fill_first`` head cannot be an earlier fill's: the pick also
+   waits until the previous pick's first plan of ``c`` has been popped). Then every plan of
+   every earlier descriptor of ``c`` has been popped (1), so a byte of each has passed the
+   merge (2); by (3) each is either complete at the writer or is the descriptor the merge is
+   locked on, whose last beat passes before F's first. Later descriptors after F: by (5) a
+   descriptor L of ``c`` after F is accepted only after F is picked. If L is a fill, it is
+   picked after F (4). If L is a copy, its first beat may pass the merge only while the head
+   of ``c`` is a shown plan that is not a fill's first: F's first plan is shown from before
+   L's acceptance until it is popped, which needs F's first byte at the writer (2); from then
+   the merge is locked on F until F's last beat (3). A stale head (a plan of an earlier
+   descriptor whose pop is still to come) cannot let L pass early: an earlier descriptor's
+   plan at the head means F's first plan is still behind it. So L's bytes follow F's. The
+   copies among themselves keep the copy order of the packer, which is the read order of the
+   channel, which is its acceptance order.
+
+   Cost: a fill of ``c`` is accepted as a copy would be, and is picked once the earlier
+   copies' last plans have been popped, so its generation starts while the last copy's last
+   burst fills (no read latency at that boundary). A descriptor of ``c`` behind a fill is
+   accepted only once the fill is picked (one fill command register per channel): a copy's
+   reads then overlap the fill's generation, which hides its read latency only for a fill of
+   about that many beats or more; back-to-back fills of one channel give a gap of a few
+   cycles per descriptor (the acceptance, the context load and the first plan). Fills and
+   copies of other channels are not held.
 
 Error handling
 --------------

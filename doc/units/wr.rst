@@ -189,6 +189,94 @@ drained channel's data); its complete slots not yet issued are freed without AW 
 reach the AW side; bursts already issued finish their W beats and B; no response is given.
 Abort acts through drain and touches no other channel.
 
+Fill generator and merge
+------------------------
+
+Fill descriptors (:doc:`../formats`, fill descriptors) are written by the copy writer
+without a read. Two modules in ``rtl/fill/``, instanced at the top level in front of a copy
+writer input (:doc:`../interfaces`, fill path), make their bytes: ``ut_fill_gen`` turns each
+fill command into the lane-0 packed stream of the descriptor's bytes, exactly as the copy
+packer would give a copy descriptor of the same length, and ``ut_fill_merge`` joins that
+stream with the copy packer's at descriptor boundaries. The write engine itself is unchanged:
+a fill descriptor has the plans, slots, bursts, B tracking and response of a copy
+descriptor. Both modules have a parameter ``LANE`` (``FILL_LANE_BULK``, ``FILL_LANE_LAT``,
+``FILL_LANE_ALL``): the generator takes the commands of the channels of its lane only, so
+one generator and one merge can stand in front of each copy lane's writer input. This
+release has one copy lane, served by ``FILL_LANE_ALL``.
+
+Generator (``ut_fill_gen``)
+   - Command registers, one per channel (valid flag with reset, fields with an enable):
+     loaded from ``seq_fill_cmd`` in the cycle after acceptance for a channel of the lane,
+     with FILL_MODE, FILL_PATTERN, the beat count less one (``(bytes - 1) div DATA_BYTES``,
+     one 48-bit decrement and a shift) and the last beat's byte count (``bytes mod
+     DATA_BYTES``, 0 meaning DATA_BYTES). ``fill_seq_room[c]`` = the channel is of the lane,
+     its register is empty and ``seq_fill_cmd`` holds no command of ``c``.
+   - Pick: a round-robin arbiter (``ut_rr_arb``) over the channels whose register is full,
+     whose plan-queue head is the fill's first plan (``seq_fill_head[c]``), which wait for no
+     earlier pick's first-plan pop and do not drain, while the generator has no fill in
+     progress. The pick frees the command register (the sequencer may accept the channel's
+     next descriptor) and loads the generator register through an AND-OR select on the
+     one-hot grant; it sets the channel's pop-wait flag, which clears with the pop of a plan
+     of ``c`` while ``seq_fill_head[c]`` is high (the fill's first plan) or with a drain.
+   - Generator register (valid with reset): channel, mode, pattern, the 32-bit value of
+     the beat's first word (mode 2: seed + beat x DATA_BYTES / 4), beats left less one and
+     the last count. Each cycle in which the output register can load, it gives one beat and
+     steps (one 32-bit add for the next word value, one decrement of the beat count); the
+     last beat frees it.
+   - Beat data, byte ``k = beat x DATA_BYTES + lane``: mode 0 the constant byte in every lane;
+     mode 1 the pattern in every 8-byte group (DATA_BYTES is a multiple of 8, so byte ``k``
+     of the beat is pattern byte ``k mod 8``); mode 2 word ``j`` of the beat (lanes ``4j`` to
+     ``4j + 3``) = first-word value + ``j``, DATA_BYTES / 4 parallel 32-bit adds of a
+     constant. ``count`` = DATA_BYTES, or the last count on the last beat, which has ``last``
+     and ``desc_ends`` = 1; ``err`` ERR_OK, ``err_lane`` 0, bytes above ``count`` zero.
+   - Output register (valid with reset): ``fill_mrg_valid`` / ``fill_mrg_beat``, loaded while
+     empty or taken. A beat of a draining channel is not offered and is dropped.
+   - Latency: command in the cycle after acceptance, pick one cycle after the register and
+     the head allow it, first beat offered two cycles after the pick; then one beat per
+     cycle while the merge takes them. One cycle between two fills (the pick waits until the
+     generator register is free).
+   - Drain of ``c``: its command register, pop-wait flag, a fill of ``c`` in the generator
+     register and a beat of ``c`` in the output register are dropped; no response (the
+     write engine and the sequencer drop the rest). ``fill_ctl_busy[c]``: the command
+     register, the generator register or the output register holds ``c``.
+
+Merge (``ut_fill_merge``)
+   - A select register (packer or generator, reset: packer) and an open-descriptor flag
+     with its channel (reset). ``cp_wr_beat`` is the selected source's beat (a
+     multiplexer on flops); ``cp_wr_valid`` is the selected source's valid when it may
+     pass: a generator beat always, a packer beat inside an open descriptor always, a
+     packer beat that opens a descriptor of ``c`` only while ``seq_wr_plan_valid[c]`` is high
+     and ``seq_fill_head[c]`` low. The source's ready is ``wr_cp_ready`` under the same
+     terms, and never depends on its valid.
+   - The open flag sets with a taken beat without ``last`` and clears with a taken ``last``
+     beat or when the open descriptor's channel drains (the packer and the generator then
+     drop its beats and the copy aligner closes the channel's context). The select changes
+     only while no descriptor is open: at a boundary it turns to the other source when that
+     source may pass and the current one has just ended a descriptor or may not pass.
+   - No added latency: a beat passes in the cycle it is offered, as from the packer before.
+     A switch between sources that is not made on the last beat of a descriptor costs one
+     cycle.
+   - The ordering of fills and copies of one channel follows from these rules and the
+     generator's pick (:doc:`seq`, fill descriptors, where it is proved).
+
+Throughput. The generator gives one beat per cycle and needs no landing slot, read burst or
+read latency, so a fill is bounded by the copy writer and the write side alone: the copy
+share of the write buffer (less its latency reserve), the bursts between AW and B
+(``WR_BURSTS``) and the write latency. The target (chiplet-io): a 64 KiB fill at 40-cycle
+write latency sustains at least 0.9 write beats per cycle (first AW to last B), and a fill
+on one channel beside egress on another leaves the egress figures unchanged (the fill uses
+none of the read side).
+
+Checkers: ``ut_fill_gen_chk`` (handshakes: output valid held until taken unless its
+channel drains, payload stable; a command register loads only while empty; picks only under
+the pick rule, one-hot, only while the generator is free; per descriptor, from each pick,
+the number of beats, ``count`` on every beat, ``last`` only on the final beat and the data
+of every byte against the formula of the fill mode computed in the checker;
+``fill_seq_room``), ``ut_fill_merge_chk`` (at most one source taken per cycle and it is the
+selected one, the output beat equals it; the select changes only with no open descriptor;
+an opening packer beat only under the plan-head rule; inside an open descriptor every taken
+beat is of its channel). Both are bound in ``rtl/fill/fill_chk.f``.
+
 Write buffer
 ------------
 

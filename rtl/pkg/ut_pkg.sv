@@ -137,31 +137,40 @@ package ut_pkg;
   // ---------------------------------------------------------------- memory formats
   // Descriptor as it lies in memory: 64 bytes, little-endian, word 0 in bits 127:0.
   typedef struct packed {
-    logic [127:0] rsvd_w3;       // word 3: reserved for the next release, written zero
-    logic [31:0]  dst_z_stride;  // word 2
-    logic [31:0]  dst_y_stride;
-    logic [15:0]  rsvd_w2;
-    logic [47:0]  dst_addr;
-    logic [31:0]  src_z_stride;  // word 1
-    logic [31:0]  src_y_stride;
-    logic [15:0]  rsvd_w1;
-    logic [47:0]  src_addr;
-    logic [31:0]  user_tag;      // word 0
-    logic [15:0]  z_count;
-    logic [15:0]  y_count;
-    logic [31:0]  x_len;
-    logic [19:0]  rsvd_w0b;
-    logic [3:0]   opcode;
-    logic [1:0]   rsvd_w0a;
-    logic         dst_keyhole;
-    logic         src_keyhole;
-    logic         irq;
-    logic         eop;
-    logic         sop;
-    logic         phase;
+    logic [63:0] rsvd_w3;       // word 3: reserved (CRC control of a later release)
+    logic [63:0] fill_pattern;  // word 3: FILL_PATTERN (FILL descriptors)
+    logic [31:0] dst_z_stride;  // word 2
+    logic [31:0] dst_y_stride;
+    logic [15:0] rsvd_w2;
+    logic [47:0] dst_addr;
+    logic [31:0] src_z_stride;  // word 1
+    logic [31:0] src_y_stride;
+    logic [15:0] rsvd_w1;
+    logic [47:0] src_addr;
+    logic [31:0] user_tag;      // word 0
+    logic [15:0] z_count;
+    logic [15:0] y_count;
+    logic [31:0] x_len;
+    logic [17:0] rsvd_w0b;
+    logic [1:0]  fill_mode;     // FILL_MODE (FILL descriptors)
+    logic [3:0]  opcode;
+    logic [1:0]  rsvd_w0a;
+    logic        dst_keyhole;
+    logic        src_keyhole;
+    logic        irq;
+    logic        eop;
+    logic        sop;
+    logic        phase;
   } desc_raw_t;
 
   localparam logic [3:0] OPCODE_MOVE = 4'd0;
+  localparam logic [3:0] OPCODE_FILL = 4'd1;  // fill and pattern write (MM2MM channels)
+
+  // FILL_MODE: byte k of a fill descriptor (its index in transfer order) is
+  localparam logic [1:0] FILL_CONST = 2'd0;  // FILL_PATTERN[7:0]
+  localparam logic [1:0] FILL_PAT64 = 2'd1;  // byte k mod 8 of FILL_PATTERN
+  localparam logic [1:0] FILL_INCR = 2'd2;  // byte k mod 4 of (seed + k div 4) mod 2**32
+  localparam logic [1:0] FILL_RSVD = 2'd3;  // reserved: DESC_FORMAT
 
   // Completion record as it lies in memory: 16 bytes.
   typedef struct packed {
@@ -262,8 +271,25 @@ package ut_pkg;
     logic [31:0]        dst_y_stride;  // signed
     logic [31:0]        dst_z_stride;  // signed
     logic [BYTES_W-1:0] bytes;         // x_len * y_count * z_count
+    logic               fill;          // OPCODE is FILL (0 for a move descriptor)
+    logic [1:0]         fill_mode;     // FILL_MODE (0 for a move descriptor)
+    logic [63:0]        fill_pattern;  // FILL_PATTERN (0 for a move descriptor)
     err_e               err;
   } desc_t;
+
+  // ---------------------------------------------------------------- fill path
+  // Sequencer to the fill generators: one accepted fill descriptor without an early code.
+  typedef struct packed {
+    logic [CH_W-1:0]    chan;
+    logic [1:0]         mode;     // FILL_MODE: FILL_CONST, FILL_PAT64 or FILL_INCR
+    logic [63:0]        pattern;  // FILL_PATTERN
+    logic [BYTES_W-1:0] bytes;    // X_LEN x Y_COUNT x Z_COUNT, at least 1
+  } fill_cmd_t;
+
+  // Copy lane served by a fill generator and merge (parameter LANE).
+  localparam int FILL_LANE_BULK = 0;  // MM2MM channels with lat_class 0
+  localparam int FILL_LANE_LAT = 1;  // MM2MM channels with lat_class 1
+  localparam int FILL_LANE_ALL = 2;  // every MM2MM channel (one copy lane)
 
   // ---------------------------------------------------------------- scheduler
   typedef struct packed {
