@@ -436,7 +436,9 @@ when the open descriptor's channel drains. At a boundary the merge turns to the 
 source when that source may pass and either the current one has just ended a descriptor or
 may not pass, so the two alternate by descriptor under load. The packer's first beat of a
 descriptor of ``c`` may pass only while ``seq_wr_plan_valid[c]`` is high and
-``seq_fill_head[c]`` low; the generator's beats always may (its pick waited for its turn).
+``seq_fill_head[c]`` low when it is first offered; an offered beat stays offered until the
+writer takes it (the rule is not applied again while it waits). The generator's beats
+always may pass (its pick waited for its turn).
 
 Generator pick. A fill command of ``c`` waits in the generator's command register of ``c``
 (one per channel). It is picked (round-robin among the waiting channels) when the generator

@@ -9,6 +9,7 @@
 -f rtl/rd/rd.f
 -f rtl/lbuf/lbuf.f
 -f rtl/pack/pack.f
+-f rtl/fill/fill.f
 -f rtl/stream/stream.f
 -f rtl/cpl/cpl.f
 -f rtl/top/top.f

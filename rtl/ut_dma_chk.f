@@ -8,6 +8,7 @@
 -f rtl/rd/rd_chk.f
 -f rtl/lbuf/lbuf_chk.f
 -f rtl/pack/pack_chk.f
+-f rtl/fill/fill_chk.f
 -f rtl/stream/stream_chk.f
 -f rtl/cpl/cpl_chk.f
 -f rtl/top/top_chk.f

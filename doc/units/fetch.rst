@@ -136,9 +136,11 @@ time, so one context serves all its fetches in flight.
   Booth digits of the extents' stage 1: one 16:1 select from the beat's ID instead of the
   map and an 8:1 select in series).
 - Per context, indexed by the context of the beat's channel: words 0 to 2 of the
-  descriptor (word 3 is reserved and only counted); X_LEN - 1 and the two keyhole flags,
-  loaded in the beat that completes word 0, for the extent checks that start in later
-  beats; the opcode and zero-length flags; the check results.
+  descriptor and FILL_PATTERN (word 3, bits 63:0; the rest of word 3 is only counted);
+  X_LEN - 1 and the two keyhole flags, loaded in the beat that completes word 0, for the
+  extent checks that start in later beats; the opcode, fill, FILL_MODE and zero-length
+  flags; the check results (64 + 3 flops more per context than before the fill
+  descriptors, and 67 bits more per prefetch-store word through ``desc_t``).
 
 The checks are shared pipelines, each started by the beat that completes its input word
 (at most one beat per cycle, so at most one start per pipeline per cycle; the stages are
@@ -159,7 +161,8 @@ beats arrive (chiplet-io, 4 beats per descriptor; link-bringup, 8):
   the stride signs, three compressor levels and one 51-bit add each, written one cycle
   after the word's beat. In chiplet-io the destination word ends with beat 2, so its result
   is written with the last beat at the latest.
-- Format: OPCODE not 0; SOP not equal to "no chain open" (a chain is open after a consumed
+- Format: OPCODE neither 0 nor 1 (FILL), or FILL with FILL_MODE 3, or (in cycle 1, from the
+  channel's direction) FILL on a channel that is not MM2MM; SOP not equal to "no chain open" (a chain is open after a consumed
   descriptor with EOP = 0, closed after one with EOP = 1, and after reset or a ring reset);
   the byte count above ``2**48 - 1``. Zero X_LEN, Y_COUNT or Z_COUNT gives INTERNAL.
 
@@ -170,7 +173,10 @@ RD_DECODE, SLVERR and EXOKAY give RD_SLAVE), ownership miss (PHASE differs from 
 parity of the consume count), or kept; the completion names the context. In cycle 1 the
 event updates the walker and the store, the descriptor is read from that context, and
 ``desc_t.err`` is the first of DESC_FORMAT, INTERNAL, RD_DECODE (source extent, MM2S and
-MM2MM), WR_DECODE (destination extent, S2MM and MM2MM).
+MM2MM; not for a FILL descriptor, which reads nothing), WR_DECODE (destination extent,
+S2MM and MM2MM). For a FILL descriptor ``desc_t.fill``, ``fill_mode`` and ``fill_pattern``
+are set (FILL_PATTERN is kept per context from the first beat of word 3: the last beat in
+chiplet-io, the seventh of eight in link-bringup); for a move descriptor they are 0.
 
 Choice and cost
 ~~~~~~~~~~~~~~~
@@ -311,6 +317,6 @@ the depth of the offer pipeline by design. The top-level figures are those of
 Not in this release
 -------------------
 
-- Word 3 and the reserved fields of words 0 to 2 are not checked.
+- Word 3 bits 127:64 and the reserved fields of words 0 to 3 are not checked.
 - The timers count in ticks of 16 cycles shared by all channels, so a timeout starts up to
   15 cycles early or late.

@@ -3,7 +3,7 @@
 // may interleave beat by beat; beats of one ID (one channel) come in order. Per channel in
 // flops: the beat position in its descriptor, the first failing response, the PHASE, SOP
 // and EOP bits, Y_COUNT - 1 and Z_COUNT - 1. Per assembly context (the one
-// ut_desc_fetch_ctx gave the channel): words 0 to 2 (word 3 is reserved and not kept),
+// ut_desc_fetch_ctx gave the channel): words 0 to 2 and FILL_PATTERN (word 3, bits 63:0),
 // X_LEN - 1, the keyhole, opcode and zero-length flags and the check results. The checks are
 // shared pipelines that start at most once a cycle (on the beat that completes their
 // input word) and carry the context number: the byte count X x Y x Z (ut_desc_bytes, from
@@ -14,7 +14,8 @@
 // error) from the first failing response, the channel's discard state and the PHASE bit
 // against the lap parity of the consume count; cmp_q and asm_desc (read from the context
 // named in cmp_q) hold the result in cycle 1, with desc_t.err the first failing of
-// DESC_FORMAT, INTERNAL, RD_DECODE, WR_DECODE. No handshake out.
+// DESC_FORMAT, INTERNAL, RD_DECODE, WR_DECODE (a FILL descriptor has no source check and
+// DESC_FORMAT on a channel that is not MM2MM). No handshake out.
 module ut_desc_fetch_asm
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -57,6 +58,8 @@ module ut_desc_fetch_asm
   localparam logic [DBEAT_W-1:0] W0_LAST = DBEAT_W'(WORD_BEATS - 1);
   localparam logic [DBEAT_W-1:0] W1_LAST = DBEAT_W'(2 * WORD_BEATS - 1);
   localparam logic [DBEAT_W-1:0] W2_LAST = DBEAT_W'(3 * WORD_BEATS - 1);
+  localparam logic [DBEAT_W-1:0] W3_FIRST = DBEAT_W'(3 * WORD_BEATS);  // FILL_PATTERN's beat
+  localparam int PAT_W = 64;
   localparam logic [DBEAT_W-1:0] LAST_BEAT = DBEAT_W'(DESC_BEATS - 1);
 
   if (DESC_BEATS < 4 || WORD_W % DW != 0) begin : g_chk_beats
@@ -64,6 +67,9 @@ module ut_desc_fetch_asm
   end
   if (DW < 8) begin : g_chk_beat0
     $fatal(1, "ut_desc_fetch_asm: PHASE, SOP and EOP must lie in the first beat");
+  end
+  if (DW < PAT_W) begin : g_chk_beat3
+    $fatal(1, "ut_desc_fetch_asm: FILL_PATTERN must lie in the first beat of word 3");
   end
 
   // ---------------------------------------------------------------- beat of this cycle
@@ -138,16 +144,23 @@ module ut_desc_fetch_asm
   // the beat's context, the last one from the port. Read only in that beat, and only for
   // fields of word w.
   logic      [ASM_WORDS-1:0][WORD_BEATS-1:0][DW-1:0] wview;
-  // Reserved fields of the descriptor are not checked; word 3 is not kept.
+  // Reserved fields of the descriptor are not checked; of word 3 only FILL_PATTERN is kept.
   // verilator lint_off UNUSEDSIGNAL
   desc_raw_t                                         raw_view;
   // verilator lint_on UNUSEDSIGNAL
+
+  // FILL_PATTERN (word 3, bits 63:0) per context, from the first beat of word 3: the last
+  // beat in chiplet-io, so it is read in cycle 1 like the other words.
+  logic      [     NCTX-1:0][     PAT_W-1:0]         pat_q;
 
   for (genvar k = 0; k < NCTX; k++) begin : g_ctx_words
     for (genvar b = 0; b < ASM_BEATS; b++) begin : g_beat
       always_ff @(posedge clk) begin
         if (r_hs && (rctx == CTX_W'(k)) && (rbeat == DBEAT_W'(b))) asm_q[k][b] <= dr.data;
       end
+    end
+    always_ff @(posedge clk) begin
+      if (r_hs && (rctx == CTX_W'(k)) && (rbeat == W3_FIRST)) pat_q[k] <= dr.data[PAT_W-1:0];
     end
   end
 
@@ -174,19 +187,24 @@ module ut_desc_fetch_asm
   logic [  NCTX-1:0]       src_kh_q;
   logic [  NCTX-1:0]       dst_kh_q;
   logic [  NCTX-1:0]       opc_bad_q;
+  logic [  NCTX-1:0]       fill_q;
+  logic [  NCTX-1:0][ 1:0] fmode_q;
   logic [  NCTX-1:0]       zero_q;
   logic [      31:0]       w0_xm1;
   logic [      15:0]       w0_ym1;
   logic [      15:0]       w0_zm1;
   logic                    w0_opc_bad;
+  logic                    w0_fill;
   logic                    w0_zero;
 
   always_comb begin
-    w0_xm1     = raw_view.x_len - 32'd1;
-    w0_ym1     = raw_view.y_count - 16'd1;
-    w0_zm1     = raw_view.z_count - 16'd1;
-    w0_opc_bad = (raw_view.opcode != OPCODE_MOVE);
-    w0_zero    = (raw_view.x_len == '0) || (raw_view.y_count == '0) || (raw_view.z_count == '0);
+    w0_xm1 = raw_view.x_len - 32'd1;
+    w0_ym1 = raw_view.y_count - 16'd1;
+    w0_zm1 = raw_view.z_count - 16'd1;
+    // OPCODE 1 is FILL (its direction is checked in cycle 1); FILL_MODE 3 is reserved.
+    w0_fill = (raw_view.opcode == OPCODE_FILL);
+    w0_opc_bad = !((raw_view.opcode == OPCODE_MOVE) || (w0_fill && (raw_view.fill_mode != FILL_RSVD)));
+    w0_zero = (raw_view.x_len == '0) || (raw_view.y_count == '0) || (raw_view.z_count == '0);
   end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch_cnt
@@ -205,6 +223,8 @@ module ut_desc_fetch_asm
         src_kh_q[k]  <= raw_view.src_keyhole;
         dst_kh_q[k]  <= raw_view.dst_keyhole;
         opc_bad_q[k] <= w0_opc_bad;
+        fill_q[k]    <= w0_fill;
+        fmode_q[k]   <= raw_view.fill_mode;
         zero_q[k]    <= w0_zero;
       end
     end
@@ -438,10 +458,15 @@ module ut_desc_fetch_asm
   dir_e dir;
   err_e early_err;
 
+  // A FILL descriptor is accepted only on an MM2MM channel and reads nothing, so its source
+  // extent is not checked.
+  logic is_fill;
+
   always_comb begin
-    dir       = regs_all_cfg[asm_cmp_q.chan].dir;
-    fmt_bad   = opc_bad_q[cmp_ctx] || sop_bad_q || over_q[cmp_ctx];
-    rd_beyond = src_bad_q[cmp_ctx] && ((dir == DIR_MM2S) || (dir == DIR_MM2MM));
+    dir = regs_all_cfg[asm_cmp_q.chan].dir;
+    is_fill = fill_q[cmp_ctx];
+    fmt_bad = opc_bad_q[cmp_ctx] || sop_bad_q || over_q[cmp_ctx] || (is_fill && (dir != DIR_MM2MM));
+    rd_beyond = src_bad_q[cmp_ctx] && !is_fill && ((dir == DIR_MM2S) || (dir == DIR_MM2MM));
     wr_beyond = dst_bad_q[cmp_ctx] && ((dir == DIR_S2MM) || (dir == DIR_MM2MM));
     if (fmt_bad) begin
       early_err = ERR_DESC_FORMAT;
@@ -478,6 +503,9 @@ module ut_desc_fetch_asm
     asm_desc.dst_y_stride = raw_q.dst_y_stride;
     asm_desc.dst_z_stride = raw_q.dst_z_stride;
     asm_desc.bytes        = bytes_q[cmp_ctx];
+    asm_desc.fill         = is_fill;
+    asm_desc.fill_mode    = is_fill ? fmode_q[cmp_ctx] : 2'd0;
+    asm_desc.fill_pattern = is_fill ? pat_q[cmp_ctx] : '0;
     asm_desc.err          = early_err;
   end
 

@@ -12,7 +12,9 @@
 // 3 cycles. seq_wr_plan_valid/seq_wr_plan are the queue heads (flops, no ready: the writer
 // pops with wr_seq_plan_pop). wr_seq_cut (registered pulse) drops the plans of one
 // descriptor and frees the context if it holds it; a drain drops the context, the next
-// entry and the plans. At most two tagged descriptors per channel (1-bit tag).
+// entry and the plans. At most two tagged descriptors per channel (1-bit tag). A fill
+// descriptor's plans are a copy's; its first plan is marked (fill_first) so that
+// agen_fill_head (from flops) tells the fill path when the plan-queue head is that plan.
 module ut_seq_wr_agen
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -34,6 +36,7 @@ module ut_seq_wr_agen
     output logic      [     NUM_CH-1:0] agen_acc_ctx_free,     // the context may load (S2MM)
     output logic      [     NUM_CH-1:0] agen_acc_copy_free,    // context or next entry (MM2MM)
     output logic      [     NUM_CH-1:0] agen_ctl_busy,         // c has a context or plans
+    output logic      [     NUM_CH-1:0] agen_fill_head,        // head plan: a fill's first
     // write burst plans to the writers
     output logic      [     NUM_CH-1:0] seq_wr_plan_valid,
     output wr_cmd_t   [     NUM_CH-1:0] seq_wr_plan,
@@ -67,6 +70,7 @@ module ut_seq_wr_agen
 
   // Next entry: the load values of a context.
   typedef struct packed {
+    logic      fill;  // a fill descriptor
     ctx_desc_t desc;
     ctx_walk_t walk;
   } nxt_t;
@@ -80,6 +84,7 @@ module ut_seq_wr_agen
     logic                fixed;
     logic                desc_last;
     logic                tag;
+    logic                fill_first;  // the first plan of a fill descriptor
   } plan_t;
 
   // Stage-1 registers: the plan and the context operands of stage 2.
@@ -98,6 +103,7 @@ module ut_seq_wr_agen
   // ---------------------------------------------------------------- state
   logic      [NUM_CH-1:0]         ctx_valid_q;
   logic      [NUM_CH-1:0]         tag_q;  // tag of the descriptor last loaded into the context
+  logic      [NUM_CH-1:0]         fill_q;  // the context is a fill whose first plan is to come
   ctx_desc_t [NUM_CH-1:0]         ctx_desc_q;
   ctx_walk_t [NUM_CH-1:0]         ctx_walk_q;
   logic      [NUM_CH-1:0]         nxt_valid_q;  // the next entry holds a descriptor (no tag yet)
@@ -225,6 +231,7 @@ module ut_seq_wr_agen
       acc_agen_load_desc.bytes,
       acc_agen_load_desc.dst_keyhole
     );
+    load_nxt.fill = acc_agen_load_desc.fill;
     load_nxt.desc = load_desc;
     load_nxt.walk = load_walk;
   end
@@ -283,6 +290,21 @@ module ut_seq_wr_agen
       end
     end
 
+    // The fill flag of the context: set by the load of a fill descriptor, cleared when its
+    // first plan is picked (the pick is never in a load edge: a picked channel has a valid
+    // context, no plan in stage 1 and no cut, so its context cannot free in that edge).
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill_q[c] <= 1'b0;
+      end else if (ctl_agen_drain[c]) begin
+        fill_q[c] <= 1'b0;
+      end else if (ctx_load[c]) begin
+        fill_q[c] <= nxt_valid_q[c] ? nxt_q[c].fill : acc_agen_load_desc.fill;
+      end else if (arb_grant[c]) begin
+        fill_q[c] <= 1'b0;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (ctx_load[c]) begin
         ctx_desc_q[c] <= ctx_desc_d[c];
@@ -306,6 +328,7 @@ module ut_seq_wr_agen
   ctx_desc_t              p_desc;
   ctx_walk_t              p_walk;
   logic                   p_tag;
+  logic                   p_fill;
   logic                   s1_row_end;
   logic                   s1_last_row;
   logic                   s1_last_plane;
@@ -314,11 +337,13 @@ module ut_seq_wr_agen
   // The sequencer's shared AND-OR select (ut_seq_pkg) on the one-hot grant (no index
   // decode on the path), the tag beside it.
   always_comb begin
-    p_tag = 1'b0;
+    p_tag  = 1'b0;
+    p_fill = 1'b0;
     for (int c = 0; c < NUM_CH; c++) begin
       ctx_view[c].side = ctx_desc_q[c];
       ctx_view[c].walk = ctx_walk_q[c];
       p_tag            = p_tag | (arb_grant[c] && tag_q[c]);
+      p_fill           = p_fill | (arb_grant[c] && fill_q[c]);
     end
     p_ctx  = seq_ctx_sel(ctx_view, arb_grant);
     p_desc = p_ctx.side;
@@ -347,21 +372,22 @@ module ut_seq_wr_agen
   end
 
   always_comb begin
-    s1_d.chan           = arb_chan;
-    s1_d.plan.addr      = p_walk.addr;
-    s1_d.plan.bytes     = s1_len_bytes;
-    s1_d.plan.fixed     = p_desc.fixed;
-    s1_d.plan.desc_last = s1_row_end && s1_last_row && s1_last_plane;
-    s1_d.plan.tag       = p_tag;
-    s1_d.row_end        = s1_row_end;
-    s1_d.last_row       = s1_last_row;
-    s1_d.x_len          = p_desc.x_len;
-    s1_d.y_count        = p_desc.y_count;
-    s1_d.walk           = p_walk;
+    s1_d.chan            = arb_chan;
+    s1_d.plan.addr       = p_walk.addr;
+    s1_d.plan.bytes      = s1_len_bytes;
+    s1_d.plan.fixed      = p_desc.fixed;
+    s1_d.plan.desc_last  = s1_row_end && s1_last_row && s1_last_plane;
+    s1_d.plan.tag        = p_tag;
+    s1_d.plan.fill_first = p_fill;
+    s1_d.row_end         = s1_row_end;
+    s1_d.last_row        = s1_last_row;
+    s1_d.x_len           = p_desc.x_len;
+    s1_d.y_count         = p_desc.y_count;
+    s1_d.walk            = p_walk;
     // The next row base and the plane after next need only the context, so they are added
     // here beside the plan length; stage 2 keeps one add (the next byte) and a select.
-    s1_d.row_next       = p_walk.row_base + ADDR_W'($signed(p_desc.y_stride));
-    s1_d.plane_after    = p_walk.plane_next + ADDR_W'($signed(p_desc.z_stride));
+    s1_d.row_next        = p_walk.row_base + ADDR_W'($signed(p_desc.y_stride));
+    s1_d.plane_after     = p_walk.plane_next + ADDR_W'($signed(p_desc.z_stride));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -470,6 +496,7 @@ module ut_seq_wr_agen
       seq_wr_plan[c].tag       = q_plan_q[c][0].tag;
       seq_wr_plan[c].attr      = regs_agen_attr[c];
       seq_wr_desc[c]           = ctx_valid_q[c] || nxt_valid_q[c] || q_valid_q[c][0];
+      agen_fill_head[c]        = q_valid_q[c][0] && q_plan_q[c][0].fill_first;
       agen_ctl_busy[c]         = ctx_valid_q[c] || nxt_valid_q[c] || s1_hold[c] || q_valid_q[c][0];
     end
   end

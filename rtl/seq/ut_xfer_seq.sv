@@ -10,6 +10,8 @@
 // seq_sched_pending has a combinational bypass from an MM2S or MM2MM offer being accepted.
 // Grant to burst command: stage 1 (length, cycle G) and stage 2 (context update, command,
 // cycle G+1). Write plans: see ut_seq_wr_agen (load to first plan shown in 3 cycles).
+// A fill descriptor (MM2MM channels) loads only the write side and the fill command
+// register (seq_fill_valid/seq_fill_cmd, registered, no ready: fill_seq_room is in ready).
 module ut_xfer_seq
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -47,6 +49,11 @@ module ut_xfer_seq
     input  logic       [NUM_CH-1:0] wr_seq_plan_pop,
     input  logic       [NUM_CH-1:0] wr_seq_cut,          // registered pulse
     input  logic       [NUM_CH-1:0] wr_seq_cut_tag,
+    // fill path
+    input  logic       [NUM_CH-1:0] fill_seq_room,       // the fill generator can take c's fill
+    output logic                    seq_fill_valid,      // registered
+    output fill_cmd_t               seq_fill_cmd,
+    output logic       [NUM_CH-1:0] seq_fill_head,       // c's plan-queue head: a fill's first
     // status
     output logic       [NUM_CH-1:0] seq_ctl_busy
 );
@@ -88,6 +95,7 @@ module ut_xfer_seq
   logic              acc_take;  // the offered descriptor is accepted
   logic              acc_early;  // it carries an early code (no bus access)
   logic              acc_agen_load_null;  // the loaded context only carries a null burst
+  logic              acc_fill;  // the accepted descriptor is a fill without an early code
 
   // Ready never depends on fetch_seq_valid: it comes from flops and from the completion
   // writer's room, which is an occupancy compare of that unit's pointers. The contexts are
@@ -96,12 +104,16 @@ module ut_xfer_seq
   // descriptor, the write side's next entry (destination), so a copy's reads start while
   // the previous copy's writes are pending. An S2MM descriptor needs the write context
   // itself (the next entry is not used for S2MM, whose descriptors the writer cuts by tag).
+  // An MM2MM channel also needs the fill generator's room, for a copy as for a fill (the
+  // ready does not depend on the offer): nothing of c is accepted while a fill of c waits
+  // in the generator, which the ordering of fills and copies needs.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       seq_fetch_ready[c] = ctl_all_cmd[c].accept && cpl_seq_room[c]
                         && ((cfg_mm2s[c] && !agen_acc_ctx_valid[c])
                          || (cfg_s2mm[c] && wagen_acc_ctx_free[c])
-                         || (cfg_mm2mm[c] && !agen_acc_ctx_valid[c] && wagen_acc_copy_free[c]));
+                         || (cfg_mm2mm[c] && !agen_acc_ctx_valid[c] && wagen_acc_copy_free[c]
+                             && fill_seq_room[c]));
     end
   end
 
@@ -111,7 +123,7 @@ module ut_xfer_seq
   // loads a null burst that closes the packet. A copy descriptor is its own packet, so a
   // copy channel's packet is never open between descriptors and an early-coded MM2MM
   // descriptor loads nothing. An S2MM descriptor loads the write context and never raises
-  // the read side's pending; an MM2MM one loads both contexts.
+  // the read side's pending; an MM2MM one loads both contexts, a fill only the write one.
   always_comb begin
     acc_early = (fetch_seq_desc.err != ERR_OK);
     for (int c = 0; c < NUM_CH; c++) begin
@@ -120,12 +132,42 @@ module ut_xfer_seq
       acc_agen_load[c] = acc_take_ch[c]
                       && ((cfg_mm2s[c]
                            && (!acc_early || (fetch_seq_desc.eop && agen_acc_pkt_open[c])))
-                       || (cfg_mm2mm[c] && !acc_early));
+                       || (cfg_mm2mm[c] && !acc_early && !fetch_seq_desc.fill));
       acc_wagen_load[c] = acc_take_ch[c] && (cfg_s2mm[c] || cfg_mm2mm[c]) && !acc_early;
     end
     acc_take           = (acc_take_ch != '0);
     acc_agen_load_null = acc_early;
+    acc_fill           = ((acc_take_ch & cfg_mm2mm) != '0) && fetch_seq_desc.fill && !acc_early;
   end
+
+  // ---------------------------------------------------------------- fill command
+  logic      fill_valid_q;
+  fill_cmd_t fill_q;
+  fill_cmd_t fill_d;
+
+  always_comb begin
+    fill_d.chan    = fetch_seq_desc.chan;
+    fill_d.mode    = fetch_seq_desc.fill_mode;
+    fill_d.pattern = fetch_seq_desc.fill_pattern;
+    fill_d.bytes   = fetch_seq_desc.bytes;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid_q <= 1'b0;
+    end else begin
+      fill_valid_q <= acc_fill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_fill) begin
+      fill_q <= fill_d;
+    end
+  end
+
+  assign seq_fill_valid = fill_valid_q;
+  assign seq_fill_cmd   = fill_q;
 
   // ---------------------------------------------------------------- completion entry
   logic      xfer_valid_q;
@@ -195,6 +237,7 @@ module ut_xfer_seq
       .agen_acc_ctx_free   (wagen_acc_ctx_free),
       .agen_acc_copy_free  (wagen_acc_copy_free),
       .agen_ctl_busy       (wagen_ctl_busy),
+      .agen_fill_head      (seq_fill_head),
       .seq_wr_plan_valid   (seq_wr_plan_valid),
       .seq_wr_plan         (seq_wr_plan),
       .seq_wr_desc         (seq_wr_desc),
@@ -207,16 +250,19 @@ module ut_xfer_seq
   // Pending: a context with work (not draining), or the bypass of a descriptor that needs
   // bursts and is accepted in this cycle (the latency budget of the specification).
   logic [NUM_CH-1:0] xfer_hold;  // the completion entry register holds c
+  logic [NUM_CH-1:0] fill_hold;  // the fill command register holds c
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       seq_sched_pending[c] = (agen_acc_ctx_valid[c] && !ctl_all_cmd[c].drain) || acc_agen_load[c];
       xfer_hold[c]         = xfer_valid_q && (xfer_q.chan == CH_W'(c));
+      fill_hold[c]         = fill_valid_q && (fill_q.chan == CH_W'(c));
     end
   end
 
   assign seq_sched_busy = agen_seq_s1_hold;
-  assign seq_pack_idle  = ~agen_acc_ctx_valid & ~agen_seq_s1_hold;
-  assign seq_ctl_busy   = agen_acc_ctx_valid | agen_seq_s1_hold | xfer_hold | wagen_ctl_busy;
+  assign seq_pack_idle = ~agen_acc_ctx_valid & ~agen_seq_s1_hold;
+  assign seq_ctl_busy   = agen_acc_ctx_valid | agen_seq_s1_hold | xfer_hold | fill_hold
+                        | wagen_ctl_busy;
 
 endmodule

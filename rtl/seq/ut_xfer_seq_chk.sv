@@ -9,8 +9,10 @@
 // bytes within the burst limit and above 0 except null bursts; beats within the limit;
 // FIXED only for keyhole descriptors and at a word address; the pending bypass; stage-1
 // status one-hot; copy bursts exactly for MM2MM channels, never null, each descriptor its
-// own packet (pkt_first on its first burst, pkt_last exactly with desc_last). The burst
-// limit, the keyhole flag and the open copy descriptor of each channel are tracked here.
+// own packet (pkt_first on its first burst, pkt_last exactly with desc_last). Fill
+// descriptors: the write context only, a fill command the cycle after, ready of an MM2MM
+// channel only with the fill generator's room. The burst limit, the keyhole flag and the
+// open copy descriptor of each channel are tracked here.
 module ut_xfer_seq_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -25,7 +27,7 @@ module ut_xfer_seq_chk
     input glb_cfg_t                regs_all_glb,
     // Only accept and drain of the commands are read.
     input chan_cmd_t  [NUM_CH-1:0] ctl_all_cmd,
-    // Only chan, src_keyhole, eop, bytes and err of the descriptor are read.
+    // Only chan, src_keyhole, eop, bytes, the fill fields and err of the descriptor are read.
     input desc_t                   fetch_seq_desc,
     // Only chan, bytes and early_err of the completion entry are read.
     input cpl_xfer_t               seq_cpl_xfer,
@@ -48,7 +50,11 @@ module ut_xfer_seq_chk
     input logic       [NUM_CH-1:0] wagen_acc_ctx_free,
     input logic       [NUM_CH-1:0] wagen_acc_copy_free,
     input logic       [NUM_CH-1:0] acc_agen_load,
-    input logic       [NUM_CH-1:0] acc_wagen_load
+    input logic       [NUM_CH-1:0] acc_wagen_load,
+    // fill path
+    input logic       [NUM_CH-1:0] fill_seq_room,
+    input logic                    seq_fill_valid,
+    input fill_cmd_t               seq_fill_cmd
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -72,7 +78,7 @@ module ut_xfer_seq_chk
       dir_ok[c] = ((regs_all_cfg[c].dir == DIR_MM2S) && !agen_acc_ctx_valid[c])
                || ((regs_all_cfg[c].dir == DIR_S2MM) && wagen_acc_ctx_free[c])
                || ((regs_all_cfg[c].dir == DIR_MM2MM) && !agen_acc_ctx_valid[c]
-                   && wagen_acc_copy_free[c]);
+                   && wagen_acc_copy_free[c] && fill_seq_room[c]);
     end
   end
 
@@ -143,13 +149,22 @@ module ut_xfer_seq_chk
         fetch_seq_desc.err == ERR_OK |-> acc_agen_load[c] && !acc_wagen_load[c])
     else $error("ut_xfer_seq: channel %0d MM2S descriptor loaded the wrong context", c);
 
-    // An MM2MM descriptor loads both contexts, or neither with an early code.
+    // An MM2MM descriptor loads both contexts (a fill only the write one), or neither with
+    // an early code.
     a_load_mm2mm :
     assert property (@(posedge clk) disable iff (!rst_n) acc_take_c(
         CH_W'(c)
-    ) && regs_all_cfg[c].dir == DIR_MM2MM |-> (acc_agen_load[c] == (fetch_seq_desc.err == ERR_OK))
-        && (acc_wagen_load[c] == (fetch_seq_desc.err == ERR_OK)))
+    ) && regs_all_cfg[c].dir == DIR_MM2MM |->
+        (acc_agen_load[c] == (fetch_seq_desc.err == ERR_OK && !fetch_seq_desc.fill)) &&
+        (acc_wagen_load[c] == (fetch_seq_desc.err == ERR_OK)))
     else $error("ut_xfer_seq: channel %0d MM2MM descriptor loaded the wrong contexts", c);
+
+    // The fetcher gives a fill on another direction DESC_FORMAT.
+    a_fill_mm2mm :
+    assert property (@(posedge clk) disable iff (!rst_n) acc_take_c(
+        CH_W'(c)
+    ) && fetch_seq_desc.fill && fetch_seq_desc.err == ERR_OK |-> regs_all_cfg[c].dir == DIR_MM2MM)
+    else $error("ut_xfer_seq: channel %0d fill without an early code on a non-MM2MM channel", c);
 
     a_rd_load_taken :
     assert property (@(posedge clk) disable iff (!rst_n) acc_agen_load[c] |-> acc_take_c(
@@ -200,9 +215,36 @@ module ut_xfer_seq_chk
 
   a_pending_bypass :
   assert property (@(posedge clk) disable iff (!rst_n)
-    acc && fetch_seq_desc.err == ERR_OK && dir_rd[fetch_seq_desc.chan]
+    acc && fetch_seq_desc.err == ERR_OK && dir_rd[fetch_seq_desc.chan] && !fetch_seq_desc.fill
     |-> seq_sched_pending[fetch_seq_desc.chan])
   else $error("ut_xfer_seq: accepted descriptor not pending in its acceptance cycle");
+
+  // ---------------------------------------------------------------- fill commands
+  logic acc_fill;
+
+  assign acc_fill = acc && fetch_seq_desc.fill && fetch_seq_desc.err == ERR_OK;
+
+  a_fill_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_fill_valid == $past(acc_fill))
+  else $error("ut_xfer_seq: fill command without an accepted fill, or missing");
+
+  a_fill_cmd_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_fill_valid |-> seq_fill_cmd.chan == $past(
+      fetch_seq_desc.chan
+  ) && seq_fill_cmd.bytes == $past(
+      fetch_seq_desc.bytes
+  ) && seq_fill_cmd.mode == $past(
+      fetch_seq_desc.fill_mode
+  ) && seq_fill_cmd.pattern == $past(
+      fetch_seq_desc.fill_pattern
+  ) && seq_fill_cmd.mode != FILL_RSVD && seq_fill_cmd.bytes != '0)
+  else $error("ut_xfer_seq: fill command does not match the accepted fill");
+
+  a_fill_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_fill |-> fill_seq_room[fetch_seq_desc.chan])
+  else $error("ut_xfer_seq: fill accepted without the generator's room");
 
   a_busy_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(seq_sched_busy))
@@ -299,5 +341,8 @@ bind ut_xfer_seq ut_xfer_seq_chk u_xfer_seq_chk (
     .wagen_acc_ctx_free (wagen_acc_ctx_free),
     .wagen_acc_copy_free(wagen_acc_copy_free),
     .acc_agen_load      (acc_agen_load),
-    .acc_wagen_load     (acc_wagen_load)
+    .acc_wagen_load     (acc_wagen_load),
+    .fill_seq_room      (fill_seq_room),
+    .seq_fill_valid     (seq_fill_valid),
+    .seq_fill_cmd       (seq_fill_cmd)
 );

@@ -9,7 +9,8 @@
 // descriptor R beat to data AR at most 4, last accepted egress beat or last write response
 // to record AWVALID at most 3 with batching off). Read side: fetcher, sequencer, scheduler,
 // read engine, landing buffer, egress packer, egress port; copy path: the landing buffer's
-// copy order, copy packer, copy writer of the write engine; write side: ingress port,
+// copy order, copy packer, fill merge, copy writer of the write engine; fill path: the
+// sequencer's fill commands, fill generator, fill merge; write side: ingress port,
 // sequencer's write address generator, write engine; completion writer for all three.
 module ut_dma_top
   import ut_cfg_pkg::*;
@@ -297,6 +298,18 @@ module ut_dma_top
   logic                                      cp_wr_valid;
   pkt_beat_t                                 cp_wr_beat;
   logic                                      wr_cp_ready;
+  // copy packer to fill merge, fill path
+  logic                                      cp_mrg_valid;
+  pkt_beat_t                                 cp_mrg_beat;
+  logic                                      mrg_cp_ready;
+  logic                                      seq_fill_valid;
+  fill_cmd_t                                 seq_fill_cmd;
+  logic         [  NUM_CH-1:0]               fill_seq_room;
+  logic         [  NUM_CH-1:0]               seq_fill_head;
+  logic                                      fill_mrg_valid;
+  pkt_beat_t                                 fill_mrg_beat;
+  logic                                      mrg_fill_ready;
+  logic         [  NUM_CH-1:0]               fill_ctl_busy;
   // packer to egress port, egress port to completion writer
   logic                                      pack_egr_valid;
   logic                                      egr_pack_ready;
@@ -473,6 +486,10 @@ module ut_dma_top
       .wr_seq_plan_pop   (wr_seq_plan_pop),
       .wr_seq_cut        (wr_seq_cut),
       .wr_seq_cut_tag    (wr_seq_cut_tag),
+      .fill_seq_room     (fill_seq_room),
+      .seq_fill_valid    (seq_fill_valid),
+      .seq_fill_cmd      (seq_fill_cmd),
+      .seq_fill_head     (seq_fill_head),
       .seq_ctl_busy      (seq_ctl_busy)
   );
 
@@ -596,13 +613,55 @@ module ut_dma_top
       .pack_lbuf_pop_valid  (cp_lbuf_pop_valid),
       .pack_lbuf_pop_chan   (cp_lbuf_pop_chan),
       .lbuf_pack_rd_bank    (lbuf_cp_rd_bank),
-      .pack_egr_valid       (cp_wr_valid),
-      .egr_pack_ready       (wr_cp_ready),
-      .pack_egr_beat        (cp_wr_beat),
+      .pack_egr_valid       (cp_mrg_valid),
+      .egr_pack_ready       (mrg_cp_ready),
+      .pack_egr_beat        (cp_mrg_beat),
       .pack_ctl_busy        (pack_cp_busy)
   );
 
-  assign pack_ctl_busy = pack_egr_busy | pack_cp_busy;
+  // ---------------------------------------------------------------- fill generator and merge
+  // One generator and one merge per copy writer input; this release has one copy lane, so
+  // the pair serves every MM2MM channel. The merge joins the two packed streams at
+  // descriptor boundaries, under the ordering rule of fills and copies of one channel.
+  ut_fill_gen #(
+      .LANE(FILL_LANE_ALL)
+  ) u_fill_gen (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .regs_all_cfg   (regs_all_cfg),
+      .ctl_all_cmd    (ctl_all_cmd),
+      .seq_fill_valid (seq_fill_valid),
+      .seq_fill_cmd   (seq_fill_cmd),
+      .fill_seq_room  (fill_seq_room),
+      .seq_fill_head  (seq_fill_head),
+      .wr_seq_plan_pop(wr_seq_plan_pop),
+      .fill_mrg_valid (fill_mrg_valid),
+      .fill_mrg_beat  (fill_mrg_beat),
+      .mrg_fill_ready (mrg_fill_ready),
+      .fill_ctl_busy  (fill_ctl_busy)
+  );
+
+  ut_fill_merge #(
+      .LANE(FILL_LANE_ALL)
+  ) u_fill_merge (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .ctl_all_cmd      (ctl_all_cmd),
+      .seq_wr_plan_valid(seq_wr_plan_valid),
+      .seq_fill_head    (seq_fill_head),
+      .cp_mrg_valid     (cp_mrg_valid),
+      .cp_mrg_beat      (cp_mrg_beat),
+      .mrg_cp_ready     (mrg_cp_ready),
+      .fill_mrg_valid   (fill_mrg_valid),
+      .fill_mrg_beat    (fill_mrg_beat),
+      .mrg_fill_ready   (mrg_fill_ready),
+      .cp_wr_valid      (cp_wr_valid),
+      .cp_wr_beat       (cp_wr_beat),
+      .wr_cp_ready      (wr_cp_ready)
+  );
+
+  // The fill generators' busy bits go with the packers' (their state is the copy lane's).
+  assign pack_ctl_busy = pack_egr_busy | pack_cp_busy | fill_ctl_busy;
 
   // ---------------------------------------------------------------- egress stream port
   ut_egress u_egress (
