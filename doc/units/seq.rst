@@ -405,7 +405,12 @@ Ordering of fills and copies of one channel
    L's acceptance until it is popped, which needs F's first byte at the writer (2); from then
    the merge is locked on F until F's last beat (3). A stale head (a plan of an earlier
    descriptor whose pop is still to come) cannot let L pass early: an earlier descriptor's
-   plan at the head means F's first plan is still behind it. So L's bytes follow F's. The
+   plan at the head means F's first plan is still behind it. The merge applies the rule when
+   it first offers L's first beat and keeps that offer until the writer takes it (the writer
+   requires that an offer is not withdrawn): meanwhile the head changes only by pops of
+   plans of descriptors before L (the pop of the previous descriptor's last plan may come a
+   cycle after its last beat, and L's first plan may not be shown yet), so the rule's
+   premises hold from the first offer on. So L's bytes follow F's. The
    copies among themselves keep the copy order of the packer, which is the read order of the
    channel, which is its acceptance order.
 
@@ -538,6 +543,19 @@ loads again; after a drain nothing is shown.
 
 What was run
 ------------
+
+Fill descriptors (this version) and the shared stage-1 select (``seq_ctx_sel`` of
+``ut_seq_pkg``, used by both generators; no behaviour change): ``make lint`` and ``make
+elab`` pass in both configurations; the select alone was run on the top-level tests of the
+sequencer (``mm2s_3d``, ``mm2s_4k``, ``mm2s_keyhole``, ``s2mm_*``, ``mm2mm_3d``,
+``mm2mm_keyhole_*``, ``perf_fetch_to_data``, ``burst_limits``, ``cov_keyhole``,
+``cov_rows``, ``cov_s2mm_ends``, ``cov_wr_limits``: 94 passed, 0 failed); the fill
+acceptance, plans, fill command and ``seq_fill_head`` by the fill smoke tests and the copy
+tests listed in :doc:`wr` (fill generator and merge), with the new assertions of
+``ut_xfer_seq_chk`` (``a_load_mm2mm`` for fills, ``a_fill_mm2mm``, ``a_fill_cmd``,
+``a_fill_cmd_fields``, ``a_fill_room``). No stand-alone bench of the sequencer was run
+for fills, and ``ut_seq_wr_agen_chk`` does not check ``agen_fill_head`` (it is checked
+indirectly by the generator's pick rule and the merge's plan-head rule).
 
 The AND-OR context select of stage 1 on the grant's one-hot channel copy, both
 configurations, checkers bound: ``make lint`` and ``make elab`` pass; ``python3 scripts/run_tests.py --jobs 2 --only``

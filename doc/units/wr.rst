@@ -246,8 +246,10 @@ Merge (``ut_fill_merge``)
      multiplexer on flops); ``cp_wr_valid`` is the selected source's valid when it may
      pass: a generator beat always, a packer beat inside an open descriptor always, a
      packer beat that opens a descriptor of ``c`` only while ``seq_wr_plan_valid[c]`` is high
-     and ``seq_fill_head[c]`` low. The source's ready is ``wr_cp_ready`` under the same
-     terms, and never depends on its valid.
+     and ``seq_fill_head[c]`` low when first offered, and then until it is taken (a hold flag
+     with the channel: the writer's rule that an offer is not withdrawn; the plan-queue head
+     may change meanwhile by a late pop of the channel's previous plan). The source's ready
+     is ``wr_cp_ready`` under the same terms, and never depends on its valid.
    - The open flag sets with a taken beat without ``last`` and clears with a taken ``last``
      beat or when the open descriptor's channel drains (the packer and the generator then
      drop its beats and the copy aligner closes the channel's context). The select changes
@@ -276,6 +278,62 @@ of every byte against the formula of the fill mode computed in the checker;
 selected one, the output beat equals it; the select changes only with no open descriptor;
 an opening packer beat only under the plan-head rule; inside an open descriptor every taken
 beat is of its channel). Both are bound in ``rtl/fill/fill_chk.f``.
+
+What was run for the fill path (both configurations, every checker bound, the suite's
+build and run options): ``make lint`` (Verilator ``-Wall``, slang, Verible format) and
+``make elab`` pass. The directed smoke tests of ``dv/tests/tests_fill.list`` (seed 1, 8
+runs) pass. ``fill_smoke``: on two MM2MM channels, fills of the three modes
+(1-D and 3-D, unaligned heads and tails, a 4 KB crossing, a keyhole destination, a source
+address beyond the address space) between copies of the same channel, back-to-back fills,
+and the early codes (FILL_MODE 3 and a fill on an MM2S channel: DESC_FORMAT; zero X_LEN:
+INTERNAL; destination beyond the address space: WR_DECODE); every data-port write matched
+the expected bursts and bytes (chiplet-io 78 of 78, link-bringup 648 of 648), every record
+matched, and every destination byte was compared with the formula after the test. The
+expected bytes are the test's own computation of the formula; the reference model has no
+fill yet, so the test asks it to predict a copy of the same destination shape from a
+scratch area holding those bytes (same plans, bursts and record by the specification).
+A fault planted in a copy of the generator (word 1 of each beat one too high in mode 2),
+built without the checkers, was caught by the memory scoreboard. ``fill_perf_smoke``,
+chiplet-io: a 64 KiB fill at 40-cycle write latency, 1,024 W beats in 1,067 cycles from
+the first AW to the last B, 0.959 write beats per cycle (target 0.9), no read; link-bringup
+(logged): 8,192 beats in 50,178 cycles, 0.163 (2 write bursts in flight, as for its copies).
+``fill_drain_smoke``: a drain in mid-fill (a fill of 32 bursts at write latency 300, a fill
+and a copy behind it) gave STOPPED with nothing outstanding, no record, a prefix of the
+fill's bursts and no write after STOPPED; a fill posted on another channel after the drain
+completed; after an abort a fill and a copy of the channel completed.
+``fill_egress_smoke``: a 64 KiB egress transfer at read latency 100 on one channel, posted
+just after two 64 KiB fills of another channel (write latency 40): 1,024 beats in 1,024
+cycles in chiplet-io (the perf_egress figure; how much of the egress overlapped the fills
+was not measured, the fills' 2,048 beats take at least 2,048 cycles from about the same
+start); link-bringup 1,024 beats in 6,820 cycles, as perf_egress there.
+The copy tests with the merge in front of the copy writer: ``mm2mm_*``, ``perf_copy``,
+``perf_copy_stall``, ``perf_copy_egress``, ``mixed3_random``, ``mixed_random``,
+``lat_class_*``, ``req_*_cp`` and ``lbuf_lend_*``: 88 passed, 0 failed, and
+``lat_class_both`` (chiplet-io) its listed known failure with the same figures (20 to 22
+cycles, 84 in one sample); ``perf_copy`` 0.946 / 0.947 and 0.932 / 0.932, sixteen
+descriptors 0.936 / 0.937, ``perf_copy_stall`` 0.946 / 0.946 and 0.931 / 0.931, and
+``perf_copy_egress`` 1,024 beats in 1,228 cycles, as before. A first version of the merge
+withdrew a packer beat it had offered when the plan-queue head changed under it (a late
+pop of the channel's previous plan, then no plan shown yet); ``mixed3_random`` (chiplet-io,
+seeds 1 and 2) caught it through the copy aligner's ``a_src_hold``, and the hold flag fixed
+it.
+
+Not run or not built for the fill path: random fill tests, fills beside S2MM traffic,
+halt of a channel during a fill, write errors of a fill, fills on a latency-class channel,
+the reference model's own fill; no formal harness covers the fetcher, the sequencer or the
+fill path; no synthesis (the generator's mode-2 beat has DATA_BYTES / 4 parallel 32-bit adds
+into the output register, the merge adds a 16:1 plan-head select and an AND into the copy
+packer's ready). The second copy lane (``FILL_LANE_BULK`` and ``FILL_LANE_LAT`` instances)
+is not built here; its generator and merge are the same modules with the lane's parameter.
+
+Weaknesses: one fill command register per channel, so a descriptor of a channel is not
+accepted while a fill of that channel waits for its turn (behind the channel's earlier
+copies), and back-to-back fills of one channel lose a few cycles at each boundary; the
+generator runs one fill at a time with one cycle between fills, so short fills of many
+channels reach about half a beat per cycle at most when each is one beat long; the merge
+turns to the other source only at descriptor boundaries, so a long fill delays the copies
+of other channels behind it on the same copy lane (and a long copy the fills) by up to its
+length.
 
 Write buffer
 ------------

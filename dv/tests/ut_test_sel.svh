@@ -250,7 +250,13 @@ class ut_test_sel;
       default: begin
         // Tests of the write side and of the read side's control, error and reset cases
         // have their own lists.
-        ut_test_base t;
+        ut_test_base       t;
+        ut_test_fill_smoke t_fill;
+        if (name == "fill_smoke" || name == "fill_perf_smoke" || name == "fill_drain_smoke"
+            || name == "fill_egress_smoke") begin
+          t_fill = new(env, name);
+          return t_fill;
+        end
         t = ut_test_sel_wr::create(name, env);
         if (t != null) return t;
         t = ut_test_sel_cp::create(name, env);

@@ -9,8 +9,9 @@ specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 Release 1.0 (VERSION register 0x0001_0000). It builds all three directions end to end:
 memory to egress stream (MM2S), ingress stream to memory (S2MM) and memory to memory
 (MM2MM, through the landing buffer's copy orders, a second packer and a second write
-aligner). The features of the next release (ECC, CRC32C, rate regulators, channel groups,
-fill descriptors) are not built. What is not met, not run or not built is listed in the
+aligner). Of the features of the next release, fill and pattern-write descriptors are
+built (smoke-tested only, below); ECC, CRC32C, rate regulators and channel groups are not
+built. What is not met, not run or not built is listed in the
 known issues; release 1.0 is not signed off while that list holds misses.
 
 ## Block diagram
@@ -90,6 +91,10 @@ known issues; release 1.0 is not signed off while that list holds misses.
   read is written and the record's code is the first failing event in transfer order, byte
   by byte (a read error from the first byte of the failing read beat on, against the write
   bursts' responses).
+- Fill and pattern-write descriptors (OPCODE 1, MM2MM channels): a 3-D destination written
+  with a constant byte, a repeated 64-bit pattern or an incrementing 32-bit pattern, without
+  a read; the bytes come from a fill generator merged into the copy writer's input at
+  descriptor boundaries, in descriptor order with the channel's copies (smoke tests only).
 - Completion writer: records in descriptor order per channel, written only after the sink
   accepted the descriptor's last beat or after its last write response; batching up to 8
   records under a timeout; interrupt coalescing by count and timer; MSI write and level
@@ -284,6 +289,14 @@ Release 1.0 is not signed off: the misses below stand.
   `mixed_random`, `mm2mm_err_order_random`) and `mm2mm_3d` vary with the seed.
 - Next-release features are not built: SEC-DED ECC with error injection, inline CRC32C,
   token-bucket rate regulators, channel groups with register pages for virtual functions
-  (reserved in the map), fill and pattern-write descriptors.
+  (reserved in the map).
+- Fill and pattern-write descriptors (OPCODE 1 on MM2MM channels, `doc/formats.rst`) are
+  built but tested only by four directed smoke tests (`dv/tests/tests_fill.list`: the
+  three modes with copies of the same channel, early codes, drain and abort, egress beside
+  fills; 64 KiB fill at 40-cycle write latency, chiplet-io: 0.959 write beats per cycle,
+  target 0.9; egress beside two fills 1,024 beats in 1,024 cycles); the reference model has
+  no fill of its own yet (the smoke tests give it an equivalent copy), and random,
+  halt, write-error and mixed S2MM fill tests are not written yet. Only one copy lane exists in this release, so one fill
+  generator serves every MM2MM channel.
 - Apart from `lat_class_both` (above), no test fails. Cases the tests do not reach yet, or
   reach only in part, are listed one a line at the end of `doc/testplan.rst`.
