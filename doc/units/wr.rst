@@ -281,7 +281,7 @@ beat is of its channel). Both are bound in ``rtl/fill/fill_chk.f``.
 
 What was run for the fill path (both configurations, every checker bound, the suite's
 build and run options): ``make lint`` (Verilator ``-Wall``, slang, Verible format) and
-``make elab`` pass. The directed smoke tests of ``dv/tests/tests_fill.list`` (seed 1, 8
+``make elab`` pass. The directed smoke tests of ``dv/tests/tests_fill.list`` (seed 1, 10
 runs) pass. ``fill_smoke``: on two MM2MM channels, fills of the three modes
 (1-D and 3-D, unaligned heads and tails, a 4 KB crossing, a keyhole destination, a source
 address beyond the address space) between copies of the same channel, back-to-back fills,
@@ -306,6 +306,11 @@ just after two 64 KiB fills of another channel (write latency 40): 1,024 beats i
 cycles in chiplet-io (the perf_egress figure; how much of the egress overlapped the fills
 was not measured, the fills' 2,048 beats take at least 2,048 cycles from about the same
 start); link-bringup 1,024 beats in 6,820 cycles, as perf_egress there.
+``fill_mix_smoke``: fills of the three modes and copies of a latency-class MM2MM channel,
+fills and copies of a bulk MM2MM channel and, in chiplet-io, three S2MM packets of a third
+channel at the same time; a fill with SLVERR on its second burst (WR_SLAVE) and one with
+DECERR on its first (WR_DECODE), later bursts written: every record, write and byte
+matched (chiplet-io 77 of 77 writes, link-bringup 89 of 89).
 The copy tests with the merge in front of the copy writer: ``mm2mm_*``, ``perf_copy``,
 ``perf_copy_stall``, ``perf_copy_egress``, ``mixed3_random``, ``mixed_random``,
 ``lat_class_*``, ``req_*_cp`` and ``lbuf_lend_*``: 88 passed, 0 failed, and
@@ -318,9 +323,9 @@ pop of the channel's previous plan, then no plan shown yet); ``mixed3_random`` (
 seeds 1 and 2) caught it through the copy aligner's ``a_src_hold``, and the hold flag fixed
 it.
 
-Not run or not built for the fill path: random fill tests, fills beside S2MM traffic,
-halt of a channel during a fill, write errors of a fill, fills on a latency-class channel,
-the reference model's own fill; no formal harness covers the fetcher, the sequencer or the
+Not run or not built for the fill path: random fill tests (random shapes, offsets and
+mixes), halt and error-halt of a channel during a fill, other seeds, the reference model's
+own fill; no formal harness covers the fetcher, the sequencer or the
 fill path; no synthesis (the generator's mode-2 beat has DATA_BYTES / 4 parallel 32-bit adds
 into the output register, the merge adds a 16:1 plan-head select and an AND into the copy
 packer's ready). The second copy lane (``FILL_LANE_BULK`` and ``FILL_LANE_LAT`` instances)

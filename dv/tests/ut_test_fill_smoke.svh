@@ -22,11 +22,15 @@
 // fill_egress_smoke: a 64 KiB egress transfer at read latency 100 (8 KiB in link-bringup)
 // on one channel while two 64 KiB fills run on another (write latency 40): the egress
 // figure of perf_egress (first to last beat at most beats + 2 cycles, chiplet-io; logged in
-// link-bringup).
+// link-bringup). fill_mix_smoke: fills and copies of a latency-class MM2MM channel, among
+// them fills whose second destination burst gets SLVERR and whose first gets DECERR
+// (WR_SLAVE, WR_DECODE, the later bursts still written), beside fills and copies of a bulk
+// MM2MM channel and S2MM packets of a third channel (where the configuration has them).
 class ut_test_fill_smoke extends ut_test_mm2mm_base;
   local bit perf;
   local bit drain_case;
   local bit egress_case;
+  local bit mix_case;
   local longint unsigned scratch_next[NUM_CH];
   local longint unsigned dst_next[NUM_CH];
   local ut_desc ok_descs[$];  // the model's copies of the fills and copies that complete OK
@@ -37,6 +41,7 @@ class ut_test_fill_smoke extends ut_test_mm2mm_base;
     perf            = (name == "fill_perf_smoke");
     drain_case      = (name == "fill_drain_smoke");
     egress_case     = (name == "fill_egress_smoke");
+    mix_case        = (name == "fill_mix_smoke");
     watchdog_cycles = 400000;
     cmon            = new();
     env.mport.add_observer(cmon);
@@ -337,8 +342,74 @@ class ut_test_fill_smoke extends ut_test_mm2mm_base;
     foreach (ok_descs[i]) void'(check_copied(ok_descs[i], $sformatf("descriptor %0d", i)));
   endtask
 
+  local task mix_run();
+    ut_exp_desc      e;
+    ut_rng           rng;
+    longint unsigned a;
+    longint unsigned bb;
+    int              cb;
+    int              cs;
+    rng = new(env.seed, 4711);
+    bb  = 64'(BURST_BYTES);
+    cb  = (NUM_CH > 1) ? 1 : 0;  // bulk MM2MM channel
+    cs  = (NUM_CH > 2) ? 2 : -1;  // S2MM channel
+    open_copy(0, 5, 1'b1, 0, 1, 1'b1);
+    if (cb != 0) open_copy(cb, 5);
+    if (cs > 0) open_s2mm(cs);
+    for (int i = 0; i < 3; i++) begin
+      post_fill(0, ut_desc::make_copy(
+                0, next_dst(0, 5 * BURST_BYTES) + 64'(i * 7), 3 * BURST_BYTES + 64'(i)), i,
+                64'hDEAD_BEEF_0BAD_F00D, ERR_OK, 0, e);
+      post_cp(0, ut_desc::make_copy(
+              cp_src(
+                  0
+              ) + 64'h1_0000 * longint'(i) + 64'd3,
+              next_dst(
+                  0, 2 * BURST_BYTES
+              ) + 64'd5,
+              2 * BURST_BYTES
+              ));
+      if (cb != 0) begin
+        post_cp(cb, ut_desc::make_copy(
+                cp_src(
+                    cb
+                ) + 64'h1_0000 * longint'(i) + 64'd1,
+                next_dst(
+                    cb, 4 * BURST_BYTES
+                ) + 64'd2,
+                4 * BURST_BYTES
+                ));
+        post_fill(cb, ut_desc::make_copy(
+                  0, next_dst(cb, 4 * BURST_BYTES) + 64'd30, 4 * BURST_BYTES - 3), 2 - i,
+                  64'h0000_0000_0000_00E7, ERR_OK, 0, e);
+      end
+    end
+    // write errors: SLVERR in the second destination burst, DECERR in the first
+    a = next_dst(0, 4 * BURST_BYTES);
+    env.mcfg.add_range(a + bb + 64'd12, a + bb + 64'd12, AXI_RESP_SLVERR, 1'b0, 1'b1);
+    post_fill(0, ut_desc::make_copy(0, a, 4 * BURST_BYTES), 1, 64'h0123_4567_89AB_CDEF,
+              ERR_WR_SLAVE, 0, e);
+    a = next_dst(0, 4 * BURST_BYTES);
+    env.mcfg.add_range(a + 64'd3, a + 64'd3, AXI_RESP_DECERR, 1'b0, 1'b1);
+    post_fill(0, ut_desc::make_copy(0, a, 3 * BURST_BYTES), 2, 64'h0000_0000_FFFF_FFFE,
+              ERR_WR_DECODE, 0, e);
+    post_cp(0, ut_desc::make_copy(cp_src(0) + 64'h8_0000, next_dst(0, 1000) + 64'd1, 1000));
+    env.sw.ring(0);
+    if (cb != 0) env.sw.ring(cb);
+    if (cs > 0) begin
+      for (int i = 0; i < 3; i++) begin
+        post_rx(cs, dst_base(cs) + 64'h1_0000 * longint'(i) + 64'd5, 3000, e);
+      end
+      env.sw.ring(cs);
+      for (int i = 0; i < 3; i++) void'(send_bytes(cs, 3000, rng));
+    end
+    finish_and_check(300000);
+    foreach (ok_descs[i]) void'(check_copied(ok_descs[i], $sformatf("descriptor %0d", i)));
+  endtask
+
   virtual task body();
     if (perf) perf_run();
+    else if (mix_case) mix_run();
     else if (egress_case) egress_run();
     else if (drain_case) drain_run();
     else smoke();
