@@ -9,7 +9,8 @@
 // descriptor R beat to data AR at most 4, last accepted egress beat or last write response
 // to record AWVALID at most 3 with batching off). Read side: fetcher, sequencer, scheduler,
 // read engine, landing buffer, egress packer, egress port; copy path: the landing buffer's
-// copy order, copy packer, copy writer of the write engine; write side: ingress port,
+// copy order, copy packer, fill merge, copy writer of the write engine; fill path: the
+// sequencer's fill commands, fill generator, fill merge; write side: ingress port,
 // sequencer's write address generator, write engine; completion writer for all three.
 module ut_dma_top
   import ut_cfg_pkg::*;
@@ -324,6 +325,27 @@ module ut_dma_top
   logic                                      cp_unused_lat_pop;
   logic                                      cl_unused_lat_pop;
   // verilator lint_on UNUSEDSIGNAL
+  // copy packers to fill merges, fill path (one generator and merge per copy lane)
+  logic                                      cp_mrg_valid;
+  pkt_beat_t                                 cp_mrg_beat;
+  logic                                      mrg_cp_ready;
+  logic                                      cl_mrg_valid;
+  pkt_beat_t                                 cl_mrg_beat;
+  logic                                      mrg_cl_ready;
+  logic                                      seq_fill_valid;
+  fill_cmd_t                                 seq_fill_cmd;
+  logic         [  NUM_CH-1:0]               fill_seq_room;
+  logic         [  NUM_CH-1:0]               fill_cp_seq_room;
+  logic         [  NUM_CH-1:0]               fill_cl_seq_room;
+  logic         [  NUM_CH-1:0]               seq_fill_head;
+  logic                                      fill_cp_mrg_valid;
+  pkt_beat_t                                 fill_cp_mrg_beat;
+  logic                                      mrg_fill_cp_ready;
+  logic                                      fill_cl_mrg_valid;
+  pkt_beat_t                                 fill_cl_mrg_beat;
+  logic                                      mrg_fill_cl_ready;
+  logic         [  NUM_CH-1:0]               fill_cp_busy;
+  logic         [  NUM_CH-1:0]               fill_cl_busy;
   // packer to egress port, egress port to completion writer
   logic                                      pack_egr_valid;
   logic                                      egr_pack_ready;
@@ -523,6 +545,10 @@ module ut_dma_top
       .wr_seq_plan_pop   (wr_seq_plan_pop),
       .wr_seq_cut        (wr_seq_cut),
       .wr_seq_cut_tag    (wr_seq_cut_tag),
+      .fill_seq_room     (fill_seq_room),
+      .seq_fill_valid    (seq_fill_valid),
+      .seq_fill_cmd      (seq_fill_cmd),
+      .seq_fill_head     (seq_fill_head),
       .seq_ctl_busy      (seq_ctl_busy)
   );
 
@@ -659,9 +685,9 @@ module ut_dma_top
       .pack_lbuf_pop_chan   (cp_lbuf_pop_chan),
       .lbuf_pack_rd_bank    (lbuf_cp_rd_bank),
       .lbuf_pack_rd_en      (lbuf_cp_rd_en),
-      .pack_egr_valid       (cp_wr_valid),
-      .egr_pack_ready       (wr_cp_ready),
-      .pack_egr_beat        (cp_wr_beat),
+      .pack_egr_valid       (cp_mrg_valid),
+      .egr_pack_ready       (mrg_cp_ready),
+      .pack_egr_beat        (cp_mrg_beat),
       .pack_ctl_busy        (pack_cp_busy)
   );
 
@@ -687,13 +713,99 @@ module ut_dma_top
       .pack_lbuf_pop_chan   (cl_lbuf_pop_chan),
       .lbuf_pack_rd_bank    (lbuf_cl_rd_bank),
       .lbuf_pack_rd_en      (1'b1),
-      .pack_egr_valid       (cl_wr_valid),
-      .egr_pack_ready       (wr_cl_ready),
-      .pack_egr_beat        (cl_wr_beat),
+      .pack_egr_valid       (cl_mrg_valid),
+      .egr_pack_ready       (mrg_cl_ready),
+      .pack_egr_beat        (cl_mrg_beat),
       .pack_ctl_busy        (pack_cl_busy)
   );
 
-  assign pack_ctl_busy = pack_egr_busy | pack_cp_busy | pack_cl_busy;
+
+  // ---------------------------------------------------------------- fill generators and merges
+  // One generator and one merge per copy writer input: the bulk copy lane's serves the MM2MM
+  // channels with QOS.LAT_CLASS = 0, the latency copy lane's those with 1 (a shadow, so a
+  // channel never changes lane in flight). Each merge joins its packer's and its generator's
+  // packed streams at descriptor boundaries, under the ordering rule of fills and copies of
+  // one channel. A generator gives room only for the channels of its lane.
+
+  ut_fill_gen #(
+      .LANE(FILL_LANE_BULK)
+  ) u_fill_gen_cp (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .regs_all_cfg   (regs_all_cfg),
+      .ctl_all_cmd    (ctl_all_cmd),
+      .seq_fill_valid (seq_fill_valid),
+      .seq_fill_cmd   (seq_fill_cmd),
+      .fill_seq_room  (fill_cp_seq_room),
+      .seq_fill_head  (seq_fill_head),
+      .wr_seq_plan_pop(wr_seq_plan_pop),
+      .fill_mrg_valid (fill_cp_mrg_valid),
+      .fill_mrg_beat  (fill_cp_mrg_beat),
+      .mrg_fill_ready (mrg_fill_cp_ready),
+      .fill_ctl_busy  (fill_cp_busy)
+  );
+
+  ut_fill_merge #(
+      .LANE(FILL_LANE_BULK)
+  ) u_fill_merge_cp (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .ctl_all_cmd      (ctl_all_cmd),
+      .seq_wr_plan_valid(seq_wr_plan_valid),
+      .seq_fill_head    (seq_fill_head),
+      .cp_mrg_valid     (cp_mrg_valid),
+      .cp_mrg_beat      (cp_mrg_beat),
+      .mrg_cp_ready     (mrg_cp_ready),
+      .fill_mrg_valid   (fill_cp_mrg_valid),
+      .fill_mrg_beat    (fill_cp_mrg_beat),
+      .mrg_fill_ready   (mrg_fill_cp_ready),
+      .cp_wr_valid      (cp_wr_valid),
+      .cp_wr_beat       (cp_wr_beat),
+      .wr_cp_ready      (wr_cp_ready)
+  );
+
+  ut_fill_gen #(
+      .LANE(FILL_LANE_LAT)
+  ) u_fill_gen_cl (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .regs_all_cfg   (regs_all_cfg),
+      .ctl_all_cmd    (ctl_all_cmd),
+      .seq_fill_valid (seq_fill_valid),
+      .seq_fill_cmd   (seq_fill_cmd),
+      .fill_seq_room  (fill_cl_seq_room),
+      .seq_fill_head  (seq_fill_head),
+      .wr_seq_plan_pop(wr_seq_plan_pop),
+      .fill_mrg_valid (fill_cl_mrg_valid),
+      .fill_mrg_beat  (fill_cl_mrg_beat),
+      .mrg_fill_ready (mrg_fill_cl_ready),
+      .fill_ctl_busy  (fill_cl_busy)
+  );
+
+  ut_fill_merge #(
+      .LANE(FILL_LANE_LAT)
+  ) u_fill_merge_cl (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .ctl_all_cmd      (ctl_all_cmd),
+      .seq_wr_plan_valid(seq_wr_plan_valid),
+      .seq_fill_head    (seq_fill_head),
+      .cp_mrg_valid     (cl_mrg_valid),
+      .cp_mrg_beat      (cl_mrg_beat),
+      .mrg_cp_ready     (mrg_cl_ready),
+      .fill_mrg_valid   (fill_cl_mrg_valid),
+      .fill_mrg_beat    (fill_cl_mrg_beat),
+      .mrg_fill_ready   (mrg_fill_cl_ready),
+      .cp_wr_valid      (cl_wr_valid),
+      .cp_wr_beat       (cl_wr_beat),
+      .wr_cp_ready      (wr_cl_ready)
+  );
+
+  assign fill_seq_room = fill_cp_seq_room | fill_cl_seq_room;
+
+  // The fill generators' busy bits go with the packers' (their state is the copy lanes').
+  assign pack_ctl_busy = pack_egr_busy | pack_cp_busy | pack_cl_busy | fill_cp_busy
+                       | fill_cl_busy;
 
   // ---------------------------------------------------------------- egress stream port
   ut_egress u_egress (
