@@ -804,8 +804,7 @@ module ut_dma_top
   assign fill_seq_room = fill_cp_seq_room | fill_cl_seq_room;
 
   // The fill generators' busy bits go with the packers' (their state is the copy lanes').
-  assign pack_ctl_busy = pack_egr_busy | pack_cp_busy | pack_cl_busy | fill_cp_busy
-                       | fill_cl_busy;
+  assign pack_ctl_busy = pack_egr_busy | pack_cp_busy | pack_cl_busy | fill_cp_busy | fill_cl_busy;
 
   // ---------------------------------------------------------------- egress stream port
   ut_egress u_egress (
