@@ -1155,10 +1155,12 @@ Formats, ports and configurations
    :Tests: ``grp_smoke`` (1), a directed check of the wiring in both configurations (list
       ``dv/tests/tests_groups.list``): two groups, every local channel reached both ways
       through one RW register each, a number past the group's channels, a disabled group,
-      unmapped group offsets, one map write refused for a RUNNING channel, one error event
-      into GERR_LOG with GIRQ_CAUSE and the group line read through GRP_IRQ_STATUS. Traffic
-      of several groups driven through their own pages at once, isolation on every register
-      class and reassignment under traffic are not tested yet.
+      unmapped group offsets, one map write refused for a RUNNING channel, one packet on a
+      channel of each of two groups rung through the group pages' DOORBELL (scoreboards
+      against the model), one error event into GERR_LOG with GIRQ_CAUSE and the group line
+      read through GRP_IRQ_STATUS. Rings set up through the group pages, sustained traffic
+      of several groups at once, isolation on every register class and reassignment under
+      traffic are not tested yet.
    :Assertions: ``ut_reg_bank_chk`` (``a_grp_chan_onehot0``, ``a_grp_chan_in_group``,
       ``a_grp_chan_found``, ``a_grp_no_global``, ``a_grp_hdr_onehot0``), ``ut_reg_grp_chk``
       (all).
@@ -1926,10 +1928,11 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   three positions in ``req_halt_gather``, not a cycle sweep.
 - No assertion that a chain is released only with its EOP descriptor in the store.
 - Mutants: 27 of the 30 faults of the table have not run (:doc:`mutants`).
-- Channel groups (FEA-35): only the directed ``grp_smoke``; no test drives traffic through
-  group pages (rings, doorbells and records of local channels), two groups at once,
-  isolation on every register class, a reassignment under traffic, the group lines at the
-  ``irq_grp`` port, or a group error log tie of the two event sources.
+- Channel groups (FEA-35): only the directed ``grp_smoke`` (one packet per group rung
+  through a group page's DOORBELL); no test sets rings up through group pages, drives
+  sustained traffic of several groups at once, checks isolation on every register class,
+  reassigns under traffic, reads the group lines at the ``irq_grp`` port, or reaches a group
+  error log tie of the two event sources.
 - Channel groups: the physical function's ``irq`` and the group's line both follow a
   channel's IRQ_STATUS and IRQ_EN; no register keeps a group channel's interrupt off the
   physical function's line other than GCTRL.LEVEL_IRQ_EN for every channel.

@@ -4,9 +4,10 @@
 // physical channel both ways (local numbers computed here from the map, in physical order),
 // a local number past the group's channels reading 0 and ignoring writes, unmapped group
 // offsets with PSLVERR; a map write keeping the field of a RUNNING channel and taking it
-// once STOPPED; one zero-length descriptor on a group channel: its group's GERR_LOG (code
-// from the model, local channel, ring index), GIRQ_CAUSE, the group line through
-// GRP_IRQ_STATUS with IRQ_EN and with ERR_EN, and their clears through the group page.
+// once STOPPED; packets on channels of two groups rung through their group pages'
+// doorbells, then a zero-length descriptor: its group's GERR_LOG (code from the model,
+// local channel, ring index), GIRQ_CAUSE, the group line through GRP_IRQ_STATUS with IRQ_EN
+// and with ERR_EN, and their clears through the group page.
 class ut_test_grp_smoke extends ut_test_base;
   int grp_of[NUM_CH];  // the map as this test wrote it: group, or -1
 
@@ -73,6 +74,7 @@ class ut_test_grp_smoke extends ut_test_base;
     int                gb;
     int                c_run;
     int                c_err;
+    int                c_two;
     logic       [31:0] v;
     logic       [31:0] exp_base;
     ut_exp_desc        e;
@@ -167,12 +169,22 @@ class ut_test_grp_smoke extends ut_test_base;
     if (c_run != c_err) grp_of[c_run] = ga;
     write_map();
     // ---------------------------------------------------------- error log and interrupts
+    // Traffic rung through the group pages: a packet on c_two and a packet then a
+    // zero-length descriptor on c_err, each channel's doorbell written at its sub-page (the
+    // scoreboards check the packets and records against the model).
+    c_two = (NUM_CH >= 16) ? 7 : 0;
+    open_chan(c_two, 4, 1'b1);
+    post1(c_two, data_base(c_two) + 64'h13, 64'(3 * DATA_BYTES + 5));
     open_chan(c_err, 4, 1'b1);
     env.sw.setup_irq(c_err, 1'b1, 1'b0);
     env.sw.wr(gp(grp_of[c_err], int'(GP_GIRQ_CTRL)), 32'h1 << GIRQ_CTRL_IRQ_EN);
-    post1e(c_err, data_base(c_err), 64'd0, 1'b1, 1'b1, 1'b1, e);
-    env.sw.ring(c_err);
+    post1(c_err, data_base(c_err) + 64'h7, 64'(2 * DATA_BYTES + 1));
+    post1e(c_err, data_base(c_err) + 64'h1000, 64'd0, 1'b1, 1'b1, 1'b1, e);
+    env.sw.wr(gch(grp_of[c_two], lidx(c_two), CH_DOORBELL), 32'(env.sw.prod[c_two]));
+    env.sw.wr(gch(grp_of[c_err], lidx(c_err), CH_DOORBELL), 32'(env.sw.prod[c_err]));
     finish_and_check(20000);
+    expect_reg(env.sw.ch_reg(c_two, CH_CNT_DESC), 32'h1, "CNT_DESC of the second group's channel");
+    expect_reg(env.sw.ch_reg(c_err, CH_CNT_DESC), 32'h2, "CNT_DESC of the first group's channel");
     env.wait_cycles(20);
     expect_reg(gp(grp_of[c_err], int'(GP_GERR_LOG)),
                (32'(e.index) << GERR_LOG_INDEX_LSB) | (32'(lidx(c_err
