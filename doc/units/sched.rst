@@ -426,7 +426,7 @@ pay masks; the outputs come from flops. No divide, no multiply (NUM_CH x ``r`` i
 The regulator reads ``seq_sched_pending`` (the sequencer's bypass) only into the flop of the
 held counter's event. State: per channel ``E`` (40 bits) and the two output bits; the refill
 counter; ``op`` (41 bits); the pre-pay and pay registers of each side; the event registers:
-about 820 flops in chiplet-io (estimate before synthesis).
+711 flops in chiplet-io (Yosys synth of the module alone).
 
 Bounds. With ``L`` the level and pays taken in the pay stage:
 
@@ -501,6 +501,42 @@ channel and cycle); the window bound is stated there as the level bound it follo
 
 What was run
 ------------
+
+Rate regulators (``ut_sched_rate``, ``ut_sched_rate_chk``, the integration in ``ut_sched``,
+``ut_wr_issue``, the register bank and ``ut_dma_top``), both configurations:
+
+- ``make lint`` (Verilator ``-Wall``, slang, Verible format, the C driver) and ``make
+  elab``: pass.
+- ``python3 scripts/formal.py ut_sched_rate``: ``formal: 14 passed, 0 failed`` (lb_kind,
+  cio_kind, lb_win_bmc, lb_cover, cio_cover, and five deliberate bugs: the pre-pay mask of
+  the read side and the pop mask of the write side taken out, the refill without its
+  saturation, the level compare without the fraction, the refill operand without its own
+  pay). The first, second and fourth bugs are found as inductions that no longer close (an
+  induction invariant fails: ``i_flight_level``, ``i_ok_level``), not as counterexamples of
+  the bucket properties within the depth of 6; the saturation bug gives counterexamples of
+  ``a_no_underflow`` and ``a_pay_held``; the operand bug a counterexample of
+  ``a_window_acct`` in the bounded task.
+- ``python3 scripts/formal.py ut_sched``: 44 passed, 0 failed (the harness with
+  ``rate_sched_ok`` a free input, in the reference eligibility); ``ut_wr_issue``: 26 passed,
+  0 failed (``rate_wr_ok`` tied high in that harness: the write-side gating is not in it).
+- The ``perf_`` tests (20 runs, the seeds of the lists), regulators off: every figure of the
+  README's measured results unchanged (chiplet-io: ``perf_egress`` 1,024 beats in 1,024
+  cycles, ``perf_lat_class`` worst 6 cycles, ``perf_copy`` 0.946 / 0.947 and 0.932 / 0.932,
+  ``perf_copy_stall`` 2,165 and 1,650 cycles, ``perf_copy_egress`` 1,228 cycles,
+  ``perf_s2mm`` 1,024 beats in 1,024 cycles and 3 cycles; link-bringup ``perf_egress`` 6,820
+  cycles, copy 0.162 / 0.162, S2MM 13,647 cycles).
+- ``rate_smoke`` (``tests_rate.list``, one regulated and one unregulated MM2S channel, one
+  burst per packet): passes in both configurations; chiplet-io set 8 bytes per cycle,
+  measured 8.000 (44 bursts of 512 bytes from the fifth AR on in 2,752 cycles), the
+  unregulated channel's last AR in cycle 1,947 and the regulated one's in 4,442,
+  CNT_RATE_HELD 2,701; link-bringup set 1 byte per cycle, measured 1.000 (32-byte bursts,
+  1,376 cycles). It checks the wiring only; the regulator's acceptance tests (several
+  regulated channels within 1 %, the window bound, the rate change point) are written
+  apart.
+- Not run: the regulated write side (an S2MM channel with EN = 1) at the top level; the
+  other top-level tests of the suite beyond those named here; synthesis with the timing
+  flow. Yosys ``synth`` of ``ut_sched_rate`` alone (chiplet-io, generic cells, no timing):
+  711 flops, 10,227 cells; the regulator is glue of ``ut_dma_top``, in no layout unit.
 
 The one-hot copy of the granted channel in the grant register (``seq_grant_t.chan_1h``,
 ``a_grant_chan_1h`` in ``ut_sched_chk`` and the harness), both configurations, checkers

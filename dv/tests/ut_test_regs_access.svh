@@ -67,6 +67,9 @@ class ut_test_regs_access extends ut_test_base;
     ro_write(env.sw.ch_reg(0, CH_CNT_BYTES_HI), 32'h1234_5678, "CNT_BYTES_HI");
     ro_write(env.sw.ch_reg(0, CH_CNT_OWN_MISS), 32'h1234_5678, "CNT_OWN_MISS");
     ro_write(env.sw.ch_reg(0, CH_CNT_CHAIN_STALL), 32'h1234_5678, "CNT_CHAIN_STALL");
+    ro_write(env.sw.ch_reg(0, CH_CNT_RATE_BYTES_LO), 32'h1234_5678, "CNT_RATE_BYTES_LO");
+    ro_write(env.sw.ch_reg(0, CH_CNT_RATE_BYTES_HI), 32'h1234_5678, "CNT_RATE_BYTES_HI");
+    ro_write(env.sw.ch_reg(0, CH_CNT_RATE_HELD), 32'h1234_5678, "CNT_RATE_HELD");
     env.sw.wr(env.sw.ch_reg(0, CH_ERR_LOG), 32'hFFFF_FEFF);
     expect_reg(env.sw.ch_reg(0, CH_ERR_LOG), 32'h0, "ERR_LOG after a write to its RO fields");
     // W1P bits read 0
@@ -81,7 +84,7 @@ class ut_test_regs_access extends ut_test_base;
     unmapped(16'h0FFC);
     unmapped(env.sw.ch_reg(0, 8'h48));
     unmapped(env.sw.ch_reg(0, 8'h4C));
-    unmapped(env.sw.ch_reg(0, 8'h68));
+    unmapped(env.sw.ch_reg(0, 8'h80));
     unmapped(env.sw.ch_reg(NUM_CH - 1, 8'hFC));
     if (NUM_CH < 16) begin
       unmapped(env.sw.ch_reg(NUM_CH, CH_CTRL));
