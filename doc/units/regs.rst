@@ -21,9 +21,11 @@ ut_cdc_handshake  the common crossing cell (request {address, write, write data,
                   53 bits; response {read data, PSLVERR}, 33 bits)
 ut_reg_bank       decode, access pipeline, global page, doorbell, level interrupt, record
                   event register; one ``ut_reg_chan`` per channel
-ut_reg_chan       one channel page: RW registers, QoS and direction shadows, control
-                  request pulses, error log, interrupt status, counters, first read-mux
-                  level
+ut_reg_chan       one channel page: RW registers, QoS and direction shadows, the rate
+                  regulator's copies (RATE_CTRL.EN, the depth threshold) and its counters
+                  (CNT_RATE_BYTES, CNT_RATE_HELD, from the regulator's registered events),
+                  control request pulses, error log, interrupt status, counters, first
+                  read-mux level
 ================  =========================================================================
 
 Interfaces

@@ -259,6 +259,13 @@ AW and W issue
 The issue side does not know the writers: slots of both shares, of S2MM and MM2MM
 channels, are granted, popped, written and answered alike (the slot number names the RAM).
 
+Rate regulation (:doc:`sched`, section "Rate regulators"): a data head slot of a channel
+requests only while ``rate_wr_ok`` (the regulator's registered output, the engine's one
+added input) is high for it; null, drop and drained slots request regardless. The pop
+stage gives the regulator ``wr_rate_ev`` (the grant, the popped slot's data flag and bytes,
+and the channels with a complete data head slot outside the grant register), which the
+regulator registers before use.
+
 Requests: a channel whose list of complete slots is not empty. The AW arbiter
 (``ut_sched_wr``) grants among channels with a complete head slot: latency-class channels
 first (round-robin among them), then priority levels 3 to 0 with weighted round-robin inside
