@@ -388,7 +388,7 @@ Update (pay stage, one cycle, per channel; in priority order):
   checked at elaboration); channel ``k`` gets ``E := max(0, E + op)`` with ``op = p x 2**20 -
   NUM_CH x r``, ``r`` the channel's RATE and ``p`` the bytes it pays in this cycle (0 when it
   does not pay). ``op`` is computed in the cycle before (the refill counter, the RATE
-  multiplexer by ``k + 1`` and the pre-pay inputs of that cycle), so the stage is one 41-bit
+  multiplexer by ``k + 1`` and the pre-pay inputs of that cycle), so the stage is one 42-bit
   add and a saturation on its sign. Paying before filling, ``L := min(D, L - p + NUM_CH x
   r)``, is the order the bounds below use.
 - pay, any other channel: ``E_int := E_int + p`` on the 20 integer bits (no fraction, no
@@ -418,14 +418,14 @@ side, every two on the write side); with bursts of BURST_BYTES that is 102 bytes
 in chiplet-io, above the port, and 6.4 bytes per cycle (80 % of the port) in link-bringup.
 Those cycles count in CNT_RATE_HELD when the channel has a burst waiting.
 
-Timing: every stage has at most one add or compare of at most 41 bits: the ``op``
-precompute (a 16:1 RATE multiplexer by the refill counter, a shift and a 41-bit subtract), the
+Timing: every stage has at most one add or compare of at most 42 bits: the ``op``
+precompute (a 16:1 RATE multiplexer by the refill counter, a shift and a 42-bit subtract), the
 refill add with its sign saturation, the per-channel 20-bit pay adds, the per-channel 20-bit
 compare of ``E`` with ``THR`` (and the zero test of the fraction), and the output AND with the
 pay masks; the outputs come from flops. No divide, no multiply (NUM_CH x ``r`` is a shift).
 The regulator reads ``seq_sched_pending`` (the sequencer's bypass) only into the flop of the
 held counter's event. State: per channel ``E`` (40 bits) and the two output bits; the refill
-counter; ``op`` (41 bits); the pre-pay and pay registers of each side; the event registers:
+counter; ``op`` (42 bits); the pre-pay and pay registers of each side; the event registers:
 711 flops in chiplet-io (Yosys synth of the module alone).
 
 Bounds. With ``L`` the level and pays taken in the pay stage:
