@@ -729,8 +729,8 @@ between the copy orders), both configurations, checkers bound:
   interrupt and completion-batching tests (``regs_*``, ``selftest_*``, ``reset_*``,
   ``irq_coalesce``, ``cpl_*``, ``doorbell_no_work``: 36 of 36): every one of the 340 runs of
   the top-level test lists passed at least once on that version (run directly on one build
-  per configuration, not through ``make test``). Not run: coverage, the other unit benches
-  (``wr_align`` and the common blocks).
+  per configuration, not through ``make test``); the ``wr_align`` unit bench 6 of 6. Not
+  run: coverage, the unit benches of the common blocks.
 - Unit bench ``dv/unit/lbuf`` (now with a second copy consumer for the latency copy order,
   the bulk copy consumer reading only with ``lbuf_cp_rd_en``, copy consumers popping with
   their last read, the copy mark model alternating): 12 of 12 pass; the bench's consumers

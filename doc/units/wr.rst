@@ -757,9 +757,11 @@ Copy writers and the split copy share (this version), both configurations, check
 - Formal: ``ut_wr_buf`` with three writers (lb_bmc, cio_bmc, lb_cover, cio_cover) pass and
   its 8 deliberate bugs each give a counterexample; ``ut_wr_issue`` (not changed) run again
   (figures in the commit).
-- Not run: the unit bench ``dv/unit/wr_align`` (its aligner is unchanged; the latency copy
-  writer is a third instance of it), ``s2mm_*``, ``mixed*`` and ``qos_*`` on this version,
-  synthesis.
+- The unit bench ``dv/unit/wr_align`` (the aligner is unchanged; the latency copy writer is
+  a third instance of it): 6 of 6; ``s2mm_*``, ``mixed*``, ``qos_*`` and every other run of
+  the top-level lists pass on the version with the packers' registered pop (:doc:`lbuf`,
+  What was run).
+- Not run: synthesis, coverage.
 
 Latency reserve of the write buffer, latency-class AW queue and W order (this version):
 
