@@ -391,8 +391,10 @@ its head register, as the egress packer does.
 
 ``cp_lbuf_pop_valid``, ``cl_lbuf_pop_valid``
    A copy lane pops a slot only with the read of its last beat (copy slots are never null),
-   so the two copy lanes never pop in one cycle (asserted); the landing buffer frees their
-   slots through one port of its free list.
+   so the two copy lanes never free a slot in one cycle (asserted on the pops that free a
+   slot; a pop of a draining channel is ignored and frees nothing); the landing buffer frees
+   their slots through one port of its free list. A consumer that popped later than its last
+   read (which the egress interface allows) would break this: the copy lanes must not.
 
 Cut-through of latency-class slots (``slot_head_t.wbeats``, ``BEAT_W + 1`` bits). For a slot
 with ``meta.lat`` = 1 (an egress latency-class burst or a latency-class copy burst) a head
