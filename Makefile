@@ -20,7 +20,7 @@ flist     = rtl/$(subst -,_,$(1)).f
 defines   = $(if $(filter link-bringup,$(1)),-DUT_CFG_LINK_BRINGUP,)
 SV_FILES  = $(shell git ls-files '*.sv' '*.svh')
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw format test elab formal coverage mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw format test elab formal coverage mutants mutants-eqv clean
 all: lint test elab
 
 # ------------------------------------------------------------------ lint
@@ -65,6 +65,10 @@ coverage:
 # One-line RTL faults on copies (dv/mutants/mutants.list), each run against the tests.
 mutants:
 	@python3 scripts/mutants.py
+
+# Equivalence proofs of mutants (harnesses in dv/mutants/eqy/<id>/), each with its control.
+mutants-eqv:
+	@python3 scripts/mutants_eqv.py
 
 # ------------------------------------------------------------------ formal
 # SymbiYosys proofs of dv/formal/*/ (and each proof shown to fail on a broken copy).

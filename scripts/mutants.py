@@ -12,6 +12,8 @@ one kills it. Runs follow scripts/run_tests.py (plusargs, 900 s wall-clock limit
 (build/mutants/ref/) passes it. Killed: a RESULT: FAIL line (a check or the cycle watchdog)
 or an assertion. A build error or an old text not found once is invalid; a wall-clock
 time-out is no kill. --candidates prints the lines the faults were drawn from.
+--first-only runs only each mutant's first test; a mutant that passes it is reported as
+surviving that test alone.
 A survivor may carry 'equivalent: <proof>' or 'waive: <reason>' (at most two waivers) in the
 list. Prints one line per mutant and a summary; exits 1 if a mutant survives without either,
 or is invalid.
@@ -236,7 +238,7 @@ def apply(work, m):
     return "" if str(at) == lno else f"old text now on line {at}"
 
 
-def do_mutant(m, src, out, ref, bsem, ssem):
+def do_mutant(m, src, out, ref, bsem, ssem, first_only=False):
     work = out / m["id"]
     copy_tree(src, work)
     note = apply(work, m)
@@ -249,7 +251,8 @@ def do_mutant(m, src, out, ref, bsem, ssem):
     if not first:
         return "invalid", f"test {m['test']} not in the list for {m['cfg']}", notes
     sims, ran = {}, 0
-    for bench, name, seed, plus in first + [t for t in tests if t not in first]:
+    rest = [] if first_only else [t for t in tests if t not in first]
+    for bench, name, seed, plus in first + rest:
         if bench not in sims:
             sims[bench] = build(work, m["cfg"], bench, bsem,
                                 ref.obj(m["cfg"], bench) if ref.reuse else None)
@@ -266,6 +269,9 @@ def do_mutant(m, src, out, ref, bsem, ssem):
         if res == "timeout":
             notes.append(f"{name}/{seed} {why}")
     benches = sorted(b for b in sims if b != "top")
+    if first_only:
+        return "survived", f"passed its first test ({ran} runs of {m['cfg']}); the other " \
+            "tests were not run (--first-only)", notes
     return "survived", f"passed all {ran} runs of {m['cfg']} (tb_top" + \
         "".join(f", tb_{b}" for b in benches) + ")", notes
 
@@ -284,6 +290,8 @@ def main():
                     help="simulations at once; default: half of the cores")
     ap.add_argument("--ref-jobs", type=int, default=max(2, cores // 2),
                     help="make jobs of the reference builds (before the mutants' builds)")
+    ap.add_argument("--first-only", action="store_true",
+                    help="run only each mutant's first test (its test field), not the rest")
     ap.add_argument("--no-reuse", action="store_true",
                     help="build the mutants beside the reference, without reusing its objects")
     opt = ap.parse_args()
@@ -319,7 +327,8 @@ def main():
     with cf.ThreadPoolExecutor(max_workers=opt.builds + opt.sims + 1) as pool:
         for cfg in sorted({m["cfg"] for m in muts}):  # reference builds first
             pool.submit(ref.sim, cfg, "top")
-        futs = {pool.submit(do_mutant, m, src, out, ref, bsem, ssem): m for m in muts}
+        futs = {pool.submit(do_mutant, m, src, out, ref, bsem, ssem, opt.first_only): m
+                for m in muts}
         for fut in cf.as_completed(futs):
             m = futs[fut]
             res, why, notes = fut.result()
