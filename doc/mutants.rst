@@ -84,15 +84,51 @@ of builds and simulations at once is taken from the cores (``nproc``): a quarter
 builds (each ``make -j 2``), half of them simulations; the reference build, which comes
 first, uses half of the cores. The script prints one line per mutant and a summary, and exits
 1 when a mutant survives without an equivalence proof or a waiver in the list, or is invalid.
+With ``--first-only`` only each mutant's first test runs (step 3 stops after it); a mutant
+that passes it is reported as surviving that test alone, not the suite.
+
+Equivalence proofs
+------------------
+
+A survivor whose fault cannot change what the product does is proved equivalent by a
+harness in ``dv/mutants/eqy/<id>/``, run by ``python3 scripts/mutants_eqv.py``
+(``make mutants-eqv``) into ``build/mutants_eqv/<id>/``. The script copies the file of the
+mutant's line, replaces the old text by the new one there (exactly once, as above) and
+renames its module ``<module>_mut``, so that the product's module and the mutant stand side
+by side in one proof; the harness's ``.sby`` file reads that copy. Every task must say PASS.
+Then the control: the fault that ``dv/mutants/eqy/<id>/control`` names (another mutant of the
+same file, one the suite kills, or an old and a new text of that file where the list has no
+other mutant) is put in the copy in place of the mutant's, and every task must find a
+counterexample, which shows that the harness tells a real difference. A
+failed, undecided or timed-out proof, a control not told apart, a missing tool or file is a
+failure. The list's ``equivalent`` field of the mutant names the proof.
+
+The faults that survived here change a unit's outputs for some inputs at the unit's ports,
+and are equivalent only in the product, because of what the neighbouring units never do. So
+eqy, which matches the two designs net by net and proves each partition between matched nets
+from free inputs, cannot prove them: run on the landing-slot pool proof's harness with the
+product's and the mutant's ``ut_lbuf_pool`` (link-bringup, strategy ``sby``, engine ``abc
+pdr``; stopped after 10 minutes), it had found the partition of the changed condition not
+equivalent (its inputs, the held
+counts and the head marks, are free there). The harnesses are therefore miters proved with
+SymbiYosys (``abc pdr``; eqy's ``sby`` strategy runs the same tool on its partitions): the
+mutant's copy gets the inputs of the product's module, its outputs go nowhere else, and the
+miter asserts in every cycle out of reset that they equal the product's, while the inputs
+follow the neighbouring units, either the product's own neighbours (the copy bound into an
+existing proof harness that closes the unit with them) or their rules written as
+assumptions, each with the specification section it comes from. This is not eqy or mcy,
+which the requirements name; the proof holds under the harness's assumptions.
 
 Results
 -------
 
 The table is the list of revision 7a36fd9 (the draw). Kind: C control, D datapath. File and
 line are those of the draw; whitespace of the old and new text is shown condensed. Every
-entry has been run, in link-bringup (see "What was run and what was not"): 30 of 30, **25
-killed, 5 survived**, 0 equivalent, 0 waived, 0 invalid. ``make mutants`` therefore exits 1
-(a survivor without a proof or a waiver); it is not part of CI.
+entry has been run, in link-bringup (see "What was run and what was not"): 30 of 30, **27
+killed** (two of them by tests written for them after they had survived), **2 proved
+equivalent**, **1 waived**, 0 invalid. No mutant survives without a proof or a waiver, but
+``make mutants`` has not been run as one command since (it would run every mutant again); it
+is not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -157,7 +193,8 @@ killed, 5 survived**, 0 equivalent, 0 waived, 0 invalid. ``make mutants`` theref
      - C
      - ``(mark_bulk[alloc_chan] && (free_eg_q != '0)) || !lend_ok_q;`` ->
        ``(mark_bulk[alloc_chan] && (free_eg_q != '0));``
-     - **survived**: passed all 175 runs of link_bringup (tb_top, tb_lbuf)
+     - survived all 175 runs of link_bringup (tb_top, tb_lbuf); **proved equivalent** in
+       link-bringup by a miter in the pool proof (Survivors)
    * - apb-state-frozen
      - ``regs/ut_apb_front.sv:83``
      - C
@@ -173,7 +210,8 @@ killed, 5 survived**, 0 equivalent, 0 waived, 0 invalid. ``make mutants`` theref
      - ``fetch/ut_desc_fetch_walk.sv:236``
      - C
      - ``disc_d = res_q[c] - OCC_W'(cmp_hit);`` -> ``disc_d = res_q[c];``
-     - **survived**: passed all 170 runs of link_bringup (tb_top)
+     - survived all 170 runs of link_bringup (tb_top) and drain_fetch_race, the test written
+       for it; **proved equivalent** in link-bringup by a miter (Survivors)
    * - wbt-slow-next-b
      - ``wr/ut_wr_btrack.sv:193``
      - C
@@ -207,7 +245,8 @@ killed, 5 survived**, 0 equivalent, 0 waived, 0 invalid. ``make mutants`` theref
      - C
      - ``assign egr_hit = egr_cpl_rsp_valid && (egr_cpl_rsp.chan == CH_ID) && !drain;`` ->
        ``assign egr_hit = egr_cpl_rsp_valid && (egr_cpl_rsp.chan == CH_ID);``
-     - **survived**: passed all 170 runs of link_bringup (tb_top)
+     - survived all 170 runs of link_bringup (tb_top); **waived**: argued equivalent, not
+       proved (Survivors)
    * - regs-batch-to-mask-low
      - ``regs/ut_reg_bank.sv:213``
      - D
@@ -238,13 +277,17 @@ killed, 5 survived**, 0 equivalent, 0 waived, 0 invalid. ``make mutants`` theref
      - D
      - ``page_word[W_CNT_STALL] = cnt_chain_stall_q;`` -> ``page_word[W_CNT_STALL] =
        cnt_own_miss_q;``
-     - **survived**: passed all 170 runs of link_bringup (tb_top)
+     - killed by regs_counters_apart (seed 1), the test written for it: ``RESULT: FAIL``
+       CNT_CHAIN_STALL after the chain stall reads 0x00000000, expected 0x00000001 (4
+       errors); it had survived all 170 runs of link_bringup (tb_top)
    * - regs-word-slice-short
      - ``regs/ut_reg_bank.sv:123``
      - D
      - ``assign dec_word = cdc_bank_addr[PAGE_LSB-1:2];`` -> ``assign dec_word =
        cdc_bank_addr[PAGE_LSB-2:2];``
-     - **survived**: passed all 170 runs of link_bringup (tb_top)
+     - killed by regs_page_alias (seed 1), the test written for it: ``RESULT: FAIL`` apb:
+       read of 0x0080 gave PSLVERR=0, expected 1 (20 errors); it had survived all 170 runs of
+       link_bringup (tb_top)
    * - pool-eg-reserve-ge
      - ``lbuf/ut_lbuf_pool.sv:79``
      - C
@@ -278,27 +321,94 @@ killed, 5 survived**, 0 equivalent, 0 waived, 0 invalid. ``make mutants`` theref
 Survivors
 ---------
 
-Five mutants survived every counted run of link-bringup (``tb_top``, and ``tb_lbuf`` for the
-landing-buffer line). None has a new test, an equivalence proof or a waiver yet; each is a
-gap of the suite until one of them is made (README, known issues):
+Five mutants survived every counted run of link-bringup at first (``tb_top``, and ``tb_lbuf``
+for the landing-buffer line). Each was then read against the specification: two got a new
+register test that kills them; one got a new drain test, which it survives, and was then
+proved equivalent in the product; one more was proved equivalent in the product; one is
+waived as equivalent by argument (one of the two waivers allowed). The new tests are in
+``dv/tests/tests_signoff.list``; each was written from the specification, not from the
+mutant, and passes on the product in both configurations.
 
-* **walk-disc-drain-hit** (control, ``fetch/ut_desc_fetch_walk.sv``): the walker's count of
-  reserved prefetch entries to discard no longer falls when a fetch of a draining channel
-  completes in the same cycle; no test tells the difference.
-* **cpl-egr-hit-in-drain** (control, ``cpl/ut_cpl_chan.sv``): an egress response of a
-  draining channel is taken by its completion queue. The flush of a drain clears the queue
-  in every cycle in which the completion writer is not collecting the channel, and no record
-  is requested while the drain lasts; that the fault is equivalent is argued, not proved.
 * **regs-stall-reads-own** (datapath, ``regs/ut_reg_chan.sv``): CNT_CHAIN_STALL reads the
-  ownership-miss counter. No link-bringup test reads the two counters with different values.
-* **regs-word-slice-short** (datapath, ``regs/ut_reg_bank.sv``): the word decode of a page
-  drops its top bit, so the upper half of a page aliases the lower half; no link-bringup test
-  tells a register of the upper half from its alias.
-* **pool-eg-lend-ignored** (control, ``lbuf/ut_lbuf_pool.sv``): an egress burst without the
-  bulk head mark that finds only the egress pool's last slots is charged to the egress pool
-  when no copy slot may be lent. The scheduler grants such a burst only on a lendable copy
-  slot, so the fault may be unreachable from the product's scheduler (the ``ut_lbuf_pool``
-  proof, which drives the pool from the scheduler, is not run on mutants); not proved.
+  ownership-miss counter. No test read the two counters with different values (in chain_timeout
+  both are 1). New test ``regs_counters_apart`` (Registers, "Channel page", Counters): a chain's
+  SOP descriptor alone is published and counted in the doorbell, so it is broken by the
+  partial-chain timeout without any unpublished descriptor being fetched: CNT_CHAIN_STALL must
+  read 1 and CNT_OWN_MISS 0; then one descriptor with the wrong phase and three doorbells of the
+  same count: CNT_OWN_MISS must equal the descriptor reads of the channel on the descriptor port
+  (3 in link-bringup) while CNT_CHAIN_STALL stays 1. Killed (table).
+* **regs-word-slice-short** (datapath, ``regs/ut_reg_bank.sv``): the word decode of a page drops
+  its top bit, so the upper half of a page (offsets 0x80 to 0xFC, all unmapped) aliases the
+  lower half. regs_access checks unmapped offsets, but none whose lower-half twin is a register.
+  New test ``regs_page_alias`` (Registers, "Access rules": PSLVERR, read data 0, no effect): for
+  every register of the global page and of each channel page of the configuration, with the RW
+  registers set to values other than 0, the offset 0x80 above it is read and written; PSLVERR,
+  0, and the register keeps its value. Killed (table).
+* **walk-disc-drain-hit** (control, ``fetch/ut_desc_fetch_walk.sv``): in a cycle of a drain (or
+  a ring reset) with a descriptor of the channel completing, the walker's count of descriptors
+  to discard is set to the reservations without that completion, one too many. New test
+  ``drain_fetch_race`` (Descriptor fetcher, "Drain, halt, abort"): four one-burst descriptors,
+  the descriptor port answering after 40 cycles, and DRAIN written 0 to 95 cycles after the
+  doorbell in 96 rounds, so that fetches of the channel complete in drain cycles (the bench
+  counts the rounds in which the last beat of a descriptor read of the channel is followed by a
+  cycle with the drain command high, and requires one: 96 of 96 in link-bringup, 21 of 96 in
+  chiplet-io); each round must stop with nothing outstanding and no packet open, and after an
+  abort the next round's descriptors are fetched and sent; at the end a drain with nothing in
+  flight and a start without an abort, and six descriptors complete. It passes on the mutant
+  (``--first-only``), and the reading shows why: in every cycle of a drain the count is set
+  again from the reservations, so the fault's excess lasts one cycle and only while the drain is
+  high, when the assembler discards every descriptor of the channel anyway (the drain is part of
+  its discard condition); the drain falls only after the channel controller has seen the
+  channel's busy vector, which includes the reservations, clear for two cycles, by which time
+  the count is 0 with or without the fault. **Proved equivalent** in link-bringup
+  (``dv/mutants/eqy/walk-disc-drain-hit/``, ``make mutants-eqv``): the miter gives the product's
+  ring walkers and the mutant's copy the same free inputs under two assumptions, the
+  controller's idle rule (Channel controller, "States and transitions", Idle; Descriptor
+  fetcher, "Busy vector": a drain falls, or the ring reset comes, only after two cycles without
+  a reservation of the channel) and the assembler's (a completion names a channel with a
+  reservation), and asserts that the AR, the counts, the grants and the events are equal (the AR
+  and the error event only while valid, as they are datapath registers without reset, and the
+  grant's channel only with a grant; a first version of the miter that compared them in every
+  cycle failed, and its trace was not examined) and the discard condition as the assembler reads
+  it (discard flag, drain or ring reset): ``abc pdr`` PASS (474 s and, in the final run, 462 s).
+  The control (the harness folder's fault: after a rollback one more descriptor counted for
+  discarding) gives a counterexample (``a_eqv_discard`` at step 5, 24 s).
+* **cpl-egr-hit-in-drain** (control, ``cpl/ut_cpl_chan.sv``): an egress response of a draining
+  channel is taken by its completion queue. Waived as equivalent, argued (Completion writer,
+  "Drain, halt and abort"; Channel controller, "States and transitions", Idle): the response
+  changes only the channel's response queue, its registered complete count and batch timer, and
+  only in the cycles in which the record writer is still taking a burst of the channel that
+  began before the drain (outside them the flush clears the queue in the same cycle). The
+  records of that burst already had their responses queued (the burst was started on the
+  registered complete count), so the head record is formed from the queue as without the fault;
+  the request is off while the drain is high and the writer reads the batch size only when it
+  starts a burst; the busy vector does not change, because such a response pairs with entries
+  still in the queue (no entry is pushed or popped out of order during a drain). In the first
+  drain cycle after the burst the flush clears all of it, and the drain falls only after the
+  channel controller has seen the channel's busy vector clear for two cycles. No test can tell
+  it. A miter was tried and is not kept: ``ut_cpl`` with free inputs under the controller's
+  idle rule, the sequencer's room rule and a response rule (a response ends no more entries
+  than wait for one), the mutant's copy bound beside each channel queue. ``abc pdr`` gave a
+  counterexample after 1,250 s on the head-record comparison, and a bounded run (``smtbmc``,
+  depth 11) one at step 7 in which no drain is ever high, where the two copies compute the same
+  logic: the harness, not the fault, differs there (most likely a datapath register without
+  reset compared, or a connection of the bound copy); it was not resolved, so this mutant
+  stays waived, not proved.
+* **pool-eg-lend-ignored** (control, ``lbuf/ut_lbuf_pool.sv``): an egress burst without the bulk
+  head mark that finds only the egress pool's last slots is charged to the egress pool when no
+  copy slot may be lent; the mutant charges it to the lent slots. **Proved equivalent** in
+  link-bringup (``dv/mutants/eqy/pool-eg-lend-ignored/``, ``make mutants-eqv``): the miter binds
+  the mutant's copy of ``ut_lbuf_pool`` beside the product's inside the landing-slot pool proof
+  of :doc:`formal`, where the product's scheduler grants on the product pool's status, and
+  asserts that the copy charges every allocation to the same pool and holds the same counts and
+  status in every cycle: ``abc pdr`` PASS (433 s and, in the final run, 788 s). The control
+  (the fault of pool-eg-reserve-ge, which the suite kills, in the copy instead) gives a
+  counterexample (first run: ``a_eqv_held`` and ``a_eqv_status`` at step 58; final run:
+  ``a_eqv_charge`` at step 29). The proof holds under that harness's
+  assumptions (Landing buffer, "Landing-slot pools": a head mark does not change between a
+  grant's decision and its allocation, and no two grants are made while the latency order looks
+  empty), which are argued there, not proved; chiplet-io was not run (its pool proof did not
+  finish in 25 minutes).
 
 One line was read for a gap before its run, and a test was written for it:
 
@@ -315,8 +425,8 @@ B, where STOPPED must read 0; then STOPPED, one MSI write and the model's record
 mutant's first test in the list and kills it (table); whether an older test would also kill
 it was not run (the script stops at the first kill), so the gap is argued, not shown.
 
-Waivers: none used (at most two are allowed). No equivalence proof was made; no harness is
-under ``dv/mutants/equiv/``.
+Waivers: one used (at most two are allowed), cpl-egr-hit-in-drain, with its reason in the
+list. Equivalence proofs: walk-disc-drain-hit and pool-eg-lend-ignored, both in link-bringup.
 
 The 27 entries not run at the draw were run afterwards with ``python3 scripts/mutants.py
 --only <ids> --builds 2`` and ``--builds 3`` (two processes, each with its own reference
@@ -348,3 +458,31 @@ What was run and what was not
   only).
 * The runs of ``dv/known_issues.list`` fail on the reference copy and are left out by the
   script; each mutant runs in link-bringup only, on the seed of its list line.
+* The survivors, on the ``rtl/`` of revision ``4498bdb`` (each drawn old text still occurs
+  once): ``python3 scripts/mutants.py --only
+  regs-stall-reads-own,regs-word-slice-short,walk-disc-drain-hit --builds 1 --sims 2
+  --ref-jobs 2 --first-only`` with the three new tests in the list (each mutant's first test,
+  which the reference copy passes): regs-stall-reads-own killed by regs_counters_apart,
+  regs-word-slice-short killed by regs_page_alias, walk-disc-drain-hit survives
+  drain_fetch_race (table); about 45 minutes on the loaded machine (three bench builds one
+  after the other). The new tests on the product, link-bringup, seed 1, from a build of the
+  committed files: regs_page_alias, regs_counters_apart (3 fetches of the
+  unpublished descriptor) and drain_fetch_race (96 of 96 rounds with a fetch completing in a
+  drain cycle) PASS; the reference copy of the run above passed them too.
+  The same three in chiplet-io, seed 1: PASS (drain_fetch_race: 21 of 96 rounds with a fetch
+  completing in a drain cycle; regs_counters_apart: 3 fetches).
+* ``python3 scripts/mutants_eqv.py`` (``make mutants-eqv``), the final run of both harnesses
+  with their controls, link-bringup: pool-eg-lend-ignored proof PASS (788 s), control told
+  apart (381 s); walk-disc-drain-hit proof PASS (462 s), control told apart (24 s); "all
+  proved". Earlier runs of the same harnesses: the pool proof alone (PASS, 433 s) and its control
+  (FAIL as required, 424 s); the walker proof without its control (PASS, 474 s), after a first
+  version that compared the AR at all times failed. The tried ``ut_cpl`` miter: see Survivors.
+* eqy on pool-eg-lend-ignored, as a first try: the landing-slot pool proof's harness with the
+  product's ``ut_lbuf_pool`` as gold and the mutant's as gate (link-bringup, default
+  partitioning, strategy ``sby`` with ``abc pdr``), stopped after 10 minutes: 450 partitions
+  proved, the partition of the changed condition (``a_eg_take``) not equivalent, the rest
+  not run. Its configuration is not kept.
+* Not run: the suite's other tests against the three mutants of this round (the script
+  stopped at the kill, or ran the first test only); chiplet-io for any mutant or proof; a
+  proof of cpl-egr-hit-in-drain
+  (the tried miter failed on a difference of its harness; waived).

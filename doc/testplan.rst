@@ -1816,10 +1816,12 @@ formal                         ``make formal`` (``scripts/formal.py``): harnesse
 mutants (30 one-line faults)   ``make mutants`` (``scripts/mutants.py``, list
                                ``dv/mutants/mutants.list``, :doc:`mutants`): 30 lines drawn
                                once with shuf across every unit of revision 7a36fd9 (15
-                               control, 15 datapath), to run in link-bringup: 3 run, all 3
-                               killed (one by ``stop_cpl_writes``, written for it), 27 not
-                               run (one bench build per fault, 8 to 80 minutes each on the
-                               shared machine). Not in CI. The
+                               control, 15 datapath), run in link-bringup: 27 killed (three
+                               by tests written for them: ``stop_cpl_writes``,
+                               ``regs_counters_apart``, ``regs_page_alias``), 2 proved
+                               equivalent by miters (``make mutants-eqv``), 1 waived (one
+                               bench build per fault, 8 to 80 minutes each on the shared
+                               machine). Not in CI. The
                                hand-picked faults of :doc:`dv_faults` are a separate table.
 gate-level test (synthesized   ``make gate`` (``scripts/gate.py sim``, :doc:`synthesis`, section
 link-bringup netlist)          Gate-level and X-start): ``tb_top`` with its bound port checkers
@@ -1909,7 +1911,8 @@ Items with no test, or a weaker one than the requirement asks, one line each:
 - Halt with a packet's closing beat cut at every cycle after an acceptance (TC-MM-20 sweep):
   three positions in ``req_halt_gather``, not a cycle sweep.
 - No assertion that a chain is released only with its EOP descriptor in the store.
-- Mutants: 27 of the 30 faults of the table have not run (:doc:`mutants`).
+- Mutants: one of the 30 faults of the table is waived as equivalent by argument, not
+  proved (:doc:`mutants`, Survivors).
 
 Write side (S2MM)
 -----------------

@@ -8,7 +8,7 @@
 //   its busy vector, which includes the walker's reservations, was clear in the two cycles
 //   before; the ring reset follows a drain (ABORTING) and is one cycle long; accept is
 //   never high with drain;
-// - assembler (Descriptor fetcher, "Descriptor assembly"): a completion names a channel
+// - assembler (Descriptor fetcher, "Assembly and early checks"): a completion names a channel
 //   with a reservation (every completed descriptor returns one), at most one per cycle.
 // Asserted in every cycle out of reset: every output of the copy equals the product's (the
 // AR, the grant's channel and the error event while valid), the discard flags as the

@@ -197,7 +197,7 @@ Sign-off figures, each run by its make target (revision named):
 | RTL branches (coverage, ebfd15c)        | 98.0 %         | 99.5 %         | 90 %       |
 | covergroup bins hit (coverage, ebfd15c) | 761 of 761     | 545 of 545     | all        |
 | proofs, bounded checks, covers and bug runs (formal, ebfd15c) | 196 passed, 0 failed (61 tasks, 135 bug runs), both configurations | | all pass |
-| mutants (mutants, drawn on 7a36fd9)     | 30 run in link-bringup: 25 killed, 5 survived | | survivors tested, proved or waived (at most 2) |
+| mutants (mutants, drawn on 7a36fd9; mutants-eqv) | 30 run in link-bringup: 27 killed (2 by tests written for them), 2 proved equivalent by miters (SymbiYosys, not eqy or mcy), 1 waived | | survivors tested, proved or waived (at most 2) |
 | layout, unit by unit (pnr)              | | 10 of 18 units laid out (0548de0): 9 clean, ut_chan_ctl -1.4 ps WC setup | 18 clean |
 | netlist test, mixed3_random seed 1 (gate) | | passes (netlist of 96754e5) | passes |
 | netlist from X, control outputs known after reset (xstart) | | 15 of 15 known (netlist of 96754e5) | all known |
@@ -235,13 +235,17 @@ Release 1.0 is not signed off: the misses below stand.
   arbitration and head register): 2,091.2 ps with the budget rule's reserves against a 2,000
   ps period; they need a register in the RTL. The assembled design is not timed after
   layout; the fetcher's, landing buffer's and top level's own glue logic is in no layout.
-- Mutants: of the 30 faults drawn once across every unit (revision 7a36fd9), 25 are killed
-  and 5 survive with no new test, proof or waiver yet (`doc/mutants.rst`, Survivors): a
-  drain-time discard count of the fetcher's walker, an egress response taken by a draining
-  channel's completion queue (argued equivalent, not proved), CNT_CHAIN_STALL read from the
-  ownership-miss counter, the upper half of a register page aliasing the lower half, and a
-  pool charge of the landing buffer that the scheduler may never reach. `make mutants`
-  therefore fails, and it is not in CI: one bench build per fault takes about 8 minutes.
+- Mutants: of the 30 faults drawn once across every unit (revision 7a36fd9), 27 are killed,
+  two of them by tests written for them (`regs_counters_apart`, `regs_page_alias`; link-bringup
+  and chiplet-io pass them). Two are proved equivalent in link-bringup only (`make
+  mutants-eqv`), by SymbiYosys miters that assume the neighbouring units' rules (the drain-time
+  discard count of the fetcher's walker; a pool charge of the landing buffer, under the pool
+  proof's assumptions), not by eqy or mcy as the requirements name: eqy, matching net by
+  net, found the changed condition not equivalent at the unit's boundary. One is waived as
+  equivalent by argument, not proved (an egress response taken by a draining channel's
+  completion queue; a miter tried for it failed on its own harness and is not kept;
+  `doc/mutants.rst`, Survivors). `make mutants` has not been run as one
+  command since and is not in CI: one bench build per fault takes 8 to 20 minutes.
 - Formal: the write engine's B tracking and write-buffer credit counters are bounded model
   checks only (link-bringup 8 cycles from reset, chiplet-io 4 and 6), not proofs; PDR did not
   decide them. The landing-slot pool proof (`ut_lbuf_pool`) runs in link-bringup only (the
