@@ -281,7 +281,7 @@ beat is of its channel). Both are bound in ``rtl/fill/fill_chk.f``.
 
 What was run for the fill path (both configurations, every checker bound, the suite's
 build and run options): ``make lint`` (Verilator ``-Wall``, slang, Verible format) and
-``make elab`` pass. The directed smoke tests of ``dv/tests/tests_fill.list`` (seed 1, 10
+``make elab`` pass. The directed smoke tests of ``dv/tests/tests_fill.list`` (seed 1, 12
 runs) pass. ``fill_smoke``: on two MM2MM channels, fills of the three modes
 (1-D and 3-D, unaligned heads and tails, a 4 KB crossing, a keyhole destination, a source
 address beyond the address space) between copies of the same channel, back-to-back fills,
@@ -310,7 +310,11 @@ start); link-bringup 1,024 beats in 6,820 cycles, as perf_egress there.
 fills and copies of a bulk MM2MM channel and, in chiplet-io, three S2MM packets of a third
 channel at the same time; a fill with SLVERR on its second burst (WR_SLAVE) and one with
 DECERR on its first (WR_DECODE), later bursts written: every record, write and byte
-matched (chiplet-io 77 of 77 writes, link-bringup 89 of 89).
+matched (chiplet-io 77 of 77 writes, link-bringup 89 of 89). ``fill_halt_smoke``: RUN = 0
+in the middle of eight descriptors of four bursts, fills and copies in turn (read latency
+200, write latency 100): STOPPED with nothing outstanding, 1 to 7 records in order with all
+their bursts answered, the other descriptors not started, and all of them completed after
+RUN resumed them.
 The copy tests with the merge in front of the copy writer: ``mm2mm_*``, ``perf_copy``,
 ``perf_copy_stall``, ``perf_copy_egress``, ``mixed3_random``, ``mixed_random``,
 ``lat_class_*``, ``req_*_cp`` and ``lbuf_lend_*``: 88 passed, 0 failed, and
@@ -324,8 +328,7 @@ seeds 1 and 2) caught it through the copy aligner's ``a_src_hold``, and the hold
 it.
 
 Not run or not built for the fill path: random fill tests (random shapes, offsets and
-mixes), halt and error-halt of a channel during a fill, other seeds, the reference model's
-own fill; no formal harness covers the fetcher, the sequencer or the
+mixes), error-halt of a channel during a fill, other seeds, the reference model's own fill; no formal harness covers the fetcher, the sequencer or the
 fill path; no synthesis (the generator's mode-2 beat has DATA_BYTES / 4 parallel 32-bit adds
 into the output register, the merge adds a 16:1 plan-head select and an AND into the copy
 packer's ready). The second copy lane (``FILL_LANE_BULK`` and ``FILL_LANE_LAT`` instances)

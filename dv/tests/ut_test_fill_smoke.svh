@@ -26,11 +26,16 @@
 // them fills whose second destination burst gets SLVERR and whose first gets DECERR
 // (WR_SLAVE, WR_DECODE, the later bursts still written), beside fills and copies of a bulk
 // MM2MM channel and S2MM packets of a third channel (where the configuration has them).
+// fill_halt_smoke: RUN = 0 while a channel works on eight descriptors of four bursts, fills
+// and copies in turn (read latency 200, write latency 100), once its first destination
+// burst is on the bus: at STOPPED nothing outstanding, 1 to 7 records, the first ones in
+// order with all their bursts answered, the others not started; RUN resumes them.
 class ut_test_fill_smoke extends ut_test_mm2mm_base;
   local bit perf;
   local bit drain_case;
   local bit egress_case;
   local bit mix_case;
+  local bit halt_case;
   local longint unsigned scratch_next[NUM_CH];
   local longint unsigned dst_next[NUM_CH];
   local ut_desc ok_descs[$];  // the model's copies of the fills and copies that complete OK
@@ -42,6 +47,7 @@ class ut_test_fill_smoke extends ut_test_mm2mm_base;
     drain_case      = (name == "fill_drain_smoke");
     egress_case     = (name == "fill_egress_smoke");
     mix_case        = (name == "fill_mix_smoke");
+    halt_case       = (name == "fill_halt_smoke");
     watchdog_cycles = 400000;
     cmon            = new();
     env.mport.add_observer(cmon);
@@ -407,8 +413,83 @@ class ut_test_fill_smoke extends ut_test_mm2mm_base;
     foreach (ok_descs[i]) void'(check_copied(ok_descs[i], $sformatf("descriptor %0d", i)));
   endtask
 
+  local task halt_run();
+    ut_exp_desc es     [$];
+    ut_exp_desc rest   [$];
+    ut_exp_desc now_exp[$];
+    ut_exp_desc e;
+    ut_desc     d;
+    int         n;
+    env.mcfg.rd_latency = 200;
+    env.mcfg.wr_latency = 100;
+    open_copy(0, 5);
+    for (int i = 0; i < 8; i++) begin
+      if (i % 2 == 0) begin
+        post_fill(0, ut_desc::make_copy(0, next_dst(0, 5 * BURST_BYTES) + 64'd5, 4 * BURST_BYTES),
+                  (i / 2) % 3, 64'h6655_4433_2211_0099, ERR_OK, 0, e);
+        void'(ok_descs.pop_back());
+      end else begin
+        d = ut_desc::make_copy(
+            cp_src(
+                0
+            ) + 64'(i) * 64'h1_0000 + 64'd3,
+            next_dst(
+                0, 5 * BURST_BYTES
+            ) + 64'd5,
+            4 * BURST_BYTES
+        );
+        post_copy(0, d, e);
+      end
+      es.push_back(e);
+    end
+    env.sw.ring(0);
+    wait_wr_bursts(0, 1, 20000);
+    env.sw.halt(0);
+    expect_stopped(0, 60000);
+    void'(ut_dv_report::check(
+        env.mport.outstanding() == 0,
+        $sformatf(
+            "%s: STOPPED with data-port bursts outstanding", name)
+    ));
+    n = env.cpl_sb.records[0];
+    void'(ut_dv_report::check(
+        n >= 1 && n < 8, $sformatf("%s: %0d records after the halt, expected 1 to 7", name, n)
+    ));
+    foreach (es[i]) begin
+      if (es[i].recorded) begin
+        void'(ut_dv_report::check(
+            i < n && es[i].wr_done,
+            $sformatf(
+                "%s: descriptor %0d recorded out of order or with bursts unanswered", name, i)
+        ));
+      end else begin
+        void'(ut_dv_report::check(
+            !ut_cpl_sb::copy_started(
+                es[i]
+            ),
+            $sformatf(
+                "%s: descriptor %0d started but has no record", name, i)
+        ));
+        rest.push_back(es[i]);
+      end
+    end
+    env.wait_cycles(50);
+    env.end_check();
+    foreach (es[i]) if (es[i].recorded) void'(check_copied(es[i].d, $sformatf("desc %0d", i)));
+    expect_resume(0, rest, now_exp);
+    env.sw.start(0);
+    finish_and_check(200000);
+    foreach (now_exp[i]) begin
+      void'(ut_dv_report::check(
+          now_exp[i].recorded, $sformatf("%s: no record of resumed descriptor %0d", name, i)
+      ));
+      void'(check_copied(now_exp[i].d, $sformatf("resumed desc %0d", i)));
+    end
+  endtask
+
   virtual task body();
     if (perf) perf_run();
+    else if (halt_case) halt_run();
     else if (mix_case) mix_run();
     else if (egress_case) egress_run();
     else if (drain_case) drain_run();

@@ -253,7 +253,8 @@ class ut_test_sel;
         ut_test_base       t;
         ut_test_fill_smoke t_fill;
         if (name == "fill_smoke" || name == "fill_perf_smoke" || name == "fill_drain_smoke"
-            || name == "fill_egress_smoke" || name == "fill_mix_smoke") begin
+            || name == "fill_egress_smoke" || name == "fill_mix_smoke"
+            || name == "fill_halt_smoke") begin
           t_fill = new(env, name);
           return t_fill;
         end

@@ -291,12 +291,12 @@ Release 1.0 is not signed off: the misses below stand.
   token-bucket rate regulators, channel groups with register pages for virtual functions
   (reserved in the map).
 - Fill and pattern-write descriptors (OPCODE 1 on MM2MM channels, `doc/formats.rst`) are
-  built but tested only by five directed smoke tests (`dv/tests/tests_fill.list`: the
-  three modes with copies of the same channel, early codes, drain and abort, egress beside
-  fills, a latency-class channel, write errors and S2MM traffic beside fills; 64 KiB fill at 40-cycle write latency, chiplet-io: 0.959 write beats per cycle,
+  built but tested only by six directed smoke tests (`dv/tests/tests_fill.list`: the
+  three modes with copies of the same channel, early codes, drain and abort, halt, egress
+  beside fills, a latency-class channel, write errors and S2MM traffic beside fills; 64 KiB fill at 40-cycle write latency, chiplet-io: 0.959 write beats per cycle,
   target 0.9; egress beside two fills 1,024 beats in 1,024 cycles); the reference model has
-  no fill of its own yet (the smoke tests give it an equivalent copy), and random and halt
-  fill tests are not written yet. Only one copy lane exists in this release, so one fill
+  no fill of its own yet (the smoke tests give it an equivalent copy), and random fill
+  tests are not written yet. Only one copy lane exists in this release, so one fill
   generator serves every MM2MM channel.
 - Apart from `lat_class_both` (above), no test fails. Cases the tests do not reach yet, or
   reach only in part, are listed one a line at the end of `doc/testplan.rst`.
