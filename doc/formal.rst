@@ -1399,6 +1399,16 @@ and 135 deliberate-bug runs, ``formal: 196 passed, 0 failed``, 237 s wall time o
 with no other work. The per-task times in the sections above and in the paragraphs below
 are from the earlier runs they name.
 
+The copy lanes (three writers in the write buffer; the other blocks' RTL unchanged but for
+package constants): ``python3 scripts/formal.py --build <folder> ut_wr_buf`` 4 tasks pass
+(lb_bmc, cio_bmc, lb_cover, cio_cover) and its 8 deliberate-bug runs each give a
+counterexample (the bug runs on the harness before its cover of three allocations in one
+cycle, unreachable with two channels, was replaced); ``ut_wr_issue`` with its bugs:
+``formal: 26 passed, 0 failed``; ``ut_sched`` with its bugs: ``formal: 47 passed, 0
+failed``; ``ut_lbuf_pool`` lb_pdr (332.9 s) and lb_cover pass without the bug runs (its bug
+runs are listed in the commit that follows them, if they finished). Not run on this version:
+the other blocks, ``make formal`` as a whole.
+
 The one-hot read grant (``seq_grant_t.chan_1h``, ``a_grant_chan_1h`` added to the ut_sched
 harness, ``i_s1_copy`` comparing the valid bit and the channel) and the landing-buffer
 status computed for each outcome of the drain free: ``python3 scripts/formal.py -j 3
