@@ -1405,9 +1405,9 @@ package constants): ``python3 scripts/formal.py --build <folder> ut_wr_buf`` 4 t
 counterexample (the bug runs on the harness before its cover of three allocations in one
 cycle, unreachable with two channels, was replaced); ``ut_wr_issue`` with its bugs:
 ``formal: 26 passed, 0 failed``; ``ut_sched`` with its bugs: ``formal: 47 passed, 0
-failed``; ``ut_lbuf_pool`` lb_pdr (332.9 s) and lb_cover pass without the bug runs (its bug
-runs are listed in the commit that follows them, if they finished). Not run on this version:
-the other blocks, ``make formal`` as a whole.
+failed``; ``ut_lbuf_pool`` with its bugs: ``formal: 9 passed, 0 failed`` (lb_pdr 170.3 s,
+lb_cover 156.9 s, 7 bug runs each caught). Not run on this version: the other blocks,
+``make formal`` as a whole.
 
 The one-hot read grant (``seq_grant_t.chan_1h``, ``a_grant_chan_1h`` added to the ut_sched
 harness, ``i_s1_copy`` comparing the valid bit and the channel) and the landing-buffer
