@@ -146,7 +146,16 @@ void ut_dma_start(ut_dma_chan_t *ch)
   wr(ch, UT_DMA_CH_CTRL, ch->ctrl | UT_DMA_CTRL_RUN);
 }
 
+/* Writes descriptor x into the next slot with word 0 bits op0 (OPCODE and, for a fill,
+ * FILL_MODE) and 32-bit words 12 and 13 (FILL_PATTERN of a fill, else 0). */
+static int post_desc(ut_dma_chan_t *ch, const ut_dma_xfer_t *x, uint32_t op0, uint64_t w3);
+
 int ut_dma_post(ut_dma_chan_t *ch, const ut_dma_xfer_t *x)
+{
+  return post_desc(ch, x, UT_DMA_DESC_OPCODE_MOVE << UT_DMA_DESC_OPCODE_SHIFT, 0u);
+}
+
+static int post_desc(ut_dma_chan_t *ch, const ut_dma_xfer_t *x, uint32_t op0, uint64_t w3)
 {
   volatile ut_dma_desc_t *d;
   uint32_t in_use = (ch->prod - ch->cons) & UT_DMA_IDX_MASK;
@@ -173,14 +182,14 @@ int ut_dma_post(ut_dma_chan_t *ch, const ut_dma_xfer_t *x)
   d->w[9]  = UT_DMA_CPU_TO_LE32((uint32_t)(x->dst_addr >> 32) & 0xFFFFu);
   d->w[10] = UT_DMA_CPU_TO_LE32((uint32_t)x->dst_y_stride);
   d->w[11] = UT_DMA_CPU_TO_LE32((uint32_t)x->dst_z_stride);
-  for (k = 12; k < 16u; k++) {
+  d->w[12] = UT_DMA_CPU_TO_LE32((uint32_t)w3);
+  d->w[13] = UT_DMA_CPU_TO_LE32((uint32_t)(w3 >> 32));
+  for (k = 14; k < 16u; k++) {
     d->w[k] = 0u;
   }
   UT_DMA_BARRIER();
   /* Word 0 carries PHASE: this store hands the descriptor to the engine. */
-  d->w[0] = UT_DMA_CPU_TO_LE32((x->flags & flag_mask) |
-                               (UT_DMA_DESC_OPCODE_MOVE << UT_DMA_DESC_OPCODE_SHIFT) |
-                               lap_phase(ch, ch->prod));
+  d->w[0] = UT_DMA_CPU_TO_LE32((x->flags & flag_mask) | op0 | lap_phase(ch, ch->prod));
   ch->prod = (ch->prod + 1u) & UT_DMA_IDX_MASK;
   return UT_DMA_OK;
 }
@@ -240,6 +249,41 @@ int ut_dma_post_copy(ut_dma_chan_t *ch, const ut_dma_side_t *src, const ut_dma_s
   }
   x.user_tag = user_tag;
   return ut_dma_post(ch, &x);
+}
+
+int ut_dma_post_fill(ut_dma_chan_t *ch, const ut_dma_side_t *dst, uint32_t x_len,
+                     uint16_t y_count, uint16_t z_count, unsigned mode, uint64_t pattern,
+                     uint32_t flags, uint32_t user_tag)
+{
+  ut_dma_xfer_t x;
+  uint32_t dir;
+
+  if (ch == NULL || dst == NULL) {
+    return UT_DMA_E_ARG;
+  }
+  dir = (ch->ctrl & UT_DMA_CTRL_DIR_MASK) >> UT_DMA_CTRL_DIR_SHIFT;
+  if (dir != UT_DMA_DIR_MM2MM || mode > UT_DMA_FILL_INCR32 || (flags & ~UT_DMA_DESC_IRQ) != 0u ||
+      x_len == 0u || y_count == 0u || z_count == 0u) {
+    return UT_DMA_E_ARG;
+  }
+  x.src_addr = 0u;
+  x.dst_addr = dst->addr;
+  x.x_len = x_len;
+  x.y_count = y_count;
+  x.z_count = z_count;
+  x.src_y_stride = 0;
+  x.src_z_stride = 0;
+  x.dst_y_stride = dst->y_stride;
+  x.dst_z_stride = dst->z_stride;
+  x.flags = flags | UT_DMA_DESC_SOP | UT_DMA_DESC_EOP;
+  if (dst->keyhole) {
+    x.flags |= UT_DMA_DESC_DST_KEYHOLE;
+  }
+  x.user_tag = user_tag;
+  return post_desc(ch, &x,
+                   (UT_DMA_DESC_OPCODE_FILL << UT_DMA_DESC_OPCODE_SHIFT) |
+                   ((uint32_t)mode << UT_DMA_DESC_FILL_MODE_SHIFT),
+                   pattern);
 }
 
 void ut_dma_set_drop_mode(ut_dma_chan_t *ch, int on)

@@ -53,6 +53,13 @@ void     ut_dma_reg_write(void *dev, uint32_t offset, uint32_t value);
 #define UT_DMA_DESC_DST_KEYHOLE (1u << 5)
 #define UT_DMA_DESC_OPCODE_SHIFT 8u
 #define UT_DMA_DESC_OPCODE_MOVE 0u
+#define UT_DMA_DESC_OPCODE_FILL 1u
+#define UT_DMA_DESC_FILL_MODE_SHIFT 12u
+
+/* FILL_MODE of a fill descriptor (word 0 bits 13:12; FILL_PATTERN in word 3 bits 63:0). */
+#define UT_DMA_FILL_BYTE      0u   /* the constant byte in pattern bits 7:0 */
+#define UT_DMA_FILL_PATTERN64 1u   /* the 64-bit pattern repeated */
+#define UT_DMA_FILL_INCR32    2u   /* 32-bit words from the seed in pattern bits 31:0, +1 each */
 
 /* A descriptor as 16 little-endian 32-bit words (64 bytes, 64-byte aligned). */
 typedef struct {
@@ -171,6 +178,17 @@ int ut_dma_post_rx(ut_dma_chan_t *ch, uint64_t dst, uint32_t len, uint32_t flags
 int ut_dma_post_copy(ut_dma_chan_t *ch, const ut_dma_side_t *src, const ut_dma_side_t *dst,
                      uint32_t x_len, uint16_t y_count, uint16_t z_count, uint32_t flags,
                      uint32_t user_tag);
+
+/* MM2MM fill: posts one fill of a 3-D block of x_len bytes per row, y_count rows and
+ * z_count planes at dst (bus address, strides, or a keyhole), written with FILL_MODE mode
+ * (UT_DMA_FILL_BYTE, _PATTERN64 or _INCR32) and FILL_PATTERN pattern; nothing is read and
+ * the source fields are written 0. SOP and EOP are written 1. The record's BYTES are the
+ * bytes of the block, its ERR the first failing write burst's code. flags may add
+ * UT_DMA_DESC_IRQ. UT_DMA_E_ARG when the channel's direction is not MM2MM, mode is not one
+ * of the three, a count is 0 or flags has other bits. No doorbell. */
+int ut_dma_post_fill(ut_dma_chan_t *ch, const ut_dma_side_t *dst, uint32_t x_len,
+                     uint16_t y_count, uint16_t z_count, unsigned mode, uint64_t pattern,
+                     uint32_t flags, uint32_t user_tag);
 
 /* S2MM drop mode (CTRL.DROP_MODE, reaches the ingress port at once): ingress beats that
  * find no buffer are dropped and counted in CNT_DROPS instead of holding the stream. */

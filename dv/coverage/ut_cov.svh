@@ -17,6 +17,11 @@
 // first failing source word by its position) and write errors (first failing destination
 // burst by its position), and which side decided the code. Write credits, write-buffer
 // shares and landing-pool lending are sampled inside the design (ut_cov_wbuf, ut_cov_lbuf).
+// Fill descriptors (OPCODE FILL, sampled by the model at prediction): FILL_MODE, keyhole or
+// INCR destination, 1-D, rows or planes, length class, lane groups of the head (first byte)
+// and tail (last byte of a row) of an INCR destination, and the outcome: OK, the early
+// codes (INTERNAL, WR_DECODE range, DESC_FORMAT) and the write-response codes (WR_SLAVE,
+// WR_DECODE) with the position of the deciding burst.
 class ut_cov;
   // sampled values
   int x_cls;
@@ -74,6 +79,16 @@ class ut_cov;
   int ce_wr_resp;
   int ce_wr_pos;
   int ce_order;
+  // fill
+  int cf_mode;
+  int cf_kh;
+  int cf_dims;
+  int cf_len;
+  int cf_head;
+  int cf_tail;
+  int cf_err;
+  int cf_resp;
+  int cf_pos;
   ut_axi_port_cfg dport_cfg;  // data port: its error ranges give the copy's read responses
 
   covergroup cg_shape;
@@ -288,6 +303,38 @@ class ut_cov;
     x_wr: cross cp_wr_resp, cp_wr_pos;
   endgroup
 
+  // Fill descriptors: shape, pattern mode and destination kind (no early code); head and
+  // tail lane groups of INCR destinations (quarters of the word); outcome and, for a
+  // write-response code, the position of the deciding burst.
+  covergroup cg_fill;
+    cf_mode: coverpoint cf_mode {bins byte_const = {0}; bins pattern64 = {1}; bins incr32 = {2};}
+    cf_kh: coverpoint cf_kh {bins incr = {0}; bins keyhole = {1};}
+    cf_dims: coverpoint cf_dims {bins one_d = {0}; bins rows = {1}; bins planes = {2};}
+    cf_len: coverpoint cf_len {bins below_word = {0}; bins below_burst = {1}; bins bursts = {2};}
+    cf_head: coverpoint cf_head {bins grp[] = {[0 : 3]};}
+    cf_tail: coverpoint cf_tail {bins grp[] = {[0 : 3]};}
+    x_mode_kh: cross cf_mode, cf_kh;
+    x_mode_dims: cross cf_mode, cf_dims;
+    x_mode_len: cross cf_mode, cf_len;
+    x_head_tail: cross cf_head, cf_tail;
+  endgroup
+
+  covergroup cg_fill_err;
+    cf_err: coverpoint cf_err {
+      bins ok = {0};
+      bins internal = {1};
+      bins range = {2};
+      bins desc_format = {3};
+      bins wr_slave = {4};
+      bins wr_decode = {5};
+    }
+    cf_resp: coverpoint cf_resp {bins wr_slave = {4}; bins wr_decode = {5};}
+    cf_pos: coverpoint cf_pos {
+      bins first = {0}; bins middle = {1}; bins last = {2}; bins single = {3};
+    }
+    x_resp_pos: cross cf_resp, cf_pos;
+  endgroup
+
   covergroup cg_in_route;
     cp_route: coverpoint route_beyond {bins not_s2mm = {0}; bins beyond = {1};}
   endgroup
@@ -305,6 +352,8 @@ class ut_cov;
     cg_wlimit    = new();
     cg_copy      = new();
     cg_copy_err  = new();
+    cg_fill      = new();
+    cg_fill_err  = new();
     cg_shape     = new();
     cg_offsets   = new();
     cg_chain     = new();
@@ -389,6 +438,10 @@ class ut_cov;
 
   function void sample_wdesc(ut_exp_desc e, int fail_pos);
     int n;
+    if (e.fill) begin
+      sample_fill(e, fail_pos);
+      return;
+    end
     n = e.bursts.size();
     wd_eop = int'(e.wr_eop);
     wd_empty = int'(e.wr_fill == 0);
@@ -412,6 +465,38 @@ class ut_cov;
       if (e.wr_eop || e.wr_fill == e.d.nbytes()) cg_pkt_end.sample();
     end
     pe_in_beat = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------- fill
+  // A fill descriptor at prediction: fail_pos is the index of the deciding burst (-1: none).
+  function void sample_fill(ut_exp_desc e, int fail_pos);
+    ut_desc          d;
+    longint unsigned w;
+    longint unsigned x;
+    d = e.d;
+    w = 64'(ut_pkg::DATA_BYTES);
+    x = longint'(d.x_len);
+    if (e.rec_bytes == 0) begin
+      // early code: no burst
+      cf_err = (e.err == ERR_INTERNAL) ? 1 : (e.err == ERR_WR_DECODE) ? 2 :
+               (e.err == ERR_DESC_FORMAT) ? 3 : -1;
+      cf_resp = -1;
+      cf_pos = -1;
+      cg_fill_err.sample();
+      return;
+    end
+    cf_mode = int'(d.fill_mode);
+    cf_kh   = int'(d.dst_keyhole);
+    cf_dims = (d.z_count > 1) ? 2 : (d.y_count > 1) ? 1 : 0;
+    cf_len  = (d.nbytes() < w) ? 0 : (d.nbytes() < 64'(ut_pkg::BURST_BYTES)) ? 1 : 2;
+    cf_head = d.dst_keyhole ? -1 : int'((d.dst_addr % w) * 4 / w);
+    cf_tail = d.dst_keyhole ? -1 : int'(((d.dst_addr + x - 1) % w) * 4 / w);
+    cg_fill.sample();
+    cf_err  = (e.err == ERR_OK) ? 0 : (e.err == ERR_WR_SLAVE) ? 4 :
+              (e.err == ERR_WR_DECODE) ? 5 : -1;
+    cf_resp = (fail_pos < 0) ? -1 : cf_err;
+    cf_pos = (fail_pos < 0) ? -1 : pos_cls(fail_pos, e.bursts.size());
+    cg_fill_err.sample();
   endfunction
 
   // ---------------------------------------------------------------- copy path

@@ -1,8 +1,16 @@
 // ut_desc: one descriptor as software writes it (specification: descriptor format).
 // Fields in their natural types; to_raw() packs them into the 64-byte little-endian layout
-// of ut_pkg::desc_raw_t (word 3 and the reserved fields zero); from_raw() is the inverse.
+// of ut_pkg::desc_raw_t (the reserved fields zero); from_raw() is the inverse.
 // nbytes() is X_LEN x Y_COUNT x Z_COUNT without truncation (the format check needs it).
+// Fill descriptors (OPCODE FILL): FILL_MODE (word 0 bits 13:12) and FILL_PATTERN (word 3
+// bits 63:0) are placed by their bit positions in the descriptor, not by field names of the
+// packed type; make_fill() builds one (destination fields only, SOP = EOP = 1).
 class ut_desc;
+  localparam bit [3:0] OPC_MOVE = 4'd0;
+  localparam bit [3:0] OPC_FILL = 4'd1;
+  localparam int FillModeLsb = 12;  // word 0 bits 13:12
+  localparam int FillPatternLsb = 384;  // word 3 bits 63:0
+
   bit                     phase;
   bit                     sop                                     = 1'b1;
   bit                     eop                                     = 1'b1;
@@ -20,6 +28,8 @@ class ut_desc;
   longint unsigned        dst_addr;
   int                     dst_y_stride;
   int                     dst_z_stride;
+  bit              [ 1:0] fill_mode;
+  bit              [63:0] fill_pattern;
 
   // A one-dimensional descriptor of len bytes at src.
   static function ut_desc make(longint unsigned src, longint unsigned len, bit sop = 1'b1,
@@ -56,6 +66,31 @@ class ut_desc;
     return d;
   endfunction
 
+  // A fill descriptor (OPCODE FILL, SOP = EOP = 1): x_len bytes per row, y rows, z planes
+  // of the destination with its strides or a keyhole, written with FILL_MODE mode and
+  // FILL_PATTERN pattern; the source fields are zero.
+  static function ut_desc make_fill(longint unsigned dst, longint unsigned x_len, int y = 1,
+                                    int z = 1, int dst_ys = 0, int dst_zs = 0, bit dst_kh = 1'b0,
+                                    bit [1:0] mode = 2'd0, bit [63:0] pattern = 64'h0);
+    ut_desc d;
+    d              = new();
+    d.opcode       = OPC_FILL;
+    d.dst_addr     = dst;
+    d.x_len        = 32'(x_len);
+    d.y_count      = 16'(y);
+    d.z_count      = 16'(z);
+    d.dst_y_stride = dst_ys;
+    d.dst_z_stride = dst_zs;
+    d.dst_keyhole  = dst_kh;
+    d.fill_mode    = mode;
+    d.fill_pattern = pattern;
+    return d;
+  endfunction
+
+  function bit is_fill();
+    return opcode == OPC_FILL;
+  endfunction
+
   function ut_desc copy();
     ut_desc d;
     d              = new();
@@ -76,6 +111,8 @@ class ut_desc;
     d.dst_addr     = dst_addr;
     d.dst_y_stride = dst_y_stride;
     d.dst_z_stride = dst_z_stride;
+    d.fill_mode    = fill_mode;
+    d.fill_pattern = fill_pattern;
     return d;
   endfunction
 
@@ -85,24 +122,27 @@ class ut_desc;
 
   function desc_raw_t to_raw();
     desc_raw_t r;
-    r              = '0;
-    r.phase        = phase;
-    r.sop          = sop;
-    r.eop          = eop;
-    r.irq          = irq;
-    r.src_keyhole  = src_keyhole;
-    r.dst_keyhole  = dst_keyhole;
-    r.opcode       = opcode;
-    r.x_len        = x_len;
-    r.y_count      = y_count;
-    r.z_count      = z_count;
-    r.user_tag     = user_tag;
-    r.src_addr     = src_addr[47:0];
-    r.src_y_stride = src_y_stride;
-    r.src_z_stride = src_z_stride;
-    r.dst_addr     = dst_addr[47:0];
-    r.dst_y_stride = dst_y_stride;
-    r.dst_z_stride = dst_z_stride;
+    r                     = '0;
+    r.phase               = phase;
+    r.sop                 = sop;
+    r.eop                 = eop;
+    r.irq                 = irq;
+    r.src_keyhole         = src_keyhole;
+    r.dst_keyhole         = dst_keyhole;
+    r.opcode              = opcode;
+    r.x_len               = x_len;
+    r.y_count             = y_count;
+    r.z_count             = z_count;
+    r.user_tag            = user_tag;
+    r.src_addr            = src_addr[47:0];
+    r.src_y_stride        = src_y_stride;
+    r.src_z_stride        = src_z_stride;
+    r.dst_addr            = dst_addr[47:0];
+    r.dst_y_stride        = dst_y_stride;
+    r.dst_z_stride        = dst_z_stride;
+    // fill fields by bit position (word 0 bits 13:12, word 3 bits 63:0)
+    r[FillModeLsb+:2]     = fill_mode;
+    r[FillPatternLsb+:64] = fill_pattern;
     return r;
   endfunction
 
@@ -124,13 +164,16 @@ class ut_desc;
     dst_addr     = longint'(r.dst_addr);
     dst_y_stride = r.dst_y_stride;
     dst_z_stride = r.dst_z_stride;
+    // fill fields by bit position
+    fill_mode    = r[FillModeLsb+:2];
+    fill_pattern = r[FillPatternLsb+:64];
   endfunction
 
   function string sprint();
     return $sformatf(
         {
           "desc sop=%0d eop=%0d irq=%0d kh=%0d/%0d op=%0d x=%0d y=%0d z=%0d ",
-          "src=0x%0h ys=%0d zs=%0d dst=0x%0h ys=%0d zs=%0d tag=0x%0h"
+          "src=0x%0h ys=%0d zs=%0d dst=0x%0h ys=%0d zs=%0d tag=0x%0h%s"
         },
         sop,
         eop,
@@ -147,7 +190,10 @@ class ut_desc;
         dst_addr,
         dst_y_stride,
         dst_z_stride,
-        user_tag
+        user_tag,
+        (opcode == OPC_FILL) ? $sformatf(
+            " fill %0d 0x%016h", fill_mode, fill_pattern
+        ) : ""
     );
   endfunction
 endclass

@@ -13,6 +13,9 @@
 // receives), its bursts are the whole destination plan, its record EOP is the
 // descriptor's flag; cp_rd_first is the first byte whose source beat the data port answers
 // with an error (-1: none) and cp_fail_burst the burst that decided the code (-1: none).
+// A fill descriptor (fill, and wr when it has no early code) is predicted the same way
+// from its pattern bytes (fill_data), with no read: cp_fail_burst is its first failing
+// burst.
 
 class ut_exp_desc;
   int chan;
@@ -51,6 +54,9 @@ class ut_exp_desc;
   longint cp_rd_first = -1;  // first byte of a failing source beat, or -1
   err_e cp_rd_err;  // that beat's read code
   int cp_fail_burst = -1;  // destination burst whose read or write event decided the code
+  // fill (OPCODE FILL): no read; its bursts and code as a copy's, from the pattern bytes
+  bit fill;
+  byte unsigned fill_data[$];  // the block's bytes in transfer order
 
   function ut_cpl_rec rec();
     ut_cpl_rec r;
@@ -74,7 +80,12 @@ class ut_exp_desc;
         err,
         rec_bytes,
         optional ? " optional" : "",
-        copy ? $sformatf(
+        fill ? $sformatf(
+            " FILL mode %0d bursts=%0d, deciding burst %0d",
+            d.fill_mode,
+            bursts.size(),
+            cp_fail_burst
+        ) : copy ? $sformatf(
             " MM2MM bursts=%0d first read error at byte %0d, deciding burst %0d",
             bursts.size(),
             cp_rd_first,

@@ -57,6 +57,11 @@
 //                                    (keyhole: its word) is guarded with guard_bytes on
 //                                    each side
 //   guard_bytes                      the guard band on each side of a destination row
+// Fill (OPCODE FILL, predict_fill, on the directions of fill_accepted): no read; early
+// DESC_FORMAT (a direction that does not accept it, FILL_MODE 3), INTERNAL, WR_DECODE for
+// the destination extent; otherwise the destination plan as for a copy with the pattern
+// bytes of fill_byte(d, k) in transfer order, the code of the first failing burst, every
+// destination row guarded. fill_bytes(d, data) gives the block; fill_beats(d) the beats.
 // Register read-back: qos_readback(w) is the value QOS reads after a write of w.
 // A copy's source must not overlap a destination whose bursts are still expected (the
 // engine gives no order between a read and an earlier write): predict reports it.
@@ -104,14 +109,20 @@ class ut_model;
   // ------------------------------------------------------------ early checks
   // First failing early check in the order of the specification: DESC_FORMAT, INTERNAL
   // (zero count), RD_DECODE (source extent), WR_DECODE (destination extent).
+  // A fill descriptor has no source: no source range check; a fill on a direction that
+  // does not accept it, or with the reserved FILL_MODE, is DESC_FORMAT.
   virtual function err_e early_code(ut_model_chan m, ut_desc d);
     longint lo;
     longint hi;
-    if (d.opcode != OPCODE_MOVE) return ERR_DESC_FORMAT;
+    if (d.is_fill()) begin
+      if (!fill_accepted(m.dir) || d.fill_mode == 2'd3) return ERR_DESC_FORMAT;
+    end else if (d.opcode != OPCODE_MOVE) begin
+      return ERR_DESC_FORMAT;
+    end
     if (m.chain_open == d.sop) return ERR_DESC_FORMAT;  // SOP inside a chain or missing
     if (d.nbytes() > 64'hFFFF_FFFF_FFFF) return ERR_DESC_FORMAT;
     if (d.x_len == 0 || d.y_count == 0 || d.z_count == 0) return ERR_INTERNAL;
-    if (m.dir != DIR_S2MM) begin
+    if (m.dir != DIR_S2MM && !d.is_fill()) begin
       ut_addr_gen::extent(d.src_addr, longint'(d.x_len), int'(d.y_count), int'(d.z_count),
                           d.src_y_stride, d.src_z_stride, d.src_keyhole, DATA_BYTES, lo, hi);
       if (ut_addr_gen::beyond_top(lo, hi, d.src_addr)) return ERR_RD_DECODE;
@@ -257,6 +268,10 @@ class ut_model;
 
   // Write side: S2MM and MM2MM descriptors.
   virtual function void predict_write_side(ut_model_chan m, ut_exp_desc e);
+    if (e.d.is_fill() && fill_accepted(m.dir)) begin
+      predict_fill(m, e);
+      return;
+    end
     if (m.dir == DIR_MM2MM) begin
       predict_mm2mm(m, e);
       return;
@@ -354,6 +369,123 @@ class ut_model;
     count_irq(m, e);
     if (cov != null) cov.sample_wdesc(e, e.cp_fail_burst);
     if (e.err != ERR_OK && !m.cont_on_err) m.relax_after(e.seq);
+  endfunction
+
+  // ------------------------------------------------------------ fill (OPCODE FILL)
+  // Directions whose channels accept a fill descriptor; on the others it is DESC_FORMAT.
+  virtual function bit fill_accepted(dir_e dir);
+    return dir == DIR_MM2MM;
+  endfunction
+
+  // Byte k (transfer order: rows in order, planes in order) of the block that fill
+  // descriptor d writes: FILL_MODE 0 the byte FILL_PATTERN[7:0]; 1 byte k mod 8 of the
+  // 64-bit FILL_PATTERN; 2 byte k mod 4 of the 32-bit word SEED + k div 4 (modulo 2**32),
+  // SEED = FILL_PATTERN[31:0].
+  static function byte unsigned fill_byte(ut_desc d, longint unsigned k);
+    logic [31:0] v;
+    case (d.fill_mode)
+      2'd0: return d.fill_pattern[7:0];
+      2'd1: return d.fill_pattern[8*int'(k%8)+:8];
+      default: begin
+        v = d.fill_pattern[31:0] + 32'(k / 4);
+        return v[8*int'(k%4)+:8];
+      end
+    endcase
+  endfunction
+
+  // The bytes of the block of fill descriptor d, in transfer order.
+  virtual function void fill_bytes(ut_desc d, ref byte unsigned data[$]);
+    data.delete();
+    for (longint unsigned k = 0; k < d.nbytes(); k++) data.push_back(fill_byte(d, k));
+  endfunction
+
+  // A fill descriptor on a channel that accepts it: early code (DESC_FORMAT, INTERNAL,
+  // WR_DECODE for the destination extent; record of 0 bytes, EOP = the descriptor's flag,
+  // no bus access), else the destination burst plan (as for a copy: 3-D rows with signed
+  // strides split at 4 KB and burst-limit boundaries, a keyhole as FIXED bursts at its word
+  // with the bytes from lane 0) filled with the pattern bytes in transfer order, no read,
+  // and the code of the first burst in address-walk order whose write response fails
+  // (DECERR: WR_DECODE; SLVERR or EXOKAY: WR_SLAVE). The record has every byte, the
+  // descriptor's EOP flag and that code, after the last B. Every destination row is guarded.
+  virtual function void predict_fill(ut_model_chan m, ut_exp_desc e);
+    ut_desc       d;
+    ut_exp_wburst x;
+    longint       k;
+    d             = e.d;
+    e.fill        = 1'b1;
+    e.err         = early_code(m, d);
+    m.chain_open  = !d.eop && (d.sop || m.chain_open);
+    e.rec_eop_set = 1'b0;
+    e.rec_bytes   = 0;
+    if (e.err != ERR_OK) begin
+      m.exp_q.push_back(e);
+      count_irq(m, e);
+      if (cov != null) cov.sample_fill(e, -1);
+      if (!m.cont_on_err) m.relax_after(e.seq);
+      return;
+    end
+    e.wr        = 1'b1;
+    e.rec_bytes = d.nbytes();
+    fill_bytes(d, e.fill_data);
+    plan_bursts(m, e);
+    guard_dest(d);
+    k = 0;
+    foreach (e.plan[j]) begin
+      x = e.plan[j];
+      for (int i = 0; i < x.nbytes; i++) x.data.push_back(e.fill_data[k+i]);
+      x.fill = x.nbytes;
+      k += x.nbytes;
+      e.bursts.push_back(x);
+      close_burst(m, x);
+    end
+    if (k != longint'(d.nbytes())) begin
+      ut_dv_report::error($sformatf("model: fill plan of %0d bytes for %s", k, d.sprint()));
+    end
+    e.wr_fill     = d.nbytes();
+    e.wr_plan_idx = e.plan.size();
+    e.plan.delete();
+    e.err       = fill_code(e);
+    e.wr_ended  = 1'b1;
+    e.wr_eop    = d.eop;
+    e.wr_b_left = e.bursts.size();
+    e.wr_done   = (e.bursts.size() == 0);
+    m.exp_q.push_back(e);
+    count_irq(m, e);
+    if (cov != null) cov.sample_wdesc(e, e.cp_fail_burst);
+    if (e.err != ERR_OK && !m.cont_on_err) m.relax_after(e.seq);
+  endfunction
+
+  // The code of fill expectation e: its first burst in address-walk order whose write
+  // response fails (cp_fail_burst is set to it, -1 when none).
+  virtual function err_e fill_code(ut_exp_desc e);
+    ut_exp_wburst x;
+    e.cp_fail_burst = -1;
+    foreach (e.bursts[j]) begin
+      x = e.bursts[j];
+      if (x.resp == AXI_RESP_DECERR || x.resp == AXI_RESP_SLVERR || x.resp == AXI_RESP_EXOKAY) begin
+        e.cp_fail_burst = j;
+        return (x.resp == AXI_RESP_DECERR) ? ERR_WR_DECODE : ERR_WR_SLAVE;
+      end
+    end
+    return ERR_OK;
+  endfunction
+
+  // Data beats fill descriptor d writes (every destination burst of the plan at the
+  // current write burst limit); for throughput figures.
+  function longint unsigned fill_beats(ut_desc d);
+    ut_exp_desc      t;
+    ut_model_chan    scratch;
+    longint unsigned n;
+    scratch = new(0);
+    t       = new();
+    t.d     = d;
+    plan_bursts(scratch, t);
+    n = 0;
+    foreach (t.plan[i]) begin
+      t.plan[i].fill = t.plan[i].nbytes;
+      n += 64'(t.plan[i].beats());
+    end
+    return n;
   endfunction
 
   // Read code of an access to data-port word w (its error ranges, on reads).

@@ -189,7 +189,7 @@ class ut_cpl_sb extends ut_axi_observer;
     records[c] = 0;
   endfunction
 
-  // A burst of copy descriptor e has been seen on the data port.
+  // A burst of copy or fill descriptor e has been seen on the data port.
   static function bit copy_started(ut_exp_desc e);
     foreach (e.bursts[i]) if (e.bursts[i].seen) return 1'b1;
     return 1'b0;
@@ -209,8 +209,8 @@ class ut_cpl_sb extends ut_axi_observer;
     if (!m.all_optional(why)) ut_dv_report::error($sformatf("cpl: ch%0d %s", c, why));
     if (m.mode == UT_EXP_HALT) begin
       foreach (m.exp_q[i]) begin
-        // a halt finishes an accepted copy: one that wrote a byte has its record
-        if (m.exp_q[i].copy && copy_started(m.exp_q[i])) begin
+        // a halt finishes an accepted copy or fill: one that wrote a byte has its record
+        if ((m.exp_q[i].copy || m.exp_q[i].fill) && copy_started(m.exp_q[i])) begin
           ut_dv_report::error(
               $sformatf(
               "cpl: ch%0d index %0d copy wrote bytes, no record after a halt", c, m.exp_q[i].index

@@ -7,7 +7,7 @@
 // until its next start). While a ring is full it rings the doorbell for what it has posted
 // and waits for records. S2MM channels: direction and drop mode written at setup (so the
 // ingress port routes to the channel from then on), AXI attributes, the write burst limit,
-// CNT_DROPS and GERR (IN_ROUTE) reads.
+// CNT_DROPS and GERR (IN_ROUTE) reads. Fill descriptors: post_fill() builds and posts one.
 class ut_sw_driver;
   ut_apb_master apb;
   ut_mem mem;
@@ -286,6 +286,18 @@ class ut_sw_driver;
     e       = model.predict(c, idx, d.phase, d);
     prod[c] = (prod[c] + 1) % PIDX_MOD;
     posted[c]++;
+  endtask
+
+  // Fill builder: post a fill descriptor (OPCODE FILL, SOP = EOP = 1, FILL_MODE mode and
+  // FILL_PATTERN pattern, the destination block of x_len bytes per row, y rows, z planes
+  // with its strides or a keyhole; the source fields zero) at the next ring position.
+  task post_fill(input int c, input longint unsigned dst, input longint unsigned x_len, input int y,
+                 input int z, input int ys, input int zs, input bit keyhole, input bit [1:0] mode,
+                 input bit [63:0] pattern, input bit [31:0] tag, output ut_exp_desc e);
+    ut_desc d;
+    d          = ut_desc::make_fill(dst, x_len, y, z, ys, zs, keyhole, mode, pattern);
+    d.user_tag = tag;
+    post(c, d, e);
   endtask
 
   // Write descriptor d at the next ring position with the wrong phase (not published) and

@@ -330,7 +330,7 @@ virtual class ut_test_perf_copy_base extends ut_test_base;
 
   // ------------------------------------------------------------ background traffic
   // Keep every background channel busy: called between the test's own steps.
-  task topup();
+  virtual task topup();
     ut_exp_desc e;
     int         c;
     int         n;

@@ -1,0 +1,12 @@
+// ut_tests_fill: the test classes of fill descriptors (OPCODE FILL), included by ut_dv_pkg.
+`include "ut_test_fill_base.svh"
+`include "ut_test_fill_model.svh"
+`include "ut_test_fill_modes.svh"
+`include "ut_test_fill_random.svh"
+`include "ut_test_fill_mixed.svh"
+`include "ut_test_fill_drain.svh"
+`include "ut_test_fill_abort.svh"
+`include "ut_test_fill_early_err.svh"
+`include "ut_test_fill_wr_err.svh"
+`include "ut_test_perf_fill.svh"
+`include "ut_test_perf_fill_egress.svh"
