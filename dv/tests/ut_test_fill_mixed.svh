@@ -4,8 +4,9 @@
 // descriptor order across the two kinds (the completion scoreboard matches every record to
 // the oldest expectation of the channel, index and fields). Beside it (chiplet-io): copies
 // on channels 1 and 2, S2MM packets into receive buffers on channel 3, MM2S one-burst
-// packets on channel 4, and fills alone on channel 5, all kept topped up; link-bringup:
-// S2MM on channel 1. Stress: AR, AW and W stalls, RVALID and BVALID gaps, read latency 30
+// packets on channel 4, and fills alone on channel 5 in the latency class (its copy lane),
+// all kept topped up; link-bringup: S2MM on channel 1, and channel 0 in the latency class
+// on even seeds. Stress: AR, AW and W stalls, RVALID and BVALID gaps, read latency 30
 // with jitter, write latency 2 to 120, out-of-order returns, sink backpressure. Checks:
 // every scoreboard (egress bytes, write bursts, records in order, guard bands), the bench's
 // walk of every fill destination and of every copy destination.
@@ -29,7 +30,8 @@ class ut_test_fill_mixed extends ut_test_fill_base;
     env.mcfg.wr_latency   = int'(rng.range(2, 120));
     env.mcfg.reorder      = 1'b1;
     bg_copy_rand_src      = 1'b1;
-    open_copy(0, 4);
+    // link-bringup, even seeds: channel 0 in the latency class (its copy lane)
+    open_copy(0, 4, 1'b1, 0, 1, (NUM_CH <= 5) && (env.seed % 2 == 0));
     if (NUM_CH > 5) begin
       for (int c = 1; c <= 2; c++) begin
         open_copy(c, 4);
@@ -40,7 +42,7 @@ class ut_test_fill_mixed extends ut_test_fill_base;
       open_chan(4, 5);
       bg_mm2s.push_back(4);
       bg_mm2s_depth = 12;
-      open_copy(5, 4);
+      open_copy(5, 4, 1'b1, 0, 1, 1'b1);  // the latency class
       bg_fill.push_back(5);
     end else begin
       open_s2mm(1, 4);

@@ -8,6 +8,7 @@ class ut_test_sel_fill;
     ut_test_fill_mixed       t_fill_mixed;
     ut_test_fill_drain       t_fill_drain;
     ut_test_fill_abort       t_fill_abort;
+    ut_test_fill_halt        t_fill_halt;
     ut_test_fill_early_err   t_fill_early_err;
     ut_test_fill_wr_err      t_fill_wr_err;
     ut_test_perf_fill        t_perf_fill;
@@ -36,6 +37,10 @@ class ut_test_sel_fill;
       "fill_abort": begin
         t_fill_abort = new(env);
         return t_fill_abort;
+      end
+      "fill_halt": begin
+        t_fill_halt = new(env);
+        return t_fill_halt;
       end
       "fill_early_err": begin
         t_fill_early_err = new(env);

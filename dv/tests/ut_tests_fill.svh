@@ -6,6 +6,7 @@
 `include "ut_test_fill_mixed.svh"
 `include "ut_test_fill_drain.svh"
 `include "ut_test_fill_abort.svh"
+`include "ut_test_fill_halt.svh"
 `include "ut_test_fill_early_err.svh"
 `include "ut_test_fill_wr_err.svh"
 `include "ut_test_perf_fill.svh"
