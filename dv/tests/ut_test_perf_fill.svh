@@ -6,7 +6,9 @@
 // about 8 KiB back to back (modes in turn). Each measurement also checks that the channel
 // read nothing, that exactly the words of the destination were written (no extra beat), and
 // that the record of the last descriptor has its AWVALID after the last B; at the end every
-// destination byte and the guard bands. link-bringup fills 16 KiB and logs the figures.
+// destination byte and the guard bands. Logged too: a one-burst copy on channel 1 posted
+// while a 64 KiB fill writes on channel 0 (its last R beat to its AW). link-bringup fills
+// 16 KiB and logs the figures.
 class ut_test_perf_fill extends ut_test_fill_base;
   function new(ut_env env);
     super.new(env, "perf_fill");
@@ -95,6 +97,41 @@ class ut_test_perf_fill extends ut_test_fill_base;
     end
   endtask
 
+  // Logged: a one-burst copy on channel 1 posted once a fill of big bytes on channel 0 has
+  // its first write burst on the bus: the cycles from the copy's last R beat to its first AW
+  // handshake, against the fill's first AW and last B.
+  task copy_beside_fill(longint unsigned big);
+    ut_exp_desc      e;
+    longint unsigned t0;
+    bit              ok;
+    open_copy(1, 4);
+    cmon.clear_chan(0);
+    cmon.clear_chan(1);
+    post_fill(0, ut_desc::make_fill(alloc_dst(0, big + 64), big, 1, 1, 0, 0, 1'b0, 2'd0, 64'hE7),
+              e);
+    env.sw.ring(0);
+    t0 = env.now();
+    while (!cmon.seen_aw[0] && env.now() - t0 < 20000) env.wait_cycles(1);
+    post_copy1(1, 64'(BURST_BYTES), 0, 0, 1'b1, e);
+    env.sw.ring(1);
+    env.sw.wait_records(1, 1, 40000, ok);
+    void'(ut_dv_report::check(ok, $sformatf("%s: no record of the copy beside the fill", name)));
+    env.sw.wait_records(0, env.sw.cpl_cnt[0] + 1, 40000, ok);
+    ut_dv_report::info($sformatf(
+                       {
+                         "perf: one-burst copy on channel 1 beside a fill of %0d bytes on ",
+                         "channel 0: copy last R beat in cycle %0d, its AW in cycle %0d (%0d ",
+                         "cycles); the fill's first AW in cycle %0d, last B in cycle %0d"
+                       },
+                       big,
+                       cmon.last_r[1],
+                       cmon.first_aw[1],
+                       longint'(cmon.first_aw[1]) - longint'(cmon.last_r[1]),
+                       cmon.first_aw[0],
+                       cmon.last_b[0]
+                       ));
+  endtask
+
   virtual task body();
     ut_rng           rng;
     ut_desc          ds       [$];
@@ -153,7 +190,9 @@ class ut_test_perf_fill extends ut_test_fill_base;
     end
     measure(0, ds, "of eight descriptors back to back", 1'b0, wr_pm, done);
     if (!done) return;
+    if (NUM_CH > 1) copy_beside_fill(big);
     finish_and_check(100000);
     check_fills();
+    check_copies();
   endtask
 endclass
