@@ -32,7 +32,8 @@ not tested        built, and no test or assertion checks it
 
 Notation in the tables below: a test is written ``name`` (seeds). Every top-level test of
 ``dv/tests/tests.list``, ``dv/tests/tests_rd.list``, ``dv/tests/tests_wr.list``,
-``dv/tests/tests_cp.list`` and ``dv/tests/tests_cpperf.list`` runs in both configurations,
+``dv/tests/tests_cp.list``, ``dv/tests/tests_cpperf.list`` and ``dv/tests/tests_filldv.list``
+runs in both configurations,
 chiplet-io and link-bringup; directed tests run on seed 1, random tests on seeds 1 to 3
 (``mixed3_random``: 1 to 4 in chiplet-io). A performance target is enforced in chiplet-io
 only; link-bringup logs the figure. Assertions are written ``checker.label``; a label of
@@ -2374,6 +2375,176 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
       copy pool was not borrowed (free_copy stayed 4, so its lending-cap check was not
       exercised there; the cause was not determined) and overflowed the order in the fifth.
 
+Fill descriptors (FILL)
+-----------------------
+
+Tests of the fill descriptor (OPCODE 1, :doc:`formats`, section "Fill descriptors"), listed
+in ``dv/tests/tests_filldv.list`` (both configurations; ``fill_random`` and ``fill_mixed``
+on seeds 1 to 3, the others on seed 1; performance targets enforced in chiplet-io and logged
+in link-bringup). They are written from the specification, with expected values from the
+reference model and, for every destination, from a byte walk in the test itself (the
+specification's address formula and its byte table, computed without the model).
+
+Bench parts of the fill descriptor:
+
+- Reference model (``ut_model``, ``predict_fill``): a fill on an MM2MM channel gets the early
+  code (DESC_FORMAT for FILL_MODE 3, INTERNAL, WR_DECODE for the destination extent; no
+  source check; record of 0 bytes, the descriptor's EOP flag, no bus access), otherwise the
+  destination burst plan of a copy (3-D rows with signed strides, 4 KB and burst-limit
+  splits, a keyhole as FIXED bursts at its word with the bytes from lane 0) filled with the
+  bytes of ``fill_byte(d, k)`` in transfer order, no read, and the code of the first burst in
+  address-walk order whose response fails; every destination row is guarded with two words
+  on each side (memory scoreboard at the end). A fill on an MM2S or S2MM channel is
+  DESC_FORMAT through those directions' handlers. FILL_MODE and FILL_PATTERN are placed in
+  the descriptor by bit position (``ut_desc``).
+- Drivers: the bench's ``ut_sw_driver.post_fill`` and the C driver's ``ut_dma_post_fill``
+  (SOP = EOP = 1, source fields zero, MM2MM channels only).
+- Test frame (``ut_test_fill_base``): random fills in fresh areas (modes, patterns and seeds,
+  1-D at any head offset and length, some just before 4 KB, 3-D with signed strides, keyhole
+  on a plain word or a FIFO window of its own), the bench's byte walk of every completed
+  fill with code OK (``check_filled``: a keyhole word keeps the last byte of each lane, a
+  window's backing range holds the block from its start), background fills kept topped up.
+- Cover points (``ut_cov``): ``cg_fill`` (``cf_mode``, ``cf_kh``, ``cf_dims``, ``cf_len``,
+  ``cf_head``, ``cf_tail`` lane quarters of an INCR destination; ``x_mode_kh``,
+  ``x_mode_dims``, ``x_mode_len``, ``x_head_tail``) and ``cg_fill_err`` (``cf_err``: OK,
+  INTERNAL, WR_DECODE range, DESC_FORMAT, WR_SLAVE, WR_DECODE response; ``x_resp_pos``: the
+  deciding burst first, middle, last or single), sampled by the model at prediction.
+
+=====================  =====  =========  ======================================================
+Test                   Seeds  Watchdog   Stimulus and checks beyond the scoreboards
+=====================  =====  =========  ======================================================
+``fill_model``         1      20,000     engine in reset: the fill model against cases worked
+                                         out by hand (the bytes of each mode, mode 2 wrapping
+                                         at 2**32, the pattern counted from the descriptor's
+                                         first byte, a plan split at the burst limit, 3-D
+                                         with negative strides, a keyhole, the first failing
+                                         burst, EXOKAY, no read, the early codes and their
+                                         order, the source fields unused, DESC_FORMAT on an
+                                         MM2S channel); the guard check fires once
+``fill_modes``         1      600,000    every mode: 1-D lengths 1 byte to 8 bursts at head
+                                         offsets over the word (through the driver's fill
+                                         builder), 4 KB and three pages, 2-D with row gaps,
+                                         3-D with negative strides, keyhole word and FIFO
+                                         window; no read burst, write bursts equal the plans
+``fill_random``        1-3    1,200,000  48 random fills on two channels, every mode and
+                                         shape, AW and W stalls, BVALID gaps, write latency
+                                         2 to 120; no read burst of the fill channels
+``fill_mixed``         1-3    1,500,000  fills and copies interleaved on channel 0 (records in
+                                         descriptor order); copies, S2MM, MM2S and
+                                         latency-class fills on other channels
+                                         (link-bringup: S2MM, channel 0 in the latency class
+                                         on seed 2); stalls, gaps, latency jitter,
+                                         out-of-order returns
+``fill_drain``         1      400,000    DRAIN mid-fill (32 bursts, write latency 300): no
+                                         record, a prefix of the plan written and fewer bursts
+                                         than the plan, nothing after STOPPED, other bytes
+                                         kept; another channel's fill completes; abort, next
+                                         fill
+``fill_abort``         1      500,000    ABORT mid-fill while MM2S and S2MM channels run
+                                         (link-bringup: S2MM): their work strict; ring
+                                         indexes 0; a fill of each mode after it
+``fill_halt``          1      400,000    RUN = 0 at the first write burst of eight fills of
+                                         sixteen bursts: 1 to 7 records, recorded ones
+                                         answered, the others wrote nothing; resume
+``fill_early_err``     1      200,000    zero X/Y/Z (INTERNAL), destination beyond the top
+                                         or below 0 by a row or plane stride, ending at the top
+                                         or at 0 (in range), keyhole word above the top
+                                         (link-bringup), zero with the destination beyond,
+                                         FILL_MODE 3 (DESC_FORMAT), a source beyond the top
+                                         (unused), an early code with EOP 0; fills on MM2S and
+                                         S2MM channels (DESC_FORMAT); write bursts equal the
+                                         good fills' plans, no read
+``fill_wr_err``        1      500,000    SLVERR, DECERR, EXOKAY in the first, a middle and the
+                                         last burst and in a single burst; two failing
+                                         bursts; a 3-D fill failing in its second plane; a
+                                         keyhole word; ERR_LOG; error-halt and resume
+``perf_fill``          1      400,000    FL-05: 64 KiB aligned fill at write latency 40;
+                                         logged: 64 KiB + 29 bytes at lane 37 and eight fills
+                                         back to back; no read, exact beats, record after
+                                         the last B
+``perf_fill_egress``   1      400,000    FL-06: perf_egress's 64 KiB egress at read latency
+                                         100 beside fills on channel 1 (write latency 40)
+=====================  =====  =========  ======================================================
+
+``FL-01``
+   :Item: Fill bytes: every FILL_MODE gives the bytes of the specification's table, counted
+      by the byte's index in the descriptor, at the destination addresses of a copy's
+      destination (1-D at every head and tail lane group, 4 KB crossings, 2-D and 3-D with
+      signed strides, keyhole word and FIFO window); nothing else is written; no read
+   :Tests: ``fill_model``, ``fill_modes``, ``fill_random`` (1-3), ``fill_mixed`` (1-3).
+   :Status: top level: every listed run passes in both configurations (the run of this
+      section, below); the bench walked every completed fill's destination (fill_random 48
+      of 48 per seed, fill_mixed 44 to 49 per seed in chiplet-io).
+
+``FL-02``
+   :Item: Fill records in descriptor order with copies on the same channel; fills beside
+      copies, S2MM and MM2S on other channels
+   :Tests: ``fill_mixed`` (1-3), ``perf_fill_egress``.
+   :Status: top level: ``fill_mixed`` (1-3) passes in both configurations with 7 to 12
+      fills and 12 to 17 copies interleaved on channel 0 per seed; ``perf_fill_egress``
+      passes in both configurations.
+
+``FL-03``
+   :Item: Fill early codes with no bus access: INTERNAL, WR_DECODE (destination range only),
+      DESC_FORMAT (FILL_MODE 3, a fill on an MM2S or S2MM channel), their order
+   :Tests: ``fill_early_err``, ``fill_model``.
+   :Status: top level: ``fill_early_err`` and ``fill_model`` pass in both
+      configurations (write bursts of channel 0 equal the good fills' plans, no read burst,
+      no data-port burst of the MM2S and S2MM channels).
+
+``FL-04``
+   :Item: Fill write errors: the first failing burst in address-walk order decides (WR_SLAVE
+      for SLVERR and EXOKAY, WR_DECODE for DECERR), later bursts still written, failed
+      bursts leave memory unchanged; error-halt and resume; halt, drain and abort of a fill
+   :Tests: ``fill_wr_err``, ``fill_halt``, ``fill_drain``, ``fill_abort``.
+   :Status: top level: ``fill_wr_err``, ``fill_halt``, ``fill_drain`` and
+      ``fill_abort`` pass in both configurations.
+
+``FL-05``
+   :Item: A 64 KiB fill at 40-cycle write latency sustains at least 0.9 write beats per cycle
+      (write beats of the channel over the cycles from its first AW handshake to its last B)
+   :Tests: ``perf_fill`` (1), enforced in chiplet-io, logged in link-bringup.
+   :Status: top level in chiplet-io: 1,024 write beats in 1,067 cycles, 0.959 write
+      beats per cycle (target 0.9); logged: 64 KiB + 29 bytes from lane 37 0.959, eight
+      fills back to back 0.955; link-bringup, logged: 0.163, 0.163 and 0.161 (2 write
+      bursts in flight). Logged beside it: a one-burst copy on channel 1 posted once a
+      64 KiB fill of channel 0 had its first AW waited 945 cycles from its last R beat to
+      its AW (link-bringup, 16 KiB fill: 12,416 cycles): the one copy lane takes the fill's
+      descriptor whole before the copy's (the merge switches at descriptor boundaries).
+
+``FL-06``
+   :Item: Egress beside a fill: PERF-01's 64 KiB egress at 100-cycle read latency keeps its
+      figure (first to last egress beat within beats + 2 cycles) while a fill runs on another
+      channel
+   :Tests: ``perf_fill_egress`` (1), enforced in chiplet-io, logged in link-bringup.
+   :Status: top level in chiplet-io: 1,024 egress beats in 1,024 cycles (target
+      1,026) with 118 write bursts of the fill channel between the first and the last
+      egress beat (the longest stretch without one 63 cycles); link-bringup, logged: 1,024
+      beats in 6,820 cycles, as ``perf_egress`` alone, with 277 fill write bursts in the
+      window.
+
+Run for this section, on the design of branch ``fill`` at a347752 (RTL of 98def6f) merged
+into the bench: ``scripts/run_tests.py --jobs 2 --only fill`` (both configurations, every
+run of ``dv/tests/tests_filldv.list`` and of the design's ``dv/tests/tests_fill.list``): 38
+passed, 0 failed. The same builds with ``--only mm2mm``, ``_cp``, ``early``,
+``selftest_model``, ``desc_interleave`` and ``perf_copy`` were run for the bench's model
+and frame changes (results in the section "What was read and what was run"). The rest of
+the suite, ``make coverage`` and ``make lint`` were not run for this section.
+
+A weakness of the copy frame found here: ``expect_records_topup``, ``expect_stopped_topup``
+and ``wait_chan_quiet`` of ``ut_test_perf_copy_base`` call ``wait_topup`` with the same
+cycles as its top-up period, so ``wait_topup`` waits out its period and never tops up: the
+background channels are not topped up while those helpers wait (used by
+``perf_copy_egress``, ``lat_class_both``, ``req_abort_lat_cp``, ``req_drain_early_err_cp``,
+``req_halt_gather_cp``, ``req_rderr_halt_cp`` and ``fill_mixed``); ``perf_fill_egress``
+tops up on its own for that reason. The helper is unchanged.
+
+Not tested for fill: a fill's latency-class figure (latency-class fills run in ``fill_mixed``
+for data and order only), a fill under
+BURST.MAX_WR_LOG2 below the burst length, fills in ``mixed3_random``, fill throughput at other
+write latencies or with data-port stalls, and ``make coverage`` (the fill bins have not been
+measured).
+
 What was read and what was run
 ------------------------------
 
@@ -2386,6 +2557,18 @@ bench (``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the 
 of ``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
 and the pages :doc:`coverage`, :doc:`formal` and :doc:`dv_faults`, whose figures are quoted
 here as recorded there and were not run again for this plan.
+
+Run for the fill tests (section Fill descriptors (FILL)), on the design of branch ``fill``
+at a347752 merged into the bench, with ``tb_top`` built once per configuration by
+``scripts/run_tests.py --jobs 2`` and the same builds for every selection: ``--only fill``
+38 passed, 0 failed (every run of ``dv/tests/tests_filldv.list`` and
+``dv/tests/tests_fill.list``); for the bench's model, scoreboard, coverage and copy-frame
+changes: ``--only mm2mm`` 46 passed, ``_cp`` 13, ``early`` 16, ``selftest_model`` 2,
+``desc_interleave`` 6, ``perf_copy`` 6, ``lat_class`` 7 (and ``lat_class_both`` chiplet-io
+its listed known failure, 22 cycles in its first sample), ``mixed3`` 7, ``s2mm`` 58,
+``cov_wr`` 4, none failed. ``make lint`` passes. The rest of the suite, ``make coverage``
+(the fill bins are not measured), ``make elab`` and ``make formal`` were not run for this
+change.
 
 Run for the bounded lending (this version of ``cov_inflight``, ``qos_levels``, the AW order
 check of ``lat_class_both`` and the ``lbuf`` unit bench), on the design with lending bounded
