@@ -2526,7 +2526,8 @@ Test                   Seeds  Watchdog   Stimulus and checks beyond the scoreboa
 Run for this section, on the design of branch ``fill`` at a347752 (RTL of 98def6f) merged
 into the bench: ``scripts/run_tests.py --jobs 2 --only fill`` (both configurations, every
 run of ``dv/tests/tests_filldv.list`` and of the design's ``dv/tests/tests_fill.list``): 38
-passed, 0 failed. The same builds with ``--only mm2mm``, ``_cp``, ``early``,
+passed, 0 failed; again after merging ``fill`` at 2a44fb7 (a smoke test more, no RTL
+change): 40 passed, 0 failed, with the same figures. The same builds with ``--only mm2mm``, ``_cp``, ``early``,
 ``selftest_model``, ``desc_interleave`` and ``perf_copy`` were run for the bench's model
 and frame changes (results in the section "What was read and what was run"). The rest of
 the suite, ``make coverage`` and ``make lint`` were not run for this section.
@@ -2562,7 +2563,8 @@ Run for the fill tests (section Fill descriptors (FILL)), on the design of branc
 at a347752 merged into the bench, with ``tb_top`` built once per configuration by
 ``scripts/run_tests.py --jobs 2`` and the same builds for every selection: ``--only fill``
 38 passed, 0 failed (every run of ``dv/tests/tests_filldv.list`` and
-``dv/tests/tests_fill.list``); for the bench's model, scoreboard, coverage and copy-frame
+``dv/tests/tests_fill.list``), and 40 of 40 after merging ``fill`` at 2a44fb7 (no RTL
+change); for the bench's model, scoreboard, coverage and copy-frame
 changes: ``--only mm2mm`` 46 passed, ``_cp`` 13, ``early`` 16, ``selftest_model`` 2,
 ``desc_interleave`` 6, ``perf_copy`` 6, ``lat_class`` 7 (and ``lat_class_both`` chiplet-io
 its listed known failure, 22 cycles in its first sample), ``mixed3`` 7, ``s2mm`` 58,
