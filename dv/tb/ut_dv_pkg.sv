@@ -106,6 +106,7 @@ package ut_dv_pkg;
   `include "ut_tests_cpperf.svh"
   `include "ut_tests_cov.svh"
   `include "ut_tests_rate.svh"
+  `include "ut_tests_fill.svh"
   `include "ut_test_fill_smoke.svh"
   `include "ut_tests_signoff.svh"
   `include "ut_test_sel_wr.svh"
@@ -115,5 +116,6 @@ package ut_dv_pkg;
   `include "ut_test_sel_cov.svh"
   `include "ut_test_sel_rate.svh"
   `include "ut_test_sel_signoff.svh"
+  `include "ut_test_sel_fill.svh"
   `include "ut_test_sel.svh"
 endpackage
