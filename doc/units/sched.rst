@@ -533,9 +533,17 @@ Rate regulators (``ut_sched_rate``, ``ut_sched_rate_chk``, the integration in ``
   1,376 cycles). It checks the wiring only; the regulator's acceptance tests (several
   regulated channels within 1 %, the window bound, the rate change point) are written
   apart.
-- Not run: the regulated write side (an S2MM channel with EN = 1) at the top level; the
-  other top-level tests of the suite beyond those named here; synthesis with the timing
-  flow. Yosys ``synth`` of ``ut_sched_rate`` alone (chiplet-io, generic cells, no timing):
+- ``rate_smoke_wr`` (one regulated S2MM channel, one packet of 24 bursts, DATA_BYTES / 8
+  bytes per cycle, depth two bursts): passes in both configurations; chiplet-io 12,288 bytes
+  from the doorbell to the end of the traffic in 1,518 cycles (bounds from the
+  specification 1,392 to 3,843), CNT_RATE_HELD 1,345; link-bringup 768 bytes in 819 cycles
+  (702 to 2,921).
+- Top-level tests of the units changed, regulators off, seed 1, both configurations:
+  ``regs_access`` (its unmapped probe of the channel page moved from 0x68 to 0x80, the new
+  counters added to its read-only writes), ``regs_strobe``, ``qos_share``, ``s2mm_qos``,
+  ``lat_class_lb``, ``cov_lat_wr``, ``mm2mm_lat_class``, ``s2mm_aligned``, ``mm2s_smoke``:
+  18 runs, all pass.
+- Not run: the other top-level tests of the suite; synthesis with the timing flow. Yosys ``synth`` of ``ut_sched_rate`` alone (chiplet-io, generic cells, no timing):
   711 flops, 10,227 cells; the regulator is glue of ``ut_dma_top``, in no layout unit.
 
 The one-hot copy of the granted channel in the grant register (``seq_grant_t.chan_1h``,
