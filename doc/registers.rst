@@ -58,7 +58,7 @@ Global page
 Offset        Register         Access  Reset
 ============  ===============  ======  ==============================================
 0x000         ID               RO      0x5554_444D ("UTDM")
-0x004         VERSION          RO      0x0001_0000 (1.0)
+0x004         VERSION          RO      0x0002_0000 (2.0)
 0x008         CAP0             RO      configuration (below)
 0x00C         CAP1             RO      configuration
 0x010         CAP2             RO      configuration

@@ -10,7 +10,7 @@
 
 /* ------------------------------------------------------------------ identification */
 #define UT_DMA_ID_VALUE              0x5554444Du  /* "UTDM" */
-#define UT_DMA_VERSION_VALUE         0x00010000u  /* 1.0 */
+#define UT_DMA_VERSION_VALUE         0x00020000u  /* 2.0 */
 
 /* ------------------------------------------------------------------ address map */
 #define UT_DMA_GLB_PAGE_BASE         0x0000u

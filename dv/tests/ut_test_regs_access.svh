@@ -50,7 +50,7 @@ class ut_test_regs_access extends ut_test_base;
     if (NUM_CH == 16) cap = '{32'h1030_4010, 32'h2408_1020, 32'h0808_1020};
     else cap = '{32'h0820_0802, 32'h1204_0204, 32'h0204_0810};
     expect_reg(REG_ID, 32'h5554_444D, "ID");
-    expect_reg(REG_VERSION, 32'h0001_0000, "VERSION");
+    expect_reg(REG_VERSION, 32'h0002_0000, "VERSION");
     expect_reg(REG_CAP0, cap[0], "CAP0");
     expect_reg(REG_CAP1, cap[1], "CAP1");
     expect_reg(REG_CAP2, cap[2], "CAP2");

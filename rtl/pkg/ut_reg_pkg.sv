@@ -6,7 +6,7 @@
 package ut_reg_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h5554_444D;  // "UTDM"
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;  // 1.0
+  localparam logic [31:0] VERSION_VALUE = 32'h0002_0000;  // 2.0
 
   // ---------------------------------------------------------------- global page
   localparam logic [15:0] REG_ID = 16'h0000;  // RO
