@@ -5,6 +5,8 @@
 // agents see the same cycle number for the same edge. db_strobe is the one internal
 // signal the bench watches: the core-domain doorbell write strobe of the register bank.
 // lb_rst_n resets the loopback buses of the bench's self-tests, apart from the engine.
+// irq_grp are the engine's group level lines (one per group of the map, bits of groups the
+// configuration does not have tied low by the bench).
 interface ut_sys_if (
     input logic clk,  // core clock
     input logic pclk  // APB clock
@@ -15,6 +17,7 @@ interface ut_sys_if (
   longint unsigned cycle;  // core clock edges since time zero
   logic            db_strobe;  // doorbell write strobe (core domain)
   logic            irq;  // level interrupt of the engine
+  logic      [7:0] irq_grp;  // group level interrupts of the engine
 
   clocking cb @(posedge clk);
     default input #1step output #0;
@@ -22,5 +25,6 @@ interface ut_sys_if (
     input rst_n;
     input db_strobe;
     input irq;
+    input irq_grp;
   endclocking
 endinterface

@@ -17,6 +17,13 @@
 // first failing source word by its position) and write errors (first failing destination
 // burst by its position), and which side decided the code. Write credits, write-buffer
 // shares and landing-pool lending are sampled inside the design (ut_cov_wbuf, ut_cov_lbuf).
+// Rate regulators (sampled by their tests from what the bench saw): a burst with the bucket
+// full (after an idle time of at least depth / rate), a channel stopped by an empty bucket
+// (RATE = 0), held cycles counted (CNT_RATE_HELD above 0), a RATE change while running, each
+// on the read or the write side. Channel groups (sampled by their tests): group page accesses
+// by register class (RW, RO, RW1C, W1P, doorbell, group header) and result (reached its
+// channel, read zero or write ignored, PSLVERR), and map writes taken or refused (a channel
+// not STOPPED).
 class ut_cov;
   // sampled values
   int x_cls;
@@ -75,6 +82,12 @@ class ut_cov;
   int ce_wr_pos;
   int ce_order;
   ut_axi_port_cfg dport_cfg;  // data port: its error ranges give the copy's read responses
+  // rate regulators and channel groups
+  int rt_event;
+  int rt_side;
+  int gp_class;
+  int gp_result;
+  int gp_reassign;
 
   covergroup cg_shape;
     cp_x: coverpoint x_cls {
@@ -292,7 +305,36 @@ class ut_cov;
     cp_route: coverpoint route_beyond {bins not_s2mm = {0}; bins beyond = {1};}
   endgroup
 
+  covergroup cg_rate;
+    cp_event: coverpoint rt_event {
+      bins bucket_full = {0};
+      bins bucket_empty = {1};
+      bins held = {2};
+      bins rate_change = {3};
+    }
+    cp_side: coverpoint rt_side {bins rd = {0}; bins wr = {1};}
+  endgroup
+
+  covergroup cg_grp;
+    cp_class: coverpoint gp_class {
+      bins rw = {0};
+      bins ro = {1};
+      bins rw1c = {2};
+      bins w1p = {3};
+      bins doorbell = {4};
+      bins header = {5};
+    }
+    cp_result: coverpoint gp_result {bins reached = {0}; bins ignored = {1}; bins slverr = {2};}
+  endgroup
+
+  covergroup cg_grp_map;
+    cp_reassign: coverpoint gp_reassign {bins taken = {0}; bins refused = {1};}
+  endgroup
+
   function new();
+    cg_rate      = new();
+    cg_grp       = new();
+    cg_grp_map   = new();
     cg_wburst    = new();
     cg_wdesc     = new();
     cg_in_beat   = new();
@@ -528,5 +570,27 @@ class ut_cov;
 
   function void sample_beat(int tid, int nbytes, bit last);
     if (sink != null) sample_sink(sink.get_mode(), sink.last_wait, nbytes);
+  endfunction
+
+  // Rate regulators: ev 0 bucket full at a burst, 1 bucket empty, 2 held cycles counted,
+  // 3 RATE change while running; wr: the write side (S2MM).
+  function void sample_rate(int ev, bit wr);
+    rt_event = ev;
+    rt_side  = int'(wr);
+    cg_rate.sample();
+  endfunction
+
+  // Channel groups: a group page access of register class cls (0 RW, 1 RO, 2 RW1C, 3 W1P,
+  // 4 doorbell, 5 group header) with result res (0 reached, 1 read zero or write ignored,
+  // 2 PSLVERR).
+  function void sample_grp(int cls, int res);
+    gp_class  = cls;
+    gp_result = res;
+    cg_grp.sample();
+  endfunction
+
+  function void sample_reassign(bit refused);
+    gp_reassign = int'(refused);
+    cg_grp_map.sample();
   endfunction
 endclass

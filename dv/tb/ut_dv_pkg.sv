@@ -39,6 +39,9 @@ package ut_dv_pkg;
   `include "ut_model_chan.svh"
   `include "ut_cov.svh"
   `include "ut_model.svh"
+  `include "ut_rate_obs.svh"
+  `include "ut_rate_bucket.svh"
+  `include "ut_grp_map.svh"
   // scoreboards
   `include "ut_irq_sb.svh"
   `include "ut_egress_sb.svh"
@@ -104,10 +107,12 @@ package ut_dv_pkg;
   `include "ut_tests_cp.svh"
   `include "ut_tests_cpperf.svh"
   `include "ut_tests_cov.svh"
+  `include "ut_tests_featdv.svh"
   `include "ut_test_sel_wr.svh"
   `include "ut_test_sel_rd.svh"
   `include "ut_test_sel_cp.svh"
   `include "ut_test_sel_cpperf.svh"
   `include "ut_test_sel_cov.svh"
+  `include "ut_test_sel_featdv.svh"
   `include "ut_test_sel.svh"
 endpackage

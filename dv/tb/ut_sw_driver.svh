@@ -342,4 +342,207 @@ class ut_sw_driver;
       repeat (poll_wait_cycles) @(sys.cb);
     end
   endtask
+  // ------------------------------------------------------------ rate regulators
+  // RATE for r bytes per core cycle (RATE_FRAC = 20 fraction bits), rounded to nearest.
+  static function logic [31:0] rate_val(real bytes_per_cycle);
+    return 32'(longint'(bytes_per_cycle * 1048576.0 + 0.5));
+  endfunction
+
+  // RATE, RATE_DEPTH and RATE_CTRL.EN of channel c (EN and DEPTH reach the regulator while
+  // the channel is STOPPED), through the page software uses for c (vreg).
+  task rate_setup(int c, logic [31:0] rate, int depth, bit en);
+    wr(vreg(c, CH_RATE), rate);
+    wr(vreg(c, CH_RATE_DEPTH), 32'(depth));
+    wr(vreg(c, CH_RATE_CTRL), 32'(en) << RATE_CTRL_EN);
+  endtask
+
+  // RATE alone (live: it takes effect while the channel runs). Returns the core cycles at
+  // the start and at the end of the APB access, which bound the write strobe.
+  task rate_write(input int c, input logic [31:0] rate, output longint unsigned t0,
+                  output longint unsigned t1);
+    t0 = sys.cb.cycle;
+    wr(vreg(c, CH_RATE), rate);
+    t1 = sys.cb.cycle;
+  endtask
+
+  // CNT_RATE_BYTES (HI, LO, HI read, repeated when the two HI values differ) and
+  // CNT_RATE_HELD of channel c.
+  task rate_counters(input int c, output longint unsigned bytes, output longint unsigned held);
+    logic [31:0] hi0;
+    logic [31:0] hi1;
+    logic [31:0] lo;
+    logic [31:0] h;
+    do begin
+      rd(vreg(c, CH_CNT_RATE_BYTES_HI), hi0);
+      rd(vreg(c, CH_CNT_RATE_BYTES_LO), lo);
+      rd(vreg(c, CH_CNT_RATE_BYTES_HI), hi1);
+    end while (hi0 != hi1);
+    rd(vreg(c, CH_CNT_RATE_HELD), h);
+    bytes = {hi1, lo};
+    held  = 64'(h);
+  endtask
+
+  // ------------------------------------------------------------ channel groups
+  // The group map as software wrote it (reference model), and per channel whether software
+  // reaches it through its group's page (vf_route) or the physical function's page.
+  ut_grp_map grp = new();
+  bit vf_route[ut_cfg_pkg::NUM_CH];
+
+  static function logic [15:0] grp_reg(int g, logic [11:0] off);
+    return GROUP_PAGE_BASE + 16'(g) * GROUP_PAGE_SIZE + 16'(off);
+  endfunction
+
+  // Register off of local channel l in the page of group g.
+  static function logic [15:0] grp_ch_reg(int g, int l, logic [7:0] off);
+    return GROUP_PAGE_BASE + 16'(g) * GROUP_PAGE_SIZE + 16'(GP_CH_BASE) + 16'(l) * 16'(GP_CH_SIZE) +
+        16'(off);
+  endfunction
+
+  // The address software uses for register off of channel c: its group sub-page when c is
+  // driven through its group (vf_route), its own channel page otherwise.
+  function logic [15:0] vreg(int c, logic [7:0] off);
+    int g;
+    if (!vf_route[c]) return ch_reg(c, off);
+    g = grp.group_of(c);
+    if (g < 0) begin
+      ut_dv_report::error($sformatf("sw: ch%0d routed through a group but in no enabled group", c));
+      return ch_reg(c, off);
+    end
+    return grp_ch_reg(g, grp.local_of(c), off);
+  endfunction
+
+  task grp_enable(int g, bit en);
+    grp.en[g] = en;
+    wr(REG_GRP_EN, grp.en_value());
+  endtask
+
+  // STATUS.STOPPED of every channel, read at the physical function's pages.
+  task stopped_all(output bit st[ut_cfg_pkg::NUM_CH]);
+    logic [31:0] v;
+    for (int c = 0; c < NUM_CH; c++) begin
+      rd(ch_reg(c, CH_STATUS), v);
+      st[c] = (v[2:0] == 3'(ST_STOPPED));
+    end
+  endtask
+
+  // Write the map fields of the channels of register r (GRP_MAP0 or GRP_MAP1) from the
+  // model's fields after setting channel c's field to (member, g); the model applies the
+  // reassignment rule with the channels' states read before the write. Returns the value
+  // the register reads after the write.
+  task grp_assign(input int c, input int g, input bit member, output logic [31:0] rb);
+    bit          st [ut_cfg_pkg::NUM_CH];
+    logic [31:0] v;
+    int          r;
+    r = c / 8;
+    stopped_all(st);
+    v = grp.map_value(r);
+    v[4*(c%8)+:4] = {member, 3'(g)};
+    grp.write_map(r, v, st);
+    wr((r == 0) ? REG_GRP_MAP0 : REG_GRP_MAP1, v);
+    rd((r == 0) ? REG_GRP_MAP0 : REG_GRP_MAP1, rb);
+  endtask
+
+  // The channel tasks above, through the page of vreg (group sub-page or channel page).
+  task vf_setup_chan(int c, int log2_entries = 4, bit cont_on_err = 1'b1, int prio = 0,
+                     int weight = 1, bit lat_class = 1'b0, dir_e dir = DIR_MM2S);
+    longint unsigned rb;
+    longint unsigned cb;
+    int              credits;
+    int              wcredits;
+    rb           = default_ring_base(c);
+    cb           = default_cpl_base(c);
+    ring_base[c] = rb;
+    ring_log2[c] = log2_entries;
+    cpl_base[c]  = cb;
+    prod[c]      = 0;
+    cpl_cnt[c]   = 0;
+    posted[c]    = 0;
+    mem.fill(rb, 64 << log2_entries, 8'h00);
+    mem.fill(cb, 16 << log2_entries, 8'h00);
+    credits  = LBUF_SLOTS - LAT_SLOTS;
+    wcredits = WBUF_SLOTS - 1;
+    wr(vreg(c, CH_RING_BASE_LO), rb[31:0]);
+    wr(vreg(c, CH_RING_BASE_HI), rb[63:32]);
+    wr(vreg(c, CH_RING_SIZE), 32'(log2_entries));
+    wr(vreg(c, CH_CPL_BASE_LO), cb[31:0]);
+    wr(vreg(c, CH_CPL_BASE_HI), cb[63:32]);
+    wr(vreg(c, CH_QOS), {
+       2'b00, 6'(wcredits), 2'b00, 6'(credits), 7'h0, lat_class, 4'(weight), 2'b00, 2'(prio)});
+    ctrl[c] = (32'(dir) << CTRL_DIR_LSB) | (32'(cont_on_err) << CTRL_CONT_ON_ERR);
+    if (dir != DIR_MM2S) wr(vreg(c, CH_CTRL), ctrl[c]);
+    model.ch[c].drop_mode   = 1'b0;
+    model.ch[c].ring_base   = rb;
+    model.ch[c].ring_log2   = log2_entries;
+    model.ch[c].cpl_base    = cb;
+    model.ch[c].dir         = dir;
+    model.ch[c].cont_on_err = cont_on_err;
+  endtask
+
+  task vf_setup_irq(int c, bit irq_en, bit msi_en, int coal_count = 1, bit [31:0] msi_data = 32'h0);
+    longint unsigned ma;
+    ma = default_msi_addr(c);
+    wr(vreg(c, CH_MSI_ADDR_LO), ma[31:0]);
+    wr(vreg(c, CH_MSI_ADDR_HI), ma[63:32]);
+    wr(vreg(c, CH_MSI_DATA), msi_data);
+    wr(vreg(c, CH_IRQ_CTRL), {16'h0, 8'(coal_count), 6'h0, msi_en, irq_en});
+    model.ch[c].irq_en     = irq_en;
+    model.ch[c].msi_en     = msi_en;
+    model.ch[c].msi_addr   = ma;
+    model.ch[c].msi_data   = msi_data;
+    model.ch[c].coal_count = coal_count;
+    model.ch[c].coal_timer = 0;
+  endtask
+
+  task vf_start(int c);
+    ut_drain_flags::clear(c);
+    model.start(c);
+    ctrl[c] |= 32'h1 << CTRL_RUN;
+    wr(vreg(c, CH_CTRL), ctrl[c]);
+  endtask
+
+  task vf_halt(int c);
+    model.halt(c);
+    ctrl[c] &= ~(32'h1 << CTRL_RUN);
+    wr(vreg(c, CH_CTRL), ctrl[c]);
+  endtask
+
+  task vf_abort(int c);
+    model.drain(c);
+    ut_drain_flags::set(c);
+    ctrl[c] &= ~(32'h1 << CTRL_RUN);
+    wr(vreg(c, CH_CTRL), ctrl[c] | (32'h1 << CTRL_ABORT));
+  endtask
+
+  task vf_ring(int c);
+    wr(vreg(c, CH_DOORBELL), 32'(prod[c]));
+  endtask
+
+  // post() whose doorbell (while the ring is full) goes through vreg.
+  task vf_post(input int c, input ut_desc d, output ut_exp_desc e);
+    if (ring_full(c)) begin
+      vf_ring(c);
+      while (ring_full(
+          c
+      )) begin
+        void'(poll(c));
+        if (ring_full(c)) @(sys.cb);
+      end
+    end
+    post(c, d, e);
+  endtask
+
+  task vf_wait_stopped(input int c, input int timeout, output bit ok);
+    logic            [31:0] v;
+    longint unsigned        t0;
+    t0 = sys.cb.cycle;
+    ok = 1'b0;
+    while (sys.cb.cycle - t0 < longint'(timeout)) begin
+      rd(vreg(c, CH_STATUS), v);
+      if (v[STATUS_STOPPED]) begin
+        ok = 1'b1;
+        return;
+      end
+      repeat (poll_wait_cycles) @(sys.cb);
+    end
+  endtask
 endclass

@@ -1,0 +1,15 @@
+// ut_tests_featdv: the test classes of the rate regulators and the channel groups, included by
+// ut_dv_pkg.
+`include "ut_test_rate_base.svh"
+`include "ut_test_grp_base.svh"
+`include "ut_test_rate_regs.svh"
+`include "ut_test_rate_share.svh"
+`include "ut_test_rate_change.svh"
+`include "ut_test_rate_s2mm.svh"
+`include "ut_test_rate_range.svh"
+`include "ut_test_rate_lat_class.svh"
+`include "ut_test_grp_isolation.svh"
+`include "ut_test_grp_traffic.svh"
+`include "ut_test_grp_irq.svh"
+`include "ut_test_grp_errlog.svh"
+`include "ut_test_grp_reassign.svh"
