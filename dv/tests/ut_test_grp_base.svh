@@ -14,7 +14,7 @@ virtual class ut_test_grp_base extends ut_test_base;
 
   // Put channel chs[i] into group grps[i] (MEMBER = 1) and check each map register's
   // read-back against the model; then enable the groups of en_g.
-  task assign(int chs[$], int grps[$], int en_g[$]);
+  task grp_setup(int chs[$], int grps[$], int en_g[$]);
     logic [31:0] rb;
     foreach (chs[i]) begin
       env.sw.grp_assign(chs[i], grps[i], 1'b1, rb);

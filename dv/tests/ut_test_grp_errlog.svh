@@ -54,7 +54,7 @@ class ut_test_grp_errlog extends ut_test_grp_base;
       chs  = '{1, 0};
       grps = '{0, 1};
     end
-    assign(chs, grps, '{0, 1});
+    grp_setup(chs, grps, '{0, 1});
     foreach (chs[i]) begin
       env.sw.vf_route[chs[i]] = 1'b1;
       env.sw.vf_setup_chan(chs[i], 4, 1'b1);

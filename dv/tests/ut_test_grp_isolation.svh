@@ -87,7 +87,7 @@ class ut_test_grp_isolation extends ut_test_grp_base;
       en_g  = '{0, 1};
       dis_g = -1;
     end
-    assign(chs, grps, en_g);
+    grp_setup(chs, grps, en_g);
     // (b) access rules
     for (int g = 0; g < NUM_GROUPS; g++) begin
       access_rule(env.sw.grp_reg(g, 12'h010), 1'b1, 32'h0, "group header offset 0x010", 5);

@@ -25,10 +25,10 @@ class ut_test_grp_reassign extends ut_test_grp_base;
     bit          st[NUM_CH];
     logic [31:0] v;
     logic [31:0] rb;
-    logic [31:0] before;
+    logic [31:0] v0;
     env.sw.stopped_all(st);
-    before = env.sw.grp.map_value(0);
-    v = before;
+    v0 = env.sw.grp.map_value(0);
+    v = v0;
     v[4*a+:4] = {1'b1, 3'(ga)};
     v[4*b+:4] = {1'b1, 3'(gb)};
     env.sw.grp.write_map(0, v, st);
@@ -72,7 +72,7 @@ class ut_test_grp_reassign extends ut_test_grp_base;
       chs  = '{1, 0};
       grps = '{0, 1};
     end
-    assign(chs, grps, '{0, 1});
+    grp_setup(chs, grps, '{0, 1});
     // (a) channel 1 RUNNING
     env.sw.vf_route[1] = 1'b1;
     env.sw.vf_setup_chan(1, 4, 1'b0);

@@ -99,7 +99,7 @@ class ut_test_grp_traffic extends ut_test_grp_base;
       dirs = '{DIR_MM2S, DIR_S2MM};
       en_g = '{0, 1};
     end
-    assign(chs, grps, en_g);
+    grp_setup(chs, grps, en_g);
     foreach (chs[i]) begin
       env.sw.vf_route[chs[i]] = 1'b1;
       used[chs[i]] = 1'b1;

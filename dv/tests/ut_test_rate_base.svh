@@ -99,7 +99,7 @@ virtual class ut_test_rate_base extends ut_test_base;
     m   = ut_rate_bucket::rate_of(t, n, i0, i1);
     err = (m - r) / r;
     ut_dv_report::info($sformatf(
-                       "%s: %s: ch%0d measured %.4f bytes per cycle over bursts %0d to %0d (%0d cycles), RATE %.4f: error %+.3f %%",
+                       "%s: %s: ch%0d measured %.4f bytes per cycle over bursts %0d to %0d (%0d cycles), RATE %.4f: error %.3f %%",
                        name,
                        what,
                        c,
@@ -114,7 +114,7 @@ virtual class ut_test_rate_base extends ut_test_base;
       void'(ut_dv_report::check(
           i1 > i0 && err <= ACC && err >= -ACC,
           $sformatf(
-              "%s: %s: ch%0d rate %.4f bytes per cycle, programmed %.4f: error %+.3f %% (target 1 %%)",
+              "%s: %s: ch%0d rate %.4f bytes per cycle, programmed %.4f: error %.3f %% (target 1 %%)",
               name,
               what,
               c,
