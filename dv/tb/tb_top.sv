@@ -94,6 +94,7 @@ module tb_top;
   assign axi_d.wstrb   = DATA_BYTES'(d_wstrb);
   assign eg.tid        = 4'(eg_tid);
   assign sys.irq       = irq;
+  assign sys.irq_grp   = 8'(irq_grp);
   // the one internal signal the bench watches: the doorbell's core-domain write strobe
   assign sys.db_strobe = u_dut.regs_fetch_db_valid;
 
