@@ -27,18 +27,53 @@ virtual class ut_test_rate_base extends ut_test_base;
   endfunction
 
   // Post MM2S packets of pkt bytes each (one descriptor, SOP and EOP) from src on
-  // channel c until total bytes are posted, and register the source ranges with the
-  // burst counter.
+  // channel c until total bytes are posted, register the source ranges with the burst
+  // counter, and ring the doorbell after every 16 descriptors and at the end (a full ring
+  // waits for records, so the channel must be started when the ring holds fewer entries).
   task post_stream(int c, longint unsigned src, longint unsigned total, longint unsigned pkt);
     longint unsigned done;
     ut_exp_desc      e;
+    int              k;
     done = 0;
+    k    = 0;
     while (done < total) begin
       post1e(c, src + done, pkt, 1'b1, 1'b1, 1'b0, e);
       obs.add_src(c, src + done, pkt);
       done += pkt;
+      if (++k % 16 == 0) env.sw.ring(c);
     end
+    env.sw.ring(c);
   endtask
+
+  // post_stream of several channels at once (each in its own process, so that one full
+  // ring does not hold the others); returns when all are posted.
+  task post_streams(int c[$], longint unsigned src[$], longint unsigned total[$],
+                    longint unsigned pkt[$]);
+    int left;
+    left = c.size();
+    foreach (c[i]) begin
+      automatic int k = i;
+      fork
+        begin
+          post_stream(c[k], src[k], total[k], pkt[k]);
+          left--;
+        end
+      join_none
+    end
+    while (left > 0) env.wait_cycles(1);
+  endtask
+
+  // The bursts of i0 .. i1 that the regulator held: the first and the last whose gap to the
+  // burst before is at least 80 % of its bytes over r (a burst paid as soon as the bucket
+  // held BURST_BYTES again, so its level was near BURST_BYTES: between two such bursts the
+  // bytes paid equal the refills within one refill). A channel delayed by something else
+  // than its regulator (the egress order, slots) builds up level and then pays faster; such
+  // stretches are left out at the ends of the measurement.
+  static function void held_ends(longint unsigned t[$], int n[$], real r, ref int i0,
+                                 ref int i1);
+    while (i0 < i1 && i0 > 0 && real'(t[i0] - t[i0-1]) < 0.8 * real'(n[i0]) / r) i0++;
+    while (i1 > i0 && real'(t[i1] - t[i1-1]) < 0.8 * real'(n[i1]) / r) i1--;
+  endfunction
 
   // Post one MM2MM copy descriptor of n bytes on channel c and register its source range.
   task post_copy(int c, longint unsigned src, longint unsigned dst, longint unsigned n);
@@ -89,13 +124,14 @@ virtual class ut_test_rate_base extends ut_test_base;
   // within 1 % in chiplet-io (enforced), logged in link-bringup unless enforce is set.
   // Returns the measured rate.
   function real check_rate(int c, bit wr, int i0, int i1, real r, string what,
-                           bit enforce = 1'b0);
+                           bit enforce = 1'b0, bit at_least = 1'b0, bit held = 1'b1);
     longint unsigned t[$];
     int              n[$];
     real             m;
     real             err;
     obs.events(c, wr, t, n);
     if (i1 < 0) i1 = t.size() - 1;
+    if (held && i1 < t.size()) held_ends(t, n, r, i0, i1);
     m   = ut_rate_bucket::rate_of(t, n, i0, i1);
     err = (m - r) / r;
     ut_dv_report::info($sformatf(
@@ -112,7 +148,7 @@ virtual class ut_test_rate_base extends ut_test_base;
                        ));
     if (main_cfg || enforce) begin
       void'(ut_dv_report::check(
-          i1 > i0 && err <= ACC && err >= -ACC,
+          i1 > i0 && (err <= ACC || at_least) && err >= -ACC,
           $sformatf(
               "%s: %s: ch%0d rate %.4f bytes per cycle, programmed %.4f: error %.3f %% (target 1 %%)",
               name,

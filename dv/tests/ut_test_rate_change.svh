@@ -1,9 +1,10 @@
 // rate_change: RATE written while the channel runs (Registers, RATE "not shadowed" and
 // "Rate change point": refills from W + 2 on use the new value, W the core cycle of the
 // write strobe; the level is kept across the change). Channel 0 MM2S regulated, depth 2,048
-// bytes (256 in link-bringup), one-burst packets, backlogged; channel 1 MM2S unregulated
-// with 4 KiB packets beside it. Rates, chiplet-io: 4, then 16 (after 40 bursts), then 1
-// byte per cycle (after 100 bursts), 116 bursts; link-bringup: 1, 4, 0.5. The bench knows W
+// bytes (256 in link-bringup), one-burst packets, backlogged; channel 1 MM2MM unregulated
+// (one 64 KiB copy) beside it on the read side, off the egress order. Rates, chiplet-io: 4,
+// then 16 (after 40 bursts), then 1 byte per cycle (after 100 bursts), 116 bursts;
+// link-bringup: 1, 3, 0.5. The bench knows W
 // within the APB access of the RATE write. Checks: every window of channel 0's bursts within
 // depth + refills, each refill at its own rate (the larger one where the change point is not
 // known: the bound of the specification); after each change, the bytes of every window are
@@ -49,7 +50,7 @@ class ut_test_rate_change extends ut_test_rate_base;
       r     = '{4.0, 16.0, 1.0};
       depth = 2048;
     end else begin
-      r     = '{1.0, 4.0, 0.5};
+      r     = '{1.0, 3.0, 0.5};
       depth = 256;
     end
     at = '{0, 40, 100};
@@ -57,13 +58,12 @@ class ut_test_rate_change extends ut_test_rate_base;
     foreach (r[i]) rv[i] = ut_sw_driver::rate_val(r[i]);
     env.sw.setup_chan(0, 8);
     env.sw.rate_setup(0, rv[0], depth, 1'b1);
-    env.sw.setup_chan(1, 8);
-    post_stream(0, data_base(0), 64'(nb) * 64'(BURST_BYTES), 64'(BURST_BYTES));
-    post_stream(1, data_base(1), 64'(16) * 64'h1000, 64'h1000);
+    env.sw.setup_chan(1, 8, 1'b1, 0, 1, 1'b0, -1, -1, DIR_MM2MM);
     env.sw.start(0);
     env.sw.start(1);
-    env.sw.ring(0);
+    post_copy(1, data_base(1), dst_base(1), 64'h1_0000);
     env.sw.ring(1);
+    post_stream(0, data_base(0), 64'(nb) * 64'(BURST_BYTES), 64'(BURST_BYTES));
     bk = new(rv[0], 64'(depth));
     for (int p = 1; p < 3; p++) begin
       wait_bursts(0, at[p]);

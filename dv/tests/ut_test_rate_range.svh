@@ -7,7 +7,8 @@
 // within 1 % (both configurations: the bound of the specification gives it there), the
 // window bound, and no burst early. (b) Full rate: RATE = DATA_BYTES bytes per cycle (its
 // reset value) with EN = 1, depth 4,096, 64 KiB in one packet at read latency 8: the
-// channel's read bursts at 1 % of the port rate or better (chiplet-io; link-bringup logs
+// channel's read bursts at 99 % of the port rate or more (the address handshakes may run
+// ahead of the port while bursts are in flight; chiplet-io; link-bringup logs
 // it: there the regulator's five-cycle grant spacing allows 80 % of the port), the window
 // bound, CNT_RATE_BYTES.
 class ut_test_rate_range extends ut_test_rate_base;
@@ -56,7 +57,7 @@ class ut_test_rate_range extends ut_test_rate_base;
     bk = new(rv, 64'd4096);
     void'(check_bound(1, 1'b0, bk, "full rate"));
     obs.events(1, 1'b0, t, n);
-    void'(check_rate(1, 1'b0, 8, -1, real'(DATA_BYTES), "full rate"));
+    void'(check_rate(1, 1'b0, 8, -1, real'(DATA_BYTES), "full rate", 1'b0, 1'b1, 1'b0));
     check_counters(1, 1'b0, 1'b1, "full rate", 12);
   endtask
 endclass

@@ -4,12 +4,14 @@
 // (its read bursts pay), channel 2 MM2S at 3.3, depth 4,096 bytes (reset) each, 64 KiB each
 // in bursts of BURST_BYTES (MM2S packets of one burst, so no regulated packet holds the
 // egress order for long; the copy one 64 KiB descriptor); channel 3 MM2S unregulated
-// (EN = 0, RATE left at reset) with 4 KiB packets, posted to outlast the slowest regulated
-// channel. Link-bringup (two channels): channel 0 MM2S at 2 bytes per cycle, depth 512,
-// 64 KiB; channel 1 MM2S unregulated. Read latency 8, no stalls, sink always ready.
+// (EN = 0, RATE left at reset) with packets of one burst, posted to outlast the slowest
+// regulated channel (128-byte packets in link-bringup). Link-bringup (two channels): channel
+// 0 MM2S at 2 bytes per cycle, depth 512, 64 KiB; channel 1 MM2S unregulated. Read latency
+// 8, no stalls, sink always ready. The rings are filled while the channels run.
 // Checks: every window of each regulated channel's read bursts within depth + refills (the
 // specification's bound, both configurations); each regulated channel's steady-state rate
-// (bursts from the first one after the initial level is spent, depth / BURST_BYTES + 4, to
+// (bursts from the first one after the initial level is spent, depth / BURST_BYTES + 4, and
+// held by its regulator (ut_test_rate_base::held_ends), to
 // its last) within 1 % of RATE / 2**20 (chiplet-io; logged in link-bringup); the
 // unregulated channel's rate while every regulated channel is active at least 90 % of
 // DATA_BYTES less the sum of the regulated rates (the rest of the read port; chiplet-io,
@@ -70,19 +72,37 @@ class ut_test_rate_share extends ut_test_rate_base;
       env.sw.rate_setup(ch[i], rv[i], depth, 1'b1);
     end
     env.sw.setup_chan(unreg, 9);
-    // work: 64 KiB per regulated channel, the unregulated one to outlast them
+    // work: 64 KiB per regulated channel, the unregulated one to outlast them; the
+    // channels start first and the rings are filled while they run
+    foreach (ch[i]) env.sw.start(ch[i]);
+    env.sw.start(unreg);
     foreach (ch[i]) begin
-      if (dir[i] == DIR_MM2MM) post_copy(ch[i], data_base(ch[i]), dst_base(ch[i]), REG_BYTES);
-      else post_stream(ch[i], data_base(ch[i]), REG_BYTES, 64'(BURST_BYTES));
+      if (dir[i] == DIR_MM2MM) begin
+        post_copy(ch[i], data_base(ch[i]), dst_base(ch[i]), REG_BYTES);
+        env.sw.ring(ch[i]);
+      end
     end
     ub = 64'(1.15 * real'(DATA_BYTES) * (real'(REG_BYTES) / ut_rate_bucket::bpc(rv[rv.size()-1])));
     ub = (ub + 64'h0FFF) & ~64'h0FFF;
     if (ub > 64'd200 * 64'h1000) ub = 64'd200 * 64'h1000;
-    post_stream(unreg, data_base(unreg), ub, 64'h1000);
-    foreach (ch[i]) env.sw.start(ch[i]);
-    env.sw.start(unreg);
-    foreach (ch[i]) env.sw.ring(ch[i]);
-    env.sw.ring(unreg);
+    begin
+      int              pc[$];
+      longint unsigned ps[$];
+      longint unsigned pt[$];
+      longint unsigned pp[$];
+      foreach (ch[i]) begin
+        if (dir[i] == DIR_MM2MM) continue;
+        pc.push_back(ch[i]);
+        ps.push_back(data_base(ch[i]));
+        pt.push_back(REG_BYTES);
+        pp.push_back(64'(BURST_BYTES));
+      end
+      pc.push_back(unreg);
+      ps.push_back(data_base(unreg));
+      pt.push_back(ub);
+      pp.push_back((BURST_BYTES < 128) ? 64'd128 : 64'(BURST_BYTES));
+      post_streams(pc, ps, pt, pp);
+    end
     finish_and_check(800000);
     // each regulated channel: window bound, rate, counters
     skip = depth / BURST_BYTES + 4;
