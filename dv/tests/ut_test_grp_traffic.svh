@@ -6,7 +6,7 @@
 // (MM2S) in no group, driven at its own page at the same time. Every group channel is set up,
 // started, rung and polled through its group's sub-page only. Link-bringup (two channels):
 // group 0 = channel 1, group 1 = channel 0; phase 1 channel 1 MM2S and channel 0 S2MM, then
-// both halted through their sub-pages and phase 2 channel 1 MM2MM and channel 0 MM2S. Random
+// both aborted through their sub-pages and phase 2 channel 1 MM2MM and channel 0 MM2S. Random
 // lengths and offsets (seeded). Checks: every packet, written byte, copy and record by the
 // scoreboards; each group channel's STATUS, CNT_DESC and CNT_BYTES read through its sub-page
 // equal its own page and the model's counts; the channels of no group and of other groups
@@ -115,9 +115,10 @@ class ut_test_grp_traffic extends ut_test_grp_base;
     finish_and_check(400000);
     foreach (chs[i]) counts(chs[i]);
     if (!main_cfg) begin
-      // phase 2: other directions through the same pages
+      // phase 2: other directions through the same pages, after an abort (which returns the
+      // ring counts to 0, so software's ring starts over)
       foreach (chs[i]) begin
-        env.sw.vf_halt(chs[i]);
+        env.sw.vf_abort(chs[i]);
         env.sw.vf_wait_stopped(chs[i], 40000, ok);
         void'(ut_dv_report::check(ok, $sformatf("%s: ch%0d did not stop", name, chs[i])));
         env.flush_chan(chs[i]);

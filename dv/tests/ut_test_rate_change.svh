@@ -1,7 +1,7 @@
 // rate_change: RATE written while the channel runs (Registers, RATE "not shadowed" and
 // "Rate change point": refills from W + 2 on use the new value, W the core cycle of the
 // write strobe; the level is kept across the change). Channel 0 MM2S regulated, depth 2,048
-// bytes (256 in link-bringup), one-burst packets, backlogged; channel 1 MM2MM unregulated
+// bytes (256 in link-bringup), packets of one burst (four in link-bringup), backlogged; channel 1 MM2MM unregulated
 // (one 64 KiB copy) beside it on the read side, off the egress order. Rates, chiplet-io: 4,
 // then 16 (after 40 bursts), then 1 byte per cycle (after 100 bursts), 116 bursts;
 // link-bringup: 1, 3, 0.5. The bench knows W
@@ -13,6 +13,10 @@
 // link-bringup); RATE reads back the written value at once; CNT_RATE_BYTES against the
 // bench's count.
 class ut_test_rate_change extends ut_test_rate_base;
+  // packets of at least 128 bytes: in link-bringup one-burst packets of 32 bytes would make
+  // the descriptor port (fetches and records) the limit near 2 bytes per cycle, not the
+  // regulator (the channel is the only one on egress here)
+  localparam longint unsigned PKT = (BURST_BYTES < 128) ? 64'd128 : 64'(BURST_BYTES);
   function new(ut_env env);
     super.new(env, "rate_change");
     watchdog_cycles = 600000;
@@ -63,7 +67,7 @@ class ut_test_rate_change extends ut_test_rate_base;
     env.sw.start(1);
     post_copy(1, data_base(1), dst_base(1), 64'h1_0000);
     env.sw.ring(1);
-    post_stream(0, data_base(0), 64'(nb) * 64'(BURST_BYTES), 64'(BURST_BYTES));
+    post_stream(0, data_base(0), 64'(nb) * 64'(BURST_BYTES), PKT);
     bk = new(rv[0], 64'(depth));
     for (int p = 1; p < 3; p++) begin
       wait_bursts(0, at[p]);
