@@ -11,13 +11,13 @@ interface ut_sys_if (
     input logic clk,  // core clock
     input logic pclk  // APB clock
 );
-  logic            rst_n;  // core reset, active low
-  logic            presetn;  // APB reset, active low
-  logic            lb_rst_n;  // reset of the self-test loopback buses, active low
-  longint unsigned cycle;  // core clock edges since time zero
-  logic            db_strobe;  // doorbell write strobe (core domain)
-  logic            irq;  // level interrupt of the engine
-  logic      [7:0] irq_grp;  // group level interrupts of the engine
+  logic                  rst_n;  // core reset, active low
+  logic                  presetn;  // APB reset, active low
+  logic                  lb_rst_n;  // reset of the self-test loopback buses, active low
+  longint unsigned       cycle;  // core clock edges since time zero
+  logic                  db_strobe;  // doorbell write strobe (core domain)
+  logic                  irq;  // level interrupt of the engine
+  logic            [7:0] irq_grp;  // group level interrupts of the engine
 
   clocking cb @(posedge clk);
     default input #1step output #0;

@@ -307,10 +307,7 @@ class ut_cov;
 
   covergroup cg_rate;
     cp_event: coverpoint rt_event {
-      bins bucket_full = {0};
-      bins bucket_empty = {1};
-      bins held = {2};
-      bins rate_change = {3};
+      bins bucket_full = {0}; bins bucket_empty = {1}; bins held = {2}; bins rate_change = {3};
     }
     cp_side: coverpoint rt_side {bins rd = {0}; bins wr = {1};}
   endgroup

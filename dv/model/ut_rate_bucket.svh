@@ -96,12 +96,12 @@ class ut_rate_bucket;
     longint unsigned s;
     longint unsigned tau;
     longint unsigned nref;
-    t = t2 - t1 + 1;
+    t    = t2 - t1 + 1;
     nref = (t + NUM_CH - 1) / NUM_CH;
     if (!spans_change(t1, t2)) return (depth << FRAC) + nref * 64'(NUM_CH) * rate_at(t1);
     best = 0;
     for (int ph = 0; ph < NUM_CH; ph++) begin
-      s = 0;
+      s   = 0;
       tau = t1 + 64'(ph);
       while (tau <= t2) begin
         s += 64'(NUM_CH) * rate_at(tau);
@@ -141,7 +141,7 @@ class ut_rate_bucket;
       bytes = 0;
       for (int j = i; j < t.size(); j++) begin
         bytes += 64'(n[j]);
-        b = bound(t[i], t[j]);
+        b     = bound(t[i], t[j]);
         ratio = real'(bytes << FRAC) / real'(b);
         if (ratio > worst_ratio) begin
           worst_ratio = ratio;

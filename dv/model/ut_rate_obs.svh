@@ -90,8 +90,8 @@ class ut_rate_obs extends ut_axi_observer;
   endfunction
 
   function longint unsigned total(int c, bit wr);
-    longint unsigned t[$];
-    int              n[$];
+    longint unsigned t [$];
+    int              n [$];
     longint unsigned s;
     events(c, wr, t, n);
     s = 0;

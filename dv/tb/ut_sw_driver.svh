@@ -430,12 +430,12 @@ class ut_sw_driver;
   // reassignment rule with the channels' states read before the write. Returns the value
   // the register reads after the write.
   task grp_assign(input int c, input int g, input bit member, output logic [31:0] rb);
-    bit          st [ut_cfg_pkg::NUM_CH];
+    bit          st[ut_cfg_pkg::NUM_CH];
     logic [31:0] v;
     int          r;
     r = c / 8;
     stopped_all(st);
-    v = grp.map_value(r);
+    v             = grp.map_value(r);
     v[4*(c%8)+:4] = {member, 3'(g)};
     grp.write_map(r, v, st);
     wr((r == 0) ? REG_GRP_MAP0 : REG_GRP_MAP1, v);

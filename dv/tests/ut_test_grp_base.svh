@@ -19,7 +19,9 @@ virtual class ut_test_grp_base extends ut_test_base;
     foreach (chs[i]) begin
       env.sw.grp_assign(chs[i], grps[i], 1'b1, rb);
       void'(ut_dv_report::check(
-          rb == env.sw.grp.map_value(chs[i] / 8),
+          rb == env.sw.grp.map_value(
+              chs[i] / 8
+          ),
           $sformatf(
               "%s: GRP_MAP%0d reads 0x%08h after ch%0d to group %0d, expected 0x%08h",
               name,
@@ -35,7 +37,8 @@ virtual class ut_test_grp_base extends ut_test_base;
     foreach (en_g[i]) env.sw.grp_enable(en_g[i], 1'b1);
     expect_reg(REG_GRP_EN, env.sw.grp.en_value(), "GRP_EN");
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      expect_reg(env.sw.grp_reg(g, GP_GINFO), env.sw.grp.ginfo(g), $sformatf("GINFO of group %0d", g));
+      expect_reg(env.sw.grp_reg(g, GP_GINFO), env.sw.grp.ginfo(g), $sformatf("GINFO of group %0d", g
+                 ));
     end
   endtask
 
@@ -62,10 +65,32 @@ virtual class ut_test_grp_base extends ut_test_base;
   static function void rw_regs(ref logic [7:0] off[$], ref logic [31:0] mask[$]);
     logic [31:0] hi;
     hi = (ADDR_W > 32) ? ((32'h1 << (ADDR_W - 32)) - 1) : 32'h0;
-    off = '{CH_AXI_ATTR, CH_RING_BASE_LO, CH_RING_BASE_HI, CH_CPL_BASE_LO, CH_CPL_BASE_HI,
-           CH_IRQ_CTRL, CH_MSI_ADDR_LO, CH_MSI_ADDR_HI, CH_MSI_DATA, CH_RATE, CH_RATE_CTRL};
-    mask = '{32'h0000_0F7F, 32'hFFFF_FFC0, hi, 32'hFFFF_FFF0, hi, 32'hFFFF_FF03, 32'hFFFF_FFFC,
-            hi, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_0001};
+    off = '{
+        CH_AXI_ATTR,
+        CH_RING_BASE_LO,
+        CH_RING_BASE_HI,
+        CH_CPL_BASE_LO,
+        CH_CPL_BASE_HI,
+        CH_IRQ_CTRL,
+        CH_MSI_ADDR_LO,
+        CH_MSI_ADDR_HI,
+        CH_MSI_DATA,
+        CH_RATE,
+        CH_RATE_CTRL
+    };
+    mask = '{
+        32'h0000_0F7F,
+        32'hFFFF_FFC0,
+        hi,
+        32'hFFFF_FFF0,
+        hi,
+        32'hFFFF_FF03,
+        32'hFFFF_FFFC,
+        hi,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'h0000_0001
+    };
   endfunction
 
   // A value distinct per channel, register and round.

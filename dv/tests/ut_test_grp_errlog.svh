@@ -24,8 +24,15 @@ class ut_test_grp_errlog extends ut_test_grp_base;
     ut_exp_desc e;
     ut_desc     d;
     slot = env.sw.prod[c] & (env.sw.ring_entries(c) - 1);
-    d = ut_desc::make(data_base(c) + 64'(env.sw.posted[c]) * 64'h1000, good ? 64'(DATA_BYTES + 7) : 64'd0,
-                      1'b1, 1'b1, 32'hE000_0000 | (32'(c) << 20) | 32'(env.sw.posted[c]));
+    d = ut_desc::make(
+        data_base(
+            c
+        ) + 64'(env.sw.posted[c]) * 64'h1000,
+        good ? 64'(DATA_BYTES + 7) : 64'd0,
+        1'b1,
+        1'b1,
+        32'hE000_0000 | (32'(c) << 20) | 32'(env.sw.posted[c])
+    );
     env.sw.vf_post(c, d, e);
     env.sw.vf_ring(c);
     expect_records(c, env.sw.posted[c], 40000);
@@ -38,8 +45,8 @@ class ut_test_grp_errlog extends ut_test_grp_base;
   endfunction
 
   virtual task body();
-    int          chs [$];
-    int          grps[$];
+    int          chs     [$];
+    int          grps    [$];
     int          ca;
     int          la;
     int          cb;
@@ -66,13 +73,15 @@ class ut_test_grp_errlog extends ut_test_grp_base;
     // first error of group 0
     one(ca, 1'b1, slot);
     one(ca, 1'b0, s_first);
-    expect_reg(env.sw.grp_reg(0, GP_GERR_LOG), log_val(ERR_INTERNAL, la, s_first, 1'b1), "GERR_LOG of group 0");
+    expect_reg(env.sw.grp_reg(0, GP_GERR_LOG), log_val(ERR_INTERNAL, la, s_first, 1'b1),
+               "GERR_LOG of group 0");
     expect_reg(env.sw.grp_reg(1, GP_GERR_LOG), 32'h0, "GERR_LOG of group 1");
     env.sw.rd(env.sw.ch_reg(ca, CH_ERR_LOG), v);
     expect_reg(env.sw.vreg(ca, CH_ERR_LOG), v, "ERR_LOG through the sub-page");
     void'(ut_dv_report::check(
         v[8] && v[3:0] == 4'(ERR_INTERNAL) && v[31:16] == 16'(s_first),
-        $sformatf("%s: ch%0d ERR_LOG 0x%08h", name, ca, v)
+        $sformatf(
+            "%s: ch%0d ERR_LOG 0x%08h", name, ca, v)
     ));
     // a second error in group 0 leaves the log
     if (main_cfg) begin
@@ -87,7 +96,8 @@ class ut_test_grp_errlog extends ut_test_grp_base;
                "GERR_LOG of group 0 after VALID was cleared");
     // group 1's error: group 1's log only
     one(cb, 1'b0, slot);
-    expect_reg(env.sw.grp_reg(1, GP_GERR_LOG), log_val(ERR_INTERNAL, 0, slot, 1'b1), "GERR_LOG of group 1");
+    expect_reg(env.sw.grp_reg(1, GP_GERR_LOG), log_val(ERR_INTERNAL, 0, slot, 1'b1),
+               "GERR_LOG of group 1");
     expect_reg(env.sw.grp_reg(0, GP_GERR_LOG), log_val(ERR_INTERNAL, la, s_first, 1'b0),
                "GERR_LOG of group 0 after group 1's error");
     // a channel in no group: no group log changes
@@ -108,11 +118,15 @@ class ut_test_grp_errlog extends ut_test_grp_base;
     env.sw.wr(env.sw.grp_reg(0, GP_GIRQ_CTRL), 32'h1 << GIRQ_CTRL_ERR_EN);
     env.wait_cycles(4);
     env.sw.rd(REG_GRP_IRQ_STATUS, v);
-    void'(ut_dv_report::check(v[0] == 1'b1, $sformatf("%s: GRP_IRQ_STATUS 0x%08h with ERR_EN and VALID", name, v)));
+    void'(ut_dv_report::check(
+        v[0] == 1'b1, $sformatf("%s: GRP_IRQ_STATUS 0x%08h with ERR_EN and VALID", name, v)
+    ));
     env.sw.wr(env.sw.grp_reg(0, GP_GERR_LOG), 32'h1 << GERR_LOG_VALID);
     env.wait_cycles(4);
     env.sw.rd(REG_GRP_IRQ_STATUS, v);
-    void'(ut_dv_report::check(v[0] == 1'b0, $sformatf("%s: GRP_IRQ_STATUS 0x%08h after VALID was cleared", name, v)));
+    void'(ut_dv_report::check(
+        v[0] == 1'b0, $sformatf("%s: GRP_IRQ_STATUS 0x%08h after VALID was cleared", name, v)
+    ));
     // a disabled group: reads 0, logs nothing, and is at reset when enabled again
     env.sw.rd(env.sw.grp_reg(0, GP_GERR_LOG), w);
     env.sw.grp_enable(1, 1'b0);

@@ -39,8 +39,15 @@ class ut_test_grp_irq extends ut_test_grp_base;
   local task irq_packet(int c);
     ut_exp_desc e;
     ut_desc     d;
-    d = ut_desc::make(data_base(c) + 64'(env.sw.posted[c]) * 64'h1000, 64'(BURST_BYTES + 3),
-                      1'b1, 1'b1, 32'hD000_0000 | (32'(c) << 20) | 32'(env.sw.posted[c]));
+    d = ut_desc::make(
+        data_base(
+            c
+        ) + 64'(env.sw.posted[c]) * 64'h1000,
+        64'(BURST_BYTES + 3),
+        1'b1,
+        1'b1,
+        32'hD000_0000 | (32'(c) << 20) | 32'(env.sw.posted[c])
+    );
     d.irq = 1'b1;
     env.sw.vf_post(c, d, e);
     env.sw.vf_ring(c);
@@ -49,11 +56,11 @@ class ut_test_grp_irq extends ut_test_grp_base;
   endtask
 
   virtual task body();
-    int   chs [$];
-    int   grps[$];
-    int   c0;
-    int   l0;
-    int   c1;
+    int          chs [$];
+    int          grps[$];
+    int          c0;
+    int          l0;
+    int          c1;
     logic [31:0] v;
     if (main_cfg) begin
       chs  = '{1, 4, 2};
@@ -77,7 +84,8 @@ class ut_test_grp_irq extends ut_test_grp_base;
     c1 = main_cfg ? 2 : 0;
     // group 0's channel
     irq_packet(c0);
-    expect_reg(env.sw.vreg(c0, CH_IRQ_STATUS), 32'h1 << IRQ_STATUS_CPL, "IRQ_STATUS in the sub-page");
+    expect_reg(env.sw.vreg(c0, CH_IRQ_STATUS), 32'h1 << IRQ_STATUS_CPL,
+               "IRQ_STATUS in the sub-page");
     expect_reg(env.sw.grp_reg(0, GP_GIRQ_CAUSE), 32'h1 << l0, "GIRQ_CAUSE of group 0");
     expect_reg(env.sw.grp_reg(1, GP_GIRQ_CAUSE), 32'h0, "GIRQ_CAUSE of group 1");
     lines(32'h1, "group 0's channel completed");
@@ -89,8 +97,10 @@ class ut_test_grp_irq extends ut_test_grp_base;
     env.sw.wr(env.sw.grp_ch_reg(1, 0, CH_IRQ_STATUS), 32'hFFFF_FFFF);
     env.cov.sample_grp(2, 0);
     lines(32'h1, "group 1's cause cleared through its page");
-    expect_reg(env.sw.grp_reg(0, GP_GIRQ_CAUSE), 32'h1 << l0, "GIRQ_CAUSE of group 0 after group 1's clear");
-    expect_reg(env.sw.ch_reg(c0, CH_IRQ_STATUS), 32'h1 << IRQ_STATUS_CPL, "IRQ_STATUS of group 0's channel");
+    expect_reg(env.sw.grp_reg(0, GP_GIRQ_CAUSE), 32'h1 << l0,
+               "GIRQ_CAUSE of group 0 after group 1's clear");
+    expect_reg(env.sw.ch_reg(c0, CH_IRQ_STATUS), 32'h1 << IRQ_STATUS_CPL,
+               "IRQ_STATUS of group 0's channel");
     env.sw.wr(env.sw.grp_ch_reg(0, env.sw.grp.nch(0), CH_IRQ_STATUS), 32'hFFFF_FFFF);
     env.cov.sample_grp(2, 1);
     lines(32'h1, "IRQ_STATUS written past group 0's channels");
@@ -103,18 +113,23 @@ class ut_test_grp_irq extends ut_test_grp_base;
     // GCTRL.LEVEL_IRQ_EN gates irq only
     env.sw.wr(REG_GCTRL, 32'h0);
     env.wait_cycles(4);
-    void'(ut_dv_report::check(env.sys.irq === 1'b0, $sformatf("%s: irq high with LEVEL_IRQ_EN = 0", name)));
+    void'(ut_dv_report::check(
+        env.sys.irq === 1'b0, $sformatf("%s: irq high with LEVEL_IRQ_EN = 0", name)
+    ));
     lines(32'h1, "GCTRL.LEVEL_IRQ_EN = 0");
     env.sw.wr(REG_GCTRL, 32'h1 << GCTRL_LEVEL_IRQ_EN);
     env.wait_cycles(4);
-    void'(ut_dv_report::check(env.sys.irq === 1'b1, $sformatf("%s: irq low with a cause pending", name)));
+    void'(ut_dv_report::check(
+        env.sys.irq === 1'b1, $sformatf("%s: irq low with a cause pending", name)
+    ));
     // GRP_EN off: line low, page reads 0; on again: GIRQ_CTRL at reset
     env.sw.grp_enable(0, 1'b0);
     lines(32'h0, "group 0 disabled");
     access_rule(env.sw.grp_reg(0, GP_GIRQ_CAUSE), 1'b0, 32'h0, "GIRQ_CAUSE of a disabled group", 5);
     env.sw.grp_enable(0, 1'b1);
     lines(32'h0, "group 0 enabled again, GIRQ_CTRL at reset");
-    expect_reg(env.sw.grp_reg(0, GP_GIRQ_CTRL), 32'h0, "GIRQ_CTRL after the group was enabled again");
+    expect_reg(env.sw.grp_reg(0, GP_GIRQ_CTRL), 32'h0,
+               "GIRQ_CTRL after the group was enabled again");
     env.sw.wr(env.sw.grp_reg(0, GP_GIRQ_CTRL), 32'h1 << GIRQ_CTRL_IRQ_EN);
     lines(32'h1, "GIRQ_CTRL written again");
     // clear through group 0's page: all lines low
@@ -127,7 +142,9 @@ class ut_test_grp_irq extends ut_test_grp_base;
       env.sw.start(0);
       irq_packet(0);
       expect_reg(REG_IRQ_SUMMARY, 32'h1, "IRQ_SUMMARY with channel 0's cause");
-      void'(ut_dv_report::check(env.sys.irq === 1'b1, $sformatf("%s: irq low with channel 0's cause", name)));
+      void'(ut_dv_report::check(
+          env.sys.irq === 1'b1, $sformatf("%s: irq low with channel 0's cause", name)
+      ));
       lines(32'h0, "a channel in no group completed");
       env.sw.wr(env.sw.ch_reg(0, CH_IRQ_STATUS), 32'hFFFF_FFFF);
     end

@@ -30,27 +30,35 @@ class ut_test_grp_isolation extends ut_test_grp_base;
   endfunction
 
   local function void glb_regs(ref logic [15:0] a[$]);
-    a = '{REG_GCTRL, REG_POLL_INTERVAL, REG_CHAIN_TIMEOUT, REG_BATCH, REG_BURST, REG_GRP_EN,
-         REG_GRP_MAP0, REG_GRP_MAP1};
+    a = '{
+        REG_GCTRL,
+        REG_POLL_INTERVAL,
+        REG_CHAIN_TIMEOUT,
+        REG_BATCH,
+        REG_BURST,
+        REG_GRP_EN,
+        REG_GRP_MAP0,
+        REG_GRP_MAP1
+    };
   endfunction
 
   virtual task body();
-    logic            [ 7:0] off    [$];
-    logic            [31:0] mask   [$];
-    logic            [31:0] expv   [NUM_CH][$];
-    logic            [31:0] expq   [NUM_CH];
-    logic            [15:0] ga     [$];
-    logic            [31:0] gv     [$];
-    logic            [31:0] v;
-    logic            [31:0] w;
-    logic            [31:0] u;
-    bit                     st     [NUM_CH];
-    int                     chs    [$];
-    int                     grps   [$];
-    int                     en_g   [$];
-    int                     dis_g;
-    int                     c;
-    int                     n;
+    logic [ 7:0] off   [     $];
+    logic [31:0] mask  [     $];
+    logic [31:0] expv  [NUM_CH] [$];
+    logic [31:0] expq  [NUM_CH];
+    logic [15:0] ga    [     $];
+    logic [31:0] gv    [     $];
+    logic [31:0] v;
+    logic [31:0] w;
+    logic [31:0] u;
+    bit          st    [NUM_CH];
+    int          chs   [     $];
+    int          grps  [     $];
+    int          en_g  [     $];
+    int          dis_g;
+    int          c;
+    int          n;
     rw_regs(off, mask);
     // (a) reset values and capability
     expect_reg(REG_GRP_CAP, 32'(NUM_GROUPS), "GRP_CAP");
@@ -71,8 +79,8 @@ class ut_test_grp_isolation extends ut_test_grp_base;
     for (int r = 0; r < 2; r++) begin
       env.sw.grp.write_map(r, 32'hFFFF_FFFF, st);
       env.sw.wr((r == 0) ? REG_GRP_MAP0 : REG_GRP_MAP1, 32'hFFFF_FFFF);
-      expect_reg((r == 0) ? REG_GRP_MAP0 : REG_GRP_MAP1, env.sw.grp.map_value(r),
-                 $sformatf("GRP_MAP%0d written all ones", r));
+      expect_reg((r == 0) ? REG_GRP_MAP0 : REG_GRP_MAP1, env.sw.grp.map_value(r), $sformatf(
+                 "GRP_MAP%0d written all ones", r));
       env.sw.grp.write_map(r, 32'h0, st);
       env.sw.wr((r == 0) ? REG_GRP_MAP0 : REG_GRP_MAP1, 32'h0);
     end
@@ -205,9 +213,12 @@ class ut_test_grp_isolation extends ut_test_grp_base;
     foreach (chs[i]) if (grps[i] == 1 && c < 0) c = chs[i];
     access_rule(env.sw.grp_ch_reg(1, 0, off[0]), 1'b0, 32'h0, "a sub-page of a group disabled");
     env.sw.wr(env.sw.grp_ch_reg(1, 0, off[0]), 32'h0000_0001);
-    expect_reg(env.sw.ch_reg(c, off[0]), expv[c][0], "a channel of a disabled group, written through its group page");
+    expect_reg(env.sw.ch_reg(c, off[0]), expv[c][0],
+               "a channel of a disabled group, written through its group page");
     env.sw.grp_enable(1, 1'b1);
-    expect_reg(env.sw.grp_reg(1, GP_GIRQ_CTRL), 32'h0, "GIRQ_CTRL after the group was disabled and enabled");
-    expect_reg(env.sw.grp_reg(1, GP_GINFO), env.sw.grp.ginfo(1), "GINFO after the group was enabled again");
+    expect_reg(env.sw.grp_reg(1, GP_GIRQ_CTRL), 32'h0,
+               "GIRQ_CTRL after the group was disabled and enabled");
+    expect_reg(env.sw.grp_reg(1, GP_GINFO), env.sw.grp.ginfo(1),
+               "GINFO after the group was enabled again");
   endtask
 endclass

@@ -22,13 +22,13 @@ class ut_test_grp_reassign extends ut_test_grp_base;
   // Write GRP_MAP0 moving a to group ga and b to group gb in one write; the model applies
   // the rule; the read-back must equal the model.
   local task move2(int a, int ga, int b, int gb, string what);
-    bit          st[NUM_CH];
+    bit          st [NUM_CH];
     logic [31:0] v;
     logic [31:0] rb;
     logic [31:0] v0;
     env.sw.stopped_all(st);
-    v0 = env.sw.grp.map_value(0);
-    v = v0;
+    v0        = env.sw.grp.map_value(0);
+    v         = v0;
     v[4*a+:4] = {1'b1, 3'(ga)};
     v[4*b+:4] = {1'b1, 3'(gb)};
     env.sw.grp.write_map(0, v, st);
@@ -37,9 +37,14 @@ class ut_test_grp_reassign extends ut_test_grp_base;
     if (!st[a]) env.cov.sample_reassign(1'b1);
     if (st[b]) env.cov.sample_reassign(1'b0);
     void'(ut_dv_report::check(
-        rb == env.sw.grp.map_value(0),
+        rb == env.sw.grp.map_value(
+            0
+        ),
         $sformatf(
-            "%s: %s: GRP_MAP0 reads 0x%08h after writing 0x%08h, expected 0x%08h (ch%0d %s, ch%0d %s)",
+            {
+              "%s: %s: GRP_MAP0 reads 0x%08h after writing 0x%08h, expected 0x%08h (ch%0d %s, ",
+              "ch%0d %s)"
+            },
             name,
             what,
             rb,
@@ -53,18 +58,19 @@ class ut_test_grp_reassign extends ut_test_grp_base;
             st[b] ? "stopped" : "not stopped")
     ));
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      expect_reg(env.sw.grp_reg(g, GP_GINFO), env.sw.grp.ginfo(g), $sformatf("%s: GINFO of group %0d", what, g));
+      expect_reg(env.sw.grp_reg(g, GP_GINFO), env.sw.grp.ginfo(g), $sformatf(
+                 "%s: GINFO of group %0d", what, g));
     end
   endtask
 
   virtual task body();
-    int          chs [$];
-    int          grps[$];
-    ut_exp_desc  e;
-    ut_desc      d;
-    logic [31:0] v;
-    bit          ok;
-    bit          st[NUM_CH];
+    int                chs [     $];
+    int                grps[     $];
+    ut_exp_desc        e;
+    ut_desc            d;
+    logic       [31:0] v;
+    bit                ok;
+    bit                st  [NUM_CH];
     if (main_cfg) begin
       chs  = '{1, 0, 3, 5};
       grps = '{0, 1, 1, 0};
@@ -80,7 +86,8 @@ class ut_test_grp_reassign extends ut_test_grp_base;
     move2(1, 1, 0, 0, "ch1 running, ch0 stopped");
     void'(ut_dv_report::check(
         env.sw.grp.group[1] == 0 && env.sw.grp.group[0] == 0,
-        $sformatf("%s: the model took a refused move", name)
+        $sformatf(
+            "%s: the model took a refused move", name)
     ));
     // (b) channel 1 in ERROR: refused; after an abort through its sub-page, taken
     d = ut_desc::make(data_base(1), 64'd0, 1'b1, 1'b1, 32'hF000_0001);
@@ -93,7 +100,9 @@ class ut_test_grp_reassign extends ut_test_grp_base;
     env.sw.vf_abort(1);
     env.cov.sample_grp(3, 0);
     env.sw.vf_wait_stopped(1, 40000, ok);
-    void'(ut_dv_report::check(ok, $sformatf("%s: ch1 not STOPPED after an ABORT through its sub-page", name)));
+    void'(ut_dv_report::check(
+        ok, $sformatf("%s: ch1 not STOPPED after an ABORT through its sub-page", name)
+    ));
     env.flush_chan(1);
     env.sw.ring_restart(1);
     move2(1, 1, 0, 0, "ch1 stopped after the abort");
@@ -106,16 +115,19 @@ class ut_test_grp_reassign extends ut_test_grp_base;
       c = env.sw.grp.phys(0, l);
       env.sw.rd(env.sw.grp_ch_reg(0, l, CH_MSI_DATA), v);
       if (c < 0) begin
-        void'(ut_dv_report::check(v == 0, $sformatf("%s: group 0 sub-page %0d reads 0x%08h, no channel", name, l, v)));
+        void'(ut_dv_report::check(
+              v == 0, $sformatf("%s: group 0 sub-page %0d reads 0x%08h, no channel", name, l, v)));
       end else begin
-        expect_reg(env.sw.ch_reg(c, CH_MSI_DATA), v, $sformatf("group 0 sub-page %0d against ch%0d", l, c));
+        expect_reg(env.sw.ch_reg(c, CH_MSI_DATA), v, $sformatf(
+                   "group 0 sub-page %0d against ch%0d", l, c));
       end
     end
     // (c) W1P through a group page beside traffic of another group
     env.sw.vf_route[0] = 1'b1;
     env.sw.vf_setup_chan(0, 5);
     env.sw.vf_start(0);
-    for (int i = 0; i < 12; i++) post1(0, data_base(0) + 64'(i) * 64'h2000, 64'(3 * BURST_BYTES + i));
+    for (int i = 0; i < 12; i++)
+      post1(0, data_base(0) + 64'(i) * 64'h2000, 64'(3 * BURST_BYTES + i));
     env.sw.vf_ring(0);
     env.sw.vf_setup_chan(1, 4);
     env.sw.vf_start(1);
@@ -127,7 +139,9 @@ class ut_test_grp_reassign extends ut_test_grp_base;
     env.sw.vf_wait_stopped(1, 40000, ok);
     void'(ut_dv_report::check(ok, $sformatf("%s: ch1 not STOPPED after its abort", name)));
     env.sw.rd(env.sw.vreg(0, CH_STATUS), v);
-    void'(ut_dv_report::check(v[2:0] == 3'(ST_RUNNING), $sformatf("%s: ch0 STATUS 0x%08h after ch1's abort", name, v)));
+    void'(ut_dv_report::check(
+        v[2:0] == 3'(ST_RUNNING), $sformatf("%s: ch0 STATUS 0x%08h after ch1's abort", name, v)
+    ));
     env.flush_chan(1);
     finish_and_check(100000);
   endtask

@@ -31,8 +31,15 @@ class ut_test_grp_traffic extends ut_test_grp_base;
       len = rand_len(rng, 6);
       case (dir)
         DIR_MM2S: begin
-          d = ut_desc::make(rand_addr(rng, c), len, 1'b1, 1'b1,
-                            32'hA000_0000 | (32'(c) << 20) | 32'(env.sw.posted[c]));
+          d = ut_desc::make(
+              rand_addr(
+                  rng, c
+              ),
+              len,
+              1'b1,
+              1'b1,
+              32'hA000_0000 | (32'(c) << 20) | 32'(env.sw.posted[c])
+          );
           env.sw.vf_post(c, d, e);
         end
         DIR_S2MM: begin
@@ -41,8 +48,19 @@ class ut_test_grp_traffic extends ut_test_grp_base;
           env.sw.vf_post(c, d, e);
         end
         default: begin
-          d = ut_desc::make_copy(data_base(c) + 64'(i) * 64'h2000 + rng.range(0, 63),
-                                 dst_base(c) + 64'(i) * 64'h2000 + rng.range(0, 63), len);
+          d = ut_desc::make_copy(
+              data_base(
+                  c
+              ) + 64'(i) * 64'h2000 + rng.range(
+                  0, 63
+              ),
+              dst_base(
+                  c
+              ) + 64'(i) * 64'h2000 + rng.range(
+                  0, 63
+              ),
+              len
+          );
           d.user_tag = 32'hC000_0000 | (32'(c) << 20) | 32'(env.sw.posted[c]);
           env.sw.vf_post(c, d, e);
         end
@@ -57,8 +75,15 @@ class ut_test_grp_traffic extends ut_test_grp_base;
   local task counts(int c);
     logic [31:0] a;
     logic [31:0] b;
-    logic [7:0] offs[$];
-    offs = '{CH_STATUS, CH_CNT_DESC, CH_CNT_BYTES_LO, CH_FETCH_IDX, CH_CPL_IDX, CH_CNT_RATE_BYTES_LO};
+    logic [ 7:0] offs[$];
+    offs = '{
+        CH_STATUS,
+        CH_CNT_DESC,
+        CH_CNT_BYTES_LO,
+        CH_FETCH_IDX,
+        CH_CPL_IDX,
+        CH_CNT_RATE_BYTES_LO
+    };
     foreach (offs[i]) begin
       env.sw.rd(env.sw.vreg(c, offs[i]), a);
       env.sw.rd(env.sw.ch_reg(c, offs[i]), b);
@@ -75,16 +100,15 @@ class ut_test_grp_traffic extends ut_test_grp_base;
     end
     env.sw.rd(env.sw.vreg(c, CH_CNT_DESC), a);
     void'(ut_dv_report::check(
-        a == 32'(ndesc[c]),
-        $sformatf("%s: ch%0d CNT_DESC %0d, posted %0d", name, c, a, ndesc[c])
+        a == 32'(ndesc[c]), $sformatf("%s: ch%0d CNT_DESC %0d, posted %0d", name, c, a, ndesc[c])
     ));
   endtask
 
   virtual task body();
-    int   chs [$];
-    int   grps[$];
-    int   en_g[$];
-    dir_e dirs[$];
+    int   chs [     $];
+    int   grps[     $];
+    int   en_g[     $];
+    dir_e dirs[     $];
     bit   ok;
     bit   used[NUM_CH];
     rng = new(env.seed, 4242);
@@ -102,7 +126,7 @@ class ut_test_grp_traffic extends ut_test_grp_base;
     grp_setup(chs, grps, en_g);
     foreach (chs[i]) begin
       env.sw.vf_route[chs[i]] = 1'b1;
-      used[chs[i]] = 1'b1;
+      used[chs[i]]            = 1'b1;
     end
     foreach (chs[i]) work(chs[i], dirs[i], 8);
     if (main_cfg) begin
@@ -130,7 +154,8 @@ class ut_test_grp_traffic extends ut_test_grp_base;
       foreach (chs[i]) counts(chs[i]);
     end
     for (int c = 0; c < NUM_CH; c++) begin
-      if (!used[c]) expect_reg(env.sw.ch_reg(c, CH_DOORBELL), 32'h0, $sformatf("ch%0d DOORBELL", c));
+      if (!used[c])
+        expect_reg(env.sw.ch_reg(c, CH_DOORBELL), 32'h0, $sformatf("ch%0d DOORBELL", c));
     end
   endtask
 endclass

@@ -69,8 +69,7 @@ virtual class ut_test_rate_base extends ut_test_base;
   // bytes paid equal the refills within one refill). A channel delayed by something else
   // than its regulator (the egress order, slots) builds up level and then pays faster; such
   // stretches are left out at the ends of the measurement.
-  static function void held_ends(longint unsigned t[$], int n[$], real r, ref int i0,
-                                 ref int i1);
+  static function void held_ends(longint unsigned t[$], int n[$], real r, ref int i0, ref int i1);
     while (i0 < i1 && i0 > 0 && real'(t[i0] - t[i0-1]) < 0.8 * real'(n[i0]) / r) i0++;
     while (i1 > i0 && real'(t[i1] - t[i1-1]) < 0.8 * real'(n[i1]) / r) i1--;
   endfunction
@@ -79,7 +78,7 @@ virtual class ut_test_rate_base extends ut_test_base;
   task post_copy(int c, longint unsigned src, longint unsigned dst, longint unsigned n);
     ut_desc     d;
     ut_exp_desc e;
-    d = ut_desc::make_copy(src, dst, n);
+    d          = ut_desc::make_copy(src, dst, n);
     d.user_tag = 32'hC000_0000 | (32'(c) << 20) | 32'(env.sw.posted[c]);
     env.sw.post(c, d, e);
     obs.add_src(c, src, n);
@@ -89,18 +88,23 @@ virtual class ut_test_rate_base extends ut_test_base;
   // always enforced (it is the specification's bound in every configuration). Returns 1
   // when it holds.
   function bit check_bound(int c, bit wr, ut_rate_bucket b, string what);
-    longint unsigned t[$];
-    int              n[$];
+    longint unsigned t   [$];
+    int              n   [$];
     int              bad;
     obs.events(c, wr, t, n);
     bad = b.check_windows(t, n);
     ut_dv_report::info($sformatf(
-                       "%s: %s: ch%0d %0d bursts, %0d bytes; depth bound: worst window %0d bytes in %0d cycles, %.4f of its bound",
+                       {
+                         "%s: %s: ch%0d %0d bursts, %0d bytes; depth bound: worst window %0d ",
+                         "bytes in %0d cycles, %.4f of its bound"
+                       },
                        name,
                        what,
                        c,
                        t.size(),
-                       obs.total(c, wr),
+                       obs.total(
+                           c, wr
+                       ),
                        b.worst_bytes,
                        b.worst_t,
                        b.worst_ratio
@@ -108,7 +112,10 @@ virtual class ut_test_rate_base extends ut_test_base;
     return ut_dv_report::check(
         bad == 0 && t.size() > 0,
         $sformatf(
-            "%s: %s: ch%0d: %0d windows of its %0d bursts exceed depth + refills (worst %0d bytes in %0d cycles, %.4f of the bound)",
+            {
+              "%s: %s: ch%0d: %0d windows of its %0d bursts exceed depth + refills (worst %0d ",
+              "bytes in %0d cycles, %.4f of the bound)"
+            },
             name,
             what,
             c,
@@ -123,10 +130,10 @@ virtual class ut_test_rate_base extends ut_test_base;
   // The steady-state rate of channel c's bursts i0 .. i1 against r (bytes per cycle):
   // within 1 % in chiplet-io (enforced), logged in link-bringup unless enforce is set.
   // Returns the measured rate.
-  function real check_rate(int c, bit wr, int i0, int i1, real r, string what,
-                           bit enforce = 1'b0, bit at_least = 1'b0, bit held = 1'b1);
-    longint unsigned t[$];
-    int              n[$];
+  function real check_rate(int c, bit wr, int i0, int i1, real r, string what, bit enforce = 1'b0,
+                           bit at_least = 1'b0, bit held = 1'b1);
+    longint unsigned t   [$];
+    int              n   [$];
     real             m;
     real             err;
     obs.events(c, wr, t, n);
@@ -135,7 +142,10 @@ virtual class ut_test_rate_base extends ut_test_base;
     m   = ut_rate_bucket::rate_of(t, n, i0, i1);
     err = (m - r) / r;
     ut_dv_report::info($sformatf(
-                       "%s: %s: ch%0d measured %.4f bytes per cycle over bursts %0d to %0d (%0d cycles), RATE %.4f: error %.3f %%",
+                       {
+                         "%s: %s: ch%0d measured %.4f bytes per cycle over bursts %0d to %0d ",
+                         "(%0d cycles), RATE %.4f: error %.3f %%"
+                       },
                        name,
                        what,
                        c,
@@ -150,7 +160,10 @@ virtual class ut_test_rate_base extends ut_test_base;
       void'(ut_dv_report::check(
           i1 > i0 && (err <= ACC || at_least) && err >= -ACC,
           $sformatf(
-              "%s: %s: ch%0d rate %.4f bytes per cycle, programmed %.4f: error %.3f %% (target 1 %%)",
+              {
+                "%s: %s: ch%0d rate %.4f bytes per cycle, programmed %.4f: error %.3f %% ",
+                "(target 1 %%)"
+              },
               name,
               what,
               c,
@@ -170,28 +183,35 @@ virtual class ut_test_rate_base extends ut_test_base;
   task check_counters(int c, bit wr, bit en, string what, int slack = 12);
     longint unsigned bytes;
     longint unsigned held;
-    longint unsigned t    [$];
-    int              n    [$];
+    longint unsigned t     [$];
+    int              n     [$];
     longint unsigned span;
     longint unsigned lo;
     env.wait_cycles(16);
     env.sw.rate_counters(c, bytes, held);
     obs.events(c, wr, t, n);
     void'(ut_dv_report::check(
-        bytes == obs.total(c, wr),
+        bytes == obs.total(
+            c, wr
+        ),
         $sformatf(
             "%s: %s: ch%0d CNT_RATE_BYTES %0d, the bench counted %0d bytes in %0d bursts",
             name,
             what,
             c,
             bytes,
-            obs.total(c, wr),
+            obs.total(
+                c, wr
+            ),
             t.size())
     ));
     span = (t.size() > 1) ? t[t.size()-1] - t[0] : 0;
     lo   = (span > 64'(slack * t.size())) ? span - 64'(slack * t.size()) : 0;
     ut_dv_report::info($sformatf(
-                       "%s: %s: ch%0d CNT_RATE_BYTES %0d, CNT_RATE_HELD %0d (first to last burst %0d cycles, %0d bursts)",
+                       {
+                         "%s: %s: ch%0d CNT_RATE_BYTES %0d, CNT_RATE_HELD %0d (first to last ",
+                         "burst %0d cycles, %0d bursts)"
+                       },
                        name,
                        what,
                        c,
@@ -201,15 +221,16 @@ virtual class ut_test_rate_base extends ut_test_base;
                        t.size()
                        ));
     if (!en) begin
-      void'(ut_dv_report::check(
-          held == 0,
-          $sformatf("%s: %s: ch%0d unregulated, CNT_RATE_HELD %0d", name, what, c, held)
-      ));
+      void'(ut_dv_report::check(held == 0, $sformatf("%s: %s: ch%0d unregulated, CNT_RATE_HELD %0d",
+                                                     name, what, c, held)));
     end else begin
       void'(ut_dv_report::check(
           held <= span && held >= lo,
           $sformatf(
-              "%s: %s: ch%0d CNT_RATE_HELD %0d, expected %0d to %0d (bursts %0d to %0d cycles apart)",
+              {
+                "%s: %s: ch%0d CNT_RATE_HELD %0d, expected %0d to %0d (bursts %0d to %0d ",
+                "cycles apart)"
+              },
               name,
               what,
               c,
@@ -233,8 +254,8 @@ virtual class ut_test_rate_base extends ut_test_base;
 
   // Bytes of channel c's bursts with handshakes in [t0, t1].
   function longint unsigned bytes_in(int c, bit wr, longint unsigned t0, longint unsigned t1);
-    longint unsigned t[$];
-    int              n[$];
+    longint unsigned t [$];
+    int              n [$];
     longint unsigned s;
     obs.events(c, wr, t, n);
     s = 0;
@@ -248,10 +269,11 @@ virtual class ut_test_rate_base extends ut_test_base;
   // bytes of the bursts after the window's first are at least the least refill of the
   // window less the depth. Enforced in both configurations. Returns 1 when it holds.
   function bit check_lower(int c, bit wr, ut_rate_bucket b, int i0, string what);
-    longint unsigned t   [$];
-    int              n   [$];
+    longint unsigned t     [$];
+    int              n     [$];
     longint unsigned bytes;
     longint unsigned need;
+    longint unsigned dq;
     int              bad;
     int              last;
     longint unsigned wb;
@@ -262,20 +284,21 @@ virtual class ut_test_rate_base extends ut_test_base;
     wb   = 0;
     wn   = 0;
     if (i0 < 0 || i0 >= last) begin
-      return ut_dv_report::check(1'b0, $sformatf("%s: %s: ch%0d: no bursts after %0d", name,
-                                                 what, c, i0));
+      return ut_dv_report::check(
+          1'b0, $sformatf("%s: %s: ch%0d: no bursts after %0d", name, what, c, i0));
     end
     for (int k = 0; k < 2; k++) begin
       for (int m = i0 + 1; m <= last; m++) begin
         int i;
         int j;
-        i     = (k == 0) ? i0 : m - 1;
-        j     = (k == 0) ? m : last;
+        i = (k == 0) ? i0 : m - 1;
+        j = (k == 0) ? m : last;
         if (k == 1 && i == i0) continue;
         bytes = 0;
         for (int q = i + 1; q <= j; q++) bytes += 64'(n[q]);
         need = b.refill_min(t[i], t[j]);
-        need = (need > (b.depth << ut_rate_bucket::FRAC)) ? need - (b.depth << ut_rate_bucket::FRAC) : 0;
+        dq   = b.depth << ut_rate_bucket::FRAC;
+        need = (need > dq) ? need - dq : 0;
         if ((bytes << ut_rate_bucket::FRAC) < need) begin
           bad++;
           if (wn == 0 || (need >> ut_rate_bucket::FRAC) - bytes > wn - wb) begin
@@ -288,7 +311,10 @@ virtual class ut_test_rate_base extends ut_test_base;
     return ut_dv_report::check(
         bad == 0,
         $sformatf(
-            "%s: %s: ch%0d: %0d windows after burst %0d pay less than the refills less the depth (worst %0d bytes, at least %0d expected)",
+            {
+              "%s: %s: ch%0d: %0d windows after burst %0d pay less than the refills less the ",
+              "depth (worst %0d bytes, at least %0d expected)"
+            },
             name,
             what,
             c,

@@ -1,11 +1,11 @@
 // rate_change: RATE written while the channel runs (Registers, RATE "not shadowed" and
 // "Rate change point": refills from W + 2 on use the new value, W the core cycle of the
 // write strobe; the level is kept across the change). Channel 0 MM2S regulated, depth 2,048
-// bytes (256 in link-bringup), packets of one burst (four in link-bringup), backlogged; channel 1 MM2MM unregulated
-// (one 64 KiB copy) beside it on the read side, off the egress order. Rates, chiplet-io: 4,
-// then 16 (after 40 bursts), then 1 byte per cycle (after 100 bursts), 116 bursts;
-// link-bringup: 1, 3, 0.5. The bench knows W
-// within the APB access of the RATE write. Checks: every window of channel 0's bursts within
+// bytes (256 in link-bringup), packets of one burst (four in link-bringup), backlogged;
+// channel 1 MM2MM unregulated (one 64 KiB copy) beside it on the read side, off the egress
+// order. Rates, chiplet-io: 4, then 16 (after 40 bursts), then 1 byte per cycle (after 100
+// bursts), 116 bursts; link-bringup: 1, 3, 0.5. The bench knows W within the APB access of
+// the RATE write. Checks: every window of channel 0's bursts within
 // depth + refills, each refill at its own rate (the larger one where the change point is not
 // known: the bound of the specification); after each change, the bytes of every window are
 // at least the refills at the new rate less the depth (a change applied later than stated
@@ -30,24 +30,28 @@ class ut_test_rate_change extends ut_test_rate_base;
     void'(ut_dv_report::check(
         obs.rd_cycle[c].size() >= n,
         $sformatf(
-            "%s: ch%0d made %0d of %0d bursts in %0d cycles", name, c, obs.rd_cycle[c].size(), n,
+            "%s: ch%0d made %0d of %0d bursts in %0d cycles",
+            name,
+            c,
+            obs.rd_cycle[c].size(),
+            n,
             timeout)
     ));
   endtask
 
   virtual task body();
-    real             r      [3];
-    logic     [31:0] rv     [3];
-    int              at     [3];
-    longint unsigned w_lo   [3];
-    longint unsigned w_hi   [3];
-    int              depth;
-    int              nb;
-    ut_rate_bucket   bk;
-    longint unsigned t      [$];
-    int              n      [$];
-    int              i0;
-    int              i1;
+    real                    r     [3];
+    logic            [31:0] rv    [3];
+    int                     at    [3];
+    longint unsigned        w_lo  [3];
+    longint unsigned        w_hi  [3];
+    int                     depth;
+    int                     nb;
+    ut_rate_bucket          bk;
+    longint unsigned        t     [$];
+    int                     n     [$];
+    int                     i0;
+    int                     i1;
     rate_attach();
     env.mcfg.rd_latency = 8;
     if (main_cfg) begin
@@ -92,7 +96,8 @@ class ut_test_rate_change extends ut_test_rate_base;
       i0 = (p == 0) ? depth / BURST_BYTES + 4 :
           ut_rate_bucket::first_at(t, w_hi[p] + 2 + ut_rate_bucket::PAY_LAG_MAX) + 1;
       i1 = (p == 2) ? t.size() - 1 : ut_rate_bucket::first_at(t, w_lo[p+1]) - 1;
-      if (p > 0) void'(check_lower(0, 1'b0, bk, i0 - 1, $sformatf("after the change to %.4f", r[p])));
+      if (p > 0)
+        void'(check_lower(0, 1'b0, bk, i0 - 1, $sformatf("after the change to %.4f", r[p])));
       void'(check_rate(0, 1'b0, i0, i1, ut_rate_bucket::bpc(rv[p]), $sformatf("phase %0d", p)));
     end
     check_counters(0, 1'b0, 1'b1, "three rates", 40);

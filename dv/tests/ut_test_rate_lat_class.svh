@@ -18,25 +18,25 @@ class ut_test_rate_lat_class extends ut_test_rate_base;
   endfunction
 
   virtual task body();
-    ut_exp_desc      e;
-    real             r0;
-    logic     [31:0] rv0;
-    real             rb    [$];
-    ut_rate_bucket   bk;
-    longint unsigned t_r;
-    longint          ar;
-    int              lat;
-    int              worst;
-    int              depth;
-    bit              ok;
-    longint unsigned bytes;
-    longint unsigned held;
+    ut_exp_desc             e;
+    real                    r0;
+    logic            [31:0] rv0;
+    real                    rb    [$];
+    ut_rate_bucket          bk;
+    longint unsigned        t_r;
+    longint                 ar;
+    int                     lat;
+    int                     worst;
+    int                     depth;
+    bit                     ok;
+    longint unsigned        bytes;
+    longint unsigned        held;
     rate_attach();
     env.mcfg.rd_latency = 100;
-    r0    = main_cfg ? 2.0 : 0.5;
-    rv0   = ut_sw_driver::rate_val(r0);
-    depth = 2 * BURST_BYTES;
-    rb    = main_cfg ? '{8.0, 4.0, 2.0} : '{};
+    r0                  = main_cfg ? 2.0 : 0.5;
+    rv0                 = ut_sw_driver::rate_val(r0);
+    depth               = 2 * BURST_BYTES;
+    rb                  = main_cfg ? '{8.0, 4.0, 2.0} : '{};
     env.sw.setup_chan(0, 6, 1'b1, 0, 1, 1'b1);
     env.sw.rate_setup(0, rv0, depth, 1'b1);
     for (int c = 1; c < NUM_CH; c++) begin
@@ -60,7 +60,8 @@ class ut_test_rate_lat_class extends ut_test_rate_base;
       env.sw.wait_records(0, s + 1, 40000, ok);
       if (!ut_dv_report::check(
               ok && env.mon.desc_rlast_cycle[0].size() > 0,
-              $sformatf("%s: sample %0d: no fetch or no record", name, s)
+              $sformatf(
+                  "%s: sample %0d: no fetch or no record", name, s)
           )) begin
         continue;
       end
@@ -72,7 +73,10 @@ class ut_test_rate_lat_class extends ut_test_rate_base;
         void'(ut_dv_report::check(
             lat <= 8,
             $sformatf(
-                "%s: sample %0d: regulated latency-class descriptor: last descriptor R beat to data AR %0d cycles (target 8)",
+                {
+                  "%s: sample %0d: regulated latency-class descriptor: last descriptor R beat ",
+                  "to data AR %0d cycles (target 8)"
+                },
                 name,
                 s,
                 lat)
@@ -82,7 +86,10 @@ class ut_test_rate_lat_class extends ut_test_rate_base;
       env.wait_cycles(int'(real'(depth) / r0) + 64);
     end
     ut_dv_report::info($sformatf(
-                       "%s: regulated latency-class channel, worst last descriptor R beat to data AR: %0d cycles",
+                       {
+                         "%s: regulated latency-class channel, worst last descriptor R beat to ",
+                         "data AR: %0d cycles"
+                       },
                        name,
                        worst
                        ));
@@ -105,12 +112,19 @@ class ut_test_rate_lat_class extends ut_test_rate_base;
       env.wait_cycles(16);
       env.sw.rate_counters(0, b1, h1);
       void'(ut_dv_report::check(
-          b1 - bytes == obs.total(0, 1'b0) && h1 > held,
+          b1 - bytes == obs.total(
+              0, 1'b0
+          ) && h1 > held,
           $sformatf(
-              "%s: latency class: CNT_RATE_BYTES grew by %0d (bench %0d), CNT_RATE_HELD from %0d to %0d",
+              {
+                "%s: latency class: CNT_RATE_BYTES grew by %0d (bench %0d), CNT_RATE_HELD from ",
+                "%0d to %0d"
+              },
               name,
               b1 - bytes,
-              obs.total(0, 1'b0),
+              obs.total(
+                  0, 1'b0
+              ),
               held,
               h1)
       ));

@@ -18,15 +18,15 @@ class ut_test_rate_range extends ut_test_rate_base;
   endfunction
 
   virtual task body();
-    ut_exp_desc      e;
-    logic     [31:0] rv;
-    ut_rate_bucket   bk;
-    longint unsigned t  [$];
-    int              n  [$];
+    ut_exp_desc             e;
+    logic            [31:0] rv;
+    ut_rate_bucket          bk;
+    longint unsigned        t  [$];
+    int                     n  [$];
     rate_attach();
     env.mcfg.rd_latency = 8;
     // (a) 1 MB/s
-    rv = 32'h0000_0831;
+    rv                  = 32'h0000_0831;
     env.sw.setup_chan(0, 4);
     env.sw.rate_setup(0, rv, 1, 1'b1);
     expect_reg(env.sw.ch_reg(0, CH_RATE_DEPTH), 32'(BURST_BYTES), "RATE_DEPTH written 1");

@@ -33,10 +33,10 @@ class ut_test_rate_regs extends ut_test_rate_base;
     // reset values
     for (int c = 0; c < NUM_CH; c++) begin
       expect_reg(env.sw.ch_reg(c, CH_RATE_CTRL), 32'h0, $sformatf("ch%0d RATE_CTRL at reset", c));
-      expect_reg(env.sw.ch_reg(c, CH_RATE), 32'(DATA_BYTES) << 20,
-                 $sformatf("ch%0d RATE at reset", c));
-      expect_reg(env.sw.ch_reg(c, CH_RATE_DEPTH), 32'h0000_1000,
-                 $sformatf("ch%0d RATE_DEPTH at reset", c));
+      expect_reg(env.sw.ch_reg(c, CH_RATE), 32'(DATA_BYTES) << 20, $sformatf(
+                 "ch%0d RATE at reset", c));
+      expect_reg(env.sw.ch_reg(c, CH_RATE_DEPTH), 32'h0000_1000, $sformatf(
+                 "ch%0d RATE_DEPTH at reset", c));
       expect_reg(env.sw.ch_reg(c, CH_CNT_RATE_BYTES_LO), 32'h0, "CNT_RATE_BYTES_LO at reset");
       expect_reg(env.sw.ch_reg(c, CH_CNT_RATE_BYTES_HI), 32'h0, "CNT_RATE_BYTES_HI at reset");
       expect_reg(env.sw.ch_reg(c, CH_CNT_RATE_HELD), 32'h0, "CNT_RATE_HELD at reset");
@@ -86,7 +86,10 @@ class ut_test_rate_regs extends ut_test_rate_base;
     void'(ut_dv_report::check(
         bytes == 64'(4 * BURST_BYTES) && held > 3000,
         $sformatf(
-            "%s: RATE = 0: CNT_RATE_BYTES %0d (expected %0d), CNT_RATE_HELD %0d (expected over 3000 of the 4000 cycles waited)",
+            {
+              "%s: RATE = 0: CNT_RATE_BYTES %0d (expected %0d), CNT_RATE_HELD %0d (expected ",
+              "over 3000 of the 4000 cycles waited)"
+            },
             name,
             bytes,
             4 * BURST_BYTES,

@@ -17,17 +17,17 @@ class ut_test_rate_s2mm extends ut_test_rate_base;
   endfunction
 
   virtual task body();
-    ut_rng           rng;
-    ut_exp_desc      e;
-    real             r;
-    logic     [31:0] rv;
-    int              depth;
-    ut_rate_bucket   bk;
+    ut_rng                rng;
+    ut_exp_desc           e;
+    real                  r;
+    logic          [31:0] rv;
+    int                   depth;
+    ut_rate_bucket        bk;
     rng = new(env.seed, 7151);
     rate_attach();
-    r     = main_cfg ? 8.0 : 2.0;
-    depth = main_cfg ? 4096 : 512;
-    rv    = ut_sw_driver::rate_val(r);
+    r                   = main_cfg ? 8.0 : 2.0;
+    depth               = main_cfg ? 4096 : 512;
+    rv                  = ut_sw_driver::rate_val(r);
     env.mcfg.wr_latency = 8;
     env.sw.setup_chan(0, 6, 1'b1, 0, 1, 1'b0, -1, -1, DIR_S2MM);
     env.sw.rate_setup(0, rv, depth, 1'b1);
@@ -43,8 +43,9 @@ class ut_test_rate_s2mm extends ut_test_rate_base;
     finish_and_check(800000);
     bk = new(rv, 64'(depth));
     void'(check_bound(0, 1'b1, bk, "S2MM write bursts"));
-    void'(check_rate(0, 1'b1, depth / BURST_BYTES + 4, -1, ut_rate_bucket::bpc(rv),
-                     "S2MM write bursts"));
+    void'(check_rate(
+        0, 1'b1, depth / BURST_BYTES + 4, -1, ut_rate_bucket::bpc(rv), "S2MM write bursts"
+    ));
     check_counters(0, 1'b1, 1'b1, "S2MM regulated");
     check_counters(1, 1'b0, 1'b0, "MM2S unregulated");
   endtask

@@ -6,7 +6,8 @@
 // egress order for long; the copy one 64 KiB descriptor); channel 3 MM2S unregulated
 // (EN = 0, RATE left at reset) with packets of one burst, posted to outlast the slowest
 // regulated channel (128-byte packets in link-bringup). Link-bringup (two channels): channel
-// 0 MM2S at 2 bytes per cycle, depth 512, 64 KiB; channel 1 MM2S unregulated. Read latency
+// 0 MM2S at 1 byte per cycle (at 2 the descriptor port, one fetch and one record per
+// 32-byte packet, becomes the limit), depth 512, 64 KiB; channel 1 MM2S unregulated. Read latency
 // 8, no stalls, sink always ready. The rings are filled while the channels run.
 // Checks: every window of each regulated channel's read bursts within depth + refills (the
 // specification's bound, both configurations); each regulated channel's steady-state rate
@@ -28,24 +29,24 @@ class ut_test_rate_share extends ut_test_rate_base;
   endfunction
 
   virtual task body();
-    real             r    [$];
-    int              ch   [$];
-    dir_e            dir  [$];
-    int              unreg;
-    int              depth;
-    logic     [31:0] rv   [$];
-    ut_rate_bucket   bk;
-    longint unsigned t0;
-    longint unsigned t1;
-    longint unsigned ts;
-    longint unsigned te;
-    longint unsigned ub;
-    longint unsigned unreg_bytes;
-    real             rest;
-    real             share;
-    real             sum_r;
-    int              skip;
-    bit              ok;
+    real                    r           [$];
+    int                     ch          [$];
+    dir_e                   dir         [$];
+    int                     unreg;
+    int                     depth;
+    logic            [31:0] rv          [$];
+    ut_rate_bucket          bk;
+    longint unsigned        t0;
+    longint unsigned        t1;
+    longint unsigned        ts;
+    longint unsigned        te;
+    longint unsigned        ub;
+    longint unsigned        unreg_bytes;
+    real                    rest;
+    real                    share;
+    real                    sum_r;
+    int                     skip;
+    bit                     ok;
     rate_attach();
     env.mcfg.rd_latency = 8;
     if (main_cfg) begin
@@ -55,7 +56,7 @@ class ut_test_rate_share extends ut_test_rate_base;
       unreg = 3;
       depth = 4096;
     end else begin
-      r     = '{2.0};
+      r     = '{1.0};
       ch    = '{0};
       dir   = '{DIR_MM2S};
       unreg = 1;
@@ -109,8 +110,17 @@ class ut_test_rate_share extends ut_test_rate_base;
     foreach (ch[i]) begin
       bk = new(rv[i], 64'(depth));
       void'(check_bound(ch[i], 1'b0, bk, $sformatf("%s at %.4f", dir[i].name(), r[i])));
-      void'(check_rate(ch[i], 1'b0, skip, -1, ut_rate_bucket::bpc(rv[i]),
-                       $sformatf("%s at %.4f", dir[i].name(), r[i])));
+      void'(check_rate(
+          ch[i],
+          1'b0,
+          skip,
+          -1,
+          ut_rate_bucket::bpc(
+              rv[i]
+          ),
+          $sformatf(
+              "%s at %.4f", dir[i].name(), r[i])
+      ));
       check_counters(ch[i], 1'b0, 1'b1, "regulated");
     end
     check_counters(unreg, 1'b0, 1'b0, "unregulated");
@@ -138,7 +148,10 @@ class ut_test_rate_share extends ut_test_rate_base;
       rest        = real'(DATA_BYTES) - sum_r;
       share       = real'(unreg_bytes) / real'(te - ts + 1);
       ut_dv_report::info($sformatf(
-                         "%s: unregulated ch%0d took %.3f bytes per cycle in cycles %0d to %0d, %.1f %% of the rest of the port (%.3f)",
+                         {
+                           "%s: unregulated ch%0d took %.3f bytes per cycle in cycles %0d to ",
+                           "%0d, %.1f %% of the rest of the port (%.3f)"
+                         },
                          name,
                          unreg,
                          share,
@@ -151,7 +164,10 @@ class ut_test_rate_share extends ut_test_rate_base;
         void'(ut_dv_report::check(
             share >= SHARE_MIN * rest,
             $sformatf(
-                "%s: unregulated ch%0d took %.3f bytes per cycle, below %.0f %% of the %.3f the regulated channels leave",
+                {
+                  "%s: unregulated ch%0d took %.3f bytes per cycle, below %.0f %% of the %.3f ",
+                  "the regulated channels leave"
+                },
                 name,
                 unreg,
                 share,

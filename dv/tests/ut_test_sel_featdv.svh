@@ -2,17 +2,18 @@
 // the test named by +UT_TEST, or null.
 class ut_test_sel_featdv;
   static function ut_test_base create(string name, ut_env env);
-    ut_test_rate_regs t_rate_regs;
-    ut_test_rate_share t_rate_share;
-    ut_test_rate_change t_rate_change;
-    ut_test_rate_s2mm t_rate_s2mm;
-    ut_test_rate_range t_rate_range;
+    ut_test_rate_regs      t_rate_regs;
+    ut_test_rate_share     t_rate_share;
+    ut_test_rate_change    t_rate_change;
+    ut_test_rate_s2mm      t_rate_s2mm;
+    ut_test_rate_range     t_rate_range;
     ut_test_rate_lat_class t_rate_lat_class;
-    ut_test_grp_isolation t_grp_isolation;
-    ut_test_grp_traffic t_grp_traffic;
-    ut_test_grp_irq t_grp_irq;
-    ut_test_grp_errlog t_grp_errlog;
-    ut_test_grp_reassign t_grp_reassign;
+    ut_test_rate_block     t_rate_block;
+    ut_test_grp_isolation  t_grp_isolation;
+    ut_test_grp_traffic    t_grp_traffic;
+    ut_test_grp_irq        t_grp_irq;
+    ut_test_grp_errlog     t_grp_errlog;
+    ut_test_grp_reassign   t_grp_reassign;
     case (name)
       "rate_regs": begin
         t_rate_regs = new(env);
@@ -37,6 +38,10 @@ class ut_test_sel_featdv;
       "rate_lat_class": begin
         t_rate_lat_class = new(env);
         return t_rate_lat_class;
+      end
+      "rate_block": begin
+        t_rate_block = new(env);
+        return t_rate_block;
       end
       "grp_isolation": begin
         t_grp_isolation = new(env);
