@@ -68,6 +68,7 @@ class ut_test_grp_traffic extends ut_test_grp_base;
     end
     ndesc[c] += k;
     env.sw.vf_ring(c);
+    env.cov.sample_grp(4, 0);
   endtask
 
   // The counts of channel c read through vreg equal those of its own page and the

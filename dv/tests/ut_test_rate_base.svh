@@ -205,6 +205,7 @@ virtual class ut_test_rate_base extends ut_test_base;
             ),
             t.size())
     ));
+    if (en && held > 0) env.cov.sample_rate(2, wr);
     span = (t.size() > 1) ? t[t.size()-1] - t[0] : 0;
     lo   = (span > 64'(slack * t.size())) ? span - 64'(slack * t.size()) : 0;
     ut_dv_report::info($sformatf(

@@ -77,6 +77,7 @@ class ut_test_rate_change extends ut_test_rate_base;
       wait_bursts(0, at[p]);
       env.sw.rate_write(0, rv[p], w_lo[p], w_hi[p]);
       bk.change(rv[p], w_lo[p], w_hi[p]);
+      env.cov.sample_rate(3, 1'b0);
       expect_reg(env.sw.ch_reg(0, CH_RATE), rv[p], "RATE written while running");
       ut_dv_report::info($sformatf(
                          "%s: RATE %.4f written after %0d bursts, strobe in cycles %0d to %0d",

@@ -82,6 +82,7 @@ class ut_test_rate_lat_class extends ut_test_rate_base;
                 lat)
         ));
       end
+      env.cov.sample_rate(0, 1'b0);
       // let the bucket fill again (depth / rate cycles and margin)
       env.wait_cycles(int'(real'(depth) / r0) + 64);
     end

@@ -78,6 +78,7 @@ class ut_test_rate_regs extends ut_test_rate_base;
     env.sw.start(0);
     post_bursts(0, 8, 0);
     env.wait_cycles(4000);
+    env.cov.sample_rate(1, 1'b0);
     nb = obs.rd_cycle[0].size();
     void'(ut_dv_report::check(
         nb == 4, $sformatf("%s: RATE = 0, depth of 4 bursts: %0d bursts, expected 4", name, nb)
