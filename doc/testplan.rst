@@ -2390,6 +2390,241 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
       copy pool was not borrowed (free_copy stayed 4, so its lending-cap check was not
       exercised there; the cause was not determined) and overflowed the order in the fifth.
 
+Rate regulators and channel groups
+----------------------------------
+
+Tests of the two next-release features, listed in ``dv/tests/tests_featdv.list`` (both
+configurations, seed 1; ``grp_traffic`` on seeds 1 to 3). They are written from the
+specification (:doc:`registers`, sections "Rate regulator registers" and "Channel groups";
+:doc:`units/sched`, section "Rate regulators"; :doc:`units/regs`, section "Channel
+groups"), not from the RTL. The 1 % rate targets of the requirements are enforced in
+chiplet-io and logged in link-bringup; the specification's bounds of the regulator (the
+depth bound over every window, the long-run lower bound after a rate change) are enforced in
+both configurations.
+
+Bench parts:
+
+- ``ut_rate_obs`` (model): the bench's own count of each channel's regulated bursts at the
+  data port: read bursts at their AR handshake with the bytes of the channel's registered
+  one-dimensional sources that they carry, write bursts at their AW handshake with their
+  strobed bytes.
+- ``ut_rate_bucket`` (model): the specification's bounds in units of 2**-20 byte: over every
+  window of T cycles between two bursts the bytes are at most D + NUM_CH x r x ceil(T /
+  NUM_CH), each refill at its own rate across a RATE change (the larger of the two where the
+  bench does not know the change point: the write strobe lies within the APB access, the
+  handshakes lag the pays by up to 8 cycles); after a change, the least refill of a window
+  less the depth as a lower bound; the rate of a run of bursts.
+- ``ut_test_rate_base``: the rate of a channel measured between the first and the last burst
+  its regulator held (gap to the previous burst at least 80 % of its bytes over r), so that
+  stretches where another resource delayed the channel (and the bucket filled) are left out
+  at the ends; CNT_RATE_BYTES against the bench's count; CNT_RATE_HELD at most the cycles
+  from the first to the last burst and at least those less a slack per burst.
+- ``ut_grp_map`` (model): the group map as software wrote it, the reassignment rule (a
+  field of a channel that is not STOPPED keeps its value), local numbers, NCH, GINFO, the
+  map read-back, and the channel a sub-page reaches.
+- ``ut_sw_driver`` (additions): RATE, RATE_DEPTH, RATE_CTRL and the rate counters; the
+  group registers; ``vreg`` (a channel's register at its group's sub-page when the test
+  drives it through its group) and the channel tasks through it (``vf_setup_chan``,
+  ``vf_setup_irq``, ``vf_start``, ``vf_halt``, ``vf_abort``, ``vf_ring``, ``vf_post``,
+  ``vf_wait_stopped``).
+- ``ut_sys_if.irq_grp``: the group level lines of ``ut_dma_top`` (absent groups low).
+- Cover points: ``cg_rate`` (bucket full at a burst, bucket empty, held cycles counted, a
+  RATE change while running; read or write side), ``cg_grp`` (group page accesses by
+  register class: RW, RO, RW1C, W1P, doorbell, group header; by result: reached its
+  channel, read zero or write ignored, PSLVERR), ``cg_grp_map`` (map writes taken or
+  refused). They are sampled by the tests of this section from what the bench saw.
+
+=========================  =====  =========  ==================================================
+Test                       Seeds  Watchdog   Stimulus and checks beyond the scoreboards
+=========================  =====  =========  ==================================================
+``rate_regs``              1      400,000    reset values of the rate registers of every
+                                             channel, read-back, byte strobes, DEPTH below
+                                             BURST_BYTES stored as BURST_BYTES, RO counters;
+                                             RATE = 0 with a depth of four bursts: four bursts
+                                             and then none, CNT_RATE_HELD counting, an abort
+                                             completes; CNT_CLEAR; EN shadowed (written while
+                                             running it does not regulate until STOPPED and a
+                                             new start)
+``rate_share``             1      900,000    chiplet-io: MM2S at 12.5, MM2MM at 6.25, MM2S at
+                                             3.3 bytes per cycle (64 KiB each) beside an
+                                             unregulated MM2S channel; link-bringup: MM2S at 2
+                                             beside an unregulated one. Depth bound, rate
+                                             within 1 %, the unregulated channel's share of
+                                             the rest of the port (at least 90 %), counters
+``rate_change``            1      600,000    RATE written while running: 4, 16, 1 bytes per
+                                             cycle (link-bringup 1, 3, 0.5); depth bound with
+                                             each refill's rate, lower bound after each change,
+                                             each phase's rate within 1 %
+``rate_s2mm``              1      900,000    S2MM at 8 bytes per cycle (2), sixteen 4 KiB
+                                             packets; the write bursts: depth bound, rate,
+                                             CNT_RATE_BYTES of the strobed bytes
+``rate_range``             1      900,000    1 MB/s (RATE 0x831) with single-beat bursts: the
+                                             rate within 1 % in both configurations; the full
+                                             rate (RATE = DATA_BYTES, EN = 1): at least 99 % of
+                                             the port
+``rate_lat_class``         1      900,000    a regulated latency-class channel beside
+                                             saturating regulated and unregulated bulk
+                                             channels: last descriptor R beat to data AR at
+                                             most 8 cycles with a full bucket; backlogged, it
+                                             pays and is held (depth bound, rate, counters)
+``grp_isolation``          1      900,000    group registers at reset, GRP_CAP, read-back,
+                                             GINFO; the access rules of the group pages
+                                             (PSLVERR by address, read zero for a disabled
+                                             group or a local number past NCH); every RW
+                                             register of the channel page written through
+                                             every group sub-page: only its channel changes;
+                                             RO writes ignored; global registers unchanged;
+                                             GIRQ_CTRL per group, reset while disabled
+``grp_traffic``            1-3    900,000    three groups (chiplet-io) with MM2S, S2MM and
+                                             MM2MM channels and a channel in no group, all at
+                                             once, every group channel driven only through
+                                             its sub-page (link-bringup: two groups, two
+                                             phases of directions); counters through the
+                                             sub-pages; DOORBELL of the other channels 0
+``grp_irq``                1      400,000    GIRQ_CAUSE per local channel, the group lines and
+                                             GRP_IRQ_STATUS, MSI per channel through its
+                                             sub-page, RW1C through one group leaves the
+                                             other's cause, IRQ_EN, LEVEL_IRQ_EN gates irq
+                                             only, GRP_EN off and on, a channel in no group
+``grp_errlog``             1      400,000    GERR_LOG: first event with CODE, LCHAN, INDEX;
+                                             kept until VALID is cleared; per group; not for a
+                                             channel in no group or a disabled group; ERR_EN
+                                             drives the line
+``grp_reassign``           1      400,000    map writes refused for a RUNNING and an ERROR
+                                             channel, taken for a STOPPED one in the same
+                                             write; ABORT through a sub-page; local numbers
+                                             follow the map; an abort through one group's page
+                                             beside another group's traffic
+``rate_block``             1      900,000    a regulated MM2S channel with 16-burst packets
+                                             beside an unregulated one: the unregulated
+                                             channel's share of the rest of the port (at least
+                                             90 %, both configurations)
+=========================  =====  =========  ==================================================
+
+``RATE-01``
+   :Item: Rate registers: RATE_CTRL, RATE, RATE_DEPTH, CNT_RATE_BYTES, CNT_RATE_HELD (reset
+      values, access, DEPTH at least BURST_BYTES, EN and DEPTH shadowed, RATE live, counters
+      cleared by CNT_CLEAR); RATE = 0 stops the regulated bursts once the bucket is empty and
+      an abort still completes
+   :Tests: ``rate_regs`` (1); the read-back of RATE and RATE_CTRL through group sub-pages in
+      ``grp_isolation`` (1).
+   :Status: top level.
+
+``RATE-02``
+   :Item: Depth bound: over every window of T cycles the bytes paid are at most D + NUM_CH x r
+      x ceil(T / NUM_CH)
+   :Tests: every ``rate_*`` test, on every window between two bursts of each regulated
+      channel (read side at the AR handshakes, write side at the AW handshakes), both
+      configurations. Worst windows reach 1.0000 of the bound (the regulator lets exactly the
+      depth and the refills through) and never exceed it.
+   :Status: top level, on address handshakes with a data port that never stalls them (a
+      constant lag after the pays); not checked with AR or AW stalls, where a queue between
+      the pay and the handshake could compress bursts in time.
+
+``RATE-03``
+   :Item: 1 % accuracy from 1 MB/s to the full rate at 500 MHz
+   :Tests: ``rate_share`` (12.5, 6.25 and 3.3 bytes per cycle, MM2S, MM2MM, MM2S; 64 KiB
+      each beside an unregulated channel), ``rate_change`` (4, 16, 1), ``rate_s2mm`` (8,
+      write side), ``rate_lat_class`` (2, latency class), ``rate_range`` (1 MB/s, RATE 0x831,
+      both configurations; full rate at least 99 % of the port); enforced in chiplet-io,
+      logged in link-bringup, where the regulator's five-cycle grant spacing gives a regulated
+      channel at most 6.4 of 8 bytes per cycle (``rate_range``: 6.400 at full rate, as the
+      specification states).
+   :Status: top level in chiplet-io. The rate is measured between the first and the last
+      burst that the regulator held (see the bench parts above); over a whole run the error
+      is bounded only by (D + NUM_CH x r) / (r x T), which exceeds 1 % for 64 KiB at 12.5
+      bytes per cycle with any depth.
+
+``RATE-04``
+   :Item: Rate change point: refills from W + 2 on use the new RATE, the level is kept
+   :Tests: ``rate_change`` (1): upper bound with each refill's rate and lower bound after each
+      change, both configurations; each phase's rate within 1 % (chiplet-io).
+   :Status: top level within the bench's knowledge of W (the APB access, about 40 core
+      cycles) and of the pay-to-handshake lag (up to 8 cycles): a change applied a few tens
+      of cycles late would not be seen.
+
+``RATE-05``
+   :Item: A regulated channel never blocks an unregulated one (requirements)
+   :Tests: ``rate_share`` (1): one-burst packets, the unregulated channel takes at least 90 %
+      of the rest of the port (chiplet-io); ``rate_block`` (1): a regulated channel's
+      16-burst packets beside an unregulated channel, both configurations.
+   :Status: see the results of ``rate_block`` in the suite run below and
+      ``dv/known_issues.list``. The specification states the limit (egress and copy packet
+      orders; the ingress stream held by a regulated S2MM channel whose packet filled its
+      credits); the S2MM case is not tested.
+
+``RATE-06``
+   :Item: The latency class still wins at the next burst boundary; a regulated latency-class
+      channel also pays and is held
+   :Tests: ``rate_lat_class`` (1): last descriptor R beat to data AR at most 8 cycles with a
+      full bucket while regulated and unregulated bulk channels saturate the read side
+      (chiplet-io enforced); backlogged, its bursts within the depth bound and its rate.
+   :Status: top level (read side saturated, the write direction idle).
+
+``RATE-07``
+   :Item: CNT_RATE_BYTES (bytes of the regulated side, EN 1 or 0) and CNT_RATE_HELD
+   :Tests: every ``rate_*`` test: CNT_RATE_BYTES equal to the bench's count of the channel's
+      regulated bursts (an MM2MM channel: its reads only), CNT_RATE_HELD 0 with EN = 0 and
+      between the span of the bursts less a slack per burst and the span with EN = 1.
+   :Status: top level; CNT_RATE_HELD is checked within bounds only (the bench does not see
+      the sequencer's pending vector).
+
+``RATE-08``
+   :Item: S2MM: write bursts regulated in the AW arbiter
+   :Tests: ``rate_s2mm`` (1).
+   :Status: top level (one S2MM channel; another S2MM channel beside it is not tested).
+
+``GRP-01``
+   :Item: Group registers of the physical function: GRP_CAP, GRP_EN, GRP_MAP0/1 (fields of
+      absent channels, GRP_W bits), GRP_IRQ_STATUS; GINFO; local numbers by physical order
+   :Tests: ``grp_isolation`` (1), ``grp_reassign`` (1).
+   :Status: top level.
+
+``GRP-02``
+   :Item: Access rules of the group pages (PSLVERR by address and configuration only; read
+      zero and write ignored for a disabled group and a local number past NCH)
+   :Tests: ``grp_isolation`` (1), ``grp_irq`` and ``grp_errlog`` (disabled groups).
+   :Status: top level.
+
+``GRP-03``
+   :Item: Isolation: a write through one group's page never changes another group's or the
+      physical function's registers; reads outside return what the specification says
+   :Tests: RW and RO classes of every channel register, group registers and the global
+      registers: ``grp_isolation``; RW1C: ``grp_irq`` (IRQ_STATUS), ``grp_errlog``
+      (GERR_LOG); W1P: ``grp_reassign`` (ABORT through a sub-page beside another group's
+      traffic); doorbells: ``grp_traffic`` (the channels never rung read DOORBELL 0).
+   :Status: top level.
+
+``GRP-04``
+   :Item: Groups driven through their own pages at once with MM2S, S2MM and MM2MM traffic
+   :Tests: ``grp_traffic`` (1-3): chiplet-io three groups and a channel in no group at once;
+      link-bringup two groups, two phases of directions.
+   :Status: top level.
+
+``GRP-05``
+   :Item: Group interrupts: irq_grp per group, GIRQ_CAUSE, GIRQ_CTRL, MSI of a group's channel
+   :Tests: ``grp_irq`` (1): the lines compared with GRP_IRQ_STATUS and the expectation at
+      every step; MSI address and data of each channel checked by the interrupt scoreboard.
+   :Status: top level.
+
+``GRP-06``
+   :Item: Group error log GERR_LOG (first event, LCHAN, INDEX, RW1C, per group, none for a
+      channel in no group or a disabled group, ERR_EN)
+   :Tests: ``grp_errlog`` (1).
+   :Status: top level for completion-writer events (zero-length descriptors); a
+      descriptor-read error and a same-cycle tie of the two sources are not tested.
+
+``GRP-07``
+   :Item: Reassignment only while STOPPED
+   :Tests: ``grp_reassign`` (1): refused while RUNNING and in ERROR, taken when STOPPED in the
+      same write, taken after an abort.
+   :Status: top level for RUNNING and ERROR; HALTING, DRAINING and ABORTING are not tested.
+
+Not run for this section: ``make coverage`` (the new bins of ``cg_rate``, ``cg_grp`` and
+``cg_grp_map``), ``make lint`` of the whole tree (the bench was verilated in lint mode in
+both configurations and the files of this section checked with Verible), seeds other than
+those listed.
+
 What was read and what was run
 ------------------------------
 
