@@ -37,6 +37,15 @@ virtual class ut_test_rate_base extends ut_test_base;
     done = 0;
     k    = 0;
     while (done < total) begin
+      // a full ring: wait for records without a doorbell per descriptor (the APB master
+      // serves one access at a time, so a doorbell per descriptor would keep the other
+      // channels' doorbells waiting)
+      while (env.sw.ring_full(
+          c
+      )) begin
+        void'(env.sw.poll(c));
+        if (env.sw.ring_full(c)) env.wait_cycles(16);
+      end
       post1e(c, src + done, pkt, 1'b1, 1'b1, 1'b0, e);
       obs.add_src(c, src + done, pkt);
       done += pkt;
