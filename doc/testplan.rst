@@ -2555,10 +2555,15 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
    :Tests: ``rate_share`` (1): one-burst packets, the unregulated channel takes at least 90 %
       of the rest of the port (chiplet-io); ``rate_block`` (1): a regulated channel's
       16-burst packets beside an unregulated channel, both configurations.
-   :Status: see the results of ``rate_block`` in the suite run below and
-      ``dv/known_issues.list``. The specification states the limit (egress and copy packet
-      orders; the ingress stream held by a regulated S2MM channel whose packet filled its
-      credits); the S2MM case is not tested.
+   :Status: not met for packets of several bursts (``rate_block`` fails in both
+      configurations, listed in ``dv/known_issues.list``): beside a regulated channel's
+      16-burst packets at 4 bytes per cycle the unregulated channel took 4.480 bytes per
+      cycle, 7.5 % of the 60 left (link-bringup: 1.010 of 7 at 1 byte per cycle, 14.4 %). Met
+      for one-burst packets (``rate_share``: 42.657 bytes per cycle, 101.7 % of the 41.950
+      left, chiplet-io; link-bringup 91.5 %, logged). The specification states the limit
+      (egress and copy packet orders wait for a regulated packet's held bursts; the ingress
+      stream is held by a regulated S2MM channel whose packet filled its credits); the S2MM
+      case is not tested.
 
 ``RATE-06``
    :Item: The latency class still wins at the next burst boundary; a regulated latency-class
@@ -2626,6 +2631,19 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
    :Tests: ``grp_reassign`` (1): refused while RUNNING and in ERROR, taken when STOPPED in the
       same write, taken after an abort.
    :Status: top level for RUNNING and ERROR; HALTING, DRAINING and ABORTING are not tested.
+
+Run for this section (``scripts/run_tests.py --jobs 2 --only rate_`` and ``--only grp_``, both
+configurations): on the rate branch at 7959687 and the groups branch at 0f7eac3 merged
+(revision c995330 of these tests), ``grp_`` 16 of 16 passed (with the groups branch's own
+``grp_smoke``); on the same RTL with the cover-point sampling added (revision c5569b2; the
+groups branch's commits up to 5b6e5ee change documentation only), ``rate_`` 12 of 14 passed,
+``rate_block`` failing in both configurations (known issue above), and ``grp_`` 16 of 16
+passed. Figures (chiplet-io): ``rate_share`` 12.493, 6.248 and 3.300 bytes per cycle against
+12.5, 6.25 and 3.3 (-0.055 %, -0.034 %, +0.014 %), worst windows 1.0000, 0.9983 and 0.9991 of
+the depth bound; ``rate_change`` 4.000, 16.000, 1.000 in its three phases; ``rate_s2mm`` 8.000;
+``rate_lat_class`` 2.000 and at most 6 cycles from the last descriptor R beat to the data AR
+(link-bringup 4); ``rate_range`` 1 MB/s -0.043 % (link-bringup -0.143 %), full rate 66.3 bytes
+per cycle at the address handshakes (link-bringup 6.400, 80 % of the port).
 
 Not run for this section: ``make coverage`` (the new bins of ``cg_rate``, ``cg_grp`` and
 ``cg_grp_map``), ``make lint`` of the whole tree (the bench was verilated in lint mode in
