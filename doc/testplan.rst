@@ -2560,7 +2560,7 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
       16-burst packets at 4 bytes per cycle the unregulated channel took 4.480 bytes per
       cycle, 7.5 % of the 60 left (link-bringup: 1.010 of 7 at 1 byte per cycle, 14.4 %). Met
       for one-burst packets (``rate_share``: 42.657 bytes per cycle, 101.7 % of the 41.950
-      left, chiplet-io; link-bringup 91.5 %, logged). The specification states the limit
+      left, chiplet-io; link-bringup 91.4 %, logged). The specification states the limit
       (egress and copy packet orders wait for a regulated packet's held bursts; the ingress
       stream is held by a regulated S2MM channel whose packet filled its credits); the S2MM
       case is not tested.
@@ -2643,7 +2643,11 @@ passed. Figures (chiplet-io): ``rate_share`` 12.493, 6.248 and 3.300 bytes per c
 the depth bound; ``rate_change`` 4.000, 16.000, 1.000 in its three phases; ``rate_s2mm`` 8.000;
 ``rate_lat_class`` 2.000 and at most 6 cycles from the last descriptor R beat to the data AR
 (link-bringup 4); ``rate_range`` 1 MB/s -0.043 % (link-bringup -0.143 %), full rate 66.3 bytes
-per cycle at the address handshakes (link-bringup 6.400, 80 % of the port).
+per cycle at the address handshakes (link-bringup 6.400, 80 % of the port). After the posting
+fix of revision dc0e919 (a full ring no longer rings a doorbell per descriptor), ``rate_share``
+was run again in both configurations and passed; in link-bringup the unregulated channel then
+ran from cycle 2,430 (before, from 49,839) and took 6.401 bytes per cycle, 91.4 % of the 7
+left, logged; the regulated channel 1.000 at RATE 1.0.
 
 Not run for this section: ``make coverage`` (the new bins of ``cg_rate``, ``cg_grp`` and
 ``cg_grp_map``), ``make lint`` of the whole tree (the bench was verilated in lint mode in
