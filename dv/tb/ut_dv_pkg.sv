@@ -39,6 +39,9 @@ package ut_dv_pkg;
   `include "ut_model_chan.svh"
   `include "ut_cov.svh"
   `include "ut_model.svh"
+  `include "ut_rate_obs.svh"
+  `include "ut_rate_bucket.svh"
+  `include "ut_grp_map.svh"
   // scoreboards
   `include "ut_irq_sb.svh"
   `include "ut_egress_sb.svh"
@@ -109,6 +112,7 @@ package ut_dv_pkg;
   `include "ut_tests_fill.svh"
   `include "ut_test_fill_smoke.svh"
   `include "ut_tests_signoff.svh"
+  `include "ut_tests_featdv.svh"
   `include "ut_test_sel_wr.svh"
   `include "ut_test_sel_rd.svh"
   `include "ut_test_sel_cp.svh"
@@ -117,5 +121,6 @@ package ut_dv_pkg;
   `include "ut_test_sel_rate.svh"
   `include "ut_test_sel_signoff.svh"
   `include "ut_test_sel_fill.svh"
+  `include "ut_test_sel_featdv.svh"
   `include "ut_test_sel.svh"
 endpackage
