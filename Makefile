@@ -91,12 +91,16 @@ clean:
 # The netlist is the Yosys step's output of make synth CONFIG=link-bringup, made here in
 # $(BUILD)/gate/syn/link-bringup whenever a file of rtl/, the flow settings or the SDC is
 # newer than it (a few minutes, a few GiB); netlist.rev beside it holds the revision.
-#   make gate    the top-level test GATE_TEST (mixed3_random: MM2S, S2MM and copies) on
-#                seed GATE_SEED (1) on the netlist in Verilator (tb_top and its port
-#                checkers; dv/gate/ut_dma_top.sv stands in for the RTL top level), with the
-#                flow's combinational cell models and dv/gate/cells for the flops. Fails
-#                unless the test prints its PASS line. The build takes about 25 minutes
-#                (nearly all of it Verilator on the 155,000 cells), the test about 15 s.
+#   make gate    the top-level tests GATE_TEST (default mixed3_random: MM2S, S2MM and
+#                copies; one name or several in quotes, one build for all, e.g.
+#                GATE_TEST="mixed3_random lat_class_both"; lat_class_both and
+#                perf_copy_stall take their figures from the ports and run too) on seed
+#                GATE_SEED (1) on the netlist in Verilator (tb_top and its port checkers,
+#                define UT_GATE_NETLIST; dv/gate/ut_dma_top.sv stands in for the RTL top
+#                level), with the flow's combinational cell models and dv/gate/cells for the
+#                flops. Fails unless every test prints its PASS line. The build takes about
+#                25 minutes (nearly all of it Verilator on the 155,000 cells), mixed3_random
+#                about 15 s.
 #   make xstart  the netlist from X in Icarus Verilog with every cell model of the flow
 #                (dv/gate/tb_xstart.sv): every valid, ready, irq and PSLVERR output 0 or 1
 #                from the reset on. About 1 to 3 minutes.
@@ -112,7 +116,7 @@ GATE_DEPS     = $(shell git ls-files rtl) syn/link-bringup/config.mk syn/ut_dma_
 .PHONY: gate xstart
 gate: $(GATE_NETLIST)
 	python3 scripts/gate.py sim --netlist $(GATE_NETLIST) --build $(GATE_DIR)/sim \
-	  --test $(GATE_TEST) --seed $(GATE_SEED) --jobs $(GATE_JOBS)
+	  --test "$(GATE_TEST)" --seed $(GATE_SEED) --jobs $(GATE_JOBS)
 
 xstart: $(GATE_NETLIST)
 	python3 scripts/gate.py xstart --netlist $(GATE_NETLIST) --build $(GATE_DIR)/xstart

@@ -531,7 +531,7 @@ time-out or a run without its PASS line fails the target.
 .. code-block:: sh
 
    make xstart   # the netlist from X in Icarus Verilog
-   make gate     # a top-level test on the netlist in Verilator (GATE_TEST, GATE_SEED)
+   make gate     # top-level tests on the netlist in Verilator (GATE_TEST, GATE_SEED)
 
 Cell models: the Verilog models that the flow ships for the asap7 RVT cells,
 ``$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v``
@@ -611,21 +611,42 @@ Gate-level test (``make gate``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The top-level bench runs unchanged: ``dv/tb/tb_top.sv``, the agents, the reference model,
-the scoreboards and the bound port checkers of ``dv/dv.f``, with the test given by
+the scoreboards and the bound port checkers of ``dv/dv.f``, with the tests given by
 ``GATE_TEST`` (default ``mixed3_random``: MM2S, S2MM and copies on both channels in three
 rounds, with stalls, reordering and jitter; every egress byte, destination byte and record
 checked against the reference model, the copies also against the bench's own computation)
-on seed ``GATE_SEED`` (default 1). The netlist's top module is renamed
-``ut_dma_top_netlist`` in the build's copy of the netlist (nothing else changes), and
-``dv/gate/ut_dma_top.sv`` stands in under the RTL top level's name and ports. It gives the
-bench the top-level nets it reads by name: ``core_rst_n`` and ``apb_rst_n`` (the bound port
-checkers' resets) are the netlist's nets of those names; the doorbell strobe that ``tb_top``
-watches is the output of the netlist's flop of that register. ``lbuf_sched_slots``,
-``rd_sched_room`` and ``rd_sched_held`` have no net of their name in the netlist (Yosys
-keeps the registers' names on the flops, not on the nets); they are X in the stand-in, and
-the two tests that read them, ``lat_class_both`` and ``perf_copy_stall``, are refused by
-``scripts/gate.py``. The unit checkers (``rtl/ut_dma_chk.f``) are bound to units that the
-flattened netlist does not have and are not in the gate build.
+on seed ``GATE_SEED`` (default 1). ``GATE_TEST`` takes one test name or several, separated by
+spaces (in quotes) or commas; the netlist is built once and each test runs on it in turn,
+every one of them even after one fails, and the target fails unless each prints its PASS
+line, for example:
+
+.. code-block:: sh
+
+   make gate GATE_TEST="mixed3_random lat_class_both"
+
+``lat_class_both`` (the latency class while the other channel saturates both directions)
+and ``perf_copy_stall`` (copies while the egress sink stalls) can run on the netlist: they
+take every cycle they measure from the top-level ports (data-port AR, R, AW, W and B, the
+descriptor port, the stream handshakes). The landing-buffer status that their RTL runs
+also read by name (``lbuf_sched_slots``, ``rd_sched_room``, ``rd_sched_held``: part of the
+saturation verdict of ``lat_class_both`` and a second check of the full egress pool in
+``perf_copy_stall``) is not read in the gate build, which defines ``UT_GATE_NETLIST``: there
+the port figures alone decide, and the log says so. In link-bringup, the configuration of
+the netlist, ``lat_class_both`` enforces none of its latency targets (they are chiplet-io's;
+it logs them) and checks the traffic with the model and the scoreboards.
+
+The netlist's top module is renamed ``ut_dma_top_netlist`` in the build's copy of the
+netlist (nothing else changes), and ``dv/gate/ut_dma_top.sv`` stands in under the RTL top
+level's name and ports. It gives the bench the top-level nets it reads by name:
+``core_rst_n`` and ``apb_rst_n`` (the bound port checkers' resets) are the netlist's nets of
+those names; the doorbell strobe that ``tb_top`` watches is the output of the netlist's flop
+of that register. ``lbuf_sched_slots``, ``rd_sched_room`` and ``rd_sched_held`` have no net
+of their name in the netlist (Yosys keeps the registers' names on the flops, not on the
+nets); they are X in the stand-in and unread in the gate build. The unit checkers
+(``rtl/ut_dma_chk.f``) are bound to units that the flattened netlist does not have and are
+not in the gate build. ``lat_class_both`` has not been run on the netlist yet (its
+link-bringup RTL run takes the cycles given in the test plan; the netlist's run time is not
+measured).
 
 Results
 ~~~~~~~

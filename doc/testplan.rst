@@ -1335,10 +1335,13 @@ Performance figures
       saturate both directions of the data port (chiplet-io: five MM2S, five S2MM and five
       MM2MM channels, kept topped up; read latency 100, write latency 60); a one-byte
       descriptor per sample, from the last R beat of its fetch to its first data AR, checked
-      against 8 in every sample in chiplet-io; a sample counts as saturated when every bulk
-      landing slot a bulk burst may take is taken (the egress and copy pools down to their
-      head reserve) and W beats fill at least 75 % of its cycles, and at least 10 saturated
-      samples are required in chiplet-io. Write side: with AWREADY held low while bulk copy
+      against 8 in every sample in chiplet-io; a sample counts as saturated when R beats and
+      W beats each fill at least 75 % of its cycles (data port) and, in the RTL build, every
+      bulk landing slot a bulk burst may take is taken (the egress and copy pools down to
+      their head reserve, read from the engine's top-level status net; the gate-level build
+      has no such net and decides on the port figures alone), and at least 10 saturated
+      samples are required in chiplet-io. Every cycle the test measures is taken at the
+      top-level ports. Write side: with AWREADY held low while bulk copy
       channels fill their share, a latency-class S2MM channel's one-burst slot completes;
       once AWREADY rises its AW must come after at most 1 other AW, the one already in the
       AW register (the latency-class AW queue is served ahead of the bulk AW queue:
@@ -1349,9 +1352,12 @@ Performance figures
       the join and is checked against 8 like the others; the other channels' reads in flight
       at its descriptor's last beat are logged against RD_BURSTS - 1. Write-side latency of
       the class, under the same saturation with AWREADY always high (the cycles in which an
-      earlier AW was presented and not accepted are subtracted; with AWREADY high they are
-      0): 8 one-burst latency-class copies, last R beat of the read burst to AWVALID at most
-      16 cycles, and 8 one-burst latency-class S2MM packets, TLAST handshake on the ingress
+      earlier AW was presented and not accepted are logged, not subtracted; with AWREADY high
+      they are 0): one-burst latency-class copies (one read burst and one write burst of
+      BURST_BEATS beats each, checked at the port), last R beat of the read burst to AWVALID
+      at most 16 cycles in every sample, taken until 8 of them are saturated (the criterion
+      of the read side, status read at the last R beat; at most 24 samples; 8 saturated
+      required), and 8 one-burst latency-class S2MM packets, TLAST handshake on the ingress
       port to AWVALID at most 8 cycles; worst and count logged, enforced in chiplet-io.
    :Status: top level in chiplet-io with both directions saturated (``lat_class_both``) and
       with the read direction saturated (``perf_lat_class``, ``lat_class_lb``). Figures of
@@ -2255,10 +2261,12 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
                                               class (QOS.LAT_CLASS written while stopped);
                                               write side with AWREADY high: one-burst
                                               latency-class copy, last R beat to AWVALID at
-                                              most 16, one-burst S2MM packet, TLAST handshake
-                                              to AWVALID at most 8 (8 samples each, earlier
-                                              waiting AWs subtracted); the latency-class AW
-                                              after at most the AW in the AW register
+                                              most 16 in every sample (8 saturated samples
+                                              required, at most 24 taken), one-burst S2MM
+                                              packet, TLAST handshake to AWVALID at most 8
+                                              (8 samples); the latency-class AW after at most
+                                              the AW in the AW register; every cycle from the
+                                              ports (runs on the netlist, ``make gate``)
 ``mixed3_random``           1-4    1,500,000  random MM2S, S2MM and MM2MM traffic on every
                                               channel in three rounds, directions drawn again
                                               each round; AR, AW, W stalls, read and write

@@ -3,11 +3,15 @@
 
   gate.py sim    --netlist N --build DIR [--test T --seed S --jobs J --cflags F]
       Verilator build of the top-level bench (dv/tb/tb_top.sv and the bound port checkers
-      of dv/dv.f) on the netlist, its top module renamed ut_dma_top_netlist in a copy and
-      dv/gate/ut_dma_top.sv in its place, then one run of test T (default mixed3_random,
-      seed 1). Cells: the flow's combinational models, and dv/gate/cells for the sequential
-      cells (Verilator mis-orders the flow's UDP flops). Passes only when the run exits 0 and
-      prints exactly one 'RESULT: PASS T' line and no 'RESULT: FAIL'.
+      of dv/dv.f, define UT_GATE_NETLIST) on the netlist, its top module renamed
+      ut_dma_top_netlist in a copy and dv/gate/ut_dma_top.sv in its place, then one run of
+      each test of T (one name or several, separated by spaces or commas; default
+      mixed3_random; lat_class_both and perf_copy_stall run too: they take their figures
+      from the ports) on seed S (default 1), one build for all. Cells: the flow's
+      combinational models, and dv/gate/cells for the sequential cells (Verilator mis-orders
+      the flow's UDP flops). Passes only when every run exits 0 and prints exactly one
+      'RESULT: PASS <test>' line and no 'RESULT: FAIL'; every test is run even after one
+      fails.
   gate.py xstart --netlist N --build DIR
       Icarus Verilog run of dv/gate/tb_xstart.sv on the netlist with every cell model of the
       flow, every flop starting at X. Passes only on exactly one 'RESULT: PASS xstart' line.
@@ -40,8 +44,9 @@ PKG_FILES = ["rtl/pkg/ut_cfg_pkg.sv", "rtl/pkg/ut_pkg.sv", "rtl/pkg/ut_reg_pkg.s
 DEFINE = "UT_CFG_LINK_BRINGUP"
 BUILD_TIMEOUT_S = 4 * 3600  # each of the two build steps
 RUN_TIMEOUT_S = 1800
-# Tests that read top-level nets of the RTL that the netlist does not have.
-NO_NETLIST_TESTS = {"lat_class_both", "perf_copy_stall"}
+# Defined in the gate build: the tests do not read the RTL's status nets by name (the
+# netlist has none of those names; dv/tests/ut_test_perf_copy_base.svh).
+GATE_DEFINE = "UT_GATE_NETLIST"
 # The cell models carry specify blocks and timing checks, which Verilator ignores.
 GATE_VFLAGS = ["-Wno-SPECIFYIGN", "--timescale", "1ps/1ps"]
 
@@ -75,27 +80,37 @@ def describe(tag, netlist):
     return set(cells)
 
 
-def call(tag, cmd, log, timeout):
+def call(tag, cmd, log, timeout, fatal=True):
+    """Run cmd; a wall-clock time-out fails at once, or (fatal False) returns rc None."""
     t0 = time.monotonic()
     try:
         with open(log, "w") as fh:
             rc = subprocess.call(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT,
                                  timeout=timeout)
     except subprocess.TimeoutExpired:
-        fail(tag, f"wall-clock time-out after {timeout} s (see {log})")
+        if fatal:
+            fail(tag, f"wall-clock time-out after {timeout} s (see {log})")
+        rc = None
     return rc, time.monotonic() - t0
 
 
-def verdict(tag, name, rc, log):
+def verdict(tag, name, rc, log, fatal=True):
+    """'' when the run passed, else the reason (fatal: fail at once)."""
     lines = log.read_text(errors="replace").splitlines()
     passes = [l for l in lines if l.startswith(f"RESULT: PASS {name}")]
     fails = [l for l in lines if l.startswith("RESULT: FAIL")]
     for l in lines:
         if l.startswith(("INFO:", "ERROR:", "xstart:", "RESULT:")):
             print(f"  {l}")
-    if rc != 0 or len(passes) != 1 or fails:
+    if rc is None:
+        why = "wall-clock time-out"
+    elif rc != 0 or len(passes) != 1 or fails:
         why = fails[0] if fails else f"exit code {rc}, {len(passes)} PASS lines"
+    else:
+        return ""
+    if fatal:
         fail(tag, f"{name}: {why} (see {log})")
+    return f"{why} (see {log})"
 
 
 def sim(opt, netlist, build):
@@ -111,8 +126,9 @@ def sim(opt, netlist, build):
     if missing:
         fail(tag, f"no Verilator model in dv/gate/cells for {', '.join(missing)}")
     cells += [ours[c] for c in sorted(used & seq_models)]
-    if opt.test in NO_NETLIST_TESTS:
-        fail(tag, f"{opt.test} reads nets that the netlist does not have (dv/gate/ut_dma_top.sv)")
+    tests = [t for t in re.split(r"[\s,]+", opt.test) if t]
+    if not tests:
+        fail(tag, "no test named")
     obj = build / "sim"
     obj.mkdir(parents=True, exist_ok=True)
     # The netlist's top module under another name; dv/gate/ut_dma_top.sv takes the name.
@@ -128,8 +144,8 @@ def sim(opt, netlist, build):
     cmd = [os.environ.get("VERILATOR", "verilator")] + vflags + GATE_VFLAGS + [
         "--top-module", "tb_top", "-Mdir", str(obj), "-o", "sim", "-j", str(opt.jobs),
         "-CFLAGS", opt.cflags,
-        f"+define+{DEFINE}"] + PKG_FILES + ["-f", "dv/dv.f", "dv/gate/ut_dma_top.sv",
-                                            str(renamed)] + [str(c) for c in cells]
+        f"+define+{DEFINE}", f"+define+{GATE_DEFINE}"] + PKG_FILES + [
+        "-f", "dv/dv.f", "dv/gate/ut_dma_top.sv", str(renamed)] + [str(c) for c in cells]
     rc, t_vl = call(tag, cmd, obj / "verilate.log", BUILD_TIMEOUT_S)
     if rc != 0:
         fail(tag, f"Verilator exited {rc} (see {obj / 'verilate.log'})")
@@ -140,13 +156,22 @@ def sim(opt, netlist, build):
         fail(tag, f"C++ build exited {rc} (see {obj / 'build.log'})")
     t_build = t_vl + t_cc
     print(f"{tag}: C++ build {t_cc:.0f} s", flush=True)
-    log = build / f"{opt.test}_{opt.seed}.log"
-    args = [str(obj / "sim"), f"+verilator+seed+{opt.seed}", "+verilator+rand+reset+2",
-            f"+UT_SEED={opt.seed}", f"+UT_TEST={opt.test}"]
-    rc, t_run = call(tag, args, log, RUN_TIMEOUT_S)
-    verdict(tag, opt.test, rc, log)
-    print(f"{tag}: PASS {opt.test} link-bringup seed {opt.seed} on the netlist "
-          f"(run {t_run:.0f} s, build {t_build:.0f} s)", flush=True)
+    failed = []
+    for test in tests:
+        log = build / f"{test}_{opt.seed}.log"
+        args = [str(obj / "sim"), f"+verilator+seed+{opt.seed}", "+verilator+rand+reset+2",
+                f"+UT_SEED={opt.seed}", f"+UT_TEST={test}"]
+        rc, t_run = call(tag, args, log, RUN_TIMEOUT_S, fatal=False)
+        why = verdict(tag, test, rc, log, fatal=False)
+        if why:
+            print(f"{tag}: FAIL {test} link-bringup seed {opt.seed} on the netlist: {why}",
+                  flush=True)
+            failed.append(test)
+        else:
+            print(f"{tag}: PASS {test} link-bringup seed {opt.seed} on the netlist "
+                  f"(run {t_run:.0f} s, build {t_build:.0f} s)", flush=True)
+    if failed:
+        fail(tag, f"{len(failed)} of {len(tests)} runs failed: {', '.join(failed)}")
 
 
 def xstart(opt, netlist, build):
@@ -173,7 +198,8 @@ def main():
     ap.add_argument("mode", choices=["sim", "xstart"])
     ap.add_argument("--netlist", required=True)
     ap.add_argument("--build", required=True)
-    ap.add_argument("--test", default="mixed3_random")
+    ap.add_argument("--test", default="mixed3_random",
+                    help="one test or several (spaces or commas), one build for all")
     ap.add_argument("--seed", default="1")
     ap.add_argument("--jobs", type=int, default=2)
     ap.add_argument("--cflags", default="-O0", help="C++ optimization of the gate build")

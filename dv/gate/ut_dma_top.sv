@@ -5,9 +5,9 @@
 // core_rst_n and apb_rst_n (the bound port checkers) are the netlist's nets of those names;
 // regs_fetch_db_valid (the doorbell strobe that tb_top watches) is the output of the
 // netlist flop of that register (its QN inverted). lbuf_sched_slots, rd_sched_room and
-// rd_sched_held have no net of their name in the netlist and are X here: the tests that
-// read them (lat_class_both, perf_copy_stall) do not run on the netlist (scripts/gate.py
-// refuses them). No logic and no latency of its own; the handshakes are the engine's.
+// rd_sched_held have no net of their name in the netlist and are X here; the gate build
+// (define UT_GATE_NETLIST) reads none of them: its tests take their figures from the ports.
+// No logic and no latency of its own; the handshakes are the engine's.
 module ut_dma_top
   import ut_cfg_pkg::*;
   import ut_pkg::*;

@@ -7,16 +7,20 @@
 // S2MM, 3, 6, 9, 12, 15 MM2MM; link-bringup: channel 1 MM2MM.
 // Read side, per sample: a one-byte descriptor on channel 0, from the last R beat of its
 // fetch to its first data AR: at most 8 cycles (target of the requirements, every sample,
-// enforced in chiplet-io, logged in link-bringup). At that last descriptor beat the test
-// reads the engine's top-level nets lbuf_sched_slots (free_bulk of the egress pool,
+// enforced in chiplet-io, logged in link-bringup). Every cycle measured is taken from the
+// top-level ports (descriptor port R, data port AR, R, AW and B, the ingress handshakes),
+// so the test runs on the netlist too (make gate). At that last descriptor beat the test
+// counts from the data port the other channels' read bursts in flight and, in the RTL
+// build, reads the engine's top-level nets lbuf_sched_slots (free_bulk of the egress pool,
 // free_copy of the copy pool, free_lat), rd_sched_room and rd_sched_held (hierarchical
-// status reads, sampled every cycle), and counts from the data port the other channels'
-// read bursts in flight; R and W beats per cycle of the port over the sample are logged.
-// A sample counts as saturated when every bulk landing slot a bulk burst may take is taken
-// (free_bulk and free_copy at most HEAD_RESERVE: a pool's last HEAD_RESERVE slots go only
-// to a burst of the packet at the head of its consumer order, issued long before under
-// saturation; the log shows whether they were free) and W beats fill at least 75 % of its
-// cycles; at least 10 such samples are required in chiplet-io (up to 60 are taken;
+// status reads, sampled every cycle; the gate-level build, define UT_GATE_NETLIST, has no
+// such nets and reads none); R and W beats per cycle of the port over the sample are
+// logged. A sample counts as saturated when R beats and W beats each fill at least
+// SatPct = 75 % of its cycles (port) and, in the RTL build, every bulk landing slot a bulk
+// burst may take is taken (free_bulk and free_copy at most HEAD_RESERVE: a pool's last
+// HEAD_RESERVE slots go only to a burst of the packet at the head of its consumer order,
+// issued long before under saturation; the log shows whether they were free); at least 10
+// such samples are required in chiplet-io (up to 60 are taken;
 // link-bringup logs them: its one other channel cannot saturate both directions). Every bulk
 // read-engine entry cannot be taken at the same time in chiplet-io: bulk bursts may hold
 // RD_BURSTS - 1 = 31 entries but only LBUF_SLOTS - LAT_SLOTS = 30 bulk slots exist, and a
@@ -42,15 +46,20 @@
 // entry held). In chiplet-io the bulk bursts cannot
 // hold all 31 (see above: 30 bulk landing slots); link-bringup logs it.
 // Write-side latency, with the 15 other channels saturating both directions as above and
-// AWREADY always high (no AW presented ahead of it waits; the test still subtracts every
-// cycle in which an earlier AW was presented and not yet accepted, counted from the data
-// port, which is then 0): channel 0 is aborted and becomes a latency-class MM2MM channel,
-// 8 samples of a one-burst copy (aligned source and destination, random source bytes):
-// from the last R beat of its read burst to its AWVALID at most 16 cycles; then it is
-// aborted and becomes a latency-class S2MM channel, 8 samples of a one-burst packet into a
-// one-burst receive buffer: from its TLAST beat's handshake on the ingress port to its
-// AWVALID at most 8 cycles. Worst and count logged for each; enforced in chiplet-io,
-// logged in link-bringup (one other channel).
+// AWREADY always high (no AW presented ahead of it waits; the cycles in which an earlier AW
+// was presented and not yet accepted, counted from the data port, are logged, not
+// subtracted): channel 0 is aborted and becomes a latency-class MM2MM channel, samples of
+// a one-burst copy (aligned source and destination, BURST_BYTES, random source bytes; the
+// data port must show exactly one read burst of BURST_BEATS beats for it and one write
+// burst of BURST_BEATS beats): from the last R beat of its read burst to its AWVALID at
+// most 16 cycles in every sample (the latency-class copy bound of the specification);
+// samples are taken until WrSamples = 8 of them are saturated (the criterion of the read
+// side, the landing-slot status read at the copy's last R beat), at most CopyMaxSamples =
+// 24, and 8 saturated samples are required. Then channel 0 is aborted and becomes a
+// latency-class S2MM channel, 8 samples of a one-burst packet into a one-burst receive
+// buffer: from its TLAST beat's handshake on the ingress port to its AWVALID at most 8
+// cycles. Worst and count logged for each; enforced in chiplet-io, logged in link-bringup
+// (one other channel).
 class ut_test_lat_class_both extends ut_test_perf_copy_base;
   function new(ut_env env);
     super.new(env, "lat_class_both");
@@ -61,6 +70,8 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
   localparam int Wanted = 10;  // saturated samples required
   localparam int MaxSamples = 60;
   localparam int WrSamples = 8;  // write-side latency samples of each kind
+  localparam int CopyMaxSamples = 24;  // copy samples taken until WrSamples are saturated
+  localparam int SatPct = 75;  // R and W beats per cycle of the data port in a saturated sample
   localparam int CopyAwBudget = 16;  // last R beat of a one-burst copy to its AWVALID
   localparam int S2mmAwBudget = 8;  // TLAST handshake of a one-burst packet to its AWVALID
   localparam longint unsigned Bb = 64'(BURST_BYTES);
@@ -148,9 +159,9 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
       inflight = reads_in_flight(t_r, others);
       r_pct    = 100 * (env.mport.stats.rd_beats - rb0 - 1) / int'(env.now() - t_s);
       w_pct    = 100 * (env.mport.stats.wr_beats - wb0) / int'(env.now() - t_s);
-      taken    = st_ok && st.free_bulk <= HEAD_RESERVE && st.free_copy <= HEAD_RESERVE;
-      verdict  = (taken && w_pct >= 75) ? "saturated" : "not counted";
-      if (taken && w_pct >= 75) valid++;
+      taken    = saturated(st_ok, st, r_pct, w_pct);
+      verdict  = taken ? "saturated" : "not counted";
+      if (taken) valid++;
       ut_dv_report::info($sformatf(
                          {
                            "%s: sample %0d: last descriptor beat to data AR %0d cycles; at that ",
@@ -204,6 +215,20 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
     end
   endtask
 
+  // A sample counts as saturated when the data port moved R beats and W beats in at least
+  // SatPct % of its cycles each (port figures) and, where the engine's status nets can be
+  // read (RTL build), every bulk landing slot but the head reserves was taken at the
+  // sample's event (free_bulk and free_copy at most HEAD_RESERVE). The gate-level build has
+  // no such nets: there the port figures alone decide (its link-bringup run enforces none of
+  // the counts, see above).
+  local function bit saturated(bit st_ok, slot_status_t st, int r_pct, int w_pct);
+    bit port_busy;
+    bit slots_taken;
+    port_busy   = r_pct >= SatPct && w_pct >= SatPct;
+    slots_taken = st_ok && st.free_bulk <= HEAD_RESERVE && st.free_copy <= HEAD_RESERVE;
+    return port_busy && (slots_taken || !rtl_status_readable());
+  endfunction
+
   // Cycles in [t0, b.valid_cycle) in which another AW of the data port was presented and not
   // yet accepted (AWVALID high, AWREADY low): the AW channel carries one address at a time,
   // so these intervals do not overlap.
@@ -246,9 +271,9 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
     n++;
     ut_dv_report::info($sformatf(
                        {
-                         "%s: %s sample %0d: %0d cycles to its AWVALID (%0d cycles of earlier ",
-                         "AWs presented and not accepted subtracted); %0d %% R and %0d %% W ",
-                         "beats per cycle"
+                         "%s: %s sample %0d: %0d cycles to its AWVALID (of them %0d cycles ",
+                         "with an earlier AW presented and not accepted, not subtracted); ",
+                         "%0d %% R and %0d %% W beats per cycle"
                        },
                        name,
                        what,
@@ -275,29 +300,42 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
   // Write-side latency of the latency class under saturation: one-burst copies, then
   // one-burst S2MM packets, on channel 0 (AWREADY always high).
   local task write_latency(input bit main_cfg, ut_rng rng);
-    ut_exp_desc      e;
-    ut_desc          d;
-    ut_axi_burst     rb;
-    ut_axi_burst     aw;
-    ut_axis_pkt      p;
-    longint unsigned sa;
-    longint unsigned da;
-    longint unsigned t_s;
-    longint unsigned t_ev;
-    int              rb0;
-    int              wb0;
-    int              lat;
-    int              waited;
-    int              worst;
-    int              n;
-    int              r_pct;
-    int              w_pct;
+    ut_exp_desc                   e;
+    ut_desc                       d;
+    ut_axi_burst                  rb;
+    ut_axi_burst                  aw;
+    ut_axis_pkt                   p;
+    longint unsigned              sa;
+    longint unsigned              da;
+    longint unsigned              t_s;
+    longint unsigned              t_ev;
+    int                           rb0;
+    int                           wb0;
+    int                           lat;
+    int                           waited;
+    int                           worst;
+    int                           n;
+    int                           r_pct;
+    int                           w_pct;
+    int                           n_rd;
+    int                           sat_n;
+    int                           room;
+    bit                           st_ok;
+    bit                           taken;
+    string                        verdict;
+    slot_status_t                 st;
+    logic            [NUM_CH-1:0] held;
+    bit              [NUM_CH-1:0] others;
+    others                = '1;
+    others[0]             = 1'b0;
     env.mcfg.aw_stall_pct = 0;
-    // (a) one-burst latency-class copies
+    // (a) one-burst latency-class copies: every sample meets the bound; WrSamples of them
+    // must be saturated (chiplet-io)
     rejoin(DIR_MM2MM);
     worst = 0;
     n     = 0;
-    for (int s = 0; s < WrSamples; s++) begin
+    sat_n = 0;
+    for (int s = 0; s < CopyMaxSamples && sat_n < WrSamples; s++) begin
       topup();
       sa = (alloc_src(0, 2 * Bb) + Bb - 1) & ~(Bb - 1);
       da = (alloc_dst(0, 2 * Bb) + Bb - 1) & ~(Bb - 1);
@@ -310,23 +348,60 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
       post_copy(0, d, e);
       env.sw.ring(0);
       expect_records_topup(0, s + 1, 40000);
-      rb = null;
+      rb   = null;
+      n_rd = 0;
       foreach (env.mon.data_ar[0][i]) begin
-        if (env.mon.data_ar[0][i].addr == sa) rb = env.mon.data_ar[0][i];
+        if (env.mon.data_ar[0][i].addr >= sa && env.mon.data_ar[0][i].addr < sa + Bb) begin
+          rb = env.mon.data_ar[0][i];
+          n_rd++;
+        end
       end
       aw = aw_of(da);
       if (!ut_dv_report::check(
-              rb != null && aw != null && rb.done_cycle > 0,
+              rb != null && aw != null && rb.done_cycle > 0 && n_rd == 1 &&
+              rb.len == BURST_BEATS && aw.len == BURST_BEATS,
               $sformatf(
-                  "%s: copy sample %0d: its read burst or its AW was not seen", name, s)
+                  {
+                    "%s: copy sample %0d: %0d read bursts of its source (one of %0d beats ",
+                    "expected), its AW %0s"
+                  },
+                  name,
+                  s,
+                  n_rd,
+                  BURST_BEATS,
+                  (aw == null) ? "not seen" : $sformatf(
+                      "of %0d beats", aw.len
+                  ))
           )) begin
         return;
       end
       t_ev   = rb.done_cycle;
       waited = aw_wait_before(aw, t_ev);
-      lat    = int'(longint'(aw.valid_cycle) - longint'(t_ev)) - waited;
+      lat    = int'(longint'(aw.valid_cycle) - longint'(t_ev));
       r_pct  = 100 * (env.mport.stats.rd_beats - rb0) / int'(env.now() - t_s);
       w_pct  = 100 * (env.mport.stats.wr_beats - wb0) / int'(env.now() - t_s);
+      status_at(t_ev, st, room, held, st_ok);
+      taken   = saturated(st_ok, st, r_pct, w_pct);
+      verdict = taken ? "saturated" : "not counted";
+      if (taken) sat_n++;
+      ut_dv_report::info($sformatf(
+                         {
+                           "%s: copy sample %0d: at its last R beat (cycle %0d, status read ",
+                           "%0d) free_bulk %0d free_copy %0d free_lat %0d, %0d reads of the ",
+                           "other channels in flight (port); %s"
+                         },
+                         name,
+                         s,
+                         t_ev,
+                         st_ok,
+                         st.free_bulk,
+                         st.free_copy,
+                         st.free_lat,
+                         reads_in_flight(
+                             t_ev, others
+                         ),
+                         verdict
+                         ));
       wr_sample(main_cfg, "latency-class copy: last R beat", s, lat, waited, CopyAwBudget, r_pct,
                 w_pct, worst, n);
       wait_topup(200);
@@ -334,13 +409,27 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
     ut_dv_report::info($sformatf(
                        {
                          "%s: latency-class copy, last R beat to ",
-                         "AWVALID: worst %0d cycles over %0d samples (target %0d)"
+                         "AWVALID: worst %0d cycles over %0d samples, %0d of them saturated ",
+                         "(target %0d in every sample, %0d saturated samples wanted)"
                        },
                        name,
                        worst,
                        n,
-                       CopyAwBudget
+                       sat_n,
+                       CopyAwBudget,
+                       WrSamples
                        ));
+    if (main_cfg) begin
+      void'(ut_dv_report::check(
+          sat_n >= WrSamples,
+          $sformatf(
+              "%s: %0d saturated latency-class copy samples of %0d, %0d wanted",
+              name,
+              sat_n,
+              n,
+              WrSamples)
+      ));
+    end
     // (b) one-burst latency-class S2MM packets
     rejoin(DIR_S2MM);
     worst = 0;
@@ -367,7 +456,7 @@ class ut_test_lat_class_both extends ut_test_perf_copy_base;
       end
       t_ev   = p.last_cycle;
       waited = aw_wait_before(aw, t_ev);
-      lat    = int'(longint'(aw.valid_cycle) - longint'(t_ev)) - waited;
+      lat    = int'(longint'(aw.valid_cycle) - longint'(t_ev));
       r_pct  = 100 * (env.mport.stats.rd_beats - rb0) / int'(env.now() - t_s);
       w_pct  = 100 * (env.mport.stats.wr_beats - wb0) / int'(env.now() - t_s);
       wr_sample(main_cfg, "latency-class S2MM packet: TLAST handshake", s, lat, waited,

@@ -20,8 +20,9 @@
 //   packets (model), copy descriptors (bench check); wait_topup() waits and tops up.
 // - A per-cycle history of the landing-buffer pool counts and the read-engine room,
 //   read hierarchically from the top-level nets lbuf_sched_slots, rd_sched_room and
-//   rd_sched_held of the engine (status at the cycle of a port event), and a data-port
-//   monitor (ut_test_perf_copy_mon).
+//   rd_sched_held of the engine (status at the cycle of a port event; RTL build only: the
+//   gate-level build, define UT_GATE_NETLIST, has no such nets), and a data-port monitor
+//   (ut_test_perf_copy_mon); reads_in_flight() counts from the data port alone.
 virtual class ut_test_perf_copy_base extends ut_test_base;
   ut_test_perf_copy_mon cmon;
   bit copy_model;  // the reference model predicts MM2MM descriptors
@@ -73,14 +74,27 @@ virtual class ut_test_perf_copy_base extends ut_test_base;
       @(negedge env.sys.clk);
       i           = int'(env.sys.cycle % HIST);
       st_cycle[i] = env.sys.cycle;
+`ifndef UT_GATE_NETLIST
       st_slots[i] = $root.tb_top.u_dut.lbuf_sched_slots;
       st_room[i]  = $root.tb_top.u_dut.rd_sched_room;
       st_held[i]  = $root.tb_top.u_dut.rd_sched_held;
+`endif
     end
   endtask
 
+  // The engine's status nets can be read by name: in the RTL build. The gate-level build
+  // (define UT_GATE_NETLIST) has no nets of those names; there the history is not kept and
+  // status_at() reports every cycle as not read.
+  static function bit rtl_status_readable();
+`ifdef UT_GATE_NETLIST
+    return 1'b0;
+`else
+    return 1'b1;
+`endif
+  endfunction
+
   function void start_status();
-    if (st_started) return;
+    if (st_started || !rtl_status_readable()) return;
     st_started = 1'b1;
     fork
       sample_status();

@@ -3,11 +3,12 @@
 // slot their credits allow. The MM2S channels (all but channel 0; credits of all bulk
 // slots) post more one-packet transfers than the landing buffer holds, with TREADY low from
 // the start; once their read bursts stop (the egress pool is full) the copies start on
-// channel 0. Checked: the egress pool full when each copy starts and ends (lbuf_sched_slots
-// free_bulk at most HEAD_RESERVE, read from the engine's top-level net: the head reserve
-// is left for the head packet, issued long before) and the MM2S channels' read bursts at
-// or above LBUF_EG_SLOTS - HEAD_RESERVE (data port), no egress beat taken during the copies,
-// and the copy
+// channel 0. Checked: the egress pool full when each copy starts and ends, from the data
+// port (the MM2S channels' read bursts at or above LBUF_EG_SLOTS - HEAD_RESERVE and not one
+// more since their reads stopped: a free slot would take one) and, in the RTL build, also
+// from the engine's top-level net (lbuf_sched_slots free_bulk at most HEAD_RESERVE: the
+// head reserve is left for the head packet, issued long before; the gate-level build has no
+// such net); no egress beat taken during the copies, and the copy
 // figures: at least 0.9 read beats and 0.9 write beats per cycle from the first AR to the
 // last B (target of the requirements, enforced in chiplet-io, logged in link-bringup).
 // Then TREADY rises: every MM2S packet, record and copied byte is checked.
@@ -18,18 +19,74 @@ class ut_test_perf_copy_stall extends ut_test_perf_copy;
     watchdog_cycles = 400000;
   endfunction
 
-  // Egress pool full at cycle t (landing-buffer status of that cycle).
+  int n_ar_held;  // read bursts of the MM2S channels when their reads stopped
+
+  // Read bursts of the MM2S channels with their AR handshake at or before cycle t (data
+  // port).
+  local function int mm2s_reads_by(longint unsigned t);
+    int n;
+    n = 0;
+    for (int c = 1; c < NUM_CH; c++) begin
+      foreach (env.mon.data_ar[c][i]) begin
+        if (env.mon.data_ar[c][i].accept_cycle <= t) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Egress pool full at cycle t. From the data port: the MM2S channels, which have more
+  // packets posted than the egress pool holds, have issued at least LBUF_EG_SLOTS -
+  // HEAD_RESERVE read bursts and not one more since their reads stopped (n_ar_held); with
+  // no egress beat taken (checked at the end) none of their slots was freed, and a free
+  // egress slot beyond the head reserve would have taken one of their bursts. Where the
+  // engine's status nets can be read (RTL build) the pool count is checked as well
+  // (lbuf_sched_slots free_bulk at most HEAD_RESERVE); the gate-level build has no such net
+  // and the port check alone runs there.
   local function bit egress_pool_full(longint unsigned t, string what);
     slot_status_t              s;
     int                        room;
     logic         [NUM_CH-1:0] held;
     bit                        ok;
+    int                        n;
+    bit                        pass;
+    n = mm2s_reads_by(t);
+    pass = ut_dv_report::check(
+        n == n_ar_held && n >= LBUF_EG_SLOTS - HEAD_RESERVE,
+        $sformatf(
+            {
+              "%s: %s (cycle %0d): %0d read bursts of the MM2S channels, expected %0d (no ",
+              "further one since their reads stopped) and at least %0d"
+            },
+            name,
+            what,
+            t,
+            n,
+            n_ar_held,
+            LBUF_EG_SLOTS - HEAD_RESERVE)
+    );
+    if (!rtl_status_readable()) begin
+      ut_dv_report::info($sformatf(
+                         {
+                           "%s: %s (cycle %0d): %0d MM2S read bursts (port); the landing-buffer ",
+                           "status is not read on the netlist"
+                         },
+                         name,
+                         what,
+                         t,
+                         n
+                         ));
+      return pass;
+    end
     status_at(t, s, room, held, ok);
     ut_dv_report::info($sformatf(
-                       "%s: %s (cycle %0d): free_bulk %0d, free_copy %0d, free_lat %0d",
+                       {
+                         "%s: %s (cycle %0d): %0d MM2S read bursts (port); free_bulk %0d, ",
+                         "free_copy %0d, free_lat %0d"
+                       },
                        name,
                        what,
                        t,
+                       n,
                        s.free_bulk,
                        s.free_copy,
                        s.free_lat
@@ -42,7 +99,7 @@ class ut_test_perf_copy_stall extends ut_test_perf_copy;
             what,
             s.free_bulk,
             ok)
-    );
+    ) && pass;
   endfunction
 
   local function int mm2s_reads();
@@ -112,6 +169,7 @@ class ut_test_perf_copy_stall extends ut_test_perf_copy;
             n_ar,
             LBUF_EG_SLOTS)
     ));
+    n_ar_held = n_ar;
     void'(egress_pool_full(env.now() - 1, "before the copies"));
     beats0 = env.sink.beats;
     d = ut_desc::make_copy(
