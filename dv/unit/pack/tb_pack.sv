@@ -1,6 +1,11 @@
 // tb_pack: self-checking unit bench of the packer (ut_pack), egress instance (COPY = 0) or,
-// with +UT_PACK_COPY, copy instance (COPY = 1). Both instances are built; the one not under
-// test gets no packet and must stay idle (no read, pop, beat or busy bit).
+// with +UT_PACK_COPY, copy instance (COPY = 1): the bulk copy lane's (read enable from the
+// landing-buffer model, low at random; no latency-class slot) or, with +UT_PACK_CL too, the
+// latency copy lane's (every slot latency class, read as its beats land; read enable high).
+// Both instances are built; the one not under test gets no packet and must stay idle (no
+// read, pop, beat or busy bit). Latency-class slots (the egress instance's latency-class
+// channel, every slot of the latency copy lane) are read as their beats land (tb_pack_lbuf:
+// cut-through).
 // tb_pack_lbuf plays the landing buffer and the sequencer (posts the bursts of accepted
 // descriptors, packet orders, head look-up with the bank rotation, bank phase, read data,
 // pops, drain frees, seq_pack_idle), tb_pack_sink the output port (random ready with
@@ -62,19 +67,20 @@ module tb_pack;
     bit          early;    // early error: no bus access
   } dspec_t;
 
-  logic                     clk = 1'b0;
-  logic                     rst_n;
-  logic        [NUM_CH-1:0] k_active;
-  logic        [NUM_CH-1:0] k_lat;
-  int unsigned              k_pkt_pct;
-  int unsigned              k_early_pm;
-  int unsigned              k_fixed_pct;
-  bit                       traffic_on;
-  int unsigned              drain_epoch [NUM_CH];
-  int                       halt_after  [NUM_CH];  // descriptor after which a halt cuts
-  int unsigned              n_halts;
-  int unsigned              n_drain_cur;
-  int unsigned              seed;
+  logic clk = 1'b0;
+  logic rst_n;
+  logic [NUM_CH-1:0] k_active;
+  logic [NUM_CH-1:0] k_lat;
+  int unsigned k_pkt_pct;
+  int unsigned k_early_pm;
+  int unsigned k_fixed_pct;
+  bit traffic_on;
+  int unsigned drain_epoch[NUM_CH];
+  int halt_after[NUM_CH];  // descriptor after which a halt cuts
+  int unsigned n_halts;
+  int unsigned n_drain_cur;
+  int unsigned seed;
+  int unsigned land_max0;  // k_land_max of the run before the throughput phase
 
   always #(HALF) clk = ~clk;
   always @(posedge clk) cyc <= cyc + 1;
@@ -99,6 +105,7 @@ module tb_pack;
   pkt_beat_t                pack_egr_beat;
   logic       [ NUM_CH-1:0] pack_ctl_busy;
   logic       [LBANK_W-1:0] lbuf_pack_rd_bank;
+  logic                     lbuf_pack_rd_en;
   // the two instances: egress (eg_*) and copy (cp_*); the one under test is muxed to the
   // bench, the other gets no packet
   pkt_head_t                eg_pkt;
@@ -130,6 +137,7 @@ module tb_pack;
   logic       [ NUM_CH-1:0] cp_busy;
 
   initial copy_mode = $test$plusargs("UT_PACK_COPY");
+  initial cl_lane = $test$plusargs("UT_PACK_COPY") && $test$plusargs("UT_PACK_CL");
 
   always_comb begin
     eg_pkt                = copy_mode ? '0 : lbuf_pack_pkt;
@@ -217,7 +225,7 @@ module tb_pack;
       .pack_lbuf_chan       (cp_chan),
       .lbuf_pack_head       (lbuf_pack_head),
       .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
-      .lbuf_pack_rd_en      (1'b1),
+      .lbuf_pack_rd_en      (lbuf_pack_rd_en),
       .pack_lbuf_rd_valid   (cp_rd_valid),
       .pack_lbuf_rd         (cp_rd),
       .lbuf_pack_rdata_valid(cp_rdata_valid),
@@ -248,7 +256,8 @@ module tb_pack;
       .lbuf_pack_rdata      (lbuf_pack_rdata),
       .pack_lbuf_pop_valid  (pack_lbuf_pop_valid),
       .pack_lbuf_pop_chan   (pack_lbuf_pop_chan),
-      .lbuf_pack_rd_bank    (lbuf_pack_rd_bank)
+      .lbuf_pack_rd_bank    (lbuf_pack_rd_bank),
+      .lbuf_pack_rd_en      (lbuf_pack_rd_en)
   );
 
   tb_pack_sink u_sink (
@@ -312,7 +321,7 @@ module tb_pack;
         b.meta.first_lane = LANE_W'(lane);
         b.meta.bytes      = BBYTES_W'(n);
         b.meta.fixed      = d.fixed;
-        b.meta.lat        = k_lat[c];
+        b.meta.lat        = copy_mode ? cl_lane : k_lat[c];
         b.meta.pkt_first  = !opened;
         b.meta.err        = rand_err();
         if (b.meta.err != ERR_OK)
@@ -333,7 +342,7 @@ module tb_pack;
     burst_t b;
     b               = '{pkt_id: id, meta: '0, data: '0, land_dly: 0};
     b.meta.chan     = CH_W'(c);
-    b.meta.lat      = k_lat[c];
+    b.meta.lat      = copy_mode ? cl_lane : k_lat[c];
     b.meta.pkt_last = 1'b1;
     b.meta.err      = ERR_OK;
     pend_q[c].push_back(b);
@@ -821,6 +830,7 @@ module tb_pack;
     int          i;
     int          j;
     k_ready_pct  = 100;
+    k_rd_en_pct  = 100;
     k_stall_pm   = 0;
     k_long_pm    = 0;
     k_post_pct   = 100;
@@ -1046,6 +1056,12 @@ module tb_pack;
     k_pkt_pct = $urandom_range(60, 5);
     k_early_pm = $urandom_range(120, 40);
     k_fixed_pct = $urandom_range(25, 5);
+    // the bulk copy lane loses copy-phase cycles to the latency lane; the egress instance
+    // and the latency copy lane's have the read enable tied high
+    k_rd_en_pct = (copy_mode && !cl_lane) ? $urandom_range(90, 40) : 100;
+    // the latency copy lane's slots land slowly enough to be read while they land
+    if (cl_lane && k_land_max != 0) k_land_max = $urandom_range(40, 12);
+    land_max0 = k_land_max;
     n_act = (NUM_CH > 5) ? 5 : NUM_CH;
     k_active = '0;
     while ($countones(k_active) < n_act) k_active[$urandom_range(NUM_CH-1)] = 1'b1;
@@ -1061,7 +1077,9 @@ module tb_pack;
                                k_long_pm, k_post_pct, k_land_max));
     $display("tb_pack: burst limit %0d beats, errors %0d per mille, gaps 0..%0d, early %0d pm",
              k_blim, k_err_pm, k_gap_max, k_early_pm);
-    $display("tb_pack: %0d slots per channel", k_credit);
+    $display("tb_pack: %0d slots per channel; %s, read enable high at %0d%% of run starts",
+             k_credit, !copy_mode ? "egress" : cl_lane ? "latency copy lane" : "bulk copy lane",
+             k_rd_en_pct);
     wait_cycles(10);
     rst_n = 1'b1;
     wait_cycles(4);
@@ -1118,6 +1136,9 @@ module tb_pack;
                                n_err_clean, n_bank_waits, n_long_stalls, n_planes));
     $display("tb_pack: %0d beats whose code starts inside the beat, %0d failing slots with %s",
              n_err_mid, n_err_mid_slot, "their failing beat after their first");
+    $display("tb_pack: %0d cut-through reads (by leading beats written: %p), %0d cycles %s",
+             n_cut_reads, n_cut_wbeats, n_rd_en_waits,
+             "a readable beat waited for the read enable");
     // a run that exercised nothing cannot pass
     for (int i = 0; i < DATA_BYTES; i++) begin
       if (!lane_seen[i]) fail($sformatf("coverage: no packet started at lane %0d", i));
@@ -1144,6 +1165,10 @@ module tb_pack;
       fail("coverage: no code starting inside a beat or after a slot's first beat");
     if (n_bank_waits == 0) fail("coverage: the packer never waited for its bank phase");
     if (n_long_stalls == 0) fail("coverage: no long output stall");
+    if (cl_lane && land_max0 > 0 && n_cut_reads == 0) fail("coverage: no cut-through read");
+    if (copy_mode && !cl_lane && n_rd_en_waits == 0)
+      fail("coverage: no read waited for the read enable");
+    if (copy_mode && !cl_lane && n_cut_reads != 0) fail("a cut-through read in the bulk copy lane");
     finish_test();
   end
 

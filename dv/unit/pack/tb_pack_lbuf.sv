@@ -26,6 +26,14 @@
 // buffer's cancels move it), shown in the head register (rot); a read must be in the cycle
 // whose bank is (beat + rot) mod LBUF_BANKS. copy_mode (tb_pack_pkg): every entry goes to
 // the one order the copy packer follows (lbuf_pack_pkt); no latency-class order is shown.
+// Cut-through (specification: packer, read enable and cut-through; interfaces, copy path):
+// a latency-class slot's beats are written one by one between its allocation and its ready
+// cycle (0 to 2 cycles apart, the last at ready), the head register shows wbeats, the
+// leading beats written (0 for a bulk slot), and the first failing code once its beat is
+// among them; a read of beat b of a slot that is not ready is allowed only with b below
+// the wbeats shown. lbuf_pack_rd_en (registered): high in every cycle unless k_rd_en_pct
+// is below 100 (bulk copy lane: low in runs of 1 to BURST_BEATS cycles, as while the
+// latency lane holds the copy phase); a read in a cycle with it low is an error.
 // Outputs are registered at the rising edge, the head slot too: it shows the head of the
 // channel pack_lbuf_chan named in the cycle before, as the landing buffer does.
 module tb_pack_lbuf
@@ -49,7 +57,8 @@ module tb_pack_lbuf
     output logic       [ DATA_W-1:0] lbuf_pack_rdata,
     input  logic                     pack_lbuf_pop_valid,
     input  logic       [   CH_W-1:0] pack_lbuf_pop_chan,
-    output logic       [LBANK_W-1:0] lbuf_pack_rd_bank
+    output logic       [LBANK_W-1:0] lbuf_pack_rd_bank,
+    output logic                     lbuf_pack_rd_en
 );
 
   int cur_id;  // packet the packer works on (-1: none since the last end)
@@ -138,6 +147,44 @@ module tb_pack_lbuf
     return slots[s].ready_cyc <= cyc;
   endfunction
 
+  // Leading beats of slot s that a head register shown in cycle t counts as written: a
+  // latency-class slot's, 0 for a bulk slot.
+  function automatic int unsigned wbeats_at(input int unsigned s, input longint t);
+    int unsigned n;
+    if (!slots[s].meta.lat) return 0;
+    n = 0;
+    while (n < slots[s].nbeats && slots[s].wr_cyc[n] <= t) n++;
+    return n;
+  endfunction
+
+  // The cycles from which the beats of the latency-class slot s count as written: from the
+  // cycle after its allocation, 0 to 2 cycles apart, the last one at its ready cycle.
+  task automatic set_beat_writes(input int unsigned s);
+    longint t;
+    t = cyc + 1;
+    for (int unsigned k = 0; k < slots[s].nbeats; k++) begin
+      if (k + 1 == slots[s].nbeats || t > slots[s].ready_cyc) t = slots[s].ready_cyc;
+      slots[s].wr_cyc[k] = t;
+      t += longint'($urandom_range(2));
+    end
+  endtask
+
+  // Read enable of the next cycle: runs of 1 to BURST_BEATS low cycles start in
+  // 100 - k_rd_en_pct percent of the cycles.
+  int unsigned rd_en_low_left;
+  function automatic bit rd_en_next();
+    if (k_rd_en_pct >= 100) return 1'b1;
+    if (rd_en_low_left > 0) begin
+      rd_en_low_left--;
+      return 1'b0;
+    end
+    if ($urandom_range(99) >= k_rd_en_pct) begin
+      rd_en_low_left = $urandom_range(BURST_BEATS - 1);
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // ---------------------------------------------------------------- consumer reads
   task automatic do_read();
     int unsigned ch;
@@ -163,7 +210,22 @@ module tb_pack_lbuf
            ));
       return;
     end
-    if (!slot_ready(s)) fail($sformatf("read of slot %0d before it is ready", s));
+    if (!lbuf_pack_rd_en) fail($sformatf("read of slot %0d with lbuf_pack_rd_en low", s));
+    if (!slot_ready(s)) begin
+      if (int'(pack_lbuf_rd.beat) >= int'(wbeats_at(s, cyc))) begin
+        fail($sformatf(
+             "read of beat %0d of slot %0d before it is ready, %0d leading beats written",
+             pack_lbuf_rd.beat,
+             s,
+             wbeats_at(
+                 s, cyc
+             )
+             ));
+      end else begin
+        n_cut_reads++;
+        n_cut_wbeats[wbeats_at(s, cyc)]++;
+      end
+    end
     identify(slots[s].pkt_id, $sformatf("read of slot %0d", s));
     if (LBANK_W'(int'(pack_lbuf_rd.beat) + int'(slots[s].rot)) != lbuf_pack_rd_bank) begin
       fail($sformatf(
@@ -395,6 +457,7 @@ module tb_pack_lbuf
     else slots[s].ready_cyc = cyc + 1 + b.land_dly;
     if (slots[s].ready_cyc < last_ready[ch]) slots[s].ready_cyc = last_ready[ch];
     last_ready[ch] = slots[s].ready_cyc;
+    set_beat_writes(s);
     list_q[ch].push_back(s);
     n_slots_posted++;
     if (b.meta.fixed) n_fixed++;
@@ -558,6 +621,8 @@ module tb_pack_lbuf
       lbuf_pack_head        <= '0;
       phase = LBANK_W'($urandom);
       lbuf_pack_rd_bank <= copy_mode ? LBANK_W'(int'(phase) + LBUF_BANKS / 2) : phase;
+      lbuf_pack_rd_en   <= 1'b1;
+      rd_en_low_left = 0;
       for (int i = 0; i < LBUF_RD_LAT; i++) pipe_v[i] = 1'b0;
     end else begin
       // read data pipe: the oldest stage goes out in the next cycle
@@ -608,6 +673,7 @@ module tb_pack_lbuf
       lbuf_pack_rdata       <= pipe_d[LBUF_RD_LAT-1];
       phase = phase + 1'b1;
       lbuf_pack_rd_bank <= copy_mode ? LBANK_W'(int'(phase) + LBUF_BANKS / 2) : phase;
+      lbuf_pack_rd_en   <= rd_en_next();
     end
   end
 
@@ -620,8 +686,10 @@ module tb_pack_lbuf
     if (cp < 0 || pack_lbuf_rd_valid) return;
     if (!ents.exists(cp) || list_q[ents[cp].chan].size() == 0) return;
     s = list_q[ents[cp].chan][0];
-    if (!slot_ready(s) || slots[s].beats_read >= slots[s].nbeats) return;
+    if (slots[s].beats_read >= slots[s].nbeats) return;
+    if (!slot_ready(s) && slots[s].beats_read >= wbeats_at(s, cyc)) return;
     if (LBANK_W'(slots[s].beats_read + int'(slots[s].rot)) != lbuf_pack_rd_bank) n_bank_waits++;
+    else if (!lbuf_pack_rd_en) n_rd_en_waits++;
   endtask
 
   // Head register: the head slot of the channel the packer named in this cycle, as the
@@ -640,7 +708,9 @@ module tb_pack_lbuf
       h.slot    = SLOT_W'(s);
       h.meta    = slots[s].meta;
       h.rot     = slots[s].rot;
-      if (!h.ready) begin
+      h.wbeats  = ($bits(h.wbeats))'(wbeats_at(s, cyc + 1));
+      // a slot not ready shows the first failing code only once that beat is written
+      if (!h.ready && !(h.meta.err != ERR_OK && int'(h.meta.err_beat) < int'(h.wbeats))) begin
         h.meta.err      = ERR_OK;
         h.meta.err_beat = '0;
       end

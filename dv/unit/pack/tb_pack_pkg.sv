@@ -7,7 +7,10 @@
 // byte belongs to, its descriptor ends and codes, and its packet's record. The expected packed beats follow from
 // that byte stream alone (specification: packer, packer to egress port, copy path), never
 // from the design. copy_mode selects the copy packer (ut_pack with COPY = 1): one copy
-// descriptor per packet in the copy order, no latency-class order. No logic.
+// descriptor per packet in the copy order, no latency-class order; cl_lane the latency copy
+// lane's instance (every slot latency class, read enable high), else the bulk copy lane's
+// (no latency-class slot, read enable low at random). A latency-class slot shows its
+// leading written beats (wbeats) and may be read as they land (cut-through). No logic.
 package tb_pack_pkg;
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -26,15 +29,18 @@ package tb_pack_pkg;
 
   // One landing slot of the model.
   typedef struct {
-    bit                                 busy;
-    int unsigned                        chan;
-    int unsigned                        pkt_id;
-    slot_meta_t                         meta;
+    bit busy;
+    int unsigned chan;
+    int unsigned pkt_id;
+    slot_meta_t meta;
     logic [BURST_BEATS-1:0][DATA_W-1:0] data;
-    logic [LBANK_W-1:0]                 rot;         // bank of beat 0 (channel's bank phase)
-    longint                             ready_cyc;   // first cycle the slot shows ready
-    int unsigned                        nbeats;
-    int unsigned                        beats_read;
+    logic [LBANK_W-1:0] rot;  // bank of beat 0 (channel's bank phase)
+    longint ready_cyc;  // first cycle the slot shows ready
+    // latency-class slot: first cycle a head register shows beat k written (non-decreasing
+    // in k; the last beat's is ready_cyc)
+    longint wr_cyc[BURST_BEATS];
+    int unsigned nbeats;
+    int unsigned beats_read;
   } slot_t;
 
   // One packet order entry of the model.
@@ -108,6 +114,14 @@ package tb_pack_pkg;
   int unsigned hold_left[NUM_CH];  // cycles of no posting left once no slot is posted
   int unsigned next_pkt_id;
   bit copy_mode;  // the copy packer is under test (+UT_PACK_COPY)
+  // with copy_mode, the latency copy lane's instance (+UT_PACK_CL): every slot of the order
+  // is latency class and its read enable is tied high; without it the bulk copy lane's
+  // instance: no latency-class slot, lbuf_pack_rd_en low in random runs of cycles
+  bit cl_lane;
+  int unsigned k_rd_en_pct;  // cycles starting with lbuf_pack_rd_en high (100: tied high)
+  int unsigned n_cut_reads;  // reads of a latency-class slot that was not ready
+  int unsigned n_cut_wbeats[BURST_BEATS + 1];  // those reads by the leading beats written
+  int unsigned n_rd_en_waits;  // cycles a readable beat in its bank waited for the read enable
   // knobs
   int unsigned k_ready_pct;  // sink ready probability
   int unsigned k_long_pm;  // per 100,000 cycles: a sink stall of thousands of cycles
