@@ -69,9 +69,10 @@ Covergroups
 -----------
 
 ``ut_cov`` (``dv/coverage/ut_cov.svh``) is sampled by the reference model, the egress
-scoreboard and the AXI monitor; four modules of ``dv/coverage`` are bound into the design for
-events that only the design has (they read the same unit signals as that unit's checker,
-so a renamed signal makes the coverage build fail rather than a bin go unsampled).
+scoreboard and the AXI monitor; five modules of ``dv/coverage`` are bound into the design for
+events that only the design has (they read the same unit signals as that unit's checker, or,
+``ut_cov_lcp``, the top level's inter-unit nets that the specification names, so a renamed
+signal makes the coverage build fail rather than a bin go unsampled).
 The groups of the read side are those of the test plan (section Cover points); the write side
 and the copy path add:
 
@@ -131,6 +132,14 @@ Covergroup        Cover points (bins)                                        Sam
 ``cg_lat_copy``   a pop of the latency-class copy order (the copy packer     ``ut_cov_lpkt``
                   took a latency-class copy)                                 (bound to
                                                                              ``ut_lbuf_pkt``)
+``cg_lane_pre``   the latency copy lane going ahead of the bulk copy lane    ``ut_cov_lcp``
+                  at the landing-buffer copy read: ``lbuf_cp_rd_en`` low     (bound to
+                  while the bulk lane's head slot is present and ready (the  ``ut_dma_top``)
+                  later stages have no bin: none of their events occurred
+                  in the runs, test plan LCP-05)
+``cg_lane_cut``   a read of the latency copy lane by the leading beats of    ``ut_cov_lcp``
+                  its slot in the array (``wbeats`` 1 to ``BURST_BEATS``;
+                  below ``BURST_BEATS`` a cut-through read)
 ================  =========================================================  ====================
 
 Exclusions
