@@ -104,10 +104,12 @@ package ut_dv_pkg;
   `include "ut_tests_cp.svh"
   `include "ut_tests_cpperf.svh"
   `include "ut_tests_cov.svh"
+  `include "ut_tests_latcp.svh"
   `include "ut_test_sel_wr.svh"
   `include "ut_test_sel_rd.svh"
   `include "ut_test_sel_cp.svh"
   `include "ut_test_sel_cpperf.svh"
   `include "ut_test_sel_cov.svh"
+  `include "ut_test_sel_latcp.svh"
   `include "ut_test_sel.svh"
 endpackage

@@ -259,6 +259,8 @@ class ut_test_sel;
         if (t != null) return t;
         t = ut_test_sel_cov::create(name, env);
         if (t != null) return t;
+        t = ut_test_sel_latcp::create(name, env);
+        if (t != null) return t;
         return ut_test_sel_rd::create(name, env);
       end
     endcase

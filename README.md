@@ -245,9 +245,10 @@ Release 1.0 is not signed off: the misses below stand.
   layout, and on revision 96754e5 (before the release's design fixes). `make gate` runs
   in Verilator with the flow's combinational cell models and two flop models of the project
   (Verilator orders the flow's flop models wrongly at zero delay) and takes about 25
-  minutes, nearly all of it the Verilator build; `lat_class_both` and `perf_copy_stall`
-  cannot run on the netlist (they read RTL nets it does not keep). `make xstart` uses every
-  cell model of the flow, unchanged, in Icarus Verilog.
+  minutes, nearly all of it the Verilator build. `lat_class_both` and `perf_copy_stall`
+  take their figures from the ports and may run on the netlist (`make gate
+  GATE_TEST="mixed3_random lat_class_both"`, one build for all); neither has been run there
+  yet. `make xstart` uses every cell model of the flow, unchanged, in Icarus Verilog.
 - While no channel is MM2MM egress borrows at most `LBUF_LEND_SLOTS` copy-pool slots, so
   MM2S traffic alone holds at most 30 landing slots and 30 reads in flight in chiplet-io;
   32 needs traffic of both consumers and the latency class (`cov_inflight`).
