@@ -184,7 +184,10 @@ descriptors back to back, 0.936 / 0.937 (perf_copy); link-bringup copy 0.162 / 0
 per cycle and S2MM 1,024 beats in 13,647 cycles (2 write bursts in flight). `lat_class_lb`
 also enforces the latency-class figure (8 cycles) in link-bringup, where it measures 4
 cycles. `make test` on revision ebfd15c: 393 passed, 0 failed, 1 known failure
-(`lat_class_both`, chiplet-io).
+(`lat_class_both`, chiplet-io). With the copy lanes, cut-through and the packers' registered
+output-queue pop, every one of the 340 runs of the top-level lists passed (run one by one on
+one build per configuration, not as `make test`), as did the `pack` (16) and `lbuf` (12)
+unit benches; the figures in the table are unchanged but the latency-class copy.
 
 Sign-off figures, each run by its make target (revision named):
 
@@ -222,7 +225,12 @@ Release 1.0 is not signed off: the misses below stand.
   combinational chains cross four unit boundaries in one cycle (the command vector through
   the egress or write-engine ready and the packer's read into the landing buffer's bank
   arbitration and head register): 2,091.2 ps with the budget rule's reserves against a 2,000
-  ps period; they need a register in the RTL. The assembled design is not timed after
+  ps period (measured before the copy lanes). Since the copy lanes each packer registers its
+  output queue's pop before the issue stage uses it, so no sink ready reaches the reads into
+  the landing buffer in the same cycle (the output queue has one entry more for it, 9); the
+  budgets were not computed again, so the new longest path between units is not known,
+  and the copy lanes' new units (the latency copy packer and aligner, the third head
+  register and the written-beat masks) are in no layout or synthesis run. The assembled design is not timed after
   layout; the fetcher's, landing buffer's and top level's own glue logic is in no layout.
 - Mutants: of the 30 faults drawn once across every unit (revision 7a36fd9), 25 are killed
   and 5 survive with no new test, proof or waiver yet (`doc/mutants.rst`, Survivors): a
@@ -266,9 +274,11 @@ Release 1.0 is not signed off: the misses below stand.
   link sends that packet's TLAST (the port accepts and discards the channel's beats to it).
 - link-bringup S2MM and copy are bound by its 2 write bursts in flight (figures above; the
   targets are chiplet-io's).
-- The lbuf unit bench never produces the tie in which both copy heads become eligible while
-  the copy mark is free, so the rule that gives the mark to the latency copy head first is
-  not tested there.
+- The lbuf unit bench's consumers read only ready slots, so the cut-through reads of
+  latency-class slots are tested at the top level only; how often its runs give both copy
+  heads eligible while the copy mark is free (the alternation rule, asserted in
+  `ut_lbuf_pkt_chk`) was not counted; how long the bulk copy lane waits for the latency copy
+  lane is measured by no test.
 - Most directed copy tests (`mm2mm_*` but `mm2mm_3d`) run the memory model at its default
   latency without stalls, so further seeds change little; the random tests (`mixed3_random`,
   `mixed_random`, `mm2mm_err_order_random`) and `mm2mm_3d` vary with the seed.
@@ -279,6 +289,12 @@ Release 1.0 is not signed off: the misses below stand.
   the latency copy lane's head slot has landed beats it has not popped, the bulk copy lane
   does not read (also while the latency lane waits for its own output queue), so bulk copy
   reads are delayed by latency-class copy traffic (not measured).
+- The latency-class copy figure (worst 16 cycles against 16) has no margin: its budget is
+  12 + q + w cycles, with w = 0 to 3 cycles of bank-phase wait and q the cycles the burst's
+  last beat waits in its bank's write queue behind reads and older queued writes of other
+  channels (at most 2 x WQ_BOUND = 16 cycles by the write-queue bound); latency-class writes
+  have no priority in those queues, so a sample above 16 cycles is possible under other
+  traffic (not seen in the 8 samples of `lat_class_both`).
 - The latency copy lane writes only into the copy share's latency part (2 of 8 write-buffer
   slots in chiplet-io, 1 of 4 in link-bringup), so a long latency-class copy is bound by
   those slots and the write latency (not measured).
