@@ -2410,6 +2410,13 @@ The latency-class copy bound (16 cycles from the last R beat of a one-burst copy
 AWVALID) is enforced in chiplet-io and logged in link-bringup, as for every performance
 target.
 
+The figures below are of the merge of the design at da05e8d. On the merge of 9f75ddc (the
+packers' registered output-queue pop) the runs were repeated (``scripts/run_tests.py
+--only lat_c``, ``--only perf_copy_stall``, ``--only pack``: 18, 2 and 24 runs, all pass)
+with the same figures: ``lat_class_both`` copy samples 12 to 15 cycles (11 samples, 8
+saturated), ``lat_copy_preempt`` worst 15 in both configurations, link-bringup descriptor
+to data AR worst 80,425 cycles.
+
 =========================  =====  =========  ==================================================
 Test                       Seeds  Watchdog   Stimulus and checks beyond the scoreboards
 =========================  =====  =========  ==================================================
