@@ -113,6 +113,7 @@ package ut_dv_pkg;
   `include "ut_test_fill_smoke.svh"
   `include "ut_tests_signoff.svh"
   `include "ut_tests_featdv.svh"
+  `include "ut_tests_latcp.svh"
   `include "ut_test_sel_wr.svh"
   `include "ut_test_sel_rd.svh"
   `include "ut_test_sel_cp.svh"
@@ -122,5 +123,6 @@ package ut_dv_pkg;
   `include "ut_test_sel_signoff.svh"
   `include "ut_test_sel_fill.svh"
   `include "ut_test_sel_featdv.svh"
+  `include "ut_test_sel_latcp.svh"
   `include "ut_test_sel.svh"
 endpackage
