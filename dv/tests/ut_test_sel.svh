@@ -278,6 +278,7 @@ class ut_test_sel;
         t = ut_test_sel_fill::create(name, env);
         if (t != null) return t;
         t = ut_test_sel_featdv::create(name, env);
+        if (t != null) return t;
         t = ut_test_sel_latcp::create(name, env);
         if (t != null) return t;
         return ut_test_sel_rd::create(name, env);
