@@ -219,8 +219,13 @@ stream with the copy packer's at descriptor boundaries. The write engine itself 
 a fill descriptor has the plans, slots, bursts, B tracking and response of a copy
 descriptor. Both modules have a parameter ``LANE`` (``FILL_LANE_BULK``, ``FILL_LANE_LAT``,
 ``FILL_LANE_ALL``): the generator takes the commands of the channels of its lane only, so
-one generator and one merge can stand in front of each copy lane's writer input. This
-release has one copy lane, served by ``FILL_LANE_ALL``.
+one generator and one merge stand in front of each copy lane's writer input: ``u_fill_gen_cp``
+and ``u_fill_merge_cp`` (``FILL_LANE_BULK``) before the bulk copy writer, ``u_fill_gen_cl``
+and ``u_fill_merge_cl`` (``FILL_LANE_LAT``) before the latency copy writer. A fill of a
+latency-class channel therefore takes the latency copy lane and never waits for a bulk copy
+or fill; a long fill still holds its own lane's writer input for its whole descriptor.
+``FILL_LANE_ALL`` (every MM2MM channel) serves a design with one copy lane and is not used
+at the top level.
 
 Generator (``ut_fill_gen``)
    - Command registers, one per channel (valid flag with reset, fields with an enable):

@@ -290,7 +290,7 @@ package ut_pkg;
   // Copy lane served by a fill generator and merge (parameter LANE).
   localparam int FILL_LANE_BULK = 0;  // MM2MM channels with lat_class 0
   localparam int FILL_LANE_LAT = 1;  // MM2MM channels with lat_class 1
-  localparam int FILL_LANE_ALL = 2;  // every MM2MM channel (one copy lane)
+  localparam int FILL_LANE_ALL = 2;  // every MM2MM channel (a design with one copy lane)
 
   // ---------------------------------------------------------------- scheduler
   typedef struct packed {
