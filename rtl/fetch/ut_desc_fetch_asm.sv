@@ -203,7 +203,8 @@ module ut_desc_fetch_asm
     w0_zm1 = raw_view.z_count - 16'd1;
     // OPCODE 1 is FILL (its direction is checked in cycle 1); FILL_MODE 3 is reserved.
     w0_fill = (raw_view.opcode == OPCODE_FILL);
-    w0_opc_bad = !((raw_view.opcode == OPCODE_MOVE) || (w0_fill && (raw_view.fill_mode != FILL_RSVD)));
+    w0_opc_bad = !((raw_view.opcode == OPCODE_MOVE)
+                   || (w0_fill && (raw_view.fill_mode != FILL_RSVD)));
     w0_zero = (raw_view.x_len == '0) || (raw_view.y_count == '0) || (raw_view.z_count == '0);
   end
 

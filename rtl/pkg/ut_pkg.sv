@@ -38,9 +38,9 @@ package ut_pkg;
   localparam int BURST_LOG_W = 2;  // log2 of a burst length limit
   localparam int TIMER_W = 16;
   localparam int CREDIT_W = SLOT_W + 1;
-  // Write buffer: one RAM per writer, the ingress share and the copy share.
+  // Write buffer: one RAM per writer part: the ingress share, the copy share's two parts.
   localparam int WBUF_IN_SLOTS = WBUF_SLOTS / 2;  // slots of the ingress writer
-  localparam int WBUF_CP_SLOTS = WBUF_SLOTS - WBUF_IN_SLOTS;  // slots of the copy writer
+  localparam int WBUF_CP_SLOTS = WBUF_SLOTS - WBUF_IN_SLOTS;  // slots of the copy writers
   localparam int WPLAN_DEPTH = 2;  // write burst plans queued per channel
 
   // ---------------------------------------------------------------- AXI encodings

@@ -1,16 +1,15 @@
 // ut_sched: channel scheduler: one registered grant per cycle among eligible channels.
-// Latency class first (round-robin), then priority levels 3 to 0, weighted round-robin
-// inside a level (arbitration core ut_sched_arb). Eligible: a burst to issue, the rate
-// regulator's consent, not in the grant register nor in the sequencer's stage 1, read credit, read-engine room (while a
-// channel is in the latency class, a bulk burst leaves the RD_LAT_RESERVE entry free,
-// whatever the latency class holds) and a landing slot under the pool rules (latency
-// reserve, egress pool for MM2S, copy pool for MM2MM, up to LBUF_LEND_SLOTS of it lent to
-// MM2S while no channel is MM2MM; each pool keeps HEAD_RESERVE slots for the head of its
-// order; every rule capped by the packet-order room in the status), counting every grant
-// still in flight (the grant register and the previous grant, in the
-// sequencer's stage 1). Resource terms come from registered inputs and own flops only;
-// seq_sched_pending passes an AND, the arbiters and the level select into the grant
-// register. Latency: pending in cycle X, grant visible in X+1.
+// Latency class first (round-robin), then priority levels 3 to 0, weighted round-robin inside a
+// level (arbitration core ut_sched_arb). Eligible: a burst to issue, the rate regulator's
+// consent, not in the grant register nor in the sequencer's stage 1, read credit, read-engine
+// room (while a channel is in the latency class, a bulk burst leaves the RD_LAT_RESERVE entry
+// free, whatever the latency class holds) and a landing slot under the pool rules (latency
+// reserve, egress pool for MM2S, copy pool for MM2MM, up to LBUF_LEND_SLOTS of it lent to MM2S
+// while no channel is MM2MM; each pool keeps HEAD_RESERVE slots for the head of its order; every
+// rule capped by the packet-order room in the status), counting every grant still in flight (the
+// grant register and the previous grant, in the sequencer's stage 1). Resource terms come from
+// registered inputs and own flops only; seq_sched_pending passes an AND, the arbiters and the
+// level select into the grant register. Latency: pending in cycle X, grant visible in X+1.
 module ut_sched
   import ut_cfg_pkg::*;
   import ut_pkg::*;

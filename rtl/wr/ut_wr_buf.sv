@@ -304,7 +304,7 @@ module ut_wr_buf
   end
 
   // ---------------------------------------------------------------- per-channel lists
-  // One append (completion, of either writer: a channel has one writer) and one removal
+  // One append (completion, of any writer: a channel has one writer) and one removal
   // (pop) per cycle and channel. When a list of one slot loses it in the cycle a slot is
   // appended, the appended slot becomes the head.
   logic [ NUM_CH-1:0][   WSLOT_W-1:0] head_q;
@@ -357,7 +357,7 @@ module ut_wr_buf
       end
     end
 
-    // Slots held: allocations of either writer add, the two frees remove.
+    // Slots held: allocations of every writer add, the two frees remove.
     always_comb begin
       hold_rm_a = iss_buf_free_valid && (free_a_chan == CH_W'(c));
       hold_rm_b = iss_buf_wfree_valid && (free_b_chan == CH_W'(c));
@@ -382,7 +382,7 @@ module ut_wr_buf
     // Credit per writer: the channel's slots held against its wr_credits and, for a bulk
     // channel, the writer share's bulk room; both from the next-state counts, so the flag
     // includes every allocation and free of this cycle. A channel writes through one writer
-    // (its direction); the other writer's flag is not used for it.
+    // (its direction and latency class); the other writers' flags are not used for it.
     for (genvar w = 0; w < NW; w++) begin : g_wcredit
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
