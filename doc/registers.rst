@@ -208,7 +208,7 @@ Offset  Register            Access  Reset
 0x60    CNT_OWN_MISS        RO      0x0000_0000
 0x64    CNT_CHAIN_STALL     RO      0x0000_0000
 0x68    RATE_CTRL           RW      0x0000_0000
-0x6C    RATE                RW      0x4000_0000 (chiplet-io), 0x0800_0000 (link-bringup):
+0x6C    RATE                RW      0x0400_0000 (chiplet-io), 0x0080_0000 (link-bringup):
                                     DATA_BYTES bytes per cycle
 0x70    RATE_DEPTH          RW      0x0000_1000 (4,096 bytes)
 0x74    CNT_RATE_BYTES_LO   RO      0x0000_0000
@@ -539,9 +539,9 @@ Bit    Field   Access  Reset  Meaning
 **RATE** (RW, live): [31:0] the fill rate in bytes per core cycle, an unsigned fixed-point
 number with 20 fraction bits (bytes per cycle = RATE / 2**20; resolution 2**-20 bytes per
 cycle, about 477 bytes per second at 500 MHz). Reset: DATA_BYTES bytes per cycle
-(0x4000_0000 in chiplet-io, 0x0800_0000 in link-bringup). Examples at 500 MHz: 1 MB/s is
+(0x0400_0000 in chiplet-io, 0x0080_0000 in link-bringup). Examples at 500 MHz: 1 MB/s is
 0.002 bytes per cycle, RATE = 0x0000_0831 (2,097, error -0.007 %); the full port rate of
-chiplet-io, 32 GB/s, is 64 bytes per cycle, 0x4000_0000. A value at or above DATA_BYTES x
+chiplet-io, 32 GB/s, is 64 bytes per cycle, 0x0400_0000. A value at or above DATA_BYTES x
 2**20 never limits the channel below the port. RATE = 0 stops the channel's regulated
 bursts once the bucket is empty (a drain or an abort still completes). Not shadowed: a write
 takes effect while the channel runs, at the point stated below (rate change point); the

@@ -290,11 +290,10 @@ Release 1.0 is not signed off: the misses below stand.
 - Most directed copy tests (`mm2mm_*` but `mm2mm_3d`) run the memory model at its default
   latency without stalls, so further seeds change little; the random tests (`mixed3_random`,
   `mixed_random`, `mm2mm_err_order_random`) and `mm2mm_3d` vary with the seed.
-- Next-release features are not built: SEC-DED ECC with error injection, inline CRC32C,
-  token-bucket rate regulators, fill and pattern-write descriptors. Channel groups with
-  register pages for virtual functions (specification, Registers, section Channel
-  groups) are built and checked by a directed smoke test (`grp_smoke`) and bound
-  assertions only; their top-level tests are not written yet.
+- Next-release features are not built: SEC-DED ECC with error injection, inline CRC32C.
+  Channel groups with register pages for virtual functions (specification, Registers,
+  section Channel groups) are built and checked by a directed smoke test (`grp_smoke`) and
+  bound assertions only; their top-level tests are not written yet.
 - The copy lanes share the landing buffer's copy bank phase, the latency lane first: while
   the latency copy lane's head slot has landed beats it has not popped, the bulk copy lane
   does not read (also while the latency lane waits for its own output queue), so bulk copy
@@ -308,13 +307,18 @@ Release 1.0 is not signed off: the misses below stand.
 - The latency copy lane writes only into the copy share's latency part (2 of 8 write-buffer
   slots in chiplet-io, 1 of 4 in link-bringup), so a long latency-class copy is bound by
   those slots and the write latency (not measured).
-- No test fails (the latency-class copy target is met since the copy lanes). Cases the tests do not reach yet, or
+- No test fails (the latency-class copy target is met since the copy lanes). Cases the
+  tests do not reach yet, or reach only in part, are listed one a line at the end of
+  `doc/testplan.rst`.
 - Fill and pattern-write descriptors (OPCODE 1 on MM2MM channels, `doc/formats.rst`) are
   built but tested only by six directed smoke tests (`dv/tests/tests_fill.list`: the
   three modes with copies of the same channel, early codes, drain and abort, halt, egress
   beside fills, a latency-class channel, write errors and S2MM traffic beside fills; 64 KiB fill at 40-cycle write latency, chiplet-io: 0.959 write beats per cycle,
   target 0.9; egress beside two fills 1,024 beats in 1,024 cycles); the reference model has
   no fill of its own yet (the smoke tests give it an equivalent copy), and random fill
-  tests are not written yet. Only one copy lane exists in this release, so one fill
-  generator serves every MM2MM channel.
-  reach only in part, are listed one a line at the end of `doc/testplan.rst`.
+  tests are not written yet. Each copy lane has its own fill generator and merge (bulk
+  and latency-class MM2MM channels).
+- A fill descriptor is not rate-regulated: an MM2MM channel's regulator gates its read
+  bursts only (its write bursts are not regulated, specification, Registers, Rate regulator
+  registers), and a fill has no read, so a channel with RATE_CTRL.EN = 1 writes its fills at
+  the full write rate and CNT_RATE_BYTES does not count them.
