@@ -1062,8 +1062,8 @@ module tb_pack;
     // the latency copy lane's slots land slowly enough to be read while they land
     if (cl_lane && k_land_max != 0) k_land_max = $urandom_range(40, 12);
     land_max0 = k_land_max;
-    n_act = (NUM_CH > 5) ? 5 : NUM_CH;
-    k_active = '0;
+    n_act     = (NUM_CH > 5) ? 5 : NUM_CH;
+    k_active  = '0;
     while ($countones(k_active) < n_act) k_active[$urandom_range(NUM_CH-1)] = 1'b1;
     k_credit = $urandom_range(1) ? LBUF_SLOTS / (n_act + 1) : LBUF_SLOTS / 2;
     do lc = $urandom_range(NUM_CH - 1); while (!k_active[lc] || lc == 0);
