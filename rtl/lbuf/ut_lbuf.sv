@@ -85,6 +85,10 @@ module ut_lbuf
   if (LBANK_W != BANK_W) begin : g_chk_bank_w
     $fatal(1, "ut_lbuf: LBANK_W and the bank index width differ");
   end
+  // The copy-lane tag of a copy-phase read (cl_s1_q, cl_s2_q below) is two flops deep.
+  if (LBUF_RD_LAT != 2) begin : g_chk_rd_lat
+    $fatal(1, "ut_lbuf: the copy-lane tag pipe assumes LBUF_RD_LAT = 2");
+  end
 
   // ---------------------------------------------------------------- channel commands
   // Only drain changes the landing buffer; accept, halt and ring_reset do not.

@@ -51,6 +51,11 @@ module ut_reg_grp
   if (NUM_GROUPS < 1 || NUM_GROUPS > MAP_MAX_GROUPS) begin : g_chk_groups
     $fatal(1, "NUM_GROUPS must be 1 to MAP_MAX_GROUPS");
   end
+  // Every value of a map field's GRP_W implemented bits must name a group: the group
+  // vectors are indexed by the field without a range compare.
+  if (NUM_GROUPS != (1 << GRP_W)) begin : g_chk_groups_pow2
+    $fatal(1, "NUM_GROUPS must be a power of two, at least 2");
+  end
   if (GRP_W > GRP_MAP_GROUP_W || GRP_W > GINFO_GROUP_W) begin : g_chk_grp_w
     $fatal(1, "GRP_W exceeds the GROUP fields");
   end
