@@ -983,6 +983,7 @@ Unit                    Cells (synth)  Cells (layout)  Area (um2)  DRC  Routed  
 ``ut_desc_fetch_walk``  2,382          2,816           349.4       0    yes     18 min    1.6 GB  ``0548de0``
 ``ut_pack``             5,636          5,637           812.5       0    yes     22 min    3.3 GB  ``0548de0``
 ``ut_regs``             7,710          8,961           1,190.4     0    yes     25 min    3.1 GB  ``0548de0``
+``ut_cpl``              19,099         19,016          2,766.5     0    yes     166 min   6.3 GB  ``4498bdb``
 ======================  =============  ==============  ==========  ===  ======  ========  ======  ============
 
 Worst slack / total negative slack in ps, final layout, all paths of ``clk`` (and ``pclk``
@@ -1001,14 +1002,21 @@ Unit                    WC setup      BC setup      WC hold      BC hold
 ``ut_desc_fetch_walk``  +86.5 / 0.0   +154.8 / 0.0  +38.7 / 0.0  +18.0 / 0.0
 ``ut_pack``             +23.6 / 0.0   +50.2 / 0.0   +39.9 / 0.0  +20.4 / 0.0
 ``ut_regs``             +31.3 / 0.0   +108.9 / 0.0  +43.7 / 0.0  +19.7 / 0.0
+``ut_cpl``              +83.4 / 0.0   +154.1 / 0.0  +39.3 / 0.0  +14.8 / 0.0
 ======================  ============  ============  ===========  ===========
 
 Every path between units in these figures is met only by the rule: each unit meets its own
 side of a boundary, and the two sides add up; no timing of the assembled layouts was run.
 
-Nine of the ten units have every net routed, no router DRC violation and no negative
+Ten of the eleven units have every net routed, no router DRC violation and no negative
 slack, setup or hold, at either corner (``ut_pack`` and ``ut_regs`` finished after 13:30,
 read by ``python3 scripts/pnr_table.py ut_pack ut_regs``); ``ut_chan_ctl`` misses setup at WC by 1.4 ps (below).
+``ut_cpl`` was laid out later, alone with ``make pnr UNIT=ut_cpl NUM_CORES=2`` on revision
+``4498bdb`` against the same port budget table (the completion writer's RTL is the same in
+every later revision up to this page's); its detailed router took five iterations from
+4,021 violations to 0 in 166 minutes on a loaded machine; read by ``python3
+scripts/pnr_table.py ut_cpl``. Its smallest margin is the output ``cpl_seq_room`` (+83.4
+ps at WC setup, a flop through one inverter and the port buffer).
 ``ut_egress`` was laid out from the working tree just before commit ``0548de0``: its
 ``rtl/`` and ``syn/`` files were those of that commit (the commit added page text only).
 The smallest margins: ``ut_lbuf_pkt`` +1.7 ps at WC setup, from the input ``pop_lat`` (the
@@ -1059,9 +1067,16 @@ At the time of this page (13:30 UTC), on revision ``0548de0``:
   (the machine's memory was taken by other work). No figure after routing.
 - ``ut_pack`` and ``ut_regs``, running then, finished clean (tables above).
 - not run (the queue was stopped to leave the machine to the other sign-off runs):
-  ``ut_desc_fetch_store``, ``ut_cpl``, ``ut_xfer_seq``, ``ut_lbuf_banks``, ``ut_wr_eng``,
-  ``ut_pack_COPY_1``, ``ut_lbuf_slots`` and ``ut_egress`` again on its commit. No figure of
-  theirs is on this page; ``ut_desc_fetch_asm`` is not queued again.
+  ``ut_desc_fetch_store``, ``ut_xfer_seq``, ``ut_lbuf_banks``, ``ut_wr_eng``,
+  ``ut_pack_COPY_1``, ``ut_lbuf_slots`` and ``ut_egress`` again on its commit (``ut_cpl``
+  was laid out later, above). No figure of theirs is on this page; ``ut_desc_fetch_asm``
+  is not queued again. Since then the landing buffer, the packers, the write engine, the
+  sequencer, the fetcher's assembly, the register bank and the scheduler have changed (the
+  latency copy lane, cut-through reads, the packers' registered output-queue pop, the rate
+  regulators, the channel groups, the fill descriptors), and the latency copy packer, the
+  fill generators and merges and the rate regulator are layout units of no list yet; the
+  units laid out before on ``0548de0`` are not laid out again on the new RTL, and the port
+  budgets are not computed again.
 
 - ``ut_dma_top`` whole (154,715 cells) and chiplet-io: not laid out.
 - ``make -k pnr`` over the whole list was not run as one command: the units were run one
