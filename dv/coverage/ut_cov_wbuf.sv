@@ -1,17 +1,21 @@
 // ut_cov_wbuf: functional coverage of write credits and write-buffer shares, bound to
 // ut_wr_buf (bench only, compiled by the coverage build). At each slot allocation of a
-// writer (ingress or copy) the channel's QOS.WR_CREDITS class (1, 2, 3 up to a share less
-// one, a share or more) and whether the allocation brings the channel's held slots to its
-// credit (the credit binds); each cycle a share has no free slot (the share binds); an
-// allocation of a latency-class channel while the share's bulk slots are at their cap (the
-// share less its latency reserve), so the slot is one of the reserve. Reads the buffer's
-// ports, its held-slot counts and its bulk-slot counts (as its checker does).
+// writer (ingress or bulk copy) the channel's QOS.WR_CREDITS class (1, 2, 3 up to a share
+// less one, a share or more) and whether the allocation brings the channel's held slots to
+// its credit (the credit binds); each cycle a share has no free slot (the share binds); a
+// latency-class allocation while the bulk slots of its share are at their cap, so the slot
+// is one of the reserve: in the ingress share an ingress allocation of a latency-class
+// channel with the share's bulk slots at the share less its reserve, in the copy share an
+// allocation of the latency copy writer (its own part, the copy share's reserve) with every
+// slot of the bulk copy part held. Reads the buffer's ports, its held-slot counts and its
+// bulk-slot counts (as its checker does).
 module ut_cov_wbuf
   import ut_cfg_pkg::*;
   import ut_pkg::*;
   import ut_wr_pkg::*;
 #(
-    parameter int BULK_W = $clog2(WBUF_IN_SLOTS + 1)  // bulk-slot count of a share
+    parameter int BULK_W = $clog2(WBUF_IN_SLOTS + 1),  // bulk-slot count of a part
+    parameter int NW     = 3                           // writers: ingress, bulk, latency copy
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -20,12 +24,12 @@ module ut_cov_wbuf
     input logic      [  CH_W-1:0]                 wal_buf_alloc_chan,
     input logic                                   cal_buf_alloc,
     input logic      [  CH_W-1:0]                 cal_buf_alloc_chan,
+    input logic                                   lal_buf_alloc,
     input logic                                   buf_wal_free,
     input logic                                   buf_cal_free,
     input logic      [NUM_CH-1:0][WBUF_CNT_W-1:0] held_q,
-    input logic      [       1:0][    BULK_W-1:0] bulk_held_q
+    input logic      [    NW-1:0][    BULK_W-1:0] bulk_held_q
 );
-  localparam int LAT_RES[2] = '{WBUF_IN_LAT_SLOTS, WBUF_CP_LAT_SLOTS};
   int ev;
   int full;
 
@@ -74,8 +78,9 @@ module ut_cov_wbuf
     else ev = ((credit == 2) ? 2 : 4) + int'(reach);
     ev = ev + 8 * w;
     u_cg_wcredit.sample();
-    if (regs_all_cfg[c].lat_class && int'(bulk_held_q[w]) >= WBUF_IN_SLOTS - LAT_RES[w]) begin
-      lat_w = w;
+    if (w == 0 && regs_all_cfg[c].lat_class
+        && int'(bulk_held_q[0]) >= WBUF_IN_SLOTS - WBUF_IN_LAT_SLOTS) begin
+      lat_w = 0;
       u_cg_wlat.sample();
     end
   endfunction
@@ -84,6 +89,10 @@ module ut_cov_wbuf
     if (rst_n) begin
       if (wal_buf_alloc) alloc(0, wal_buf_alloc_chan);
       if (cal_buf_alloc) alloc(1, cal_buf_alloc_chan);
+      if (lal_buf_alloc && int'(bulk_held_q[1]) >= WBUF_CPB_SLOTS) begin
+        lat_w = 1;
+        u_cg_wlat.sample();
+      end
       if (!buf_wal_free) begin
         full = 0;
         u_cg_wshare.sample();
@@ -104,6 +113,7 @@ bind ut_wr_buf ut_cov_wbuf u_cov_wbuf (
     .wal_buf_alloc_chan(wal_buf_alloc_chan),
     .cal_buf_alloc     (cal_buf_alloc),
     .cal_buf_alloc_chan(cal_buf_alloc_chan),
+    .lal_buf_alloc     (lal_buf_alloc),
     .buf_wal_free      (buf_wal_free),
     .buf_cal_free      (buf_cal_free),
     .held_q            (held_q),
