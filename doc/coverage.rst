@@ -234,6 +234,49 @@ code, not on a proof.
 Results
 -------
 
+Measured by ``make coverage`` (``scripts/coverage.py --jobs 6``) on the tree of revision
+``124255f`` (version 2.0: the latency copy lane and cut-through reads, the rate regulators,
+the channel groups, the fill descriptors and their tests), in a shared machine: every run
+of the thirteen top-level lists in both configurations, 430 in all: 428 passed and were
+merged; 2 known failures (``rate_block`` in both configurations, listed in
+``dv/known_issues.list``) were reported and not merged; no run failed otherwise; the
+exclusion list matched in full. The script exited 0: **both configurations meet every
+target**. Wall time 17 minutes.
+
+==========  ====================  ====================  ====================  ====================
+Unit        CIO lines             CIO branches          LB lines              LB branches
+==========  ====================  ====================  ====================  ====================
+common      128/128 (100.0 %)     212/212 (100.0 %)     128/128 (100.0 %)     210/210 (100.0 %)
+cpl         337/337 (100.0 %)     1090/1102 (98.9 %)    340/340 (100.0 %)     209/210 (99.5 %)
+ctl         45/45 (100.0 %)       18/18 (100.0 %)       45/45 (100.0 %)       18/18 (100.0 %)
+fetch       617/617 (100.0 %)     152/152 (100.0 %)     618/618 (100.0 %)     152/152 (100.0 %)
+fill        136/137 (99.3 %)      60/60 (100.0 %)       136/137 (99.3 %)      60/60 (100.0 %)
+lbuf        567/567 (100.0 %)     150/150 (100.0 %)     567/567 (100.0 %)     150/150 (100.0 %)
+pack        285/285 (100.0 %)     135/136 (99.3 %)      285/285 (100.0 %)     135/136 (99.3 %)
+rd          124/124 (100.0 %)     34/34 (100.0 %)       123/123 (100.0 %)     32/32 (100.0 %)
+regs        498/499 (99.8 %)      981/1056 (92.9 %)     502/503 (99.8 %)      213/220 (96.8 %)
+sched       212/212 (100.0 %)     46/46 (100.0 %)       212/212 (100.0 %)     46/46 (100.0 %)
+seq         424/424 (100.0 %)     64/64 (100.0 %)       426/426 (100.0 %)     66/66 (100.0 %)
+stream      165/165 (100.0 %)     52/52 (100.0 %)       165/165 (100.0 %)     52/52 (100.0 %)
+wr          599/599 (100.0 %)     341/342 (99.7 %)      599/599 (100.0 %)     338/342 (98.8 %)
+**total**   4137/4139 (100.0 %)   3335/3424 (97.4 %)    4146/4148 (100.0 %)   1681/1694 (99.2 %)
+==========  ====================  ====================  ====================  ====================
+
+Branches per source point (an arm taken in any module copy): chiplet-io 1232/1238 (99.5 %),
+link-bringup 1240/1246 (99.5 %). Covergroup bins hit: chiplet-io 866 of 866, link-bringup
+646 of 646 (two bins excluded in each), with the new groups of the rate regulators, the
+channel groups, the fill descriptors and the latency copy lane (``cg_rate``, ``cg_grp``,
+``cg_grp_map``, ``cg_fill``, ``ut_cov_lcp``). The copy share's latency-reserve bin
+(``cg_wlat.copy_reserve``) is sampled since the copy lanes at an allocation of the latency
+copy writer while every slot of the bulk copy part is held (the reserve is its own part).
+The two lines not covered, the same in both configurations, are not excluded and count
+against the totals: ``rtl/fill/ut_fill_gen.sv`` line 80, the ``FILL_LANE_ALL`` arm of the
+lane select, which no instance of the top level uses (both generators serve one lane), and
+``rtl/regs/ut_reg_chan.sv`` line 581, the carry into the upper half of CNT_RATE_BYTES, which
+needs 4 GiB paid by one channel.
+
+The earlier run, on revision ``ebfd15c`` (release 1.0), for comparison:
+
 Measured by ``make coverage`` (8 jobs, from ``nproc``) as ``.ci/run`` runs it, on a fresh
 clone of revision ``ebfd15c``: the final RTL of the release (the latency-class copy order,
 the pool accounting of ``ut_lbuf_pool`` with bounded lending and the timing changes of its
