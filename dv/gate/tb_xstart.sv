@@ -6,9 +6,9 @@
 // later, 200 core cycles idle; then APB reads of ID, channel 0 STATUS and an unmapped
 // offset (values from the register map), each ending with PREADY within 64 pclk cycles.
 // From the first falling core clock edge after the reset assertion to the end, every valid,
-// ready, irq and PSLVERR output is checked at every falling edge of clk and of pclk: one X
-// or Z fails the run. Engine inputs: valids 0, readys 1, data, IDs, responses, TLAST,
-// TKEEP, TDEST and the idle APB address and data stay X throughout.
+// ready, irq, irq_grp and PSLVERR output bit is checked at every falling edge of clk and of
+// pclk: one X or Z fails the run. Engine inputs: valids 0, readys 1, data, IDs, responses,
+// TLAST, TKEEP, TDEST and the idle APB address and data stay X throughout.
 // Prints 'RESULT: PASS xstart' or 'RESULT: FAIL xstart <reason>'.
 `timescale 1ps / 1ps
 module tb_xstart;
@@ -18,7 +18,7 @@ module tb_xstart;
   localparam int CORE_HALF_PS = 1000;
   localparam int APB_HALF_PS = 5000;
   localparam int APB_PHASE_PS = 3100;
-  localparam int NUM_CTL = 15;
+  localparam int NUM_CTL = 15 + NUM_GROUPS;  // 17 in link-bringup
   localparam int APB_WAIT_MAX = 64;
   localparam int IDLE_CYCLES = 200;
   localparam logic [15:0] ADDR_ID = 16'h0000;
@@ -101,6 +101,7 @@ module tb_xstart;
   wire                    eg_tvalid;
   wire                    in_tready;
   wire                    irq;
+  wire  [ NUM_GROUPS-1:0] irq_grp;
 
   // ---------------------------------------------------------------- checked outputs
   wire  [    NUM_CTL-1:0] ctl_out;
@@ -119,7 +120,8 @@ module tb_xstart;
     in_tready,
     pready,
     pslverr,
-    irq
+    irq,
+    irq_grp
   };
 
   // the other outputs, reported but not checked (data, addresses, IDs, burst fields, TLAST,
@@ -175,8 +177,10 @@ module tb_xstart;
     prdata
   };
 
+  // bit i of ctl_out: irq_grp[i] below NUM_GROUPS, then the 15 one-bit outputs
   function automatic string ctl_name(int i);
-    case (i)
+    if (i < NUM_GROUPS) return $sformatf("irq_grp[%0d]", i);
+    case (i - NUM_GROUPS)
       14:      return "d_awvalid";
       13:      return "d_wvalid";
       12:      return "d_bready";
@@ -305,7 +309,8 @@ module tb_xstart;
       .in_tvalid(1'b0),
       .in_tready(in_tready),
       // interrupt
-      .irq      (irq)
+      .irq      (irq),
+      .irq_grp  (irq_grp)
   );
 
   // ---------------------------------------------------------------- clocks
