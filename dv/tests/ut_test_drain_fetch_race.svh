@@ -12,7 +12,8 @@
 // before a cycle with the channel's drain command high (the fetch's completion cycle) and
 // requires at least one. After the sweep the channel is drained once more with nothing in
 // flight and started again without an abort: descriptors posted then are fetched and
-// complete with the model's data and records.
+// complete with the model's data and records. The drain command is read by name: the
+// gate-level build (define UT_GATE_NETLIST) has no such net, and there the test fails.
 class ut_test_drain_fetch_race extends ut_test_base;
   localparam int Rounds = 96;
   localparam int Descs = 4;
@@ -32,7 +33,9 @@ class ut_test_drain_fetch_race extends ut_test_base;
     last_q = 1'b0;
     while (!stop_watch) begin
       @(negedge env.sys.clk);
+`ifndef UT_GATE_NETLIST
       if (last_q && $root.tb_top.u_dut.ctl_all_cmd[0].drain) races++;
+`endif
       last_q = (env.d_vif.rvalid === 1'b1) && (env.d_vif.rready === 1'b1) &&
                (env.d_vif.rlast === 1'b1) && (int'(env.d_vif.rid) == 0);
     end
@@ -45,6 +48,12 @@ class ut_test_drain_fetch_race extends ut_test_base;
     races               = 0;
     hit_rounds          = 0;
     stop_watch          = 1'b0;
+`ifdef UT_GATE_NETLIST
+    // The gate-level build has no net of the drain command: the race count cannot be taken.
+    void'(ut_dv_report::check(
+        1'b0, $sformatf("%s: the drain command has no net in the netlist; not runnable", name)
+    ));
+`endif
     fork
       watch();
     join_none
