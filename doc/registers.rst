@@ -596,17 +596,22 @@ bucket reaches its depth only while the channel is kept from a grant by somethin
 its regulator (another channel, credits, landing slots) for ``(D - BURST_BYTES) / r`` cycles
 or more; the refill cut off at the depth is lost (a token bucket's rule).
 
-Fields of units not in this release
+Fields of units not in this version
 -----------------------------------
 
 ====================  ======================================================================
-Field or range        In this release
+Field or range        In version 2.0
 ====================  ======================================================================
 0x4000 - 0xBFFF       the group pages (section "Channel groups"); unmapped (PSLVERR) in
                       release 1.0
 0xC000 - 0xFFFF       unmapped (PSLVERR)
 0x05C - 0x07C         unmapped (PSLVERR); kept for channel-group registers
+channel 0x68 - 0x7C   the rate regulator registers (section "Rate regulator registers");
+                      unmapped in release 1.0
 ====================  ======================================================================
+
+The registers of SEC-DED ECC (counters, error addresses, injection control) and of the
+inline CRC32C, features of the next release, are not in this map.
 
 Memory-to-memory copy
 ---------------------
