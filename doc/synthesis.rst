@@ -538,9 +538,9 @@ Cell models: the Verilog models that the flow ships for the asap7 RVT cells,
 and ``asap7sc7p5t_SEQ_RVT_TT_220101.v``, unchanged. They are the typical-corner files; the
 netlist is mapped to the slow-corner Liberty views of the same cells, whose functions are the
 same. The flow's ``dff.v`` (a plain replacement of three DFFHQN cells) and ``empty.v`` are not
-used: the netlist has no DFFHQN cell. Its flops are 22,523 ``DFFHQx4`` (no reset) and 2,623
-``DFFASRHQNx1`` (asynchronous reset and set), among 154,715 cells; no latch, no clock gate, no
-macro.
+used: the netlist has no DFFHQN cell. On revision ``10eeed5`` its flops are 26,354
+``DFFHQx4`` (no reset) and 3,511 ``DFFASRHQNx1`` (asynchronous reset and set), among 179,291
+cells; no latch, no clock gate, no macro (on ``96754e5``: 22,523 and 2,623 among 154,715).
 
 How the models behave in the two simulators, as found on this netlist and on a small probe of
 the two flop cells in both simulators (reset, a 1 and a 0 clocked in, and a chain of two of
@@ -595,10 +595,11 @@ Checked, each failing the run:
 
 - before the reset, at least one checked output is X (so the run did start from X);
 - from the first falling ``clk`` edge after the reset assertion to the end, at every falling
-  edge of ``clk`` and of ``pclk``, each of the 15 control outputs is 0 or 1: ``d_awvalid``,
-  ``d_wvalid``, ``d_bready``, ``d_arvalid``, ``d_rready``, ``m_awvalid``, ``m_wvalid``,
-  ``m_bready``, ``m_arvalid``, ``m_rready``, ``eg_tvalid``, ``in_tready``, ``pready``,
-  ``pslverr``, ``irq``;
+  edge of ``clk`` and of ``pclk``, each of the 17 control output bits of link-bringup is 0 or
+  1: ``d_awvalid``, ``d_wvalid``, ``d_bready``, ``d_arvalid``, ``d_rready``, ``m_awvalid``,
+  ``m_wvalid``, ``m_bready``, ``m_arvalid``, ``m_rready``, ``eg_tvalid``, ``in_tready``,
+  ``pready``, ``pslverr``, ``irq`` and the group lines ``irq_grp[1:0]`` (15 and
+  ``NUM_GROUPS``; the run of ``96754e5`` below predates ``irq_grp`` and checked the 15);
 - each APB read ends with PREADY within 64 pclk cycles and returns the register map's value
   and PSLVERR (ID ``0x5554_444D`` and 0, STATUS ``0x0000_0008`` (STOPPED) and 0, offset
   ``0x2000`` 0 and 1).
@@ -644,15 +645,69 @@ of that register. ``lbuf_sched_slots``, ``rd_sched_room`` and ``rd_sched_held`` 
 of their name in the netlist (Yosys keeps the registers' names on the flops, not on the
 nets); they are X in the stand-in and unread in the gate build. The unit checkers
 (``rtl/ut_dma_chk.f``) are bound to units that the flattened netlist does not have and are
-not in the gate build. ``lat_class_both`` has not been run on the netlist yet (its
-link-bringup RTL run takes the cycles given in the test plan; the netlist's run time is not
-measured).
+not in the gate build. ``drain_fetch_race`` reads the channel control's drain command by name
+(``ctl_all_cmd``), which the netlist does not have: in the gate build it compiles without that
+read and fails at once as not runnable there. In the gate build the status figures that
+``lat_class_both`` prints beside each sample (``free_bulk``, ``free_copy``, ``free_lat``,
+``rd_sched_room``, entries held) are not read from the design (the line says ``status read
+0``): only the port figures of those lines are the netlist's.
 
 Results
 ~~~~~~~
 
-Recorded run, netlist of revision ``96754e5``, on a machine shared with other builds and
-layout runs (load average 14 to 24 on 8 cores), so the times are upper figures:
+Recorded run, netlist of revision ``10eeed5`` (the latency-class copy lane, the rate
+regulators, the channel groups with the output ``irq_grp`` and the fill descriptors), on a
+machine shared with other builds (load average 4 to 13 on 8 cores), so the times are upper
+figures. ``make gate BUILD=build/gate GATE_JOBS=2 GATE_TEST="mixed3_random lat_class_both"``,
+then ``make xstart BUILD=build/gate`` on the same netlist:
+
+==================  ======================================================================
+Step                Result
+==================  ======================================================================
+netlist             ``make synth CONFIG=link-bringup NUM_CORES=2``, as the targets run it:
+                    179,291 cells, 29,865 of them flops (26,354 ``DFFHQx4``, 3,511
+                    ``DFFASRHQNx1``), no macro, area 24,838.6 um2; WC setup worst slack
+                    +315.9 ps, 0 failing endpoints (the report of the same step); about
+                    13 minutes, 11.6 of them in ABC
+``make xstart``     PASS, with ``irq_grp[1:0]`` among the 17 checked outputs. Before reset 13
+                    of the 17 are X (``d_rready``, ``d_bready``, ``m_rready`` and
+                    ``m_bready`` are already 1; both ``irq_grp`` bits are X). From the reset
+                    assertion to the end: 425 samples of the 17 outputs, no X or Z. APB
+                    reads: ID ``0x5554_444D``, STATUS ``0x0000_0008``, the unmapped offset 0
+                    with PSLVERR 1. At the end 409 of the 504 other output bits are X (not
+                    checked). Icarus compile 29 s, run 54 s
+``make gate``       The first build stopped in Verilator: ``drain_fetch_race`` read
+                    ``tb_top.u_dut.ctl_all_cmd``, which the stand-in of the netlist does not
+                    have (no test ran). With that read left out of the gate build (above),
+                    build 1,535 s: Verilator 1,408 s, C++ 127 s at ``-O0``, Verilator at
+                    1.8 GB resident while it ran (peak not measured).
+                    Both tests PASS on seed 1:
+``mixed3_random``   PASS: the report lines of the last round are those of the run of
+                    ``96754e5`` below (56 data-port read bursts, 62 write bursts, 34 egress
+                    beats, 40 ingress beats, 16 copy descriptors, 382 destination and 400
+                    guard bytes right); every check of the model, the scoreboards and the
+                    port checkers passed. About 14,500 core cycles in 30 s. The RTL run of
+                    this revision was not repeated for a cycle-by-cycle comparison
+``lat_class_both``  PASS (link-bringup logs the latency targets, as on the RTL): descriptor's
+                    last beat to data AR worst 4 cycles over 60 samples, 0 saturated (the one
+                    other channel does not saturate both directions); first sample after the
+                    join 4 cycles; latency-class copy, last R beat to AWVALID 12 to 15 cycles,
+                    worst 15 over 24 samples, 0 saturated (target 16; the link-bringup RTL
+                    figure of the test plan is the same, worst 15 over 24); latency-class
+                    S2MM packet, TLAST handshake to AWVALID 6 cycles in each of 8 samples
+                    (target 8); the latency-class AW is handshake 2 after AWREADY rose, 6
+                    bulk AWs after it. 237 copy descriptors, 14,217 destination and 3,792
+                    guard bytes checked, 0 wrong; 582 ingress data writes matched the model.
+                    About 46,500 core cycles in 101 s
+==================  ======================================================================
+
+Not run on this netlist: the further tests and seeds of the earlier run below
+(``mixed3_random`` seeds 2 and 3, ``mixed_random``, ``mm2s_reset_traffic``,
+``perf_doorbell``, ``req_sink_stall_cp``), ``perf_copy_stall``, the planted netlist fault and
+the bench copy without the reset assertion.
+
+Earlier run (history), netlist of revision ``96754e5``, on a machine shared with other builds
+and layout runs (load average 14 to 24 on 8 cores), so the times are upper figures:
 
 ==================  ======================================================================
 Step                Result
@@ -676,7 +731,7 @@ netlist             ``make synth CONFIG=link-bringup BUILD=build/gate NUM_CORES=
                     C++ 256 s at ``-O0`` (``scripts/gate.py --cflags``), 2.7 GB peak
 ==================  ======================================================================
 
-Further runs on the same gate build (the binary that ``make gate`` built, run by hand with
+Further runs on that gate build (the binary that ``make gate`` built, run by hand with
 the arguments ``scripts/gate.py`` gives it), all PASS: ``mixed3_random`` seeds 2 and 3,
 ``mixed_random`` seed 1, ``mm2s_reset_traffic`` seed 1 (core reset under traffic),
 ``perf_doorbell`` seed 1 (doorbell strobe to descriptor AR 3 cycles, read from the netlist's
@@ -688,11 +743,12 @@ fails ``mixed3_random`` seed 1 as it must, at the memory scoreboard (the first w
 channel 1: byte 4 is ``0x1d``, expected ``0x3d``; 20 errors).
 
 The gate-level target misses the few minutes that a make target should take: nearly all of
-its 25 minutes are the Verilator build of the 155,000-cell netlist (its front end alone
-takes 20 minutes on this machine; ``--lint-only`` alone did not end within 10); the test
-runs in 13 s. The build with the flow's UDP flop models in Verilator (before
-``dv/gate/cells``) took 28 minutes of front end and about 40 minutes of C++ at ``-O1``, and
-its run failed as described above.
+its 25 minutes are the Verilator build of the netlist (on ``10eeed5``, 179,291 cells: 23
+minutes of Verilator and 2 of C++; on ``96754e5``, 155,000 cells: the front end alone took
+20 minutes, and ``--lint-only`` alone did not end within 10); the tests run in 30 s
+(``mixed3_random``) and 101 s (``lat_class_both``). The build with the flow's UDP flop models
+in Verilator (before ``dv/gate/cells``, on ``96754e5``) took 28 minutes of front end and about
+40 minutes of C++ at ``-O1``, and its run failed as described above.
 
 Not covered by these two checks: timing of any kind (zero delay, no SDF, no timing
 checks); the netlist after layout; X in the top-level test (Verilator is two-state: a flop

@@ -1860,15 +1860,18 @@ link-bringup netlist)          Gate-level and X-start): ``tb_top`` with its boun
                                ``96754e5``): PASS, the same traffic to the cycle as the RTL
                                run; build 25 minutes, run 13 s. A copy of the netlist with a
                                planted fault (``m_wdata[5]`` takes bit 6's D) fails at the
-                               memory scoreboard. Not in CI.
+                               memory scoreboard. Netlist of ``10eeed5``: ``mixed3_random``
+                               and ``lat_class_both`` seed 1 PASS (copy worst 15 cycles over
+                               24 samples, logged); build 26 minutes. Not in CI.
 start from X (synthesized      ``make xstart`` (``dv/gate/tb_xstart.sv`` in Icarus Verilog,
-link-bringup netlist)          every cell model of the flow): fails on any X or Z of the 15
-                               valid, ready, irq and PSLVERR outputs at every falling edge of
-                               either clock from the reset assertion on, on a wrong APB read
-                               after reset, and when no checked output is X before reset.
-                               Recorded run (netlist of ``96754e5``): PASS, 425 samples, no X;
-                               a copy of the bench without the reset assertion fails (16,357
-                               X samples). Not in CI.
+link-bringup netlist)          every cell model of the flow): fails on any X or Z of the 17
+                               valid, ready, irq, irq_grp and PSLVERR output bits at every
+                               falling edge of either clock from the reset assertion on, on a
+                               wrong APB read after reset, and when no checked output is X
+                               before reset. Recorded run (netlist of ``10eeed5``): PASS, 425
+                               samples of the 17, no X (on ``96754e5``, before ``irq_grp``: 425
+                               of 15, no X; a copy of the bench without the reset assertion
+                               failed, 16,357 X samples). Not in CI.
 =============================  ===============================================================
 
 Gaps
@@ -2903,8 +2906,9 @@ those listed.
       latency-class AW at handshake 2 after AWREADY rose with 37 bulk AWs after it.
       link-bringup passes (logged: copy worst 15 over 24 samples, none saturated with one
       other channel). On the design before the lane (4498bdb) the same test failed in
-      chiplet-io: 19 to 30 cycles in 11 of 13 samples, 92 and 193 in two. Not run on the
-      netlist (``make gate`` was not run).
+      chiplet-io: 19 to 30 cycles in 11 of 13 samples, 92 and 193 in two. On the
+      link-bringup netlist of ``10eeed5`` (``make gate``) it passes with the same logged
+      figures: copy worst 15 over 24 samples, none saturated.
 
 ``LCP-02``
    :Item: A latency-class copy arriving while a bulk copy issues on the copy path wins at

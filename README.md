@@ -207,8 +207,8 @@ Sign-off figures, each run by its make target (revision named):
 | proofs, bounded checks, covers and bug runs (formal, ebfd15c) | 196 passed, 0 failed (61 tasks, 135 bug runs), both configurations | | all pass |
 | mutants (mutants, drawn on 7a36fd9; mutants-eqv) | 30 run in link-bringup: 27 killed (2 by tests written for them), 2 proved equivalent by miters (SymbiYosys, not eqy or mcy), 1 waived | | survivors tested, proved or waived (at most 2) |
 | layout, unit by unit (pnr)              | | 10 of 18 units laid out (0548de0): 9 clean, ut_chan_ctl -1.4 ps WC setup | 18 clean |
-| netlist test, mixed3_random seed 1 (gate) | | passes (netlist of 96754e5) | passes |
-| netlist from X, control outputs known after reset (xstart) | | 15 of 15 known (netlist of 96754e5) | all known |
+| netlist tests, mixed3_random and lat_class_both seed 1 (gate) | | both pass (netlist of 10eeed5, 179,291 cells; lat_class_both copy worst 15 cycles over 24 samples, logged in link-bringup) | passes |
+| netlist from X, control outputs known after reset (xstart) | | 17 of 17 known, irq_grp included (netlist of 10eeed5) | all known |
 
 Details: `doc/synthesis.rst` (synthesis, layout, gate level), `doc/coverage.rst`,
 `doc/formal.rst`, `doc/mutants.rst`. Synthesis timing has ideal clocks and no wires.
