@@ -507,9 +507,9 @@ engine. Types of ``ut_pkg``: ``rate_cfg_t``, ``wrate_ev_t``, ``rate_ev_t``; cons
    of ``bytes`` bytes; ``want[c]``: ``c`` has a complete data head slot and is not in the
    grant register (for CNT_RATE_HELD).
 
-``seq_sched_pending``, ``seq_sched_busy``, ``sched_seq_grant``, ``seq_rd_valid``,
-``seq_rd_cmd``, ``regs_all_cfg`` (``dir``)
-   Read by the regulator as they are (the existing signals): the grant and the read command
+Existing signals the regulator reads
+   ``seq_sched_pending``, ``seq_sched_busy``, ``sched_seq_grant``, ``seq_rd_valid``,
+   ``seq_rd_cmd`` and ``regs_all_cfg`` (``dir``), as they are: the grant and the read command
    of each read burst (``seq_rd_cmd.bytes`` is the read side's pay), the work vector for
    CNT_RATE_HELD, the direction to choose the paying side.
 

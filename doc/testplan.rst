@@ -2218,75 +2218,75 @@ Bench parts of the copy direction:
 - Completion scoreboard: a copy record only after the B of its last burst, AWVALID in a later
   cycle; after a halt, a copy that wrote a byte must have its record.
 
-=========================  =====  =========  ==================================================
-Test                       Seeds  Watchdog   Stimulus and checks beyond the scoreboards
-=========================  =====  =========  ==================================================
-``mm2mm_model``            1      20,000     engine in reset: the copy model against cases
-                                             worked out by hand (1-D plan and bytes, 3-D with
-                                             negative strides, keyhole word and FIFO window,
-                                             four read/write error orders, early codes, the
-                                             overlap report); the guard and missing-burst
-                                             checks fire once each
-``mm2mm_aligned``          1      200,000    aligned copies of a beat, a burst, three bursts
-                                             and 4 KB on two channels, a two-descriptor chain
-                                             (record EOP 0 then 1)
-``mm2mm_offsets``          1      900,000    every source x destination lane offset pair, one
-                                             copy each over every channel, lengths 1 byte to
-                                             two words and 5 bytes
-``mm2mm_unaligned``        1      600,000    ten unaligned lengths at five lane pairs, AR, AW
-                                             and W stalls, read latency jitter
-``mm2mm_4k``               1      400,000    source, destination or both crossing 4 KB at six
-                                             distances; one copy over three pages
-``mm2mm_3d``               1-3    600,000    3-D source and another 3-D destination shape of
-                                             the same X_LEN, Y_COUNT, Z_COUNT: five directed
-                                             shapes, 24 random ones
-``mm2mm_keyhole_src``      1      500,000    keyhole sources (FIFO windows, a plain word),
-                                             six lengths; FIXED reads counted
-``mm2mm_keyhole_dst``      1      500,000    keyhole destinations (FIFO windows, a plain
-                                             word); FIXED writes counted
-``mm2mm_keyhole_both``     1      500,000    both sides keyhole, windows and plain words
-                                             crossed
-``mm2mm_rd_err``           1      500,000    SLVERR, DECERR, EXOKAY on the first, a middle and
-                                             the last source word; two failing words; keyhole
-                                             source word; every byte written; ERR_LOG;
-                                             error-halt and resume
-``mm2mm_wr_err``           1      500,000    SLVERR, DECERR, EXOKAY in the first, a middle and
-                                             the last destination burst; two failing bursts;
-                                             keyhole destination word; ERR_LOG; error-halt
-                                             and resume
-``mm2mm_err_order``        1      400,000    a read and a write error two or more bursts
-                                             apart, both orders, in the same burst, unaligned
-                                             sides, a keyhole source with a failing first
-                                             burst
-``mm2mm_err_order_tight``  1      400,000    the write error in the first destination burst,
-                                             the read error on the next bytes (same source
-                                             burst; same packed beat): WR_SLAVE; on its last
-                                             byte: RD_DECODE
-``mm2mm_err_order_random`` 1-3    600,000    random copies on 4 channels (link-bringup 2), 6
-                                             each (12): lane offsets, 4 KB crossings, 3-D with
-                                             signed strides, keyhole on either side; a failing
-                                             source word and a failing destination byte at
-                                             random (two thirds with the read error on the
-                                             bytes just after the failing write burst); codes
-                                             from the model; both orders counted and required
-``mm2mm_early_err``        1      200,000    zero X/Y/Z, source or destination beyond the top
-                                             or below 0, both beyond, zero with both beyond,
-                                             reserved OPCODE, an early code with EOP 0; no
-                                             data-port burst of a failing copy
-``mm2mm_halt``             1      400,000    RUN = 0 at the first destination burst of eight
-                                             copies: 1 to 7 records, recorded ones answered,
-                                             the others neither read nor written; resume
-``mm2mm_drain``            1      400,000    DRAIN mid-copy: no record, a prefix of the plan
-                                             written and fewer bursts than the plan, nothing
-                                             after STOPPED; another channel's copy completes;
-                                             abort, next copy
-``mm2mm_abort``            1      500,000    ABORT mid-copy while MM2S and S2MM channels run
-                                             (link-bringup: channel 1 as MM2S, then S2MM):
-                                             their work strict; ring indexes 0; next copy
-``mm2mm_lat_class``        1      600,000    24 small copies on a latency-class channel beside
-                                             a bulk copy channel and (chiplet-io) an MM2S
-                                             channel, read latency 40, interleaving
-=========================  =====  =========  ==================================================
+===========================  =====  =========  ==================================================
+Test                         Seeds  Watchdog   Stimulus and checks beyond the scoreboards
+===========================  =====  =========  ==================================================
+``mm2mm_model``              1      20,000     engine in reset: the copy model against cases
+                                               worked out by hand (1-D plan and bytes, 3-D with
+                                               negative strides, keyhole word and FIFO window,
+                                               four read/write error orders, early codes, the
+                                               overlap report); the guard and missing-burst
+                                               checks fire once each
+``mm2mm_aligned``            1      200,000    aligned copies of a beat, a burst, three bursts
+                                               and 4 KB on two channels, a two-descriptor chain
+                                               (record EOP 0 then 1)
+``mm2mm_offsets``            1      900,000    every source x destination lane offset pair, one
+                                               copy each over every channel, lengths 1 byte to
+                                               two words and 5 bytes
+``mm2mm_unaligned``          1      600,000    ten unaligned lengths at five lane pairs, AR, AW
+                                               and W stalls, read latency jitter
+``mm2mm_4k``                 1      400,000    source, destination or both crossing 4 KB at six
+                                               distances; one copy over three pages
+``mm2mm_3d``                 1-3    600,000    3-D source and another 3-D destination shape of
+                                               the same X_LEN, Y_COUNT, Z_COUNT: five directed
+                                               shapes, 24 random ones
+``mm2mm_keyhole_src``        1      500,000    keyhole sources (FIFO windows, a plain word),
+                                               six lengths; FIXED reads counted
+``mm2mm_keyhole_dst``        1      500,000    keyhole destinations (FIFO windows, a plain
+                                               word); FIXED writes counted
+``mm2mm_keyhole_both``       1      500,000    both sides keyhole, windows and plain words
+                                               crossed
+``mm2mm_rd_err``             1      500,000    SLVERR, DECERR, EXOKAY on the first, a middle and
+                                               the last source word; two failing words; keyhole
+                                               source word; every byte written; ERR_LOG;
+                                               error-halt and resume
+``mm2mm_wr_err``             1      500,000    SLVERR, DECERR, EXOKAY in the first, a middle and
+                                               the last destination burst; two failing bursts;
+                                               keyhole destination word; ERR_LOG; error-halt
+                                               and resume
+``mm2mm_err_order``          1      400,000    a read and a write error two or more bursts
+                                               apart, both orders, in the same burst, unaligned
+                                               sides, a keyhole source with a failing first
+                                               burst
+``mm2mm_err_order_tight``    1      400,000    the write error in the first destination burst,
+                                               the read error on the next bytes (same source
+                                               burst; same packed beat): WR_SLAVE; on its last
+                                               byte: RD_DECODE
+``mm2mm_err_order_random``   1-3    600,000    random copies on 4 channels (link-bringup 2), 6
+                                               each (12): lane offsets, 4 KB crossings, 3-D with
+                                               signed strides, keyhole on either side; a failing
+                                               source word and a failing destination byte at
+                                               random (two thirds with the read error on the
+                                               bytes just after the failing write burst); codes
+                                               from the model; both orders counted and required
+``mm2mm_early_err``          1      200,000    zero X/Y/Z, source or destination beyond the top
+                                               or below 0, both beyond, zero with both beyond,
+                                               reserved OPCODE, an early code with EOP 0; no
+                                               data-port burst of a failing copy
+``mm2mm_halt``               1      400,000    RUN = 0 at the first destination burst of eight
+                                               copies: 1 to 7 records, recorded ones answered,
+                                               the others neither read nor written; resume
+``mm2mm_drain``              1      400,000    DRAIN mid-copy: no record, a prefix of the plan
+                                               written and fewer bursts than the plan, nothing
+                                               after STOPPED; another channel's copy completes;
+                                               abort, next copy
+``mm2mm_abort``              1      500,000    ABORT mid-copy while MM2S and S2MM channels run
+                                               (link-bringup: channel 1 as MM2S, then S2MM):
+                                               their work strict; ring indexes 0; next copy
+``mm2mm_lat_class``          1      600,000    24 small copies on a latency-class channel beside
+                                               a bulk copy channel and (chiplet-io) an MM2S
+                                               channel, read latency 40, interleaving
+===========================  =====  =========  ==================================================
 
 Copy performance, three-direction traffic and the required cases with copy and S2MM traffic
 on the other channels, listed in ``dv/tests/tests_cpperf.list`` (both configurations; seed 1,
@@ -2644,27 +2644,6 @@ Bench parts:
   channel, read zero or write ignored, PSLVERR), ``cg_grp_map`` (map writes taken or
   refused). They are sampled by the tests of this section from what the bench saw.
 
-Latency-class copy lane
------------------------
-
-Tests of the two copy lanes and of cut-through reads of latency-class slots, written from the
-specification (:doc:`interfaces`, copy path: copy lanes, cut-through, the latency of a
-one-burst latency-class copy; :doc:`units/lbuf`, copy lanes and cut-through;
-:doc:`units/pack`, read enable and cut-through; :doc:`units/wr`, copy writers), listed in
-``dv/tests/tests_lcpdv.list`` (both configurations; ``lat_copy_preempt`` on seed 1,
-``lat_copy_random`` on seeds 1 to 3). Expected records, write bursts, memory images and guard
-bytes come from the reference model; the copies are also checked by the bench's byte walk.
-The latency-class copy bound (16 cycles from the last R beat of a one-burst copy to its
-AWVALID) is enforced in chiplet-io and logged in link-bringup, as for every performance
-target.
-
-The figures below are of the merge of the design at da05e8d. On the merge of 9f75ddc (the
-packers' registered output-queue pop) the runs were repeated (``scripts/run_tests.py
---only lat_c``, ``--only perf_copy_stall``, ``--only pack``: 18, 2 and 24 runs, all pass)
-with the same figures: ``lat_class_both`` copy samples 12 to 15 cycles (11 samples, 8
-saturated), ``lat_copy_preempt`` worst 15 in both configurations, link-bringup descriptor
-to data AR worst 80,425 cycles.
-
 =========================  =====  =========  ==================================================
 Test                       Seeds  Watchdog   Stimulus and checks beyond the scoreboards
 =========================  =====  =========  ==================================================
@@ -2878,6 +2857,30 @@ Not run for this section: ``make coverage`` (the new bins of ``cg_rate``, ``cg_g
 both configurations and the files of this section checked with Verible), seeds other than
 those listed.
 
+Latency-class copy lane
+-----------------------
+
+Tests of the two copy lanes and of cut-through reads of latency-class slots, written from the
+specification (:doc:`interfaces`, copy path: copy lanes, cut-through, the latency of a
+one-burst latency-class copy; :doc:`units/lbuf`, copy lanes and cut-through;
+:doc:`units/pack`, read enable and cut-through; :doc:`units/wr`, copy writers), listed in
+``dv/tests/tests_lcpdv.list`` (both configurations; ``lat_copy_preempt`` on seed 1,
+``lat_copy_random`` on seeds 1 to 3). Expected records, write bursts, memory images and guard
+bytes come from the reference model; the copies are also checked by the bench's byte walk.
+The latency-class copy bound (16 cycles from the last R beat of a one-burst copy to its
+AWVALID) is enforced in chiplet-io and logged in link-bringup, as for every performance
+target.
+
+The figures below are of the merge of the design at da05e8d. On the merge of 9f75ddc (the
+packers' registered output-queue pop) the runs were repeated (``scripts/run_tests.py
+--only lat_c``, ``--only perf_copy_stall``, ``--only pack``: 18, 2 and 24 runs, all pass)
+with the same figures: ``lat_class_both`` copy samples 12 to 15 cycles (11 samples, 8
+saturated), ``lat_copy_preempt`` worst 15 in both configurations, link-bringup descriptor
+to data AR worst 80,425 cycles.
+
+=========================  =====  =========  ==================================================
+Test                       Seeds  Watchdog   Stimulus and checks beyond the scoreboards
+=========================  =====  =========  ==================================================
 ``lat_copy_preempt``       1      1,500,000  per sample a fresh 64 KiB bulk copy (lanes 5 to
                                              43 and 61 to 2 in turn) and, once it has issued
                                              k / (n + 1) of its reads, a one-burst

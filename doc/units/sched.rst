@@ -19,24 +19,24 @@ grants still in flight.
 below): the same order over the channels whose head write-buffer slot is complete. Both
 schedulers share the arbitration core ``ut_sched_arb``.
 
-===============  ==========================================================================
-Module           Content
-===============  ==========================================================================
-ut_sched         grants in flight, resource terms, eligibility, grant register
-ut_sched_wr      AW arbiter of the write engine: arbitration core and grant register
-ut_sched_arb     arbitration core (one instance in each scheduler): the latency-class
-                 arbiter, four levels, level select
-ut_sched_wrr     one priority level: a ``ut_rr_arb`` and the weighted turn (four
-                 instances per core)
-ut_rr_arb        common round-robin arbiter (five instances per core: latency class, four
-                 levels)
-ut_sched_rate    per-channel token-bucket rate regulators (section "Rate regulators"),
-                 instanced in ``ut_dma_top``: the read scheduler's and the AW arbiter's
-                 regulator outputs, the events of the rate counters
-ut_sched_chk     assertions, bound to ``ut_sched``
-ut_sched_wr_chk  assertions, bound to ``ut_sched_wr``
+=================  ==========================================================================
+Module             Content
+=================  ==========================================================================
+ut_sched           grants in flight, resource terms, eligibility, grant register
+ut_sched_wr        AW arbiter of the write engine: arbitration core and grant register
+ut_sched_arb       arbitration core (one instance in each scheduler): the latency-class
+                   arbiter, four levels, level select
+ut_sched_wrr       one priority level: a ``ut_rr_arb`` and the weighted turn (four
+                   instances per core)
+ut_rr_arb          common round-robin arbiter (five instances per core: latency class, four
+                   levels)
+ut_sched_rate      per-channel token-bucket rate regulators (section "Rate regulators"),
+                   instanced in ``ut_dma_top``: the read scheduler's and the AW arbiter's
+                   regulator outputs, the events of the rate counters
+ut_sched_chk       assertions, bound to ``ut_sched``
+ut_sched_wr_chk    assertions, bound to ``ut_sched_wr``
 ut_sched_rate_chk  assertions, bound to ``ut_sched_rate``
-===============  ==========================================================================
+=================  ==========================================================================
 
 Interfaces
 ----------
