@@ -40,6 +40,86 @@ registers, with bus bits and per-channel instances merged, so each row is a dist
 Results
 -------
 
+Run on revision ``974566d`` (not finished when this page was written, 19:00 UTC): the
+release's design with, beyond it, the latency-class copy lane (the copy packer
+``u_pack_cl``, the write engine's third aligner ``u_wr.u_cl_align``, the copy share of the
+write buffer split into two RAMs), cut-through of latency-class landing slots, the packers'
+registered output-queue pop, the token-bucket rate regulators (``u_rate``), the channel
+groups of the register bank (``ut_reg_grp``) and the fill descriptors (two fill generators
+and two fill merges). Command: ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io
+NUM_CORES=2``, started 17:40 UTC on a shared machine (load 12 to 16 on 8 cores, beside a
+layout and several simulation builds). At 19:00 Yosys was still in ABC's mapping (step 10 of
+its log), 40 minutes after entering it (the run of ``7a36fd9`` spent about 26 minutes
+there), with 2.65 GB resident in Yosys and 1.06 GB in ABC; the netlist, the report and so every
+figure of this run (worst slack, total negative slack, cells, macros, area, the pairs under
+300 ps) are not known here. No figure of the release below is replaced by it.
+
+What is known without the run's result:
+
+- Macros, from the RAM wrapper's tiling rule and the configuration's parameters (not from a
+  netlist): the write buffer's copy share (64 words of 512 bits) is now two RAMs, the bulk
+  copy part (kept at the share's depth, 64 words: 8 ``fakeregfile_64x64``, as before) and
+  the latency copy part (2 slots of 8 beats, 16 words: 12 ``fakeregfile_32x46``, 46 bits
+  wide). The design should therefore have 45 macros (33 + 12). The extra RAM is
+  12 x 6.08 um x 16.80 um = 1,225.7 um2 (the macro's size in its LEF file), to be checked
+  against the netlist.
+- The area of the latency copy packer and aligner is not measured: the flow's synthesis
+  statistics are of the flattened design (``synth_stat.txt``), and ABC's cells carry no
+  instance name, so neither is separable in this run; a synthesis of each as its own top
+  (``make synth UNIT=ut_pack PARAMS="COPY 1"`` and ``make synth UNIT=ut_wr_align
+  PARAMS="SLOT_BASE 14 SLOTS 2 COPY 1"``) was not run (no time after the top-level run, and
+  no second synthesis beside it on this machine). Either gives an upper figure: the unit
+  alone keeps logic that the top level's constants remove (``u_pack_cl`` has
+  ``lbuf_pack_rd_en`` tied high).
+
+Paths of the new parts likely under 300 ps, read in the RTL (not measured; their slack is
+the run's to give):
+
+- Rate regulator (``ut_sched_rate``): the refill operand is one subtraction of 42 bits
+  after a 16:1 select of the channel's RATE by the refill counter (a flop) and a compare of
+  the pre-pay channels with it, into ``op_q``; the pay stage is one add of 42 bits
+  (``e_q`` + ``op_q``) with the sign as the saturation select, into ``e_q``; the
+  eligibility is a 20-bit compare of the bucket's integer part with the threshold, ORed
+  with the busy terms (the write engine's AW grant register, not registered in the
+  regulator but a flop of ``ut_sched_wr``), into ``sched_ok_q`` and ``wr_ok_q``. Each is one
+  add or compare per stage from flops: at about 1.1 ns for a 32-bit add at the slow
+  corner, none should be under 300 ps.
+- Group translation (``ut_reg_grp``, in the bank's decode, cycle 0): the addressed group
+  (an 8-bit subtraction of the region) and local channel from the synchronized APB
+  address, compared with each channel's registered tags (3-bit group, 4-bit local number),
+  into the bank's channel select registers: a few cells beyond the existing decode. The
+  tags themselves are pairwise compares and a 15-bit count, flop to flop.
+- Fill generator (``ut_fill_gen``): the incrementing pattern is 16 parallel 32-bit adds of
+  the beat's first word and a constant, then the mode select and the zero mask above the
+  count, into the output register ``out_q``. The longer path into it is its enable: the
+  copy writer's ready (``wr_cp_ready``, a function of the aligner's flops and the beat's
+  channel, through the merge's select register) into ``mrg_fill_ready``, the output
+  register's pop and load, which enables 512 data bits and the generator's word and
+  beat counter (``gen_word_q`` + 16, ``gen_left_q`` - 1): a fan-out of about 600 flops.
+- Latency lane's arbitration register (``u_lbuf.u_slots.cp_rd_en_q``) and the cut-through
+  count (``head_wbeats_q``): the latency copy packer's channel (``pack_lbuf_chan``, from its
+  issue flops since the registered pop) looks up the channel's head slot and its successor,
+  the pops and the drain free select one, and that slot's next written-beat mask (this
+  cycle's bank writes, ``wr_done_word``, decoded per slot) gives the leading written beats
+  (a serial run over 8 beats), into ``head_wbeats_q``; ``cp_rd_en_q`` adds a zero test of it
+  and the head's flags. This is the path of the head registers (the release run's
+  ``u_pack_cp.u_outq.rd_ptr_q`` -> ``head`` pairs) with the landing writes in place of the
+  ready bit, so it is the most likely of the new paths to be under 300 ps.
+- Registered output-queue pop (``ut_pack``): the pop still leaves the output queue in the
+  cycle of the sink's ready (the read pointer, 9 entries, selects the head beat; its
+  channel gives the sink's ready; the pop moves ``rd_ptr_q`` and the entry valids), and now
+  ends in ``pop_q`` of the issue stage instead of going on into the credit check, the read
+  decision and the landing buffer's head registers. The copy lanes' sink is now the fill
+  merge, whose packer gate (``seq_wr_plan_valid`` and ``seq_fill_head`` of the beat's
+  channel, two 16:1 selects of sequencer flops) lies in front of the copy aligner's
+  ready, so the pairs from ``u_pack_cp.u_outq.rd_ptr_q`` and ``u_pack_cl.u_outq.rd_ptr_q``
+  into the sequencer's plan queues and the aligners' plan counts (the release run's
+  121.4 to 212.3 ps pairs) are the ones most likely to lose slack.
+
+The page's rule (a path under 300 ps is pipelined or listed with its reason) is not checked
+for this revision: without the run's list no new pair can be named, and no register change
+is proposed.
+
 The release: ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io NUM_CORES=4`` on revision
 ``e71e7a5`` (its RTL is that of ``ebfd15c``, the revision ``.ci/run`` passed on: the design
 with the timing fixes of the landing-buffer status and the one-hot read grant), 47 minutes
