@@ -261,15 +261,18 @@ Misses of a requirement or of an issue's target:
   `ut_wr_eng` were not laid out, and the rate regulator and the fill generators and merges
   are glue of `ut_dma_top` in no layout unit. The port budgets
   (`make pnr-budgets`) were last computed on revision 0548de0, before the copy lanes and
-  the register on the two chains of four unit boundaries; the new longest path between
-  units is not known, and the units laid out before are not laid out again on the new RTL.
-  The assembled design is not timed after layout.
+  the register on the two chains of four unit boundaries. Run again on 5b40231, `make
+  pnr-budgets` failed in its Yosys step (`No such module: ut_chan_ctl.u_ctl`: the kept
+  module names reached Yosys without their `$ut_dma_top` part; not investigated), and the
+  unit list `SYN_LAYOUT` has no entry for the latency copy packer `u_pack_cl`. So the new
+  longest path between units is not known, and the units laid out before are not laid out
+  again on the new RTL. The assembled design is not timed after layout.
 - Synthesis of chiplet-io (`make synth`) has not finished on the version 2.0 RTL (the copy
   lanes, the rate regulators, the channel groups and the fill path): started on 974566d, it
   was still in ABC's mapping after 80 minutes on a loaded machine; its timing, its
   endpoints under 300 ps and the area of the latency copy lane are not known (the
   synthesis page gives the lane's extra write-buffer RAM from the wrapper's tiling, not
-  checked against a netlist); `make pnr-budgets` was not run again. The last figures are
+  checked against a netlist). The last figures are
   those of release 1.0 (e71e7a5: +109.8 ps before placement, the pairs under
   300 ps new since the run before it without a reason). The link-bringup netlist of
   10eeed5 (the one `make gate` built) has +315.9 ps at the slow corner before placement.
