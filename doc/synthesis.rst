@@ -1182,8 +1182,13 @@ Misses and proposals
   reaches ``pack_lbuf_rd_valid`` in the same cycle; the chains end at that register, and
   what is left into the head registers starts at the packer's flops (and at
   ``ctl_all_cmd``'s drain, a flop of ``ut_chan_ctl``, through the packer, the bank array and
-  the slot table: three boundaries). ``make pnr-budgets`` was not run again on that version,
-  so the new longest path between units is not known.
+  the slot table: three boundaries). ``make pnr-budgets`` was run again on revision
+  ``5b40231`` (``NUM_CORES=2``) and failed in the budget synthesis's Yosys step: ``ERROR: No
+  such module: ut_chan_ctl.u_ctl``, the kept module names (``SYNTH_KEEP_MODULES``) reaching
+  Yosys without their ``$ut_dma_top`` part, as if the ``$`` had been expanded on the way;
+  the cause was not investigated. ``SYN_LAYOUT`` also has no entry for the latency copy
+  packer ``u_pack_cl``, which the budget synthesis would flatten into the top level. So the
+  new longest path between units is not known.
 - The reserve of the rule is in neither unit's budget, while the port buffers it stands
   for are in the unit layouts; giving each side half of it (20 ps at each pin) would be the
   next change of the rule. It loosens every unit's budgets, so a layout that meets this
