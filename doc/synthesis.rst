@@ -40,6 +40,22 @@ registers, with bus bits and per-channel instances merged, so each row is a dist
 Results
 -------
 
+Result of the run described next, read from its report (``syn/report.tcl``,
+``syn_synth.rpt``) after it ended at about 19:12 UTC (1 hour 32 minutes): **WC setup worst
+slack +96.2 ps, total negative slack 0.0 ps, 0 failing endpoints** at 500 MHz before
+placement; 790,423 cells (790,377 standard cells and 46 macros), area 124,395.0 um2;
+12,295 setup endpoints under 300 ps (2,926 in the release run of ``e71e7a5``). The
+smallest margins: ``u_seq.u_wr_agen.seq_wr_plan`` into the ingress aligner's ``plan_cnt_q``
+(+96.2 ps, 39 cells), the landing buffer's head register into the pool's ``sched_slots``
+(+99.1 ps), the descriptor assembly's ``asm_cmp_q`` into the scheduler's WRR turn registers
+(+114.5 ps), the read command into the cut-through ``head_wbeats_q`` (+125.9 ps) and the
+latency copy packer's output queue into the latency copy aligner's ``plan_cnt_q`` (+136.6
+ps). The RTL is that of every later revision up to this page's (later changes are
+comments, elaboration checks and the VERSION value). Not done for this run: a reason for
+each new pair under 300 ps (the rule of this page), and the area of the latency copy packer
+and aligner apart from the rest (the flattened netlist does not name them; 46 macros
+against 33 before, 13 more: the latency copy part of the write buffer and its tiling).
+
 Run on revision ``974566d`` (not finished when this page was written, 19:00 UTC): the
 release's design with, beyond it, the latency-class copy lane (the copy packer
 ``u_pack_cl``, the write engine's third aligner ``u_wr.u_cl_align``, the copy share of the

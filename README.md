@@ -198,9 +198,9 @@ Sign-off figures, each run by its make target (revision named):
 
 | Figure (make target)                    | chiplet-io     | link-bringup   | Target     |
 |-----------------------------------------|----------------|----------------|------------|
-| setup WNS, slow corner, 500 MHz (synth) | +109.8 ps (e71e7a5, release 1.0 RTL); version 2.0 started, not finished | +315.9 ps (10eeed5, the gate netlist's synthesis) | >= 0 ps |
-| cells, macros (synth)                   | 653,769, 33 (e71e7a5) | 179,291, 0 (10eeed5) | |
-| paths under 300 ps before placement (synth) | 2,926 endpoints on e71e7a5; pairs listed, the new ones without a reason yet | not reported for 10eeed5 | pipelined or listed with reasons |
+| setup WNS, slow corner, 500 MHz (synth) | +96.2 ps (974566d, the version 2.0 RTL) | +315.9 ps (10eeed5, the gate netlist's synthesis) | >= 0 ps |
+| cells, macros (synth)                   | 790,423, 46 (974566d) | 179,291, 0 (10eeed5) | |
+| paths under 300 ps before placement (synth) | 12,295 endpoints on 974566d; the new pairs without a reason | not reported for 10eeed5 | pipelined or listed with reasons |
 | RTL lines (coverage, 124255f)           | 100.0 % (4,137 of 4,139) | 100.0 % (4,146 of 4,148) | 90 % |
 | RTL branches (coverage, 124255f)        | 97.4 %         | 99.2 %         | 90 %       |
 | covergroup bins hit (coverage, 124255f) | 866 of 866     | 646 of 646     | all        |
@@ -267,15 +267,12 @@ Misses of a requirement or of an issue's target:
   unit list `SYN_LAYOUT` has no entry for the latency copy packer `u_pack_cl`. So the new
   longest path between units is not known, and the units laid out before are not laid out
   again on the new RTL. The assembled design is not timed after layout.
-- Synthesis of chiplet-io (`make synth`) has not finished on the version 2.0 RTL (the copy
-  lanes, the rate regulators, the channel groups and the fill path): started on 974566d, it
-  was still in ABC's mapping after 80 minutes on a loaded machine; its timing, its
-  endpoints under 300 ps and the area of the latency copy lane are not known (the
-  synthesis page gives the lane's extra write-buffer RAM from the wrapper's tiling, not
-  checked against a netlist). The last figures are
-  those of release 1.0 (e71e7a5: +109.8 ps before placement, the pairs under
-  300 ps new since the run before it without a reason). The link-bringup netlist of
-  10eeed5 (the one `make gate` built) has +315.9 ps at the slow corner before placement.
+- Synthesis of chiplet-io (`make synth`, 974566d, the version 2.0 RTL) meets 500 MHz at the
+  slow corner before placement (+96.2 ps, 790,423 cells, 46 macros), but the 12,295
+  endpoints under 300 ps (2,926 in release 1.0) have no reason written for the new pairs,
+  and the area of the latency copy packer and aligner is not separated from the rest (the
+  flattened netlist does not name them). The link-bringup netlist of 10eeed5 (the one
+  `make gate` built) has +315.9 ps.
 - Gate level: the netlist checks run on the link-bringup netlist after synthesis (revision
   10eeed5), not after layout: `mixed3_random` and `lat_class_both` pass on it (`make gate`,
   about 25 minutes of Verilator build), `make xstart` finds all 17 control outputs known
