@@ -54,7 +54,8 @@ ps). The RTL is that of every later revision up to this page's (later changes ar
 comments, elaboration checks and the VERSION value). Not done for this run: a reason for
 each new pair under 300 ps (the rule of this page), and the area of the latency copy packer
 and aligner apart from the rest (the flattened netlist does not name them; 46 macros
-against 33 before, 13 more: the latency copy part of the write buffer and its tiling).
+against 33 before: 13 more, where the wrapper's tiling rule gives 12 for the latency copy
+part of the write buffer; the thirteenth was not identified).
 
 Run on revision ``974566d`` (not finished when this page was written, 19:00 UTC): the
 release's design with, beyond it, the latency-class copy lane (the copy packer
