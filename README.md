@@ -142,7 +142,9 @@ make lint test elab coverage formal
 - `make formal`: the SymbiYosys tasks of `dv/formal/` and every deliberate test bug of
   `scripts/formal.py` applied to a copy (`doc/formal.rst`).
 
-On this machine (8 cores, no other work) `.ci/run` took 14 minutes on revision ebfd15c.
+`.ci/run` passed on a fresh clone of revision 544ab7e with an empty HOME in 32 minutes, on
+this machine (8 cores) shared with a synthesis run (14 minutes on revision ebfd15c with no
+other work).
 
 Outside CI, each run by its make target: `make mutants` (the one-line faults of
 `dv/mutants/mutants.list`, `doc/mutants.rst`), `make mutants-eqv` (the equivalence proofs
@@ -204,7 +206,7 @@ Sign-off figures, each run by its make target (revision named):
 | RTL lines (coverage, 124255f)           | 100.0 % (4,137 of 4,139) | 100.0 % (4,146 of 4,148) | 90 % |
 | RTL branches (coverage, 124255f)        | 97.4 %         | 99.2 %         | 90 %       |
 | covergroup bins hit (coverage, 124255f) | 866 of 866     | 646 of 646     | all        |
-| proofs, bounded checks, covers and bug runs (formal, 10eeed5) | 210 passed, 0 failed, both configurations | | all pass |
+| proofs, bounded checks, covers and bug runs (formal, 544ab7e) | 210 passed, 0 failed (66 tasks, 144 bug runs), both configurations | | all pass |
 | mutants (mutants, drawn on 7a36fd9; mutants-eqv) | 30 run in link-bringup: 27 killed (2 by tests written for them), 2 proved equivalent by miters (SymbiYosys, not eqy or mcy), 1 waived | | survivors tested, proved or waived (at most 2) |
 | layout, unit by unit (pnr)              | | 11 of 18 units laid out (10 on 0548de0, ut_cpl on 4498bdb): 10 clean, ut_chan_ctl -1.4 ps WC setup; none on the version 2.0 RTL | 18 clean |
 | netlist tests, mixed3_random and lat_class_both seed 1 (gate) | | both pass (netlist of 10eeed5, 179,291 cells; lat_class_both copy worst 15 cycles over 24 samples, logged in link-bringup) | passes |
