@@ -122,6 +122,7 @@ package ut_dv_pkg;
   `include "ut_tests_ecc_wr.svh"
   `include "ut_tests_crcdv.svh"
   `include "ut_tests_eccdv.svh"
+  `include "ut_tests_fix.svh"
   `include "ut_test_sel_wr.svh"
   `include "ut_test_sel_rd.svh"
   `include "ut_test_sel_ecc_rd.svh"
@@ -137,5 +138,6 @@ package ut_dv_pkg;
   `include "ut_test_sel_ecc_wr.svh"
   `include "ut_test_sel_crcdv.svh"
   `include "ut_test_sel_eccdv.svh"
+  `include "ut_test_sel_fix.svh"
   `include "ut_test_sel.svh"
 endpackage

@@ -296,6 +296,8 @@ class ut_test_sel;
         if (t != null) return t;
         t = ut_test_sel_eccdv::create(name, env);
         if (t != null) return t;
+        t = ut_test_sel_fix::create(name, env);
+        if (t != null) return t;
         return ut_test_sel_rd::create(name, env);
       end
     endcase

@@ -1,0 +1,7 @@
+// ut_test_sel_fix: the tests of the release fixes (stream close, fetch recovery, egress
+// bank phases, checker antecedents); create() returns the test named by +UT_TEST, or null.
+class ut_test_sel_fix;
+  static function ut_test_base create(string name, ut_env env);
+    return null;
+  endfunction
+endclass

@@ -1,0 +1,1 @@
+// ut_tests_fix: the test classes of the release fixes, included by ut_dv_pkg.
