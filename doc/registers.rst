@@ -345,7 +345,8 @@ kept across halts, drains and aborts.
 =======  ==========  =====  ==================================================================
 Bits     Field       Reset  Meaning
 =======  ==========  =====  ==================================================================
-0        IRQ_EN      0      the channel's IRQ_STATUS contributes to IRQ_SUMMARY and ``irq``
+0        IRQ_EN      0      1: coalesced interrupts set IRQ_STATUS.CPL, and the channel's
+                            IRQ_STATUS contributes to IRQ_SUMMARY and ``irq``
 1        MSI_EN      0      coalesced interrupts also send the MSI write
 15:8     COAL_COUNT  1      IRQ-flagged completions per interrupt
 31:16    COAL_TIMER  0      coalescing timer in core cycles, started by the first pending
@@ -356,7 +357,7 @@ Bits     Field       Reset  Meaning
 aligned) and [ADDR_W-1:32] in HI. **MSI_DATA** (RW): [31:0] the MSI data word.
 
 **IRQ_STATUS** (RW1C): [0] CPL, set by the completion writer's coalesced interrupt of the
-channel; [1] ERR, set when the channel enters ERROR.
+channel while IRQ_CTRL.IRQ_EN is 1; [1] ERR, set when the channel enters ERROR.
 
 **Counters** (RO)
 

@@ -92,9 +92,12 @@ Cycle  Work
 =====  ===================================================================================
 
 Each stage holds at most one AND-OR of up to 24 inputs (about three 4:1 levels) or one
-32-bit compare and mux, within the 500 MHz budget. Measured in the smoke runs: with pclk at
-100 MHz and clk at 500 MHz the APB access phase lasted 5 pclk cycles including the PREADY
-cycle (4 wait states); with other pclk periods and phases, 4 to 5 cycles.
+32-bit compare and mux, within the 500 MHz budget. An APB access phase, from its first
+cycle to the PREADY cycle included, lasts the request's two-flop synchronizer into clk, the
+bank's three cycles, the acknowledge's two-flop synchronizer into pclk and the PREADY
+register. Measured at the ports: 6 to 7 pclk cycles with pclk at 100 MHz and clk at 500 MHz
+(5 or 6 wait states, by the phase of the clocks); 5 at 40 MHz; 6 at about 129 MHz; 8 to 9
+at 333 MHz.
 
 Channel groups
 --------------

@@ -9,8 +9,9 @@
 // injection control out).
 // Latency: the bank acknowledges 3 clk cycles after the crossing's dst_req; a write takes
 // effect in the cycle after dst_req, and a DOORBELL write's regs_fetch_db_valid pulse is
-// visible one cycle later. The access phase lasts 5 pclk cycles including PREADY at
-// 100 MHz / 500 MHz (crossing: two-flop synchronizers each way).
+// visible one cycle later. The access phase lasts 6 to 7 pclk cycles including PREADY at
+// 100 MHz / 500 MHz, by the clocks' phase (two-flop synchronizers each way, the bank's 3
+// cycles, the PREADY register).
 module ut_regs
   import ut_cfg_pkg::*;
   import ut_pkg::*;
