@@ -65,23 +65,29 @@ abort acts through its drain.
 
 **Packet left open by a drain.** The port follows the accepted beats: a beat without TLAST
 opens a packet (``open_q``, ``open_chan_q``), a beat with TLAST closes it. The egress stream
-is shared by all channels, so a drained channel's packet that has left in part must still
-be closed before another channel's packet starts, or the link adapter would join the two.
-While the open packet's channel has ``drain``, a close is owed: ``egr_pack_ready`` is low
-(the packer has moved on to the next packet, whose beats wait), and as soon as the output
-register is empty (after the held beat, if any, is accepted) it is loaded with one null beat:
-TKEEP all zero, TLAST high, TID the drained channel; TDATA keeps its previous value and is
-not meaningful. The AXI4-Stream protocol allows a transfer whose bytes are all null. A
-normal packet never ends in a beat without bytes (its last beat keeps 1 to ``DATA_BYTES``
-lanes from lane 0), so the receiver can tell a packet truncated by a drain from a complete
-one. No byte of the drained channel follows the close; the close gives no response. The owed
-close counts in the channel's busy bit, so the channel is not STOPPED before it is accepted.
+is shared by all channels, so a drained channel's packet that has left in part must still be
+closed before another channel's packet starts, or the link adapter would join the two. The
+close is judged on the stream as it is once the offered beat, if any, is accepted: an
+offered beat without TLAST of a draining channel is still sent and leaves its packet open,
+also when it is the packet's first beat, and an offered TLAST beat closes its packet. While
+the packet so open belongs to a channel with ``drain``, a close is owed: ``egr_pack_ready``
+is low (the packer has moved on to the next packet, whose beats wait), and as soon as the
+output register is empty (after the held beat, if any, is accepted) it is loaded with one
+null beat: TKEEP all zero, TLAST high, TID that packet's channel (on the edge that accepts a
+packet's first beat, the accepted beat's channel, which ``open_chan_q`` takes on the same
+edge); TDATA keeps its previous value and is not meaningful. The AXI4-Stream protocol allows
+a transfer whose bytes are all null. A normal packet never ends in a beat without bytes (its
+last beat keeps 1 to ``DATA_BYTES`` lanes from lane 0), so the receiver can tell a packet
+truncated by a drain from a complete one. No byte of the drained channel follows the close;
+the close gives no response. The owed close counts in the channel's busy bit, so the channel
+is not STOPPED before it is accepted.
 
 ==================================================  =========================================
 Event                                               Cycle
 ==================================================  =========================================
 ``drain`` of the open channel, output register      D
-empty
+empty; or the held beat (no TLAST) of a draining
+channel accepted
 null closing beat offered (TVALID)                  D+1
 next packet's first beat offered, TREADY high       D+3 at the earliest
 ==================================================  =========================================
@@ -158,39 +164,54 @@ Assertions
 
 ``ut_egress_chk``: TVALID held until TREADY with stable TDATA, TKEEP, TLAST and TID; TKEEP
 contiguous from lane 0 and all ones unless TLAST; TKEEP empty only on a TLAST beat that
-closes the open packet of a draining channel; TID constant inside a packet (no exception);
-a draining channel with an open packet busy; the offered beat's channel busy; packed beats
-in with count 1 to ``DATA_BYTES`` and full unless last, none lost or doubled (beats taken
-equal beats sent, discarded for a drain and held); a response only in the cycle after an
-accepted beat, with 1 to ``PREFETCH`` descriptors.
+closes the open packet of a draining channel; TID constant inside a packet (no exception); a
+packet left open by a drain (an accepted first beat included) closed in the next cycle by
+its null beat with the packet's TID; a draining channel with an open packet busy; the
+offered beat's channel busy; packed beats in with count 1 to ``DATA_BYTES`` and full unless
+last, none lost or doubled (beats taken equal beats sent, discarded for a drain and held); a
+response only in the cycle after an accepted beat, with 1 to ``PREFETCH`` descriptors.
 
 What was run
 ------------
 
-SEC-DED ECC of the egress data stage (this version). Top-level runs on this version (the
-read side's four memories protected and connected to the ECC register buses; tb_top built
-once per configuration, the runs started from the built simulators with the test lists'
-seeds and plusargs, not through ``make test``): ``ecc_rd`` (the directed injection test,
-both configurations) passes; ``perf_egress``, ``perf_fetch_to_data``, ``perf_doorbell``,
-``perf_lat_class``, ``lat_class_both``, ``perf_copy``, ``err_halt_codes``, ``early_codes``,
-``chain_length``, ``desc_interleave``, ``mm2s_drain_open``, ``drain_queued_ar``,
-``mixed3_random``, ``mm2mm_rd_err``, ``lbuf_lend_drains`` (seed 1 each, both configurations:
-30 of 30 pass) and, in both configurations, also ``mm2s_random``, ``mixed_random``,
-``lat_copy_random``, ``lat_copy_preempt``, ``long_backpressure``, ``mm2s_backpressure``,
-``cov_inflight``, ``lbuf_lend_switch``, ``mm2mm_unaligned``, ``mm2mm_err_order``,
-``halt_held_bytes``, ``error_resume``, ``chain_timeout``, ``desc_read_error``,
-``perf_copy_stall``, ``perf_copy_egress`` (32 of 32). chiplet-io figures: ``perf_egress``
-1,024 beats in 1,024 cycles; ``perf_fetch_to_data`` worst 4 cycles; ``perf_doorbell`` worst
-3; ``perf_lat_class`` worst 6; ``lat_class_both`` read-side latency class worst 6,
-latency-class copy worst 15 cycles (target 16); ``perf_copy`` 0.946 / 0.947, 0.932 / 0.932
-and 0.936 / 0.937 read / write beats per cycle: the figures of the previous version.
-``ecc_rd`` was run once on a copy of the design with two planted faults (the landing
-buffer's egress poison flag tied low; TDATA taken from the output register without the
-decoder; link-bringup): it fails on both (the poisoned descriptor's record has code 0 and
-the channel does not enter ERROR; an egress byte differs by the injected bit). ``make lint``
-and ``make elab`` pass on this version. Not run: the other seeds and tests of the lists,
-``make test`` as a whole, coverage, formal, synthesis and layout. The TDATA output path was
-not timed.
+Closing beat's TID from the stream state after the offered beat (this version; the assertion
+of the close in the next cycle added). Top-level runs, tb_top built once per configuration,
+with the test lists' seeds and plusargs: every run whose name contains ``drain``, ``halt``,
+``abort`` or ``mm2s`` (26, 22, 10 and 66 runs by name, 116 in all, both configurations)
+passes; ``make lint`` passes. Private benches of the port alone (not part of the project's
+suite), both configurations: a drain landing 0 to 5 cycles after a packet's first beat is
+offered, after another channel's packet, with TREADY rising 0 to 63 cycles after it (384
+cases each), and 200 seeds of random TREADY, packets and drains each: every null closing
+beat has its packet's TID and no assertion fires. On the port's earlier version every
+directed case closed with the previous packet's TID (``a_drain_close``,
+``a_tkeep_null_close``, ``a_one_packet`` and ``a_open_busy`` fire) and 4 of the 200 random
+chiplet-io seeds failed. Not run: the other tests of the lists, ``make test`` as a whole,
+``make elab``, coverage, formal, synthesis and layout.
+
+SEC-DED ECC of the egress data stage (the version before the one above). Top-level runs on
+that version (the read side's four memories protected and connected to the ECC register
+buses; tb_top built once per configuration, the runs started from the built simulators with
+the test lists' seeds and plusargs, not through ``make test``): ``ecc_rd`` (the directed
+injection test, both configurations) passes; ``perf_egress``, ``perf_fetch_to_data``,
+``perf_doorbell``, ``perf_lat_class``, ``lat_class_both``, ``perf_copy``,
+``err_halt_codes``, ``early_codes``, ``chain_length``, ``desc_interleave``,
+``mm2s_drain_open``, ``drain_queued_ar``, ``mixed3_random``, ``mm2mm_rd_err``,
+``lbuf_lend_drains`` (seed 1 each, both configurations: 30 of 30 pass) and, in both
+configurations, also ``mm2s_random``, ``mixed_random``, ``lat_copy_random``,
+``lat_copy_preempt``, ``long_backpressure``, ``mm2s_backpressure``, ``cov_inflight``,
+``lbuf_lend_switch``, ``mm2mm_unaligned``, ``mm2mm_err_order``, ``halt_held_bytes``,
+``error_resume``, ``chain_timeout``, ``desc_read_error``, ``perf_copy_stall``,
+``perf_copy_egress`` (32 of 32). chiplet-io figures: ``perf_egress`` 1,024 beats in 1,024
+cycles; ``perf_fetch_to_data`` worst 4 cycles; ``perf_doorbell`` worst 3; ``perf_lat_class``
+worst 6; ``lat_class_both`` read-side latency class worst 6, latency-class copy worst 15
+cycles (target 16); ``perf_copy`` 0.946 / 0.947, 0.932 / 0.932 and 0.936 / 0.937 read /
+write beats per cycle: the figures of the previous version. ``ecc_rd`` was run once on a
+copy of the design with two planted faults (the landing buffer's egress poison flag tied
+low; TDATA taken from the output register without the decoder; link-bringup): it fails on
+both (the poisoned descriptor's record has code 0 and the channel does not enter ERROR; an
+egress byte differs by the injected bit). ``make lint`` and ``make elab`` pass on that
+version. Not run: the other seeds and tests of the lists, ``make test`` as a whole,
+coverage, formal, synthesis and layout. The TDATA output path was not timed.
 
 
 Lint (Verilator ``-Wall`` and slang) of the whole design with the checkers, both

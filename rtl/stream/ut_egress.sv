@@ -125,7 +125,9 @@ module ut_egress
   // ---------------------------------------------------------------- output register
   // Refilled with the closing beat when one is owed (right behind the accepted beat),
   // otherwise from the skid register when it holds a beat to send, otherwise from the
-  // input.
+  // input. The closing beat takes its TID from the same post-acceptance state as
+  // close_pend (after_chan): on the edge that accepts a packet's first beat, open_chan_q
+  // still holds the previous packet's channel.
   logic out_valid_d;
   logic out_en;
   logic out_from_skid;
@@ -243,7 +245,7 @@ module ut_egress
     else if (out_close) begin
       out_q.keep      <= '0;
       out_q.last      <= 1'b1;
-      out_q.chan      <= open_chan_q;
+      out_q.chan      <= after_chan;
       out_q.desc_ends <= '0;
       out_q.desc_errs <= '0;
     end

@@ -1,9 +1,11 @@
 // ut_egress_chk: assertions on the egress AXI4-Stream port.
 // Stream: TVALID held until TREADY with stable TDATA, TKEEP, TLAST and TID; TKEEP
 // contiguous from lane 0, all ones unless TLAST, empty only on the null beat that closes a
-// packet of a draining channel; one packet at a time (TID constant inside a packet); the
-// channel of an offered beat is busy. Packed beats in: count 1..DATA_BYTES, full unless
-// last; none lost or doubled (taken = sent + discarded for a drain + held).
+// packet of a draining channel; one packet at a time (TID constant inside a packet); a
+// packet left open by a drain (counting an accepted first beat) closed by the next beat, in
+// the next cycle: null, TLAST, the packet's TID; the channel of an offered beat is busy.
+// Packed beats in: count 1..DATA_BYTES, full unless last; none lost or doubled (taken =
+// sent + discarded for a drain + held).
 // Responses: a one-cycle pulse after an accepted beat, with 1..PREFETCH descriptors.
 module ut_egress_chk
   import ut_cfg_pkg::*;
@@ -90,6 +92,35 @@ module ut_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && open_q |-> (m_axis_tid == open_chan_q))
   else $error("ut_egress: TID changed inside a packet");
+
+  // The close of a drained packet: when the packet open once this cycle's accepted beat (if
+  // any) has left belongs to a draining channel and no beat stays held, the next cycle
+  // offers its null closing beat with the packet's TID. This includes the edge that accepts
+  // a packet's first beat, where open_q and open_chan_q still describe the previous packet.
+  logic            after_open;  // a packet is open once the offered beat, if any, has left
+  logic [CH_W-1:0] after_chan;  // and its channel
+  logic            close_due_q;  // a null closing beat is due in this cycle
+  logic [CH_W-1:0] close_chan_q;  // with this TID
+
+  assign after_open = m_axis_tvalid ? !m_axis_tlast : open_q;
+  assign after_chan = m_axis_tvalid ? m_axis_tid : open_chan_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_due_q  <= 1'b0;
+      close_chan_q <= '0;
+    end else begin
+      close_due_q  <= (!m_axis_tvalid || m_axis_tready) && after_open &&
+                      ctl_all_cmd[after_chan].drain;
+      close_chan_q <= after_chan;
+    end
+  end
+
+  a_drain_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    close_due_q |->
+      m_axis_tvalid && (m_axis_tkeep == '0) && m_axis_tlast && (m_axis_tid == close_chan_q))
+  else $error("ut_egress: drained open packet not closed by the next beat with its TID");
 
   a_open_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
