@@ -11,8 +11,9 @@
 // head has a latency copy beat in the array (a latency-class beat waits behind no bulk read);
 // each consumer's read data returns LBUF_RD_LAT cycles after its own read, and only then.
 // Claims: a consumer reads only with its claim (rd_req); a head register that showed no slot
-// and is looked up again for the same channel shows a slot with no beat in the array (not
-// ready unless null, no written beats), which the packers' claims rely on.
+// and is looked up again for the same channel, if it now shows a slot (present), shows one
+// with no beat in the array (not ready unless null, no written beats), which the packers'
+// claims rely on.
 module ut_lbuf_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -85,7 +86,8 @@ module ut_lbuf_chk
 
     // The head of cycle t is of cons_chan of t - 1. empty_q: in the cycle before, the head
     // was shown without a slot and the channel was named again (so this cycle's head is of
-    // the same channel).
+    // the same channel). A head without present carries no slot: its other fields are
+    // undefined (the consumers ignore them) and are not checked.
     logic empty_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -98,8 +100,8 @@ module ut_lbuf_chk
 
     a_new_head_unwritten :
     assert property (@(posedge clk) disable iff (!rst_n)
-      empty_q |-> (cons_head[i].wbeats == '0) &&
-                  (!cons_head[i].ready || (cons_head[i].meta.bytes == '0)))
+      (empty_q && cons_head[i].present) |->
+        (cons_head[i].wbeats == '0) && (!cons_head[i].ready || (cons_head[i].meta.bytes == '0)))
     else $error("ut_lbuf: consumer %0d: a newly shown head slot has a beat in the array", i);
 
     a_read_in_phase :
