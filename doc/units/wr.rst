@@ -631,9 +631,13 @@ latency-class bursts hold the reserve and no slot is free; and an S2MM packet ar
 the packets ahead of it on the ingress port, a copy descriptor behind the copy descriptors
 ahead of it in the copy order (see the latency budget). The arbitration order gives the
 grant: a latency-class channel whose head slot is complete requests whenever a bulk data
-burst could (a bulk pop needs the reserve beyond what a latency-class pop needs, and its
-queue room is that of the bulk queue), and the AW arbiter grants latency-class requesters
-first (:doc:`sched`, AW arbitration), so no bulk burst is granted ahead of it.
+burst could and the latency queue has room (a bulk pop needs the reserve beyond the entries
+and bursts a latency-class pop needs), and the AW arbiter grants latency-class requesters
+first (:doc:`sched`, AW arbitration), so no bulk burst is granted ahead of it while the
+latency queue has room. Without that room (its level plus the grant in flight, of any class
+or kind, reaches ``AWL_DEPTH``) a bulk burst may be granted; the AW register loads the
+latency queue and a latency-class pop before it, so it is presented ahead of no
+latency-class AW already popped.
 
 W: slots leave in AW presentation order; the W reader reads one RAM word per cycle into a small
 output queue that counts reads in flight, so WVALID, WDATA, WSTRB and WLAST come from flops and
@@ -701,8 +705,8 @@ data pop its burst below WR_BURSTS) in the counts (``a_pop_entry``); while a cha
 the latency class in the request cycle, a bulk pop leaves ``WR_LAT_RESERVE`` entries free
 (``a_lat_reserve_entry``) and a bulk data pop ``WR_LAT_RESERVE`` bursts below WR_BURSTS
 (``a_lat_reserve_burst``); a latency-class channel with a complete data head slot, not in
-the grant register and not drained, is never followed by a grant of a bulk data burst
-(``a_lat_ahead``).
+the grant register and not drained, with room in the latency queue, is never followed by a
+grant of a bulk data burst (``a_lat_ahead``).
 
 Latency reserve, what was run. Verilator ``-Wall`` (with ``lint/verilator.vlt`` and
 ``-Wno-SYNCASYNCNET``) and slang of ``ut_wr_eng`` alone, with ``rtl/pkg``, ``rtl/common``,
@@ -1132,10 +1136,11 @@ Bound checker modules (``rtl/wr/wr_chk.f``), besides the aligner's:
   FIXED at the word address; no INCR burst across 4 KB; the grant requested in the previous
   cycle, one-hot, a granted channel masked; pops only of a complete head slot of the granted
   channel; the latency reserve of B-tracking entries and bursts, and a latency-class data head
-  lets no bulk data burst take the next grant (``a_lat_ahead``); no write into a full AW
-  queue, W queue or W FIFO; each AW queue's level within its depth (``a_aw_levels``: at most
-  2 latency-class and 3 bulk AWs wait); a pop enters the queue of its class
-  (``a_aw_queue_class``) or the AW register (``a_aw_load_pop``); overtaking: while a
+  with room in the latency-class AW queue lets no bulk data burst take the next grant
+  (``a_lat_ahead``); no write into a full AW queue, W queue or W FIFO; each AW queue's level
+  within its depth (``a_aw_levels``: at most 2 latency-class and 3 bulk AWs wait); a pop
+  enters the queue of its class (``a_aw_queue_class``) or the AW register
+  (``a_aw_load_pop``); overtaking: while a
   latency-class AW waits in its queue or is popped, the AW register loads a latency-class AW
   (``a_lat_aw_first``), and a latency-class AW waits in its queue only while the AW register
   holds a presented AW (``a_lat_aw_wait``); W order: each popped slot's AW is recorded, each

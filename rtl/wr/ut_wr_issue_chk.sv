@@ -9,10 +9,11 @@
 // WR_BURSTS); latency reserve: while a channel was in the latency class in the request
 // cycle, a bulk pop leaves WR_LAT_RESERVE entries free and a bulk data pop WR_LAT_RESERVE
 // bursts below WR_BURSTS; a latency-class channel with a complete data head slot, not in
-// the grant register, lets no bulk data burst take the next grant. AW queues: no write
-// into a full AW queue, W queue or W FIFO; each AW queue's level within its depth; the AW
-// register loads a latency-class AW whenever one waits in the latency queue or is popped;
-// a latency-class AW waits in its queue only behind an AW already presented (AWVALID).
+// the grant register, with room in the latency-class AW queue, lets no bulk data burst take
+// the next grant. AW queues: no write into a full AW queue, W queue or W FIFO; each AW
+// queue's level within its depth; the AW register loads a latency-class AW whenever one
+// waits in the latency queue or is popped; a latency-class AW waits in its queue only
+// behind an AW already presented (AWVALID).
 // W order: the W bursts read from the buffer follow the AW presentation order (each
 // popped slot's AW recorded here, each new AWVALID queued, compared at the burst's first W
 // read). Reads in flight never above WOUT_CAP.
@@ -184,16 +185,23 @@ module ut_wr_issue_chk
   else $error("ut_wr_issue: bulk burst took a burst of the latency reserve");
 
   // A latency-class channel whose head is a complete data slot (not in the grant register,
-  // not freed without AW, not held by its rate regulator) requests whenever a bulk data burst
-  // could (a bulk pop needs the reserve beyond a latency-class pop's resources), so the next
-  // grant is never a bulk data burst: the latency class wins the next AW burst boundary.
+  // not freed without AW, not held by its rate regulator), with room in the latency-class AW
+  // queue (its level plus the grant in flight, of any class or kind, below AWL_DEPTH),
+  // requests whenever a bulk data burst could (a bulk pop needs the reserve beyond a
+  // latency-class pop's entries and bursts), so the next grant is never a bulk data burst:
+  // the latency class wins the next AW burst boundary. Without that room a bulk data burst
+  // may take the grant; the AW register loads the latency queue and a latency-class pop
+  // before any bulk AW (a_lat_aw_first), so it is presented ahead of no latency-class AW
+  // already popped.
   logic [NUM_CH-1:0] lat_data_head;
   logic              lat_data_wait_q;
+  logic              awl_room;  // the latency-class AW queue has room after the grant in flight
 
   always_comb begin
+    awl_room = (int'(awl_level) + int'(grant.valid) < AWL_DEPTH);
     for (int c = 0; c < NUM_CH; c++) begin
       lat_data_head[c] = regs_all_cfg[c].lat_class && buf_iss_ready[c] && !buf_iss_null[c]
-          && !kill_head[c] && !in_grant[c] && rate_wr_ok[c];
+          && !kill_head[c] && !in_grant[c] && rate_wr_ok[c] && awl_room;
     end
   end
 
