@@ -412,6 +412,11 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              within 64 APB cycles while the core is in reset;
                                              the next access works, BATCH at its reset value,
                                              new traffic completes
+``reset_idle_random``      1-24   100,000    clean reset of both domains from the seed's
+                                             random initial state (chiplet-io also seeds 36
+                                             and 56), 400 idle cycles: no burst, no beat,
+                                             irq low, every STATUS at its reset value; then
+                                             one small transfer
 ``lat_class_lb``           1      600,000    perf_lat_class with the 8-cycle target enforced in
                                              both configurations
 ``halt_held_bytes``        1      400,000    RUN = 0 after the first AR of a gather packet's
@@ -487,7 +492,8 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
 The tests from ``desc_interleave`` on are listed in ``dv/tests/tests_rd.list`` (both
 configurations; the random ones, marked 1-3, on seeds 1 to 3).
 
-``perf_egress_phases`` is listed in ``dv/tests/tests_fix.list`` (both configurations).
+``perf_egress_phases`` and ``reset_idle_random`` are listed in ``dv/tests/tests_fix.list``
+(both configurations).
 
 Unit benches: the ten common cells on seeds 1 and 2 (chiplet-io build), ``lbuf`` on seeds 1
 to 7 (chiplet-io) and 1 to 5 (link-bringup), ``wr_align`` on seeds 1 to 3 and ``pack`` on
@@ -1153,7 +1159,9 @@ Formats, ports and configurations
       on every channel); ``reset_apb_alone`` (1-3) (presetn alone under traffic: traffic as
       the model predicts, registers and counters kept); ``reset_core_alone`` (1-3) (rst_n
       alone while an APB access waits: PSLVERR and PRDATA 0 within 64 APB cycles, or a normal
-      completion); ``ut_reset_sync`` and ``ut_sync_bit`` unit benches; every run from random
+      completion); ``reset_idle_random`` (1-24; chiplet-io also 36 and 56) (a clean reset,
+      idle, one small transfer: every assertion silent from each seed's random initial
+      state); ``ut_reset_sync`` and ``ut_sync_bit`` unit benches; every run from random
       initial state.
    :Assertions: ``ut_dv_axi_chk`` (no VALID while the core reset is low, from its second edge).
    :Status: top level.

@@ -7,6 +7,11 @@ class ut_test_sel_fix;
       t = new(env);
       return t;
     end
+    if (name == "reset_idle_random") begin
+      ut_test_reset_idle_random t;
+      t = new(env);
+      return t;
+    end
     return null;
   endfunction
 endclass
