@@ -288,6 +288,10 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              IRQ_SUMMARY, level line set and cleared
 ``perf_egress``            1      200,000    64 KiB (8 KiB in link-bringup) at read latency
                                              100, span of the egress beats
+``perf_egress_phases``     1      400,000    perf_egress eight times, each on an idle
+                                             engine, the doorbell one APB period (5 core
+                                             cycles) later from run to run: every bank
+                                             phase hit twice (checked), span of each run
 ``perf_doorbell``          1      100,000    ten doorbells on an idle channel, strobe to
                                              descriptor AR
 ``perf_fetch_to_data``     1      100,000    ten descriptors, last descriptor R beat to data AR
@@ -408,6 +412,11 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              within 64 APB cycles while the core is in reset;
                                              the next access works, BATCH at its reset value,
                                              new traffic completes
+``reset_idle_random``      1-24   100,000    clean reset of both domains from the seed's
+                                             random initial state (chiplet-io also seeds 36
+                                             and 56), 400 idle cycles: no burst, no beat,
+                                             irq low, every STATUS at its reset value; then
+                                             one small transfer
 ``lat_class_lb``           1      600,000    perf_lat_class with the 8-cycle target enforced in
                                              both configurations
 ``halt_held_bytes``        1      400,000    RUN = 0 after the first AR of a gather packet's
@@ -482,6 +491,9 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
 
 The tests from ``desc_interleave`` on are listed in ``dv/tests/tests_rd.list`` (both
 configurations; the random ones, marked 1-3, on seeds 1 to 3).
+
+``perf_egress_phases`` and ``reset_idle_random`` are listed in ``dv/tests/tests_fix.list``
+(both configurations).
 
 Unit benches: the ten common cells on seeds 1 and 2 (chiplet-io build), ``lbuf`` on seeds 1
 to 7 (chiplet-io) and 1 to 5 (link-bringup), ``wr_align`` on seeds 1 to 3 and ``pack`` on
@@ -1147,7 +1159,9 @@ Formats, ports and configurations
       on every channel); ``reset_apb_alone`` (1-3) (presetn alone under traffic: traffic as
       the model predicts, registers and counters kept); ``reset_core_alone`` (1-3) (rst_n
       alone while an APB access waits: PSLVERR and PRDATA 0 within 64 APB cycles, or a normal
-      completion); ``ut_reset_sync`` and ``ut_sync_bit`` unit benches; every run from random
+      completion); ``reset_idle_random`` (1-24; chiplet-io also 36 and 56) (a clean reset,
+      idle, one small transfer: every assertion silent from each seed's random initial
+      state); ``ut_reset_sync`` and ``ut_sync_bit`` unit benches; every run from random
       initial state.
    :Assertions: ``ut_dv_axi_chk`` (no VALID while the core reset is low, from its second edge).
    :Status: top level.
@@ -1367,7 +1381,8 @@ Performance figures
    :Item: Egress of 64 KiB transfers sustains one beat per cycle at 100-cycle read latency:
       the cycles from the first to the last egress beat exceed the beats by at most 2
    :Tests: ``perf_egress`` (1): ready sink, read latency 100, span checked in chiplet-io;
-      link-bringup moves 8 KiB and logs the span.
+      link-bringup moves 8 KiB and logs the span. ``perf_egress_phases`` (1): the same at
+      eight doorbell phases (every bank phase twice), span checked in each run.
    :Status: top level. Suite run on the committed design: chiplet-io 1,024 beats in 1,024
       cycles; link-bringup, logged, 1,024 beats in 6,820 cycles.
 
