@@ -3123,7 +3123,8 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
       ``a_alloc_ok``, ``a_wr_open``, ``a_done_open``) and no bulk channel holds a slot of the
       latency copy part (``a_cl_part_latency``); the AW arbiter, a latency-class request
       takes the next grant (``ut_sched_wr_chk`` ``a_lat_first``), no bulk data burst is
-      granted while a latency-class data slot waits (``ut_wr_issue_chk`` ``a_lat_ahead``),
+      granted while a latency-class data slot with room in the latency-class AW queue waits
+      (``ut_wr_issue_chk`` ``a_lat_ahead``),
       no bulk AW is loaded while a latency-class AW waits (``a_lat_aw_first``) and a
       latency-class AW waits in its queue only behind an AW already presented
       (``a_lat_aw_wait``): at most the one bulk AW in the AW register. No beat read before

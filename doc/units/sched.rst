@@ -296,10 +296,11 @@ latency reserve in those resources: while any channel is in the latency class, a
 leaves ``WR_LAT_RESERVE`` = 1 B-tracking entry and one of the ``WR_BURSTS`` bursts free,
 whatever the latency class holds, and a latency-class pop may take the last. A bulk data
 burst thus needs strictly more than a latency-class one, so a latency-class channel with a
-complete data head slot requests in every cycle in which a bulk data burst could, and by
-``a_lat_first`` no bulk burst is granted ahead of it (``a_lat_ahead`` of
-``ut_wr_issue_chk``). It still waits when the latency class's own bursts hold the last
-entry or fill the latency-class AW queue. The read side's reserve is given to bulk traffic
+complete data head slot and room in the latency-class AW queue requests in every cycle in
+which a bulk data burst could, and by ``a_lat_first`` no bulk burst is granted ahead of it
+(``a_lat_ahead`` of ``ut_wr_issue_chk``). It still waits when the latency class's own bursts
+hold the last entry or fill the latency-class AW queue; a bulk burst granted then goes to
+the bulk AW queue, which the AW register serves after the latency-class one. The read side's reserve is given to bulk traffic
 while a latency-class burst holds an entry; the write side keeps it always so that later
 bursts of the latency class find it too, and needs no held vector (the reasons and the cost
 are in :doc:`wr`).
@@ -360,7 +361,8 @@ deliberate bugs of the script's list for this block are found in both prove task
 (``formal: 8 passed, 0 failed``); the new one puts level 3 ahead of the latency class in the
 core's level select (``ut_sched_arb``) and fails ``a_lat_first`` in lb_pdr (counterexample)
 and cio_kind (no longer closes). The engine side of the order (a latency-class channel with
-a complete data head slot requests whenever a bulk data burst could) is not in this harness,
+a complete data head slot and room in the latency-class AW queue requests whenever a bulk
+data burst could) is not in this harness,
 whose request vector is free: it is asserted by ``a_lat_ahead`` of ``ut_wr_issue_chk`` and
 was run in simulation only (:doc:`wr`, AW and W issue).
 
