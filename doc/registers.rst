@@ -236,7 +236,14 @@ Bit    Field        Access  Meaning
 3:2    DIR          RW      direction: 0 MM2S (memory to egress), 1 S2MM (ingress to memory),
                             2 MM2MM (memory to memory). 3 is reserved: a write of 3 leaves
                             DIR unchanged. Shadowed (below).
-4      CONT_ON_ERR  RW      1: an error does not stop the channel (it is still logged)
+4      CONT_ON_ERR  RW      1: an error does not stop the channel (it is still logged).
+                            After a descriptor read error, which consumes no descriptor,
+                            the channel reads the failing descriptor again about 4,096
+                            core cycles (256 ticks of 16 cycles) after the failing read,
+                            or at the next DOORBELL write if that comes first, whatever
+                            POLL_INTERVAL and POLL_EN are, and goes on from there once the
+                            read succeeds. While the error persists each retry fails again
+                            and is logged again once ERR_LOG.VALID is cleared
 5      DROP_MODE    RW      1: an ingress packet whose first beat finds no descriptor is
                             dropped whole and its beats counted (CNT_DROPS)
 6      POLL_EN      RW      1: the poll timer (POLL_INTERVAL) also starts fetches
@@ -686,7 +693,8 @@ formed, and what a poisoned word does there. The rules all units follow:
   another state changes no state), accepted work finishes, STATUS.STOPPED reads 1 once
   nothing of the channel is outstanding, IRQ_STATUS.ERR is set. Software recovers without a
   core reset, as for every error: it clears ERR_LOG.VALID and IRQ_STATUS.ERR and resumes
-  with CTRL.RUN = 1 (at the next descriptor) or aborts the channel.
+  with CTRL.RUN = 1 (at the next descriptor not completed: after a descriptor read error the
+  failing one, fetched again with no new doorbell) or aborts the channel.
 
 ECC registers
 ~~~~~~~~~~~~~

@@ -174,7 +174,10 @@ void ut_dma_set_rate(ut_dma_chan_t *ch, uint64_t bytes_per_s, uint64_t clk_hz,
 uint64_t ut_dma_rate_bytes(ut_dma_chan_t *ch);
 uint32_t ut_dma_rate_held(ut_dma_chan_t *ch);
 
-/* Starts (or resumes after a halt or an error) the channel: CTRL with RUN = 1. */
+/* Starts (or resumes after a halt or an error) the channel: CTRL with RUN = 1. A channel in
+ * ERROR is resumed only once STATUS.STOPPED reads 1 (ut_dma_status); it goes on at the next
+ * descriptor not completed (after a descriptor read error, the failing one) with the
+ * descriptors already posted, with no new doorbell. */
 void ut_dma_start(ut_dma_chan_t *ch);
 
 /* Writes one descriptor with the phase bit of its slot; no doorbell. UT_DMA_E_FULL when

@@ -35,8 +35,10 @@ STOPPED            RUNNING on ``run_set``
 RUNNING            HALTING when ``run`` is 0
 HALTING            STOPPED when idle (``run_set`` is ignored: the packer may still
                    have to close the channel's open packet)
-ERROR              RUNNING on ``run_set`` when idle (resume at the next descriptor); stays
-                   ERROR when idle otherwise
+ERROR              RUNNING on ``run_set`` when idle (resume at the next descriptor not
+                   completed: after a descriptor read error the failing one, which the
+                   fetcher reads again with no new doorbell); stays ERROR when idle
+                   otherwise
 DRAINING           STOPPED when idle
 ABORTING           STOPPED when idle, with a one-cycle ``ring_reset``
 =================  =========================================================================

@@ -320,11 +320,32 @@ count (the failing descriptor is fetched again later), every descriptor of the c
 still in flight is counted for discarding (its data is dropped as it arrives and returns its
 reservation), and the channel waits. After a miss it waits for a doorbell or a due poll; if
 a doorbell arrived after the oldest fetch in flight was issued, it retries at once, so a
-doorbell that races the fetch it announces is not lost. After a read error it waits for the
-next doorbell (``fetch_all_err`` carries the channel, code and ring slot). The poll timer of
-a channel with ``poll_en`` counts ticks of 16 cycles from its last fetch while RUNNING and
-not waiting for a read-error doorbell; at ``poll_interval`` ticks (0 = off) a poll fetch is
-due.
+doorbell that races the fetch it announces is not lost.
+
+After a read error (``fetch_all_err`` carries the channel, code and ring slot) the channel
+waits for the next doorbell or the retry interval, whichever comes first. No poll runs
+during the wait; the channel's poll counter times the retry instead: it counts ticks of 16
+cycles from the error, whatever ``poll_interval`` and ``poll_en`` are, and at the 256th tick
+(``ERR_RETRY_TICKS``; 4,081 to 4,096 cycles after cycle 1 of the failing descriptor) the
+wait ends. The channel then requests as after a doorbell, the failing slot first. The wait
+also ends in the first cycle in which the channel does not accept (``accept`` low:
+error-halt, halt, drain), so a channel that error-halted on the read error fetches its
+posted descriptors again, from the failing slot, as soon as CTRL.RUN = 1 resumes it, with
+no doorbell. A channel with CONT_ON_ERR stays RUNNING and retries on the interval (or at a
+doorbell) until the read succeeds; each failing retry is an error event again.
+
+Why an interval: a retry at once would repeat a persistently failing read (a SLVERR on the
+ring's memory) every few cycles, each taking a fetch in flight for a round trip (in
+link-bringup the only one a bulk channel may use) and the descriptor port from the other
+channels; a retry only at a doorbell leaves a RUNNING channel whose descriptors are all
+posted hung. With the interval a persistent error costs the channel at most one fetch per
+4,081 cycles besides those its doorbells start, and the ring goes on by itself once a
+transient error is gone. The interval is fixed and timed by the poll counter, which has
+nothing else to count during the wait, so no flop or register is added.
+
+The poll timer of a channel with ``poll_en`` counts ticks of 16 cycles from its last fetch
+while RUNNING and not in a read-error wait; at ``poll_interval`` ticks (0 = off) a poll fetch
+is due.
 
 Ordering
 --------
@@ -337,7 +358,8 @@ Drain, halt, abort
 ------------------
 
 - Halt and error-halt (``accept`` low): no new fetch; stored descriptors wait (ring state,
-  not busy); no offer because ``seq_fetch_ready`` is low.
+  not busy); no offer because ``seq_fetch_ready`` is low; a read-error wait ends, so the
+  next start fetches again.
 - Drain (``drain`` high): the channel's store is emptied (its descriptors count as
   consumed, no records), the fetch count is set to the consume count, and every descriptor
   still in flight is discarded as it arrives.

@@ -1,16 +1,18 @@
 // ut_desc_fetch_walk: ring walkers and fetch issue of the descriptor fetcher.
 // Per channel (flops): producer count (doorbell), fetch count, consume count, descriptors
 // reserved by fetches in flight, descriptors still to discard, retry wait after an
-// ownership miss or a read error, poll timer. Pipeline: request stage (cycle R: from the
-// state and the doorbell of the same cycle, the channel's request and descriptor count n
-// are registered), arbitration (cycle R+1: latency class first, round-robin; the grant
-// reserves n prefetch entries and one fetch in flight and advances the fetch count),
-// grant register (R+2: ARADDR = ring base + 64 x slot) and the AR register (visible in
-// R+3). A doorbell visible in cycle 0 gives ARVALID in cycle 3. n is 1 to PREFETCH,
-// limited by free prefetch entries, pending descriptors (or PREFETCH for a poll), the
-// ring end and the 4 KB page. The last fetch in flight is kept for latency-class
+// ownership miss or a read error, poll timer (also the read-error retry timer). Pipeline:
+// request stage (cycle R: from the state and the doorbell of the same cycle, the channel's
+// request and descriptor count n are registered), arbitration (cycle R+1: latency class
+// first, round-robin; the grant reserves n prefetch entries and one fetch in flight and
+// advances the fetch count), grant register (R+2: ARADDR = ring base + 64 x slot) and the
+// AR register (visible in R+3). A doorbell visible in cycle 0 gives ARVALID in cycle 3. n is
+// 1 to PREFETCH, limited by free prefetch entries, pending descriptors (or PREFETCH for a
+// poll), the ring end and the 4 KB page. The last fetch in flight is kept for latency-class
 // channels. A request is masked for a cycle after the channel's state changed under it.
-// Completion events (cycle 1 of a descriptor) update the counts and start a rollback.
+// Completion events (cycle 1 of a descriptor) update the counts and start a rollback. A
+// read-error wait ends at a doorbell, at the ERR_RETRY_TICKS-th timer tick, or when the
+// channel does not accept (so that a resume from ERROR fetches again).
 module ut_desc_fetch_walk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -60,12 +62,16 @@ module ut_desc_fetch_walk
   localparam logic [INFL_W-1:0] BULK_MAX = INFL_W'(FETCH_INFLIGHT - 1);
   localparam logic [INFL_W-1:0] LAT_MAX = INFL_W'(FETCH_INFLIGHT);
   localparam int LEN_SHIFT = $clog2(DESC_BEATS);
+  localparam logic [TIMER_W-1:0] RETRY_LAST = TIMER_W'(ERR_RETRY_TICKS - 1);
 
   if ((1 << LEN_SHIFT) != DESC_BEATS || PREFETCH * DESC_BEATS > 256) begin : g_chk_len
     $fatal(1, "ut_desc_fetch_walk: a fetch must fit one AXI burst of whole descriptors");
   end
   if (FETCH_INFLIGHT < 2) begin : g_chk_inflight
     $fatal(1, "ut_desc_fetch_walk: one fetch in flight is reserved for the latency class");
+  end
+  if (ERR_RETRY_TICKS < 1 || ERR_RETRY_TICKS > (1 << TIMER_W)) begin : g_chk_retry
+    $fatal(1, "ut_desc_fetch_walk: the read-error retry interval must fit the poll timer");
   end
 
   // Smaller of two entry counts.
@@ -107,6 +113,7 @@ module ut_desc_fetch_walk
   logic [NUM_CH-1:0][PIDX_W-1:0] cons_q;
   logic [NUM_CH-1:0][ OCC_W-1:0] res_q;
   logic [NUM_CH-1:0]             rollback;  // completion event MISS or RERR of c
+  logic [NUM_CH-1:0]             wait_err;  // c waits after a read error
   logic [INFL_W-1:0]             infl_q;
   logic                          gnt_valid_q;
 
@@ -123,7 +130,7 @@ module ut_desc_fetch_walk
     logic               rollback_c;
     logic [  OCC_W-1:0] disc_q;
     logic               wait_own_q;  // ownership miss: wait for a doorbell or a poll
-    logic               wait_err_q;  // read error: wait for a doorbell
+    logic               wait_err_q;  // read error: wait for a doorbell or the retry timer
     logic               db_seen_q;  // doorbell since the oldest fetch in flight
     logic               poll_due_q;
     logic [TIMER_W-1:0] poll_cnt_q;
@@ -154,6 +161,8 @@ module ut_desc_fetch_walk
     logic               drain;
     logic               poll_run;
     logic               poll_expire;
+    logic               err_run;  // read-error wait of a channel that accepts: timer runs
+    logic               err_expire;  // the wait's ERR_RETRY_TICKS-th tick: retry
 
     always_comb begin
       db_hit = db_valid && (db_chan == CH_W'(c));
@@ -169,6 +178,8 @@ module ut_desc_fetch_walk
       poll_run    = poll_on && regs_all_cfg[c].poll_en && ctl_all_cmd[c].accept
                  && !poll_due_q && !wait_err_q;
       poll_expire = poll_run && tick && (poll_cnt_q == poll_last);
+      err_run = wait_err_q && ctl_all_cmd[c].accept;
+      err_expire = err_run && tick && (poll_cnt_q == RETRY_LAST);
     end
 
     // ------------------------------------------------ request stage
@@ -245,7 +256,9 @@ module ut_desc_fetch_walk
 
     // ------------------------------------------------ retry state
     // A miss re-arms at once when a doorbell came after the oldest fetch in flight was
-    // issued, so that a doorbell racing the fetch it announces is not lost.
+    // issued, so that a doorbell racing the fetch it announces is not lost. A read error
+    // waits for a doorbell or the retry timer; a channel that does not accept (error-halt,
+    // halt, drain) ends the wait, so that its next start fetches the failing slot again.
     always_comb begin
       if (reset_ring) begin
         wait_own_d = 1'b0;
@@ -261,7 +274,7 @@ module ut_desc_fetch_walk
         end
         if (rerr) begin
           wait_err_d = 1'b1;
-        end else if (db_hit) begin
+        end else if (db_hit || err_expire || !ctl_all_cmd[c].accept) begin
           wait_err_d = 1'b0;
         end else begin
           wait_err_d = wait_err_q;
@@ -278,7 +291,8 @@ module ut_desc_fetch_walk
 
     // ------------------------------------------------ poll timer
     // Counts ticks from the channel's last fetch; a due poll fetches once and trusts the
-    // PHASE bit.
+    // PHASE bit. During a read-error wait it counts ticks from the error instead (the poll
+    // is held), whatever the poll settings.
     always_comb begin
       if (reset_ring || gnt) begin
         poll_due_d = 1'b0;
@@ -287,7 +301,7 @@ module ut_desc_fetch_walk
       end else begin
         poll_due_d = poll_due_q;
       end
-      if (reset_ring || gnt || !poll_run || poll_expire) begin
+      if (reset_ring || gnt || rerr || !(poll_run || err_run) || poll_expire || err_expire) begin
         poll_cnt_d = '0;
       end else if (tick) begin
         poll_cnt_d = poll_cnt_q + TIMER_W'(1);
@@ -335,6 +349,7 @@ module ut_desc_fetch_walk
     assign n_q[c]          = n_cq;
     assign stale_q[c]      = stale_cq;
     assign rollback[c]     = rollback_c;
+    assign wait_err[c]     = wait_err_q;
     assign walk_discard[c] = (disc_q != '0);
   end
 

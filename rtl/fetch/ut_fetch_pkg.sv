@@ -19,6 +19,10 @@ package ut_fetch_pkg;
   // fetches in flight or the channels.
   localparam int NCTX = (FETCH_INFLIGHT < NUM_CH) ? FETCH_INFLIGHT : NUM_CH;
   localparam int CTX_W = (NCTX > 1) ? $clog2(NCTX) : 1;
+  // Read-error retry interval in timer ticks of 16 cycles: a channel that waits after a
+  // descriptor read error fetches the failing slot again at the 256th tick (4,081 to 4,096
+  // cycles after the error) unless a doorbell comes first.
+  localparam int ERR_RETRY_TICKS = 256;
 
   // ---------------------------------------------------------------- completion event
   // Outcome of a descriptor whose last beat arrived.
