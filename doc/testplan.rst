@@ -478,6 +478,32 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              descriptors ending in one beat and CRC_EN on
                                              some, S2MM buffer ends inside beats and a packet
                                              whose last beat has no bytes
+``drain_first_beat``       1      1,500,000  (``tests_fix.list``) DRAIN, then ABORT, of
+                                             channel B while B's first beat is offered and
+                                             held, the previous packet (channel A's) whole:
+                                             TREADY rises 0 to 63 cycles after the CTRL
+                                             write's setup phase (before, on the accepting
+                                             edge of and after the command's arrival, seen
+                                             from B's data beats); B's data beats, then one
+                                             null beat with TID B, no beat of A; STOPPED, no
+                                             record, no read outstanding
+``desc_rd_err_resume``     1      400,000    (``tests_fix.list``) SLVERR, then DECERR, on
+                                             slot 1 of four posted descriptors with one
+                                             doorbell: CONT_ON_ERR 0: ERROR, STOPPED, ERR_LOG
+                                             code and INDEX 1, IRQ_STATUS.ERR, slot 0's
+                                             record; after the clears, RUN = 1 alone reads
+                                             slot 1 again and slots 1 to 3 complete within
+                                             2,000 cycles; CONT_ON_ERR 1 (the read fails
+                                             once): RUNNING, logged, IRQ_STATUS.ERR 0, slots
+                                             1 to 3 complete within 20,000 cycles; no second
+                                             doorbell
+``wr_lat_ahead_s2mm``      1-3    800,000    (``tests_fix.list``) eight S2MM channels (two in
+                                             link-bringup), the even ones in the latency
+                                             class, one packet per posted buffer; AWREADY
+                                             low in windows of 60 to 120 cycles (two in
+                                             three): no assertion fires, every burst and
+                                             record against the model; an AW wait of at
+                                             least 60 cycles required
 =========================  =====  =========  ==================================================
 
 The tests from ``desc_interleave`` on are listed in ``dv/tests/tests_rd.list`` (both
