@@ -2,15 +2,30 @@
 // bank phases, checker antecedents); create() returns the test named by +UT_TEST, or null.
 class ut_test_sel_fix;
   static function ut_test_base create(string name, ut_env env);
+    ut_test_drain_first_beat   t_drain_first_beat;
+    ut_test_desc_rd_err_resume t_desc_rd_err_resume;
+    ut_test_wr_lat_ahead_s2mm  t_wr_lat_ahead_s2mm;
+    ut_test_perf_egress_phases t_perf_egress_phases;
+    ut_test_reset_idle_random  t_reset_idle_random;
+    if (name == "drain_first_beat") begin
+      t_drain_first_beat = new(env);
+      return t_drain_first_beat;
+    end
+    if (name == "desc_rd_err_resume") begin
+      t_desc_rd_err_resume = new(env);
+      return t_desc_rd_err_resume;
+    end
+    if (name == "wr_lat_ahead_s2mm") begin
+      t_wr_lat_ahead_s2mm = new(env);
+      return t_wr_lat_ahead_s2mm;
+    end
     if (name == "perf_egress_phases") begin
-      ut_test_perf_egress_phases t;
-      t = new(env);
-      return t;
+      t_perf_egress_phases = new(env);
+      return t_perf_egress_phases;
     end
     if (name == "reset_idle_random") begin
-      ut_test_reset_idle_random t;
-      t = new(env);
-      return t;
+      t_reset_idle_random = new(env);
+      return t_reset_idle_random;
     end
     return null;
   endfunction
