@@ -3,11 +3,14 @@
 
 Reads the boundary times that syn/budget.tcl wrote (OpenSTA on the synthesized and sized
 link-bringup top level with the layout units kept as hierarchy, slow corner, ideal clocks,
-a reserve on every arc between units) and applies the rule of the synthesis page. For each
-pin bit on a net between two units, A is its latest arrival and R its earliest required
-time on its own side of the boundary (an output: at its driver, against the loads outside
-the unit less the reserve; an input: at the unit's loads, the reserve in the arrival), and
-D = A + T - R the longest path through it (T the period). The pin's time is
+a reserve on every arc between units, recovery and removal checks on) and applies the rule
+of the synthesis page. For each pin bit on a net between two units (or between a unit and
+the top level's own logic, such as a reset synchronizer), A is its latest arrival and R its
+earliest required time on its own side of the boundary (an output: at its driver, against
+the loads outside the unit less the reserve; an input: at the unit's loads, the reserve in
+the arrival; at a reset flop the required time is that of its recovery check), and
+D = A + T - R the longest path through it (T the period of its clock: pclk for the APB
+names of the SDC, clk for the others). The pin's time is
 
   t = A * T / D + L
 
@@ -19,13 +22,16 @@ edge at its pin, a unit input captured L after it). A unit's input has the input
 its output the output delay T - t: the two sides of a boundary add up to one period less
 the reserve. A pin on a path longer than the period (D > T) gets the same formula, which
 then shrinks its segments; those pins are listed. A pin on a top-level port takes the top
-level's port delay (io_fraction of the SDC, the block's environment); a reset input, a pin
-with no load or no driver across the boundary, or one the timer leaves without a time (no
-timed path across the boundary) takes it too and is counted as such.
+level's port delay (io_fraction of the SDC, the block's environment); a pin with no load or
+no driver across the boundary, or one the timer leaves without a time (no timed path across
+the boundary) takes it too and is counted as such. A unit's reset input (rst_n, presetn) is
+budgeted like any other input, from the reset synchronizer of ut_dma_top that drives it.
 
-Fails (exit 1) on a missing or unparsed input or a unit with no pin. --comb-out writes the
-unit outputs on paths between units that are not driven straight from a flop (class comb
-or thru, see syn/budget.tcl) and the unit ports on paths longer than the period.
+Fails (exit 1) on a missing or unparsed input, a unit with no pin, or a unit reset input on
+a net from another block that the timer leaves without a time (no recovery check reached
+it). --comb-out writes the unit outputs on paths between units that are not driven straight
+from a flop (class comb or thru, see syn/budget.tcl) and the unit ports on paths longer than
+the period.
 """
 import argparse
 import pathlib
@@ -78,7 +84,9 @@ def main():
     if not units:
         fail("no --block given")
 
-    reset_names = set(re.search(r"get_ports -quiet \{([^}]*)\}", sdc).group(1).split())
+    # Reset inputs of the units: each is driven by a reset synchronizer of ut_dma_top and
+    # must carry a time (its recovery check) like a data input.
+    reset_names = {"rst_n", "presetn"}
     lines = pathlib.Path(args.times).read_text().splitlines()
     if not lines:
         fail(f"{args.times} is empty")
@@ -93,12 +101,11 @@ def main():
         if path not in units:
             continue
         base = re.sub(r"\[.*", "", port)
-        if base in reset_names:
-            kind = "reset"
-        elif kind == "net" and (arr == "-" or req == "-"):
+        if kind == "net" and (arr == "-" or req == "-"):
             kind = "untimed"
-        if kind == "net" and base in apb_names:
-            fail(f"{args.times}:{n}: APB pin {port} of {path} between units: not handled")
+            if base in reset_names:
+                fail(f"{args.times}:{n}: reset input {port} of {path} without a time "
+                     f"(arrival {arr}, required {req}): no recovery check reached it")
         if kind == "feed":
             fail(f"{args.times}:{n}: pass-through pin {port} of {path}: not handled")
         parsed.append((path, port, d, kind, arr, req, cls))
@@ -107,12 +114,14 @@ def main():
         if path not in seen:
             fail(f"unit {unit} ({path}): no pin in {args.times}")
 
-    T = clk_period
+    def period_of(port):
+        return apb_period if re.sub(r"\[.*", "", port) in apb_names else clk_period
+
     latency = args.latency
-    longest = max((float(a) + T - float(r), path, port) for path, port, d, kind, a, r, _
-                  in parsed if kind == "net")
+    longest = max((float(a) + period_of(port) - float(r), path, port) for path, port, d,
+                  kind, a, r, _ in parsed if kind == "net" and period_of(port) == clk_period)
     over = sorted({(units[path], re.sub(r"\[.*", "", port), d) for path, port, d, kind, a, r, _
-                   in parsed if kind == "net" and float(a) + T - float(r) > T})
+                   in parsed if kind == "net" and float(a) - float(r) > 0})
     if over:
         print(f"pnr_budget: longest path between units {longest[0]:.1f} ps (through "
               f"{units[longest[1]]} {longest[2]}) is over the period; {len(over)} unit ports "
@@ -122,7 +131,7 @@ def main():
     comb_out = []
     for path, port, d, kind, arr, req, cls in parsed:
         base = re.sub(r"\[.*", "", port)
-        period = apb_period if base in apb_names else clk_period
+        T = period_of(port)
         unit = units[path]
         if kind == "net":
             a, r = float(arr), float(req)

@@ -24,9 +24,7 @@ link_design ut_dma_top
 # The SDC reads DESIGN_NAME to tell the top level from a unit.
 set ::env(DESIGN_NAME) ut_dma_top
 read_sdc $::env(BUDGET_SDC)
-# Resets are false paths in the unit layouts (asynchronous, synchronized inside ut_dma_top):
-# no recovery or removal check takes part in a budget.
-set sta_recovery_removal_checks_enabled 0
+set sta_recovery_removal_checks_enabled 1
 set wire $::env(BUDGET_WIRE_PS)
 set blocks $::env(BUDGET_BLOCKS)
 

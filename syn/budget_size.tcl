@@ -5,8 +5,9 @@
 # each unit against its timing. This runs the same resizer on the assembled design, with
 # the hierarchy kept: repair_design (slew, capacitance, fanout) and repair_timing (setup, to
 # a slack of BUDGET_SETUP_MARGIN ps where it can, the headroom of the rule),
-# at the slow corner, no placement (no wire parasitics), the SDC of ut_dma_top, and writes
-# the sized netlist with its hierarchy.
+# at the slow corner, no placement (no wire parasitics), the SDC of ut_dma_top, recovery
+# and removal checks on (the reset nets from the reset synchronizers to the units are
+# budgeted as data nets are), and writes the sized netlist with its hierarchy.
 # Environment: BUDGET_LIBS, BUDGET_LEFS, BUDGET_SET_RC, BUDGET_SDC, BUDGET_NETLIST,
 # BUDGET_SIZED, BUDGET_SETUP_MARGIN.
 foreach lib $::env(BUDGET_LIBS) {
@@ -21,8 +22,7 @@ link_design -hier ut_dma_top
 set ::env(DESIGN_NAME) ut_dma_top
 read_sdc $::env(BUDGET_SDC)
 source $::env(BUDGET_SET_RC)
-# Resets are false paths in the unit layouts: no recovery or removal check is repaired.
-set sta_recovery_removal_checks_enabled 0
+set sta_recovery_removal_checks_enabled 1
 puts "budget sizing: before"
 report_wns
 report_tns

@@ -7,9 +7,10 @@ set apb_period  10000
 # Share of the period that the logic outside the block takes on either side of a top-level
 # port of ut_dma_top (the block's environment).
 set io_fraction 0.3
-# Hold budget of a unit port (ps): the earliest change of a signal between units after the
-# clock's arrival at the flops (the reference pin below), the same on both sides of every
-# boundary.
+# Hold budget (ps): the earliest change of a signal after the clock edge, the same on both
+# sides of every port: at a top-level port of ut_dma_top after the clock's edge at the
+# port, at a unit's port after the clock's arrival at the unit's flops (the reference pin
+# below). Minimum input delay hold_time, minimum output delay -hold_time.
 set hold_time 0
 
 set has_clk  [llength [get_ports -quiet clk]]
@@ -21,11 +22,47 @@ if {$has_pclk} {
   create_clock -name pclk -period $apb_period [get_ports pclk]
 }
 
-# The only crossing is the pulse-and-acknowledge handshake synchronizer: its toggles pass
-# two-flop synchronizers and its request and response buses are held stable from before the
-# toggle until after the acknowledge, so no path between the clocks is timed.
+# The one crossing is the request-and-acknowledge handshake of the register port
+# (ut_cdc_handshake in ut_regs). No clock group is declared: a path between the clocks is
+# either into a synchronizer flop (a false path) or bounded (a maximum delay).
+# - Levels: the request, acknowledge, ready, alive and link levels enter the first flop of a
+#   two-flop synchronizer (ut_sync_bit, register sync_q); the other domain's reset, and the
+#   link level as a reset, enter the asynchronous reset of both flops of a reset
+#   synchronizer (ut_reset_sync, a ut_sync_bit). Such a flop samples a level of the other
+#   clock at any phase and may go metastable; the flop after it gives it a cycle of its own
+#   clock to resolve. False paths (setup, hold, recovery and removal) from the other clock
+#   into the synchronizer flops of each clock only; paths from their own clock stay timed.
+# - Buses: each bus is loaded on the same source edge that toggles its level (the request
+#   bus on pclk with the request level, the response bus on clk with the acknowledge level),
+#   and is captured two destination edges after the edge at which the first synchronizer
+#   flop takes the level: the request bus through the register bank's address decode into
+#   the bank's stage-1 registers, the response bus into the APB read data and PSLVERR
+#   registers. A bus path thus has two destination periods, plus the level's own delay,
+#   from its source edge. Bound: one destination period from the source flop's clock pin to
+#   the destination flop, its setup time included, clock latency left out (set_max_delay
+#   -ignore_clock_latency; OpenSTA has no -datapath_only). The other period is the margin
+#   for the skew between the two clock trees and for a first synchronizer flop that
+#   resolves a sample taken in its setup window to the new level.
+# - Hold between the clocks: the request bus changes only at a transfer's start and the
+#   response bus only at its acknowledge, and a transfer starts only once the one before
+#   has returned to zero through the synchronizers both ways: each bus is stable for
+#   more than two destination cycles after every capture. False paths for hold only.
 if {$has_clk && $has_pclk} {
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+  set_max_delay $clk_period -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk]
+  set_max_delay $apb_period -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
+  foreach {from to} {pclk clk clk pclk} {
+    set sync_cells {}
+    foreach cell [all_registers -cells -clock $to] {
+      if {[string match {*sync_q\[*} [get_full_name $cell]]} {
+        lappend sync_cells $cell
+      }
+    }
+    if {[llength $sync_cells]} {
+      set_false_path -from [get_clocks $from] -to $sync_cells
+    }
+  }
 }
 
 # Port delays on every port but the clocks: the APB ports (and the APB reset) against pclk,
@@ -96,16 +133,20 @@ if {!$use_table} {
     puts "port budgets: no table for $unit_name, io_fraction on every port (not additive)"
   }
   if {$has_clk && [llength $core_in]} {
-    set_input_delay [expr {$io_fraction * $clk_period}] -clock clk $core_in
+    set_input_delay -max [expr {$io_fraction * $clk_period}] -clock clk $core_in
+    set_input_delay -min $hold_time -clock clk $core_in
   }
   if {$has_clk && [llength $core_out]} {
-    set_output_delay [expr {$io_fraction * $clk_period}] -clock clk $core_out
+    set_output_delay -max [expr {$io_fraction * $clk_period}] -clock clk $core_out
+    set_output_delay -min [expr {-$hold_time}] -clock clk $core_out
   }
   if {$has_pclk && [llength $apb_in]} {
-    set_input_delay [expr {$io_fraction * $apb_period}] -clock pclk $apb_in
+    set_input_delay -max [expr {$io_fraction * $apb_period}] -clock pclk $apb_in
+    set_input_delay -min $hold_time -clock pclk $apb_in
   }
   if {$has_pclk && [llength $apb_out]} {
-    set_output_delay [expr {$io_fraction * $apb_period}] -clock pclk $apb_out
+    set_output_delay -max [expr {$io_fraction * $apb_period}] -clock pclk $apb_out
+    set_output_delay -min [expr {-$hold_time}] -clock pclk $apb_out
   }
 } else {
   if {![file exists $::env(SYN_PORT_BUDGETS)]} {
@@ -128,9 +169,13 @@ if {!$use_table} {
   }
 }
 
-# Resets are asynchronous and synchronized inside (ut_reset_sync): their assertion is not
-# timed against either clock. The deassertion is timed from the synchronizer's last flop.
-set reset_ports [get_ports -quiet {rst_n presetn}]
-if {[llength $reset_ports]} {
-  set_false_path -from $reset_ports
+# Resets. rst_n and presetn of ut_dma_top are asynchronous inputs whose only loads are the
+# asynchronous resets of their reset synchronizers (ut_reset_sync): the assertion is
+# asynchronous to the clock by design, and the deassertion reaches the domain's flops only
+# through the synchronizer, whose last flop drives the domain's reset and is timed to
+# every reset flop of the domain (recovery and removal). False paths from these two ports,
+# at the top level only. A unit's rst_n and presetn are the synchronizers' outputs: they
+# are timed as inputs with the unit's port delays (above), recovery and removal included.
+if {$::env(DESIGN_NAME) eq "ut_dma_top"} {
+  set_false_path -from [get_ports {rst_n presetn}]
 }
