@@ -3,15 +3,18 @@
 
 For each unit named (default: every unit of SYN_LAYOUT in syn/syn.mk), from its run folder
 build/syn/link-bringup-<unit>/ (make pnr UNIT=<unit>):
-  reports/asap7/<unit>/base/syn_route.rpt   cells, area, slack at WC and BC (setup and
-                                            hold), router DRC count, routed or not
+  reports/asap7/<unit>/base/syn_route.rpt   cells, area, slack at WC and BC (setup, hold,
+                                            recovery and removal), the constraint checks,
+                                            router DRC count, routed or not
   reports/asap7/<unit>/base/synth_stat.txt  cells after synthesis
   logs/asap7/<unit>/base/[2-6]_*.log        run time (floorplan to the end of the flow)
                                             and the peak memory of its largest step
   revision.txt                              the revision that make pnr recorded
-Prints two RST tables (results, slack). A missing file, a missing section of a report or
-an unparsed line makes it fail (exit 1), after naming each one; a unit is never listed
-with a figure it does not have.
+Prints three RST tables (results, setup and hold slack, recovery and removal slack). A
+missing file, a missing section of a report or an unparsed line makes it fail (exit 1),
+after naming each one; a unit is never listed with a figure it does not have. A unit with a
+negative slack, a DRC violation, an unrouted net or a failed constraint check is named as
+having violations (exit 1).
 """
 import argparse
 import pathlib
@@ -20,6 +23,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SCENES = [("WC", "setup"), ("BC", "setup"), ("WC", "hold"), ("BC", "hold")]
+ASYNC = [("WC", "recovery"), ("BC", "recovery"), ("WC", "removal"), ("BC", "removal")]
 
 
 def layout_units():
@@ -59,6 +63,23 @@ def read_unit(build, unit, problems):
             problems.append(f"{unit}: no '{scene} {kind}' line in {rpt}")
             return None
         row[(scene, kind)] = (float(m.group(1)), float(m.group(2)), int(m.group(3)))
+    for scene, kind in ASYNC:
+        m = re.search(rf"^{scene} {kind}: worst slack (-?[0-9.]+) ps, total negative slack "
+                      rf"(-?[0-9.]+) ps, (\d+) failing endpoints, (\d+) timed endpoints",
+                      text, re.M)
+        if m:
+            row[(scene, kind)] = (float(m.group(1)), float(m.group(2)), int(m.group(3)),
+                                  int(m.group(4)))
+        elif re.search(rf"^{scene} {kind}: no constrained path$", text, re.M):
+            row[(scene, kind)] = None
+        else:
+            problems.append(f"{unit}: no '{scene} {kind}' line in {rpt}")
+            return None
+    checks = re.findall(r"^(pass|FAIL): ", text, re.M)
+    if not checks:
+        problems.append(f"{unit}: no constraint check line in {rpt}")
+        return None
+    row["checks_failed"] = checks.count("FAIL")
     m = re.search(r"^router DRC violations: (\d+)$", text, re.M)
     if not m:
         problems.append(f"{unit}: no router DRC count in {rpt}")
@@ -115,8 +136,14 @@ def table(header, rows):
 
 
 def slack(v):
-    worst, tns, _ = v
+    worst, tns = v[0], v[1]
     return f"{worst:+,.1f} / {tns:,.1f}"
+
+
+def async_slack(v):
+    if v is None:
+        return "none"
+    return f"{v[0]:+,.1f} / {v[1]:,.1f} ({v[3]:,})"
 
 
 def main():
@@ -132,13 +159,17 @@ def main():
             f"{r['area']:,.1f}", str(r["drc"]), r["routed"], f"{r['minutes']} min",
             f"{r['peak_gb']:.1f} GB", f"``{r['revision']}``"] for r in rows]
     sl = [[f"``{r['unit']}``"] + [slack(r[s]) for s in SCENES] for r in rows]
+    asl = [[f"``{r['unit']}``"] + [async_slack(r[s]) for s in ASYNC] for r in rows]
     if rows:
         print(table(["Unit", "Cells (synth)", "Cells (layout)", "Area (um2)", "DRC",
                      "Routed", "Run time", "Memory", "Revision"], res))
         print()
         print(table(["Unit", "WC setup", "BC setup", "WC hold", "BC hold"], sl))
+        print()
+        print(table(["Unit", "WC recovery", "BC recovery", "WC removal", "BC removal"], asl))
     failing = [r["unit"] for r in rows if r["drc"] or r["routed"] != "yes" or
-               any(r[s][0] < 0 for s in SCENES)]
+               r["checks_failed"] or any(r[s][0] < 0 for s in SCENES) or
+               any(r[s] is not None and r[s][0] < 0 for s in ASYNC)]
     for p in problems:
         print(f"pnr_table: {p}", file=sys.stderr)
     for u in failing:

@@ -4,11 +4,13 @@
 # The flow runs on at most SYN_MAX_CORES cores (fewer where the machine has fewer); NUM_CORES
 # on the command line overrides it.
 #   make synth [CONFIG=chiplet-io|link-bringup] [UNIT=module] [PARAMS="NAME VALUE ..."]
-#       synthesis, then the report of cells, area and setup timing at the slow corner
-#       (syn/report.tcl): build/syn/<run>/reports/asap7/<top>/base/syn_synth.rpt
+#       synthesis, then the report of cells, area, setup, recovery and removal timing at the
+#       slow corner and the constraint checks (syn/report.tcl; fails on a failed check):
+#       build/syn/<run>/reports/asap7/<top>/base/syn_synth.rpt
 #   make pnr [UNIT=module]
 #       link-bringup through floorplan, placement, clock tree, routing and the final
-#       extraction, then setup and hold at both corners, router DRC and unrouted nets:
+#       extraction, then setup, hold, recovery and removal at both corners, the constraint
+#       checks, router DRC and unrouted nets:
 #       build/syn/<run>/reports/asap7/<top>/base/syn_route.rpt. Fails on any violation.
 #       Past 40,000 cells the top level is laid out unit by unit (SYN_UNITS below, all of
 #       them without UNIT). The SDC constrains a unit's ports as the top's.
