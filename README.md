@@ -50,7 +50,9 @@ known issues; the version is not signed off while that list holds misses.
   descriptors that never cross the ring end or 4 KB, up to 8 fetches in flight, any AXI4
   return order on the descriptor port, phase-bit ownership check, hold until the chain's
   EOP descriptor is fetched, poll timer and partial-chain timeout, range and zero-length
-  checks.
+  checks; after a descriptor read error the failing descriptor is fetched again without a
+  new doorbell: at CTRL.RUN = 1 after the error-halt, or, with CONT_ON_ERR, about 4,096
+  cycles after the error or at the next doorbell (`doc/units/fetch.rst`).
 - Scheduler: one grant per cycle, 4 priority levels with weighted round-robin, per-channel
   read credits, a latency class with reserved landing slots and one read-engine entry kept
   free of bulk bursts while any channel is in the latency class; the same arbitration core
@@ -116,7 +118,8 @@ known issues; the version is not signed off while that list holds misses.
   ends in one beat; the CRC32C in the record (CRC_VALID, bits 95:64), CRC_MISMATCH under
   every other code (`doc/units/crc.rst`).
 - Channel control: run, halt (closes an open packet on its last byte), drain, abort (drain
-  and ring reset of one channel), error-halt with the failing descriptor logged, recovery
+  and ring reset of one channel; a packet left open on the egress stream is closed by one
+  null beat with the packet's TID, also when the command lands on its first beat), error-halt with the failing descriptor logged, recovery
   without a core reset.
 - Independent resets: `rst_n` or `presetn` may be asserted alone (`doc/integration.rst`).
 
@@ -152,7 +155,7 @@ make lint test elab coverage formal
 - `make test`: the unit benches of `dv/unit/unit.list` and the top-level tests of
   `dv/tests/tests.list` and `tests_*.list` (read side, write side, copy, copy performance,
   coverage holes, latency copy lane, rate regulators, channel groups, fill descriptors,
-  mutant survivors; both configurations, fixed seeds, random initial state, assertions on),
+  mutant survivors, release fixes; both configurations, fixed seeds, random initial state, assertions on),
   run by `scripts/run_tests.py`. Runs listed in `dv/known_issues.list` are reported as
   known failures; a listed run that could not build or timed out fails.
 - `make elab`: Yosys `read_slang` of the whole design in both configurations: no latch,
@@ -460,6 +463,16 @@ Weaknesses and limits (no requirement missed):
   reading of the RTL, not a proof (`doc/coverage.rst`).
 - While no channel is MM2MM egress borrows at most `LBUF_LEND_SLOTS` copy-pool slots, so
   MM2S traffic alone holds at most 30 landing slots and 30 reads in flight in chiplet-io.
+- The null beat that closes a drained egress packet carries the stored word of the beat
+  before it, so an ECC error of that word is counted again when the null beat is accepted
+  (ECC_CNT and ECC_STATUS count one corrected or uncorrected error twice; no data is
+  affected): found by a unit-level probe of the egress port, not mended and not in a
+  top-level test; the mend would count events only on beats with bytes.
+- The write engine counts the grant in flight against the latency-class AW queue's room
+  whatever the grant is (a null or dropped pop included), so with one entry queued a
+  latency-class data slot may not request in that cycle and a bulk burst granted then can
+  reach the AW register one cycle ahead of it: the latency-class burst then waits for that
+  one AW (within the write-side figure, `doc/units/wr.rst`).
 - While a channel is in the latency class, bulk bursts leave one read-engine entry free;
   latency-class bursts may take every entry, and a channel joining the class then waits for
   one to return. The write-buffer latency reserves cost bulk traffic 2 of 8 slots per share
