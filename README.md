@@ -465,7 +465,7 @@ Weaknesses and limits (no requirement missed):
   MM2S traffic alone holds at most 30 landing slots and 30 reads in flight in chiplet-io.
 - The null beat that closes a drained egress packet carries the stored word of the beat
   before it, so an ECC error of that word is counted again when the null beat is accepted
-  (ECC_CNT and ECC_STATUS count one corrected or uncorrected error twice; no data is
+  (ECC_CE_CNT or ECC_UE_CNT of the egress data stage counts one error twice; no data is
   affected): found by a unit-level probe of the egress port, not mended and not in a
   top-level test; the mend would count events only on beats with bytes.
 - The write engine counts the grant in flight against the latency-class AW queue's room
