@@ -288,6 +288,10 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              IRQ_SUMMARY, level line set and cleared
 ``perf_egress``            1      200,000    64 KiB (8 KiB in link-bringup) at read latency
                                              100, span of the egress beats
+``perf_egress_phases``     1      400,000    perf_egress eight times, each on an idle
+                                             engine, the doorbell one APB period (5 core
+                                             cycles) later from run to run: every bank
+                                             phase hit twice (checked), span of each run
 ``perf_doorbell``          1      100,000    ten doorbells on an idle channel, strobe to
                                              descriptor AR
 ``perf_fetch_to_data``     1      100,000    ten descriptors, last descriptor R beat to data AR
@@ -482,6 +486,8 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
 
 The tests from ``desc_interleave`` on are listed in ``dv/tests/tests_rd.list`` (both
 configurations; the random ones, marked 1-3, on seeds 1 to 3).
+
+``perf_egress_phases`` is listed in ``dv/tests/tests_fix.list`` (both configurations).
 
 Unit benches: the ten common cells on seeds 1 and 2 (chiplet-io build), ``lbuf`` on seeds 1
 to 7 (chiplet-io) and 1 to 5 (link-bringup), ``wr_align`` on seeds 1 to 3 and ``pack`` on
@@ -1367,7 +1373,8 @@ Performance figures
    :Item: Egress of 64 KiB transfers sustains one beat per cycle at 100-cycle read latency:
       the cycles from the first to the last egress beat exceed the beats by at most 2
    :Tests: ``perf_egress`` (1): ready sink, read latency 100, span checked in chiplet-io;
-      link-bringup moves 8 KiB and logs the span.
+      link-bringup moves 8 KiB and logs the span. ``perf_egress_phases`` (1): the same at
+      eight doorbell phases (every bank phase twice), span checked in each run.
    :Status: top level. Suite run on the committed design: chiplet-io 1,024 beats in 1,024
       cycles; link-bringup, logged, 1,024 beats in 6,820 cycles.
 
