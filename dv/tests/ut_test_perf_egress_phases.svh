@@ -8,6 +8,37 @@
 // beats and at most beats + 2 cycles from the first to the last egress beat, both counted
 // (target of the requirements, chiplet-io). In link-bringup an 8 KiB transfer per phase,
 // the figures logged only.
+
+// Egress beat gaps of one run: the longest wait between two accepted beats and where.
+class ut_perf_beat_gaps extends ut_axis_observer;
+  int              beats;
+  int              gap_max;  // most core cycles from one beat to the next
+  int              gap_at;  // beats before the longest gap
+  int              gaps;  // beats accepted more than one cycle after the previous one
+  longint unsigned last_cycle;
+
+  function void clear();
+    beats   = 0;
+    gap_max = 0;
+    gap_at  = 0;
+    gaps    = 0;
+  endfunction
+
+  virtual function void beat(string port, int tid, logic [ut_cfg_pkg::STREAM_W-1:0] data,
+                             logic [ut_cfg_pkg::STREAM_W/8-1:0] keep, bit last,
+                             longint unsigned cycle);
+    if (beats > 0 && int'(cycle - last_cycle) > 1) begin
+      gaps++;
+      if (int'(cycle - last_cycle) > gap_max) begin
+        gap_max = int'(cycle - last_cycle);
+        gap_at  = beats;
+      end
+    end
+    beats++;
+    last_cycle = cycle;
+  endfunction
+endclass
+
 class ut_test_perf_egress_phases extends ut_test_base;
   localparam int RUNS = 8;
   localparam int PCLK_CORE = 5;  // core cycles per APB clock period (bench clocks)
@@ -33,23 +64,26 @@ class ut_test_perf_egress_phases extends ut_test_base;
   endtask
 
   virtual task body();
-    longint unsigned nbytes;
-    longint unsigned beats;
-    longint unsigned span;
-    longint unsigned t_ref;
-    longint unsigned t_db;
-    longint          ar;
-    longint unsigned worst;
-    int              worst_k;
-    bit              main_cfg;
-    bit              ok;
-    bit              seen_phase[BANK_PHASES];
-    int              n_phases;
+    longint unsigned  nbytes;
+    longint unsigned  beats;
+    longint unsigned  span;
+    longint unsigned  t_ref;
+    longint unsigned  t_db;
+    longint           ar;
+    longint unsigned  worst;
+    int               worst_k;
+    bit               main_cfg;
+    bit               ok;
+    ut_perf_beat_gaps gaps;
+    bit               seen_phase[BANK_PHASES];
+    int               n_phases;
     main_cfg            = (CFG_NAME == "chiplet-io");
     nbytes              = main_cfg ? 64'h1_0000 : 64'h2000;
     beats               = nbytes / 64'(DATA_BYTES);
     env.mcfg.rd_latency = 100;
     env.sink.set_always();
+    gaps = new();
+    env.sink.add_observer(gaps);
     open_chan(0);
     // reference: the core cycle of one APB clock edge; the edges are PCLK_CORE cycles apart
     @(env.apb_vif.mst_cb);
@@ -63,6 +97,7 @@ class ut_test_perf_egress_phases extends ut_test_base;
       do @(env.apb_vif.mst_cb); while ((env.now() - t_ref) % (PCLK_CORE * BANK_PHASES) != 0);
       repeat (k) @(env.apb_vif.mst_cb);
       env.sink.clear_counters();
+      gaps.clear();
       env.db_cycles.delete();
       env.sw.ring(0);
       env.sw.wait_records(0, k + 1, 100000, ok);
@@ -86,7 +121,8 @@ class ut_test_perf_egress_phases extends ut_test_base;
                          {
                            "perf: phase %0d (doorbell +%0d APB periods): strobe at cycle %0d ",
                            "(mod %0d = %0d, mod %0d = %0d), first data AR %0d after it, first ",
-                           "beat %0d after it: %0d beats in %0d cycles"
+                           "beat %0d after it: %0d beats in %0d cycles; %0d gaps, the longest ",
+                           "%0d cycles from beat %0d to the next"
                          },
                          k,
                          k,
@@ -98,7 +134,10 @@ class ut_test_perf_egress_phases extends ut_test_base;
                          ar - longint'(t_db),
                          env.sink.first_beat_cycle - t_db,
                          env.sink.beats,
-                         span
+                         span,
+                         gaps.gaps,
+                         gaps.gap_max,
+                         gaps.gap_at
                          ));
       if (span > worst) begin
         worst   = span;
