@@ -16,7 +16,9 @@ lanes share the copy bank phase and its read pipeline, the latency lane first (C
 and cut-through). Each consumer reads at most one beat per cycle, in the
 bank its fixed bank phase allows; R writes never wait, so RREADY of the data port never
 drops; consumer reads never wait and return data ``LBUF_RD_LAT`` = 2 cycles after the
-request.
+request. A consumer reads a latency-class slot's beats as they are written, a bulk slot
+once it is ready, and the egress packer a bulk slot's written beats also while it streams
+(Copy lanes and cut-through).
 
 Submodules:
 
@@ -201,14 +203,35 @@ claim, and no write to a claimed bank.
 
 *Cost of a claim without a read.* Such a claim keeps a write off its bank for one cycle (the
 write is queued and written in a later cycle of its bank without a claim); it never costs a
-read cycle. A one-cycle delay of a write costs the consumer
-waiting for that beat nothing when the write met that consumer's own claim (its next read of
-the bank is ``LBUF_BANKS`` cycles later in any case) or the other consumer's (the beat is in
-the array when the bank comes to this consumer's phase, two cycles later with four banks),
-but it can cost a consumer ``LBUF_BANKS`` cycles when the delayed write is the last beat of a
-slot whose first beat is in the bank of that consumer's next phase cycle (the slot is ready
-one cycle late). The packers claim only what they may read: the next beat's bank of a head
-slot that stays, every cycle at a change of head slot or packet (:doc:`pack`).
+read cycle. The packers claim only what they may read: the next beat's bank of a head slot
+that stays, every cycle at a change of head slot or packet (:doc:`pack`).
+
+*Cost of a delayed write.* A write that meets a claim (with or without a read) and finds no
+older write of its bank queued is written in the next cycle: a bank is never claimed in two
+consecutive cycles. A consumer that reads a slot's beats as they are written loses nothing
+by such a delay: it could read the beat in the cycle after its arrival only if its phase
+then was the beat's bank, so in the arrival cycle its phase was the bank before and the
+other phase ``LBUF_BANKS / 2`` banks from that, neither claimed the beat's bank and the
+write was not delayed by a claim; any later read finds the delayed beat written. Writes
+that wait behind older writes of their bank (of other channels) can delay it, as they delay
+any consumer.
+
+A consumer that reads a slot only once it is ready can lose ``LBUF_BANKS`` cycles when the
+delayed write is the slot's last beat and its beat 0 is in the bank of that consumer's next
+phase cycle: the slot is shown ready one cycle after that read was due. One slot's reads
+delay every write of the next in one case: a consumer that starts a slot in the first cycle
+it is shown ready, while the channel's next slot lands behind it beat for beat, reads in the
+bank of each arriving write (the two slots' beats of one index are ``BURST_BEATS`` beats
+apart, a multiple of ``LBUF_BANKS``), so every write of the next slot waits a cycle, its
+last one too, and on ready alone the consumer would wait ``LBUF_BANKS`` cycles at the start
+of that slot. The bulk copy lane reads on ready and can meet this case. The egress packer
+does not lose the cycles: in a read stream (a read of the packet in the cycle before) it
+reads a bulk slot's beats below ``wbeats`` (:doc:`pack`, read enable and cut-through), so
+from the last beat of the slot before it goes on to the next slot's beat 0, written one
+cycle after its arrival, and on through its beats as they are written. A 64 KiB egress
+transfer at 100-cycle read latency meets the case at its second slot whenever its first
+slot is shown ready in the cycle of its beat 0's bank (one doorbell phase in four) and is
+read without a gap.
 
 Slot table
 ----------
@@ -240,7 +263,8 @@ count, beat counter, its bank and beat count (non-null slots only); bank phase.
   channel's youngest landing slots in their order.
 - Ready: the written-beat count counts the writes performed in the array (up to one per bank
   per cycle); the slot is ready in the cycle after its last beat is in the array, not when it
-  is queued. A slot with a queued write is therefore never ready, never read and never freed.
+  is queued. A slot with a queued write is therefore never ready and never freed; only its
+  beats below ``wbeats``, which are in their banks, are read (Copy lanes and cut-through).
 - First failing code: the first landing beat of the slot with a response other than OKAY
   sets the code (DECERR: ERR_RD_DECODE; SLVERR or EXOKAY: ERR_RD_SLAVE); later beats do not
   change it. The code is complete before the slot is ready.
@@ -542,15 +566,26 @@ each write the array reports in a cycle (at most one per bank, with its word) se
 of its beat, ``beat = {word mod (BURST_BEATS / LBUF_BANKS), (bank - rot) mod LBUF_BANKS}``
 (a concatenation and a ``LBANK_W``-bit subtract). A head register shows ``wbeats``, the
 number of leading ones of the mask after this cycle's writes (the beats 0 to ``wbeats - 1``
-are in their banks), for a slot with ``lat`` = 1, and 0 for a bulk slot. The count of
-leading ones, not the number of writes, is shown because writes of one slot may be performed
-out of beat order: a beat that meets a read in its bank waits in that bank's queue while the
-next beat, in another bank, is written at once. A consumer reads beat ``b`` of a slot only
-when it is ready or ``b < wbeats``; so a beat is never read before its bank write (asserted
-against a mask the checker keeps from the write reports). The written-beat count and the
-ready bit stay as before (the drain free, the busy vector and bulk slots use the ready bit).
-The first failing code of the slot is set at landing, before the beat's write, so for every
-beat below ``wbeats`` the code shown includes that beat.
+are in their banks), for every slot but a bulk copy slot (``copy`` = 1, ``lat`` = 0): egress
+slots of both classes and latency-class copy slots; for a bulk copy slot it shows 0. The
+egress packer and the latency copy lane read latency-class slots as their beats land, the
+egress packer bulk slots once ready or, in a read stream, below ``wbeats`` (why: Bank
+access, phases and write queues, cost of a delayed write), the bulk copy lane its slots once
+ready. The count of leading ones, not the number of writes, is shown because writes of one
+slot may be performed out of beat order: a beat that meets a read in its bank waits in that
+bank's queue while the next beat, in another bank, is written at once. A consumer reads beat
+``b`` of a slot only when it is ready or ``b < wbeats``; so a beat is never read before its
+bank write (asserted against a mask the checker keeps from the write reports). The
+written-beat count and the ready bit stay as before (the drain free, the busy vector, null
+slots and the reads of bulk slots outside an egress read stream use the ready bit). The
+first failing code of the slot is set at landing, before the beat's write, and beats land in
+order, so for every beat ``b`` below ``wbeats`` the code and its beat shown (``meta.err``,
+``meta.err_beat``) include every beat up to ``b``: beat ``b``'s own code (the slot's first
+failing code if ``err_beat <= b``, else ERR_OK) is known at its read, as the packers'
+per-beat code needs (:doc:`pack`, descriptor ends and codes). A read of a slot's last beat,
+which comes with its consumer's pop, needs every beat written in an earlier cycle, so the
+slot is ready in the cycle of the pop and the code is final (asserted: a pop names a ready
+head).
 
 *Busy and drain.* The read-pipeline channel tags cover the latency lane's reads; a drain of a
 channel on either lane acts on that channel's slots and order entries only.
@@ -571,6 +606,8 @@ allocation (``rd_lbuf_alloc_valid``)                   A; a null slot is ready i
 R handshake of a burst's last beat (read engine)       T
 landing of that beat (``rd_lbuf_land_valid``)          T+1; written in T+1 unless it waits
 slot ready (``lbuf_pack_head.ready``)                  T+2 when the write did not wait
+a beat written to its bank                             W; counted in the head's ``wbeats``
+                                                       from W+1 (not for a bulk copy slot)
 consumer read (``pack_lbuf_rd_valid``)                 R, a cycle whose bank
                                                        (``lbuf_pack_rd_bank``) is the beat's
                                                        bank: the bank is read in R
@@ -675,8 +712,9 @@ Assertions
 - ``ut_lbuf_free_chk``: allocation only with a free slot (count and a shadow set of free
   slots); occupancy at most ``LBUF_SLOTS``; no double free (a freed slot must not be free,
   the three frees of a cycle are distinct); count equal to the shadow set.
-- ``ut_lbuf_slots_chk``: per consumer, a read names a ready slot at the head of its
-  channel's consume list, of that consumer (``copy`` flag), and a beat of the burst; a pop of
+- ``ut_lbuf_slots_chk``: per consumer, a read names a slot at the head of its channel's
+  consume list, ready or not a bulk copy slot (Copy lanes and cut-through, below), of that
+  consumer (``copy`` flag), and a beat of the burst; a pop of
   a channel not draining names a present, ready head of that consumer; the head register
   equals the table's head of the channel named in the previous cycle (present, slot, ready,
   code, every metadata field, rotation, the ``rot`` it shows), and a read names the
@@ -721,7 +759,7 @@ Assertions
   and in a copy order at once; order FIFOs
   never written when full; order room at most ``LBUF_SLOTS``; entry counts within range,
   dead entries at most the entries, all entries dead the cycle after a drain cycle.
-- Copy lanes and cut-through (this version): ``ut_lbuf_chk``: the copy port's read select
+- Copy lanes and cut-through: ``ut_lbuf_chk``: the copy port's read select
   one-hot or zero (``a_copy_port_onehot``), the bulk copy lane reads only with
   ``lbuf_cp_rd_en`` (``a_cp_rd_en``) and never while the latency lane's head shows a latency
   copy beat in the array (``a_lat_first``: a latency-class beat waits behind no bulk read),
@@ -729,8 +767,10 @@ Assertions
   (``a_rdata_own``); ``ut_lbuf_slots_chk``: no beat read before its bank write, against a
   written-beat mask the checker keeps from the write reports (``a_read_written``), each copy
   lane reads only slots of its class (``a_read_lane``), a read of a slot that is not ready
-  only of a latency-class slot and of a beat below the head's ``wbeats``, the head's
-  ``wbeats`` equal to the leading written beats of the table and of the checker's mask, no
+  only of a slot other than a bulk copy slot and of a beat below the head's ``wbeats``
+  (``a_read_ready_head``, ``a_read_head_reg``), the head's ``wbeats`` equal to the leading
+  written beats of the table and of the checker's mask for such a slot and 0 for a bulk copy
+  slot (``a_head_reg``), no
   two consumers pop one channel in a cycle, the two copy lanes never free a slot in one
   cycle (``a_copy_pops_apart``); ``ut_lbuf_pkt_chk``: the latency copy head shown exactly
   when live (``a_cp_lat_shown``), a free copy mark taken while both copy heads are eligible
@@ -818,6 +858,35 @@ address per port.
 
 What was run
 ------------
+
+Read streams of bulk egress slots (this version: a head register shows ``wbeats`` for every
+slot but a bulk copy slot, and the egress packer reads a bulk slot's beats below ``wbeats``
+in a read stream, :doc:`pack`), both configurations, checkers bound: ``make lint`` passes;
+``scripts/run_tests.py --only lbuf`` (the unit bench ``dv/unit/lbuf``, 12 runs, and
+``lbuf_lend_drains``, ``lbuf_lend_switch``): 16 of 16; ``--only pack`` (``dv/unit/pack``): 24 of
+24; on the simulators that run built, with the lists' seeds and plusargs, every run whose
+name contains ``perf``, ``lat_``, ``cov_inflight``, ``drain``, ``mm2s`` or ``copy``: 76 of 76
+in chiplet-io and 76 of 76 in link-bringup. ``perf_egress_phases`` (the 64 KiB egress with
+the doorbell strobe in each of the 4 bank phases, twice): chiplet-io 1,024 beats in 1,024
+cycles in each of its 8 runs, no gap between beats; link-bringup (logged) 6,820 cycles in
+each. chiplet-io figures: ``perf_egress`` 1,024 beats in 1,024 cycles; ``perf_copy`` 0.946 /
+0.947, 0.932 / 0.932, 0.936 / 0.937; ``perf_copy_stall`` 0.946 / 0.946, 0.931 / 0.931;
+``perf_copy_egress`` 1,024 beats in 1,228 cycles; ``perf_fill_egress`` 1,024 in 1,024;
+``perf_s2mm`` 1,024 in 1,024 and 3 cycles to the record; ``perf_cpl`` 3; ``perf_lat_class``
+worst 6; ``lat_copy_preempt`` worst 15 (8 samples); ``lat_copy_stages`` worst 15 (21
+samples); ``cov_inflight`` 32 (30 with MM2S alone); ``lat_class_both``: latency class worst
+4 cycles with 10 saturated samples, 4 in the first sample after the join, latency-class copy
+worst 15 cycles over 10 samples (8 saturated), S2MM packet worst 6 over 8. Of the 32
+chiplet-io runs whose name contains ``perf``, ``lat_`` or ``cov_inflight`` (then without
+``perf_egress_phases``), run also on the version before, only ``lat_class_both``,
+``mm2mm_lat_class`` and ``req_abort_lat_cp`` log other lines (the only change of behavior is
+a read of a bulk slot in a stream before its ready, so their egress packer made such reads);
+the others log the same lines. ``lat_class_both`` on seeds 2 to 5 (not in the lists):
+latency-class copy worst 16, 15, 15 and 15 cycles (target 16; the version before 15, 15, 16
+and 15). Not run: formal
+(``ut_lbuf_pool`` is unchanged), the whole suite, coverage, synthesis and layout; the cycles
+the bulk copy lane loses at a delayed last write (Bank access, cost of a delayed write) were
+not counted.
 
 Bank claims (this version: the consumers' registered read requests, the write decision
 and report from the claims, revision ``df3c8db``), both configurations, checkers bound:

@@ -84,15 +84,28 @@ and cut-through); the latency copy instance has it tied high (it is served first
 needs ``lbuf_pack_rd_en`` beside the bank phase; a cycle without it is a cycle without a
 read (the slot waits, a full accumulator may spill, as in a bank wait).
 
-The issue stage reads beat ``b`` of the head slot when the slot is ready or ``b <
-lbuf_pack_head.wbeats``: the landing buffer shows ``wbeats`` (the slot's leading beats in
-the array) for latency-class slots only, so the egress instance reads egress latency-class
-slots and the latency copy instance latency-class copy slots as their beats land, and bulk
-slots only once ready, as before. Nothing else changes: the pop comes with the read of the
-last beat (all beats are then in the array), the beat's code is taken from the head's
-``meta.err`` and ``meta.err_beat`` at the read (they include every landed beat, so every beat
-below ``wbeats``), the descriptor's code at its last beat, and a null slot is popped on
-``ready``.
+The issue stage reads beat ``b`` of the head slot when the slot is ready, or when ``b <
+lbuf_pack_head.wbeats`` and either the slot is latency class (``meta.lat``) or the packer
+read a beat of the current packet in the cycle before (``streak_q``, one flop: a read
+stream). The landing buffer shows ``wbeats`` (the slot's leading beats in the array) for
+every slot but a bulk copy slot. So the egress instance and the latency copy instance read
+latency-class slots as their beats land; the egress instance reads a bulk slot once it is
+ready or, in a read stream, its beats below ``wbeats``; the bulk copy instance reads its
+slots once ready. The read stream rule keeps a stream going where the per-burst ready would
+stop it: a packet whose first slot is read in the first cycle it is shown ready reads it in
+the banks of the writes of the next slot landing behind it, which then wait a cycle each,
+so the next slot is shown ready one cycle after the read of its beat 0 was due and would
+cost ``LBUF_BANKS`` cycles (:doc:`lbuf`, cost of a delayed write); in the stream that beat
+is in the array (written one cycle after its arrival) and is read on time. After a cycle
+without a read a bulk slot is read only once it is ready. The rules are the same for every
+slot: the pop comes with the read of the
+last beat (all beats are then in the array, the slot is ready), the beat's code is taken
+from the head's ``meta.err`` and ``meta.err_beat`` at the read (they include every landed
+beat, so every beat below ``wbeats``), the descriptor's code at its last beat, and a null
+slot is popped on ``ready``. The read request does not depend on the ready bit, ``wbeats``
+or the stream (`Read request`_); the stream flop is loaded from the read and the packet end
+of the cycle, and gates the read beside the ``wbeats`` compare (flops of the head
+register).
 
 Bank phase
 ----------
@@ -335,11 +348,13 @@ before the end, the stream has no idle cycle of its own, one when the packet's l
 the flush; otherwise one idle cycle more. To that the next packet's first read adds its bank
 wait, 0 to ``LBUF_BANKS - 1`` cycles: none when its first beat is in the bank that follows the
 previous packet's last read (for example, packets of one channel whose slots are whole
-multiples of ``LBUF_BANKS`` beats). A gap in the slots of a packet (a slot not yet ready) is
-likewise rounded up by up to ``LBUF_BANKS - 1`` cycles. The egress target (a 64 KiB transfer
-at one beat per cycle, the cycles from the first to the last beat at most the beats plus 2)
-holds: the phase wait of the packet start lies before its first beat, and a channel whose
-slots land in time is read without a gap (``perf_egress``: 1,024 beats in 1,024 cycles).
+multiples of ``LBUF_BANKS`` beats). A gap in the slots of a packet (a beat not yet in the
+array) is likewise rounded up by up to ``LBUF_BANKS - 1`` cycles. The egress target (a 64 KiB
+transfer at one beat per cycle, the cycles from the first to the last beat at most the beats
+plus 2) holds: the phase wait of the packet start lies before its first beat, and in a read
+stream the egress instance reads each beat once it is in the array, so a channel whose
+beats land one per cycle is read without a gap at every doorbell phase (``perf_egress``:
+1,024 beats in 1,024 cycles).
 
 Latency-class copy of one burst of ``n`` beats, from the last R beat of its read (``T``):
 the slot is ready at the copy packer's head in T+2 (:doc:`lbuf`, pipeline), its first read
@@ -431,8 +446,9 @@ ends and codes, flush, credits). The three output-queue entries for the bank pha
 1,640 flops per instance in chiplet-io. The read code's first lane adds ``LANE_W`` bits (6 in
 chiplet-io, 3 in link-bringup) to every output-queue entry (now 553 bits in chiplet-io) and
 to the operation sideband in the delay line and the rotator, and ``LANE_W`` + 1 bits of issue
-state (the accumulator's code lane, the new-descriptor flag); the flops were not counted
-again on this version.
+state (the accumulator's code lane, the new-descriptor flag), and one flop more marks a read
+stream (``streak_q``, `Read enable and cut-through`_); the flops were not counted again on
+this version.
 
 Timing
 ------
@@ -478,7 +494,8 @@ Assertions
   a latency-class pop only of a shown head or a drained one; a copy instance never pops a
   latency order (``a_cp_no_lat_pop``: each copy instance has one order); reads only with
   ``lbuf_pack_rd_en`` (``a_rd_en``), of a beat that is in the array (the slot ready, or the
-  beat below ``wbeats``). Copy
+  beat below ``wbeats``), of a bulk slot that is not ready only in the cycle after a read of
+  the same channel (``a_rd_bulk_stream``). Copy
   instance: no null slot, ``desc_last`` equal to ``pkt_last`` on every
   slot read; a beat has ``desc_ends`` = 1 exactly when it is last, and then ``err`` =
   ``desc_errs[0]``; ``err`` of a packet, once not ERR_OK, stays the same to its end, with
@@ -500,6 +517,19 @@ Assertions
 
 What was run
 ------------
+
+Read streams (this version: a bulk slot that is not ready read below ``wbeats`` in the cycle
+after a read of its packet, ``streak_q``; ``a_rd_bulk_stream`` added), both configurations:
+the unit bench ``dv/unit/pack``, whose landing-buffer model now writes every slot beat by
+beat before its ready and shows ``wbeats`` for it (not in the bulk copy lane), and fails a
+read of a bulk slot that is not ready outside a read stream: 24 of 24 runs of
+``dv/unit/unit.list`` pass; the egress runs whose slots land over several cycles (seeds 1,
+2 and 4) read 54 to 820 beats of bulk slots before their ready (such a run that reads none
+fails the bench's coverage). With the stream flop
+bypassed on a copy of the RTL (a bulk slot's beats read below ``wbeats`` after any cycle,
+never in the product), ``a_rd_bulk_stream`` fired in the egress runs of seeds 1, 2 and 4
+of chiplet-io (seed 3, whose slots land at once, passed). ``make lint`` passes. Top-level
+runs and figures: :doc:`lbuf` (What was run, read streams of bulk egress slots).
 
 Read request (this version, revision ``df3c8db``): the packer's unit bench, whose model
 of the landing buffer now fails a read without ``pack_lbuf_rd_req`` and shows no beat of a
@@ -649,7 +679,10 @@ back-to-back packets of whole slots, it checks every beat's ``err`` and ``err_la
 failing slot gets a random failing beat ``err_beat``; a byte carries its descriptor's code
 from that beat on; the expected ``err_lane`` is the lowest lane of the last byte's
 descriptor whose byte carries the code; a run must see codes that start inside a beat and
-failing beats after a slot's first), and with
+failing beats after a slot's first), it writes every slot's beats one by one before its
+ready and shows ``wbeats`` (except in the bulk copy lane), allowing a read of a slot that is
+not ready below ``wbeats`` only for a latency-class slot or, for a bulk slot, in the cycle
+after a read of the same channel, and with
 ``+UT_PACK_COPY`` it tests the copy instance (``COPY = 1``: each copy descriptor one packet,
 3-D and keyhole sources, read codes on some bursts, halts at descriptor boundaries, drains,
 the long output stall, throughput); both instances are built and the one not under test must

@@ -9,10 +9,10 @@
 // (from flops); the slot is linked at the channel's tails and charged to a pool in the cycle
 // of rd_lbuf_alloc_valid; a pkt_first burst pushes its packet into its consumer's order.
 // Landing: each registered R beat is written at its channel's landing slot and beat; a slot
-// is ready the cycle after its last beat is in the array, a latency-class slot is read as
-// its beats are written (slot_head_t.wbeats). Heads: lbuf_pack_head, lbuf_cp_head and
-// lbuf_cl_head are registers, the head slot of the channel each consumer named in the
-// previous cycle; a pop frees it (the next head is shown in the next cycle). Drain: pops of
+// is ready the cycle after its last beat is in the array; egress and latency-class copy
+// slots are read as their beats are written (slot_head_t.wbeats), bulk copy slots once
+// ready. Heads: lbuf_pack_head, lbuf_cp_head and lbuf_cl_head are registers, the head slot
+// of the channel each consumer named in the previous cycle; a pop frees it. Drain: pops of
 // a draining channel are ignored, its ready head slots and cancelled slots are freed here.
 // Scheduler status and the three head vectors are registered; lbuf_ctl_busy is from flops.
 // ECC (memory ECC_M_LBUF): bank words and queued writes carry SEC-DED check bits; a read

@@ -6,16 +6,16 @@
 // Allocation: the free-list head is linked at the channel's tails in the cycle of
 // alloc_valid and charged to a pool. Landing: land_bank and land_word (from flops, per
 // channel) address the arriving beat. Ready: the cycle after the last beat is written (a
-// null slot the cycle after allocation); a latency-class head shows its leading written
-// beats (wbeats). Heads: one register per consumer (egress, bulk and latency copy lane),
-// the head slot of its head_chan as the table will be in the next cycle, with the bank
-// rotation. cp_rd_en (a register with the latency lane's head) lets the bulk copy lane read
-// only while that head has no beat in the array. The copy lanes pop only with a last read,
-// so one free port serves both. Pops of a draining channel are ignored; its ready head slots
-// are freed here, one per cycle (round robin), beside the consumers' pops. Cancel: the
-// named channel's next landing slot gets no beats (cancelled by a drain); it leaves the
-// landing list as if its last beat had landed and is ready, empty, the next cycle. Pool
-// charges and the scheduler status are counted in ut_lbuf_pool.
+// null slot the cycle after allocation); a head shows its leading written beats (wbeats),
+// 0 for a bulk copy slot. Heads: one register per consumer (egress, bulk and latency copy
+// lane), the head slot of its head_chan as the table will be in the next cycle, with the
+// bank rotation. cp_rd_en (a register with the latency lane's head) lets the bulk copy
+// lane read only while that head has no beat in the array. The copy lanes pop only with a
+// last read, so one free port serves both. Pops of a draining channel are ignored; its
+// ready head slots are freed here, one per cycle (round robin), beside the consumers' pops.
+// Cancel: the named channel's next landing slot gets no beats (cancelled by a drain); it
+// leaves the landing list as if its last beat had landed and is ready, empty, the next
+// cycle. Pool charges and the scheduler status are counted in ut_lbuf_pool.
 module ut_lbuf_slots
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -495,6 +495,7 @@ module ut_lbuf_slots
     logic       [SLOT_W-1:0] h_succ;
     logic       [SLOT_W-1:0] h_pick;  // cur or succ
     logic                    h_take_new;  // the head is the slot allocated now
+    logic                    h_cut;  // the head is read as it lands: not a bulk copy slot
     slot_head_t              head_d;
 
     always_comb begin
@@ -507,6 +508,7 @@ module ut_lbuf_slots
         h_rm = h_rm || (pop_do[j] && (pop_chan[j] == h_chan));
       end
       h_pick     = h_rm ? h_succ : h_cur;
+      h_cut      = info_q[h_pick].lat || !info_q[h_pick].copy;
       // empty list, or its only slot leaves: the slot allocated now (if any) is the head
       h_take_new = (ccnt_q[h_chan] == '0) || (h_rm && (ccnt_q[h_chan] == ONE_SLOT));
       head_d     = '0;
@@ -543,7 +545,7 @@ module ut_lbuf_slots
         head_d.meta.err        = err_nx[h_pick];
         head_d.meta.err_beat   = ebeat_nx[h_pick];
         head_d.rot             = rot_q[h_pick];
-        head_d.wbeats          = info_q[h_pick].lat ? lead_ones(wm_nx[h_pick]) : '0;
+        head_d.wbeats          = h_cut ? lead_ones(wm_nx[h_pick]) : '0;
       end
     end
 

@@ -1,17 +1,17 @@
 // ut_lbuf_slots_chk: assertions of the landing-buffer slot table (ut_lbuf_slots), bound
 // below. Per consumer: a read names a slot at the head of its channel's consume list, of
 // that consumer (copy flag; the latency copy lane only latency-class slots, the bulk copy
-// lane only bulk ones), ready or latency class, and a beat of the burst that is written in
-// the array (a mask kept here from the write reports: no beat read before its bank
-// write); a pop (of a channel not draining) names a present, ready head of that
-// consumer; the head register equals a look-up of the table for the channel named in the
-// previous cycle, and a read names its slot. The pops of a cycle name different channels,
-// the two copy lanes never free a slot in one cycle; a landing beat finds a landing
-// slot and lies in the bank after the channel's previous landed beat (the rotation the
-// write-queue bound rests on); a burst has at most BURST_BEATS beats; slots are conserved
-// (consume lists plus free list = LBUF_SLOTS; the pools' held plus free slots =
-// LBUF_SLOTS; the pools' own bounds are in ut_lbuf_pool_chk); the drain grant is one-hot
-// or zero and never frees a slot a pop frees; the scheduler status is within the pools; a
+// lane only bulk ones), ready or not a bulk copy slot (cut-through), and a beat of the
+// burst that is written in the array (a mask kept here from the write reports: no beat read
+// before its bank write); a pop (of a channel not draining) names a present, ready head of
+// that consumer; the head register equals a look-up of the table for the channel named in
+// the previous cycle, and a read names its slot. The pops of a cycle name different
+// channels, the two copy lanes never free a slot in one cycle; a landing beat finds a
+// landing slot and lies in the bank after the channel's previous landed beat (the rotation
+// the write-queue bound rests on); a burst has at most BURST_BEATS beats; slots are
+// conserved (consume lists plus free list = LBUF_SLOTS; the pools' held plus free slots =
+// LBUF_SLOTS; the pools' own bounds are in ut_lbuf_pool_chk); the drain grant is one-hot or
+// zero and never frees a slot a pop frees; the scheduler status is within the pools; a
 // cancel names a draining channel whose next landing slot has no beat landed or written,
 // and meets no landing beat of that channel.
 // A failing slot's failing-beat index lies below its beat count (0 while the code is OK).
@@ -117,6 +117,15 @@ module ut_lbuf_slots_chk
     return n;
   endfunction
 
+  // Slots read as their beats are written (wbeats shown): every slot but a bulk copy slot.
+  logic [LBUF_SLOTS-1:0] cut;
+
+  always_comb begin
+    for (int s = 0; s < LBUF_SLOTS; s++) begin
+      cut[s] = info_q[s].lat || !info_q[s].copy;
+    end
+  end
+
   for (genvar i = 0; i < CONS; i++) begin : g_cons
     logic [CH_W-1:0] rd_chan;
     logic            is_cp;
@@ -136,7 +145,7 @@ module ut_lbuf_slots_chk
 
     a_read_ready_head :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid[i] |-> ((rdy_q[rd[i].slot] || info_q[rd[i].slot].lat) && (ccnt_q[rd_chan] != '0) &&
+      rd_valid[i] |-> ((rdy_q[rd[i].slot] || cut[rd[i].slot]) && (ccnt_q[rd_chan] != '0) &&
                        (chead_q[rd_chan] == rd[i].slot) &&
                        (NBEATS_W'(rd[i].beat) < nb_q[rd[i].slot])))
     else
@@ -168,9 +177,9 @@ module ut_lbuf_slots_chk
           (head_q[i].meta.pkt_first == info_q[head_q[i].slot].pkt_first) &&
           (head_q[i].meta.pkt_last == info_q[head_q[i].slot].pkt_last) &&
           (head_q[i].meta.desc_last == info_q[head_q[i].slot].desc_last) &&
-          (head_q[i].wbeats == (info_q[head_q[i].slot].lat ? chk_lead(
+          (head_q[i].wbeats == (cut[head_q[i].slot] ? chk_lead(
         wm_q[head_q[i].slot]
-    ) : '0)) && (!info_q[head_q[i].slot].lat || (chk_lead(
+    ) : '0)) && (!cut[head_q[i].slot] || (chk_lead(
         wm_q[head_q[i].slot]
     ) == chk_lead(
         chk_wm_q[head_q[i].slot]

@@ -1,7 +1,7 @@
 // ut_pack: realigner and packer; egress instance (COPY = 0) or copy instance (COPY = 1).
 // Follows its packet order (egress: latency class first at a packet boundary; copy: the
 // copy order, each copy descriptor one packet), reads each packet's landing slots in order
-// (a bulk slot once ready, a latency-class slot's beats as they are written: wbeats), one
+// (once ready, or a beat below the head's wbeats: latency class, bulk in a read stream), one
 // beat per cycle in the consumer's bank phase (lbuf_pack_rd_bank) while lbuf_pack_rd_en is
 // high (the bulk copy lane yields the copy phase to the latency copy lane), rotates the
 // valid bytes to the fill position (ut_byte_rotator) and emits full lane-0 packed beats,

@@ -1,6 +1,7 @@
 // ut_pack_chk: assertions on the ports and the internal handoffs of ut_pack.
-// Landing buffer: reads only of the current channel's ready head slot, in beat order, within
-// the slot and in the bank phase ((beat + rot) mod LBUF_BANKS = lbuf_pack_rd_bank); a slot
+// Landing buffer: reads only of the current channel's head slot, of a beat in the array (the
+// slot ready, or the beat below wbeats: of a bulk slot only the cycle after a read of the same
+// channel), in beat order, within the slot and in the bank phase; a slot
 // popped only after all its beats were read (a null slot unread); packet-order pops only of
 // a valid head (or the hidden head of a draining current packet), once the packet's pkt_last
 // slot is at the head (or at a drop or close), never both orders at once; read data returns
@@ -117,6 +118,27 @@ module ut_pack_chk
   a_rd_en :
   assert property (@(posedge clk) disable iff (!rst_n) pack_lbuf_rd_valid |-> lbuf_pack_rd_en)
   else $error("ut_pack: read without the read enable");
+
+  // A bulk slot that is not ready is read (below wbeats) only in a read stream: the packer
+  // read a beat of the same channel in the cycle before.
+  logic            rd_prev_q;  // a read in the cycle before
+  logic [CH_W-1:0] rd_prev_chan_q;  // its channel
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_prev_q      <= 1'b0;
+      rd_prev_chan_q <= '0;
+    end else begin
+      rd_prev_q      <= pack_lbuf_rd_valid;
+      rd_prev_chan_q <= rd_chan;
+    end
+  end
+
+  a_rd_bulk_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_lbuf_rd_valid && !lbuf_pack_head.ready && !lbuf_pack_head.meta.lat |->
+      rd_prev_q && (rd_prev_chan_q == rd_chan))
+  else $error("ut_pack: read of a bulk slot that is not ready outside a read stream");
 
   a_rd_phase :
   assert property (@(posedge clk) disable iff (!rst_n)

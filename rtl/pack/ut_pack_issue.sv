@@ -2,8 +2,8 @@
 // Takes packets in the packet orders, the latency-class head first at a packet boundary
 // (copy: one copy order per instance, one descriptor per packet, no close), reads the
 // current channel's head slot one beat per cycle, a beat once the slot is ready or below its
-// wbeats (a latency-class slot read as it lands), only in a cycle with lbuf_pack_rd_en and
-// pack_lbuf_rd_req whose bank is the consumer's bank phase (lbuf_pack_rd_bank), pops the slot
+// wbeats (a bulk slot only right after a read of the packet), only in a cycle with
+// lbuf_pack_rd_en and pack_lbuf_rd_req whose bank is the consumer's bank phase, pops the slot
 // with its last read and goes on with the next. From the slot metadata alone it decides per
 // beat the rotation, the fill position and every output beat (count, last, descriptor ends,
 // codes and end positions, read code err from the slot's failing beat on, its first lane),
@@ -96,6 +96,7 @@ module ut_pack_issue
   logic       [OQ_CNT_W-1:0] credit_q;  // output-queue entries reserved
   logic                      first_q;  // no operation of the current packet issued yet
   logic                      rd_req_q;  // a read may come in this cycle (pack_lbuf_rd_req)
+  logic                      streak_q;  // the packet read a beat in the previous cycle
 
   // ---------------------------------------------------------------- current channel
   logic                      cur_drain;
@@ -146,6 +147,14 @@ module ut_pack_issue
   logic [LANE_W-1:0] code_lane;  // first lane of the assembled beat carrying beat_code
   logic              bank_ok;  // the beat's bank is this cycle's bank phase, read enabled
   logic              beat_in;  // the beat is in the array (slot ready, or below wbeats)
+  logic              cut_ok;  // a beat below wbeats may be read before the slot is ready
+
+  // A latency-class slot is read as its beats are written. A bulk slot is read once ready,
+  // or below wbeats in a read stream (a read of the packet in the cycle before): a stream
+  // does not stop at a slot whose last write waits behind the packer's own reads of the
+  // slot before (a packet whose first slot was read as soon as it was ready reads in the
+  // banks of the next slot's writes, which wait a cycle each).
+  assign cut_ok = head_meta.lat || streak_q;
 
   always_comb begin
     span_m1    = SPAN_W'(head_meta.first_lane) + head_meta.bytes - 1'b1;
@@ -168,7 +177,7 @@ module ut_pack_issue
     // (beat + rot) mod LBUF_BANKS: a LBANK_W-bit add and compare of flops
     bank_ok    = ((LBANK_W'(beat_q) + lbuf_pack_head.rot) == lbuf_pack_rd_bank) && lbuf_pack_rd_en;
     // a BEAT_W + 1-bit compare of flops (beat counter, head register)
-    beat_in    = lbuf_pack_head.ready || ({1'b0, beat_q} < lbuf_pack_head.wbeats);
+    beat_in    = lbuf_pack_head.ready || (({1'b0, beat_q} < lbuf_pack_head.wbeats) && cut_ok);
   end
 
   // ---------------------------------------------------------------- operation select
@@ -572,9 +581,11 @@ module ut_pack_issue
     if (!rst_n) begin
       rd_req_q   <= 1'b0;
       head_cur_q <= 1'b0;
+      streak_q   <= 1'b0;
     end else begin
       rd_req_q   <= rd_req_d;
       head_cur_q <= (pack_lbuf_chan == pkt_chan_d);
+      streak_q   <= op_read && !pkt_stop;
     end
   end
 

@@ -3,9 +3,9 @@
 // landing-buffer model, low at random; no latency-class slot) or, with +UT_PACK_CL too, the
 // latency copy lane's (every slot latency class, read as its beats land; read enable high).
 // Both instances are built; the one not under test gets no packet and must stay idle (no
-// read, pop, beat or busy bit). Latency-class slots (the egress instance's latency-class
-// channel, every slot of the latency copy lane) are read as their beats land (tb_pack_lbuf:
-// cut-through).
+// read, pop, beat or busy bit). Latency-class slots are read as their beats land, the egress
+// instance's bulk slots so only in a read stream (tb_pack_lbuf: cut-through); the bulk copy
+// lane's slots once ready.
 // tb_pack_lbuf plays the landing buffer and the sequencer (posts the bursts of accepted
 // descriptors, packet orders, head look-up with the bank rotation, bank phase, read data,
 // pops, drain frees, seq_pack_idle), tb_pack_sink the output port (random ready with
@@ -1145,9 +1145,9 @@ module tb_pack;
                                n_err_clean, n_bank_waits, n_long_stalls, n_planes));
     $display("tb_pack: %0d beats whose code starts inside the beat, %0d failing slots with %s",
              n_err_mid, n_err_mid_slot, "their failing beat after their first");
-    $display("tb_pack: %0d cut-through reads (by leading beats written: %p), %0d cycles %s",
-             n_cut_reads, n_cut_wbeats, n_rd_en_waits,
-             "a readable beat waited for the read enable");
+    $display("tb_pack: %0d cut-through reads (%0d of bulk slots; by leading beats written: %p),",
+             n_cut_reads, n_cut_bulk, n_cut_wbeats);
+    $display("tb_pack: %0d cycles a readable beat waited for the read enable", n_rd_en_waits);
     // a run that exercised nothing cannot pass
     for (int i = 0; i < DATA_BYTES; i++) begin
       if (!lane_seen[i]) fail($sformatf("coverage: no packet started at lane %0d", i));
@@ -1175,6 +1175,8 @@ module tb_pack;
     if (n_bank_waits == 0) fail("coverage: the packer never waited for its bank phase");
     if (n_long_stalls == 0) fail("coverage: no long output stall");
     if (cl_lane && land_max0 > 0 && n_cut_reads == 0) fail("coverage: no cut-through read");
+    if (!copy_mode && land_max0 > 0 && n_cut_bulk == 0)
+      fail("coverage: no cut-through read of a bulk slot");
     if (copy_mode && !cl_lane && n_rd_en_waits == 0)
       fail("coverage: no read waited for the read enable");
     if (copy_mode && !cl_lane && n_cut_reads != 0) fail("a cut-through read in the bulk copy lane");

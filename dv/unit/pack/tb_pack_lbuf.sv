@@ -3,9 +3,10 @@
 // at the tail of the channel's list; a slot shows ready a random time later (in list
 // order; a null slot at once), never in the first cycle it can be shown (as in the landing
 // buffer, a slot's first beat is written at the earliest in that cycle, and shown in the
-// next), and shows its first failing code only once ready. Keeps the
-// packet orders (registered heads, pushed with the pkt_first slot), the head look-up of
-// pack_lbuf_chan, read data LBUF_RD_LAT cycles after a read, pops, and the drain frees.
+// next), and shows its first failing code once ready or once its failing beat is written
+// (cut-through, below). Keeps the packet orders (registered heads, pushed with the
+// pkt_first slot), the head look-up of pack_lbuf_chan, read data LBUF_RD_LAT cycles after a
+// read, pops, and the drain frees.
 // Every entry of a draining channel is dead: a dead head, or the head of a draining
 // channel, is hidden (valid low, with the drain of the cycle) and removed by the model
 // itself, as the landing buffer does. Drives seq_pack_idle: no burst of the channel left to
@@ -28,15 +29,16 @@
 // buffer's cancels move it), shown in the head register (rot); a read must be in the cycle
 // whose bank is (beat + rot) mod LBUF_BANKS. copy_mode (tb_pack_pkg): every entry goes to
 // the one order the copy packer follows (lbuf_pack_pkt); no latency-class order is shown.
-// Cut-through (specification: packer, read enable and cut-through; interfaces, copy path):
-// a latency-class slot's beats are written one by one between its allocation and its ready
-// cycle (0 to 2 cycles apart, the last at ready), the head register shows wbeats, the
-// leading beats written (0 for a bulk slot, and 0 in the first cycle the slot can be shown),
-// and the first failing code once its beat is
-// among them; a read of beat b of a slot that is not ready is allowed only with b below
-// the wbeats shown. lbuf_pack_rd_en (registered): high in every cycle unless k_rd_en_pct
-// is below 100 (bulk copy lane: low in runs of 1 to BURST_BEATS cycles, as while the
-// latency lane holds the copy phase); a read in a cycle with it low, or without the packer's
+// Cut-through (specification: packer, read enable and cut-through; landing buffer, copy
+// lanes and cut-through): a slot's beats are written one by one between its allocation and
+// its ready cycle (0 to 2 cycles apart, the last at ready), the head register shows wbeats,
+// the leading beats written (0 for a slot of the bulk copy lane, and 0 in the first cycle
+// the slot can be shown), and the first failing code once its beat is among them; a read
+// of beat b of a slot that is not ready is allowed only with b below the wbeats shown, and
+// of a bulk slot only in the cycle after a read of the same channel (a read stream).
+// lbuf_pack_rd_en (registered): high in every cycle unless k_rd_en_pct is below 100 (bulk
+// copy lane: low in runs of 1 to BURST_BEATS cycles, as while the latency lane holds the
+// copy phase); a read in a cycle with it low, or without the packer's
 // registered read request pack_lbuf_rd_req, is an error.
 // Outputs are registered at the rising edge, the head slot too: it shows the head of the
 // channel pack_lbuf_chan named in the cycle before, as the landing buffer does.
@@ -152,18 +154,18 @@ module tb_pack_lbuf
     return slots[s].ready_cyc <= cyc;
   endfunction
 
-  // Leading beats of slot s that a head register shown in cycle t counts as written: a
-  // latency-class slot's, 0 for a bulk slot.
+  // Leading beats of slot s that a head register shown in cycle t counts as written: every
+  // egress slot's and a latency-class copy slot's, 0 for a bulk copy slot.
   function automatic int unsigned wbeats_at(input int unsigned s, input longint t);
     int unsigned n;
-    if (!slots[s].meta.lat) return 0;
+    if (copy_mode && !slots[s].meta.lat) return 0;
     n = 0;
     while (n < slots[s].nbeats && slots[s].wr_cyc[n] <= t) n++;
     return n;
   endfunction
 
-  // The cycles from which the beats of the latency-class slot s count as written: from the
-  // second cycle after its allocation, 0 to 2 cycles apart, the last one at its ready cycle.
+  // The cycles from which the beats of slot s count as written: from the second cycle after
+  // its allocation, 0 to 2 cycles apart, the last one at its ready cycle.
   task automatic set_beat_writes(input int unsigned s);
     longint t;
     t = cyc + 2;
@@ -191,6 +193,8 @@ module tb_pack_lbuf
   endfunction
 
   // ---------------------------------------------------------------- consumer reads
+  longint      last_rd_cyc = -2;  // cycle and channel of the last read
+  int unsigned last_rd_ch;
   task automatic do_read();
     int unsigned ch;
     int unsigned s;
@@ -227,11 +231,21 @@ module tb_pack_lbuf
                  s, cyc
              )
              ));
+      end else if (!slots[s].meta.lat && !(last_rd_cyc + 1 == cyc && last_rd_ch == ch)) begin
+        fail($sformatf(
+             "read of beat %0d of bulk slot %0d before it is ready, not right after a read of %s",
+             pack_lbuf_rd.beat,
+             s,
+             "its channel"
+             ));
       end else begin
         n_cut_reads++;
+        if (!slots[s].meta.lat) n_cut_bulk++;
         n_cut_wbeats[wbeats_at(s, cyc)]++;
       end
     end
+    last_rd_cyc = cyc;
+    last_rd_ch  = ch;
     identify(slots[s].pkt_id, $sformatf("read of slot %0d", s));
     if (LBANK_W'(int'(pack_lbuf_rd.beat) + int'(slots[s].rot)) != lbuf_pack_rd_bank) begin
       fail($sformatf(

@@ -9,8 +9,9 @@
 // from the design. copy_mode selects the copy packer (ut_pack with COPY = 1): one copy
 // descriptor per packet in the copy order, no latency-class order; cl_lane the latency copy
 // lane's instance (every slot latency class, read enable high), else the bulk copy lane's
-// (no latency-class slot, read enable low at random). A latency-class slot shows its
-// leading written beats (wbeats) and may be read as they land (cut-through). No logic.
+// (no latency-class slot, read enable low at random). Every slot but a bulk copy slot shows
+// its leading written beats (wbeats); a latency-class slot may be read as they land, an
+// egress bulk slot so only in a read stream (cut-through). No logic.
 package tb_pack_pkg;
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -119,7 +120,8 @@ package tb_pack_pkg;
   // instance: no latency-class slot, lbuf_pack_rd_en low in random runs of cycles
   bit cl_lane;
   int unsigned k_rd_en_pct;  // cycles starting with lbuf_pack_rd_en high (100: tied high)
-  int unsigned n_cut_reads;  // reads of a latency-class slot that was not ready
+  int unsigned n_cut_reads;  // reads of a slot that was not ready
+  int unsigned n_cut_bulk;  // those of a bulk (not latency-class) slot
   int unsigned n_cut_wbeats[BURST_BEATS + 1];  // those reads by the leading beats written
   int unsigned n_rd_en_waits;  // cycles a readable beat in its bank waited for the read enable
   // knobs
