@@ -188,13 +188,14 @@ Landing buffer to egress packer
    named in the previous cycle (the packer names its next cycle's channel), its presence,
    readiness and metadata, with every event of that cycle. After a pop in cycle X the head
    shown in X+1 is the next slot. ``meta.err`` and ``meta.err_beat`` of a ready slot are
-   final (every beat has landed). ``wbeats``: for a latency-class slot the number of its
-   leading beats written in the array, else 0 (cut-through, copy path below).
+   final (every beat has landed). ``wbeats``: for every slot but a bulk copy slot the
+   number of its leading beats written in the array, else 0 (cut-through, copy path below).
 
 ``pack_lbuf_rd_valid``, ``pack_lbuf_rd``, ``lbuf_pack_rdata_valid``, ``lbuf_pack_rdata``
    One beat read per cycle, beat ``b`` of the head slot only when the slot is ready or
-   ``b < wbeats`` (a latency-class slot is read as its beats land); the data returns
-   ``LBUF_RD_LAT`` cycles later, in request order. A consumer read never waits. The egress
+   ``b < wbeats`` (a latency-class slot is read as its beats land, a bulk egress slot only
+   in the egress packer's read stream: a read of the packet in the cycle before); the data
+   returns ``LBUF_RD_LAT`` cycles later, in request order. A consumer read never waits. The egress
    packer has no read enable (``ut_pack``'s ``lbuf_pack_rd_en`` is tied high there).
 
 ``pack_lbuf_pop_valid``, ``pack_lbuf_pop_chan``
@@ -402,16 +403,16 @@ its head register, as the egress packer does.
    their slots through one port of its free list. A consumer that popped later than its last
    read (which the egress interface allows) would break this: the copy lanes must not.
 
-Cut-through of latency-class slots (``slot_head_t.wbeats``, ``BEAT_W + 1`` bits). For a slot
-with ``meta.lat`` = 1 (an egress latency-class burst or a latency-class copy burst) a head
-register shows ``wbeats``, the number of the slot's leading beats that are written in the
+Cut-through (``slot_head_t.wbeats``, ``BEAT_W + 1`` bits). For every slot but a bulk copy
+slot (``meta.lat`` = 1, or an egress slot) a head register shows ``wbeats``, the number of the slot's leading beats that are written in the
 array: beats 0 to ``wbeats - 1`` are in their banks. A beat still waiting in a bank's write
 queue is not counted, nor is any beat after it, even if written (the banks write in arrival
 order per bank, not per slot). A write performed in cycle W counts in the head register
-shown in W+1. For slots with ``meta.lat`` = 0 ``wbeats`` is 0. A consumer reads beat ``b``
-of its head slot when ``ready`` is high or ``b < wbeats``: so the latency copy lane and the
-egress consumer read a latency-class slot's beats as they land, and bulk slots keep the
-per-burst ready. ``meta.err`` and ``meta.err_beat`` shown for a slot that is not yet ready
+shown in W+1. For a bulk copy slot ``wbeats`` is 0. A consumer reads beat ``b`` of its
+head slot when ``ready`` is high or ``b < wbeats``: so the latency copy lane and the egress
+consumer read a latency-class slot's beats as they land; the egress packer reads a bulk
+slot below ``wbeats`` only in a read stream (it read a beat of the packet in the cycle
+before), else once the slot is ready, and the bulk copy lane keeps the per-burst ready. ``meta.err`` and ``meta.err_beat`` shown for a slot that is not yet ready
 are the first failing response among the beats landed so far: a beat is written only after
 it landed and beats land in order, so the code of every beat up to ``wbeats - 1`` is known;
 they are final once the last beat is written. The packer takes a beat's code from them at

@@ -203,9 +203,10 @@ line:
 - ``pack``: the packer ``ut_pack``, egress instance on seeds 1 to 4, copy instance of the
   bulk copy lane (``+UT_PACK_COPY``) on seeds 11 to 14 and of the latency copy lane
   (``+UT_PACK_COPY +UT_PACK_CL``) on seeds 22, 23, 25 and 26, in both configurations, written
-  from the packer's specification (:doc:`units/pack`). Latency-class slots (the egress
-  instance's latency-class channel, every slot of the latency copy lane) land beat by beat
-  and may be read below their ``wbeats`` before they are ready (cut-through); the bulk copy
+  from the packer's specification (:doc:`units/pack`). Slots land beat by beat; the egress
+  instance's slots and the latency copy lane's may be read below their ``wbeats`` before they
+  are ready (cut-through; a bulk egress slot only in a read stream, the cycle after a read of
+  the same channel), the bulk copy lane's only once ready; the bulk copy
   lane's read enable is low in random runs of cycles (LCP-04). A model of the landing buffer and the sequencer side
   (packet orders, head look-up, read data, pops, drain frees, the sequencer's idle signal) and
   an egress sink with random and long TREADY stalls; an independent byte-queue model per channel

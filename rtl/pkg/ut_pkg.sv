@@ -401,7 +401,7 @@ package ut_pkg;
     logic [SLOT_W-1:0]  slot;
     slot_meta_t         meta;
     logic [LBANK_W-1:0] rot;      // bank of the slot's beat 0 (bank rotation)
-    logic [BEAT_W:0]    wbeats;   // latency-class slot: leading beats in the array, else 0
+    logic [BEAT_W:0]    wbeats;   // leading beats in the array; 0 for a bulk copy slot
   } slot_head_t;
 
   // Consumer read of one landing-buffer beat; data returns LBUF_RD_LAT cycles later.

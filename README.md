@@ -27,7 +27,7 @@ known issues; the version is not signed off while that list holds misses.
                                             [rate: token buckets] --> [sched] --+ | bursts
                                                                                 | v  | plans
  data AR <----------------------------------------------------- [rd: 32 bursts]      |
- data R  --> [lbuf: banked SRAM, slots, per-burst ready, cut-through of latency slots]   |
+ data R  --> [lbuf: banked SRAM, slots, per-burst ready, cut-through reads]             |
         | egress packet orders      | bulk copy order        | latency copy order     |
         v                           v                        v                        v
    [pack: egress]            [pack: bulk copy]        [pack: latency copy]   [fill generators]
@@ -71,8 +71,9 @@ known issues; the version is not signed off while that list holds misses.
   issue (RREADY high out of reset, however long the sink stalls), ARID = channel, banked
   one-port SRAM read by three consumers (egress, bulk copy lane, latency copy lane; the two
   copy lanes share the copy bank phase, the latency lane first in every cycle), per-burst
-  ready for bulk slots and cut-through reads of latency-class slots as their beats are
-  written, first-failing-beat error capture; slots counted in three pools with head
+  ready for bulk copy slots, cut-through reads of latency-class slots as their beats are
+  written and of bulk egress slots within the egress packer's read stream, so no doorbell
+  phase costs a bank rotation, first-failing-beat error capture; slots counted in three pools with head
   reserves; four packet orders (bulk and latency-class egress, bulk and latency-class copy).
 - Packers and egress port: pipelined 64-lane byte rotator, gather descriptors of one packet
   joined without gaps, TKEEP all ones but on the last beat, TLAST only there, outputs from
