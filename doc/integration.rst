@@ -54,10 +54,32 @@ Clocks and the crossing
 -----------------------
 
 ``clk`` and ``pclk`` are unrelated. The only crossing is the handshake synchronizer of the
-register port (``ut_cdc_handshake``), whose toggles pass ``ut_sync_bit`` two-flop
-synchronizers; its request and response buses are held stable while the toggles cross.
-``syn/ut_dma_top.sdc`` declares the clocks asynchronous. The synchronizer flops are behind
-``ut_sync_bit``, which an integrator replaces with the library's synchronizer cell.
+register port (``ut_cdc_handshake``), whose levels pass ``ut_sync_bit`` two-flop
+synchronizers and whose resets pass ``ut_reset_sync``. Its request and response buses are
+not synchronized: each is loaded on the source edge that toggles its level and captured in
+the destination domain two destination-clock edges after the first synchronizer flop has
+taken the level (the request bus through the register bank's address decode into the
+bank's first stage, the response bus into the APB read data and PSLVERR registers), and it
+stays unchanged until the transfer after it, which starts only once the handshake has
+returned to zero both ways.
+
+``syn/ut_dma_top.sdc`` therefore declares no clock group. Its exceptions for the crossing:
+
+- false paths from the other clock into the synchronizer flops (the register ``sync_q`` of
+  ``ut_sync_bit``: the first flop of each level synchronizer, and both flops of each reset
+  synchronizer, whose asynchronous reset comes from the other domain);
+- every other path between the clocks (the two buses) bounded by one period of the
+  capturing clock, from the launching flop's clock pin to the capturing flop with its setup
+  time and without clock latency (``set_max_delay -ignore_clock_latency``, OpenSTA's form of
+  ``-datapath_only``): the second period of the two is the margin for the skew between the
+  two clock trees and for the synchronizer's sampling;
+- no hold check between the clocks (false paths for hold): the buses are stable around
+  every capture by the handshake.
+
+The synchronizer flops are behind ``ut_sync_bit``, which an integrator replaces with the
+library's synchronizer cell. The SDC finds them by their register name (``sync_q``); with a
+library cell in their place, the false paths are set on that cell's first stage (and its
+reset) instead, and the bound on the buses stays, as the buses pass no synchronizer.
 
 Resets
 ------
@@ -105,9 +127,25 @@ macros; smaller arrays and simulation use the behavioral models of the wrappers.
 Constraints
 -----------
 
-``syn/ut_dma_top.sdc``: ``clk`` 2,000 ps, ``pclk`` 10,000 ps, asynchronous clock groups,
-input and output delays of 30 % of the period on every port of each domain, reset inputs
-untimed (synchronized inside).
+``syn/ut_dma_top.sdc``, the constraints of ``ut_dma_top``:
+
+- clocks: ``clk`` 2,000 ps, ``pclk`` 10,000 ps;
+- every port but the clocks, against the clock of its domain (the APB ports and ``presetn``
+  against ``pclk``, all others against ``clk``): a maximum input or output delay of 30 % of
+  the period (``io_fraction``, the share of the period taken outside the block), and a
+  minimum input and output delay of 0 (``hold_time``): an input may change from the clock
+  edge at the port on, and an output must not change before it. An integration with other
+  figures sets its own, for setup and hold;
+- resets: ``rst_n`` and ``presetn`` are false paths. Their only loads are the asynchronous
+  resets of the two reset synchronizers (assertion asynchronous by design); the deassertion
+  reaches the domain only from each synchronizer's last flop, and that path, to every reset
+  flop of the domain, is timed (recovery and removal);
+- the crossing: the exceptions of the section above, no clock group.
+
+Every exception has its reason in the file. The same file constrains a unit of the design
+synthesized or laid out as its own top (see :doc:`synthesis`): a unit's ports, its reset
+inputs included, then have the port budgets of the synthesis page, and only the reset ports
+of ``ut_dma_top`` are false paths.
 
 Software
 --------

@@ -15,23 +15,60 @@ of ``syn/ut_dma_top.sdc``. From the repository root:
 
 Each run synthesizes ``ut_dma_top`` (Yosys with the slang frontend, flattened, mapped to
 the RVT cells of the slow corner) and then runs ``syn/report.tcl`` on the synthesized
-netlist: cells, area and macros, and setup timing at the slow corner (WC) with ideal
-clocks and no wire parasitics, on data pins only (recovery and removal checks are off
-before placement, as the reset nets are not yet buffered), with the number of endpoints
-under 300 ps of setup slack and the worst path of each distinct pair of start and end
-among every one of them (or among the 5,000 worst endpoints, where fewer are under 300 ps).
-The report is ``build/syn/<configuration>/reports/asap7/ut_dma_top/base/syn_synth.rpt``.
+netlist: cells, area and macros; setup timing at the slow corner (WC) with ideal clocks and
+no wire parasitics, with the number of endpoints under 300 ps of setup slack and the worst
+path of each distinct pair of start and end among every one of them (or among the 5,000
+worst endpoints, where fewer are under 300 ps); recovery and removal at the same corner,
+each on a line of its own (the reset nets are not buffered before placement, so these two
+are not layout figures); and the constraint checks below, any of which fails ``make
+synth``. The report is
+``build/syn/<configuration>/reports/asap7/ut_dma_top/base/syn_synth.rpt``.
 
 Constraints (``syn/ut_dma_top.sdc``): ``clk`` 2,000 ps (500 MHz), ``pclk`` 10,000 ps
-(100 MHz), the requirement's figures. Every port but the clocks has an input or output
-delay of 30 % of the period of its domain (the APB ports and ``presetn`` against ``pclk``,
-all others against ``clk``), so a path from a port to a flop or from a flop to a port has
-70 % of the period. The SDC has two exceptions, each with its reason in the file: the two
-clocks are asynchronous groups (the only crossing is the handshake synchronizer of the
-register port, whose buses are held stable while its toggles cross two-flop
-synchronizers), and the reset inputs are false paths (asynchronous assertion, synchronized
-inside; the deassertion is timed from the synchronizer's last flop). No path is excluded
-and the clock is not relaxed.
+(100 MHz), the requirement's figures. Every port of ``ut_dma_top`` but the clocks has a
+maximum input or output delay of 30 % of the period of its domain (``io_fraction``; the
+APB ports and ``presetn`` against ``pclk``, all others against ``clk``), so a path from a
+port to a flop or from a flop to a port has 70 % of the period, and a minimum input and
+output delay of 0 (``hold_time``: an input may change from the clock edge at the port on,
+an output must not change before it). A unit synthesized or laid out as its own top has
+the port budgets of the layout section instead. The exceptions, each with its reason in
+the file:
+
+- Resets: ``rst_n`` and ``presetn`` of ``ut_dma_top`` are false paths. Their only loads
+  are the asynchronous resets of the two reset synchronizers; the deassertion reaches a
+  domain's flops only from its synchronizer's last flop, and that path is timed to every
+  reset flop (recovery and removal). A unit's ``rst_n`` (and ``presetn`` of ``ut_regs``)
+  is that synchronizer's output: an input with its port budget, not a false path.
+- The crossing of the register port (``ut_cdc_handshake``), the only one; no clock group.
+  Paths from the other clock into a synchronizer flop (``ut_sync_bit``'s register
+  ``sync_q``: the first flop of each level synchronizer, both flops of each reset
+  synchronizer) are false paths: that flop samples at any phase and the flop after it
+  gives it a cycle to resolve. Every other path between the clocks is bounded by one period
+  of the capturing clock, from the launching flop's clock pin to the capturing flop with
+  its setup time and without clock latency (``set_max_delay -ignore_clock_latency``;
+  OpenSTA has no ``-datapath_only``): the request and response buses are loaded on the
+  edge that toggles their level and captured two destination edges after the first
+  synchronizer flop takes the level (the request bus through the register bank's address
+  decode into its stage-1 registers, the response bus into the APB read data and PSLVERR
+  registers), so the second period is the margin for the skew between the two clock
+  trees and the synchronizer's sampling. No hold check between the clocks (false paths for
+  hold): a bus changes only at a transfer's start or acknowledge, and a transfer starts
+  only after the one before has returned to zero both ways.
+
+No other path is excluded and the clock is not relaxed.
+
+Constraint checks of ``syn/report.tcl`` (``make synth`` and ``make pnr``), each a ``pass:``
+or ``FAIL:`` line of the report; a failed one fails the run:
+
+- port hold budget: every input port but the clocks has a minimum input delay of
+  ``hold_time`` and every output port a minimum output delay of minus ``hold_time``, as the
+  timer holds them (read from its own ``write_sdc`` of the constraints it has loaded);
+- reset release: every asynchronous set or reset pin of a flop that is not tied off has a
+  recovery and a removal check at each corner of the stage, the synchronizers' flops
+  excepted (their reset may come from the other domain or from a top-level reset port);
+- crossing: for each pair of clocks, every flop input of the one clock in the fanout of
+  the other clock's flops, a synchronizer flop's excepted, has a timed path from the other
+  clock, each bounded by a maximum delay of at most one period of the capturing clock.
 
 In the path tables, *depth* is the number of cells on the path between the start flop (or
 input port) and the end flop (or output port), buffers included; *start* and *end* are the
@@ -39,6 +76,40 @@ registers, with bus bits and per-channel instances merged, so each row is a dist
 
 Results
 -------
+
+Constraint checks, revision ``3c3a0f7``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run with ``NUM_CORES=2`` on revision ``3c3a0f7`` (the constraints above and the port
+budget table of ``20d9651``), one run at a time on a shared machine. *Before*: the same
+report on the constraints of revision ``37a325e`` (an asynchronous clock group between
+``clk`` and ``pclk``, the reset ports false paths in every run, top-level port delays
+without ``-min``): for ``ut_regs`` and ``ut_desc_fetch_ctx`` a run of that revision's files
+(its SDC and port budget table) with this report; for ``ut_dma_top`` this report on this
+revision's synthesized netlist with that SDC (synthesis reads only the period from it).
+
+=====================================  ===========================  ===========================  ===========================
+Run                                    Port hold budget             Reset release                Crossing
+=====================================  ===========================  ===========================  ===========================
+``make synth CONFIG=link-bringup``     pass; before FAIL (832       pass (4,634 pins); before    pass (102 and 33 flop
+                                       ports at 600 to 3,000 ps)    pass                         inputs); before FAIL (0)
+``make synth ... UNIT=ut_regs``        pass; before pass            pass (2,221 pins); before    pass (102 and 33); before
+                                                                    FAIL (2 timed)               FAIL (0)
+``make pnr UNIT=ut_desc_fetch_ctx``    pass; before pass            pass (7 of 7, both           (one clock)
+                                                                    corners); before FAIL (0
+                                                                    of 7)
+``make pnr UNIT=ut_regs``              pass                         pass (2,221, both corners)   pass (102 and 33)
+=====================================  ===========================  ===========================  ===========================
+
+The layout of ``ut_regs`` was not run on the earlier constraints. The link-bringup top
+level of this run: 264,801 cells, area 36,600.7 um2, WC setup worst
+slack +259.3 ps (684 endpoints under 300 ps), WC recovery -26,513.7 ps on 4,626 of its 4,646
+reset pins (the core reset net, one driver for all of them and not buffered before
+placement), WC removal +63.6 ps; Yosys 18 minutes 45 seconds, 2.29 GB peak. The crossing's
+worst slack against its bound: +1,568.3 ps from ``pclk`` to ``clk`` (the request bus through
+the bank's address decode), +9,822.9 ps from ``clk`` to ``pclk``. ``ut_regs`` alone, after
+synthesis: removal -42.8 ps on its 2,233 reset pins (the reset input at the clock edge, no
+buffer yet), not a layout figure; after layout it is +34.8 ps (below).
 
 Run on revision ``87acb3a`` (the ECC and CRC32C RTL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1339,11 +1410,12 @@ link-bringup setting file (``syn/link-bringup/config.mk``) and the one SDC
    python3 scripts/pnr_table.py     # the two tables below, from the units' reports
 
 ``make pnr`` runs the flow through floorplan, placement, clock tree, global and detailed
-routing, fill and the final extraction, then ``syn/report.tcl`` on the final layout: setup
-and hold at the slow (WC) and fast (BC) corners with the extracted parasitics and
-propagated clocks, recovery and removal checks on, the router's DRC count and whether every
-net is routed. It fails on a negative slack, a DRC violation, an unrouted net, or a missing
-DRC report. The report is
+routing, fill and the final extraction, then ``syn/report.tcl`` on the final layout: setup,
+hold, recovery and removal at the slow (WC) and fast (BC) corners with the extracted
+parasitics and propagated clocks (setup and hold on data checks, recovery and removal on
+lines of their own), the constraint checks of the section above, the router's DRC count and
+whether every net is routed. It fails on a negative slack of any of the four, a failed
+constraint check, a DRC violation, an unrouted net, or a missing DRC report. The report is
 ``build/syn/link-bringup-<unit>/reports/asap7/<unit>/base/syn_route.rpt``; the run folder
 also gets ``revision.txt``, the commit at the start of ``make pnr`` (with ``+`` when
 ``rtl/`` or ``syn/`` differed from it; a later ``make pnr`` in the same folder rewrites it,
@@ -1412,8 +1484,10 @@ with its hierarchy by the flow's resizer (``syn/budget_size.tcl``: ``repair_desi
 each kept unit blind to the loads and paths outside it (one flop output of
 ``ut_chan_ctl``'s command vector drove 46 loads in four units through one ``INVx1``, 211
 ps); and timed as a whole by OpenSTA (``syn/budget.tcl``) at the slow corner with ideal
-clocks and no wires, with the SDC of ``ut_dma_top`` and no recovery or removal check (the
-resets are false paths in the unit layouts). Every arc of a net from
+clocks and no wires, with the SDC of ``ut_dma_top`` and recovery and removal checks on
+(both steps), so that a unit's reset input, driven by a reset synchronizer of
+``ut_dma_top``, has an arrival and a required time (its recovery check) and is budgeted
+like a data input. Every arc of a net from
 a unit's pin to another unit's pin carries a reserve of 40 ps (``SYN_WIRE_PS``: the output
 buffer and the input buffer that the flow puts on every port of a unit layout, and the
 pins' wires). For each unit pin bit on a net between units the timer gives the latest
@@ -1435,11 +1509,13 @@ clock-to-output time, stretched) and its destination input a large input budget;
 combinational output, or a path from a unit's input to its output, gets its share from the
 same stretch (``syn/link-bringup/port_budgets.tcl`` lists every pin bit's *t*). A pin on a
 path longer than the period (*D* > T) gets the same formula, which then shrinks its
-segments: such a pin cannot meet its budget in both units, and it is listed below. A pin on
-a top-level port of ``ut_dma_top`` keeps the top level's port delay (30 % of its domain's
-period, the block's environment); a reset input (a false path), a pin with no driver or no
-load across the boundary, and a pin that the timer leaves without a time are given that
-delay too and are counted in the table below.
+segments: such a pin cannot meet its budget in both units, and it is listed below. T is the
+period of the pin's clock (``pclk`` for the APB names of the SDC, such as ``presetn`` of
+``ut_regs``, ``clk`` for the others). A pin on a top-level port of ``ut_dma_top`` keeps the
+top level's port delay (30 % of its domain's period, the block's environment); a pin with
+no driver or no load across the boundary, and a pin that the timer leaves without a time,
+are given that delay too and are counted in the table below. A unit's reset input left
+without a time (no recovery check reached it) makes ``scripts/pnr_budget.py`` fail.
 
 Clock. The budget timing has ideal clocks; in a unit layout the clock reaches the flops one
 insertion delay after the unit's clock pin (75 ps in the ``ut_chan_ctl`` layout). The SDC
@@ -1466,11 +1542,61 @@ unit layouts see neither), wires between units beyond the reserve, and skew betw
 flops of two units beyond what the reference flop stands for (the assembled design's
 clock tree is not built).
 
-The committed table is now that of revision ``df3c8db`` (longest path between units
-2,032.4 ps with the reserves, 4 ports over the period: see the misses below); no unit was
-laid out on it. The layouts of the Results below on the ECC and CRC32C RTL were run
-against the table before it, which this paragraph and the two lists after it describe.
-That table was written by ``make pnr-budgets NUM_CORES=2`` on revision
+The committed table is that of revision ``20d9651`` (``make pnr-budgets NUM_CORES=2``;
+the constraints of this page, the reset inputs budgeted). The sizing took the budget
+synthesis from a worst setup slack of -27,945.9 ps (the recovery of the unbuffered core
+reset, below) to -36.5 ps, with 178 endpoints still failing (``repair_timing`` stopped short
+of its aim). With the reserves, the longest path between units is 2,177.0 ps (through the
+copy packers' ``pack_egr_beat[26]``), and 10 unit ports are on paths longer than the
+period: ``ut_chan_ctl`` ``ctl_all_cmd`` (out) into ``ut_pack_COPY_1`` (in), that unit's
+``pack_egr_beat`` and ``pack_egr_valid`` (out), ``ut_wr_eng`` ``cl_wr_beat`` and
+``cp_wr_beat`` (in) and ``wr_cl_ready``, ``wr_cp_ready`` and ``wr_seq_plan_pop`` (out), and
+``ut_xfer_seq`` ``wr_seq_plan_pop`` (in).
+
+Reset inputs in this table. The budget synthesis does not buffer the core reset: one
+``CKINVDCx20`` after the core reset synchronizer drives every reset pin of the design (the
+sizing's ``repair_design``, without placement, only resizes that driver; a trial with a
+fanout limit of 16 found 15 fanout violations in the hierarchical netlist and inserted no
+buffer), and its arrival at the unit loads is 1,466.7 ps. The rule therefore gives a
+unit's ``rst_n`` *t* = 0.9313 where its reset reaches only flops (required time 1,891.8
+ps: ``ut_chan_ctl``, ``ut_desc_fetch_ctx``, ``ut_egress``, ``ut_lbuf_pkt``,
+``ut_desc_fetch_asm``) and 0.7634 in the other units (1,545.4 ps), and ``presetn`` of
+``ut_regs`` 0.8542 of the ``pclk`` period: a unit with 0.9313 has 137 ps for its reset
+input buffer, its reset tree and the recovery time. The distribution of the reset in the
+assembled design is a buffer tree that the budget synthesis does not have, so these
+budgets put the whole distribution before the unit pins.
+
+Per unit, of its pin bits in this table (the clock pins counted as top-level inputs): on
+nets between units (the reset inputs included), on top-level ports, and given the top
+level's delay as unused (no load or no driver across the boundary) or untimed:
+
+=======================  ========  =============  =========  =============
+Unit                     Pin bits  Between units  Top level  Unused/untimed
+=======================  ========  =============  =========  =============
+``ut_chan_ctl``          766       71             1          694
+``ut_sched``             437       80             1          356
+``ut_desc_fetch_ctx``    8         6              2          0
+``ut_ingress``           612       119            80         413
+``ut_egress``            250       127            77         46
+``ut_lbuf_pkt``          42        39             1          2
+``ut_rd_eng``            366       184            136        46
+``ut_desc_fetch_walk``   595       227            66         302
+``ut_pack``              328       283            1          44
+``ut_pack_COPY_1``       328       200            1          127
+``ut_lbuf_slots``        257       219            1          37
+``ut_regs``              1,443     1,135          94         214
+``ut_desc_fetch_store``  1,455     1,018          1          436
+``ut_xfer_seq``          1,363     927            1          435
+``ut_cpl``               1,300     885            145        270
+``ut_lbuf_banks``        301       276            1          24
+``ut_desc_fetch_asm``    1,023     550            69         404
+``ut_wr_eng``            1,251     642            146        463
+=======================  ========  =============  =========  =============
+
+The layouts of the Results below on the ECC and CRC32C RTL were run against an earlier
+table, which the next paragraph and the lists after it describe, with the constraints of
+before this page's: a unit's reset input was a false path (no recovery or removal check
+in a unit layout) and had the top level's delay in the table. That table was written by ``make pnr-budgets NUM_CORES=2`` on revision
 ``87acb3a`` (the RTL with the ECC and the inline CRC32C; the table of ``bf3ae55`` before it
 lacked their ports in 13 of the 18 units, and the SDC stops on a port bit without an
 entry). The sizing took the budget synthesis from a worst setup slack of -33.7 ps to no
@@ -1489,9 +1615,9 @@ listed as misses with the layouts below):
   arbitration (``ut_lbuf_banks`` ``rd_valid``): 2,001.0 ps, 1.0 ps over the period (the
   chain of the bullet under Misses and proposals).
 
-Per unit, of its pin bits (the clock pins counted as top-level inputs): on nets between
-units, on top-level ports, and given the top level's delay as unused (no load or no driver
-across the boundary), reset, or untimed:
+Per unit, of its pin bits in that table (the clock pins counted as top-level inputs): on
+nets between units, on top-level ports, and given the top level's delay as unused (no load
+or no driver across the boundary), reset, or untimed:
 
 =======================  ========  =============  =========  ====================
 Unit                     Pin bits  Between units  Top level  Unused/reset/untimed
@@ -1608,13 +1734,62 @@ libraries have (one ``XOR2x2`` arc: 22.7 ps at BC, 51.7 ps at WC), so the BC fig
 those cells are fast-corner delays; the other sizes were not checked one by one, and the
 check was not repeated on the layouts below.
 
-Reset. A unit's ``rst_n`` is an input port and, as in the top level, a false path, so no
-recovery or removal check is timed inside a unit; in the top level the reset synchronizers
-of ``ut_dma_top`` drive these nets, and their recovery and removal paths are timed only by
-a layout of the top level.
+Reset. A unit's ``rst_n`` (and ``presetn`` of ``ut_regs``) is an input port with its port
+budget, maximum input delay *t* T and minimum input delay 0 from the reference flop like
+any input: the flow buffers it, and the report times the release of every reset flop of
+the unit (recovery and removal) at both corners. In the top level the reset synchronizers
+of ``ut_dma_top`` drive these nets; their paths to the unit pins are in the budgets
+(``syn/budget.tcl`` times them), not in a layout. Only the reset ports of ``ut_dma_top``
+are false paths.
 
 Results
 ~~~~~~~
+
+On the constraints of this page and the port budget table of ``20d9651`` (the reset inputs
+budgeted and timed, the crossing bounded): ``make pnr UNIT=<unit> NUM_CORES=2`` on revision
+``3c3a0f7``, one layout at a time; the tables are the output of ``python3
+scripts/pnr_table.py ut_desc_fetch_ctx ut_regs`` (worst slack / total negative slack in ps,
+and for recovery and removal the number of timed endpoints):
+
+=====================  =============  ==============  ==========  ===  ======  ========  ======  ===========
+Unit                   Cells (synth)  Cells (layout)  Area (um2)  DRC  Routed  Run time  Memory  Revision
+=====================  =============  ==============  ==========  ===  ======  ========  ======  ===========
+``ut_desc_fetch_ctx``  40             66              8.0         0    yes     3 min     0.9 GB  ``3c3a0f7``
+``ut_regs``            16,736         19,887          2,595.4     0    yes     101 min   6.0 GB  ``3c3a0f7``
+=====================  =============  ==============  ==========  ===  ======  ========  ======  ===========
+
+=====================  ===========  ============  =============  ============
+Unit                   WC setup     BC setup      WC hold        BC hold
+=====================  ===========  ============  =============  ============
+``ut_desc_fetch_ctx``  +26.9 / 0.0  +101.3 / 0.0  +35.4 / 0.0    +19.6 / 0.0
+``ut_regs``            -1.5 / -1.5  +27.1 / 0.0   -13.0 / -25.9  -7.1 / -14.2
+=====================  ===========  ============  =============  ============
+
+=====================  ====================  ====================  ===================  ===================
+Unit                   WC recovery           BC recovery           WC removal           BC removal
+=====================  ====================  ====================  ===================  ===================
+``ut_desc_fetch_ctx``  +55.0 / 0.0 (7)       +96.2 / 0.0 (7)       +57.3 / 0.0 (7)      +25.8 / 0.0 (7)
+``ut_regs``            +103.3 / 0.0 (2,233)  +271.8 / 0.0 (2,233)  +34.8 / 0.0 (2,233)  +19.6 / 0.0 (2,233)
+=====================  ====================  ====================  ===================  ===================
+
+- ``ut_desc_fetch_ctx``: clean. Its ``rst_n`` has *t* = 0.9313 (input delay 1,862.6 ps);
+  the worst recovery path is the input, three hold buffers that the flow's hold repair put
+  on it for removal, and a fanout of 7 (+55.0 ps WC).
+- ``ut_regs``: every net routed, 0 DRC, recovery and removal clean at both corners (worst
+  recovery from ``rst_n``, *t* 0.7634, into ``u_bank.u_grp.log_index_q[19]``; worst removal
+  from ``rst_n`` at WC and from ``presetn`` into the acknowledge synchronizer at BC), every
+  constraint check passing, the crossing at +1,449.6 ps (``pclk`` to ``clk``) and +9,801.2
+  ps (``clk`` to ``pclk``) against its bound. It fails ``make pnr`` on one pair of inputs:
+  ``all_regs_ecc_evt[204]`` and ``[205]`` (the write engine's ECC events, *t* 0.9700 and
+  0.9687: the write engine's logic before its output takes most of the period) through one
+  input buffer into ``u_bank.u_ecc.ev_halt_chan_s1[7]`` and ``ev_halt_s1[7]``: WC setup
+  -1.5 ps, and WC hold -13.0 ps (BC -7.1 ps) against the minimum input delay of 0 from the
+  reference flop, whose clock arrives 8.5 ps before the capturing flop's. The hold repair
+  cannot add delay on a path without setup slack. The budgets of these two pins are those
+  of the earlier table as well (0.9688); ``ut_regs`` had not been laid out before.
+
+The layouts below were run on the constraints before this page's (a unit's reset input a
+false path, so no recovery or removal check was timed in them, and the crossing untimed).
 
 On the RTL of ``87acb3a`` (the ECC and the inline CRC32C), against the port budget table
 of ``87acb3a``: measured by ``make pnr UNIT=<unit> NUM_CORES=2`` on revision ``0f5ecb5``
@@ -1922,8 +2097,10 @@ Misses and proposals
 What was not run
 ----------------
 
-No unit is laid out on the committed table (``df3c8db``) or on the RTL after ``87acb3a``.
-On the RTL of ``87acb3a`` (revisions ``0f5ecb5`` and ``fc6074d``), at the time of this page:
+On the committed table (``20d9651``) and this page's constraints, ``ut_desc_fetch_ctx``
+(clean) and ``ut_regs`` (two input pins failing, Results above) are laid out; no other
+unit. On the RTL of ``87acb3a`` (revisions ``0f5ecb5`` and ``fc6074d``), on the earlier
+constraints, at the time of this page:
 
 - laid out: ``ut_desc_fetch_ctx``, ``ut_sched``, ``ut_egress``, ``ut_ingress``,
   ``ut_lbuf_pkt``, ``ut_rd_eng``, ``ut_desc_fetch_walk`` and ``ut_chan_ctl`` (on
@@ -1950,7 +2127,7 @@ On the RTL of ``87acb3a`` (revisions ``0f5ecb5`` and ``fc6074d``), at the time o
   estimate had -27.3 ps at WC setup, from the input ``seq_wr_desc[1]`` to the output
   ``wr_ingr_desc[1]``.
 - not run: ``ut_lbuf_banks`` (30,616 cells in the budget synthesis), ``ut_regs``
-  (16,601), ``ut_cpl`` (29,700) and ``ut_desc_fetch_asm`` (26,398, never laid
+  (16,601; laid out since on ``3c3a0f7``, above), ``ut_cpl`` (29,700) and ``ut_desc_fetch_asm`` (26,398, never laid
   out to the end): the units past about 15,000 cells need 5 to 7 GB in detailed routing,
   more than the shared machine kept free (two of the runs above were killed for it).
 - not in any layout unit: the logic of ``ut_dma_top`` itself (44,203 cells in the budget
@@ -1960,7 +2137,8 @@ On the RTL of ``87acb3a`` (revisions ``0f5ecb5`` and ``fc6074d``), at the time o
 - ``ut_dma_top`` whole (154,715 cells) and chiplet-io: not laid out.
 - ``make -k pnr`` over the whole list was not run as one command: the units were run one
   by one with ``UNIT=<unit>``, two at a time.
-- Hold, recovery and removal checks, and the fast corner, are not part of ``synth``.
+- Hold checks and the fast corner are not part of ``synth``; its recovery and removal
+  figures are those of unbuffered reset nets.
 
 What a release layout still lacks:
 
