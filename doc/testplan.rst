@@ -1101,8 +1101,9 @@ Channel control
 ``FEA-25``
    :Item: Recovery without a core reset: RUN resumes an ERROR channel at the next descriptor
    :Tests: ``error_resume`` (1) (after an early code), ``req_rderr_halt`` (1) (case 1, after a
-      read error inside a chain; the rest of the chain leaves as a new packet) and
-      ``desc_read_error`` (1) (after a descriptor read error, with a new doorbell): after
+      read error inside a chain; the rest of the chain leaves as a new packet),
+      ``desc_read_error`` (1) (after a descriptor read error, with a new doorbell) and
+      ``desc_read_error_late`` (1) (after a descriptor read error, RUN alone): after
       ERR_LOG.VALID and IRQ_STATUS.ERR are cleared, RUN resumes at the next descriptor, every
       later descriptor completes with its record and bytes (``error_resume`` also reads the
       state RUNNING and ERR_LOG.VALID clear afterwards). RUN also resumes a channel stopped by
@@ -1334,17 +1335,22 @@ Error codes
       ERROR then STOPPED, IRQ_STATUS.ERR and the level line, CPL_IDX = 1, no data-port read;
       after the range is removed and the clears, RUN and a doorbell complete both. DECERR on
       slot 0 with CONT_ON_ERR set: ERR_LOG = RD_DECODE at slot 0, the channel stays RUNNING,
-      no read and no record until a new doorbell fetches the descriptors again.
+      no data read and no record 200 cycles after the error (before the retry interval);
+      after the range is removed a doorbell fetches the descriptors again and they complete.
    :Assertions: ``ut_desc_fetch_chk.a_err_code`` (the code only).
    :Status: top level. ``desc_read_error_late`` (1): SLVERR on a later beat of the 2nd
       descriptor of a fetch of PREFETCH descriptors, then DECERR on the last descriptor of
       the next fetch: ERROR then STOPPED, ERR_LOG code and failing slot, IRQ_STATUS.ERR and
       the level line, FETCH_IDX back at the failing slot, no record and no data read for it
-      and the descriptors after it; RUN alone then fetches nothing within 600 cycles and a
-      doorbell completes the rest (the walker waits for the next doorbell); after the second
-      case an abort and a new ring. Whether the descriptors before the failing one are
-      recorded before STOPPED is logged, not required (the specification leaves the timing
-      open).
+      and the descriptors after it; after the first case, RUN alone (no doorbell): the
+      channel's first descriptor read is the failing slot, within 64 cycles of the end of the
+      CTRL write, no slot before it is read again, and the failing slot and the ones after
+      it complete with their records and bytes (model), FETCH_IDX and CPL_IDX at the end of
+      the fetch, ERR_LOG.VALID clear; after the second case an abort and a new ring. Whether
+      the descriptors before the failing one are recorded before STOPPED is logged, not
+      required (the specification leaves the timing open). Not tested at top level: the
+      CONT_ON_ERR retry at the retry interval without a doorbell (its timing is asserted by
+      ``ut_desc_fetch_walk_chk``).
 
 ``ERR-11``
    :Item: A completion or MSI write error writes no record and sets GERR.CPL_WRITE or

@@ -2,10 +2,13 @@
 // clear): the first beat of descriptor 1 answers SLVERR; specified: no record for it (a
 // descriptor read error writes none), ERR_LOG = RD_SLAVE with its ring slot, ERROR and then
 // STOPPED, IRQ_STATUS.ERR, nothing of it or of the descriptor after it is read on the data
-// port, CPL_IDX counts only the record before it. The fetcher waits for the next doorbell:
-// after the clears, RUN and a doorbell fetch both again and they complete. Case 2
-// (CONT_ON_ERR set): DECERR on a descriptor gives RD_DECODE in ERR_LOG, the channel stays
-// RUNNING and writes no record; a doorbell after the error range is gone completes it.
+// port, CPL_IDX counts only the record before it. After the clears, RUN fetches both again
+// from the failing slot (Descriptor fetcher, "Rollback and retry"), and a doorbell follows
+// at once: they complete (which of the two starts the fetch is not checked here;
+// desc_read_error_late checks RUN alone). Case 2 (CONT_ON_ERR set): DECERR on a descriptor
+// gives RD_DECODE in ERR_LOG, the channel stays RUNNING and writes no record within 200
+// cycles (the retry interval is about 4,096 cycles); a doorbell after the error range is
+// gone fetches it again and it completes.
 class ut_test_desc_read_error extends ut_test_base;
   function new(ut_env env);
     super.new(env, "desc_read_error");
@@ -65,7 +68,7 @@ class ut_test_desc_read_error extends ut_test_base;
             ex[1].recorded,
             ex[2].recorded)
     ));
-    // recovery: RUN, then a doorbell
+    // recovery: RUN (which fetches the failing slot again by itself), then a doorbell
     env.dcfg.ranges.delete();
     env.sw.wr(env.sw.ch_reg(0, CH_ERR_LOG), 32'h1 << ERR_LOG_VALID);
     env.sw.wr(env.sw.ch_reg(0, CH_IRQ_STATUS), 32'h1 << IRQ_STATUS_ERR);

@@ -1,17 +1,33 @@
 // desc_read_error_late: a descriptor read error on a later descriptor of a fetch of PREFETCH
 // descriptors (channel 0, CONT_ON_ERR clear). Specified (Descriptor fetcher, "Assembly and
-// early checks" and "Rollback and retry"; Formats, "Error codes"; Registers, ERR_LOG): each
-// descriptor is classified by itself at its last beat, so the descriptors before the failing
-// one are kept and complete with their records, once; the failing one gets no record, the
-// fetch count returns to the consume count (FETCH_IDX = the failing slot), the descriptors of
-// the fetch after it are discarded, ERR_LOG holds the code of the first failing beat (SLVERR
-// gives RD_SLAVE, DECERR RD_DECODE) and the failing slot, the channel enters ERROR (then
-// STOPPED, IRQ_STATUS.ERR, the level line), and after a read error the fetcher waits for the
-// next doorbell. Case 1: SLVERR on beats after the first of the second descriptor of the
-// fetch; after the range is removed and the clears, RUN alone fetches nothing of the failing
-// slot, a doorbell then completes it and the rest. Case 2: DECERR on the last descriptor of
-// the next fetch; recovery by abort (ring counts back to 0) and a new ring that completes.
+// early checks" and "Rollback and retry"; Formats, "Error codes"; Registers, ERR_LOG and
+// "Error-halt and recovery"): each descriptor is classified by itself at its last beat, so
+// the descriptors before the failing one are kept and complete with their records, once; the
+// failing one gets no record, the fetch count returns to the consume count (FETCH_IDX = the
+// failing slot), the descriptors of the fetch after it are discarded, ERR_LOG holds the code
+// of the first failing beat (SLVERR gives RD_SLAVE, DECERR RD_DECODE) and the failing slot,
+// the channel enters ERROR (then STOPPED, IRQ_STATUS.ERR, the level line), and CTRL.RUN = 1
+// fetches the posted descriptors again from the failing slot with no new doorbell. Case 1:
+// SLVERR on beats after the first of the second descriptor of the fetch; after the range is
+// removed and the clears, RUN alone: the first descriptor read of the channel is the failing
+// slot, within RESUME_BOUND cycles, no slot before it is read again, and the failing slot and
+// the ones after it complete (records and bytes from the model) with no doorbell. Case 2:
+// DECERR on the last descriptor of the next fetch; recovery by abort (ring counts back to 0)
+// and a new ring that completes.
+class ut_desc_read_error_late_log extends ut_axi_observer;
+  ut_axi_burst d_ar[$];  // descriptor-port AR handshakes of channel 0, in order
+
+  virtual function void ar_accepted(string port, ut_axi_burst b);
+    if (port == "desc" && b.id == 0) d_ar.push_back(b);
+  endfunction
+endclass
+
 class ut_test_desc_read_error_late extends ut_test_base;
+  // Cycles from the end of the CTRL.RUN write to the descriptor read of the failing slot:
+  // the resume requests as a doorbell does (Descriptor fetcher, "Rollback and retry"), far
+  // below the retry interval of 4,081 cycles.
+  localparam int RESUME_BOUND = 64;
+
   function new(ut_env env);
     super.new(env, "desc_read_error_late");
   endfunction
@@ -90,10 +106,15 @@ class ut_test_desc_read_error_late extends ut_test_base;
   endtask
 
   virtual task body();
-    ut_exp_desc      ex [$];
-    bit              ok;
-    longint unsigned da;
-    int              kf;
+    ut_desc_read_error_late_log log;
+    ut_exp_desc                 ex    [$];
+    bit                         ok;
+    longint unsigned            da;
+    longint unsigned            t_wr;
+    longint unsigned            t_run;
+    int                         kf;
+    log = new();
+    env.dport.add_observer(log);
     env.mcfg.rd_latency = 20;
     env.sw.setup_chan(0, 5, 1'b0);
     env.sw.setup_irq(0, 1'b1, 1'b0);
@@ -109,7 +130,11 @@ class ut_test_desc_read_error_late extends ut_test_base;
     void'(ut_dv_report::check(
         env.dport.stats.rd_err_beats > 0, $sformatf("%s: case 1: no error beat was sent", name)
     ));
-    // resume: RUN alone fetches nothing of the failing slot (waits for the next doorbell)
+    // resume: RUN alone (no doorbell) fetches the posted descriptors again from the failing
+    // slot: nothing is read in ERROR before RUN; the channel's first descriptor-port read
+    // after RUN is that slot, within RESUME_BOUND cycles of the end of the CTRL write, and
+    // no slot before it is read again
+    log.d_ar.delete();
     env.dcfg.ranges.delete();
     env.sw.wr(env.sw.ch_reg(0, CH_ERR_LOG), 32'h1 << ERR_LOG_VALID);
     env.sw.wr(env.sw.ch_reg(0, CH_IRQ_STATUS), 32'h1 << IRQ_STATUS_ERR);
@@ -117,36 +142,73 @@ class ut_test_desc_read_error_late extends ut_test_base;
     void'(ut_dv_report::check(
         env.sys.irq === 1'b0, $sformatf("%s: case 1: level line high after the clears", name)
     ));
+    void'(ut_dv_report::check(
+        log.d_ar.size() == 0,
+        $sformatf(
+            "%s: case 1: %0d descriptor reads in ERROR before RUN", name, log.d_ar.size())
+    ));
+    log.d_ar.delete();
+    t_wr = env.now();
     env.sw.start(0);
-    env.wait_cycles(600);
-    for (int i = 0; i < kf; i++) begin
+    t_run = env.now();
+    while (log.d_ar.size() == 0 && env.now() - t_run < RESUME_BOUND) env.wait_cycles(1);
+    void'(ut_dv_report::check(
+        log.d_ar.size() > 0,
+        $sformatf(
+            "%s: case 1: no descriptor read within %0d cycles after RUN (no doorbell)",
+            name,
+            RESUME_BOUND)
+    ));
+    if (log.d_ar.size() > 0) begin
+      ut_dv_report::info($sformatf(
+                         "%s: case 1: first descriptor read %0d cycles %s, which took %0d",
+                         name,
+                         log.d_ar[0].accept_cycle - t_wr,
+                         "after the start of the CTRL write",
+                         t_run - t_wr
+                         ));
       void'(ut_dv_report::check(
-          ex[i].recorded,
+          log.d_ar[0].addr == da,
           $sformatf(
-              "%s: case 1: slot %0d before the failing one has no record after RUN",
+              "%s: case 1: first descriptor read after RUN at 0x%0h, expected slot %0d at 0x%0h",
               name,
-              ex[i].index)
+              log.d_ar[0].addr,
+              ex[kf].index,
+              da)
       ));
     end
-    for (int i = kf; i < ex.size(); i++) begin
-      void'(ut_dv_report::check(
-          !ex[i].recorded && ars_of(
-              0, ex[i]
-          ) == 0,
-          $sformatf(
-              "%s: case 1: slot %0d completed after RUN without a doorbell", name, ex[i].index)
-      ));
-    end
-    expect_reg(env.sw.ch_reg(0, CH_FETCH_IDX), 32'(ex[kf].index), "case 1: FETCH_IDX after RUN");
-    env.sw.ring(0);
+    // no doorbell: the failing slot and the ones after it complete (records and bytes
+    // checked by the scoreboards against the model)
     env.wait_quiet(20000, ok);
+    foreach (log.d_ar[i]) begin
+      void'(ut_dv_report::check(
+          log.d_ar[i].addr >= da,
+          $sformatf(
+              "%s: case 1: descriptor read at 0x%0h after RUN, before the failing slot at 0x%0h",
+              name,
+              log.d_ar[i].addr,
+              da)
+      ));
+    end
     foreach (ex[i]) begin
       void'(ut_dv_report::check(
           ok && ex[i].recorded,
           $sformatf(
-              "%s: case 1: slot %0d not completed after the doorbell", name, ex[i].index)
+              "%s: case 1: slot %0d not completed after RUN without a doorbell", name, ex[i].index)
       ));
     end
+    for (int i = kf; i < ex.size(); i++) begin
+      void'(ut_dv_report::check(
+          ars_of(
+              0, ex[i]
+          ) > 0,
+          $sformatf(
+              "%s: case 1: slot %0d at or after the failing one has no data read after RUN",
+              name,
+              ex[i].index)
+      ));
+    end
+    expect_reg(env.sw.ch_reg(0, CH_FETCH_IDX), 32'(PREFETCH), "case 1: FETCH_IDX at the end");
     expect_reg(env.sw.ch_reg(0, CH_CPL_IDX), 32'(PREFETCH), "case 1: CPL_IDX at the end");
     expect_reg(env.sw.ch_reg(0, CH_ERR_LOG), 32'h0, "case 1: ERR_LOG.VALID at the end",
                32'h1 << ERR_LOG_VALID);
