@@ -1375,9 +1375,11 @@ Error codes
       it complete with their records and bytes (model), FETCH_IDX and CPL_IDX at the end of
       the fetch, ERR_LOG.VALID clear; after the second case an abort and a new ring. Whether
       the descriptors before the failing one are recorded before STOPPED is logged, not
-      required (the specification leaves the timing open). Not tested at top level: the
-      CONT_ON_ERR retry at the retry interval without a doorbell (its timing is asserted by
-      ``ut_desc_fetch_walk_chk``).
+      required (the specification leaves the timing open). ``desc_rd_err_resume`` (1, both
+      configurations): SLVERR and DECERR on slot 1, RUN alone after the error-halt, and with
+      CONT_ON_ERR the retry at the interval, each completing slots 1 to 3 with no second
+      doorbell (see its entry above); the retry's timing to the cycle is asserted by
+      ``ut_desc_fetch_walk_chk``.
 
 ``ERR-11``
    :Item: A completion or MSI write error writes no record and sets GERR.CPL_WRITE or
