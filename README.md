@@ -195,13 +195,14 @@ black boxes in `make elab`, its cell models for `make gate` and `make xstart`).
 | Target (requirements)                                 | Measured                | Test          |
 |-------------------------------------------------------|-------------------------|---------------|
 | 64 KiB egress, 100-cycle read latency: 1 beat / cycle | 1,024 beats, 1,024 cyc. | perf_egress   |
+| the same at eight doorbell phases (all four bank phases): first to last beat <= beats + 2 in each | 1,024 beats in 1,024 cycles in each (0fd8341) | perf_egress_phases |
 | doorbell strobe to descriptor AR: at most 4 cycles    | 3 cycles                | perf_doorbell |
 | last desc. R beat to first data AR: at most 4         | 4 cycles                | perf_fetch_to_data |
 | last egress beat to record AWVALID, no batching: <= 3 | 3 cycles                | perf_cpl      |
 | latency class: last desc. R beat to data AR, reads saturated: <= 8 | worst 6 cycles | perf_lat_class |
-| latency class, both directions saturated (MM2S, S2MM, MM2MM on 15 channels): <= 8 | worst 6 cycles (10 saturated samples); first sample after a channel joins the class 6 cycles | lat_class_both |
+| latency class, both directions saturated (MM2S, S2MM, MM2MM on 15 channels): <= 8 | worst 4 cycles (10 saturated samples); first sample after a channel joins the class 4 cycles (0fd8341) | lat_class_both |
 | latency-class one-burst S2MM packet, TLAST to AWVALID, both directions saturated: <= 8 | worst 6 cycles (8 samples) | lat_class_both |
-| latency-class one-burst copy, last R beat to AWVALID, both directions saturated: <= 16 in every sample | worst 15 cycles (11 samples, 8 saturated) | lat_class_both |
+| latency-class one-burst copy, last R beat to AWVALID, both directions saturated: <= 16 in every sample | worst 15 cycles (10 samples, 8 saturated; 0fd8341) | lat_class_both |
 | the same beside a 64 KiB unaligned bulk copy that is issuing: <= 16 in every sample | worst 15 cycles (8 samples); its descriptor's last R beat to data AR worst 4 (target 8, enforced); link-bringup 15 and 4 (4 samples, both enforced) | lat_copy_preempt |
 | the same beside an unaligned bulk copy backed up at every stage (WREADY low, AWREADY-low windows), cycles with an AW presented and AWREADY low left out: <= 16 in every sample | worst 15 cycles (21 samples; 5 with 1 to 17 such cycles, raw worst 23); link-bringup 15 (21 samples, none) | lat_copy_stages |
 | 32 read bursts in flight | 32 (MM2S, MM2MM and the latency class); 30 with MM2S alone, the lending bound | cov_inflight |
