@@ -494,9 +494,10 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              record; after the clears, RUN = 1 alone reads
                                              slot 1 again and slots 1 to 3 complete within
                                              2,000 cycles; CONT_ON_ERR 1 (the read fails
-                                             once): RUNNING, logged, IRQ_STATUS.ERR 0, slots
-                                             1 to 3 complete within 20,000 cycles; no second
-                                             doorbell
+                                             once): RUNNING, logged, IRQ_STATUS.ERR 0, slot
+                                             1 read again 3,968 to 4,224 cycles after the
+                                             error beat (the retry interval of 4,096), slots
+                                             1 to 3 complete; no second doorbell
 ``wr_lat_ahead_s2mm``      1-3    800,000    (``tests_fix.list``) eight S2MM channels (two in
                                              link-bringup), the even ones in the latency
                                              class, one packet per posted buffer; AWREADY

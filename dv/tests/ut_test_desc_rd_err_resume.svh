@@ -14,10 +14,13 @@
 // 3 complete (records and packets checked by the scoreboards against the model), the state is
 // RUNNING and ERR_LOG.VALID stays 0. Parts 3 (SLVERR) and 4 (DECERR), CONT_ON_ERR = 1: the
 // error range is removed as soon as the first error beat has been returned (the read of
-// slot 1 fails once); the channel stays RUNNING; within RetryBound core cycles of that
-// beat the descriptor port reads slot 1 again and slots 1 to 3 complete; ERR_LOG holds the
-// event (VALID, the code, INDEX 1: "it is still logged") and IRQ_STATUS.ERR is 0 (set only
-// on the entry into ERROR). In every part the only DOORBELL write of the channel is the
+// slot 1 fails once); the channel stays RUNNING; the descriptor port reads slot 1 again
+// RetryLo to RetryHi core cycles after that beat (registers, CTRL.CONT_ON_ERR: "reads the
+// failing descriptor again about 4,096 core cycles (256 ticks of 16 cycles) after the
+// failing read", with no doorbell; the window allows 128 cycles either way) and slots 1 to 3
+// complete within RetryHi + ResumeBound cycles of it; ERR_LOG holds the event (VALID, the
+// code, INDEX 1: "it is still logged") and IRQ_STATUS.ERR is 0 (set only on the entry into
+// ERROR). In every part the only DOORBELL write of the channel is the
 // first one (counted on the APB bus). The channel is aborted between parts (its ring starts
 // over) and ERR_LOG.VALID cleared.
 class ut_test_desc_rd_err_resume extends ut_test_base;
@@ -26,7 +29,12 @@ class ut_test_desc_rd_err_resume extends ut_test_base;
   localparam int DescLen = 100;
   localparam int ErrSlot = 1;
   localparam int ResumeBound = 2000;  // RUN = 1 from ERROR to the last record
-  localparam int RetryBound = 20000;  // CONT_ON_ERR = 1: the error beat to the last record
+  // CONT_ON_ERR = 1: the failing slot is read again RetryLo to RetryHi cycles after the
+  // error beat, and the last record follows within ResumeBound
+  localparam int RetryInterval = 256 * 16;
+  localparam int RetryLo = RetryInterval - 128;
+  localparam int RetryHi = RetryInterval + 128;
+  localparam int RetryBound = RetryHi + ResumeBound;
 
   function new(ut_env env);
     super.new(env, "desc_rd_err_resume");
@@ -224,6 +232,19 @@ class ut_test_desc_rd_err_resume extends ut_test_base;
                 ex, 1
             ))
     ));
+    if (cont && t_rd >= 0) begin
+      void'(ut_dv_report::check(
+          t_rd - longint'(t0) >= RetryLo && t_rd - longint'(t0) <= RetryHi,
+          $sformatf(
+              "%s: %s: slot %0d read again %0d cycles after the error beat (%0d to %0d)",
+              name,
+              what,
+              ErrSlot,
+              t_rd - longint'(t0),
+              RetryLo,
+              RetryHi)
+      ));
+    end
     void'(ut_dv_report::check(
         db_writes == db0 + 1,
         $sformatf(
