@@ -1745,6 +1745,83 @@ are false paths.
 Results
 ~~~~~~~
 
+On the release RTL (the egress drain close, the fetcher's read-error retry, the egress
+packer's read stream; the RTL of ``0fd8341``), the constraints of this page and the port
+budget table of ``be1fe48`` (``make pnr-budgets NUM_CORES=2``: that revision has every RTL
+change of the release but the egress packer's read stream in ``ut_pack_issue`` and the
+head's ``wbeats`` of ``ut_lbuf_slots``; longest path between units 2,108.4 ps through
+``u_wr`` ``wr_seq_plan_pop[1]``, 8 unit ports on paths over the period): ``make pnr
+UNIT=<unit> NUM_CORES=2`` on revision ``99ccff2`` (that RTL with that table), at most three
+layouts at a time beside a chiplet-io synthesis and test runs on a shared machine; the
+tables are the output of ``python3 scripts/pnr_table.py`` with the units named:
+
+======================  =============  ==============  ==========  ===  ======  ========  ======  ===========
+Unit                    Cells (synth)  Cells (layout)  Area (um2)  DRC  Routed  Run time  Memory  Revision
+======================  =============  ==============  ==========  ===  ======  ========  ======  ===========
+``ut_egress``           1,955          2,077           284.4       0    yes     12 min    1.6 GB  ``99ccff2``
+``ut_desc_fetch_walk``  2,461          2,880           356.8       0    yes     16 min    1.7 GB  ``99ccff2``
+``ut_lbuf_pkt``         1,796          2,007           251.2       0    yes     12 min    1.5 GB  ``99ccff2``
+``ut_lbuf_slots``       10,132         10,372          1,267.8     0    yes     54 min    3.6 GB  ``99ccff2``
+``ut_pack``             7,069          7,076           1,027.8     0    yes     34 min    2.9 GB  ``99ccff2``
+``ut_chan_ctl``         228            323             34.5        0    yes     5 min     1.2 GB  ``99ccff2``
+``ut_desc_fetch_ctx``   40             66              8.0         0    yes     3 min     0.9 GB  ``99ccff2``
+``ut_sched``            604            703             78.8        0    yes     6 min     1.2 GB  ``99ccff2``
+``ut_ingress``          1,840          1,974           276.5       0    yes     13 min    1.7 GB  ``99ccff2``
+``ut_rd_eng``           2,663          3,019           409.7       0    yes     17 min    1.8 GB  ``99ccff2``
+======================  =============  ==============  ==========  ===  ======  ========  ======  ===========
+
+======================  ===============  =============  ===========  ===========
+Unit                    WC setup         BC setup       WC hold      BC hold
+======================  ===============  =============  ===========  ===========
+``ut_egress``           +98.4 / 0.0      +171.5 / 0.0   +38.7 / 0.0  +17.4 / 0.0
+``ut_desc_fetch_walk``  +107.4 / 0.0     +172.4 / 0.0   +41.2 / 0.0  +19.6 / 0.0
+``ut_lbuf_pkt``         -22.1 / -22.1    +94.0 / 0.0    +68.6 / 0.0  +32.2 / 0.0
+``ut_lbuf_slots``       -29.5 / -538.9   +42.1 / 0.0    +17.7 / 0.0  +9.2 / 0.0
+``ut_pack``             -156.0 / -286.2  -59.7 / -59.7  +17.7 / 0.0  +9.2 / 0.0
+``ut_chan_ctl``         -2.9 / -3.1      +69.8 / 0.0    +52.4 / 0.0  +24.4 / 0.0
+``ut_desc_fetch_ctx``   +26.9 / 0.0      +101.3 / 0.0   +35.4 / 0.0  +19.6 / 0.0
+``ut_sched``            +57.3 / 0.0      +129.4 / 0.0   +62.3 / 0.0  +28.3 / 0.0
+``ut_ingress``          +29.0 / 0.0      +106.1 / 0.0   +46.9 / 0.0  +20.0 / 0.0
+``ut_rd_eng``           +18.2 / 0.0      +32.0 / 0.0    +15.2 / 0.0  +8.1 / 0.0
+======================  ===============  =============  ===========  ===========
+
+======================  ==================  ==================  =================  =================
+Unit                    WC recovery         BC recovery         WC removal         BC removal
+======================  ==================  ==================  =================  =================
+``ut_egress``           +57.2 / 0.0 (11)    +100.4 / 0.0 (11)   +42.0 / 0.0 (11)   +19.0 / 0.0 (11)
+``ut_desc_fetch_walk``  +265.0 / 0.0 (167)  +366.7 / 0.0 (167)  +36.8 / 0.0 (167)  +20.1 / 0.0 (167)
+``ut_lbuf_pkt``         +32.4 / 0.0 (159)   +88.7 / 0.0 (159)   +33.7 / 0.0 (159)  +13.6 / 0.0 (159)
+``ut_lbuf_slots``       +238.4 / 0.0 (455)  +346.4 / 0.0 (455)  +40.1 / 0.0 (455)  +25.0 / 0.0 (455)
+``ut_pack``             +222.5 / 0.0 (80)   +348.2 / 0.0 (80)   +47.7 / 0.0 (80)   +22.7 / 0.0 (80)
+``ut_chan_ctl``         +81.0 / 0.0 (22)    +114.5 / 0.0 (22)   +10.1 / 0.0 (22)   +1.7 / 0.0 (22)
+``ut_desc_fetch_ctx``   +55.0 / 0.0 (7)     +96.2 / 0.0 (7)     +57.3 / 0.0 (7)    +25.8 / 0.0 (7)
+``ut_sched``            +304.0 / 0.0 (39)   +392.0 / 0.0 (39)   +38.0 / 0.0 (39)   +18.8 / 0.0 (39)
+``ut_ingress``          +306.4 / 0.0 (17)   +397.2 / 0.0 (17)   +33.9 / 0.0 (17)   +19.1 / 0.0 (17)
+``ut_rd_eng``           +285.9 / 0.0 (68)   +387.5 / 0.0 (68)   +53.4 / 0.0 (68)   +27.6 / 0.0 (68)
+======================  ==================  ==================  =================  =================
+
+- Clean (every net routed, 0 DRC, no negative slack of setup, hold, recovery or removal at
+  either corner, every constraint check passing): ``ut_egress``, ``ut_desc_fetch_walk``,
+  ``ut_desc_fetch_ctx``, ``ut_sched``, ``ut_ingress``, ``ut_rd_eng``.
+- ``ut_lbuf_pkt``: WC setup -22.1 ps on one endpoint, ``pop_lat`` to ``room_eg[1]`` (a path
+  through the unit, input to output, 12 cells deep); clean on the table of ``87acb3a``.
+- ``ut_chan_ctl``: WC setup -2.9 ps on ``ctl_all_cmd[2]`` (a flop output to its port, the
+  output port buffer over the budget); +6.6 ps on the table of ``87acb3a``.
+- ``ut_lbuf_slots``: WC setup -29.5 ps, 40 failing endpoints, all flop outputs of the head
+  registers to the ``head`` port (the same cause as on the table of ``87acb3a``, -29.2 ps).
+- ``ut_pack`` (the egress packer, whose read stream gate is new in this RTL): WC setup
+  -156.0 ps and BC setup -59.7 ps, from the input ``lbuf_pack_head[15]`` to the output
+  ``pack_lbuf_pop_valid``, a path through the unit whose two budgets the table gives from a
+  revision without the gate.
+- Recovery and removal are clean in every unit laid out: the worst recovery is
+  ``ut_lbuf_pkt`` WC +32.4 ps, the worst removal ``ut_chan_ctl`` BC +1.7 ps.
+- ``ut_regs`` is laid out on ``3c3a0f7`` (below): its RTL is that of the release (only its
+  header comment changed since), its table that of ``20d9651``.
+- Not laid out on this RTL: ``ut_pack_COPY_1``, ``ut_lbuf_banks``, ``ut_desc_fetch_asm`` and
+  ``ut_xfer_seq`` (started, not finished when these results were written), ``ut_cpl``,
+  ``ut_desc_fetch_store`` and ``ut_wr_eng`` (not started: the time of the run, and
+  ``ut_wr_eng`` past 40,000 cells, not split).
+
 On the constraints of this page and the port budget table of ``20d9651`` (the reset inputs
 budgeted and timed, the crossing bounded): ``make pnr UNIT=<unit> NUM_CORES=2`` on revision
 ``3c3a0f7``, one layout at a time; the tables are the output of ``python3

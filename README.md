@@ -240,12 +240,12 @@ Sign-off figures, each run by its make target (revision named):
 | setup WNS, slow corner, 500 MHz (synth) | -681.1 ps, 22,845 failing endpoints (87acb3a, the ECC and CRC32C RTL; +96.2 ps on 974566d) | +315.9 ps (10eeed5, the gate netlist's synthesis) | >= 0 ps |
 | cells, macros (synth)                   | 1,194,203, 55 (87acb3a) | 179,291, 0 (10eeed5) | |
 | paths under 300 ps before placement (synth) | 30,130 endpoints on 87acb3a; the failing pairs listed with causes and proposed fixes, the others without a reason each | not reported for 10eeed5 | pipelined or listed with reasons |
-| RTL lines (coverage, 4b0f48f)           | 99.9 %         | 99.9 %         | 90 %       |
-| RTL branches (coverage, 4b0f48f)        | 96.4 %         | 98.6 %         | 90 %       |
-| covergroup bins hit (coverage, 4b0f48f) | 870 of 870     | 650 of 650     | all        |
+| RTL lines (coverage, 0fd8341)           | 99.9 %         | 99.9 %         | 90 %       |
+| RTL branches (coverage, 0fd8341)        | 96.9 %         | 98.7 %         | 90 %       |
+| covergroup bins hit (coverage, 0fd8341) | 870 of 870     | 650 of 650     | all        |
 | proofs, bounded checks, covers and bug runs (formal, 4b0f48f) | 238 passed, 0 failed (both configurations) | | all pass |
 | mutants (mutants, drawn on 7a36fd9; mutants-eqv) | 30 run in link-bringup: 27 killed (2 by tests written for them), 2 proved equivalent by miters (SymbiYosys, not eqy or mcy), 1 waived | | survivors tested, proved or waived (at most 2) |
-| layout, unit by unit (pnr)              | | on the ECC and CRC32C RTL (87acb3a, port budgets of 87acb3a, laid out on 0f5ecb5, ut_chan_ctl on fc6074d): 12 of 18 units laid out, all routed with 0 DRC, 8 clean (ut_chan_ctl, ut_desc_fetch_ctx, ut_sched, ut_egress, ut_ingress, ut_lbuf_pkt, ut_rd_eng, ut_desc_fetch_walk); WC setup misses: ut_lbuf_slots -29.2 ps, ut_xfer_seq -9.9 ps (second attempt; -6.1 ps on the earlier RTL), ut_pack -143.8 ps (a constant input), ut_pack_COPY_1 -118.3 ps (its two instances' budgets merged); ut_wr_eng past 40,000 cells (not split), ut_desc_fetch_store killed for lack of memory, ut_regs, ut_cpl, ut_lbuf_banks, ut_desc_fetch_asm not laid out on this RTL; none laid out on the committed table (df3c8db) | 18 clean |
+| layout, unit by unit (pnr)              | | release RTL with the reset inputs and the crossing timed (99ccff2, port budgets of be1fe48): 10 of 18 units laid out, all routed with 0 DRC and recovery and removal clean, 6 clean (ut_egress, ut_desc_fetch_walk, ut_desc_fetch_ctx, ut_sched, ut_ingress, ut_rd_eng); WC setup misses: ut_lbuf_pkt -22.1 ps, ut_chan_ctl -2.9 ps, ut_lbuf_slots -29.5 ps, ut_pack -156.0 ps; ut_regs (3c3a0f7, budgets of 20d9651) -1.5 ps setup, -13.0 ps hold; ut_pack_COPY_1, ut_lbuf_banks, ut_desc_fetch_asm, ut_xfer_seq, ut_cpl, ut_desc_fetch_store, ut_wr_eng not laid out on this RTL | 18 clean |
 | netlist tests, mixed3_random and lat_class_both seed 1 (gate) | | both pass (netlist of 10eeed5, 179,291 cells; lat_class_both copy worst 15 cycles over 24 samples, logged in link-bringup) | passes |
 | netlist from X, control outputs known after reset (xstart) | | 17 of 17 known, irq_grp included (netlist of 10eeed5) | all known |
 
@@ -352,40 +352,32 @@ Misses of a requirement or of an issue's target:
   the unit checkers (test plan LCP-06); none counts the bulk bursts end to end. The
   AW-arbiter point is thin in chiplet-io: one sample per run (seeds 1 and 2; link-bringup
   21), as the AWREADY-low windows of the test come after the bulk lane's AWs were taken.
-- Layout (link-bringup, `make pnr`) is incomplete. On the ECC and CRC32C RTL of 87acb3a
-  the port budget table was regenerated (`make pnr-budgets` on 87acb3a: the table
-  of bf3ae55 lacked the new ports of 13 units): longest path between units 2,041.2 ps with
-  the 40 ps reserves (`ut_ingress` `ingr_wr_beat` through `ut_wr_eng` to its CRC32C beat
-  outputs and the CRC32C ports of `ut_dma_top`), 5 unit ports on paths over the period
-  (also the copy packer's `pack_lbuf_rd_valid`, 1.0 ps over). Laid out on it (revision
-  0f5ecb5): `ut_desc_fetch_ctx`, `ut_sched`, `ut_egress`, `ut_ingress`, `ut_lbuf_pkt`,
-  `ut_rd_eng`, `ut_desc_fetch_walk` and `ut_chan_ctl` (8 % utilization for its 766 port
-  bits, on fc6074d) clean at both corners; `ut_lbuf_slots`, routed with 0 DRC, misses WC
-  setup by 29.2 ps (flop outputs whose budgets leave no room for the output port buffer, and the
-  bank write report `wr_done_word` of the chain); `ut_xfer_seq` (second attempt) by 9.9
-  ps, on the write engine's plan pop into the plan queue and on the feed-through of the
-  plan's attribute bits (an unused field; the feed-through rule left the synthesis buffer
-  in place, which the repair upsized); `ut_pack` by 143.8 ps from the input
-  `lbuf_pack_rd_en`, which `ut_dma_top` ties to 1 for the egress packer and the table gives
-  the top level's delay; `ut_pack_COPY_1` by 118.3 ps from `lbuf_pack_pkt` to
-  `pack_lbuf_chan`, as the table merges its two instances port by port (the input time of
-  one with the output time of the other). The detailed router of `ut_desc_fetch_store` was
-  killed by the out-of-memory killer (6.9 GB); before it, its estimate missed by 173.6 ps
-  on a constant input of the assembled design that the table gives the top level's delay,
-  on a path through the unit (a case the budget rule lacks). The 6 other units have no
-  layout on this RTL; 2 of them were laid out clean on the RTL before the ECC and CRC32C
-  changes (`ut_regs`, `ut_cpl`). `ut_wr_eng` is 47,995 cells in the budget synthesis, past
-  the 40,000 cells up to which a unit is laid out whole, and is not split into its blocks
-  yet; `ut_dma_top` itself holds 44,203 cells in no layout unit (the
-  rate regulator, the fill generators and merges, the CRC32C tags and ports). A
-  feed-through output (a unit input to a unit output through a buffer) now gets no output
-  port buffer. The committed table is now that of df3c8db (the packers' registered read
-  request ends the bank read chain; longest path 2,032.4 ps, 32.4 ps over the period,
-  through `ut_wr_eng` `wr_crc_valid`, 4 ports over the period); no unit is laid out on it
-  or on that RTL. The ingress CRC32C feed (`ut_wr_align_crc`) now gives its beat from an
-  output register, which ends that path at a flop of the write engine; `make pnr-budgets`
-  was not rerun after it (nor after the four new ports of `ut_wr_eng` of the fill/copy
-  interleave). The assembled design is not timed after layout.
+- Layout (link-bringup, `make pnr`) is incomplete and misses timing in five units. The
+  constraints now time every unit's reset input (recovery and removal, with a port
+  budget), the top-level ports with -max 30 % and -min 0, and the register crossing's bus
+  paths against one destination period (`doc/synthesis.rst`, constraints); `make synth` and
+  `make pnr` fail on a failed constraint check. Port budget table of be1fe48 (`make
+  pnr-budgets`; every RTL change of the release but the egress packer's read stream):
+  longest path between units 2,108.4 ps through `ut_wr_eng` `wr_seq_plan_pop[1]`, 8 unit
+  ports on paths over the period. Laid out on the release RTL with it (revision 99ccff2):
+  `ut_egress`, `ut_desc_fetch_walk`, `ut_desc_fetch_ctx`, `ut_sched`, `ut_ingress` and
+  `ut_rd_eng` clean at both corners (setup, hold, recovery, removal); every net routed with 0
+  DRC and recovery and removal clean in all; WC setup misses: `ut_lbuf_pkt` -22.1 ps (a path
+  through the unit, `pop_lat` to `room_eg[1]`; clean on the earlier table), `ut_chan_ctl`
+  -2.9 ps (a flop output and its port buffer; +6.6 ps before), `ut_lbuf_slots` -29.5 ps (the
+  head registers' outputs, as before), `ut_pack` -156.0 ps (BC -59.7 ps) from
+  `lbuf_pack_head` to `pack_lbuf_pop_valid`, a path through the unit whose budgets come from
+  the revision before the read-stream gate. `ut_regs`, laid out on 3c3a0f7 (the same RTL, the
+  table of 20d9651), misses WC setup by 1.5 ps and hold by 13.0 ps (BC 7.1 ps) on two of the
+  write engine's ECC event inputs, whose budgets leave no setup room for the hold repair.
+  Not laid out on this RTL: `ut_pack_COPY_1`, `ut_lbuf_banks`, `ut_desc_fetch_asm` and
+  `ut_xfer_seq` (started, not finished), `ut_cpl` and `ut_desc_fetch_store` (not started;
+  the store's router was killed for lack of memory before), `ut_wr_eng` (past 40,000 cells,
+  not split into its blocks); `ut_dma_top` itself holds cells in no layout unit (the rate
+  regulator, the fill generators and merges, the CRC32C tags and ports). The reset budget
+  is tight: the budget synthesis drives every unit reset pin from one unbuffered cell, so
+  the rule gives `rst_n` t = 0.9313 in five units (137 ps for the unit's reset tree and
+  recovery); those laid out pass. The assembled design is not timed after layout.
 - Synthesis of chiplet-io (`SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io`, 87acb3a, the
   ECC and CRC32C RTL) misses 500 MHz at the slow corner before placement: worst slack
   -681.1 ps, total negative slack -5,533,247.6 ps, 22,845 failing endpoints, 30,130 under
