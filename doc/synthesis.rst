@@ -1542,8 +1542,14 @@ unit layouts see neither), wires between units beyond the reserve, and skew betw
 flops of two units beyond what the reference flop stands for (the assembled design's
 clock tree is not built).
 
-The committed table is that of revision ``20d9651`` (``make pnr-budgets NUM_CORES=2``;
-the constraints of this page, the reset inputs budgeted). The sizing took the budget
+The committed table is that of revision ``be1fe48`` (``make pnr-budgets NUM_CORES=2``;
+the constraints of this page, the reset inputs budgeted; every RTL change of the release
+but the egress packer's read stream): with the reserves the longest path between units is
+2,108.4 ps (through ``ut_wr_eng`` ``wr_seq_plan_pop[1]``), and 8 unit ports are on paths
+longer than the period (the list of ports is in the run's log, not copied here); the
+sizing's report ended with "Unable to repair all setup violations" (169 endpoints). The
+table before it, of revision ``20d9651`` (the same constraints), is described in the rest of
+this paragraph and the next. Its sizing took the budget
 synthesis from a worst setup slack of -27,945.9 ps (the recovery of the unbuffered core
 reset, below) to -36.5 ps, with 178 endpoints still failing (``repair_timing`` stopped short
 of its aim). With the reserves, the longest path between units is 2,177.0 ps (through the
@@ -2174,9 +2180,9 @@ Misses and proposals
 What was not run
 ----------------
 
-On the committed table (``20d9651``) and this page's constraints, ``ut_desc_fetch_ctx``
-(clean) and ``ut_regs`` (two input pins failing, Results above) are laid out; no other
-unit. On the RTL of ``87acb3a`` (revisions ``0f5ecb5`` and ``fc6074d``), on the earlier
+On the committed table (``be1fe48``) and this page's constraints, the ten units of the
+first results table above are laid out (Results); on the table of ``20d9651``,
+``ut_desc_fetch_ctx`` (clean) and ``ut_regs`` (two input pins failing). On the RTL of ``87acb3a`` (revisions ``0f5ecb5`` and ``fc6074d``), on the earlier
 constraints, at the time of this page:
 
 - laid out: ``ut_desc_fetch_ctx``, ``ut_sched``, ``ut_egress``, ``ut_ingress``,
