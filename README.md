@@ -237,8 +237,8 @@ Sign-off figures, each run by its make target (revision named):
 
 | Figure (make target)                    | chiplet-io     | link-bringup   | Target     |
 |-----------------------------------------|----------------|----------------|------------|
-| setup WNS, slow corner, 500 MHz (synth) | -681.1 ps, 22,845 failing endpoints (87acb3a, the ECC and CRC32C RTL; +96.2 ps on 974566d) | +315.9 ps (10eeed5, the gate netlist's synthesis) | >= 0 ps |
-| cells, macros (synth)                   | 1,194,203, 55 (87acb3a) | 179,291, 0 (10eeed5) | |
+| setup WNS, slow corner, 500 MHz (synth) | -681.1 ps, 22,845 failing endpoints (87acb3a, the ECC and CRC32C RTL; +96.2 ps on 974566d) | +219.8 ps (99ccff2, the gate netlist's synthesis; its reset recovery, -26,531.8 ps on the unbuffered reset net before placement, is not a figure) | >= 0 ps |
+| cells, macros (synth)                   | 1,194,203, 55 (87acb3a) | 265,180, 0 (99ccff2) | |
 | paths under 300 ps before placement (synth) | 30,130 endpoints on 87acb3a; the failing pairs listed with causes and proposed fixes, the others without a reason each | not reported for 10eeed5 | pipelined or listed with reasons |
 | RTL lines (coverage, 0fd8341)           | 99.9 %         | 99.9 %         | 90 %       |
 | RTL branches (coverage, 0fd8341)        | 96.9 %         | 98.7 %         | 90 %       |
