@@ -40,7 +40,9 @@ CELL_FILES = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_20102
               "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
               "asap7sc7p5t_SIMPLE_RVT_TT_201020.v"]
 SEQ_FILE = "asap7sc7p5t_SEQ_RVT_TT_220101.v"
-PKG_FILES = ["rtl/pkg/ut_cfg_pkg.sv", "rtl/pkg/ut_pkg.sv", "rtl/pkg/ut_reg_pkg.sv"]
+# The RTL packages whose types the bench uses (the netlist is flattened and has none).
+PKG_FILES = ["rtl/pkg/ut_cfg_pkg.sv", "rtl/pkg/ut_pkg.sv", "rtl/pkg/ut_reg_pkg.sv",
+             "rtl/common/ut_ecc_pkg.sv", "rtl/lbuf/ut_lbuf_pkg.sv", "rtl/wr/ut_wr_pkg.sv"]
 DEFINE = "UT_CFG_LINK_BRINGUP"
 BUILD_TIMEOUT_S = 4 * 3600  # each of the two build steps
 RUN_TIMEOUT_S = 1800
