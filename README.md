@@ -167,16 +167,14 @@ make lint test elab coverage formal
 - `make formal`: the SymbiYosys tasks of `dv/formal/` and every deliberate test bug of
   `scripts/formal.py` applied to a copy (`doc/formal.rst`).
 
-`.ci/run` on a fresh clone of revision 14c9d70 (the same results, 35 minutes) and before it
-on revision 4b0f48f with an empty HOME passed in 25 minutes on
-this machine (8 cores): lint; test (569 passed, 0 failed, no known failure); elab; coverage
-(chiplet-io lines 99.9 %, branches 96.4 %, bins 870 of 870; link-bringup 99.9 %, 98.6 %, 650
-of 650: target met); formal (238 passed, 0 failed, 182 s of formal wall time). Earlier runs:
-4520f71 and 3a0cdc7 passed the same way (568 passed and 1 known failure, `ecc_random`
-chiplet-io seed 3, since mended); on 1487f0c formal failed on the write engine's issue block
-(its k-induction tasks could not elaborate on the ECC queues), and on 87acb3a one formal
-task ran past the script's limit of 1,800 s (the PDR task of `ut_wr_issue`, now replaced by
-its k-induction tasks on a contract model of its ECC FIFOs, `doc/formal.rst`).
+`.ci/run` on a fresh clone of revision 0fd8341 with an empty HOME passed in 108 minutes
+on this machine (8 cores, beside a synthesis and three layouts): lint; test (631 passed, 0
+failed, no known failure); elab; coverage (chiplet-io lines 99.9 %, branches 96.9 %, bins
+870 of 870; link-bringup 99.9 %, 98.7 %, 650 of 650: target met); formal (238 passed, 0
+failed, 1,165 s of formal wall time). Later commits change documents, the desc_rd_err_resume
+test's retry window (that test passed in both configurations on the fixed fetcher before
+the merge) and the netlist build of `make gate`; on 4b0f48f the same command passed in 25
+minutes on a quiet machine (569 passed).
 
 Outside CI, each run by its make target: `make mutants` (the one-line faults of
 `dv/mutants/mutants.list`, `doc/mutants.rst`), `make mutants-eqv` (the equivalence proofs
@@ -230,8 +228,8 @@ another channel writes gets its AW 26 cycles after its last R beat (perf_fill on
 logged; 945 when the fill held the lane's writer input for its whole descriptor);
 link-bringup copy and fill 0.16 beats per cycle (2
 write bursts in flight). `lat_class_lb` enforces the latency-class figure (8 cycles) in
-link-bringup, where it measures 4 cycles. `make test` on revision 4b0f48f (through
-`.ci/run` on a fresh clone with an empty HOME): 569 passed, 0 failed, no known failure.
+link-bringup, where it measures 4 cycles. `make test` on revision 0fd8341 (through
+`.ci/run` on a fresh clone with an empty HOME): 631 passed, 0 failed, no known failure.
 
 Sign-off figures, each run by its make target (revision named):
 
@@ -243,7 +241,7 @@ Sign-off figures, each run by its make target (revision named):
 | RTL lines (coverage, 0fd8341)           | 99.9 %         | 99.9 %         | 90 %       |
 | RTL branches (coverage, 0fd8341)        | 96.9 %         | 98.7 %         | 90 %       |
 | covergroup bins hit (coverage, 0fd8341) | 870 of 870     | 650 of 650     | all        |
-| proofs, bounded checks, covers and bug runs (formal, 4b0f48f) | 238 passed, 0 failed (both configurations) | | all pass |
+| proofs, bounded checks, covers and bug runs (formal, 0fd8341) | 238 passed, 0 failed (both configurations) | | all pass |
 | mutants (mutants, drawn on 7a36fd9; mutants-eqv) | 30 run in link-bringup: 27 killed (2 by tests written for them), 2 proved equivalent by miters (SymbiYosys, not eqy or mcy), 1 waived | | survivors tested, proved or waived (at most 2) |
 | layout, unit by unit (pnr)              | | release RTL with the reset inputs and the crossing timed (99ccff2, port budgets of be1fe48): 10 of 18 units laid out, all routed with 0 DRC and recovery and removal clean, 6 clean (ut_egress, ut_desc_fetch_walk, ut_desc_fetch_ctx, ut_sched, ut_ingress, ut_rd_eng); WC setup misses: ut_lbuf_pkt -22.1 ps, ut_chan_ctl -2.9 ps, ut_lbuf_slots -29.5 ps, ut_pack -156.0 ps; ut_regs (3c3a0f7, budgets of 20d9651) -1.5 ps setup, -13.0 ps hold; ut_pack_COPY_1, ut_lbuf_banks, ut_desc_fetch_asm, ut_xfer_seq, ut_cpl, ut_desc_fetch_store, ut_wr_eng not laid out on this RTL | 18 clean |
 | netlist tests, mixed3_random and lat_class_both seed 1 (gate) | | both pass (netlist of 10eeed5, 179,291 cells; lat_class_both copy worst 15 cycles over 24 samples, logged in link-bringup) | passes |
