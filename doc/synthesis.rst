@@ -1769,6 +1769,7 @@ Unit                    Cells (synth)  Cells (layout)  Area (um2)  DRC  Routed  
 ``ut_lbuf_pkt``         1,796          2,007           251.2       0    yes     12 min    1.5 GB  ``99ccff2``
 ``ut_lbuf_slots``       10,132         10,372          1,267.8     0    yes     54 min    3.6 GB  ``99ccff2``
 ``ut_pack``             7,069          7,076           1,027.8     0    yes     34 min    2.9 GB  ``99ccff2``
+``ut_pack_COPY_1``      7,097          7,184           1,036.1     0    yes     30 min    2.9 GB  ``99ccff2``
 ``ut_chan_ctl``         228            323             34.5        0    yes     5 min     1.2 GB  ``99ccff2``
 ``ut_desc_fetch_ctx``   40             66              8.0         0    yes     3 min     0.9 GB  ``99ccff2``
 ``ut_sched``            604            703             78.8        0    yes     6 min     1.2 GB  ``99ccff2``
@@ -1784,6 +1785,7 @@ Unit                    WC setup         BC setup       WC hold      BC hold
 ``ut_lbuf_pkt``         -22.1 / -22.1    +94.0 / 0.0    +68.6 / 0.0  +32.2 / 0.0
 ``ut_lbuf_slots``       -29.5 / -538.9   +42.1 / 0.0    +17.7 / 0.0  +9.2 / 0.0
 ``ut_pack``             -156.0 / -286.2  -59.7 / -59.7  +17.7 / 0.0  +9.2 / 0.0
+``ut_pack_COPY_1``      -171.8 / -359.5  -78.3 / -78.3  +17.8 / 0.0  +9.2 / 0.0
 ``ut_chan_ctl``         -2.9 / -3.1      +69.8 / 0.0    +52.4 / 0.0  +24.4 / 0.0
 ``ut_desc_fetch_ctx``   +26.9 / 0.0      +101.3 / 0.0   +35.4 / 0.0  +19.6 / 0.0
 ``ut_sched``            +57.3 / 0.0      +129.4 / 0.0   +62.3 / 0.0  +28.3 / 0.0
@@ -1799,6 +1801,7 @@ Unit                    WC recovery         BC recovery         WC removal      
 ``ut_lbuf_pkt``         +32.4 / 0.0 (159)   +88.7 / 0.0 (159)   +33.7 / 0.0 (159)  +13.6 / 0.0 (159)
 ``ut_lbuf_slots``       +238.4 / 0.0 (455)  +346.4 / 0.0 (455)  +40.1 / 0.0 (455)  +25.0 / 0.0 (455)
 ``ut_pack``             +222.5 / 0.0 (80)   +348.2 / 0.0 (80)   +47.7 / 0.0 (80)   +22.7 / 0.0 (80)
+``ut_pack_COPY_1``      +229.7 / 0.0 (84)   +351.9 / 0.0 (84)   +55.1 / 0.0 (84)   +25.8 / 0.0 (84)
 ``ut_chan_ctl``         +81.0 / 0.0 (22)    +114.5 / 0.0 (22)   +10.1 / 0.0 (22)   +1.7 / 0.0 (22)
 ``ut_desc_fetch_ctx``   +55.0 / 0.0 (7)     +96.2 / 0.0 (7)     +57.3 / 0.0 (7)    +25.8 / 0.0 (7)
 ``ut_sched``            +304.0 / 0.0 (39)   +392.0 / 0.0 (39)   +38.0 / 0.0 (39)   +18.8 / 0.0 (39)
@@ -1819,12 +1822,16 @@ Unit                    WC recovery         BC recovery         WC removal      
   -156.0 ps and BC setup -59.7 ps, from the input ``lbuf_pack_head[15]`` to the output
   ``pack_lbuf_pop_valid``, a path through the unit whose two budgets the table gives from a
   revision without the gate.
+- ``ut_pack_COPY_1`` (the copy packers, one layout for both): WC setup -171.8 ps and BC
+  -78.3 ps on the same path, ``lbuf_pack_head[15]`` to ``pack_lbuf_pop_valid``, and up to
+  -73.4 ps into ``pack_lbuf_chan`` (the merge of its two instances' budgets, as before).
 - Recovery and removal are clean in every unit laid out: the worst recovery is
   ``ut_lbuf_pkt`` WC +32.4 ps, the worst removal ``ut_chan_ctl`` BC +1.7 ps.
 - ``ut_regs`` is laid out on ``3c3a0f7`` (below): its RTL is that of the release (only its
   header comment changed since), its table that of ``20d9651``.
-- Not laid out on this RTL: ``ut_pack_COPY_1``, ``ut_lbuf_banks``, ``ut_desc_fetch_asm`` and
-  ``ut_xfer_seq`` (started, not finished when these results were written), ``ut_cpl``,
+- Not laid out on this RTL: ``ut_lbuf_banks`` and ``ut_desc_fetch_asm`` (in detailed routing
+  when these results were written), ``ut_xfer_seq`` (started, stopped for the machine's
+  memory), ``ut_cpl``,
   ``ut_desc_fetch_store`` and ``ut_wr_eng`` (not started: the time of the run, and
   ``ut_wr_eng`` past 40,000 cells, not split).
 
@@ -2180,7 +2187,7 @@ Misses and proposals
 What was not run
 ----------------
 
-On the committed table (``be1fe48``) and this page's constraints, the ten units of the
+On the committed table (``be1fe48``) and this page's constraints, the eleven units of the
 first results table above are laid out (Results); on the table of ``20d9651``,
 ``ut_desc_fetch_ctx`` (clean) and ``ut_regs`` (two input pins failing). On the RTL of ``87acb3a`` (revisions ``0f5ecb5`` and ``fc6074d``), on the earlier
 constraints, at the time of this page:

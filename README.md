@@ -243,7 +243,7 @@ Sign-off figures, each run by its make target (revision named):
 | covergroup bins hit (coverage, 0fd8341) | 870 of 870     | 650 of 650     | all        |
 | proofs, bounded checks, covers and bug runs (formal, 0fd8341) | 238 passed, 0 failed (both configurations) | | all pass |
 | mutants (mutants, drawn on 7a36fd9; mutants-eqv) | 30 run in link-bringup: 27 killed (2 by tests written for them), 2 proved equivalent by miters (SymbiYosys, not eqy or mcy), 1 waived | | survivors tested, proved or waived (at most 2) |
-| layout, unit by unit (pnr)              | | release RTL with the reset inputs and the crossing timed (99ccff2, port budgets of be1fe48): 10 of 18 units laid out, all routed with 0 DRC and recovery and removal clean, 6 clean (ut_egress, ut_desc_fetch_walk, ut_desc_fetch_ctx, ut_sched, ut_ingress, ut_rd_eng); WC setup misses: ut_lbuf_pkt -22.1 ps, ut_chan_ctl -2.9 ps, ut_lbuf_slots -29.5 ps, ut_pack -156.0 ps; ut_regs (3c3a0f7, budgets of 20d9651) -1.5 ps setup, -13.0 ps hold; ut_pack_COPY_1, ut_lbuf_banks, ut_desc_fetch_asm, ut_xfer_seq, ut_cpl, ut_desc_fetch_store, ut_wr_eng not laid out on this RTL | 18 clean |
+| layout, unit by unit (pnr)              | | release RTL with the reset inputs and the crossing timed (99ccff2, port budgets of be1fe48): 11 of 18 units laid out, all routed with 0 DRC and recovery and removal clean, 6 clean (ut_egress, ut_desc_fetch_walk, ut_desc_fetch_ctx, ut_sched, ut_ingress, ut_rd_eng); WC setup misses: ut_lbuf_pkt -22.1 ps, ut_chan_ctl -2.9 ps, ut_lbuf_slots -29.5 ps, ut_pack -156.0 ps, ut_pack_COPY_1 -171.8 ps; ut_regs (3c3a0f7, budgets of 20d9651) -1.5 ps setup, -13.0 ps hold; ut_lbuf_banks, ut_desc_fetch_asm, ut_xfer_seq, ut_cpl, ut_desc_fetch_store, ut_wr_eng not laid out on this RTL | 18 clean |
 | netlist tests, mixed3_random and lat_class_both seed 1 (gate) | | both pass (netlist of 10eeed5, 179,291 cells; lat_class_both copy worst 15 cycles over 24 samples, logged in link-bringup) | passes |
 | netlist from X, control outputs known after reset (xstart) | | 17 of 17 known, irq_grp included (netlist of 10eeed5) | all known |
 
@@ -365,11 +365,12 @@ Misses of a requirement or of an issue's target:
   -2.9 ps (a flop output and its port buffer; +6.6 ps before), `ut_lbuf_slots` -29.5 ps (the
   head registers' outputs, as before), `ut_pack` -156.0 ps (BC -59.7 ps) from
   `lbuf_pack_head` to `pack_lbuf_pop_valid`, a path through the unit whose budgets come from
-  the revision before the read-stream gate. `ut_regs`, laid out on 3c3a0f7 (the same RTL, the
+  the revision before the read-stream gate, `ut_pack_COPY_1` -171.8 ps (BC -78.3 ps) on the
+  same path. `ut_regs`, laid out on 3c3a0f7 (the same RTL, the
   table of 20d9651), misses WC setup by 1.5 ps and hold by 13.0 ps (BC 7.1 ps) on two of the
   write engine's ECC event inputs, whose budgets leave no setup room for the hold repair.
-  Not laid out on this RTL: `ut_pack_COPY_1`, `ut_lbuf_banks`, `ut_desc_fetch_asm` and
-  `ut_xfer_seq` (started, not finished), `ut_cpl` and `ut_desc_fetch_store` (not started;
+  Not laid out on this RTL: `ut_lbuf_banks`, `ut_desc_fetch_asm` and `ut_xfer_seq`
+  (started, not finished), `ut_cpl` and `ut_desc_fetch_store` (not started;
   the store's router was killed for lack of memory before), `ut_wr_eng` (past 40,000 cells,
   not split into its blocks); `ut_dma_top` itself holds cells in no layout unit (the rate
   regulator, the fill generators and merges, the CRC32C tags and ports). The reset budget
