@@ -244,8 +244,8 @@ Sign-off figures, each run by its make target (revision named):
 | proofs, bounded checks, covers and bug runs (formal, 0fd8341) | 238 passed, 0 failed (both configurations) | | all pass |
 | mutants (mutants, drawn on 7a36fd9; mutants-eqv) | 30 run in link-bringup: 27 killed (2 by tests written for them), 2 proved equivalent by miters (SymbiYosys, not eqy or mcy), 1 waived | | survivors tested, proved or waived (at most 2) |
 | layout, unit by unit (pnr)              | | release RTL with the reset inputs and the crossing timed (99ccff2, port budgets of be1fe48): 11 of 18 units laid out, all routed with 0 DRC and recovery and removal clean, 6 clean (ut_egress, ut_desc_fetch_walk, ut_desc_fetch_ctx, ut_sched, ut_ingress, ut_rd_eng); WC setup misses: ut_lbuf_pkt -22.1 ps, ut_chan_ctl -2.9 ps, ut_lbuf_slots -29.5 ps, ut_pack -156.0 ps, ut_pack_COPY_1 -171.8 ps; ut_regs (3c3a0f7, budgets of 20d9651) -1.5 ps setup, -13.0 ps hold; ut_lbuf_banks, ut_desc_fetch_asm, ut_xfer_seq, ut_cpl, ut_desc_fetch_store, ut_wr_eng not laid out on this RTL | 18 clean |
-| netlist tests, mixed3_random and lat_class_both seed 1 (gate) | | both pass (netlist of 10eeed5, 179,291 cells; lat_class_both copy worst 15 cycles over 24 samples, logged in link-bringup) | passes |
-| netlist from X, control outputs known after reset (xstart) | | 17 of 17 known, irq_grp included (netlist of 10eeed5) | all known |
+| netlist tests, mixed3_random and lat_class_both seed 1 (gate) | | not run on the netlist of 99ccff2 (its bench build stopped on missing package files, since added); both passed on the netlist of 10eeed5 | passes |
+| netlist from X, control outputs known after reset (xstart) | | not finished on the netlist of 99ccff2; 17 of 17 known on that of 10eeed5 | all known |
 
 Details: `doc/synthesis.rst` (synthesis, layout, gate level), `doc/coverage.rst`,
 `doc/formal.rst`, `doc/mutants.rst`. Synthesis timing has ideal clocks and no wires.
@@ -398,11 +398,14 @@ Misses of a requirement or of an issue's target:
   one `make gate` built) has +315.9 ps. The RTL changes after 87acb3a (the packers' bank
   read requests, the fill/copy interleave of the copy writers, the ECC cells' common body,
   the ingress CRC32C feed's output register) are in no chiplet-io synthesis.
-- Gate level: the netlist checks run on the link-bringup netlist after synthesis (revision
-  10eeed5), not after layout: `mixed3_random` and `lat_class_both` pass on it (`make gate`,
-  about 25 minutes of Verilator build), `make xstart` finds all 17 control outputs known
-  from reset; `perf_copy_stall` and the other tests were not run on this netlist, and a
-  test that reads RTL nets by name (`drain_fetch_race`) stops as not runnable there.
+- Gate level: not run on the release RTL. On its link-bringup netlist (revision 99ccff2,
+  265,180 cells, made by `make gate`) the Verilator build of `make gate` stopped on the
+  bench's references to RTL packages that the netlist build did not read (the ECC tests'
+  `ut_ecc_pkg`, `ut_lbuf_pkg`, `ut_wr_pkg`; added to `scripts/gate.py` since, not rerun for
+  lack of time: about 25 minutes of build); `make xstart` on it had not ended when this was
+  written. The last netlist that passed both is that of 10eeed5 (`mixed3_random` and
+  `lat_class_both`; all 17 control outputs known from reset). A test that reads RTL nets by
+  name (`drain_fetch_race`) stops as not runnable on a netlist.
 
 Weaknesses and limits (no requirement missed):
 
