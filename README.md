@@ -397,7 +397,10 @@ Misses of a requirement or of an issue's target:
   link-bringup configuration was not synthesized on 87acb3a; its netlist of 10eeed5 (the
   one `make gate` built) has +315.9 ps. The RTL changes after 87acb3a (the packers' bank
   read requests, the fill/copy interleave of the copy writers, the ECC cells' common body,
-  the ingress CRC32C feed's output register) are in no chiplet-io synthesis.
+  the ingress CRC32C feed's output register) and those of the release fixes are in no
+  finished chiplet-io synthesis: `SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io` on the
+  release RTL (4647783) was in ABC's mapping of `ut_dma_top` when this was written (started
+  22:47 UTC, beside layouts and test runs), without a result.
 - Gate level: not run on the release RTL. On its link-bringup netlist (revision 99ccff2,
   265,180 cells, made by `make gate`) the Verilator build of `make gate` stopped on the
   bench's references to RTL packages that the netlist build did not read (the ECC tests'
