@@ -394,8 +394,8 @@ Misses of a requirement or of an issue's target:
   latency copy lane's area, from a synthesis of its parts as their own tops: packer
   5,524.8 um2 (42,000 cells), aligner 2,920.8 um2 (24,984 cells), with the write buffer's
   latency RAM about 9,671 um2 (`doc/synthesis.rst`). The
-  link-bringup configuration was not synthesized on 87acb3a; its netlist of 10eeed5 (the
-  one `make gate` built) has +315.9 ps. The RTL changes after 87acb3a (the packers' bank
+  link-bringup configuration was synthesized on the release RTL (99ccff2, the netlist `make
+  gate` builds): WC setup +219.8 ps, 265,180 cells. The RTL changes after 87acb3a (the packers' bank
   read requests, the fill/copy interleave of the copy writers, the ECC cells' common body,
   the ingress CRC32C feed's output register) and those of the release fixes are in no
   finished chiplet-io synthesis: `SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io` on the
