@@ -172,8 +172,8 @@ on this machine (8 cores, beside a synthesis and three layouts): lint; test (631
 failed, no known failure); elab; coverage (chiplet-io lines 99.9 %, branches 96.9 %, bins
 870 of 870; link-bringup 99.9 %, 98.7 %, 650 of 650: target met); formal (238 passed, 0
 failed, 1,165 s of formal wall time). Later commits change documents, the desc_rd_err_resume
-test's retry window (that test passed in both configurations on the fixed fetcher before
-the merge) and the netlist build of `make gate`; on 4b0f48f the same command passed in 25
+test's retry window (that test passes in both configurations on bd3bdd4, run alone) and the
+netlist build of `make gate`; on 4b0f48f the same command passed in 25
 minutes on a quiet machine (569 passed).
 
 Outside CI, each run by its make target: `make mutants` (the one-line faults of
@@ -245,7 +245,7 @@ Sign-off figures, each run by its make target (revision named):
 | mutants (mutants, drawn on 7a36fd9; mutants-eqv) | 30 run in link-bringup: 27 killed (2 by tests written for them), 2 proved equivalent by miters (SymbiYosys, not eqy or mcy), 1 waived | | survivors tested, proved or waived (at most 2) |
 | layout, unit by unit (pnr)              | | release RTL with the reset inputs and the crossing timed (99ccff2, port budgets of be1fe48): 11 of 18 units laid out, all routed with 0 DRC and recovery and removal clean, 6 clean (ut_egress, ut_desc_fetch_walk, ut_desc_fetch_ctx, ut_sched, ut_ingress, ut_rd_eng); WC setup misses: ut_lbuf_pkt -22.1 ps, ut_chan_ctl -2.9 ps, ut_lbuf_slots -29.5 ps, ut_pack -156.0 ps, ut_pack_COPY_1 -171.8 ps; ut_regs (3c3a0f7, budgets of 20d9651) -1.5 ps setup, -13.0 ps hold; ut_lbuf_banks, ut_desc_fetch_asm, ut_xfer_seq, ut_cpl, ut_desc_fetch_store, ut_wr_eng not laid out on this RTL | 18 clean |
 | netlist tests, mixed3_random and lat_class_both seed 1 (gate) | | not run on the netlist of 99ccff2 (its bench build stopped on missing package files, since added); both passed on the netlist of 10eeed5 | passes |
-| netlist from X, control outputs known after reset (xstart) | | not finished on the netlist of 99ccff2; 17 of 17 known on that of 10eeed5 | all known |
+| netlist from X, control outputs known after reset (xstart) | | 17 of 17 known, 0 X or Z in 425 samples from the reset on (netlist of 99ccff2) | all known |
 
 Details: `doc/synthesis.rst` (synthesis, layout, gate level), `doc/coverage.rst`,
 `doc/formal.rst`, `doc/mutants.rst`. Synthesis timing has ideal clocks and no wires.
@@ -405,9 +405,10 @@ Misses of a requirement or of an issue's target:
   265,180 cells, made by `make gate`) the Verilator build of `make gate` stopped on the
   bench's references to RTL packages that the netlist build did not read (the ECC tests'
   `ut_ecc_pkg`, `ut_lbuf_pkg`, `ut_wr_pkg`; added to `scripts/gate.py` since, not rerun for
-  lack of time: about 25 minutes of build); `make xstart` on it had not ended when this was
-  written. The last netlist that passed both is that of 10eeed5 (`mixed3_random` and
-  `lat_class_both`; all 17 control outputs known from reset). A test that reads RTL nets by
+  lack of time: about 25 minutes of build). `make xstart` passes on it: all 17 control
+  outputs known in 425 samples from the reset assertion on (13 of them X or Z before the
+  reset). The last netlist that passed `make gate` is that of 10eeed5 (`mixed3_random` and
+  `lat_class_both`). A test that reads RTL nets by
   name (`drain_fetch_race`) stops as not runnable on a netlist.
 
 Weaknesses and limits (no requirement missed):
