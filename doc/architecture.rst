@@ -75,8 +75,10 @@ is in the store. The sequencer accepts one descriptor per channel context, writi
 completion transfer entry at acceptance, and the scheduler grants one channel per cycle; the
 read-side address generator turns the granted channel's context into one read burst per
 grant. The read engine allocates a landing slot for each burst at issue and issues the AR;
-R beats land in the slot. The egress packer reads the ready slots of the packet at the head
-of the egress packet order, rotates and joins their bytes into lane-0 packed beats, and the
+R beats land in the slot. The egress packer reads the slots of the packet at the head of the
+egress packet order (a slot once it is ready, or its beats as they are written: those of a
+latency-class slot, and those of a bulk slot while the packer streams; :doc:`interfaces`,
+copy path, cut-through), rotates and joins their bytes into lane-0 packed beats, and the
 egress port sends them. When the sink accepts the beat that holds a descriptor's last byte,
 the egress port reports it to the completion writer, which writes the record.
 
@@ -111,7 +113,8 @@ Ordering and flow control
 - The egress port sends one packet at a time; gather descriptors of a packet leave with no
   gaps: TKEEP is all ones except on the last beat, and TLAST is only there. A packet left
   open on the stream by a drain of its channel is closed with one null beat (TKEEP zero,
-  TLAST) before any other packet starts; a complete packet never ends that way.
+  TLAST, the TID of that channel) before any other packet starts; a complete packet never
+  ends that way (:doc:`units/stream`, drain, halt, abort).
 - Every unit exports a per-channel busy vector that covers its pipeline and its outgoing
   handoff registers; STOPPED is reported only when all are clear.
 

@@ -224,9 +224,11 @@ record: a descriptor read error sets the channel's error log (RD_SLAVE or RD_DEC
 ring slot); a completion or MSI write error sets the global error register only (the write
 is not repeated and counts as retired in CPL_IDX; the record's content in memory is then
 undefined; the channel goes on). A descriptor read error, or a record with a code other
-than OK, puts the channel into ERROR unless its CONT_ON_ERR bit is set; the failing
-descriptor still gets its record; the first failing descriptor's slot and code are kept in
-the channel's error log.
+than OK, puts the channel into ERROR unless its CONT_ON_ERR bit is set (an ECC error
+whatever it says: :doc:`registers`, "SEC-DED ECC"); the failing descriptor still gets its
+record (a descriptor read error consumes no descriptor and has none: the failing descriptor
+is read again, :doc:`units/fetch`, "Rollback and retry"); the first failing descriptor's
+slot and code are kept in the channel's error log.
 
 Channel states
 --------------
@@ -241,15 +243,18 @@ HALTING           RUN = 0: no new acceptance; accepted work finishes, an open eg
                   STOPPED follows when nothing is outstanding
 DRAINING          DRAIN: no new acceptance, no further egress data beat (a beat already
                   offered is still held until accepted; a packet of the channel left open
-                  on the stream is closed with one null beat: TKEEP zero, TLAST, its TID),
+                  on the stream is closed with one null beat: TKEEP zero, TLAST, its TID;
+                  :doc:`units/stream`),
                   outstanding bursts complete on the bus and their data is discarded,
                   prefetched descriptors and queued entries are dropped without records;
                   STOPPED follows when nothing is outstanding
 ABORTING          ABORT: as DRAINING, then the channel's ring state (indexes, phase,
                   prefetch, coalescing) is reset; other channels are untouched
-ERROR             entered on an error without CONT_ON_ERR; behaves as HALTING, then holds
-                  (STATUS.STOPPED reads 1 once nothing is outstanding) until software
-                  writes CTRL with RUN = 1 (resume at the next descriptor) or ABORT
+ERROR             entered on an error without CONT_ON_ERR, or on an ECC error of the
+                  channel; behaves as HALTING, then holds (STATUS.STOPPED reads 1 once
+                  nothing is outstanding) until software writes CTRL with RUN = 1
+                  (resume at the next descriptor not completed) or ABORT; transitions and
+                  recovery: :doc:`units/ctl`
 ================  ======================================================================
 
 Inline CRC32C

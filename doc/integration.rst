@@ -144,8 +144,10 @@ Constraints
 
 Every exception has its reason in the file. The same file constrains a unit of the design
 synthesized or laid out as its own top (see :doc:`synthesis`): a unit's ports, its reset
-inputs included, then have the port budgets of the synthesis page, and only the reset ports
-of ``ut_dma_top`` are false paths.
+inputs included, then have the port budgets of the synthesis page. A unit's ``rst_n`` and
+``presetn`` are the reset synchronizers' outputs: they are timed as inputs with their
+budgets, and the release of the unit's reset flops is checked for recovery and removal.
+Only the reset ports of ``ut_dma_top`` are false paths.
 
 Software
 --------

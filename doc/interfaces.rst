@@ -404,20 +404,21 @@ its head register, as the egress packer does.
    read (which the egress interface allows) would break this: the copy lanes must not.
 
 Cut-through (``slot_head_t.wbeats``, ``BEAT_W + 1`` bits). For every slot but a bulk copy
-slot (``meta.lat`` = 1, or an egress slot) a head register shows ``wbeats``, the number of the slot's leading beats that are written in the
-array: beats 0 to ``wbeats - 1`` are in their banks. A beat still waiting in a bank's write
-queue is not counted, nor is any beat after it, even if written (the banks write in arrival
-order per bank, not per slot). A write performed in cycle W counts in the head register
-shown in W+1. For a bulk copy slot ``wbeats`` is 0. A consumer reads beat ``b`` of its
-head slot when ``ready`` is high or ``b < wbeats``: so the latency copy lane and the egress
-consumer read a latency-class slot's beats as they land; the egress packer reads a bulk
-slot below ``wbeats`` only in a read stream (it read a beat of the packet in the cycle
-before), else once the slot is ready, and the bulk copy lane keeps the per-burst ready. ``meta.err`` and ``meta.err_beat`` shown for a slot that is not yet ready
-are the first failing response among the beats landed so far: a beat is written only after
-it landed and beats land in order, so the code of every beat up to ``wbeats - 1`` is known;
-they are final once the last beat is written. The packer takes a beat's code from them at
-its read, and the descriptor's code at its last beat, as before. RREADY stays high out of
-reset: cut-through changes no landing rule.
+slot (``meta.lat`` = 1, or an egress slot) a head register shows ``wbeats``, the number of
+the slot's leading beats that are written in the array: beats 0 to ``wbeats - 1`` are in
+their banks. A beat still waiting in a bank's write queue is not counted, nor is any beat
+after it, even if written (the banks write in arrival order per bank, not per slot). A write
+performed in cycle W counts in the head register shown in W+1. For a bulk copy slot
+``wbeats`` is 0. A consumer reads beat ``b`` of its head slot when ``ready`` is high or
+``b < wbeats``: so the latency copy lane and the egress consumer read a latency-class slot's
+beats as they land; the egress packer reads a bulk slot below ``wbeats`` only in a read
+stream (it read a beat of the packet in the cycle before), else once the slot is ready, and
+the bulk copy lane reads a slot once it is ready. ``meta.err`` and ``meta.err_beat`` shown
+for a slot that is not yet ready are the first failing response among the beats landed so
+far: a beat is written only after it landed and beats land in order, so the code of every
+beat up to ``wbeats - 1`` is known; they are final once the last beat is written. The packer
+takes a beat's code from them at its read, and the descriptor's code at its last beat.
+RREADY stays high out of reset: cut-through changes no landing rule.
 
 Copy packers to write engine: ``cp_wr_valid``, ``cp_wr_beat``, ``wr_cp_ready`` (bulk copy
 lane) and ``cl_wr_valid``, ``cl_wr_beat``, ``wr_cl_ready`` (latency copy lane), each
@@ -446,8 +447,8 @@ latency reserve: 2 of 8 in chiplet-io, 1 of 4 in link-bringup). Each part has it
 (``ut_ram_1r1w``, its slots x ``BURST_BEATS`` words), its own free list and its own writer
 port, so the lanes never share a write port or a slot; the W reader reads the RAM of the
 slot's part, selected by the slot number and registered with the read. The latency copy
-lane's slots are never held by a bulk burst, as the reserve was before; a bulk copy channel
-has the same 6 of 8 (3 of 4) slots as before. From the slot lists on, the two lanes share the
+lane's slots are never held by a bulk burst; a bulk copy channel has the other 6 of 8 (3 of
+4) slots of the share. From the slot lists on, the two lanes share the
 AW and W issue: a latency-class slot is granted first and its AW goes through the
 latency-class AW queue, so it waits at most for the one AW already in the AW register
 (:doc:`units/wr`, AW queues and overtaking), and its W beats for that burst's.

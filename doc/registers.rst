@@ -228,27 +228,32 @@ Bit    Field        Access  Meaning
 0      RUN          RW      1: run. A write with RUN = 1 (byte 0 strobe set) is a start
                             request: it starts a STOPPED channel (it is ignored while
                             HALTING: wait for STATUS.STOPPED), and resumes a channel in
-                            ERROR once STATUS.STOPPED reads 1 (a start request while the
-                            channel in ERROR is still busy is
-                            ignored). RUN = 0 halts a RUNNING channel. Hardware never
+                            ERROR, at the next descriptor not completed, once
+                            STATUS.STOPPED reads 1 (a start request while the channel in
+                            ERROR is still busy is ignored; :doc:`units/ctl`). RUN = 0
+                            halts a RUNNING channel. Hardware never
                             changes RUN: after a drain, an abort or an error the channel
                             stays stopped until the next write with RUN = 1.
 3:2    DIR          RW      direction: 0 MM2S (memory to egress), 1 S2MM (ingress to memory),
                             2 MM2MM (memory to memory). 3 is reserved: a write of 3 leaves
                             DIR unchanged. Shadowed (below).
-4      CONT_ON_ERR  RW      1: an error does not stop the channel (it is still logged).
-                            After a descriptor read error, which consumes no descriptor,
-                            the channel reads the failing descriptor again about 4,096
-                            core cycles (256 ticks of 16 cycles) after the failing read,
-                            or at the next DOORBELL write if that comes first, whatever
-                            POLL_INTERVAL and POLL_EN are, and goes on from there once the
-                            read succeeds. While the error persists each retry fails again
+4      CONT_ON_ERR  RW      1: an error does not stop the channel (it is still logged); an
+                            ECC error stops it whatever this bit says (section "SEC-DED
+                            ECC"). After a descriptor read error, which consumes no
+                            descriptor, the channel reads the failing descriptor again
+                            about 4,096 core cycles (256 ticks of 16 cycles) after the
+                            failing read, or at the next DOORBELL write if that comes
+                            first, whatever POLL_INTERVAL and POLL_EN are, and goes on from
+                            there once the read succeeds (:doc:`units/fetch`, "Rollback
+                            and retry"). While the error persists each retry fails again
                             and is logged again once ERR_LOG.VALID is cleared
 5      DROP_MODE    RW      1: an ingress packet whose first beat finds no descriptor is
                             dropped whole and its beats counted (CNT_DROPS)
 6      POLL_EN      RW      1: the poll timer (POLL_INTERVAL) also starts fetches
 8      DRAIN        W1P     drain the channel: no new acceptance, outstanding bursts complete,
-                            their data and the queued work are discarded without records
+                            their data and the queued work are discarded without records (a
+                            packet of the channel left open on the egress stream is closed
+                            with one null beat: :doc:`formats`, channel states)
 9      ABORT        W1P     abort the channel: drain, then reset its ring state (fetch and
                             producer counts, expected phase, prefetch store, completion count,
                             coalescing); the other channels are untouched
@@ -485,7 +490,7 @@ is cleared by clearing the channel's IRQ_STATUS (RW1C) in its sub-page.
 any GIRQ_CAUSE bit) or (ERR_EN and GERR_LOG.VALID)). Like ``irq`` it rises two core cycles
 after the event that sets a channel's IRQ_STATUS and falls two core cycles after the write
 strobe that clears the last cause. GCTRL.LEVEL_IRQ_EN gates ``irq`` only. A channel's
-IRQ_STATUS drives its group's line and, as before, IRQ_SUMMARY and ``irq``. MSI address,
+IRQ_STATUS drives its group's line and also IRQ_SUMMARY and ``irq``. MSI address,
 data and coalescing are per channel, in the channel's (sub-)page.
 
 **GERR_LOG** (RO, VALID RW1C)
@@ -693,9 +698,8 @@ formed, and what a poisoned word does there. The rules all units follow:
   from RUNNING or HALTING the channel enters ERROR (an ECC halt or an ECC_UNCORR record in
   another state changes no state), accepted work finishes, STATUS.STOPPED reads 1 once
   nothing of the channel is outstanding, IRQ_STATUS.ERR is set. Software recovers without a
-  core reset, as for every error: it clears ERR_LOG.VALID and IRQ_STATUS.ERR and resumes
-  with CTRL.RUN = 1 (at the next descriptor not completed: after a descriptor read error the
-  failing one, fetched again with no new doorbell) or aborts the channel.
+  core reset, as from every error-halt (:doc:`units/ctl`, "Flow control, ordering,
+  errors").
 
 ECC registers
 ~~~~~~~~~~~~~

@@ -520,8 +520,9 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
 The tests from ``desc_interleave`` on are listed in ``dv/tests/tests_rd.list`` (both
 configurations; the random ones, marked 1-3, on seeds 1 to 3).
 
-``perf_egress_phases`` and ``reset_idle_random`` are listed in ``dv/tests/tests_fix.list``
-(both configurations).
+``drain_first_beat``, ``desc_rd_err_resume``, ``wr_lat_ahead_s2mm`` (seeds 1 to 3),
+``perf_egress_phases`` and ``reset_idle_random`` (seeds 1 to 24; chiplet-io also 36 and
+56) are listed in ``dv/tests/tests_fix.list`` (both configurations).
 
 Unit benches: the ten common cells on seeds 1 and 2 (chiplet-io build), ``lbuf`` on seeds 1
 to 7 (chiplet-io) and 1 to 5 (link-bringup), ``wr_align`` on seeds 1 to 3 and ``pack`` on
@@ -800,6 +801,9 @@ Invariants
       ``mm2s_drain_offered`` (1): DRAIN while the sink holds the first beat of the packet (the
       beat is sent, then the null close, before the other channel's first beat) or its TLAST
       beat (no null close; the other channel's packets whole, no beat lost);
+      ``drain_first_beat`` (1): DRAIN, then ABORT, while a packet's first beat is offered and
+      held, TREADY rising 0 to 63 cycles after the CTRL write: the beat, then one null beat
+      with that packet's TID, no beat of the previous packet's channel;
       ``req_drain_early_err`` (1); ``req_abort_lat`` (1); ``drain_queued_ar`` (1): DRAIN and
       ABORT of a channel whose read commands wait behind a stalled ARREADY, with and without
       its AR on the bus: no queued command reaches the bus, STOPPED while ARREADY is low when
@@ -809,7 +813,8 @@ Invariants
       ``s2mm_abort`` (1) (WR-06).
    :Assertions: ``ut_lbuf_slots_chk.a_drain_onehot``, ``a_drain_pop_differ``,
       ``ut_pack_chk.a_rd_no_drain``, ``ut_egress_chk.a_tkeep_null_close``,
-      ``ut_dv_axis_chk`` null-close check (egress).
+      ``ut_egress_chk.a_drain_close`` (the null beat in the next cycle, with the TID of the
+      packet left open), ``ut_dv_axis_chk`` null-close check (egress).
    :Cover: none.
    :Status: top level.
 
@@ -1496,8 +1501,12 @@ Performance figures
       required), and 8 one-burst latency-class S2MM packets, TLAST handshake on the ingress
       port to AWVALID at most 8 cycles; worst and count logged, enforced in chiplet-io.
    :Status: top level in chiplet-io with both directions saturated (``lat_class_both``) and
-      with the read direction saturated (``perf_lat_class``, ``lat_class_lb``). Figures of
-      the suite run on the committed design, chiplet-io: ``lat_class_both`` worst 5 cycles,
+      with the read direction saturated (``perf_lat_class``, ``lat_class_lb``). On the release
+      RTL (the suite run of ``0fd8341``, the README's measured results), chiplet-io
+      ``lat_class_both`` passes: read side worst 4 cycles (10 saturated samples), the first
+      sample after the join 4 cycles, S2MM packets worst 6, latency-class copies worst 15
+      cycles (10 samples, 8 saturated). The runs below are of earlier designs. Figures of
+      the suite run on an earlier committed design, chiplet-io: ``lat_class_both`` worst 5 cycles,
       10 saturated samples of 16; at each arrival each pool's head-reserve slot and 3 to 4
       read-engine entries were still free (bulk bursts never take a pool's last slot, and 30
       bulk landing slots cannot fill 31 bulk read-engine entries), so that every read-engine
@@ -1515,10 +1524,10 @@ Performance figures
       committed design).
 
       The write-side samples and the join sample, run on a design without the write-side
-      latency-class fix: chiplet-io ``lat_class_both`` fails (listed in
-      ``dv/known_issues.list``): the one-burst copies took 158 to 369 cycles from the last R
-      beat to AWVALID (target 16); the S2MM packets took 6 cycles each (target 8, met on
-      that design too, so this check does not show the fix); the read side passed (worst 4
+      latency class: chiplet-io ``lat_class_both`` failed: the one-burst copies took 158 to
+      369 cycles from the last R beat to AWVALID (target 16); the S2MM packets took 6 cycles
+      each (target 8, met on that design too, so this check does not separate the two
+      designs); the read side passed (worst 4
       cycles, 10 saturated samples) and the join sample took 4 cycles with 24 reads of the
       other channels in flight. In chiplet-io the bulk bursts cannot hold all 31 read-engine
       entries outside the reserve (30 bulk landing slots), so the join sample is never
@@ -1527,10 +1536,9 @@ Performance figures
 
       On the design with the write-side latency class (latency-class AW queue served
       first) and bounded lending, with the AW order check at 1 AW before the latency-class
-      AW (``tb_top`` built with the suite's options, seed 1): chiplet-io
-      ``lat_class_both`` still fails, on the latency-class copy samples only (116 to 479
-      cycles from the last R beat to AWVALID, target 16; listed in
-      ``dv/known_issues.list``); the read side passed (worst 6 cycles, 10 saturated samples,
+      AW, before the latency copy lane (``tb_top`` built with the suite's options, seed 1):
+      chiplet-io ``lat_class_both`` failed on the latency-class copy samples only (116 to 479
+      cycles from the last R beat to AWVALID, target 16); the read side passed (worst 6 cycles, 10 saturated samples,
       the join sample 6 cycles with 16 reads of the other channels in flight), the S2MM
       samples took at most 6 cycles, and the latency-class AW was handshake 2 after AWREADY
       rose (1 before it, the AW in the AW register), with 38 bulk AWs after it.
@@ -2036,7 +2044,7 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   checker ``ut_wr_buf_chk.a_credit``, bound in every run, compares the slots a channel
   holds with its credit inside the design). A credit field written 0 (stored as 1):
   ``s2mm_credit_zero`` (read-back, RD_CREDITS 0 on MM2S and WR_CREDITS 0 on S2MM beside a
-  default channel; fails on this branch, fix not merged). Not tested: credits changed
+  default channel; passes in both configurations on revision ``44d7fef``). Not tested: credits changed
   between transfers. BURST.MAX_WR_LOG2 = 0 (one-beat write bursts) and its clamp: not
   tested.
 - Out-of-order B across IDs in link-bringup: not checked (its ``mixed_random`` has one
@@ -2091,8 +2099,7 @@ random ones, marked 1-3, on seeds 1 to 3). They are written from the specificati
 the write side of :doc:`interfaces`, the ingress port of :doc:`units/stream`, :doc:`formats`,
 :doc:`registers`). The ingress port, the write-side address generator and the write engine are
 in ``ut_dma_top``, so every test below runs on the engine. ``dv/known_issues.list`` lists
-of these tests the two runs of ``s2mm_credit_zero`` (the fix that stores a credit written
-0 as 1 is not merged yet).
+none of these tests.
 
 The statuses below follow the test bodies. The MM2MM direction has its own section
 (Memory-to-memory copy (MM2MM)) below.
@@ -2275,10 +2282,9 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
       :doc:`units/wr`, section "AW and W issue"). The check allows that margin, so an excess
       of up to 3 bursts over the credit is not seen there (``ut_wr_buf_chk.a_credit``
       compares the slots held with the credit inside the design). A credit of 0:
-      ``s2mm_credit_zero`` (1), failing on this branch (fix not merged): QOS reads back 0 for
-      a credit written 0, the MM2S channel with RD_CREDITS 0 made no read in 100,000
-      cycles, and the S2MM channel with WR_CREDITS 0 held the ingress stream (a beat waited
-      20,000 cycles for TREADY).
+      ``s2mm_credit_zero`` (1): a credit field written 0 reads back 1, the MM2S channel with
+      RD_CREDITS 0 and the S2MM channel with WR_CREDITS 0 complete beside a default channel;
+      passes in both configurations on revision ``44d7fef``.
 
 ``WR-06``
    :Item: Halt, drain, abort and reset on the write side
@@ -2307,10 +2313,10 @@ Tests of the copy direction, listed in ``dv/tests/tests_cp.list`` (both configur
 expected values from the reference model and, for the destinations, from a byte walk of the
 specification's address formula in the test itself. The copy path (copy packer, copy writer)
 is in ``ut_dma_top``, so every test below but the bench self-test ``mm2mm_model`` runs on the
-engine. In the suite run on the committed design every run of ``dv/tests/tests_cp.list``
-passes except ``mm2mm_err_order_tight`` in both configurations, listed in
-``dv/known_issues.list`` (CP-03); ``mm2mm_err_order_random``, added since, fails on this
-branch's design on every seed and is listed there too (CP-03).
+engine. In the suite run on an earlier committed design every run of ``dv/tests/tests_cp.list``
+passed except ``mm2mm_err_order_tight`` in both configurations (CP-03), which passes on
+the design with per-byte read codes, as does ``mm2mm_err_order_random`` (CP-03);
+``dv/known_issues.list`` lists none of these tests.
 
 Bench parts of the copy direction:
 
@@ -2487,11 +2493,12 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
       ``mm2mm_err_order_random`` (1-3), ``mm2mm_early_err``; the model's orders in
       ``mm2mm_model``.
    :Status: top level: every test of the item passes in both configurations,
-      ``mm2mm_err_order_tight`` and ``mm2mm_err_order_random`` (1-3) included. The model's code rule is checked by ``mm2mm_model``,
-      which passes in both configurations. ``mm2mm_err_order_random`` (1-3), run on this
-      branch's design (without the per-byte fix), fails on every seed in both
-      configurations with the same cause (records RD_SLAVE or RD_DECODE where the model
-      expects WR_SLAVE or WR_DECODE), listed in ``dv/known_issues.list``; it hit both
+      ``mm2mm_err_order_tight`` and ``mm2mm_err_order_random`` (1-3) included. The model's
+      code rule is checked by ``mm2mm_model``, which passes in both configurations.
+      ``mm2mm_err_order_random`` (1-3), run on an earlier design that carried read codes per
+      read burst, not per byte, failed on every seed in both configurations with the same
+      cause (records RD_SLAVE or RD_DECODE where the model expects WR_SLAVE or WR_DECODE); it
+      hit both
       orders on every seed (chiplet-io: 11/5, 10/5, 10/5 read first/write first;
       link-bringup: 9/7, 12/4, 10/5), and its byte check of every committed destination byte
       passed. A probe of seeds 1 to 30 in both configurations on the same build found no
@@ -2537,9 +2544,9 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
       stalled head (chiplet-io 3,555 stalled cycles, link-bringup 3,035), the switched
       channel's first copy AR 4 cycles after its descriptor's last R beat in both
       configurations (target 16). The unit bench ``lbuf`` checks the bound at the unit
-      (section Unit benches). On the design before the fix (kept as a record)
-      both tests failed in both configurations: ``lbuf_lend_switch``: egress held all
-      copy-pool slots (free_copy 0), the switched
+      (section Unit benches). On an earlier design without the lending bound and the
+      order-room caps both tests failed in both configurations: ``lbuf_lend_switch``:
+      egress held all copy-pool slots (free_copy 0), the switched
       channel made no copy read and had no record in 20,000 cycles with the sink stalled;
       after the release its copy completed and all data checked. ``lbuf_lend_drains``:
       chiplet-io free_copy fell to 0 in the first round (25 entries behind the head) and
@@ -2877,15 +2884,16 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
    :Tests: ``rate_share`` (1): one-burst packets, the unregulated channel takes at least 90 %
       of the rest of the port (chiplet-io); ``rate_block`` (1): a regulated channel's
       16-burst packets beside an unregulated channel, both configurations.
-   :Status: not met for packets of several bursts (``rate_block`` fails in both
-      configurations, listed in ``dv/known_issues.list``): beside a regulated channel's
-      16-burst packets at 4 bytes per cycle the unregulated channel took 4.480 bytes per
-      cycle, 7.5 % of the 60 left (link-bringup: 1.010 of 7 at 1 byte per cycle, 14.4 %). Met
-      for one-burst packets (``rate_share``: 42.657 bytes per cycle, 101.7 % of the 41.950
-      left, chiplet-io; link-bringup 91.4 %, logged). The specification states the limit
-      (egress and copy packet orders wait for a regulated packet's held bursts; the ingress
-      stream is held by a regulated S2MM channel whose packet filled its credits); the S2MM
-      case is not tested.
+   :Status: top level. With admission by packet (:doc:`units/sched`, rate regulators)
+      ``rate_block`` passes in both configurations: the unregulated channel took 58.5 bytes
+      per cycle, 97.6 % of the 60 left, beside the regulated channel's 16-burst packets
+      (chiplet-io; link-bringup 91.5 %; :doc:`units/sched`, What was run). On an earlier
+      design that admitted bursts one by one it failed (7.5 % in chiplet-io, 14.4 % in
+      link-bringup). Met for one-burst packets (``rate_share``: 42.657 bytes per cycle, 101.7 % of the 41.950
+      left, chiplet-io; link-bringup 91.4 %, logged). The specification states the limits
+      (a regulated packet longer than the debt still holds its packet order for its bursts
+      beyond it; the ingress stream is held by a regulated S2MM channel whose packet filled
+      its credits); the S2MM case is not tested.
 
 ``RATE-06``
    :Item: The latency class still wins at the next burst boundary; a regulated latency-class
@@ -2959,7 +2967,7 @@ configurations): on the rate branch at 7959687 and the groups branch at 0f7eac3 
 (revision c995330 of these tests), ``grp_`` 16 of 16 passed (with the groups branch's own
 ``grp_smoke``); on the same RTL with the cover-point sampling added (revision c5569b2; the
 groups branch's commits up to 5b6e5ee change documentation only), ``rate_`` 12 of 14 passed,
-``rate_block`` failing in both configurations (known issue above), and ``grp_`` 16 of 16
+``rate_block`` failing in both configurations (on that RTL, before admission by packet), and ``grp_`` 16 of 16
 passed. Figures (chiplet-io): ``rate_share`` 12.493, 6.248 and 3.300 bytes per cycle against
 12.5, 6.25 and 3.3 (-0.055 %, -0.034 %, +0.014 %), worst windows 1.0000, 0.9983 and 0.9991 of
 the depth bound; ``rate_change`` 4.000, 16.000, 1.000 in its three phases; ``rate_s2mm`` 8.000;
@@ -3190,18 +3198,18 @@ at a347752 merged into the bench, with ``tb_top`` built once per configuration b
 change); for the bench's model, scoreboard, coverage and copy-frame
 changes: ``--only mm2mm`` 46 passed, ``_cp`` 13, ``early`` 16, ``selftest_model`` 2,
 ``desc_interleave`` 6, ``perf_copy`` 6, ``lat_class`` 7 (and ``lat_class_both`` chiplet-io
-its listed known failure, 22 cycles in its first sample), ``mixed3`` 7, ``s2mm`` 58,
+its then-listed known failure, 22 cycles in its first sample), ``mixed3`` 7, ``s2mm`` 58,
 ``cov_wr`` 4, none failed. ``make lint`` passes. The rest of the suite, ``make coverage``
 (the fill bins are not measured), ``make elab`` and ``make formal`` were not run for this
 change.
 
-Run for the bounded lending (this version of ``cov_inflight``, ``qos_levels``, the AW order
+Run for the bounded lending (the tests ``cov_inflight``, ``qos_levels``, the AW order
 check of ``lat_class_both`` and the ``lbuf`` unit bench), on the design with lending bounded
 to LBUF_CP_SLOTS - (HEAD_RESERVE + 1), the order-room caps and the write-side latency class,
 both configurations: ``scripts/run_tests.py --only lbuf``: ``lbuf`` 12 of 12,
 ``lbuf_lend_drains`` and ``lbuf_lend_switch`` 4 of 4; ``scripts/run_tests.py --only
 cov_inflight``: link-bringup 3 of 3 pass (4 read bursts in flight in every round),
-chiplet-io 3 of 3 fail (listed in ``dv/known_issues.list``): the rounds with MM2S traffic
+chiplet-io 3 of 3 fail (then listed as known failures): the rounds with MM2S traffic
 alone reach 30 read bursts in flight and no more, as required, but the rounds with MM2S,
 MM2MM and latency-class traffic reach 31, not 32 (FEA-16): at the most (chiplet-io seed 1,
 with the status logged) the egress pool and the latency reserve were full and
@@ -3243,14 +3251,14 @@ items; link-bringup ``perf_egress`` 6,820 cycles and ``perf_copy`` 0.162 and 0.1
 per cycle, logged. The statuses of this plan that name no run rest on what the test bodies
 check and on that suite run.
 
-Run for the tests of the release fixes (``mm2mm_err_order_random``, ``lbuf_lend_drains``,
-``lbuf_lend_switch``, ``s2mm_credit_zero``, the extended ``lat_class_both``), on a design
-that does not carry those fixes yet (``tb_top`` built once per configuration with the
-suite's options, each run with the suite's run options and its listed seed): in both
-configurations every run of ``mm2mm_err_order_random`` (1-3), ``lbuf_lend_drains``,
-``lbuf_lend_switch`` and ``s2mm_credit_zero`` fails, and ``lat_class_both`` fails in
-chiplet-io and passes in link-bringup, each for the reason given under CP-03, CP-07,
-WR-05 and PERF-05 and listed in ``dv/known_issues.list``. With the same builds
+Run of the tests ``mm2mm_err_order_random``, ``lbuf_lend_drains``, ``lbuf_lend_switch``,
+``s2mm_credit_zero`` and the extended ``lat_class_both`` on an earlier design without the
+rules they test (``tb_top`` built once per configuration with the suite's options, each run
+with the suite's run options and its listed seed): in both configurations every run of
+``mm2mm_err_order_random`` (1-3), ``lbuf_lend_drains``, ``lbuf_lend_switch`` and
+``s2mm_credit_zero`` failed, and ``lat_class_both`` failed in chiplet-io and passed in
+link-bringup. The tests pass on the design that has the rules (CP-03, CP-07, WR-05 and
+PERF-05). With the same builds
 ``mm2mm_model``, ``selftest_model``, ``mm2mm_err_order``, ``s2mm_qos``, ``qos_levels`` and
 ``perf_copy`` pass in both configurations. The rest of the suite was not run with these
 tests; ``make lint`` and ``make elab`` pass.

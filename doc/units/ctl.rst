@@ -35,10 +35,8 @@ STOPPED            RUNNING on ``run_set``
 RUNNING            HALTING when ``run`` is 0
 HALTING            STOPPED when idle (``run_set`` is ignored: the packer may still
                    have to close the channel's open packet)
-ERROR              RUNNING on ``run_set`` when idle (resume at the next descriptor not
-                   completed: after a descriptor read error the failing one, which the
-                   fetcher reads again with no new doorbell); stays ERROR when idle
-                   otherwise
+ERROR              RUNNING on ``run_set`` when idle (resume: "Flow control, ordering,
+                   errors" below); stays ERROR when idle otherwise
 DRAINING           STOPPED when idle
 ABORTING           STOPPED when idle, with a one-cycle ``ring_reset``
 =================  =========================================================================
@@ -48,9 +46,10 @@ transitions. An *ECC error* of channel ``c`` is an ECC halt (some memory's
 ``ecc_evt_t.halt`` with ``halt_chan`` = ``c``: a poisoned control entry of the channel) or
 an error event of the channel with code ECC_UNCORR (poisoned data; :doc:`../registers`,
 section "SEC-DED ECC"); it error-halts the channel also with CONT_ON_ERR set, since the
-channel's state or data can no longer be trusted. A drain request during an abort is ignored, so the ring reset is not lost. An
-error event in STOPPED, DRAINING, ABORTING or ERROR, or with CONT_ON_ERR set (other than an
-ECC error), changes no state (the register bank still logs it). ``ecc_evt_t.fatal`` (a
+channel's state or data cannot be trusted. A drain request during an abort is ignored, so
+the ring reset is not lost. An error event in STOPPED, DRAINING, ABORTING or ERROR, or with
+CONT_ON_ERR set (other than an ECC error), changes no state (the register bank still logs
+it). ``ecc_evt_t.fatal`` (a
 poisoned entry of no known channel) changes no channel's state: it sets GERR.ECC_FATAL in
 the register bank. A ``run_set`` while ERROR is not idle is ignored;
 software waits for STATUS.STOPPED first. An illegal encoding returns to STOPPED.
@@ -78,12 +77,13 @@ Command               High while
 ``ring_reset``        the first STOPPED cycle after ABORTING (one cycle)
 ====================  ==================================================================
 
-With the first cycle of a waiting state counted as 1, the earliest idle decision is in
-cycle 3 and STOPPED is visible in cycle 4; in the smoke runs STOPPED was visible two cycles
-after the last busy bit fell. ``ctl_regs_stopped`` is STOPPED, or ERROR while idle; it is a
-function of the state registers and the busy inputs of the same cycle (both from flops).
-``ctl_regs_busy`` is the OR of the nine busy vectors. ``ctl_regs_err_entry`` pulses in the
-first ERROR cycle and sets the channel's IRQ_STATUS.ERR.
+With the first cycle of a waiting state counted as 1, the earliest idle decision is in cycle
+3 and STOPPED is visible in cycle 4; later, STOPPED is visible two cycles after the first
+cycle in which the channel's busy bits are all 0 (that cycle and the next clear).
+``ctl_regs_stopped`` is STOPPED, or ERROR while idle; it is a function of the state
+registers and the busy inputs of the same cycle (both from flops). ``ctl_regs_busy`` is the
+OR of the nine busy vectors. ``ctl_regs_err_entry`` pulses in the first ERROR cycle and sets
+the channel's IRQ_STATUS.ERR.
 
 With the register bank, a CTRL write whose strobe is in bank cycle 1 gives the request
 pulse in cycle 2 and the new command in cycle 3; the bank loads the QoS and direction
@@ -94,10 +94,10 @@ State and storage
 -----------------
 
 Per channel: the 3-bit state, ``cmd_seen_q``, the 2-bit idle count, the 4-bit command
-register and the error-entry flop, 11 flops (176 in chiplet-io, 22 in link-bringup,
-synthesized with Yosys before the ECC halts; the ECC halt decode, ECC_MEMS equality compares
-of CH_W bits per channel, adds no flop). All are control state with the asynchronous reset ``rst_n``. The
-channels are independent copies in a generate loop.
+register and the error-entry flop, 11 flops (176 in chiplet-io, 22 in link-bringup, Yosys
+count; the ECC halt decode, ECC_MEMS equality compares of CH_W bits per channel, is
+combinational and adds no flop). All are control state with the asynchronous reset
+``rst_n``. The channels are independent copies in a generate loop.
 
 Flow control, ordering, errors
 ------------------------------
@@ -108,9 +108,11 @@ completion writer (records with a code other than OK, of the read side and of th
 side alike: WR_SLAVE, WR_DECODE and STREAM_FORMAT reach the controller through the S2MM
 records, and every code of a copy, read or write, through the MM2MM records), ECC halts from
 the units of the protected memories; they take effect in the cycle after the event.
-Recovery from an ECC error-halt is that of every error-halt: once STATUS.STOPPED reads 1,
+Recovery from every error-halt, an ECC error-halt included: once STATUS.STOPPED reads 1,
 software clears ERR_LOG.VALID and IRQ_STATUS.ERR and writes RUN = 1 (or aborts); no core
-reset is needed, and the controller keeps nothing of the ECC error.
+reset is needed, and the controller keeps nothing of the error. RUN = 1 resumes at the next
+descriptor not completed: after a descriptor read error the failing one, which the fetcher
+reads again with no new doorbell (:doc:`fetch`, "Rollback and retry").
 
 Drain, halt and abort
 ---------------------

@@ -139,8 +139,8 @@ time, so one context serves all its fetches in flight.
   descriptor and FILL_PATTERN (word 3, bits 63:0; the rest of word 3 is only counted);
   X_LEN - 1 and the two keyhole flags, loaded in the beat that completes word 0, for the
   extent checks that start in later beats; the opcode, fill, FILL_MODE and zero-length
-  flags; the check results (64 + 3 flops more per context than before the fill
-  descriptors, and 67 bits more per prefetch-store word through ``desc_t``).
+  flags; the check results (the fill fields take 64 + 3 flops per context and 67 bits per
+  prefetch-store word through ``desc_t``).
 
 The checks are shared pipelines, each started by the beat that completes its input word
 (at most one beat per cycle, so at most one start per pipeline per cycle; the stages are
@@ -192,32 +192,35 @@ Choice and cost
 Per-ID assembly contexts were chosen over fewer distinct ARIDs (one ID for bulk fetches and
 one for the latency class, each with one context, and a FIFO of fetches per ID to name the
 channel). That scheme would cost about a quarter of the flops below (two contexts), but
-ARID would no longer be the channel (as the architecture, the data port and the bench's
-port monitors have it), and the bulk fetches of all channels would have to return in issue
-order behind one another. The cost of the contexts, chiplet-io (flops counted from the
-RTL; cells, area and slack from ``make synth CONFIG=chiplet-io UNIT=ut_desc_fetch``, the
-fetcher alone, before placement, with port delays of 30 % of the period):
+ARID would not be the channel (as the architecture, the data port and the bench's port
+monitors have it), and the bulk fetches of all channels would have to return in issue
+order behind one another. A single assembly register with one beat counter would need the
+descriptor port never to interleave the beats of two bursts. The cost of the contexts,
+against that single register, chiplet-io (flops counted from the RTL; cells, area and slack
+from ``make synth CONFIG=chiplet-io UNIT=ut_desc_fetch``, the fetcher alone, before
+placement, with port delays of 30 % of the period):
 
 - Flops: per context about 413 (326 bits of words 0 to 2 that cycle 1 reads, the other
   bits of those words having no reader; X_LEN - 1; 4 flags; 51 result bits), eight
-  contexts about 3,300 where one assembly register of about 440 stood before; per channel
-  41 (beat position, first failing response, PHASE, SOP, EOP, Y_COUNT - 1, Z_COUNT - 1)
-  and 6 in the context map, 752 for 16 channels; the input register of the byte count,
-  68. About 3,700 flops more in all. link-bringup has two contexts (one more than before).
+  contexts about 3,300 against about 440 for the single register; per channel 41 (beat
+  position, first failing response, PHASE, SOP, EOP, Y_COUNT - 1, Z_COUNT - 1) and 6 in the
+  context map, 752 for 16 channels; the input register of the byte count, 68. About 3,700
+  flops more in all. link-bringup has two contexts.
 - Logic: the cycle-1 read of a context (an 8:1 select of about 380 bits into the prefetch
   store's write data and the bypass offer), the 16:1 select of Y_COUNT - 1 and
   Z_COUNT - 1 and the 8:1 select of X_LEN - 1 into the extents' stage 1, and a write
   enable per context register.
 - Timing: the beat's ID selects its channel's state (16:1) and, through the map, its
   context (8:1); the Booth digits of the extents' stage 1 come behind one 16:1 select
-  from the ID; the classification in cycle 0 now starts from the port's RID instead of a
+  from the ID; the classification in cycle 0 starts from the port's RID, not from a
   register. The cycle-1 read adds three select levels before the bypass offer, whose
   early code comes from per-context flags (no 32-bit compare in cycle 1); the ring slot
   is selected in cycle 1 by the completion's channel, off the ID's fan-out. The pipelines
-  keep their depth, so the latencies below are unchanged.
+  have the depth they would have with the single register, so the latencies below hold
+  for both.
 - Synthesis: 66,724 cells and 10,321 um2, against 51,668 cells and 8,101 um2 for the
-  fetcher with one assembly register (the same run before this change): 15,056 cells
-  (29 %) and 2,220 um2 (27 %) more.
+  fetcher with the single register (the same run on that design): 15,056 cells (29 %) and
+  2,220 um2 (27 %) more.
 - Paths this design adds below 300 ps of slack in that run: the beat's ID to the extents'
   stage-1 registers, 215 to 237 ps (the ID's fan-out, the 16:1 select of the counts, the
   Booth digits, five compressor levels); the read data to the per-context X_LEN - 1 and
@@ -230,8 +233,7 @@ fetcher alone, before placement, with port delays of 30 % of the period):
   recoded per channel when word 0 arrives (one decode less behind the ID), and the -1 of
   X_LEN - 1 folded into the extents' stage-2 compressors.
 - What serializes: nothing beyond the port. One beat is taken per cycle and at most one
-  descriptor completes per cycle, as before; the context count never limits the fetches in
-  flight.
+  descriptor completes per cycle; the context count never limits the fetches in flight.
 
 Prefetch store and offers
 -------------------------
@@ -278,7 +280,7 @@ seven), link-bringup 4 x (363 + 47) bits of flops. The descriptor is encoded at 
 and the output register, with the chain-break code: the offer stays at S+2, no cycle is
 added. The bypass (cycle 1 from the assembly context) does not pass through the RAM and is
 not changed, so ``perf_fetch_to_data`` (bypass path) and ``perf_doorbell`` gain no cycle
-by construction (not measured on this version).
+by construction (figures under What was run).
 
 - Single-bit error (data or check bit): corrected, counted.
 - Uncorrectable error in the word: the output register is loaded with a poisoned
@@ -347,6 +349,12 @@ The poll timer of a channel with ``poll_en`` counts ticks of 16 cycles from its 
 while RUNNING and not in a read-error wait; at ``poll_interval`` ticks (0 = off) a poll fetch
 is due.
 
+``ut_desc_fetch_walk_chk`` asserts the wait: no grant of a waiting channel
+(``a_err_wait_no_grant``); the wait ends by the ``ERR_RETRY_TICKS``-th tick
+(``a_err_retry_late``), not before it without a doorbell (``a_err_retry_early``), and in the
+cycle after the channel does not accept (``a_err_wait_resume``). The top-level tests of the
+rule are those of item ERR-10 of :doc:`../testplan`.
+
 Ordering
 --------
 
@@ -393,15 +401,17 @@ the depth of the offer pipeline by design. The top-level figures are those of
 What was run (SEC-DED ECC)
 --------------------------
 
-On this version (the ECC RAM wrapper, the poisoned descriptor, the head index, phase and EOP
-flops, the ECC halt): Top-level runs on this version (the read side's four memories
-protected and connected to the ECC register buses; tb_top built once per configuration, the
-runs started from the built simulators with the test lists' seeds and plusargs, not through
-``make test``): ``ecc_rd`` (the directed injection test, both configurations) passes;
-``perf_egress``, ``perf_fetch_to_data``, ``perf_doorbell``, ``perf_lat_class``,
-``lat_class_both``, ``perf_copy``, ``err_halt_codes``, ``early_codes``, ``chain_length``,
-``desc_interleave``, ``mm2s_drain_open``, ``drain_queued_ar``, ``mixed3_random``,
-``mm2mm_rd_err``, ``lbuf_lend_drains`` (seed 1 each, both configurations: 30 of 30 pass) and, in both configurations, also ``mm2s_random``, ``mixed_random``, ``lat_copy_random``,
+On the design with the ECC of the prefetch store (the ECC RAM wrapper, the poisoned
+descriptor, the head index, phase and EOP flops, the ECC halt), before the read-error retry
+interval: top-level runs (the read side's four memories protected and connected to the ECC
+register buses; tb_top built once per configuration, the runs started from the built
+simulators with the test lists' seeds and plusargs, not through ``make test``): ``ecc_rd``
+(the directed injection test, both configurations) passes; ``perf_egress``,
+``perf_fetch_to_data``, ``perf_doorbell``, ``perf_lat_class``, ``lat_class_both``,
+``perf_copy``, ``err_halt_codes``, ``early_codes``, ``chain_length``, ``desc_interleave``,
+``mm2s_drain_open``, ``drain_queued_ar``, ``mixed3_random``, ``mm2mm_rd_err``,
+``lbuf_lend_drains`` (seed 1 each, both configurations: 30 of 30 pass) and, in both
+configurations, also ``mm2s_random``, ``mixed_random``, ``lat_copy_random``,
 ``lat_copy_preempt``, ``long_backpressure``, ``mm2s_backpressure``, ``cov_inflight``,
 ``lbuf_lend_switch``, ``mm2mm_unaligned``, ``mm2mm_err_order``, ``halt_held_bytes``,
 ``error_resume``, ``chain_timeout``, ``desc_read_error``, ``perf_copy_stall``,
@@ -409,13 +419,13 @@ runs started from the built simulators with the test lists' seeds and plusargs, 
 cycles; ``perf_fetch_to_data`` worst 4 cycles; ``perf_doorbell`` worst 3; ``perf_lat_class``
 worst 6; ``lat_class_both`` read-side latency class worst 6, latency-class copy worst 15
 cycles (target 16); ``perf_copy`` 0.946 / 0.947, 0.932 / 0.932 and 0.936 / 0.937 read /
-write beats per cycle: the figures of the previous version. ``ecc_rd`` was run once on a
+write beats per cycle, the same figures as without the ECC. ``ecc_rd`` was run once on a
 copy of the design with two planted faults (the landing buffer's egress poison flag tied
 low; TDATA taken from the output register without the decoder; link-bringup): it fails on
 both (the poisoned descriptor's record has code 0 and the channel does not enter ERROR; an
-egress byte differs by the injected bit). ``make lint`` and ``make elab`` pass on this
-version. Not run: the other seeds and tests of the lists, ``make test`` as a whole,
-coverage, formal, synthesis and layout.
+egress byte differs by the injected bit). ``make lint`` and ``make elab`` pass on that
+design. Not run: the other seeds and tests of the lists, ``make test`` as a whole, coverage,
+formal, synthesis and layout.
 
 Not in this release
 -------------------

@@ -27,7 +27,7 @@ Module             Content
 =================  ======================================================================
 ut_lbuf            wiring, consumer ports, channel of the reads in flight, busy vector
 ut_lbuf_slots      slot table: free list, per-slot state and pool charge, consume and
-                   landing lists, drain frees, both head registers, read addresses
+                   landing lists, drain frees, the three head registers, read addresses
 ut_lbuf_pool       slot accounting: the pool charge of each allocation, slots held per
                    charge, lending bound, scheduler status with the order-room caps
 ut_lbuf_free       free list: FIFO of slot indices, one allocation and three frees per
@@ -268,40 +268,43 @@ count, beat counter, its bank and beat count (non-null slots only); bank phase.
 - First failing code: the first landing beat of the slot with a response other than OKAY
   sets the code (DECERR: ERR_RD_DECODE; SLVERR or EXOKAY: ERR_RD_SLAVE); later beats do not
   change it. The code is complete before the slot is ready.
-- Head registers: ``lbuf_pack_head`` (egress) and ``lbuf_cp_head`` (copy), one register each
-  (present = consume count not zero, ready, slot, metadata with the code, and the rotation
-  ``rot``).
+- Head registers: ``lbuf_pack_head`` (egress), ``lbuf_cp_head`` (bulk copy lane) and
+  ``lbuf_cl_head`` (latency copy lane), one register each (present = consume count not zero,
+  ready, slot, metadata with the code, the rotation ``rot`` and the written beats
+  ``wbeats``, Copy lanes and cut-through). With present low the register shows no slot: its
+  other fields are undefined and the consumers ignore them.
   In every cycle each is loaded with the head slot of the channel its consumer names
-  (``pack_lbuf_chan``, ``cp_lbuf_chan``: the consumer's channel of the next cycle) as the
-  table will be after this cycle's allocation, pops of both consumers, drain free, landing and
-  writes, so it equals a look-up of the table in the next cycle: a pop in cycle X shows the
+  (``pack_lbuf_chan``, ``cp_lbuf_chan``, ``cl_lbuf_chan``: the consumer's channel of the next
+  cycle) as the table will be after this cycle's allocation, pops of all consumers, drain
+  free, landing and writes, so it equals a look-up of the table in the next cycle: a pop in cycle X shows the
   next slot in X+1, a slot whose last beat is written in T+1 shows ready in T+2, a null slot
   allocated in A shows ready in A+1. The candidates (the channel's current head, its
   successor, the slot allocated now) are looked up from flops; the cycle's pop or drain free
-  of that channel only selects among them. Both registers follow the same rules; they may
-  name the same channel (the head of a channel the other consumer does not read is simply not
-  used). A head register that showed no slot and is loaded again for the same channel shows,
-  in the next cycle, only a slot allocated in the cycle between, with no beat in the array
-  (its first beat is written at the earliest in the cycle it is first shown): not ready
-  unless null, no written beats (asserted in the buffer's checker). The packers' read claims
+  of that channel only selects among them. The three registers follow the same rules; they
+  may name the same channel (the head of a channel another consumer does not read is simply
+  not used). A head register that showed no slot and is loaded again for the same channel
+  shows, in the next cycle, either no slot again or a slot allocated in the cycle between,
+  with no beat in the array (its first beat is written at the earliest in the cycle it is
+  first shown): not ready unless null, no written beats (asserted in the buffer's checker,
+  ``a_new_head_unwritten``, for a head that shows a slot). The packers' read claims
   rely on this (:doc:`pack`).
 - Read addresses: a consumer read's bank is ``(beat + rot(slot)) mod LBUF_BANKS`` and its
   word ``{slot, beat} >> log2(LBUF_BANKS)``; reads are of the consumer's head slot, so
   ``rot`` comes from its head register. The bank must equal the consumer's phase (asserted).
 - Pops: each consumer's pop frees the consume-list head of its ``*_pop_chan`` unless the
-  channel drains. The two consumers never pop the same channel in a cycle (asserted), and a
+  channel drains. No two consumers pop the same channel in a cycle (asserted), and a
   drain free never names a channel that is popped (pops of a draining channel are ignored),
   so each channel loses at most one slot per cycle.
 
 Free list: a flop FIFO of slot indices (``LBUF_SLOTS`` entries, full after reset with slots
 0 to ``LBUF_SLOTS - 1``), one allocation and three frees per cycle (the egress pop, the copy
-pop and a drain free, written at the write pointer and the next two positions: one 2-bit add
+pop of either copy lane and a drain free, written at the write pointer and the next two positions: one 2-bit add
 on the pointer each), a freed slot allocatable from the next cycle.
 
 Storage (flops): chiplet-io 32 slots x 53 bits, 16 channels x 43 bits, free list 32 x 5 bits;
 link-bringup 16 slots x 39 bits, 2 channels x 35 bits, free list 16 x 4 bits. Head registers,
 each: present, ready, slot, metadata and rotation (chiplet-io 39 bits, link-bringup 28
-bits). Pool counts (``ut_lbuf_pool``): four held counts of ``SLOT_W + 1`` bits and the
+bits) and ``wbeats`` (4 and 3 bits). Pool counts (``ut_lbuf_pool``): four held counts of ``SLOT_W + 1`` bits and the
 status register (four counts).
 
 Landing-slot pools
@@ -487,9 +490,9 @@ for the packet at the head of the order that pool serves:
   while a stalled egress sink holds every borrowed slot: a copy channel never waits for the
   egress consumer.
 
-The deadlock that the reserve had without its head rule (the egress consumer in one
-latency-class packet, the reserve held by a younger latency-class packet behind it, the
-egress pool at its last ``HR`` slots) cannot arise: the younger packet could take the last
+Without its head rule the reserve could deadlock (the egress consumer in one latency-class
+packet, the reserve held by a younger latency-class packet behind it, the egress pool at its
+last ``HR`` slots). With the rule this cannot arise: the younger packet could take the last
 reserve slot only with the latency head mark, which only the older packet has.
 
 Scheduler status
@@ -538,9 +541,9 @@ Copy lanes and cut-through
 read request, read-data valid and pops: the egress packer (``pack_*``, the two egress
 orders), the bulk copy lane (``cp_*``, the bulk copy order) and the latency copy lane
 (``cl_*``, the latency copy order). The slot table keeps three head registers (index
-``CONS_EG``, ``CONS_CP``, ``CONS_CL``), each loaded as before from its consumer's named
-channel. The bank array keeps two read ports, one per bank phase: the egress phase and the
-copy phase, which both copy lanes share.
+``CONS_EG``, ``CONS_CP``, ``CONS_CL``), each loaded from its consumer's named channel by the
+rules of the slot table (above). The bank array keeps two read ports, one per bank phase:
+the egress phase and the copy phase, which both copy lanes share.
 
 *Lane arbitration.* Latency lane first, in every cycle, decided from registers: the buffer
 registers ``lbuf_cp_rd_en`` with the latency lane's head register, high unless the head
@@ -576,7 +579,7 @@ slot may be performed out of beat order: a beat that meets a read in its bank wa
 bank's queue while the next beat, in another bank, is written at once. A consumer reads beat
 ``b`` of a slot only when it is ready or ``b < wbeats``; so a beat is never read before its
 bank write (asserted against a mask the checker keeps from the write reports). The
-written-beat count and the ready bit stay as before (the drain free, the busy vector, null
+written-beat count and the ready bit keep their rules (the drain free, the busy vector, null
 slots and the reads of bulk slots outside an egress read stream use the ready bit). The
 first failing code of the slot is set at landing, before the beat's write, and beats land in
 order, so for every beat ``b`` below ``wbeats`` the code and its beat shown (``meta.err``,
@@ -590,9 +593,9 @@ head).
 *Busy and drain.* The read-pipeline channel tags cover the latency lane's reads; a drain of a
 channel on either lane acts on that channel's slots and order entries only.
 
-Storage added (flops): the mask, ``LBUF_SLOTS x BURST_BEATS`` (chiplet-io 256, link-bringup
-64); a third head register; the lane tag of the copy read pipeline (2 flops); the read enable
-register; the last-mark-taker flop.
+Storage of the copy lanes and cut-through (flops): the mask, ``LBUF_SLOTS x BURST_BEATS``
+(chiplet-io 256, link-bringup 64); a third head register; the lane tag of the copy read
+pipeline (2 flops); the read enable register; the last-mark-taker flop.
 
 Pipeline and latency
 --------------------
@@ -657,7 +660,7 @@ same rules as the egress orders; the copy consumer may pop the latency copy head
 while that head is hidden by the copy mark (the pop is checked against the live head,
 ``a_pop_cp_lat``).
 
-*Order rooms.* A dead entry holds no slot, so the slots alone no longer bound the entries of
+*Order rooms.* A dead entry holds no slot, so the slots alone do not bound the entries of
 an order (repeated drains and restarts behind a stalled head packet could add entries without
 end). The scheduler status is therefore capped by the room of each consumer's orders:
 ``LBUF_SLOTS`` less the entries behind the head after this cycle, ``R_eg`` for the fuller
@@ -805,24 +808,23 @@ is the ECC library's (:doc:`common`): Hsiao SEC-DED, 8 check bits per 64 data bi
 - The bank write queues (``WQ_BOUND`` pool indices per bank: 8 x 5 bits in chiplet-io,
   1 x 2 bits in link-bringup) and the pool's word addresses (``POOL_N x WORD_W``): a few
   flops per entry; an error there writes a beat to a wrong word, which the code of the
-  data does not see. Not protected in this version.
+  data does not see. Not protected in this release.
 - The packet orders of ``ut_lbuf_pkt`` (four FIFOs of 33 channel numbers of 4 bits and
-  their head registers): not protected in this version. A poisoned entry there would name
+  their head registers): not protected in this release. A poisoned entry there would name
   no known channel (the word is the channel), so the rule would be the global fatal bit.
 - The slot table (per-slot metadata, lists, counts: flops, chiplet-io 32 x 53 and 16 x 43
-  bits) and the free list (32 x 5 bits): not protected in this version. The table is read
+  bits) and the free list (32 x 5 bits): not protected in this release. The table is read
   by look-ups in parallel every cycle (the head candidates of three consumers, the landing
   slot), whose paths end in the head registers: a decoder per look-up would be needed.
 
-These gaps are listed in ``dv/known_issues.list`` and the README's known issues.
+These gaps are listed in the README's known issues.
 
 *Read path and latency.* The consumer read's bank output is selected by the registered
 bank index in R+1 and decoded there (``ut_ecc_dec``, combinational: the syndrome trees of
 the 72-bit codewords, one compare and one XOR, about nine levels after the 4:1 select),
 before the output register that was already there. The read latency stays
-``LBUF_RD_LAT`` = 2 and no consumer path gains a cycle, by construction; the figures of
-``lat_class_both``, ``perf_egress`` and ``perf_copy`` were not measured on this version (What
-was run). The added logic levels lie on the bank data path (bank output, select, decoder,
+``LBUF_RD_LAT`` = 2 and no consumer path gains a cycle, by construction (the figures of
+``lat_class_both``, ``perf_egress`` and ``perf_copy`` with the ECC: What was run). The added logic levels lie on the bank data path (bank output, select, decoder,
 output register), not on the bank-phase control path of the port budget table.
 
 *Outcomes.* A read beat with a single-bit error (data or check bit) is corrected in the
@@ -850,7 +852,7 @@ stored word ``{check, data}`` (positions at or above ``TW`` are ignored), or of 
 landing beat while armed with ``every``. The injected word goes to the bank or the pool
 exactly as a landing beat does.
 
-*Storage added.* Per bank ``CW`` bits per word (chiplet-io 64, link-bringup 8): chiplet-io
+*Storage of the ECC.* Per bank ``CW`` bits per word (chiplet-io 64, link-bringup 8): chiplet-io
 4 x 64 x 64 = 16,384 bits (in synthesis a bank of 576 bits needs three 256-bit macro
 columns in place of two), link-bringup 512 bits of flops. Pool: ``POOL_N x CW`` flops
 (chiplet-io 17 x 64, link-bringup 3 x 8). Read pipelines: two flops (ce, ue) and the error
@@ -859,38 +861,38 @@ address per port.
 What was run
 ------------
 
-Read streams of bulk egress slots (this version: a head register shows ``wbeats`` for every
-slot but a bulk copy slot, and the egress packer reads a bulk slot's beats below ``wbeats``
-in a read stream, :doc:`pack`), both configurations, checkers bound: ``make lint`` passes;
-``scripts/run_tests.py --only lbuf`` (the unit bench ``dv/unit/lbuf``, 12 runs, and
-``lbuf_lend_drains``, ``lbuf_lend_switch``): 16 of 16; ``--only pack`` (``dv/unit/pack``): 24 of
-24; on the simulators that run built, with the lists' seeds and plusargs, every run whose
-name contains ``perf``, ``lat_``, ``cov_inflight``, ``drain``, ``mm2s`` or ``copy``: 76 of 76
-in chiplet-io and 76 of 76 in link-bringup. ``perf_egress_phases`` (the 64 KiB egress with
-the doorbell strobe in each of the 4 bank phases, twice): chiplet-io 1,024 beats in 1,024
-cycles in each of its 8 runs, no gap between beats; link-bringup (logged) 6,820 cycles in
-each. chiplet-io figures: ``perf_egress`` 1,024 beats in 1,024 cycles; ``perf_copy`` 0.946 /
-0.947, 0.932 / 0.932, 0.936 / 0.937; ``perf_copy_stall`` 0.946 / 0.946, 0.931 / 0.931;
-``perf_copy_egress`` 1,024 beats in 1,228 cycles; ``perf_fill_egress`` 1,024 in 1,024;
-``perf_s2mm`` 1,024 in 1,024 and 3 cycles to the record; ``perf_cpl`` 3; ``perf_lat_class``
-worst 6; ``lat_copy_preempt`` worst 15 (8 samples); ``lat_copy_stages`` worst 15 (21
-samples); ``cov_inflight`` 32 (30 with MM2S alone); ``lat_class_both``: latency class worst
-4 cycles with 10 saturated samples, 4 in the first sample after the join, latency-class copy
-worst 15 cycles over 10 samples (8 saturated), S2MM packet worst 6 over 8. Of the 32
-chiplet-io runs whose name contains ``perf``, ``lat_`` or ``cov_inflight`` (then without
-``perf_egress_phases``), run also on the version before, only ``lat_class_both``,
-``mm2mm_lat_class`` and ``req_abort_lat_cp`` log other lines (the only change of behavior is
-a read of a bulk slot in a stream before its ready, so their egress packer made such reads);
-the others log the same lines. ``lat_class_both`` on seeds 2 to 5 (not in the lists):
-latency-class copy worst 16, 15, 15 and 15 cycles (target 16; the version before 15, 15, 16
-and 15). Not run: formal
+Read streams of bulk egress slots (revision ``aec77c0``: a head register shows ``wbeats``
+for every slot but a bulk copy slot, and the egress packer reads a bulk slot's beats below
+``wbeats`` in a read stream, :doc:`pack`), both configurations, checkers bound:
+``make lint`` passes; ``scripts/run_tests.py --only lbuf`` (the unit bench ``dv/unit/lbuf``, 12
+runs, and ``lbuf_lend_drains``, ``lbuf_lend_switch``): 16 of 16; ``--only pack``
+(``dv/unit/pack``): 24 of 24; on the simulators that run built, with the lists' seeds and
+plusargs, every run whose name contains ``perf``, ``lat_``, ``cov_inflight``, ``drain``,
+``mm2s`` or ``copy``: 76 of 76 in chiplet-io and 76 of 76 in link-bringup.
+``perf_egress_phases`` (the 64 KiB egress with the doorbell strobe in each of the 4 bank
+phases, twice): chiplet-io 1,024 beats in 1,024 cycles in each of its 8 runs, no gap between
+beats; link-bringup (logged) 6,820 cycles in each. chiplet-io figures: ``perf_egress`` 1,024
+beats in 1,024 cycles; ``perf_copy`` 0.946 / 0.947, 0.932 / 0.932, 0.936 / 0.937;
+``perf_copy_stall`` 0.946 / 0.946, 0.931 / 0.931; ``perf_copy_egress`` 1,024 beats in 1,228
+cycles; ``perf_fill_egress`` 1,024 in 1,024; ``perf_s2mm`` 1,024 in 1,024 and 3 cycles to
+the record; ``perf_cpl`` 3; ``perf_lat_class`` worst 6; ``lat_copy_preempt`` worst 15 (8
+samples); ``lat_copy_stages`` worst 15 (21 samples); ``cov_inflight`` 32 (30 with MM2S
+alone); ``lat_class_both``: latency class worst 4 cycles with 10 saturated samples, 4 in the
+first sample after the join, latency-class copy worst 15 cycles over 10 samples (8
+saturated), S2MM packet worst 6 over 8. Of the 32 chiplet-io runs whose name contains
+``perf``, ``lat_`` or ``cov_inflight`` (then without ``perf_egress_phases``), run also on
+its parent revision ``9e874f8``, only ``lat_class_both``, ``mm2mm_lat_class`` and
+``req_abort_lat_cp`` log other lines (the only change of behavior is a read of a bulk slot
+in a stream before its ready, so their egress packer made such reads); the others log the
+same lines. ``lat_class_both`` on seeds 2 to 5 (not in the lists): latency-class copy worst
+16, 15, 15 and 15 cycles (target 16; 15, 15, 16 and 15 on ``9e874f8``). Not run: formal
 (``ut_lbuf_pool`` is unchanged), the whole suite, coverage, synthesis and layout; the cycles
 the bulk copy lane loses at a delayed last write (Bank access, cost of a delayed write) were
 not counted.
 
-Bank claims (this version: the consumers' registered read requests, the write decision
-and report from the claims, revision ``df3c8db``), both configurations, checkers bound:
-``make lint`` passes; top-level ``lat_class_both``, ``lat_class_lb``, ``lat_copy_preempt``,
+Bank claims (revision ``df3c8db``: the consumers' registered read requests, the write
+decision and report from the claims), both configurations, checkers bound: ``make lint``
+passes; top-level ``lat_class_both``, ``lat_class_lb``, ``lat_copy_preempt``,
 ``lat_copy_random`` (seeds 1, 2, 3, 11), ``mm2mm_lat_class``, ``perf_lat_class``,
 ``rate_lat_class``, ``req_abort_lat_cp`` (22 of 22 through ``scripts/run_tests.py``),
 ``perf_egress``, ``perf_copy``, ``perf_copy_stall``, ``perf_copy_egress`` and every
@@ -899,26 +901,26 @@ the lists: 54 of 54 pass), and in link-bringup also the ``mm2s_backpressure``,
 ``mm2s_drain*``, ``mm2s_random``, ``req_*`` and ``cov_inflight`` runs of
 ``dv/tests/tests.list`` (17 of 17), and in chiplet-io ``cov_inflight``, ``fill_mixed``,
 ``lbuf_lend_drains``, ``lbuf_lend_switch``, ``long_backpressure``, ``mixed3_random``,
-``mixed_random``, ``mm2s_backpressure``, ``mm2s_drain*``, ``mm2s_random`` and the
-``req_*`` runs with halt, drain or abort of the lists (33 of 33): with the rest, every run
-of ``dv/tests/tests.list`` in both configurations passes (129 of 129, the bench binary run
+``mixed_random``, ``mm2s_backpressure``, ``mm2s_drain*``, ``mm2s_random`` and the ``req_*``
+runs with halt, drain or abort of the lists (33 of 33): with the rest, every run of
+``dv/tests/tests.list`` in both configurations passes (129 of 129, the bench binary run
 directly, seeds and plusargs of the list), and so does every run of
 ``dv/tests/tests_fill.list``, ``tests_crc.list``, ``tests_cpperf.list`` and
-``tests_lcpdv.list`` (52 of 52); ``make elab`` passes.
-chiplet-io figures, unchanged from the previous version: ``lat_class_both`` latency-class copy worst 15 cycles (bound 16), read side worst
-6 (bound 8); ``lat_copy_preempt`` worst 15; ``perf_lat_class`` worst 6; ``perf_egress``
-1,024 beats in 1,024 cycles; ``perf_copy`` 0.946 / 0.947, 0.932 / 0.932, 0.936 / 0.937;
+``tests_lcpdv.list`` (52 of 52); ``make elab`` passes. chiplet-io figures:
+``lat_class_both`` latency-class copy worst 15 cycles (bound 16), read side worst 6 (bound
+8); ``lat_copy_preempt`` worst 15; ``perf_lat_class`` worst 6; ``perf_egress`` 1,024 beats
+in 1,024 cycles; ``perf_copy`` 0.946 / 0.947, 0.932 / 0.932, 0.936 / 0.937;
 ``perf_copy_stall`` 0.946 / 0.946, 0.931 / 0.931 read / write beats per cycle. The unit
 bench ``dv/unit/lbuf`` (its consumers claim with every read and in 30 % of the other
 cycles), seeds of ``dv/unit/unit.list``: 12 of 12 pass. A planted fault on a copy of the
 design (the packer's request without its next-bank term) made the packer bench fail
-(``a_req_covers``, link-bringup seed 1). Not run on this version: ``make test`` as a
-whole, coverage, formal, mutants, the other seeds; the write cycles lost to claims without
-a read were not counted (only the figures above were compared).
+(``a_req_covers``, link-bringup seed 1). Not run on that revision: ``make test`` as a whole,
+coverage, formal, mutants, the other seeds; the write cycles lost to claims without a read
+were not counted (only the figures above were compared).
 
-SEC-DED ECC (previous version: encoded landing writes, check bits in the pool and the banks, the
-decoder in the read pipelines, the poison flags to the packers). Top-level runs on this
-version (the read side's four memories protected and connected to the ECC register buses;
+SEC-DED ECC (the design before the bank claims: encoded landing writes, check bits in the
+pool and the banks, the decoder in the read pipelines, the poison flags to the packers).
+Top-level runs (the read side's four memories protected and connected to the ECC register buses;
 tb_top built once per configuration, the runs started from the built simulators with the
 test lists' seeds and plusargs, not through ``make test``): ``ecc_rd`` (the directed
 injection test, both configurations) passes; ``perf_egress``, ``perf_fetch_to_data``,
@@ -932,11 +934,11 @@ injection test, both configurations) passes; ``perf_egress``, ``perf_fetch_to_da
 worst 4 cycles; ``perf_doorbell`` worst 3; ``perf_lat_class`` worst 6; ``lat_class_both``
 read-side latency class worst 6, latency-class copy worst 15 cycles (target 16);
 ``perf_copy`` 0.946 / 0.947, 0.932 / 0.932 and 0.936 / 0.937 read / write beats per cycle:
-the figures of the previous version. ``ecc_rd`` was run once on a copy of the design with
+the same figures as without the ECC. ``ecc_rd`` was run once on a copy of the design with
 two planted faults (the landing buffer's egress poison flag tied low; TDATA taken from the
 output register without the decoder; link-bringup): it fails on both (the poisoned
 descriptor's record has code 0 and the channel does not enter ERROR; an egress byte differs
-by the injected bit). ``make lint`` and ``make elab`` pass on this version. Not run: the
+by the injected bit). ``make lint`` and ``make elab`` pass on that design. Not run: the
 other seeds and tests of the lists, ``make test`` as a whole, coverage, formal, synthesis
 and layout. The unit bench ``dv/unit/lbuf`` in link-bringup, seeds 1 to 5: 5 of 5 pass (it
 injects nothing; chiplet-io seeds not run). The packer's unit bench: see :doc:`pack`.
@@ -950,8 +952,7 @@ between the copy orders), both configurations, checkers bound:
 - Top-level tests (the seeds of the test lists): ``lat_class_both``, ``mm2mm_*``,
   ``req_*_cp``, ``perf_*``, ``cov_inflight``, ``lat_class*``, ``lbuf_lend_*``: 90 of 90 pass.
   ``lat_class_both`` chiplet-io: the one-burst latency-class copy from its last R beat to
-  its AWVALID 14, 14, 15, 16, 12, 13, 15 and 15 cycles (target 16, met; it was 20 to 22 and
-  84 before), the read-side latency class worst 6 cycles with 10 saturated samples, the
+  its AWVALID 14, 14, 15, 16, 12, 13, 15 and 15 cycles (target 16, met), the read-side latency class worst 6 cycles with 10 saturated samples, the
   S2MM latency class worst 6; link-bringup (logged) 12 to 15 cycles. The performance
   figures are unchanged (``perf_egress`` 1,024 beats in 1,024 cycles, ``perf_copy`` 0.946 /
   0.947 and 0.932 / 0.932, ``perf_copy_stall`` 0.946 / 0.946 and 0.931 / 0.931,
@@ -967,14 +968,14 @@ between the copy orders), both configurations, checkers bound:
   the top-level test lists passed at least once on that version (run directly on one build
   per configuration, not through ``make test``); the ``wr_align`` unit bench 6 of 6. Not
   run: coverage, the unit benches of the common blocks.
-- Unit bench ``dv/unit/lbuf`` (now with a second copy consumer for the latency copy order,
+- Unit bench ``dv/unit/lbuf`` (with a second copy consumer for the latency copy order,
   the bulk copy consumer reading only with ``lbuf_cp_rd_en``, copy consumers popping with
   their last read, the copy mark model alternating): 12 of 12 pass; the bench's consumers
   read only ready slots, so cut-through is not exercised there (only at the top level), and
   it does not count how often the bulk copy lane waited for the latency lane.
 - Formal: ``ut_lbuf_pool`` (lb_pdr, lb_cover) pass; this unit's other modules have no
   formal block.
-- Not run: synthesis, layout and the budget table of this version; a test that measures
+- Not run: synthesis, layout and the budget table of that version; a test that measures
   how long the bulk copy lane waits for the latency lane.
 
 The status computed for each outcome of the drain free and selected last
@@ -984,18 +985,19 @@ perf_copy (6), lbuf_lend (4), mm2s_all_channels (6), mixed3_random (7), drain (2
 req\_ (20) on the simulators that run built, all passed; lat_class_both: 1 passed and its
 listed known failure with the same figures as before (20 to 22 and 84 cycles). ``python3
 scripts/formal.py -j 3 ut_sched ut_lbuf_pool``: 56 passed, 0 failed (:doc:`../formal`).
-Synthesis of this version: not run yet (:doc:`../synthesis`).
+Synthesis of that version: not run.
 
-The latency copy order (this version: four packet orders, one copy mark for both copy orders
-kept by its holder, the latency copy head hidden while the bulk copy head holds the mark, the
-copy packer taking the latency copy head first at a descriptor boundary), both
-configurations, with the checkers bound, on the test lists' seeds:
+The latency copy order (an earlier design, revision ``b0d15aa``: four packet orders, one
+copy mark for both copy orders kept by its holder, the latency copy head hidden while the
+bulk copy head holds the mark, the copy packer taking the latency copy head first at a
+descriptor boundary), both configurations, with the checkers bound, on the test lists'
+seeds:
 
 - ``make lint`` and ``make elab``: pass.
 - Top-level tests: ``lat_class*`` and ``perf_lat_class`` 7 of 8 pass; ``lat_class_both``
   fails in chiplet-io on its copy target (listed in ``dv/known_issues.list``): from the last
   R beat of a one-burst (8-beat) latency-class copy to its AWVALID 20, 20, 20, 22, 22, 22, 22
-  and 84 cycles over its 8 samples (target 16; before this version 152 to 510 cycles), the
+  and 84 cycles over its 8 samples (target 16), the
   read-side latency class worst 6 cycles with 10 saturated samples, the S2MM latency class
   worst 6 cycles; in link-bringup (logged) the copy gave 15 to 29 cycles in 7 samples and 464
   in its first. ``perf_lat_class`` worst 6 (chiplet-io) and 4 cycles. ``perf_egress``,
@@ -1010,9 +1012,9 @@ configurations, with the checkers bound, on the test lists' seeds:
 - Unit benches: ``dv/unit/pack`` 16 of 16 (its copy instance has the latency input tied
   off, so the latency copy order is not exercised there); ``dv/unit/lbuf`` 0 of 12 (listed
   in ``dv/known_issues.list``). The bench models one copy order, so a latency-class copy
-  descriptor, now in the latency copy order, is reported as a missing copy head (its
+  descriptor, in the latency copy order, is reported as a missing copy head (its
   latency copy head is left unread and its pop tied low: only the new ports were connected).
-  In link-bringup seeds 1 to 4 fail first on the lending model as before, seed 5 on the
+  In link-bringup seeds 1 to 4 fail first on the lending model, seed 5 on the
   missing copy head. In chiplet-io all 7 runs stop at ``a_cp_mark_kept`` within 4.4 us: the
   bench's copy consumer, out of step with the orders after the missing head, pops a bulk copy
   entry whose packet is still open (before its ``pkt_last`` slot, which the copy packer never
@@ -1024,8 +1026,8 @@ configurations, with the checkers bound, on the test lists' seeds:
   latency-class copy waits (reasoned above, not measured apart from ``lat_class_both``),
   the whole suite, synthesis.
 
-Bounded lending, the order-room cap of the lent grants and ``ut_lbuf_pool`` (this version of
-the unit), both configurations, with the checkers bound:
+Bounded lending, the order-room cap of the lent grants and ``ut_lbuf_pool`` (an earlier
+design of the unit, before the latency copy order), both configurations, with the checkers bound:
 
 - ``make lint`` and ``make elab``: clean.
 - Top-level tests (``scripts/run_tests.py --only``, the seeds of the test lists):
@@ -1039,15 +1041,14 @@ the unit), both configurations, with the checkers bound:
   of 62;
   ``cov_inflight`` 3 of 6: it fails in chiplet-io (3 seeds, listed in
   ``dv/known_issues.list``) as it expects 32 read bursts in flight with MM2S traffic alone,
-  which the lending bound no longer allows (30 seen: 20 egress-pool, 8 lent and 2 reserve
+  which the lending bound does not allow (30 seen: 20 egress-pool, 8 lent and 2 reserve
   slots); ``qos_levels`` fails in both configurations (listed): its windows assume that the
   landing slots are not yet the limit, and with lending bounded the channels behind the
   egress order's head packet stop inside them (:doc:`sched`, What was run).
-- The unit bench ``dv/unit/lbuf`` failed in all 12 runs on this version before it was
-  brought to the rule; it now grants lent egress bursts on ``free_lend``, checks the lending
+- The unit bench ``dv/unit/lbuf``, brought to the rule (it grants lent egress bursts on ``free_lend``, checks the lending
   bound every cycle, and models both copy orders and the one copy head mark (the latency
-  copy head hidden while the bulk copy head holds the mark): 12 of 12 runs pass (the figures
-  are in :doc:`../testplan`). It never produces the tie in which both copy heads become
+  copy head hidden while the bulk copy head holds the mark)): 12 of 12 runs pass (the
+  figures are in :doc:`../testplan`). It never produces the tie in which both copy heads become
   eligible while the copy mark is free, so the rule that gives the mark to the latency copy
   head first is not tested there.
 - Formal: ``ut_lbuf_pool`` with the scheduler (:doc:`../formal`).
@@ -1056,7 +1057,7 @@ the unit), both configurations, with the checkers bound:
   dead entries while lending (the order caps are proved on the accounting, not simulated at
   their limit); synthesis of the unit.
 
-On the committed design with the copy path integrated (the previous version of the unit: two
+On the committed design with the copy path integrated (an earlier design of the unit: two
 consumers, bank phases, the three pools with the latency-reserve head rule and lending, the
 copy order), both configurations, in the project's suite (``make test``: 361 runs passed, 0
 failed, and the two known failures of ``dv/known_issues.list``, ``mm2mm_err_order_tight`` in
@@ -1067,8 +1068,7 @@ a read error is reported ahead of a write error on earlier bytes of the same rea
   written from this page; seeds 1 to 7 in chiplet-io, 1 to 5 in link-bringup, as listed in
   ``dv/unit/unit.list``): 12 of 12 pass.
 - Top-level tests with the checkers bound, among them every ``mm2s_*`` run and every run with
-  ``drain`` in its name, ``cov_inflight`` (6 runs; it failed in chiplet-io on the earlier version
-  below), the directed copy tests ``mm2mm_*`` (all pass but ``mm2mm_err_order_tight``),
+  ``drain`` in its name, ``cov_inflight`` (6 runs), the directed copy tests ``mm2mm_*`` (all pass but ``mm2mm_err_order_tight``),
   ``perf_copy``, ``perf_copy_stall`` (egress sink stalled with the egress pool held: chiplet-io
   0.946 read and 0.946 write beats per cycle on the first copy, 0.931 and 0.931 on the second),
   ``perf_copy_egress``, ``lat_class_both`` and ``perf_egress`` (chiplet-io 1,024 beats in 1,024
@@ -1079,7 +1079,7 @@ a read error is reported ahead of a write error on earlier bytes of the same rea
 
 Earlier runs, on versions before the latency-reserve head rule and lending and before the
 copy path was wired at the top level (two consumers, bank phases, pools, copy order), all
-outside the project's suite and not repeated on this version except as above:
+outside the project's suite and not repeated since except as above:
 
 - Lint of ``ut_lbuf`` as top with the package, common and landing-buffer files, both
   configurations: Verilator ``-Wall`` without the checkers, no warning; Verilator ``-Wall``
@@ -1118,27 +1118,27 @@ outside the project's suite and not repeated on this version except as above:
   them), ``s2mm_abort``, ``lat_class_lb``, ``desc_read_error_late`` and ``cov_keyhole``,
   ``cov_resp_pos``, ``cov_rows``, ``cov_sink_modes`` pass in both configurations. ``cov_inflight``
   fails in chiplet-io (3 seeds): it expects every landing slot to hold an MM2S read (32 in flight,
-  16 channels), but MM2S bursts now take at most the egress pool and the reserve (at most 22 bursts
+  16 channels), but MM2S bursts take at most the egress pool and the reserve (at most 22 bursts
   and 12 channels seen); in link-bringup it passes. With the final files of that version,
   ``mm2s_r*`` (16 runs) and the ``drain`` tests (14) were run again and pass.
 
 Lint of that copy of the whole design with the checkers (Verilator ``-Wall``,
 slang), both configurations: no warning but the empty pins of its copy-port tie-offs.
 
-Latency-reserve head rule and lending (this version of the charge and of
-``lbuf_sched_lat_head``): lint of ``ut_lbuf`` as top, both configurations, Verilator ``-Wall``
+Latency-reserve head rule and lending (the charge and ``lbuf_sched_lat_head`` as specified
+above): lint of ``ut_lbuf`` as top, both configurations, Verilator ``-Wall``
 with and without the checkers and slang with them, and Verible format. The charge and the
 marks as the scheduler sees them are modelled in the scheduler's formal harness and proved
 there (:doc:`sched`: every charge within its pool, the last reserve and egress slots only to
-a marked burst, the copy pool to egress only while lent). This version is the one simulated
-in the suite runs at the head of this section. Of the seeds that failed in the earlier bench
-runs, chiplet-io 3 and 7 and link-bringup 3 are in ``dv/unit/unit.list`` and pass on this
-version, with the committed bench (which is not that copy, so a seed does not give the same
-stimulus); chiplet-io 9, 11, 12, 16 and 19 and link-bringup 9 were not run on this version.
+a marked burst, the copy pool to egress only while lent). This charge is the one simulated
+in the suite runs above. Of the seeds that failed in the earlier bench runs, chiplet-io 3
+and 7 and link-bringup 3 are in ``dv/unit/unit.list`` and pass with this charge, with the
+committed bench (which is not that copy, so a seed does not give the same stimulus);
+chiplet-io 9, 11, 12, 16 and 19 and link-bringup 9 were not run again.
 The deadlock argument above is reasoned, not proved by a tool.
 
-Not run: synthesis of the unit (the figures of the single-consumer unit no longer apply; the
-design figures of :doc:`../synthesis` predate the copy path), Yosys elaboration of the unit
+Synthesis and layout of the unit's modules (``ut_lbuf_slots``, ``ut_lbuf_pkt``) and of the
+whole design: :doc:`../synthesis`. Not run: Yosys elaboration of the unit
 alone (the whole design elaborates in ``make elab``), the order-room caps at their limit (no
 test is written to reach them; whether a run reached them was not measured).
 

@@ -4,9 +4,10 @@ Packer (pack)
 Function
 --------
 
-``ut_pack`` is the realigner and packer of the landing buffer's two consumers. The egress
-instance (``COPY = 0``, ``u_pack_egr``) feeds the egress port; the copy instance
-(``COPY = 1``) feeds the copy writer of the write engine (see `Copy mode`_). Each follows its
+``ut_pack`` is the realigner and packer of the landing buffer's three consumers. The egress
+instance (``COPY = 0``, ``u_pack_egr``) feeds the egress port; the two copy instances
+(``COPY = 1``, ``u_pack_cp`` of the bulk copy lane and ``u_pack_cl`` of the latency copy lane)
+feed the copy writers of the write engine (see `Copy mode`_). Each follows its
 packet order, reads each packet's landing slots in order, one beat per cycle in its bank
 phase (see `Bank phase`_), rotates the valid bytes of every beat to the current fill position
 with the common ``ut_byte_rotator``, merges them into an accumulator and emits lane-0 packed
@@ -41,13 +42,15 @@ slot's bank rotation ``rot`` and the written-beat count ``wbeats``), ``lbuf_pack
 ``lbuf_pack_rdata``, ``egr_pack_ready``. Outputs: ``pack_lbuf_pkt_pop``,
 ``pack_lbuf_lat_pkt_pop``, ``pack_lbuf_chan``, ``pack_lbuf_rd_valid`` / ``pack_lbuf_rd``,
 ``pack_lbuf_pop_valid`` / ``pack_lbuf_pop_chan``, ``pack_egr_valid`` / ``pack_egr_beat``,
-``pack_ctl_busy``. The copy instance is wired to the landing buffer's copy-consumer ports
+``pack_ctl_busy``. The bulk copy instance is wired to the landing buffer's bulk copy ports
 (``lbuf_cp_pkt``, ``cp_lbuf_pkt_pop``, ``cp_lbuf_chan``, ``lbuf_cp_head``, ``cp_lbuf_rd_valid``
 / ``cp_lbuf_rd``, ``lbuf_cp_rdata_valid`` / ``lbuf_cp_rdata``, ``cp_lbuf_pop_valid`` /
 ``cp_lbuf_pop_chan``, ``lbuf_cp_rd_bank``), with ``lbuf_pack_lat_pkt`` tied to zero and
 ``pack_lbuf_lat_pkt_pop`` unconnected; its ``pack_egr_valid`` / ``egr_pack_ready`` /
-``pack_egr_beat`` are ``cp_wr_valid`` / ``wr_cp_ready`` / ``cp_wr_beat``, and its busy vector
-is ORed with the egress instance's.
+``pack_egr_beat`` are ``cp_wr_valid`` / ``wr_cp_ready`` / ``cp_wr_beat``; the latency copy
+instance is wired in the same way to the ``cl`` ports (``lbuf_cl_*``, ``cl_lbuf_*``,
+``cl_wr_valid`` / ``wr_cl_ready`` / ``cl_wr_beat``). The three busy vectors are ORed into
+``pack_ctl_busy``.
 
 ``seq_pack_idle[c]`` is taken as: channel ``c`` has no accepted descriptor with bursts left
 to issue and nothing in the sequencer's stage 1, and every burst issued so far is already
@@ -197,7 +200,8 @@ Both INCR and FIXED slots (``first_lane`` = 0 for FIXED) hold the bytes at lane 
 has its first valid lane at ``first_lane`` for ``k = 0`` (else 0) and its last at
 ``span mod DATA_BYTES`` for the last beat (else ``DATA_BYTES - 1``). A slot with
 ``bytes = 0`` (null slot) is not read. The issue stage reads the head slot of the current
-channel, one beat per cycle while it is present, ready and in its bank phase, pops it in the
+channel, one beat per cycle while it is present, its beat is in the array (`Read enable and
+cut-through`_) and in its bank phase, pops it in the
 cycle of its last read, and reads beat 0 of the next slot in the next cycle (the look-up then
 shows it, and by the bank rotation its beat 0 is in the next cycle's bank).
 
@@ -272,8 +276,8 @@ accumulator's lane if the accumulator holds failing bytes of the read's descript
 the fill lane where the read's bytes go; bytes a read leaves for the next beat start it at
 lane 0. A beat sent from the accumulator alone (full accumulator before a read, flush, null
 slot, close, spill) carries the accumulator's code and lane, any other sent beat the read's.
-The descriptor's code in ``desc_errs`` is its first failing code over all its beats, as before
-(the egress response). The egress port does not use ``err`` or ``err_lane``; the copy writer
+The descriptor's code in ``desc_errs`` is its first failing code over all its beats (the
+egress response). The egress port does not use ``err`` or ``err_lane``; the copy writer
 passes them on as the beat's read code and its first lane (:doc:`wr_align`).
 
 Poisoned read beats (SEC-DED ECC of the landing buffer)
@@ -305,7 +309,7 @@ No cycle is added: the state is updated at the rotator output, in the cycle of t
 output-queue write. Not covered by the packer's unit bench (its landing-buffer model never
 flags a beat); the top-level test ``ecc_rd`` exercises it (MM2S and MM2MM double errors;
 passes in both configurations, :doc:`lbuf`, What was run). The packer's unit bench
-``dv/unit/pack`` (the new input tied low), link-bringup seeds 1, 2, 11, 12 and 22 with the
+``dv/unit/pack`` (the poison input tied low), link-bringup seeds 1, 2, 11, 12 and 22 with the
 lists' plusargs: 5 of 5 pass; chiplet-io seeds not run.
 
 CRC32C sideband (both modes). Each beat also carries ``desc_end_at``: for each descriptor of
@@ -356,20 +360,12 @@ stream the egress instance reads each beat once it is in the array, so a channel
 beats land one per cycle is read without a gap at every doorbell phase (``perf_egress``:
 1,024 beats in 1,024 cycles).
 
-Latency-class copy of one burst of ``n`` beats, from the last R beat of its read (``T``):
-the slot is ready at the copy packer's head in T+2 (:doc:`lbuf`, pipeline), its first read
-is in T+2+w (``w`` = 0 to 3 cycles of bank-phase wait), its last in T+1+w+n, and the last
-packed beat is at the output in T+6+w+n (read data 2, rotator 2, output queue 1), provided
-the copy packer is idle or already in this descriptor: it takes the latency copy head first
-at a descriptor boundary, so it waits at most for the descriptor it is in or for the one
-bulk copy descriptor that holds the copy mark. The write side adds 5 cycles to AWVALID
-(:doc:`wr`, latency class: budgets): 11 + n + w, 19 to 22 cycles for a full 8-beat burst
-against the target of 16 (``lat_class_both``, chiplet-io: 20 to 22 cycles in 7 of 8
-samples, 84 in one) before the latency copy lane and cut-through. With them (this version)
-the latency copy lane reads the burst's beats as they land, its last read is in T+2+q+w
-(``q`` cycles of the last beat in its bank's write queue), the last packed beat at the
+Latency-class copy of one burst of ``n`` beats, from the last R beat of its read (``T``),
+when the latency copy instance is idle or in this descriptor: the instance reads the burst's
+beats as they land, its last read is in T+2+q+w (``q`` cycles of the last beat in its bank's
+write queue, ``w`` = 0 to 3 cycles of bank-phase wait), the last packed beat is at the
 output in T+7+q+w and AWVALID in T+12+q+w: 12 to 15 cycles with ``q`` = 0, whatever ``n``
-(:doc:`../interfaces`, copy path).
+(:doc:`../interfaces`, copy path; target 16).
 
 Flow control
 ------------
@@ -388,9 +384,8 @@ next read waits up to ``LBUF_BANKS - 1`` cycles for its bank; so that the queue 
 dry meanwhile, ``OUTQ_DEPTH = MERGE_LAT + 1 + LBUF_BANKS`` = 9: when the ready returns, the 9
 reserved beats cover the pops until the beat of the first new read (issued at most 1 + 3
 cycles later, at the queue head 5 cycles after its issue) arrives. A ready stall of ``n``
-cycles therefore costs the stream ``n`` cycles. (Before the registered pop: round trip 5,
-``OUTQ_DEPTH`` = 8; the entry added costs one output-queue entry of 553 bits per instance in
-chiplet-io.) The handshake is
+cycles therefore costs the stream ``n`` cycles. (The registered pop costs one output-queue
+entry, 553 bits per instance in chiplet-io.) The handshake is
 ``pack_egr_valid`` / ``egr_pack_ready`` on the queue head (from flops).
 
 Output-queue residence (parameter ``HOLD``, 0 in every instance of ``ut_dma_top``). With
@@ -437,18 +432,19 @@ State and storage
 -----------------
 
 No RAM. Flops (Yosys ``read_slang``, ``proc``, ``flatten``, ``techmap``, count of flop cells)
-per instance: chiplet-io 6,181 (``COPY = 0``) and 6,180 (``COPY = 1``), link-bringup 1,031
-and 1,030 (before this version: 4,494 and 733). Main
-items in chiplet-io: output queue 8 x 547 bits, rotator 2 x (512 + 45) bits, accumulator 512
+per instance, counted with an output queue of 8 entries of 547 bits, before the read code's
+first lane, the registered output-queue pop and the read-stream flop were added (not
+counted since): chiplet-io 6,181 (``COPY = 0``) and 6,180 (``COPY = 1``), link-bringup 1,031
+and 1,030. Main items in chiplet-io in that count: output queue 8 x 547 bits, rotator 2 x (512 + 45) bits, accumulator 512
 bits, read-latency delay line 2 x (44 + 6) bits, issue state about 55 bits (packet, entry
 popped, end prediction, beat counter, descriptor code, accumulator code, fill, descriptor
 ends and codes, flush, credits). The three output-queue entries for the bank phase cost about
 1,640 flops per instance in chiplet-io. The read code's first lane adds ``LANE_W`` bits (6 in
-chiplet-io, 3 in link-bringup) to every output-queue entry (now 553 bits in chiplet-io) and
+chiplet-io, 3 in link-bringup) to every output-queue entry (553 bits in chiplet-io), the
+registered pop a ninth entry,
 to the operation sideband in the delay line and the rotator, and ``LANE_W`` + 1 bits of issue
 state (the accumulator's code lane, the new-descriptor flag), and one flop more marks a read
-stream (``streak_q``, `Read enable and cut-through`_); the flops were not counted again on
-this version.
+stream (``streak_q``, `Read enable and cut-through`_).
 
 Timing
 ------
@@ -462,17 +458,17 @@ looked up from flops (see :doc:`lbuf`). The bank test (a 2-bit add and compare) 
 parallel with the slot decode and gates the read and the pop. ``pack_lbuf_chan``, the index of
 the landing buffer's look-up, is a 2:1 choice between the current and the next packet's
 channel under the end prediction, which uses ``fin_q`` instead of the last-beat compare: it
-sees the bank test, the credit and the slot's ready and null bits, not the adds. Before the
-head register, the look-up of the head slot (channel head, then the slot's ready bit and
-metadata) came first in the same cycle (:doc:`../synthesis`, worst paths of chiplet-io). The
-merge stage is one 2:1 lane mux after the rotator's output register. No synthesis was run on
-this version. The read code's compare (``beat_q >= err_beat``, a ``BEAT_W``-bit compare of
+sees the bank test, the credit and the slot's ready and null bits, not the adds. The head
+register keeps the look-up of the head slot (channel head, then the slot's ready bit and
+metadata) out of this cycle (:doc:`../synthesis`, worst paths of chiplet-io). The merge
+stage is one 2:1 lane mux after the rotator's output register. Synthesis and layout
+results of the unit: :doc:`../synthesis`. The read code's compare (``beat_q >= err_beat``, a ``BEAT_W``-bit compare of
 the beat counter and the head register's ``err_beat``, 3 bits in chiplet-io, 2 in
 link-bringup) sits in the issue stage beside the last-beat compare and starts from the same
 flops. After it, the beat's code is a 2:1 choice (the descriptor's code so far or the slot's
 code) and its first lane a 2:1 choice between the accumulator's lane and the fill lane
 (flops; the select is a test of flops); both then take the choice of the sent beat's fields
-that the code took before this version, and are registered in the first register of the
+that the code takes, and are registered in the first register of the
 read-latency delay line (``ut_pack_merge``, the operation's sideband), and in the issue
 stage's accumulator code and lane registers. The path is shorter than the one through the
 adds, which stays the deepest.
@@ -480,7 +476,7 @@ adds, which stays the deepest.
 Assertions
 ----------
 
-- ``ut_pack_chk``: reads only of the current packet's channel and its ready head slot, with
+- ``ut_pack_chk``: reads only of the current packet's channel and its head slot, with
   the head register of the channel named in the previous cycle, never of a draining channel,
   in beat order and within the slot, and only in the bank phase
   (``(beat + rot) mod LBUF_BANKS = lbuf_pack_rd_bank``); pops only after all beats were read
@@ -518,10 +514,10 @@ Assertions
 What was run
 ------------
 
-Read streams (this version: a bulk slot that is not ready read below ``wbeats`` in the cycle
-after a read of its packet, ``streak_q``; ``a_rd_bulk_stream`` added), both configurations:
-the unit bench ``dv/unit/pack``, whose landing-buffer model now writes every slot beat by
-beat before its ready and shows ``wbeats`` for it (not in the bulk copy lane), and fails a
+Read streams (revision ``aec77c0``: a bulk slot that is not ready read below ``wbeats`` in
+the cycle after a read of its packet, ``streak_q``, with ``a_rd_bulk_stream``), both
+configurations: the unit bench ``dv/unit/pack``, whose landing-buffer model writes every
+slot beat by beat before its ready and shows ``wbeats`` for it (not in the bulk copy lane), and fails a
 read of a bulk slot that is not ready outside a read stream: 24 of 24 runs of
 ``dv/unit/unit.list`` pass; the egress runs whose slots land over several cycles (seeds 1,
 2 and 4) read 54 to 820 beats of bulk slots before their ready (such a run that reads none
@@ -531,14 +527,14 @@ never in the product), ``a_rd_bulk_stream`` fired in the egress runs of seeds 1,
 of chiplet-io (seed 3, whose slots land at once, passed). ``make lint`` passes. Top-level
 runs and figures: :doc:`lbuf` (What was run, read streams of bulk egress slots).
 
-Read request (this version, revision ``df3c8db``): the packer's unit bench, whose model
-of the landing buffer now fails a read without ``pack_lbuf_rd_req`` and shows no beat of a
+Read request (revision ``df3c8db``): the packer's unit bench, whose model of the landing
+buffer fails a read without ``pack_lbuf_rd_req`` and shows no beat of a
 slot in the first cycle the slot can be shown (as the landing buffer does), with the
 checker's assertion that the request covers every read the cycle allows: 24 of 24 runs of
 ``dv/unit/unit.list`` pass (egress, bulk copy and latency copy instances, both
 configurations). Top-level runs and figures: :doc:`lbuf` (what was run, bank claims).
 
-The copy lanes (this version: one order per copy instance, the latency copy instance
+The copy lanes (revisions ``453baba`` and ``af21a45``: one order per copy instance, the latency copy instance
 ``u_pack_cl`` beside the bulk one, ``lbuf_pack_rd_en``, reads of latency-class slots below
 ``wbeats``, then the registered output-queue pop with ``OUTQ_DEPTH`` = 9), both
 configurations, checkers bound: ``make lint``, ``make elab`` pass; the unit bench
@@ -547,36 +543,33 @@ configurations, checkers bound: ``make lint``, ``make elab`` pass; the unit benc
 is listed in the commit that made it); top level ``lat_class_both`` (chiplet-io: latency copy
 worst 16 cycles, target 16), ``mm2mm_*``, ``req_*_cp``, ``perf_*``, ``cov_inflight``,
 ``lat_class*``, ``lbuf_lend_*``: 90 of 90, and the chiplet-io half (45) again after the
-registered pop, with the same performance figures (:doc:`lbuf`, What was run). Not run:
-synthesis of either copy instance; the flop counts of `State and storage`_ are of the
-version before.
+registered pop, with the same performance figures (:doc:`lbuf`, What was run). Not run on
+those revisions: synthesis of either copy instance.
 
-The latency copy order (this version: the copy packer takes the latency copy head first at a
-descriptor boundary; ``a_cp_no_lat`` and ``a_cp_no_lat_pop`` removed, ``a_lat_first`` for
-both instances, ``a_order_at_boundary`` added), both configurations: the unit bench
+The latency copy order (revision ``b0d15aa``: the copy packer takes the latency copy head
+first at a descriptor boundary, with ``a_lat_first`` for both instances and
+``a_order_at_boundary``), both configurations: the unit bench
 ``dv/unit/pack`` 16 of 16 (its copy instance has the latency input tied off, so it does not
 exercise the latency copy order); at the top level ``lat_class*``, ``perf_lat_class``,
 ``perf_egress``, ``perf_copy*``, ``mm2mm_*``, ``mixed*``, ``req_*`` and the runs with
 ``drain`` in their name, every run passing but ``lat_class_both`` in chiplet-io on its copy
 target (figures in :doc:`lbuf`, What was run, and :doc:`wr`, latency class: budgets);
-``make lint`` and ``make elab`` pass. The earlier runs below predate this version.
+``make lint`` and ``make elab`` pass. The runs below are of earlier revisions.
 
-This version (read code from the failing read beat on: ``err_beat`` from the landing buffer,
-``err`` and ``err_lane`` on every packed beat), both configurations:
+Read code from the failing read beat on (revision ``ced93ae``: ``err_beat`` from the
+landing buffer, ``err`` and ``err_lane`` on every packed beat), both configurations:
 
 - The unit bench ``dv/unit/pack`` (egress seeds 1 to 4, copy seeds 11 to 14): 16 of 16 pass;
   per run 56 to 577 beats whose code starts inside the beat and 41 to 416 failing slots whose
   failing beat is not their first.
 - Top-level tests (``scripts/run_tests.py`` on every run of ``mm2mm_*``, ``perf_copy*``,
   ``lat_class_*``, ``mixed3_random`` and ``mixed_random``): 63 of 63 pass, among them
-  ``mm2mm_err_order_tight``, a known failure before this version, and ``mm2mm_err_order``.
-  Figures as before: ``perf_copy`` chiplet-io 0.946 / 0.947 (lane 5 to 43), 0.932 / 0.932
+  ``mm2mm_err_order_tight`` and ``mm2mm_err_order``. Figures: ``perf_copy`` chiplet-io 0.946 / 0.947 (lane 5 to 43), 0.932 / 0.932
   (lane 61 to 2), 0.936 / 0.937 (sixteen descriptors), link-bringup 0.162 / 0.162;
   ``perf_copy_stall`` 0.946 / 0.946 and 0.931 / 0.931; ``perf_copy_egress`` 1,024 egress beats
   in 1,228 cycles; ``lat_class_both`` worst 5 cycles (10 saturated samples).
-- The project's suite once on this version (``scripts/run_tests.py``: every unit bench and
-  top-level run of both configurations): 363 passed, 0 failed; ``dv/known_issues.list`` now
-  lists no run.
+- The project's suite once on that revision (``scripts/run_tests.py``: every unit bench and
+  top-level run of both configurations): 363 passed, 0 failed.
 - ``make lint``: pass. ``make elab`` (Yosys ``read_slang`` of the whole design): pass.
 - Faults put into copies of the RTL (never into the product), each run on the 16 runs of the
   unit bench: the slot's code given to every beat of the slot (``err_beat`` ignored): 16 of 16
@@ -585,8 +578,8 @@ This version (read code from the failing read beat on: ``err_beat`` from the lan
   held at 0 (the code from the slot's first beat on), run on ``mm2mm_err_order_tight`` in
   link-bringup: fails (record code RD_SLAVE where WR_SLAVE is expected, 2 errors).
 
-Before this version, on the committed design with the copy path integrated (both instances
-wired: egress and copy), both configurations, in the project's suite (``make test``: 361 runs
+On an earlier design with the copy path integrated (both instances wired: egress and copy),
+before the read code from the failing read beat on, both configurations, in the project's suite (``make test``: 361 runs
 passed, 0 failed, and the two known failures of ``dv/known_issues.list``,
 ``mm2mm_err_order_tight`` in both configurations: read codes are carried per read burst and
 packed beat, not per byte, so a read error is reported ahead of a write error on earlier bytes
@@ -606,8 +599,8 @@ of the same read burst):
   format, the C driver) and ``make elab`` (Yosys ``read_slang`` of the whole design, both
   configurations): pass.
 
-Earlier runs, on this version of the unit (bank phase, copy mode, ``err``, early entry pop
-and next-packet look-up) before it was wired at the top level, with the head slot's bank
+Earlier runs, on the unit with the bank phase, copy mode, ``err``, early entry pop and
+next-packet look-up, before it was wired at the top level, with the head slot's bank
 rotation ``rot`` added to ``slot_head_t`` and, for the runs that need the landing buffer, a
 stand-in phase counter for ``lbuf_pack_rd_bank`` (the landing buffer's own bank phase was not
 yet built then):
@@ -615,7 +608,7 @@ yet built then):
 - Lint of ``ut_pack`` alone with the package, common and packer files and checkers,
   ``COPY`` = 0 and 1, both configurations: slang no warning; Verilator ``-Wall`` no warning
   but ``SYNCASYNCNET`` on ``rst_n`` (asynchronous reset and the checkers' ``disable iff`` on
-  the same top-level input; the same warning appears for the previous version linted alone).
+  the same top-level input).
   The whole design was not linted then (the other units' new ports were not in place). Verible
   format check of the unit's files: clean.
 - Yosys elaboration of ``ut_pack`` (``read_slang``, ``proc``, ``flatten``, latch check,
@@ -653,9 +646,8 @@ yet built then):
   early entry pop (one idle cycle between packets plus the bank wait) ``lat_class_lb`` and
   ``perf_lat_class`` failed in chiplet-io: one-burst packets of eight beats took 12 cycles
   each, 61 to 67 % R beats.
-- The unit bench committed before this version (``dv/unit/pack``, written for the packer
-  without the bank phase, the copy mode, ``err`` and the early entry pop) failed with it, as
-  expected; the committed bench now follows this page (see below).
+- The unit bench of the packer without the bank phase, the copy mode, ``err`` and the early
+  entry pop failed with it, as expected; the committed bench follows this page (see below).
 
 Unit bench
 ----------

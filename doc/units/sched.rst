@@ -87,15 +87,15 @@ these grants in flight (0 to 2) and ``f[c]`` those of channel ``c``:
   is MM2MM (a latency-class copy), or else its pool's rule. The reserve's last slots are
   thus kept from younger egress latency-class packets for the packet at the head of the
   egress latency order, which the egress consumer is in or reaches next, so a younger
-  egress packet can no longer hold the reserve while the head packet waits (:doc:`lbuf`,
+  egress packet cannot hold the reserve while the head packet waits (:doc:`lbuf`,
   landing-slot pools). A latency-class copy may take them: the latency copy lane frees its
   slot as the data lands, without waiting for egress, so the egress head waits for it at
   most as long as for a burst in flight, and the latency arbiter's round robin gives the head
   packet's channel a freed slot within one turn of the latency class. With ``LAT_SLOTS`` = 1
-  (link-bringup) this is the only way a latency-class copy gets the reserve: before, it
-  waited for the copy pool, whose last slot a bulk copy descriptor holding the copy mark
+  (link-bringup) this is the only way a latency-class copy gets the reserve; without it, it
+  would wait for the copy pool, whose last slot a bulk copy descriptor holding the copy mark
   keeps while it issues (20,149 to 80,425 cycles behind a 64 KiB bulk copy in
-  ``lat_copy_preempt``). The landing buffer charges a latency-class copy burst to the
+  ``lat_copy_preempt`` on a design without the rule). The landing buffer charges a latency-class copy burst to the
   reserve when it has more than ``HEAD_RESERVE`` free slots, or at least one and the copy
   pool has no more than ``HEAD_RESERVE`` free (:doc:`lbuf`, landing-slot pools): a burst
   granted on any reserve slot finds one, or a copy-pool slot outside its head reserve. A
@@ -155,11 +155,11 @@ still wait for an AR handshake behind the first). The reserve applies only while
 channel is in the latency class (``lat_class`` is a QoS shadow of each channel, loaded while
 that channel is stopped): with no such channel, bulk traffic keeps all ``RD_BURSTS``
 entries. Its cost, while a channel is in the latency class, is one read in flight of bulk
-traffic: 3 of 4 entries in link-bringup, 31 of 32 in chiplet-io. An earlier version gave the
-reserve to bulk bursts while a latency-class burst held an entry (a per-channel held vector
-of the read engine, ``rd_sched_held``); a channel that joined the latency class then could
-find every entry taken and wait for a return. The read engine still exports
-``rd_sched_held`` for verification; the scheduler does not read it.
+traffic: 3 of 4 entries in link-bringup, 31 of 32 in chiplet-io. The reserve is kept even
+while a latency-class burst holds an entry: giving it to bulk bursts then (from a
+per-channel held vector of the read engine, ``rd_sched_held``) would let a channel that
+joins the latency class find every entry taken and wait for a return. The read engine
+exports ``rd_sched_held`` for verification; the scheduler does not read it.
 
 All terms except ``seq_sched_pending`` come from registered inputs, the configuration and
 the scheduler's own flops. ``seq_sched_pending`` (which carries the acceptance bypass of the
@@ -291,19 +291,13 @@ S2MM traffic together: while a latency-class channel requests, the next grant go
 latency-class channel (``a_lat_first`` of ``ut_sched_wr_chk``, proved by the ``lb_pdr`` and
 ``cio_kind`` tasks below with a free request vector, so for any mix of directions). The
 request vector is the engine's: a channel requests only when its head slot is complete and
-the resources it needs are free (:doc:`wr`, AW and W issue). The engine keeps a write-side
-latency reserve in those resources: while any channel is in the latency class, a bulk pop
-leaves ``WR_LAT_RESERVE`` = 1 B-tracking entry and one of the ``WR_BURSTS`` bursts free,
-whatever the latency class holds, and a latency-class pop may take the last. A bulk data
-burst thus needs strictly more than a latency-class one, so a latency-class channel with a
-complete data head slot and room in the latency-class AW queue requests in every cycle in
-which a bulk data burst could, and by ``a_lat_first`` no bulk burst is granted ahead of it
-(``a_lat_ahead`` of ``ut_wr_issue_chk``). It still waits when the latency class's own bursts
-hold the last entry or fill the latency-class AW queue; a bulk burst granted then goes to
-the bulk AW queue, which the AW register serves after the latency-class one. The read side's reserve is given to bulk traffic
-while a latency-class burst holds an entry; the write side keeps it always so that later
-bursts of the latency class find it too, and needs no held vector (the reasons and the cost
-are in :doc:`wr`).
+the resources it needs are free, and the engine's write-side latency reserve makes a bulk
+data burst need strictly more than a latency-class one. So a latency-class channel with a
+complete data head slot and room in the latency-class AW queue requests whenever a bulk
+data burst could, and by ``a_lat_first`` no bulk burst is granted ahead of it; the rule,
+its exceptions (the latency class's own bursts holding the last entry or filling the
+latency-class AW queue) and ``a_lat_ahead`` are stated in :doc:`wr` (AW and W issue, AW
+queues and overtaking), with the reasons and the cost of the reserve.
 
 Overtaking after the grant. The grant order is not the order on the bus: behind the AW
 register the engine keeps a bulk AW queue and a latency-class AW queue, and the AW register
@@ -360,11 +354,9 @@ scripts/formal.py ut_sched_wr`` (in a separate build folder): the four tasks pas
 deliberate bugs of the script's list for this block are found in both prove tasks
 (``formal: 8 passed, 0 failed``); the new one puts level 3 ahead of the latency class in the
 core's level select (``ut_sched_arb``) and fails ``a_lat_first`` in lb_pdr (counterexample)
-and cio_kind (no longer closes). The engine side of the order (a latency-class channel with
-a complete data head slot and room in the latency-class AW queue requests whenever a bulk
-data burst could) is not in this harness,
-whose request vector is free: it is asserted by ``a_lat_ahead`` of ``ut_wr_issue_chk`` and
-was run in simulation only (:doc:`wr`, AW and W issue).
+and cio_kind (no longer closes). The engine side of the order (:doc:`wr`, AW queues and
+overtaking) is not in this harness, whose request vector is free: it is asserted by
+``a_lat_ahead`` of ``ut_wr_issue_chk`` and was run in simulation only.
 
 Rate regulators
 ---------------
@@ -581,14 +573,14 @@ channel and cycle); the window bound is stated there as the level bound it follo
 What was run
 ------------
 
-Admission by packet, regulated fills and the latency-class copy's reserve slot (this
+Admission by packet, regulated fills and the latency-class copy's reserve slot (the
 version of ``ut_sched_rate``, ``ut_fill_gen``, ``ut_sched``, ``ut_lbuf_pool``), both
 configurations unless stated:
 
 - ``make lint-verilator lint-slang``: clean. Verible format of the changed files: clean.
 - ``python3 scripts/formal.py ut_sched_rate`` on admission by packet before the fill
   changes: ``formal: 14 passed, 0 failed`` (lb_kind, cio_kind, lb_win_bmc, lb_cover,
-  cio_cover and five deliberate bugs); on this version below. ``ut_sched``: lb_pdr, lb_kind, cio_kind, lb_cover and
+  cio_cover and five deliberate bugs); on that version below. ``ut_sched``: lb_pdr, lb_kind, cio_kind, lb_cover and
   cio_cover pass with the latency-class copy rule; of its deliberate bugs three were found,
   one timed out (1,200 s on an overloaded machine) and the rest were not run. ``ut_lbuf_pool``:
   lb_pdr and lb_cover pass; its other tasks were not run.
@@ -600,7 +592,7 @@ configurations unless stated:
   91.5 % of the 7 left; 14.4 % before), ``rate_share``, ``rate_change``, ``rate_regs``,
   ``rate_s2mm``, ``rate_range``, ``rate_lat_class``, ``rate_smoke``, ``rate_smoke_wr``
   pass.
-- Top-level on this version (one bench build per configuration, runs started by hand with
+- Top-level on that version (one bench build per configuration, runs started by hand with
   the arguments of ``scripts/run_tests.py``, seed 1 unless stated, checkers bound): pass in
   both configurations: ``rate_block`` (chiplet-io 58.5 bytes per cycle, 97.6 % of the 60
   left; 7.5 % before), ``rate_share``, ``rate_change``, ``rate_regs``, ``rate_s2mm``,
@@ -620,8 +612,8 @@ configurations unless stated:
   leave of 0.9 write beats per cycle; link-bringup logged 0.5003, +0.058 %, the copy
   48.6 %, bound by its 2 write bursts in flight) and so does ``rate_fill_lane`` (copies of
   8 bursts: chiplet-io 8.0010, +0.013 %, the copy 108.6 %; link-bringup 0.5003). ``scripts/run_tests.py`` itself was not run
-  on this version (its builds did not finish on the loaded machine).
-- ``python3 scripts/formal.py ut_sched_rate`` on this version: ``formal: 16 passed, 0
+  on that version (its builds did not finish on the loaded machine).
+- ``python3 scripts/formal.py ut_sched_rate`` on that version: ``formal: 16 passed, 0
   failed`` (the five tasks and the six deliberate bugs in their tasks).
 
 Rate regulators (``ut_sched_rate``, ``ut_sched_rate_chk``, the integration in ``ut_sched``,
@@ -676,10 +668,10 @@ perf_copy (6), lbuf_lend (4), mm2s_all_channels (6), mixed3_random (7), drain (2
 req\_ (20) on the simulators that run built, all passed; lat_class_both: 1 passed and its
 listed known failure with the same figures as before (20 to 22 and 84 cycles). ``python3
 scripts/formal.py -j 3 ut_sched ut_lbuf_pool``: 56 passed, 0 failed (:doc:`../formal`).
-Synthesis of this version: not run yet (:doc:`../synthesis`).
+Synthesis of that version: not run.
 
 Bounded lending and the read-engine reserve kept whatever the latency class holds
-(``ut_sched``, ``ut_sched_chk``, the ``ut_sched`` harness, this version of the page), both
+(``ut_sched``, ``ut_sched_chk``, the ``ut_sched`` harness, the page of that version), both
 configurations, with the checkers bound:
 
 - Formal, ``dv/formal/ut_sched``: the harness's abstract landing buffer counts the lent
@@ -766,8 +758,8 @@ configurations; ``perf_egress`` 1,025 and 6,821 cycles as before), ``lat_class_l
 link-bringup worst 4 cycles, 3 bursts of the other channel in flight), ``mm2s_random`` (6),
 ``mm2s_all_channels`` (6) and ``burst_limits`` (6): all pass.
 
-Landing-slot pools (``ut_sched``, ``ut_sched_chk``, formal harness, this version of the
-page). The harness's abstract landing buffer now charges each allocation to a pool as the
+Landing-slot pools (``ut_sched``, ``ut_sched_chk``, formal harness, the page of
+that version). The harness's abstract landing buffer now charges each allocation to a pool as the
 interfaces page says (a latency-class burst to the reserve while it has a slot, else to its
 consumer's pool; a bulk burst to its consumer's pool), frees any number of slots of each
 pool per cycle, takes the direction as part of the free constant configuration and both
@@ -833,8 +825,8 @@ run at that point: ``ut_sched_chk`` in simulation with the new rules, any top-le
 direction while the copy pool is lent is not modelled (the configuration is constant in the
 harness).
 
-Whole copy pool lent (``ut_sched``, ``ut_sched_chk``, formal harness, this version of the
-page). With the copy pool lent under its own head rule, ``cov_inflight`` in chiplet-io saw at
+Whole copy pool lent (``ut_sched``, ``ut_sched_chk``, formal harness, the page of
+that version). With the copy pool lent under its own head rule, ``cov_inflight`` in chiplet-io saw at
 most 31 read bursts in flight instead of 32, and ``qos_levels`` in link-bringup gave the
 level-0 channel 9 of 24 reads instead of 12 (within 2): its packet waits behind the level-3
 channel's, so its slots are not freed, and it stopped at the egress pool's and the copy pool's
@@ -864,7 +856,7 @@ previous one alike; on the committed design it passes (below). Lint of the sched
 alone (Verilator ``-Wall``, slang), both configurations: clean. Not run: the random Verilator
 bench of the harness with the new rule.
 
-On the committed design with the copy path integrated (this version of both schedulers),
+On the committed design with the copy path integrated (the version of both schedulers then),
 both configurations:
 
 - Formal: ``python3 scripts/formal.py ut_sched`` gives ``formal: 44 passed, 0 failed`` (the

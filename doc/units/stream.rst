@@ -30,7 +30,8 @@ Output buffer
 -------------
 
 Two entries: the output register, which drives the stream, and a skid register.
-``egr_pack_ready`` is high while the skid register is empty (a flop). A packed beat taken
+``egr_pack_ready`` is high while the skid register is empty and no closing beat is owed
+(below); both come from flops and ``ctl_all_cmd``. A packed beat taken
 while the output register is empty or being accepted goes to the output register, otherwise
 to the skid register; the skid register refills the output register first. TREADY thus only
 enters the next-state logic of the two registers (one register stage) and one beat per cycle
@@ -71,16 +72,17 @@ close is judged on the stream as it is once the offered beat, if any, is accepte
 offered beat without TLAST of a draining channel is still sent and leaves its packet open,
 also when it is the packet's first beat, and an offered TLAST beat closes its packet. While
 the packet so open belongs to a channel with ``drain``, a close is owed: ``egr_pack_ready``
-is low (the packer has moved on to the next packet, whose beats wait), and as soon as the
-output register is empty (after the held beat, if any, is accepted) it is loaded with one
-null beat: TKEEP all zero, TLAST high, TID that packet's channel (on the edge that accepts a
-packet's first beat, the accepted beat's channel, which ``open_chan_q`` takes on the same
-edge); TDATA keeps its previous value and is not meaningful. The AXI4-Stream protocol allows
-a transfer whose bytes are all null. A normal packet never ends in a beat without bytes (its
-last beat keeps 1 to ``DATA_BYTES`` lanes from lane 0), so the receiver can tell a packet
-truncated by a drain from a complete one. No byte of the drained channel follows the close;
-the close gives no response. The owed close counts in the channel's busy bit, so the channel
-is not STOPPED before it is accepted.
+is low (the packer has moved on to the next packet, whose beats wait), and in the first
+cycle in which the output register is empty or its held beat is accepted it is loaded with
+one null beat: TKEEP all zero, TLAST high, TID the drained channel, whose packet is left
+open once the offered beat, if any, is accepted (``after_chan``: the accepted beat's channel
+when the close follows an accepted beat, else ``open_chan_q``; the same state the owed close
+is judged on); TDATA keeps its previous value and is not meaningful. The AXI4-Stream
+protocol allows a transfer whose bytes are all null. A normal packet never ends in a beat
+without bytes (its last beat keeps 1 to ``DATA_BYTES`` lanes from lane 0), so the receiver
+can tell a packet truncated by a drain from a complete one. No byte of the drained channel
+follows the close; the close gives no response. The owed close counts in the channel's busy
+bit, so the channel is not STOPPED before it is accepted.
 
 ==================================================  =========================================
 Event                                               Cycle
@@ -89,7 +91,7 @@ Event                                               Cycle
 empty; or the held beat (no TLAST) of a draining
 channel accepted
 null closing beat offered (TVALID)                  D+1
-next packet's first beat offered, TREADY high       D+3 at the earliest
+next packet's first beat offered, TREADY high       D+2 at the earliest
 ==================================================  =========================================
 
 Busy vector
@@ -102,9 +104,10 @@ response register holds ``c``, or a closing beat is owed for ``c``'s open packet
 State and storage
 -----------------
 
-No RAM. Flops (Yosys count after techmap): chiplet-io 1,226 (two entries of 512 data, 64
-keep, last, 4 channel, 3 descriptor-end and 16 code bits; response 23 bits; three valid
-flops), link-bringup 182.
+No RAM. Flops, counted from the RTL without the ECC storage (below): chiplet-io 1,231 (two
+entries of 512 data, 64 keep, last, 4 channel, 3 descriptor-end and 16 code bits; response
+23 bits; three valid flops; the open packet, ``open_q`` and ``open_chan_q``, 5 bits),
+link-bringup 184.
 
 SEC-DED ECC of the egress data stage
 ------------------------------------
@@ -115,10 +118,11 @@ and its check bits (chiplet-io 64, link-bringup 8) are stored beside it in the s
 output register; a beat moved from the skid to the output register keeps its stored word.
 The check is at the output: TDATA is the output register's data through a combinational
 decoder (``ut_ecc_dec``: corrected). TVALID, TKEEP, TLAST and TID still come straight from
-flops; TDATA now has the decoder (about nine logic levels) between the output register and
+flops; TDATA has the decoder (about nine logic levels) between the output register and
 the port, a change of the rule that the egress port starts at flops, for TDATA only, made
 so that a single-bit error of the stage is corrected on the stream without an added
-register (the output delay budget of TDATA must allow it; not timed yet). The side fields
+register (the top-level output delay of 30 % leaves the decoder the rest of the period; the
+unit's timing results are on the :doc:`../synthesis` page). The side fields
 (TKEEP, TLAST, TID, descriptor ends and codes: chiplet-io 88 bits per register) are not
 protected.
 
@@ -154,8 +158,7 @@ instances, index 0 the output register's loads from the packer and index 1 the s
 register's; a one-shot injection goes to the lowest-index register written in that cycle.
 A beat moved from the skid to the output register keeps its stored word: the move is not a
 write of the memory and takes no injection, so with EVERY = 1 every beat is injected once
-(before, the move inverted the same bit a second time and a beat that passed the skid
-reached TDATA without an error: ``ecc_every`` failed on it).
+(a second inversion of the same bit at the move would cancel the first).
 
 Storage added: 2 x ``CW`` check bits, the pending flag.
 
@@ -174,22 +177,22 @@ response only in the cycle after an accepted beat, with 1 to ``PREFETCH`` descri
 What was run
 ------------
 
-Closing beat's TID from the stream state after the offered beat (this version; the assertion
-of the close in the next cycle added). Top-level runs, tb_top built once per configuration,
+Closing beat's TID from the stream state after the offered beat (``after_chan``), with
+``a_drain_close``. Top-level runs, tb_top built once per configuration,
 with the test lists' seeds and plusargs: every run whose name contains ``drain``, ``halt``,
 ``abort`` or ``mm2s`` (26, 22, 10 and 66 runs by name, 116 in all, both configurations)
 passes; ``make lint`` passes. Private benches of the port alone (not part of the project's
 suite), both configurations: a drain landing 0 to 5 cycles after a packet's first beat is
 offered, after another channel's packet, with TREADY rising 0 to 63 cycles after it (384
 cases each), and 200 seeds of random TREADY, packets and drains each: every null closing
-beat has its packet's TID and no assertion fires. On the port's earlier version every
-directed case closed with the previous packet's TID (``a_drain_close``,
-``a_tkeep_null_close``, ``a_one_packet`` and ``a_open_busy`` fire) and 4 of the 200 random
-chiplet-io seeds failed. Not run: the other tests of the lists, ``make test`` as a whole,
-``make elab``, coverage, formal, synthesis and layout.
+beat has its packet's TID and no assertion fires. With the closing beat's TID taken from
+``open_chan_q`` alone (a planted fault), every directed case closes with the previous
+packet's TID (``a_drain_close``, ``a_tkeep_null_close``, ``a_one_packet`` and ``a_open_busy``
+fire) and 4 of the 200 random chiplet-io seeds fail. Not run: the other tests of the
+lists, ``make test`` as a whole, ``make elab``, coverage, formal, synthesis and layout.
 
-SEC-DED ECC of the egress data stage (the version before the one above). Top-level runs on
-that version (the read side's four memories protected and connected to the ECC register
+SEC-DED ECC of the egress data stage, run before the closing beat took ``after_chan``.
+Top-level runs (the read side's four memories protected and connected to the ECC register
 buses; tb_top built once per configuration, the runs started from the built simulators with
 the test lists' seeds and plusargs, not through ``make test``): ``ecc_rd`` (the directed
 injection test, both configurations) passes; ``perf_egress``, ``perf_fetch_to_data``,
@@ -205,12 +208,12 @@ configurations, also ``mm2s_random``, ``mixed_random``, ``lat_copy_random``,
 cycles; ``perf_fetch_to_data`` worst 4 cycles; ``perf_doorbell`` worst 3; ``perf_lat_class``
 worst 6; ``lat_class_both`` read-side latency class worst 6, latency-class copy worst 15
 cycles (target 16); ``perf_copy`` 0.946 / 0.947, 0.932 / 0.932 and 0.936 / 0.937 read /
-write beats per cycle: the figures of the previous version. ``ecc_rd`` was run once on a
-copy of the design with two planted faults (the landing buffer's egress poison flag tied
+write beats per cycle, the same figures as without the egress ECC. ``ecc_rd`` was run once
+on a copy of the design with two planted faults (the landing buffer's egress poison flag tied
 low; TDATA taken from the output register without the decoder; link-bringup): it fails on
 both (the poisoned descriptor's record has code 0 and the channel does not enter ERROR; an
 egress byte differs by the injected bit). ``make lint`` and ``make elab`` pass on that
-version. Not run: the other seeds and tests of the lists, ``make test`` as a whole,
+design. Not run: the other seeds and tests of the lists, ``make test`` as a whole,
 coverage, formal, synthesis and layout. The TDATA output path was not timed.
 
 
@@ -227,7 +230,7 @@ Top-level tests of the drain close (``make test``): ``mm2s_drain_open`` (a packe
 the stream is drained and aborted with another channel's packets queued) and
 ``mm2s_drain_offered`` (the sink holds the first, then the last beat of the drained
 channel's packet while the next channel's first beat waits in the port). The second test
-fails on the port's earlier version, which judged the close on accepted beats only: its first
+fails on a port that judges the close on accepted beats only (a planted fault): its first
 round ends in "TID changed inside a packet", its second round (run alone on a copy) in a
 packet of the other channel that lost its first beat.
 
@@ -413,7 +416,7 @@ bit); its errors are counted when the beat has moved to the beat register.
   event (``ecc_evt_t.fatal``: GERR.ECC_FATAL and the level interrupt; recovery by core
   reset). The beat is used as read.
 
-Latency: none added (beat accepted in A, offered from A+1 as before; ``perf_s2mm``). The
+Latency: none added by the ECC (beat accepted in A, offered from A+1; ``perf_s2mm``). The
 decoders lie in the paths from the beat register to the classification and to the write
 engine: the control word's decode (a codeword of 20 bits in chiplet-io: about four XOR2
 levels of syndrome, two of syndrome match, one correcting XOR) comes before the channel

@@ -401,11 +401,10 @@ The copy tests with the merge in front of the copy writer: ``mm2mm_*``, ``perf_c
 ``lat_class_both`` (chiplet-io) its listed known failure with the same figures (20 to 22
 cycles, 84 in one sample); ``perf_copy`` 0.946 / 0.947 and 0.932 / 0.932, sixteen
 descriptors 0.936 / 0.937, ``perf_copy_stall`` 0.946 / 0.946 and 0.931 / 0.931, and
-``perf_copy_egress`` 1,024 beats in 1,228 cycles, as before. A first version of the merge
-withdrew a packer beat it had offered when the plan-queue head changed under it (a late
-pop of the channel's previous plan, then no plan shown yet); ``mixed3_random`` (chiplet-io,
-seeds 1 and 2) caught it through the copy aligner's ``a_src_hold``, and the hold flag fixed
-it.
+``perf_copy_egress`` 1,024 beats in 1,228 cycles. A merge without the hold flag, which
+withdraws a packer beat it has offered when the plan-queue head changes under it (a late pop
+of the channel's previous plan, then no plan shown yet), failed ``mixed3_random``
+(chiplet-io, seeds 1 and 2) through the copy aligner's ``a_src_hold``.
 
 Burst interleaving of the copy lanes (the merge's turn at write-burst boundaries and the
 copy writers' two contexts; both configurations, every checker bound, the suite's build
@@ -413,7 +412,7 @@ and run options, seed 1 unless stated): ``make lint`` (Verilator ``-Wall``, slan
 Verible format) and ``make elab`` pass. ``rate_fill`` passes in both configurations
 (chiplet-io: the regulated fills 8.0000 bytes per cycle of 8, error -0.000 %, the
 unregulated 64 KiB copies 53.8 bytes per cycle, 108.5 % of what the fills leave of 0.9
-write beats per cycle; before, 3.99 and 85.7 %) and ``rate_fill_lane`` (copies of 8
+write beats per cycle) and ``rate_fill_lane`` (copies of 8
 bursts: 8.0010, +0.013 %, 108.6 %); link-bringup logs 0.5003 of 0.5 in both. Every test of
 ``tests_fill.list``, ``tests_filldv.list``, ``tests_rate.list`` and ``tests_cp.list``
 passes in both configurations, and so do ``perf_copy`` (0.946 / 0.947 and 0.932 / 0.932,
@@ -431,14 +430,14 @@ passes its six runs. The ingress writer's tests (every test of ``tests_wr.list``
 ``tests_crcdv.list``) and ``ecc_wr``, ``tests_cov.list``, ``grp_smoke``, ``crc_smoke``
 and every test of ``tests.list``, ``tests_rd.list``, ``tests_signoff.list``,
 ``tests_ecc_rd.list`` and ``tests_ecc_regs.list`` pass in both configurations on the same
-build, and so does every chiplet-io test of ``tests_featdv.list`` (rate and group tests). A first version
-parked a context that held its packet's last beat (a fill's last beat crossing a plan end
-with no next plan shown yet); no further beat of that channel came to restore it and
-``fill_random`` (link-bringup) hung: such a context is no longer parked. The unit bench of
+build, and so does every chiplet-io test of ``tests_featdv.list`` (rate and group tests).
+A context that holds its packet's last beat (a fill's last beat crossing a plan end with no
+next plan shown yet) is never parked: no further beat of that channel would come to restore
+it (``fill_random``, link-bringup, hung on a design that parked it). The unit bench of
 the aligner (``dv/unit/wr_align``) drives one source with ``src_wal_yield`` low, so it
 runs the copy writer without a swap; the swap, the yield hold and the restore are
 exercised only by the top-level tests above (how often each case occurred was not
-measured: no coverage run on this version).
+measured: no coverage run for it).
 
 Not run or not built for the fill path: random fill tests (random shapes, offsets and
 mixes), error-halt of a channel during a fill, other seeds, the reference model's own fill; no formal harness covers the fetcher, the sequencer or the
@@ -457,8 +456,8 @@ end under yield (so two sources that both stream lose up to about two cycles per
 pair; ``rate_fill`` leaves the copy 108.5 % of its share); the merge's turn is decided in
 the cycle it takes effect, so the path from the sources' flops (valids, the packer's
 channel and the plan-head select) through the beat multiplexer to the copy writer's ready
-is longer than before and was not synthesized; the checker's wait bound (``2 x
-BURST_BEATS + 4`` beats of the other source) counts beats, not cycles, so a burst that
+is longer than without the turn and was not synthesized on its own; the checker's wait
+bound (``2 x BURST_BEATS + 4`` beats of the other source) counts beats, not cycles, so a burst that
 waits for read data or slots keeps the other source waiting for as long (the burst in
 progress is never cut); a packer beat withdrawn at a turn has the plan-head rule applied
 again when offered again (conservative, not proved beyond the argument in :doc:`seq`).
@@ -466,7 +465,7 @@ again when offered again (conservative, not proved beyond the argument in :doc:`
 Write buffer
 ------------
 
-Latency copy part (this version): the copy share's last ``WBUF_CP_LAT_SLOTS`` slot numbers,
+Latency copy part: the copy share's last ``WBUF_CP_LAT_SLOTS`` slot numbers,
 ``WBUF_CL_BASE = WBUF_SLOTS - WBUF_CP_LAT_SLOTS`` to ``WBUF_SLOTS - 1``, have their own RAM
 (``WBUF_CP_LAT_SLOTS x BURST_BEATS`` words: 16 x 512 in chiplet-io, 4 x 64 in link-bringup),
 their own free list and a third writer port, written only by the latency copy writer; the
@@ -705,8 +704,8 @@ data pop its burst below WR_BURSTS) in the counts (``a_pop_entry``); while a cha
 the latency class in the request cycle, a bulk pop leaves ``WR_LAT_RESERVE`` entries free
 (``a_lat_reserve_entry``) and a bulk data pop ``WR_LAT_RESERVE`` bursts below WR_BURSTS
 (``a_lat_reserve_burst``); a latency-class channel with a complete data head slot, not in
-the grant register and not drained, with room in the latency queue, is never followed by a
-grant of a bulk data burst (``a_lat_ahead``).
+the grant register, not drained, not held by its rate regulator and with room in the latency
+queue, is never followed by a grant of a bulk data burst (``a_lat_ahead``).
 
 Latency reserve, what was run. Verilator ``-Wall`` (with ``lint/verilator.vlt`` and
 ``-Wno-SYNCASYNCNET``) and slang of ``ut_wr_eng`` alone, with ``rtl/pkg``, ``rtl/common``,
@@ -865,7 +864,7 @@ latency-class channel is granted in the same cycle; the latency-class AW queue h
 
 MM2MM copy of one burst of ``n`` beats (``T``: the cycle of the last R beat of its read;
 read-side stages from :doc:`lbuf` and :doc:`pack`, "Pipeline and latency" and the copy lanes;
-this version: the latency copy lane reads the slot's beats as they land):
+the latency copy lane reads the slot's beats as they land):
 
 ==================  ==============================================================
 Cycle               Stage
@@ -889,12 +888,12 @@ The budget assumes the latency copy lane idle or in this descriptor (it serves o
 latency-class copies, one order, so it waits only for an earlier latency-class copy), its
 write-buffer slots free (only latency-class copy channels use them) and no other
 latency-class AW granted in the same cycle; no bulk copy is in its path (:doc:`../interfaces`,
-copy path). Before the copy lanes the budget was ``11 + n + w`` (19 to 22 cycles for a full
-burst; measured 20 to 22 and 84 cycles, the last behind a bulk copy descriptor).
+copy path).
 
-Measured by ``lat_class_both`` (chiplet-io, seed 1, 8 samples, this version): 14, 14, 15,
-16, 12, 13, 15 and 15 cycles, worst 16 (target met); link-bringup (logged): 15, 13, 14, 13,
-14, 13, 12, 12. The sample of 16 cycles is one with ``q + w`` = 4.
+Measured by ``lat_class_both`` (chiplet-io, seed 1, 8 samples, revision ``453baba``): 14,
+14, 15, 16, 12, 13, 15 and 15 cycles, worst 16 (target met); link-bringup (logged): 15, 13,
+14, 13, 14, 13, 12, 12. The sample of 16 cycles is one with ``q + w`` = 4. On revision
+``aec77c0``: worst 15 cycles over 10 samples (:doc:`lbuf`, What was run).
 
 State and storage
 -----------------
@@ -1136,8 +1135,8 @@ Bound checker modules (``rtl/wr/wr_chk.f``), besides the aligner's:
   FIXED at the word address; no INCR burst across 4 KB; the grant requested in the previous
   cycle, one-hot, a granted channel masked; pops only of a complete head slot of the granted
   channel; the latency reserve of B-tracking entries and bursts, and a latency-class data head
-  with room in the latency-class AW queue lets no bulk data burst take the next grant
-  (``a_lat_ahead``); no write into a full AW queue, W queue or W FIFO; each AW queue's level
+  (not held by its rate regulator) with room in the latency-class AW queue lets no bulk data
+  burst take the next grant (``a_lat_ahead``); no write into a full AW queue, W queue or W FIFO; each AW queue's level
   within its depth (``a_aw_levels``: at most 2 latency-class and 3 bulk AWs wait); a pop
   enters the queue of its class (``a_aw_queue_class``) or the AW register
   (``a_aw_load_pop``); overtaking: while a
@@ -1163,14 +1162,15 @@ Bound checker modules (``rtl/wr/wr_chk.f``), besides the aligner's:
 Verification status
 -------------------
 
-Copy writers and the split copy share (this version), both configurations, checkers bound:
+Copy writers and the split copy share (revisions ``453baba`` and ``af21a45``), both
+configurations, checkers bound:
 
 - ``make lint`` and ``make elab``: pass.
 - Top-level tests (the seeds of the lists): ``lat_class_both``, ``mm2mm_*``, ``req_*_cp``,
   ``perf_*``, ``cov_inflight``, ``lat_class*``, ``lbuf_lend_*``: 90 of 90 pass;
   ``lat_class_both`` chiplet-io latency copy worst 16 cycles (Latency class: budgets);
-  ``perf_s2mm`` 1,024 beats in 1,024 cycles, ``perf_copy`` and ``perf_copy_stall`` as
-  before.
+  ``perf_s2mm`` 1,024 beats in 1,024 cycles, ``perf_copy`` and ``perf_copy_stall`` with the
+  figures of :doc:`lbuf` (What was run).
 - Formal: ``ut_wr_buf`` with three writers (lb_bmc, cio_bmc, lb_cover, cio_cover) pass and
   its 8 deliberate bugs each give a counterexample; ``ut_wr_issue`` (not changed) run again
   (figures in the commit).
@@ -1180,25 +1180,23 @@ Copy writers and the split copy share (this version), both configurations, check
   What was run).
 - Not run: synthesis, coverage.
 
-Latency reserve of the write buffer, latency-class AW queue and W order (this version):
+Latency reserve of the write buffer, latency-class AW queue and W order (revisions up to
+``4eb8dd7``):
 
 - ``make lint`` and ``make elab`` (both configurations): clean.
 - Top-level tests with every checker bound, both configurations, the seeds of the test
   lists: ``s2mm_*`` and ``perf_s2mm`` (54 runs), ``mm2mm_*``, ``perf_copy``,
   ``perf_copy_stall``, ``perf_copy_egress``, ``lat_class_both``, ``lat_class_lb``,
   ``mixed_random``, ``mixed3_random``, ``qos_*`` and ``regs_*`` (69 runs): all pass but the
-  known failure ``mm2mm_err_order_tight`` (both configurations, as before). Figures:
-  ``perf_s2mm`` 1,024 beats in 1,024 cycles (chiplet-io, aligned and unaligned, as before;
-  link-bringup logs 13,647 cycles, where the README's figure from before the change is
-  13,643); ``perf_copy`` 0.946 /
-  0.947 and 0.932 / 0.932, sixteen descriptors 0.936 / 0.937, ``perf_copy_stall`` 0.946 /
-  0.946 and 0.931 / 0.931 (all as before). ``lat_class_both`` (write side: bulk copies fill
-  their share while AWREADY is low, then the latency-class S2MM slot completes): the
-  latency-class AW is now the second AW handshake after AWREADY rises (the one before it
-  is the AW that was already presented), where it came after up to 4 queued bulk AWs
-  before.
+  known failure ``mm2mm_err_order_tight`` of that revision (both configurations). Figures:
+  ``perf_s2mm`` 1,024 beats in 1,024 cycles (chiplet-io, aligned and unaligned;
+  link-bringup logs 13,647 cycles); ``perf_copy`` 0.946 / 0.947 and 0.932 / 0.932, sixteen
+  descriptors 0.936 / 0.937, ``perf_copy_stall`` 0.946 / 0.946 and 0.931 / 0.931.
+  ``lat_class_both`` (write side: bulk copies fill their share while AWREADY is low, then
+  the latency-class S2MM slot completes): the latency-class AW is the second AW handshake
+  after AWREADY rises (the one before it is the AW that was already presented).
 - The whole suite (``scripts/run_tests.py``, every unit bench and top-level test of the
-  lists, both configurations) on the design of this version with the immediate form of
+  lists, both configurations) on that revision's design with the immediate form of
   ``a_w_order``: 361 runs passed, 0 failed, and the 2 known failures of
   ``dv/known_issues.list``.
 - ``a_w_order`` was first an immediate assertion in the checker's clocked block (the runs
@@ -1223,21 +1221,20 @@ Latency reserve of the write buffer, latency-class AW queue and W order (this ve
   writer to AWVALID) is 5 cycles in every sample: the copy waits in the copy order behind
   the bulk copies (see the budget), and the copy target of 16 cycles is not met under
   saturation.
-- Not run on this version: synthesis (the AW register's load select now has three
-  sources instead of two behind the pop stage's look-up, and the W queue's write data
-  passes through it), ``make coverage``, ``make mutants``.
+- Not run on that revision: synthesis (the AW register's load select has three sources
+  behind the pop stage's look-up, and the W queue's write data passes through it),
+  ``make coverage``, ``make mutants``.
 
-Read codes per byte in the copy writer; the B tracking is unchanged), both
-configurations: ``mm2mm_*``, ``perf_copy*``, ``lat_class_*``, ``mixed3_random`` and
-``mixed_random``: 63 of 63 pass, ``mm2mm_err_order_tight`` among them (a known failure
-before); ``perf_copy``, ``perf_copy_stall`` and ``perf_copy_egress`` give the same figures
-as before this version (``perf_copy``, chiplet-io: 0.946 / 0.947 and 0.932 / 0.932 read /
-write beats per cycle); the aligner bench 6 of 6 (:doc:`wr_align`). The project's suite
-once on this version (every unit bench and top-level run of both configurations): 363
-passed, 0 failed. ``make lint``: pass.
+Read codes per byte in the copy writer (revision ``ced93ae``; the B tracking unchanged),
+both configurations: ``mm2mm_*``, ``perf_copy*``, ``lat_class_*``, ``mixed3_random`` and
+``mixed_random``: 63 of 63 pass, ``mm2mm_err_order_tight`` among them; ``perf_copy``
+(chiplet-io: 0.946 / 0.947 and 0.932 / 0.932 read / write beats per cycle),
+``perf_copy_stall`` and ``perf_copy_egress`` give the figures above; the aligner bench 6
+of 6 (:doc:`wr_align`). The project's suite once on that revision (every unit bench and
+top-level run of both configurations): 363 passed, 0 failed. ``make lint``: pass.
 ``make elab`` (Yosys ``read_slang`` of the whole design): pass.
 
-Before this version (two writers):
+Two writers (before the latency copy lane):
 
 - Lint: Verilator ``-Wall`` (with ``lint/verilator.vlt`` and ``-Wno-SYNCASYNCNET``, which a
   unit linted alone reports for ``disable iff`` on its top-level reset, as it does for the
@@ -1307,5 +1304,4 @@ except dropping the FIXED address mask, which the plans make redundant (a keyhol
 carries the word address). That bench is not part of the repository; the aligner, the
 ingress port and the sequencer were not in it.
 
-Not run on this version: synthesis (the figures of :doc:`../synthesis` predate the copy
-path).
+Synthesis and layout of the design: :doc:`../synthesis`.
