@@ -46,8 +46,8 @@ Fetcher to sequencer
 --------------------
 
 ``fetch_seq_valid``, ``fetch_seq_desc``
-   From flops of the fetcher (its output register, or the bypass of the descriptor
-   assembly register when the channel's prefetch store is empty). A descriptor is accepted
+   From flops of the fetcher (its output register, or the bypass from the descriptor's
+   assembly context when the channel's prefetch store is empty, :doc:`units/fetch`). A descriptor is accepted
    in a cycle in which ``fetch_seq_valid`` and ``seq_fetch_ready[fetch_seq_desc.chan]`` are
    both high. The fetcher may withdraw an offer that was not accepted.
 

@@ -133,7 +133,8 @@ Bit    Field           Access  Reset  Meaning
 
 **POLL_INTERVAL** (RW): [15:0] INTERVAL, in units of 16 core cycles; 0 turns the poll timer
 off. Channels with CTRL.POLL_EN fetch when the timer expires, as a backstop for a lost or
-early doorbell.
+early doorbell; no poll runs for a channel that waits after a descriptor read error
+(CTRL.CONT_ON_ERR).
 
 **CHAIN_TIMEOUT** (RW): [15:0] TIMEOUT, in units of 16 core cycles, reset 0x0100; 0 turns
 the partial-chain timeout off. An egress chain whose EOP descriptor has not arrived within

@@ -49,7 +49,8 @@ slot's bank rotation ``rot`` and the written-beat count ``wbeats``), ``lbuf_pack
 ``pack_lbuf_lat_pkt_pop`` unconnected; its ``pack_egr_valid`` / ``egr_pack_ready`` /
 ``pack_egr_beat`` are ``cp_wr_valid`` / ``wr_cp_ready`` / ``cp_wr_beat``; the latency copy
 instance is wired in the same way to the ``cl`` ports (``lbuf_cl_*``, ``cl_lbuf_*``,
-``cl_wr_valid`` / ``wr_cl_ready`` / ``cl_wr_beat``). The three busy vectors are ORed into
+``cl_wr_valid`` / ``wr_cl_ready`` / ``cl_wr_beat``). The top level ORs the three
+instances' busy vectors, with those of the fill generators, into the controller's
 ``pack_ctl_busy``.
 
 ``seq_pack_idle[c]`` is taken as: channel ``c`` has no accepted descriptor with bursts left

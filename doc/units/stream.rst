@@ -178,18 +178,18 @@ What was run
 ------------
 
 Closing beat's TID from the stream state after the offered beat (``after_chan``), with
-``a_drain_close``. Top-level runs, tb_top built once per configuration,
-with the test lists' seeds and plusargs: every run whose name contains ``drain``, ``halt``,
-``abort`` or ``mm2s`` (26, 22, 10 and 66 runs by name, 116 in all, both configurations)
-passes; ``make lint`` passes. Private benches of the port alone (not part of the project's
-suite), both configurations: a drain landing 0 to 5 cycles after a packet's first beat is
-offered, after another channel's packet, with TREADY rising 0 to 63 cycles after it (384
-cases each), and 200 seeds of random TREADY, packets and drains each: every null closing
-beat has its packet's TID and no assertion fires. With the closing beat's TID taken from
-``open_chan_q`` alone (a planted fault), every directed case closes with the previous
-packet's TID (``a_drain_close``, ``a_tkeep_null_close``, ``a_one_packet`` and ``a_open_busy``
-fire) and 4 of the 200 random chiplet-io seeds fail. Not run: the other tests of the
-lists, ``make test`` as a whole, ``make elab``, coverage, formal, synthesis and layout.
+``a_drain_close`` (revision ``19edfc3``). Top-level runs, tb_top built once per configuration, with the test lists'
+seeds and plusargs: every run whose name contains ``drain``, ``halt``, ``abort`` or ``mm2s``
+(26, 22, 10 and 66 runs by name, 116 in all, both configurations) passes; ``make lint``
+passes. Private benches of the port alone (not part of the project's suite), both
+configurations: a drain landing 0 to 5 cycles after a packet's first beat is offered, after
+another channel's packet, with TREADY rising 0 to 63 cycles after it (384 cases each), and
+200 seeds of random TREADY, packets and drains each: every null closing beat has its
+packet's TID and no assertion fires. On a port whose closing beat takes its TID from
+``open_chan_q`` alone, every directed case closes with the previous packet's TID
+(``a_drain_close``, ``a_tkeep_null_close``, ``a_one_packet`` and ``a_open_busy`` fire) and 4
+of the 200 random chiplet-io seeds fail. Not run: the other tests of the lists,
+``make test`` as a whole, ``make elab``, coverage, formal, synthesis and layout.
 
 SEC-DED ECC of the egress data stage, run before the closing beat took ``after_chan``.
 Top-level runs (the read side's four memories protected and connected to the ECC register
@@ -230,7 +230,7 @@ Top-level tests of the drain close (``make test``): ``mm2s_drain_open`` (a packe
 the stream is drained and aborted with another channel's packets queued) and
 ``mm2s_drain_offered`` (the sink holds the first, then the last beat of the drained
 channel's packet while the next channel's first beat waits in the port). The second test
-fails on a port that judges the close on accepted beats only (a planted fault): its first
+fails on a port that judges the close on accepted beats only: its first
 round ends in "TID changed inside a packet", its second round (run alone on a copy) in a
 packet of the other channel that lost its first beat.
 
