@@ -112,7 +112,10 @@ Recovery from every error-halt, an ECC error-halt included: once STATUS.STOPPED 
 software clears ERR_LOG.VALID and IRQ_STATUS.ERR and writes RUN = 1 (or aborts); no core
 reset is needed, and the controller keeps nothing of the error. RUN = 1 resumes at the next
 descriptor not completed: after a descriptor read error the failing one, which the fetcher
-reads again with no new doorbell (:doc:`fetch`, "Rollback and retry").
+reads again with no new doorbell (:doc:`fetch`, "Rollback and retry"). One exception: after
+an ECC halt from the read engine's AR FIFO the channel's open landing slots hold its work,
+so it does not become idle in ERROR (STATUS.STOPPED stays 0 and RUN is ignored); ABORT (or
+DRAIN) recovers it (:doc:`rd`, SEC-DED ECC).
 
 Drain, halt and abort
 ---------------------
