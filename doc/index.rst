@@ -15,6 +15,7 @@ Utica-DMA
    dv_faults
    mutants
    synthesis
+   status
    units/common
    units/common_tests
    units/crc

@@ -1,0 +1,434 @@
+Release status
+==============
+
+The state of version 2.0: what was run, on which revision, and what passed; the misses of
+the requirements' and of the specification's targets, with their figures and causes; the
+weak checks and the design limits; what is not tested. The project overview gives one
+line per issue in its section Known issues and points here for the details.
+
+The release RTL is ``rtl/`` as at revision ``99ccff2``; revisions ``4647783`` and
+``0fd8341`` have the same ``rtl/``, and no later revision changes it. A target is the
+requirements' figure unless it is marked as the specification's. Version 2.0 is not signed
+off: the misses below stand.
+
+What was run
+------------
+
+Continuous integration (``.ci/run``, that is ``make lint test elab coverage formal``, on a
+fresh clone with an empty HOME):
+
+- Revision ``0fd8341``: passed in 108 minutes on an 8-core machine shared with a synthesis
+  and three layouts. lint passed; test 631 passed, 0 failed, no known failure; elab passed;
+  coverage: chiplet-io lines 99.9 %, branches 96.9 %, bins 870 of 870, link-bringup 99.9 %,
+  98.7 %, 650 of 650 (target met); formal 238 passed, 0 failed, 1,165 s of formal wall time.
+- Revision ``4b0f48f`` (569 runs of ``make test``): passed in 25 minutes on an unloaded
+  machine.
+- The requirements aim at half an hour for this command. The run of the release RTL took
+  108 minutes on a loaded machine; its time on an unloaded machine is not measured, so the
+  aim is not shown met.
+
+Changes after ``0fd8341``, none in ``rtl/``:
+
+- Documents.
+- ``desc_rd_err_resume`` checks the CONT_ON_ERR retry against the interval of the
+  specification: the failing slot read again 3,968 to 4,224 cycles after the error beat,
+  the last record within 2,000 cycles more. It passed in both configurations (seed 1) on
+  ``bd3bdd4``, run by itself, not in a ``make test`` run.
+- ``scripts/gate.py`` (``bce2214``): the netlist build of ``make gate`` reads the RTL
+  packages that the bench's ECC tests use (``ut_ecc_pkg``, ``ut_lbuf_pkg``, ``ut_wr_pkg``).
+  Not run since (see Gate level).
+- The port budget table of the layouts is that of ``be1fe48`` (see Layout).
+
+No test fails: ``dv/known_issues.list`` lists no run.
+
+Outside CI, each by its make target (details under Sign-off flows):
+
+=====================================  ==============================  =========================
+Target                                 Revision                        Result
+=====================================  ==============================  =========================
+``make synth CONFIG=chiplet-io``       ``87acb3a`` (ECC and CRC32C     misses 500 MHz
+                                       RTL); none finished on the
+                                       release RTL
+``make synth CONFIG=link-bringup``     ``99ccff2``                     meets 500 MHz
+``make pnr-budgets``                   ``be1fe48``                     8 unit ports on paths
+                                                                       over the period
+``make pnr UNIT=<unit>``               ``99ccff2``; ``ut_regs`` on     11 of 18 units laid out,
+                                       ``3c3a0f7``                     6 clean; ``ut_regs``
+                                                                       misses
+``make gate``                          ``10eeed5``; ``99ccff2``        passed; stopped in the
+                                                                       bench build (a fail)
+``make xstart``                        ``99ccff2``                     passed
+``make mutants``                       drawn on ``7a36fd9``, run on    27 killed, 2 proved
+                                       ``ebfd15c`` and ``4498bdb``;    equivalent, 1 waived
+                                       not as one command
+``make mutants-eqv``                   link-bringup                    both proofs and their
+                                                                       controls pass
+=====================================  ==============================  =========================
+
+Performance figures
+-------------------
+
+The project overview's table "Measured results" gives each figure with its test, target
+and the revision on which it was read. Every performance test fails when its target is
+missed in chiplet-io; in link-bringup it logs its figures, except ``lat_class_lb``,
+``lat_copy_preempt``, ``lat_copy_stages``, ``lbuf_lend_switch`` and ``rate_block``, which
+enforce theirs there too (the regulator's bounds of the specification are enforced in both
+configurations). The run of ``make test`` on ``0fd8341`` passed every one of them; the
+figures of ``perf_egress_phases`` and of ``lat_class_both``'s read side and copy samples
+were read from it, the others on the revisions the table names, not again on the release
+RTL.
+
+What the figures do not show:
+
+- ``perf_lat_class`` saturates the read side only; the requirements ask for the latency
+  class with both directions saturated, which ``lat_class_both`` measures. It counts a
+  sample as saturated on the landing slots and the W beats, not on the read-engine entries,
+  of which 3 to 4 were free at each arrival (the Test plan page, section Gaps).
+- The copy throughput is measured at 40-cycle latency without data-port stalls only (the
+  Test plan page, section Gaps).
+- The figures that the tests log without a target are listed under the project overview's
+  table.
+
+Sign-off flows
+--------------
+
+Synthesis
+~~~~~~~~~
+
+chiplet-io, ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io`` on ``87acb3a`` (the ECC and
+CRC32C RTL), slow corner before placement (ideal clocks, no wires): worst setup slack -681.1
+ps, total negative slack -5,533,247.6 ps, 22,845 failing endpoints, 30,130 endpoints under
+300 ps; 1,194,203 cells, 55 macros, 183,689.7 um2. The previous revision synthesized,
+``974566d`` (version 2.0 without the ECC and the CRC32C), met the clock (+96.2 ps).
+
+- The worst path is inside a CRC32C engine's stage 1: a chain of about 45 XOR cells, 51
+  cells in all, where the engine synthesized alone had 20 cells and +819.5 ps.
+- The other failing pairs: the fetcher's offer into the store and the sequencer; the
+  completion response queues' ECC decode before the record select (missing by up to 545.4
+  ps); the ingress control decode into the CRC32C tag queues and engine; the sequencer's
+  write stage 1 and plans into the aligners; the landing buffer status; the W reader's
+  last-beat free into the write buffer's credits; the rate regulator's pay stage; the
+  assembly's byte count; the CRC32C tag queues' pops. The B-tracking ECC halt into the
+  channel controller meets (worst +33.2 ps); the egress TDATA decoder has at least +246.0 ps
+  (not among the 200 worst pairs).
+- Pairs whose RTL did not change lost slack too; that general loss is not analysed. The
+  pairs from 0 to 300 ps have no reason written one by one.
+- The failing pairs, their causes as read in the RTL and the proposed RTL changes (none
+  made) are on the Synthesis and timing page, section Failing paths, chiplet-io.
+- The RTL changes after ``87acb3a`` (the packers' bank read requests, the fill and copy
+  interleave of the copy writers, the ECC cells' common body, the ingress CRC32C feed's
+  output register) and the release fixes are in no finished chiplet-io synthesis: no
+  synthesis of the release RTL in chiplet-io has finished.
+- The latency copy lane's area, from a synthesis of its parts as their own tops on
+  ``bf3ae55``: ``make synth CONFIG=chiplet-io UNIT=ut_pack PARAMS="COPY 1"`` (its packer)
+  42,000 cells, 5,524.8 um2; ``make synth CONFIG=chiplet-io UNIT=ut_wr_align
+  PARAMS="SLOT_BASE 14 SLOTS 2 COPY 1"`` (its aligner) 24,984 cells, 2,920.8 um2; with the
+  write buffer's latency RAM (12 macros, 1,225.7 um2 by the wrapper's tiling rule) about
+  9,671 um2, an upper figure (each part alone keeps logic that the top level's constants
+  remove).
+
+link-bringup, ``make synth CONFIG=link-bringup`` on ``99ccff2`` (the netlist that ``make
+gate`` and ``make xstart`` use): WC setup worst slack +219.8 ps, 265,180 cells, no macro. Its
+recovery, -26,531.8 ps on the unbuffered reset net before placement, is not a layout
+figure. The count of endpoints under 300 ps was not read for this run; the run of
+``3c3a0f7`` had 684 (Synthesis and timing, Constraint checks, revision ``3c3a0f7``).
+
+Layout
+~~~~~~
+
+link-bringup is laid out unit by unit (``make pnr UNIT=<unit>``), each unit against the port
+budget table of ``make pnr-budgets``. The constraints time every unit's reset input
+(recovery and removal, with a port budget), the top-level ports with a maximum delay of 30 %
+of the period and a minimum of 0, and the register crossing's bus paths against one
+destination period; ``make synth`` and ``make pnr`` fail on a failed constraint check (the
+Synthesis and timing page, What was run).
+
+- Port budget table of ``be1fe48`` (every RTL change of the release but the egress packer's
+  read stream): longest path between units 2,108.4 ps, through ``ut_wr_eng``
+  ``wr_seq_plan_pop[1]``; 8 unit ports on paths longer than the period.
+- Laid out on ``99ccff2`` with that table, 11 of the 18 units: every net routed, 0 DRC,
+  recovery and removal clean in all. Clean at both corners (setup, hold, recovery,
+  removal): ``ut_egress``, ``ut_desc_fetch_walk``, ``ut_desc_fetch_ctx``, ``ut_sched``,
+  ``ut_ingress``, ``ut_rd_eng``.
+- WC setup misses on ``99ccff2``: ``ut_lbuf_pkt`` -22.1 ps (a path through the unit,
+  ``pop_lat`` to ``room_eg[1]``); ``ut_chan_ctl`` -2.9 ps (a flop output and its port
+  buffer); ``ut_lbuf_slots`` -29.5 ps (the head registers' outputs); ``ut_pack`` -156.0 ps
+  (BC -59.7 ps) from ``lbuf_pack_head`` to ``pack_lbuf_pop_valid``, a path through the unit
+  whose budgets come from the revision before the read-stream gate; ``ut_pack_COPY_1``
+  -171.8 ps (BC -78.3 ps) on the same path.
+- ``ut_regs``, laid out on ``3c3a0f7`` (the same RTL for this unit, the table of
+  ``20d9651``): WC setup -1.5 ps and hold -13.0 ps (BC 7.1 ps) on two of the write engine's
+  ECC event inputs, whose budgets leave no setup room for the hold repair.
+- No finished layout on the release RTL: ``ut_lbuf_banks``, ``ut_desc_fetch_asm``,
+  ``ut_xfer_seq``, ``ut_cpl``, ``ut_desc_fetch_store``, and ``ut_wr_eng``, which is past
+  40,000 cells and not yet split into its blocks. ``ut_dma_top`` itself holds cells in no
+  layout unit: the rate regulator, the fill generators and merges, the CRC32C tags and
+  ports.
+- The reset budget is tight: the budget synthesis drives every unit's reset pin from one
+  unbuffered cell, so the rule gives ``rst_n`` *t* = 0.9313 in five units (137 ps for the
+  unit's reset tree and recovery); those laid out pass.
+- The assembled design is not timed after layout.
+
+The Synthesis and timing page, section Layout (make pnr), has the tables and the misses
+with their proposals.
+
+Gate level
+~~~~~~~~~~
+
+The link-bringup netlist of ``99ccff2`` (265,180 cells, built by the gate targets):
+
+- ``make xstart`` passes: all 17 control outputs known in 425 samples from the reset
+  assertion on (13 of them X or Z before the reset).
+- ``make gate`` has not passed: the Verilator build of its bench stopped on the bench's
+  references to RTL packages that the netlist build did not read (the ECC tests'
+  ``ut_ecc_pkg``, ``ut_lbuf_pkg``, ``ut_wr_pkg``), so no test ran. ``scripts/gate.py`` reads
+  them since ``bce2214``; not run since (the build takes about 25 minutes).
+
+The last netlist that passed ``make gate`` is that of ``10eeed5`` (``mixed3_random`` and
+``lat_class_both``, seed 1; the Synthesis and timing page, Gate-level and X-start). A test
+that reads RTL nets by name (``drain_fetch_race``) stops as not runnable on a netlist.
+
+Mutants
+~~~~~~~
+
+The 30 one-line faults drawn once across every unit on ``7a36fd9``, run in link-bringup
+(the Mutation testing of the RTL page): 27 killed (2 of them by tests written for them
+after they had survived, ``regs_counters_apart`` and ``regs_page_alias``; one more,
+``stop_cpl_writes``, was written for its line before the run), 2 proved equivalent, 1
+waived as equivalent by argument (``cpl-egr-hit-in-drain``).
+
+- The two proofs (``make mutants-eqv``) are miters proved with SymbiYosys that assume the
+  neighbouring units' rules, not eqy or mcy as the requirements name: the faults are
+  equivalent only in the product, and eqy, run on one of them (``pool-eg-lend-ignored``),
+  found the partition of the changed condition not equivalent, its inputs being free at the
+  unit's boundary.
+- ``make mutants`` has not been run as one command on the current RTL, whose changes moved
+  some of the drawn lines, and is not in CI: it builds the bench once per fault (about 8
+  minutes measured for one build on an unloaded machine).
+
+Formal
+~~~~~~
+
+``make formal`` on ``0fd8341``: 238 passed, 0 failed, both configurations. The runs recorded
+on the Formal proofs of the control blocks page are of earlier revisions. What the proofs do
+not cover:
+
+- The write engine's AW and W issue (``ut_wr_issue``) is proved by k-induction in both
+  configurations on a contract model of its ECC FIFOs (data through, no ECC flags, injection
+  low; the codec's clean case is proved at each of their codeword widths), not on the ECC
+  FIFOs themselves: a codeword invariant over every entry did not close in 5 minutes. The
+  injected and corrected paths of those queues are in no proof.
+- The write engine's B tracking and write-buffer credit counters are bounded checks only.
+- The landing-slot pool proof (``ut_lbuf_pool``) runs in link-bringup only and assumes that
+  a head mark is stable between a grant's decision and its allocation.
+- The W order equal to the AW presentation order is asserted in simulation only.
+- Rate regulator (``ut_sched_rate``): the window bound is a bounded check of 10 cycles in
+  link-bringup (task ``lb_win_bmc``), not a proof (its k-induction did not finish in 10
+  minutes); the level bounds are proved. The harness ties the fill inputs off: the fill
+  pays are checked by ``ut_sched_rate_chk`` in simulation only.
+
+Coverage
+~~~~~~~~
+
+``make coverage`` on ``0fd8341``: the figures above. The Results of the Coverage page are of
+an earlier revision. Each configuration has a few excluded lines and branches and two
+excluded bins, each with its reason in ``dv/coverage/exclusions.list``; the unreachable
+ones rest on a reading of the RTL, not a proof.
+
+The copy-lane preemption cover points (``ut_cov_lcp``, ``cg_lane_pre``), one per stage
+(landing-buffer copy read, packers, writers, write buffer, AW arbiter), are all hit in both
+configurations in that run (``lat_copy_stages`` on seed 2 in ``dv/tests/tests_cov.list``).
+The packer, writer and write-buffer stages are separate per lane by construction: their
+points show both lanes' beats at the sibling units in one cycle, not a wait. The AW-arbiter
+point is thin in chiplet-io: one sample per run of ``lat_copy_stages`` (seeds 1 and 2;
+link-bringup 21), as the test's AWREADY-low windows come after the bulk lane's AWs were
+taken.
+
+Features: misses and limits
+---------------------------
+
+SEC-DED ECC
+~~~~~~~~~~~
+
+- Egress TDATA passes the ECC decoder after the output register (TVALID, TKEEP, TLAST and
+  TID come straight from flops), so the requirement that egress starts at flops holds for
+  TDATA only with that decoder; timed before placement only (``87acb3a``: at least +246.0
+  ps). Why the decoder sits there: the Stream ports page, SEC-DED ECC of the egress data
+  stage.
+- The null beat that closes a drained egress packet carries the stored word of the beat
+  before it, and the egress data stage counts an ECC event on every accepted beat, so an
+  error of that word is counted again when the null beat is accepted: ECC_CE_CNT or
+  ECC_UE_CNT of the egress data stage counts one error twice. No data and no record code is
+  affected. No top-level test reaches it. A mend would count events only on beats with
+  bytes, as the header of ``ut_egress`` states (events counted once per beat).
+- A response that the completion writer's head takes in its arrival cycle is written into
+  its response-queue slot and popped in the same cycle (the RTL's rule), so a one-shot
+  CPL_RESP injection can take place (ARM reads 0) on a word that is never decoded. The
+  Completion writer page, SEC-DED ECC, says such a response is not stored first.
+- Not protected in this version, by decision written in the unit pages, where the
+  requirements ask for SEC-DED ECC on the landing buffer and queues: the landing buffer's
+  bank write queues and pool word addresses, its packet orders, slot table and free list;
+  the egress port's side fields (TKEEP, TLAST, TID, descriptor ends and codes); the AR
+  FIFO's channel FIFO and the AR register; the two head entries of each channel's
+  completion transfer queue (flops between the queue RAM and the record select).
+- A poisoned egress beat that is not last marks the next descriptor that ends after it, also
+  when a descriptor ended exactly at the beat's last lane (the port does not know where the
+  ends lie in the beat).
+- A poisoned AR FIFO entry stops its channel's reads until the channel is drained or
+  aborted; RUN alone does not recover it, and the egress (or copy) consumer waits for that
+  channel's packet until then.
+- A poisoned completion transfer entry's record carries DESC_INDEX, PHASE and USER_TAG as
+  read (the index limited to the channel's ring, so the record is written inside its
+  completion ring, but maybe in the wrong slot).
+- A poisoned write-engine queue entry is fatal (recovery by core reset); two uncorrectable
+  B-tracking retires in one cycle halt only the B retire's channel.
+- Registers: an ECC halt without a record (ERR_LOG.NO_INDEX) is not logged in the group's
+  GERR_LOG; no capability bit tells software which memories are protected.
+- Timing: the decoders sit in the existing read cycles (no added stage); in the chiplet-io
+  synthesis of ``87acb3a`` the response queues' decoders in the record cycle miss by up to
+  545.4 ps, the ingress beat register's control decode misses on its way into the CRC32C
+  tag queues and engine, and the W reader's last-beat free into the write buffer's credits
+  misses; the B-tracking ECC halt into the channel controller meets (+33.2 ps).
+
+Inline CRC32C
+~~~~~~~~~~~~~
+
+- The record of a CRC_EN egress descriptor waits in the completion writer for its CRC32C,
+  up to ``crc32c_lat - 3`` cycles (7 in chiplet-io) after the port's response, so the
+  requirements' 3-cycle record figure (``perf_cpl``) holds for descriptors without CRC_EN
+  only. Holding every egress beat in the packer's output queue until its CRC32C, which
+  would meet it, would cost every egress beat 7 cycles and keep a draining channel behind a
+  stalled sink; it is not used.
+- An S2MM buffer that ends inside an ingress beat whose rest goes on into the next buffer
+  gets its CRC32C only with the aligner's next operation (the packet's next beat): its
+  record waits for that beat.
+- The engines' stage 1 and the tag queues' pops miss the clock in the chiplet-io synthesis
+  of ``87acb3a`` (Synthesis above).
+
+Rate regulators
+~~~~~~~~~~~~~~~
+
+- Admission by packet lets a packet's later bursts go at the full rate into a debt below
+  RATE_DEBT (16 bursts). A regulated packet of more than 17 bursts still holds its consumer
+  (the egress or copy packet order) for its bursts beyond the debt; ``rate_block`` passes
+  with 16-burst packets (97.6 % of the rest in chiplet-io, 91.5 % in link-bringup, target
+  90 % of the specification). The window bound grows by the debt (at most the packet less
+  one burst).
+- S2MM write bursts are admitted one by one, so a regulated S2MM channel whose packet has
+  filled its WR_CREDITS holds the ingress stream (not tested).
+- A fill pays its bytes at its fill generator's pick and then writes at the full rate; the
+  lane's writer input interleaves fills and copies of different channels by write burst
+  (the copy writer keeps a context per source: the Write engine page, Fill generator and
+  merge), so a picked fill waits for at most the copy burst in progress (``rate_fill`` and
+  ``rate_fill_lane`` pass in both configurations).
+- A fill larger than about 2 MiB less the depth pays only down to the bucket's floor (E
+  saturates), so such fills exceed the rate.
+- A regulated channel is granted at most once every five cycles: 80 % of the port in
+  link-bringup (6.4 of 8 bytes per cycle), above the port in chiplet-io.
+- The formal limits are under Formal above.
+
+Copy lanes and fills
+~~~~~~~~~~~~~~~~~~~~
+
+- The merge's turn lies on the path from the sources' flops through the beat multiplexer to
+  the copy writer's ready (a turn in the cycle it is decided), and the swap and the
+  yield-held beat each cost one cycle per turn. That path is in no chiplet-io synthesis (the
+  link-bringup ones of ``3c3a0f7`` and ``99ccff2`` have it and meet the clock). The unit
+  bench of the aligner drives one source and never makes the writer swap: the swap is
+  exercised by the top-level tests only.
+- A fill and a copy of different channels in one copy lane share its writer input by write
+  burst (the merge's switching rule; the checker bounds a waiting source at 2 x BURST_BEATS
+  + 4 beats of the other); a latency-class channel's fills and copies take the latency lane.
+- A descriptor of a channel behind one of its fills is accepted only once the fill is
+  picked (one fill command register per channel): a copy after a fill gets no read-ahead;
+  one-beat fills reach about 0.5 beats per cycle.
+- The copy lanes share the landing buffer's copy bank phase, the latency lane first: while
+  the latency lane's head slot has written beats it has not read, the bulk lane does not
+  read (the bulk lane's wait is not measured).
+- The latency lane has 2 write-buffer slots (1 in link-bringup), so a long latency-class
+  copy is bound by them and the write latency.
+
+Latency class
+~~~~~~~~~~~~~
+
+- The latency-class copy figure (worst 15 cycles against 16) has one cycle of margin: its
+  budget is 12 + q + w cycles, w = 0 to 3 cycles of bank-phase wait and q the cycles the
+  burst's last beat waits in its bank's write queue behind other channels' traffic (up to 2
+  x WQ_BOUND = 16 by the write-queue bound); latency-class writes have no priority there.
+- A latency-class copy burst may take any free latency-reserve slot. The reserve's head
+  rule for the egress latency order rests on the copy lane freeing its reserve slot without
+  egress (the Landing buffer page, Landing-slot pools): reasoned, and run in the landing
+  buffer's unit bench and the formal harnesses of ``ut_sched`` and ``ut_lbuf_pool``, not
+  proved for the whole design.
+- The property that a latency-class copy beat waits behind at most one bulk burst per stage
+  rests on the per-stage assertions of the unit checkers (the Test plan page, LCP-06); none
+  counts the bulk bursts end to end.
+- While a channel is in the latency class, bulk bursts leave one read-engine entry free;
+  latency-class bursts may take every entry, and a channel joining the class then waits for
+  one to return. The write-buffer latency reserves cost bulk traffic 2 of 8 slots per share
+  in chiplet-io, 1 of 4 in link-bringup.
+- The write engine counts the grant in flight against the latency-class AW queue's room
+  whatever the grant is (a null or dropped pop included), so with one entry queued a
+  latency-class data slot may not request in that cycle, and a bulk burst granted then can
+  reach the AW register one cycle ahead of it: the latency-class burst then waits for that
+  one AW (within the write-side figure; the Write engine page, Latency class: budgets).
+- A latency-class egress packet of more bursts than the reserved latency slots may wait
+  behind bulk traffic when the bulk slots are scarce.
+
+Channel groups
+~~~~~~~~~~~~~~
+
+- A group page gives the virtual function every register of its channels, QOS and AXI_ATTR
+  included, so it can set their latency class, credits and AxPROT.
+- Ring, completion and MSI addresses are not range-checked.
+- Record and MSI writes of every channel share AWID 0 on the descriptor port, so no ID tells
+  their group.
+- The physical function's ``irq`` also follows a group channel's interrupt; only
+  GCTRL.LEVEL_IRQ_EN turns it off, for every channel.
+- Moving a channel renumbers the group's channels above it: membership is to be changed
+  while the group is disabled.
+
+Other limits
+~~~~~~~~~~~~
+
+- A drain of an S2MM channel whose packet is open on the ingress stream ends only when the
+  link sends that packet's TLAST.
+- link-bringup S2MM, copy and fill are bound by its 2 write bursts in flight.
+- While no channel is MM2MM, egress borrows at most ``LBUF_LEND_SLOTS`` copy-pool slots, so
+  MM2S traffic alone holds at most 30 landing slots and 30 reads in flight in chiplet-io.
+- The landing buffer's consumers read in fixed bank phases: a packet start or a read gap
+  waits up to 3 cycles for its bank (the measured figures include it).
+
+What is not tested
+------------------
+
+The Test plan page lists the cases with no test, or a weaker one than the requirement asks,
+in its section Gaps. Beside them:
+
+- Checked in a unit bench only: the latency-class burst's use of a reserved landing slot
+  (the Test plan page, FEA-13); the cut-through reads of latency-class slots (LCP-04).
+- Design properties that no test observes: the egress port's TVALID, TKEEP, TLAST and TID
+  from flops, the packers' registered output-queue pop, the write engine's AW and W from
+  flops (FEA-19).
+- Not tested: the clamps of RING_SIZE, DIR and BATCH.SIZE (REG-13); the CTRL command
+  precedence (FEA-26); the PROD_COUNT wrap at 2**17 (REG-07).
+- SEC-DED ECC. The tests pass in ``make test`` on ``0fd8341``: ``ecc_random`` (seeds 1 to
+  3), ``ecc_fatal``, ``ecc_every`` and ``ecc_saturate`` (``dv/tests/tests_eccdv.list``),
+  ``ecc_rd``, ``ecc_regs``, ``ecc_cpl_xfer``, ``ecc_cpl_resp`` and ``ecc_wr`` in both
+  configurations, and the ``ut_ecc`` unit bench. Not tested: double errors in data bits of
+  a fatal control word (the W queue entry, the ingress control word: the engine's state may
+  then be inconsistent; ``ecc_fatal`` uses check bits); the AW queues and the W FIFO;
+  EVERY = 1 on DESC, RD, WR, WBUF_CP and the completion queues; the saturation of UE_CNT
+  (65,535 double errors would need as many error-halt recoveries). ``ecc_random`` bounds
+  ECC_CE_CNT of CPL_XFER and CPL_RESP from above only (an injected entry or response that
+  goes straight into the head is written and never read back), so those two are counted
+  exactly only by ``ecc_cpl_xfer`` and ``ecc_cpl_resp``.
+- Inline CRC32C. The tests pass in both configurations: ``crc_smoke``, ``crc_random``
+  (seeds 1 to 3), ``perf_egress_crc``, ``perf_copy_crc``, ``perf_s2mm_crc``, eight existing
+  tests rerun with the CRC option at seed 11 (``dv/tests/tests_crcdv.list``) and the ``crc``
+  unit bench. Not tested: an ingress packet stopped mid-way; a drain or abort while CRC32C
+  results are in flight.
+- Bench: the copy test frame's tasks ``expect_records_topup``, ``expect_stopped_topup``
+  and ``wait_chan_quiet`` wait as long as their top-up period and so never top up while
+  they wait: ``perf_copy_egress``, ``lat_class_both``, ``fill_mixed`` and four
+  ``req_*_cp`` tests go without the background refills they describe during those waits.
