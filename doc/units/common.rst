@@ -195,20 +195,27 @@ output to every macro-mapped wrapper. The old-data rule of ``ut_ram_1r1w`` relie
 fakeregfile macro reading before it writes at the same edge, which its timing model (both
 ports on the rising edge) does not contradict but cannot confirm.
 
-Mapping of the stores of this release (widths as elaborated from the current units):
+Mapping of the stores (words x stored bits, the data with its SEC-DED check bits; the
+widths are computed from the structs and parameters of the RTL, not read from a netlist):
 
-==========================  ==========  =============================  ===============
-Store (wrapper)             chiplet-io  Macros in chiplet-io           link-bringup
-==========================  ==========  =============================  ===============
-landing buffer bank (1p)    64 x 512    2 fakeram7_64x256 per bank     16 x 64, flops
-descriptor prefetch (1r1w)  64 x 398    7 fakeregfile_64x64            4 x 363, flops
-completion queue (1r1w)     128 x 103   2 fakeregfile_128x64           8 x 103, flops
-write buffer (1r1w)         128 x 512   8 fakeregfile_128x64           32 x 64, flops
-==========================  ==========  =============================  ===============
+==============================  ==========  =============================  ===============
+Store (wrapper)                 chiplet-io  Macros in chiplet-io           link-bringup
+==============================  ==========  =============================  ===============
+landing buffer bank (1p)        64 x 576    3 fakeram7_64x256 per bank     16 x 72, flops
+descriptor prefetch (1r1w ECC)  64 x 562    9 fakeregfile_64x64            4 x 526, flops
+completion queue (1r1w ECC)     128 x 158   3 fakeregfile_128x64           8 x 158, flops
+write buffer, ingress share     64 x 576    9 fakeregfile_64x64            16 x 72, flops
+(1r1w ECC)
+write buffer, bulk copy part    64 x 576    9 fakeregfile_64x64            16 x 72, flops
+(1r1w ECC)
+write buffer, latency copy      16 x 576    13 fakeregfile_32x46           4 x 72, flops
+part (1r1w ECC)
+==============================  ==========  =============================  ===============
 
-The landing buffer has 4 banks, so 8 fakeram7_64x256 in all.
-The write buffer is not yet instantiated in this release; its row gives the mapping the rule
-produces for its specified size.
+The landing buffer has 4 banks (``ut_lbuf_banks``, a ``ut_ram_1p`` of data and check bits
+per bank), so 12 fakeram7_64x256 in all; chiplet-io has 55 macros by this rule. The
+descriptor word is 499 data bits in chiplet-io and 464 in link-bringup, the completion
+transfer entry 137 bits.
 
 ut_clock_gate
 -------------
@@ -251,7 +258,9 @@ Cells ``ut_ecc_enc``, ``ut_ecc_dec``, ``ut_ecc_wr``, ``ut_ecc_rd``, ``ut_ram_1r1
   address register with DEC_REG = 1) decodes the word a RAM returns the cycle after a read.
   ``ut_ram_1r1w_ecc`` and ``ut_ram_1p_ecc`` are ``ut_ecc_wr``, their RAM and ``ut_ecc_rd``;
   ``ut_fifo_ecc`` is ``ut_ecc_wr``, its FIFO and a combinational ``ut_ecc_dec`` of the head
-  entry. The wrappers' ports are unchanged.
+  entry. Each has the ports of its plain cell plus ``rst_n`` (the RAMs), ``wr_inj`` and
+  ``inj`` on the write side and ``rd_ce`` and ``rd_ue`` on the read side (the RAMs also
+  ``rd_err_addr``).
 
 * Code: Hsiao single-error-correcting, double-error-detecting code. A word of DW data bits is
   split into codewords of 64 data bits, the last one shorter when DW is not a multiple of
@@ -299,7 +308,7 @@ Cells ``ut_ecc_enc``, ``ut_ecc_dec``, ``ut_ecc_wr``, ``ut_ecc_rd``, ``ut_ram_1r1
   (72,64), 57, 45, 26, 11 and 1 (the shortest, (5,1)), for every data word and every
   position: no error gives the data and neither flag; every single-bit error (data or
   check) is corrected with ce and without ue; every double-bit error gives ue, never ce, and
-  the data as read. The run results are in the commit that adds the proof.
+  the data as read (the task and its run: :doc:`../formal`).
 * Unit bench ``dv/unit/ut_ecc`` (``scripts/run_tests.py --only ut_ecc``): DW 45, 64, 65, 128
   and 512 on both RAM wrappers (DEC_REG 0 and 1) and the FIFO, every single-bit position and
   at least 3,000 random double-bit pairs each against a model written from the code
@@ -351,17 +360,41 @@ Checker modules, bound to every instance by a ``bind`` statement in the same fil
    ``rd`` known; ``ce`` and ``ue`` known and high only in the cycle of a read's result
    (1 + DEC_REG cycles after ``rd``, the checker's own delay line); ``err_addr`` known with
    them.
+``ut_ecc_enc_chk``
+   With known data, the check bits equal a reference built from the code's columns
+   (``ecc_col``), not from the encoder's masks.
+``ut_ecc_dec_chk``
+   With ``valid_out``: no codeword both corrected and uncorrectable; ``ce`` and ``ue`` the OR
+   of the codewords' flags; each codeword's output differs from its input in at most one bit,
+   and only in a codeword flagged ce; flags known. Without ``valid_out``, ``ce`` and ``ue``
+   low.
+``ut_ecc_inj_chk``
+   ``wr_inj`` only to writing instances and only while armed; with ``every``, to every
+   writing instance; without it, one-hot or zero, to the lowest-index writing instance, at
+   most once per arming; ``inj_done`` exactly the cycle after a one-shot injection.
+``ut_ecc_evt_chk``
+   Against a registered model of the last cycle's inputs: the saturated counts of instances
+   with ce and with ue, ``addr_ue``, the address of the lowest-index instance with the
+   preferred kind (ue over ce), zero without events; the pass-through fields equal their
+   inputs.
+``ut_fifo_ecc_chk``, ``ut_ram_1p_ecc_chk``, ``ut_ram_1r1w_ecc_chk``
+   ``wr_inj`` known with every write and ``inj`` with an injected write; for the FIFO,
+   ``rd_ce`` and ``rd_ue`` known and high only with ``rd_valid``. The inner cells keep their
+   own checkers.
 
-``ut_axi_wlen_chk`` (listed there too, not bound: instanced by the checkers of the write
-issue and of the completion writer, the two AXI4 write managers)
-   Each burst has AWLEN + 1 W beats with WLAST on the last, AW lengths and W bursts paired
-   in handshake order (W may lead AW).
+``ut_axi_wlen_chk``
+   Listed there too, not bound: instanced by the checkers of the write issue and of the
+   completion writer, the two AXI4 write managers. Each burst has AWLEN + 1 W beats with
+   WLAST on the last, AW lengths and W bursts paired in handshake order (W may lead AW).
 
 The properties use ``disable iff (!rst_n)`` (the RAM checkers have no reset) and none of the
 sequence operators ``or``, ``within`` or ``[->N]``.
 
 What was run
 ------------
+
+The first three bullets are runs on revision ``cb6bc86`` (the ten cells without the ECC
+cells); the unit benches that ``make test`` runs are in :doc:`common_tests`.
 
 * Verilator 5.052 ``--lint-only -Wall`` and slang, both configurations, on the top level with
   all checkers: no message from the common cells. Each cell also alone, and with its checker.
@@ -372,15 +405,16 @@ What was run
   ``ut_clock_gate``. The macro-mapped RAM wrappers and the whole design in both
   configurations elaborate without problems when the macro and standard-cell libraries are
   read as blackboxes first (``read_slang`` defines ``SYNTHESIS``).
-* ``ut_cdc_handshake``: its unit bench (``dv/unit/ut_cdc_handshake``, five clock pairs,
-  seeds 1 and 2, see :doc:`common_tests`) with resets of both domains, of the source alone
-  and of the destination alone (short and long) under traffic, and the formal proof of
-  :doc:`../formal`; the checker runs in the top-level tests.
 * Verilator simulation of every cell with random traffic against an independent reference
   (queue models, an arbiter pointer model, delayed-input comparison, array models, a
   lane-by-lane rotation), random initial state, three seeds, with the checkers bound; the
   RAM wrappers also in their macro-mapped form against functional models of the macros
-  written for the test. These tests are not part of the project's test suite.
+  written for that run. Those benches were not committed; the macro-mapped forms have no
+  bench in the repository (:doc:`common_tests`, Not covered).
+* ``ut_cdc_handshake`` on revision ``2b89bf5``: its unit bench (``dv/unit/ut_cdc_handshake``,
+  five clock pairs, seeds 1 and 2, see :doc:`common_tests`) with resets of both domains, of
+  the source alone and of the destination alone (short and long) under traffic, and the
+  formal proof of :doc:`../formal`; the checker runs in the top-level tests.
 
 Not in this release
 -------------------
@@ -388,4 +422,3 @@ Not in this release
 * A library synchronizer cell: asap7 has none, the synchronizers are plain flops.
 * Write masks in the RAM wrappers (the macros have none, or it is tied off).
 * Depth-efficient macro choice for narrow arrays (one macro type per depth range).
-* Formal proofs of the FIFO and the arbiter.

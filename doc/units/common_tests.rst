@@ -10,7 +10,8 @@ from its implementation. Expected values come from a reference model inside the 
 models, a cycle model of the register slice, a pointer walk for the arbiter, a delay line of
 samples for the synchronizers, array models for the RAMs, a latch model for the clock gate and
 a lane-by-lane rotation for the rotator). The checkers bound to the cells stay attached; the
-benches check the contract on their own as well (see the fault table below).
+benches check the contract on their own as well (see the fault table below). The SEC-DED
+cells have one bench, ``dv/unit/ut_ecc`` (below and :doc:`common`, SEC-DED ECC).
 
 Layout and conventions
 ----------------------
@@ -94,10 +95,17 @@ What each bench checks
    otherwise. Checked: one ``dst_req`` per start, with the start's data, held until the
    acknowledge; ``dst_req`` sampled high at the third ``dst_clk`` edge after the start edge
    (high after the second); one ``src_done`` per acknowledge with its data, sampled at the
-   third ``src_clk`` edge after the acknowledge edge; ``src_busy`` from the cycle after the
-   start to the cycle after ``src_done``; ``src_rsp_data`` stable until the next
-   acknowledge. Both domains are reset together three times in the middle of traffic, each
-   time in a source cycle with a transfer in flight.
+   third ``src_clk`` edge after the acknowledge edge; ``src_busy`` high from the cycle after
+   the start to ``src_done`` and low again within a bound of source cycles (return to zero);
+   no ``src_fail`` without a reset; ``src_rsp_data`` stable until the next acknowledge.
+   Resets in the middle of traffic: both domains together (three times), the source alone
+   (three times: the request in flight is delivered at most once, with its data, and its
+   acknowledge gives no ``src_done``) and the destination alone (twice short, twice long
+   while the source keeps starting: the open transfer ends with ``src_fail`` within 12
+   source edges, or ``src_done`` if its acknowledge had been given; a failed request never
+   reaches the destination). The case fails unless at least 10 resets met a transfer in
+   flight and at least one transfer failed with its request raised; after each reset the
+   following transfers must complete.
 
 ``ut_ram_1p`` (WIDTH x DEPTH 8 x 2, 32 x 16, 13 x 20, 64 x 64, 512 x 64, 16 x 300)
    Random idle, write and read cycles, a write sweep followed by a read in every cycle, and
@@ -129,6 +137,16 @@ What each bench checks
    cycles later, held while ``en`` is low. 100 beats in and 100 - ``STAGES`` out in 100
    cycles with ``en`` and ``in_valid`` high. No output changes when an input changes inside
    a cycle. Three resets in the middle of traffic clear ``out_valid`` at once.
+
+``ut_ecc`` (DW 45, 64, 65, 128, 512; ``ut_ecc_inj`` N 1, 3, 5; ``ut_ecc_evt`` N 1, 3, 20)
+   ``ut_ram_1r1w_ecc`` and ``ut_ram_1p_ecc`` with DEC_REG 0 and 1 and ``ut_fifo_ecc`` of
+   each width get one injection plan: random data written with every single-bit position,
+   positions at and beyond TW, random double errors and clean writes. Every read's data,
+   ce, ue (and ``rd_err_addr``) against the bench package's reference model at the
+   documented latency; ce and ue low in cycles without a read result. Known-answer words of
+   ``scripts/gen_ecc.py`` check the encoder's check bits and a clean decode.
+   ``ut_ecc_inj`` and ``ut_ecc_evt`` against models of their contracts. Not in the planted
+   fault table below.
 
 Planted faults
 --------------
@@ -200,12 +218,19 @@ own result.
 What was run
 ------------
 
+On revision ``ea35e9f`` (the ten benches of the cells before the SEC-DED cells and before
+the one-sided resets of ``ut_cdc_handshake``):
+
 * Verilator 5.052 with the options of the suite, chiplet-io file lists with all checkers:
   all ten benches pass on seeds 1 and 2 through ``scripts/run_tests.py --only ut_``, and
   on seeds 3 to 12 run by hand.
 * The ten planted faults above, seed 1, both builds: every bench fails.
 * The benches were not built in link-bringup (the cells do not depend on the
   configuration).
+
+Later runs of the benches are those of ``make test`` (every line of ``dv/unit/unit.list``,
+``ut_ecc`` and the one-sided resets included; the README gives the suite's result and
+revision); this page records no later run of the planted faults.
 
 Not covered
 -----------
