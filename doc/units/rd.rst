@@ -30,7 +30,9 @@ See :doc:`../interfaces` (sequencer, scheduler inputs; read engine and landing b
 - ``rd_lbuf_land_valid``, ``rd_lbuf_land``: the R beat one cycle after its handshake;
 - ``rd_lbuf_cancel_valid``, ``rd_lbuf_cancel_chan`` (from flops): the next landing slot of
   the channel will get no beats, its command was cancelled (see drain below);
-- ``rd_ctl_busy`` (from flops) and ``ctl_all_cmd`` (of which ``drain`` is used).
+- ``rd_ctl_busy`` (from flops) and ``ctl_all_cmd`` (of which ``drain`` is used);
+- ``regs_rd_ecc_inj`` and ``rd_regs_ecc_evt``: injection and events of memory ``ECC_M_RD``
+  (section SEC-DED ECC).
 
 Command decode
 --------------
@@ -52,7 +54,7 @@ ARLOCK               0
 ARCACHE, PROT, QOS   ``attr.cache``, ``attr.prot``, ``attr.qos`` of the command
 ===================  ====================================================================
 
-The slot metadata carries ``chan``, ``first_lane``, ``bytes``, ``fixed``, ``lat``,
+The slot metadata carries ``chan``, ``first_lane``, ``bytes``, ``fixed``, ``lat``, ``copy``,
 ``pkt_first``, ``pkt_last``, ``desc_last``, ``err = ERR_OK`` and ``err_beat = 0`` (the
 landing buffer fills both in as the beats land). A command with ``bytes = 0``
 (null burst) allocates its slot and issues no AR. The 4 KB and burst-length rules are the
@@ -73,23 +75,27 @@ Pipeline and latency
 State and storage
 -----------------
 
-===============================  ================================  =======================
-Item                             chiplet-io                        link-bringup
-===============================  ================================  =======================
-AR register                      79 bits + valid                   63 bits + valid
-AR FIFO (``ut_fifo``, flops)     3 x 79 bits                       3 x 63 bits
-R landing register               519 bits + valid                  68 bits + valid
-RREADY flop                      1                                 1
-queued, outstanding totals       3 + 6 bits                        3 + 3 bits
-per channel queued, outstanding  16 x (3 + 6) bits                 2 x (3 + 3) bits
-per channel open slots           16 x 6 bits                       2 x 5 bits
-cancel register, arbiter         1 + 4 bits, 4-bit pointer         1 + 1 bits, 1-bit pointer
-room register                    6 bits                            5 bits
-held vector                      16 bits                           2 bits
-===============================  ================================  =======================
+====================================  ============================  ===========================
+Item                                  chiplet-io                    link-bringup
+====================================  ============================  ===========================
+AR register                           79 bits + valid               63 bits + valid
+AR FIFO (``ut_fifo_ecc``, flops)      3 x (73 + 13 check) bits      3 x (57 + 7 check) bits
+channel FIFO (``ut_fifo``, flops)     3 x 4 bits                    3 x 1 bits
+R landing register                    519 bits + valid              68 bits + valid
+RREADY flop                           1                             1
+queued, outstanding totals            3 + 6 bits                    3 + 3 bits
+per channel queued, cancelled         16 x (3 + 3) bits             2 x (3 + 3) bits
+per channel outstanding               16 x 6 bits                   2 x 3 bits
+per channel open slots                16 x 6 bits                   2 x 5 bits
+cancel register, arbiter              1 + 4 bits, 4-bit pointer     1 + 1 bits, 1-bit pointer
+room register                         6 bits                        5 bits
+held vector                           16 bits                       2 bits
+poisoned channels, ECC halt           16 + 1 + 4 bits               2 + 1 + 1 bits
+====================================  ============================  ===========================
 
-No RAM. Control state has the asynchronous reset; the AR payload and the landing register
-are datapath registers with enables.
+Each FIFO has its pointers and level besides; ``ut_ecc_inj`` and ``ut_ecc_evt`` add their
+registers (:doc:`common`). No RAM. Control state has the asynchronous reset; the AR payload
+and the landing register are datapath registers with enables.
 
 Flow control
 ------------
@@ -202,7 +208,9 @@ of the channel's oldest burst (a per-channel FIFO of expected beat counts kept i
 from the AR handshakes); at most ``RD_BURSTS`` bursts outstanding (counted in the checker);
 the AR FIFO never written when full; the queued count equal to the AR register and FIFO
 occupancy; the room never above ``RD_BURSTS``; command channel and byte count in range;
-the AR register never loaded with a command of a draining channel; a report only for a
+the AR register never loaded with a command of a draining channel (or of a poisoned one,
+below) nor with a cancelled entry left in the FIFO; the channel FIFO's handshake equal to the
+AR FIFO's (``a_chq_sync``); a report only for a
 draining channel with no burst outstanding and none presented on AR; per channel, AR
 handshakes plus reports never more than the non-null commands (counts kept in the checker).
 Held vector, per channel, from the ports and the checker's counts: high in the cycle after
@@ -225,8 +233,8 @@ asserted ``a_chq_sync``), so that a poisoned entry's channel is known from outsi
 poisoned word.
 
 - The FIFO head is decoded combinationally (the library's FIFO decodes its head register);
-  the corrected AR goes to the AR register as before: no added cycle on the command to AR
-  path (``perf_fetch_to_data``, ``perf_lat_class``).
+  the corrected AR goes to the AR register in the cycle the head is popped, so the ECC adds
+  no cycle on the command to AR path (``perf_fetch_to_data``, ``perf_lat_class``).
 - Single-bit error: corrected, counted at the pop.
 - Uncorrectable error at the head (of a channel not draining): the entry is popped without
   an AR, its channel ``c`` gets ``ecc_evt_t.halt`` with ``halt_chan`` = ``c`` (registered)
@@ -247,15 +255,16 @@ Events: one instance, counted at the pop; error address = the entry's channel. I
 one writing instance, the FIFO write (``fifo_wr_valid``): the AR register loaded straight
 from a command is not a FIFO write and takes no injection.
 
-Storage added: 3 x 13 check bits (chiplet-io; link-bringup 3 x 7), the channel FIFO
+ECC storage: 3 x 13 check bits (chiplet-io; link-bringup 3 x 7), the channel FIFO
 (3 x ``CH_W``), ``ch_pois_q`` (``NUM_CH``), the halt register (1 + ``CH_W``).
 
 What was run
 ------------
 
-SEC-DED ECC (this version: ``ut_fifo_ecc`` AR FIFO, the channel FIFO, ``chan_stop`` and the
-ECC halt, ``a_chq_sync``; the checker's drain input is ``chk_stop``, the drain and the
-poisoned channels). Top-level runs on this version (the read side's four memories protected
+SEC-DED ECC, on revision ``99ca4dd`` (its ``rtl/`` is that of ``caad420``: the
+``ut_fifo_ecc`` AR FIFO, the channel FIFO, ``chan_stop`` and the ECC halt, ``a_chq_sync``;
+the checker's drain input is ``chk_stop``, the drain and the poisoned channels). Top-level
+runs on that revision (the read side's four memories protected
 and connected to the ECC register buses; tb_top built once per configuration, the runs
 started from the built simulators with the test lists' seeds and plusargs, not through
 ``make test``): ``ecc_rd`` (the directed injection test, both configurations) passes;
@@ -270,16 +279,19 @@ started from the built simulators with the test lists' seeds and plusargs, not t
 cycles; ``perf_fetch_to_data`` worst 4 cycles; ``perf_doorbell`` worst 3; ``perf_lat_class``
 worst 6; ``lat_class_both`` read-side latency class worst 6, latency-class copy worst 15
 cycles (target 16); ``perf_copy`` 0.946 / 0.947, 0.932 / 0.932 and 0.936 / 0.937 read /
-write beats per cycle: the figures of the previous version. ``ecc_rd`` was run once on a
+write beats per cycle, the figures of the revisions before the read side's ECC. ``ecc_rd``
+was run once on a
 copy of the design with two planted faults (the landing buffer's egress poison flag tied
 low; TDATA taken from the output register without the decoder; link-bringup): it fails on
 both (the poisoned descriptor's record has code 0 and the channel does not enter ERROR; an
-egress byte differs by the injected bit). ``make lint`` and ``make elab`` pass on this
-version. Not run: the other seeds and tests of the lists, ``make test`` as a whole,
-coverage, formal, synthesis and layout.
+egress byte differs by the injected bit). ``make lint`` and ``make elab`` pass on that
+revision. Not run on it: the other seeds and tests of the lists, ``make test`` as a whole,
+coverage, formal, synthesis and layout. Later revisions were measured by the suite as a
+whole (README, Build and test).
 
 
-Lint (Verilator ``-Wall`` and slang) of the whole design with the checkers, both
+On revision ``afeb89e`` (the drain cancel, before the held vector and the ECC): lint
+(Verilator ``-Wall`` and slang) of the whole design with the checkers, both
 configurations: no warning in this unit. Yosys elaboration (``read_slang``, ``proc``,
 ``check -assert``, latch count) of the whole design in both configurations, chiplet-io with
 the RAM macros read as blackboxes: no problem. The unit bench of the read engine with the landing buffer (``dv/unit/lbuf``, see
@@ -290,7 +302,8 @@ cancelled. Earlier private simulations (not part of the suite) compared every AR
 independently computed expectation and checked ARVALID the cycle after a command that found
 the AR queue empty.
 
-Held vector (``rd_sched_held``): lint of the whole design as above, both configurations,
+Held vector (``rd_sched_held``), on revision ``447cb46``: lint of the whole design as above,
+both configurations,
 clean; the unit bench ``lbuf`` (six runs) and the top-level tests ``cov_inflight``,
 ``qos_share``, ``perf_``, ``lat_class_lb``, ``mm2s_random``, ``mm2s_all_channels`` and
 ``burst_limits`` (both configurations) pass with the held assertions bound. On broken copies
