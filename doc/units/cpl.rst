@@ -89,18 +89,19 @@ SEC-DED ECC
 
 Two protected memories (:doc:`../registers`, section "SEC-DED ECC"): the transfer queue
 RAM (ECC_M_CPL_XFER) and the response queues (ECC_M_CPL_RESP). Both are decoded in the
-cycle that reads them already, so no cycle is added to the record path (the latency table
-below is unchanged).
+cycle that reads them, so the ECC adds no cycle to the record path (the latency table
+below holds with it).
 
-**Transfer queue RAM.** ``ut_ram_1r1w_ecc`` (``DEC_REG = 0``) in place of ``ut_ram_1r1w``:
-each entry (103 data bits, ``cpl_entry_t``: early code [3:0], IRQ [4], EOP [5], BYTES
-[53:6], USER_TAG [85:54], PHASE [86], DESC_INDEX [102:87]) is stored with its 15 check bits
-(two codewords: data bits 0 to 63 with 8, 64 to 102 with 7), 118 bits, positions 103 to 117
-in ECC_INJ. The decoder works on the RAM output in the read-return cycle and the head
-flops load the corrected entry as before. One instance: the injection (``ut_ecc_inj``, N =
+**Transfer queue RAM.** ``ut_ram_1r1w_ecc`` (``DEC_REG = 0``): each entry (137 data bits,
+``cpl_entry_t``: early code [3:0], CRC_EXPECT [35:4], CRC_CMP [36], CRC_EN [37], IRQ [38],
+EOP [39], BYTES [87:40], USER_TAG [119:88], PHASE [120], DESC_INDEX [136:121]) is stored
+with its 21 check bits (three codewords: data bits 0 to 63 with 8, 64 to 127 with 8, 128 to
+136 with 5), 158 bits, positions 137 to 157 in ECC_INJ. The decoder works on the RAM output
+in the read-return cycle and the head flops load the corrected entry. One instance: the injection (``ut_ecc_inj``, N =
 1) acts on the RAM writes, one per accepted descriptor; ARM reads 0 from the third core
 cycle after the injected write (``inj_done`` is registered in ``ut_ecc_inj``, then once in
-the register bank), for the response queues too. The error address is the RAM address {channel, slot} (CH_W + log2(CPL_DEPTH) bits:
+the register bank), for the response queues too. The error address is the RAM address
+{channel, slot} (CH_W + log2(CPL_DEPTH) bits:
 7 in chiplet-io, 3 in link-bringup). An entry is only read from the RAM when the two head
 flops are occupied when it arrives; an entry that goes straight into the head flops (the
 bypass) is never read back, so an error injected into its RAM copy never shows.
@@ -132,7 +133,7 @@ halt for a transfer entry read while its channel drains, since it is discarded) 
 record is still written, with ERR = ECC_UNCORR. ``fatal`` is never set here. Where the
 record's fields come from:
 
-==============  ==================================  =============================
+==============  ==================================  ====================================
 Field           Poisoned transfer entry             Poisoned response
 ==============  ==================================  ====================================
 ERR             ECC_UNCORR                          ECC_UNCORR
@@ -159,7 +160,9 @@ never from the RAM), so a poisoned entry still pairs with its response and the r
 queue stays aligned for the records that follow. The record's error event
 (``cpl_all_err``) then carries ECC_UNCORR and DESC_INDEX as in the table, so the channel's
 ERR_LOG, which first logged the ECC halt without an index, names that index (trusted for a
-poisoned response, not trusted for a poisoned transfer entry).
+poisoned response, not trusted for a poisoned transfer entry). A poisoned transfer entry's
+CRC_EN is not trusted either: its record has CRC_VALID = 0 and takes no CRC32C result from
+the channel's CRC32C queue.
 
 Inline CRC32C
 -------------
@@ -205,10 +208,11 @@ visible in f + 2 >= m + 3, up to LAT - 3 cycles before the result. The record of
 egress descriptor then waits for its CRC32C (``crc_ok``), so the last egress beat to
 AWVALID figure (3 cycles, perf_cpl) holds for descriptors without CRC_EN; with CRC_EN the
 record comes up to LAT - 3 cycles later (7 in chiplet-io). The packer's output queue
-keeps a parameter HOLD (``ut_pack``, a minimum residence of each beat) that would give the
-3 cycles with CRC_EN too; it is 0 in ``ut_dma_top``: a hold of LAT - 2 cycles made every
-egress beat LAT - 3 cycles later, with CRC off too, and kept a draining channel's beats
-behind a stalled sink's beat in the deeper queue (``lbuf_lend_drains`` failed).
+has a parameter HOLD (``ut_pack``, a minimum residence of each beat) that would give the
+3 cycles with CRC_EN too; it is 0 in ``ut_dma_top``, because a hold of LAT - 2 cycles
+delays every egress beat by LAT - 3 cycles, with CRC off too, and keeps a draining
+channel's beats behind a stalled sink's beat in the deeper queue (``lbuf_lend_drains``
+failed with such a hold, on an earlier revision).
 
 Pipeline and latency
 --------------------
@@ -259,39 +263,24 @@ State and storage
 =============================  =============================================================
 Store                          Size and implementation
 =============================  =============================================================
-transfer queue RAM             ``NUM_CH x CPL_DEPTH`` entries of 103 bits (index, phase,
-                               user tag, bytes, EOP, IRQ, early code) and 15 check bits at
-                               {channel, slot}, ``ut_ram_1r1w_ecc``: 128 x 118 in
-                               chiplet-io (before ECC, 128 x 103 mapped to two
-                               fakeregfile_128x64; the ECC width was not synthesized), 8 x
-                               118 in link-bringup (flops). Every accepted entry is written;
-                               one read per cycle.
-head flops, per channel        two entries (the oldest and the next) and their count; pointers
-                               (write, read, load) with wrap bit
-response queue, per channel    ``CPL_DEPTH`` entries in flops: code, write-side flag and 5
-                               check bits, and BYTES and EOP of write-side responses with 7
-                               check bits; up to ``PREFETCH`` codes are written per cycle
-complete count, per channel    needs-response flag of each queued entry (head first), the
-
 transfer queue RAM             ``NUM_CH x CPL_DEPTH`` entries of 137 bits (index, phase,
                                user tag, bytes, EOP, IRQ, CRC_EN, CRC_CMP, CRC_EXPECT, early
-                               code) at {channel, slot}; the counts below are of the 103-bit
-                               entry before the CRC32C fields,
-                               ``ut_ram_1r1w``: 128 x 103 in chiplet-io (two
-                               fakeregfile_128x64 in synthesis), 8 x 103 in link-bringup
-                               (flops). Every accepted entry is written; one read per cycle.
+                               code) and 21 check bits at {channel, slot},
+                               ``ut_ram_1r1w_ecc``: 128 x 158 in chiplet-io (three
+                               fakeregfile_128x64 by the wrapper's rule, :doc:`common`), 8 x
+                               158 in link-bringup (flops). Every accepted entry of a
+                               channel that is not draining is written; one read per cycle.
 head flops, per channel        two entries (the oldest and the next) and their count; pointers
                                (write, read, load) with wrap bit
-response queue, per channel    ``CPL_DEPTH`` entries in flops: code, write-side flag, and
-                               BYTES and EOP of write-side responses; up to ``PREFETCH``
-                               codes are written per cycle
+response queue, per channel    ``CPL_DEPTH`` entries in flops: code and write-side flag with
+                               5 check bits, and BYTES and EOP of write-side responses with 7
+                               check bits; up to ``PREFETCH`` codes are written per cycle
 CRC32C queue, per channel      ``CPL_DEPTH`` results of 32 bits in flops, write and read
                                pointers and a count; up to ``PREFETCH`` results written per
                                cycle
 complete count, per channel    needs-response and needs-CRC32C flags of each queued entry
-                               (head first), the
-                               registered complete count and the registered ring-end and
-                               4 KB limits, the batch timer (16 bits)
+                               (head first), the registered complete count and the
+                               registered ring-end and 4 KB limits, the batch timer (16 bits)
 select and issue registers     one record, its base, burst bookkeeping, the AW of a burst
                                being issued
 W queue                        ``CPL_MAX_BATCH`` entries (record data, strobes, one-beat flag,
@@ -301,17 +290,18 @@ B tracking                     ``2 x CPL_DEPTH`` entries (channel, BYTES, IRQ, M
                                burst) and a B response queue of the same depth, ``ut_fifo``
 per channel counters           completion count (17 bits), coalescing count (8 bits) and
                                timer (16 bits), tracked writes, MSI pending
+ECC                            the injection and event registers of ``ut_ecc_inj`` and
+                               ``ut_ecc_evt`` for each memory, and each memory's halt
+                               register (valid and channel)
 =============================  =============================================================
 
-Before ECC, Yosys (read_slang, proc, flatten) counted 1,752 reset flops and 12,992
-datapath flops in chiplet-io (the check bits add 16 x 8 x 12 = 1,536 datapath flops to the
-response queues, counted from the RTL); the write-side byte counts of the response queues take 16 x 8 x 48 = 6,144 of
-
-Before the CRC32C fields and queues (not recounted since; the CRC32C queues add 4,096
-datapath flops in chiplet-io), Yosys (read_slang, proc, flatten) counted 1,752 reset flops
-and 12,992 datapath flops in
-chiplet-io; the write-side byte counts of the response queues take 16 x 8 x 48 = 6,144 of
-them. In link-bringup it counts 239 and 2,470, and the 8 x 103 queue RAM as an inferred memory.
+Flop counts, on revision ``cc8468c`` (the unit without the ECC and the CRC32C fields and
+queues; not counted since): Yosys (read_slang, proc, flatten) counted 1,752 reset flops and
+12,992 datapath flops in chiplet-io, of which the write-side byte counts of the response
+queues take 16 x 8 x 48 = 6,144; in link-bringup 239 and 2,470, with the 8 x 103 queue RAM
+as an inferred memory. Counted from the RTL, not by a tool: the response queues' check bits
+add 16 x 8 x 12 = 1,536 datapath flops in chiplet-io and the CRC32C queues 16 x 8 x 32 =
+4,096.
 
 Flow control
 ------------
@@ -379,7 +369,8 @@ Checkers
 Bound checker modules (``rtl/cpl/cpl_chk.f``): ``ut_cpl_chan_chk`` (room honoured, response
 queue never above the waiting entries and never taking a response with no waiting entry,
 head registers filled and never overflowing, load pointer consistent, pops only of complete
-records, batch records complete from flops), ``ut_cpl_writer_chk`` (AW and W valid held
+records, batch records complete from flops; CRC32C results never more than the CRC_EN
+entries waiting for one, and from one engine per channel and cycle), ``ut_cpl_writer_chk`` (AW and W valid held
 with a stable payload, W never dropping inside a burst, W beats per AWLEN, queue writes
 only with room, one-hot pops and MSI takes), ``ut_cpl_coal_chk`` (tracking and B queues
 never overflowing, B only with an issued ID, BREADY high after reset, MSI taken only when
@@ -389,8 +380,9 @@ write outstanding, RAM reads only for the popped channel).
 Verification status
 -------------------
 
-Lint (Verilator ``-Wall``, slang) and the Yosys elaboration check (no latch, ``check
--assert``) were run on both configurations. Before integration the unit was simulated alone
+On revision ``cc8468c`` (the unit before its integration, without the ECC and the CRC32C
+fields): lint (Verilator ``-Wall``, slang) and the Yosys elaboration check (no latch,
+``check -assert``) were run on both configurations, and the unit was simulated alone
 (Verilator 5.052 with assertions, random initial state) on both configurations and ten
 seeds each, with a driver of entries and responses, an AXI write slave with random
 AWREADY, WREADY and B latency, and an independent model of the expected records: record
@@ -408,9 +400,12 @@ the B of its descriptor's last burst, and ``perf_s2mm`` measures the last B to t
 AWVALID with batching off (at most 3 cycles; worst 3 cycles measured in chiplet-io).
 ``mixed_random`` also returns B responses of two channels out of AW order (chiplet-io), so
 the write-side responses reach the completion writer in another order than their AWs. Those
-runs were not made for this page.
+tests are described here from the test plan; their runs are the suite's, not records of this
+page.
 
-SEC-DED ECC (section "SEC-DED ECC"): ``make lint`` and ``make elab`` in both configurations;
+SEC-DED ECC (section "SEC-DED ECC"), on revision ``08e4c00`` (before the CRC32C fields; the
+transfer entry was 103 bits with 15 check bits): ``make lint`` and ``make elab`` in both
+configurations;
 ``ecc_cpl_xfer`` and ``ecc_cpl_resp`` (``dv/tests/tests_ecc_regs.list``) passed in both
 configurations on seed 1. Each holds four records in the queues with BATCH.SIZE = 4 and
 injects into the third entry or response: a single-bit error in a data bit and in a check
