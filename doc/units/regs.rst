@@ -95,7 +95,7 @@ Each stage holds at most one AND-OR of up to 24 inputs (about three 4:1 levels) 
 32-bit compare and mux, within the 500 MHz budget. An APB access phase, from its first
 cycle to the PREADY cycle included, lasts the request's two-flop synchronizer into clk, the
 bank's three cycles, the acknowledge's two-flop synchronizer into pclk and the PREADY
-register. Measured at the ports: 6 to 7 pclk cycles with pclk at 100 MHz and clk at 500 MHz
+register. Measured at the ports (revision ``37a325e``): 6 to 7 pclk cycles with pclk at 100 MHz and clk at 500 MHz
 (5 or 6 wait states, by the phase of the clocks); 5 at 40 MHz; 6 at about 129 MHz; 8 to 9
 at 333 MHz.
 
@@ -217,7 +217,8 @@ Control requests and shadows
 registered one-cycle pulses of a CTRL write with RUN, DRAIN or ABORT written 1 (byte strobe
 set), visible in cycle 2 together with the new RUN level. The QoS fields and the direction
 in ``regs_all_cfg`` come from shadow registers that load from QOS and CTRL.DIR in every cycle
-in which ``ctl_regs_state[c]`` is ST_STOPPED and hold otherwise. A CTRL write with RUN = 1
+in which ``ctl_regs_state[c]`` is ST_STOPPED and hold otherwise; so do the rate regulator's
+copies of RATE_CTRL.EN and of the depth threshold (RATE itself is live). A CTRL write with RUN = 1
 seen in cycle 2 moves the controller to RUNNING in cycle 3; the shadows load in cycle 2 (the
 last STOPPED cycle) and are visible in cycle 3, together with ``accept``. The other fields of
 ``regs_all_cfg`` and ``regs_all_glb`` are the register flops themselves.
@@ -246,10 +247,11 @@ Status and events
 State and storage
 -----------------
 
-No RAM; everything is flops. Synthesized with Yosys (``synth -noabc``, generic cells):
-``ut_regs`` has 9,096 flops in chiplet-io and 1,379 in link-bringup, most of them the
-channel pages (RW registers with their unimplemented bits removed as constants, six 32-bit
-counters per channel, 21 shadow bits per channel). Control state (FSM, valid bits, RW
+No RAM; everything is flops. On revision ``0276bca`` (before the channel groups, the rate
+regulator's registers and the ECC registers; not counted since), Yosys (``synth -noabc``,
+generic cells) gave ``ut_regs`` 9,096 flops in chiplet-io and 1,379 in link-bringup, most
+of them the channel pages (RW registers with their unimplemented bits removed as constants,
+six 32-bit counters per channel, 21 shadow bits per channel). Control state (FSM, valid bits, RW
 registers, shadows, counters, logs) has the asynchronous reset ``rst_n`` (``presetn`` on the
 APB side); the pipeline data registers (decode, write data, read data, response, doorbell
 value, record event) have load enables and no reset.
@@ -327,7 +329,13 @@ write strobe, for an existing channel; the control request pulses one cycle long
 ``run_set`` only with RUN; a group page access selects at most one channel, and only a
 channel whose tag is valid with the accessed group and the accessed local number; a group
 page access never strobes the global page; the group one-hot of a group header access is
-one-hot (or zero for a disabled group) and names an enabled group.
+one-hot (or zero for a disabled group) and names an enabled group; an ECC page access only
+at the ECC page's offsets; a channel's read and write credits never 0.
+``ut_reg_ecc_chk`` (bound to ``ut_reg_ecc``): the units' events well formed (a halt names an
+existing channel, an error address only with an error count); a counter only grows,
+saturates at its maximum and falls only at a clearing write; ARM falls only at a write of
+ECC_INJ or at a one-shot injection; a logged uncorrectable address never replaced by a
+corrected one before a clear; the injection control equal to the register.
 ``ut_reg_grp_chk`` (bound to ``ut_reg_grp``): the tags of one group have distinct local
 numbers, below the group's member count; a map field changes only for a STOPPED channel
 (or at reset); a group line high only for an enabled group; a disabled group's GIRQ_CTRL
@@ -336,7 +344,8 @@ and GERR_LOG at reset values.
 What was run
 ------------
 
-A private smoke test (not part of the project's test suite) of ``ut_regs`` with
+On revision ``0276bca``: a private smoke test (not part of the project's test suite) of
+``ut_regs`` with
 ``ut_chan_ctl``, in both configurations, with pclk at 100 MHz and clk at 500 MHz and with
 four other pclk periods, from random initial state, assertions on: reset values of every
 global register and of the registers of the first and last channel; PSLVERR for unmapped,
@@ -346,14 +355,14 @@ after the write strobe, with strobe merge; shadows loading while stopped and hol
 running; error log, IRQ_STATUS, IRQ_SUMMARY, GERR and the level line; the counters with a
 carry into CNT_BYTES_HI and CNT_CLEAR. Two deliberate faults (an APB master changing PADDR
 in the access phase, an illegal controller state) were caught by the bound assertions.
-With the independent resets, the top-level tests ``regs_*``, ``selftest_*``,
+On revision ``2b89bf5``, with the independent resets, the top-level tests ``regs_*``, ``selftest_*``,
 ``mm2s_smoke`` and ``mm2s_reset_traffic`` (both resets together) passed in both
 configurations; the crossing's own bench and proof cover the resets of one domain alone
 (see :doc:`common` and :doc:`../formal`). The top-level tests ``reset_apb_alone`` and
-``reset_core_alone`` reset one domain alone under traffic (:doc:`../testplan`); they were not
-run for this page.
+``reset_core_alone`` reset one domain alone under traffic (:doc:`../testplan`); their runs
+are the suite's, not records of this page.
 
-Channel groups (this page's section "Channel groups"): ``make lint`` (Verilator ``-Wall``,
+Channel groups (this page's section "Channel groups"), on revision ``6b1c47e``: ``make lint`` (Verilator ``-Wall``,
 slang, Verible, the C driver as C99) and ``make elab`` (no latch, loop, undriven or multiply
 driven net) in both configurations; with the ``irq_grp`` port, the top-level tests
 ``regs_access``, ``regs_strobe``, ``grp_smoke`` (:doc:`../testplan`, FEA-35) and 21 other
@@ -364,18 +373,22 @@ the RTL, each run with ``grp_smoke`` in link-bringup: local numbers counted over
 member instead of the channel's group (``ut_reg_grp_chk``, ``a_lidx_below_count``, fired),
 and the translation without its group compare (``ut_reg_bank_chk``, two channel pages
 strobed by one group access, fired). No formal task covers the
-register bank. The top-level tests of several groups under traffic are not written yet.
-Synthesis of ``ut_regs`` alone in chiplet-io (``make synth CONFIG=chiplet-io UNIT=ut_regs``,
-ideal clocks, no wires, slow corner, 500 MHz): 60,672 cells and 8,170.6 um2 against 55,317
-cells and 7,533.3 um2 for the bank without groups (the revision before them, synthesized the
-same way); worst setup slack +718.3 ps (+804.4 ps before), on the record counter path that
+register bank. The group tests written after that run, several groups under traffic among
+them (``grp_traffic``, ``grp_isolation``, ``grp_irq``, ``grp_errlog``, ``grp_reassign``,
+``dv/tests/tests_featdv.list``), are in :doc:`../testplan` (FEA-35).
+Synthesis of ``ut_regs`` alone in chiplet-io on the RTL of ``6b1c47e`` (``make synth
+CONFIG=chiplet-io UNIT=ut_regs``, ideal clocks, no wires, slow corner, 500 MHz): 60,672
+cells and 8,170.6 um2 against 55,317 cells and 7,533.3 um2 for the bank without groups (the
+revision before them, synthesized the same way); worst setup slack +718.3 ps (+804.4 ps
+without the groups), on the record counter path that
 the groups do not change; the worst path into group logic is the group register read (the
 addressed group's select into the s2 register) at +1,063.0 ps; the translation (tags into
 the s1 channel select) and the tag computation are not among the 25 worst endpoints
 (slack above +1,208.7 ps). Link-bringup was not synthesized for the groups, and no layout
 was run.
 
-ECC registers (this page's section "ECC registers"): ``make lint`` and ``make elab`` in both
+ECC registers (this page's section "ECC registers"), on revision ``67df74c``: ``make lint``
+and ``make elab`` in both
 configurations; the top-level tests of ``dv/tests/tests_ecc_regs.list`` passed in both
 configurations on seed 1: ``ecc_regs`` (reset values, field masks and byte strobes, the
 RO and RW1C fields of an error-free engine, PSLVERR at the unmapped ECC offsets and
@@ -394,18 +407,20 @@ see :doc:`cpl`). With the same build (``tb_top`` of this revision, the suite's o
 ``perf_s2mm``, ``rate_regs``, ``regs_access``, ``regs_counters_apart``, ``regs_page_alias``,
 ``regs_strobe``, ``req_drain_early_err``, ``req_halt_gather``, ``req_rderr_halt``,
 ``s2mm_berr``, ``s2mm_early_err``, ``s2mm_halt`` and (link-bringup only, as listed)
-``stop_cpl_writes``: 37 runs in chiplet-io and 38 in link-bringup, all passed. Not reached by any test: an ECC halt that no record follows (ERR_LOG keeping
-NO_INDEX = 1), GERR.ECC_FATAL and ECC_STATUS.FATAL (no unit of this revision raises a
-fatal event), and the saturation of the counters at 0xFFFF (asserted in
-``ut_reg_ecc_chk``). The ECC registers were not synthesized.
+``stop_cpl_writes``: 37 runs in chiplet-io and 38 in link-bringup, all passed. Not reached
+by those tests: an ECC halt that no record follows (ERR_LOG keeping NO_INDEX = 1),
+GERR.ECC_FATAL and ECC_STATUS.FATAL (no unit of that revision raised a fatal event; in the
+current RTL the write engine's queues and the ingress port's control word do,
+:doc:`wr`, :doc:`stream`), and the saturation of the counters at 0xFFFF (asserted in
+``ut_reg_ecc_chk``). The ECC registers were not synthesized on that revision.
 
 The write-side fields are in use: CTRL.DROP_MODE goes to the ingress port, QOS.WR_CREDITS
 (shadowed) to the write engine, BURST.MAX_WR_LOG2 to the sequencer's write-side address
 generator; CNT_DROPS counts the ingress port's drop pulses and GERR.IN_ROUTE records its
 route-error pulse. At the top level ``s2mm_drop`` writes CTRL.DROP_MODE and compares
 CNT_DROPS with the model's count, and ``s2mm_qos`` writes QOS.WR_CREDITS, BURST.MAX_WR_LOG2
-and AXI_ATTR of S2MM channels (:doc:`../testplan`, section "Write side (S2MM)"); they were
-not run for this page.
+and AXI_ATTR of S2MM channels (:doc:`../testplan`, section "Write side (S2MM)"); their runs
+are the suite's, not records of this page.
 
 The MM2MM direction: CTRL.DIR = 2 is stored and shadowed like the other directions and
 reaches the sequencer (acceptance into both contexts, copy bursts), the scheduler (the copy
@@ -413,14 +428,14 @@ pool of landing slots), the write engine (the copy writer) and the completion wr
 record's EOP); QOS.RD_CREDITS and QOS.WR_CREDITS of an MM2MM channel apply to its landing
 slots and to its write-buffer slots in the copy writer's share (:doc:`../registers`, section
 "Memory-to-memory copy"). The register bank has no MM2MM rule of its own (read in the
-channel registers: DIR = 2 is stored and shadowed, only the reserved value 3 is refused),
-so it needed no change for the copy path.
+channel registers: DIR = 2 is stored and shadowed, only the reserved value 3 is refused).
 
 Not in this release
 -------------------
 
 - An atomic snapshot of the 64-bit byte counter (software uses the HI, LO, HI read).
-- Registers of the next release's CRC feature.
+- Registers of the inline CRC32C: the map has none; the feature is set per descriptor
+  (:doc:`../formats`, section "Inline CRC32C").
 - GERR_LOG of a group page does not log an ECC halt without a record (ERR_LOG.NO_INDEX =
   1); the channel's IRQ_STATUS.ERR still reaches GIRQ_CAUSE.
 - No capability bit tells software which memories are protected; the map has a block for
