@@ -61,8 +61,9 @@ acceptance terms are evaluated per channel (decoded channel number AND that chan
 flags), so no channel multiplexer lies on the path to the scheduler.
 
 - Every accepted descriptor loads the completion entry register: ``seq_cpl_xfer`` (channel,
-  index, phase, user tag, EOP, IRQ, early code, and ``bytes`` = ``desc_t.bytes``, or 0 for
-  an early code), visible in the next cycle with ``seq_cpl_xfer_valid``.
+  index, phase, user tag, EOP, IRQ, CRC_EN, CRC_CMP, CRC_EXPECT, early code, and ``bytes``
+  = ``desc_t.bytes``, or 0 for an early code), visible in the next cycle with
+  ``seq_cpl_xfer_valid``.
 - An MM2S descriptor without an early code loads the channel's read context in the same
   edge; an S2MM descriptor without an early code loads the channel's write context; an
   MM2MM descriptor without an early code loads both in that edge, or the read context and
@@ -82,7 +83,7 @@ flags), so no channel multiplexer lies on the path to the scheduler.
   empties into the write context when the previous descriptor's last plan leaves stage 2.
   So the next copy's reads follow the previous copy's last read burst while that copy's
   data is still landing, packed and written: the read latency is hidden at descriptor
-  boundaries on one channel. Without the next entry the acceptance waited for the write
+  boundaries on one channel. Without the next entry the acceptance would wait for the write
   context, that is until the previous copy's data was within about ``WPLAN_DEPTH`` + 1
   write bursts of its end at the writer.
 
@@ -169,14 +170,14 @@ Each stage holds at most one 48-bit add or a 48-bit compare against a 13-bit val
 the 16-way AND-OR context select in stage 1 (the scheduler registers the one-hot copy of
 the granted channel beside its number, so stage 1 has no decoder in front of the select;
 the context flags, the latency class and the attributes are selected the same way, the
-binary number goes only into the stage-1 registers). Synthesized for chiplet-io with the
+binary number goes only into the stage-1 registers). Synthesized for chiplet-io on revision
+``5e1d6e2`` (the read side alone, with the row and plane adds in stage 2) with the
 OpenROAD-flow-scripts synthesis step on asap7 and timed at the slow corner before placement
 (no wire load, inputs at the clock edge), the longest path was 0.89 ns (stage 2 into the
 context), the longest into the stage-1 registers 0.82 ns, the longest from the fetcher's offer
 into a context 0.76 ns and from the offer to ``seq_sched_pending`` 0.42 ns, against the
-2.0 ns period. These figures are from before the row and plane adds moved into stage 1 (which
-shortens stage 2 and adds one add after the multiplexer in stage 1); they were not measured
-again for this page.
+2.0 ns period. The adds in stage 1 shorten stage 2 and add one add after the multiplexer in
+stage 1; the unit alone was not synthesized with them.
 
 Read flow control and ordering
 ------------------------------
@@ -264,8 +265,8 @@ Why the 1-bit tag stays unambiguous
    descriptor only by the tag of a plan it holds or is shown that is not the descriptor's
    last (:doc:`wr`), so that descriptor still has plans in the queue or the context: a cut
    names exactly one descriptor, and never the next entry's. For S2MM (the only direction
-   that is cut) the next entry is never used, so its cut rules are those of the previous
-   version. The copy writer never cuts (every copy descriptor ends on its last plan), and an
+   that is cut) the next entry is never used, so no S2MM cut involves it. The copy writer
+   never cuts (every copy descriptor ends on its last plan), and an
    MM2MM plan's tag is only its descriptor's name. With ``WPLAN_DEPTH`` = 2, ``q_prev`` holds
    a context load back only after descriptors of one plan each.
 
@@ -482,9 +483,9 @@ State and storage
 No RAM. Per channel: valid and packet-open flags (reset) and the context fields above
 (datapath flops with load enables, no reset). Stage-1 registers: a valid flag (reset) and the
 burst with the stage-2 operands (enable). Completion entry register: valid (reset) and the
-entry (enable). Burst-limit register (reset). In the synthesis above ``ut_xfer_seq`` of
-chiplet-io had 5,941 flops (39,453 cells), most of them the sixteen contexts and their
-multiplexers; that synthesis predates the write side.
+entry (enable). Burst-limit register (reset). In the synthesis of revision ``5e1d6e2``
+above (the read side alone), ``ut_xfer_seq`` of chiplet-io had 5,941 flops (39,453 cells),
+most of them the sixteen contexts and their multiplexers.
 
 Write side (``ut_seq_wr_agen``), no RAM. Per channel: valid and tag flags (reset), the write
 context fields above (datapath flops with load enables, no reset: 337 bits in chiplet-io),
@@ -494,8 +495,8 @@ with the stage-2 operands (enable). The arbiter's pointer and the write burst-li
 register (reset). Next entry per channel: a valid flag (reset) and the context's load values
 (the fixed fields and the walk fields, datapath flops with a load enable, no reset: 337 bits
 in chiplet-io, 289 in link-bringup), 5,408 flops for the sixteen channels of chiplet-io. Counted
-from the RTL for chiplet-io: about 13,200 flops with the next entries (the write side has not
-been synthesized). The next entry keeps the full walk fields, although the address could
+from the RTL of revision ``74ab58a`` for chiplet-io: about 13,200 flops with the next entries
+(the write side was not synthesized alone). The next entry keeps the full walk fields, although the address could
 be rebuilt from the row base, so that the context load stays a plain multiplexer.
 
 Assertions
@@ -548,8 +549,8 @@ loads again; after a drain nothing is shown.
 What was run
 ------------
 
-Fill descriptors (this version) and the shared stage-1 select (``seq_ctx_sel`` of
-``ut_seq_pkg``, used by both generators; no behaviour change): ``make lint`` and ``make
+Fill descriptors and the shared stage-1 select (``seq_ctx_sel`` of ``ut_seq_pkg``, used by
+both generators), on revision ``a347752``: ``make lint`` and ``make
 elab`` pass in both configurations; the select alone was run on the top-level tests of the
 sequencer (``mm2s_3d``, ``mm2s_4k``, ``mm2s_keyhole``, ``s2mm_*``, ``mm2mm_3d``,
 ``mm2mm_keyhole_*``, ``perf_fetch_to_data``, ``burst_limits``, ``cov_keyhole``,
@@ -561,16 +562,17 @@ tests listed in :doc:`wr` (fill generator and merge), with the new assertions of
 for fills, and ``ut_seq_wr_agen_chk`` does not check ``agen_fill_head`` (it is checked
 indirectly by the generator's pick rule and the merge's plan-head rule).
 
-The AND-OR context select of stage 1 on the grant's one-hot channel copy, both
-configurations, checkers bound: ``make lint`` and ``make elab`` pass; ``python3 scripts/run_tests.py --jobs 2 --only``
+The AND-OR context select of stage 1 on the grant's one-hot channel copy, on revision
+``6165bee``, both configurations, checkers bound: ``make lint`` and ``make elab`` pass; ``python3 scripts/run_tests.py --jobs 2 --only``
 perf_fetch_to_data (2 passed) and perf_lat_class (2 passed), and the tests of perf_egress (2),
 perf_copy (6), lbuf_lend (4), mm2s_all_channels (6), mixed3_random (7), drain (20) and
 req\_ (20) on the simulators that run built, all passed; lat_class_both: 1 passed and its
-listed known failure with the same figures as before (20 to 22 and 84 cycles). ``python3
-scripts/formal.py -j 3 ut_sched ut_lbuf_pool``: 56 passed, 0 failed (:doc:`../formal`).
-Synthesis of this version: not run yet (:doc:`../synthesis`).
+run then listed as a known failure with the figures of the revision before (20 to 22 and 84
+cycles). ``python3 scripts/formal.py -j 3 ut_sched ut_lbuf_pool``: 56 passed, 0 failed
+(:doc:`../formal`). Synthesis of that revision: not run.
 
-This version (write-side next entry, MM2MM acceptance with the next entry):
+The write-side next entry and the MM2MM acceptance with it (revision ``74ab58a``; the suite
+run recorded with ``8f5d8d1``):
 
 - On the committed design with the copy path integrated, both configurations: ``make lint``
   (Verilator ``-Wall`` and slang on the whole design with the checkers, Verible format, the
@@ -605,10 +607,10 @@ This version (write-side next entry, MM2MM acceptance with the next entry):
   Chiplet-io, seed 1, descriptors 1 to 14 (the steady part): 4 KiB aligned 1.00 write beats
   per cycle, unaligned 0.985, 3-D 0.94, 1 KiB 0.90; the first read of a descriptor came on
   average 70, 63, 47 and 40 cycles before the previous one's last write. The same bench on
-  the version before the next entry: 0.77, 0.73, 0.67 and 0.60, and 64, 66, 39 and 23 cycles
-  from a descriptor's last read command to the next one's first (new version: 8, 4, 4 and
-  15, bounded by the bench's copy-pool count). In link-bringup the bench gave 0.33 to 0.34
-  in both versions: four copy-pool slots of 4 beats cover 16 beats of a 40-cycle latency,
+  the design before the next entry: 0.77, 0.73, 0.67 and 0.60, and 64, 66, 39 and 23 cycles
+  from a descriptor's last read command to the next one's first (with the next entry: 8, 4,
+  4 and 15, bounded by the bench's copy-pool count). In link-bringup the bench gave 0.33 to
+  0.34 in both designs: four copy-pool slots of 4 beats cover 16 beats of a 40-cycle latency,
   so the pool, not the sequencer, bounds one channel there. These are figures of this
   bench's models, not of the engine.
 - The earlier random bench of ``ut_xfer_seq`` (MM2S, S2MM and MM2MM channels, random
@@ -616,18 +618,14 @@ This version (write-side next entry, MM2MM acceptance with the next entry):
   pops; read commands against an independent walk; ready per direction checked against
   the next-entry flag and the S2MM rule), both configurations, seeds 1 to 3, three
   direction mixes: 18 runs, no mismatch, no assertion, nothing left at the end.
-- One fault found by the benches and fixed: the checker's model missed a descriptor
-  accepted into the next entry in the edge the current one ended. Found on the way: a
-  form of the context load that rebuilt the address from the row base gave a wrong row
-  base in Verilator 5.052 at its default optimization but not at ``-O0`` (same RTL, same
-  stimulus); the next entry keeps the full walk fields instead.
-- Not run for this version: the stand-alone bench of ``ut_seq_wr_agen`` with cuts and
-  drains and the planted faults (below, run on the version before the next entry); no
+- Not run on that revision: the stand-alone bench of ``ut_seq_wr_agen`` with cuts and
+  drains and the planted faults (below, run on the design before the next entry); no
   bench drove cuts, drains or ring resets with a descriptor in the next entry (whether a
   top-level test did was not measured); no synthesis (the figures of :doc:`../synthesis`
   predate the copy path).
 
-Earlier versions (run on the RTL before the next entry, not repeated):
+Earlier revisions (the RTL before the next entry, from ``cf090ee``, the write-side address
+generator; not repeated):
 
 - Verilator ``--lint-only -Wall`` and slang on the whole design in both configurations with
   the sequencer's new ports tied off at the top level, and on ``ut_xfer_seq`` alone: no
@@ -655,10 +653,11 @@ Earlier versions (run on the RTL before the next entry, not repeated):
   ``seq_wr_desc`` against the bytes accepted and popped.
 - The top-level MM2S tests (the 62 runs whose names contain ``mm2s``, both configurations)
   with the sequencer's new ports tied off at the top level: 62 passed.
-- Not run on those versions: the top-level S2MM tests (the write side was not integrated at
+- Not run on those revisions: the top-level S2MM tests (the write side was not integrated at
   the top level then); synthesis of the write side.
 
-MM2MM acceptance and copy bursts (the version before the next entry): Verilator
+MM2MM acceptance and copy bursts on a design before the next entry (recorded with
+``74ab58a``; that design was not committed): Verilator
 ``--lint-only -Wall`` and slang on ``ut_xfer_seq`` alone with its submodules, both
 configurations, without and with both checkers bound: no warning (with the checkers bound,
 Verilator's SYNCASYNCNET on ``rst_n``, which only appears when the unit is the top and which
@@ -683,7 +682,7 @@ taken from EOP only, ready without the write-context term, the write context not
 MM2MM, the copy flag held at 0, an early-coded MM2MM descriptor loading the read context) were
 each caught by the checkers (``a_copy_pkt_last``; ``a_load_free`` of the write-side checker;
 ``a_load_mm2mm`` twice; ``a_copy_dir``). The top-level MM2MM tests were not run on that
-version (the copy path was not wired at the top level then); they run on the committed design
+design (the copy path was not wired at the top level then); they ran on the committed design
 (above).
 
 Not in this release
