@@ -5,10 +5,10 @@ Function
 --------
 
 ``ut_wr_align`` is the write aligner of one writer of the write engine (:doc:`wr`). The
-engine has three instances: the ingress writer (``COPY`` = 0, ``SLOT_BASE`` = 0, ``SLOTS`` =
-``WBUF_IN_SLOTS``, fed by the ingress port, S2MM channels), the bulk copy writer
-(``u_cp_align``, ``COPY`` = 1, ``SLOT_BASE`` = ``WBUF_CP_BASE``, ``SLOTS`` = ``WBUF_CP_SLOTS -
-WBUF_CP_LAT_SLOTS``, fed by the bulk copy lane's packer, MM2MM channels with
+engine has three instances: the ingress writer (``u_align``, ``COPY`` = 0, ``SLOT_BASE`` = 0,
+``SLOTS`` = ``WBUF_IN_SLOTS``, fed by the ingress port, S2MM channels), the bulk copy writer
+(``u_cp_align``, ``COPY`` = 1, ``SLOT_BASE`` = ``WBUF_CP_BASE``, ``SLOTS`` =
+``WBUF_CPB_SLOTS`` = ``WBUF_CP_SLOTS - WBUF_CP_LAT_SLOTS``, fed by the bulk copy lane's packer, MM2MM channels with
 ``QOS.LAT_CLASS`` = 0) and the latency copy writer (``u_cl_align``, ``COPY`` = 1,
 ``SLOT_BASE`` = ``WBUF_CL_BASE``, ``SLOTS`` = ``WBUF_CP_LAT_SLOTS``, fed by the latency copy
 lane's packer, MM2MM channels with ``QOS.LAT_CLASS`` = 1). The two copy instances are the
@@ -53,20 +53,25 @@ Interfaces
 See :doc:`../interfaces` (write side) and the fixed ports of ``ut_wr_align``. Inputs:
 ``ctl_all_cmd`` (``halt``, ``drain``), ``src_wal_valid`` / ``src_wal_beat``,
 ``seq_wal_plan_valid`` / ``seq_wal_plan``, ``seq_wal_desc``, ``buf_wal_free``,
-``buf_wal_slot``, ``buf_wal_credit``. Outputs: ``wal_src_ready``, ``wal_src_desc``,
-``wal_seq_pop``, ``wal_seq_cut`` / ``wal_seq_cut_tag`` (registered), ``wal_buf_alloc`` /
-``wal_buf_alloc_chan``, ``wal_buf_wr_valid`` / ``wal_buf_wr``, ``wal_buf_done_valid`` /
-``wal_buf_done``, ``wal_busy``. In the write engine the ingress instance connects ``src_wal_*``
-to ``ingr_wr_*`` and ``wal_src_*`` to ``wr_ingr_*``; the copy instance connects
-``src_wal_valid`` to ``cp_wr_valid``, ``src_wal_beat`` to the copy beat mapped to
-``in_beat_t`` (data, count, last, channel, ``keep_err`` = 0, ``src_err`` = the beat's ``err``,
-``src_err_lane`` = its ``err_lane``)
-and ``wal_src_ready`` to ``wr_cp_ready`` (its ``wal_src_desc`` is not used). Both take their
-plan ports from ``seq_wr_*``, with ``seq_wr_plan_valid`` and ``seq_wr_desc`` masked to the
-writer's channels (S2MM for the ingress writer, MM2MM for the copy writer, from
-``regs_all_cfg[c].dir``), so each writer pops, cuts and null-ends only plans of its own
-channels; the engine ORs the pop and cut vectors (cut tags selected by the copy writer's
-cut) into ``wr_seq_*``.
+``buf_wal_slot``, ``buf_wal_credit``, ``src_wal_yield`` (the copy lane's merge: its other
+source waits). Outputs: ``wal_src_ready``, ``wal_src_desc``, ``wal_src_bound`` (no plan in
+use: a context may be exchanged, below), ``wal_seq_pop``, ``wal_seq_cut`` /
+``wal_seq_cut_tag`` (registered), ``wal_buf_alloc`` / ``wal_buf_alloc_chan``,
+``wal_buf_wr_valid`` / ``wal_buf_wr``, ``wal_buf_done_valid`` / ``wal_buf_done``,
+``wal_busy``, and the CRC32C feed ``wal_crc_valid`` / ``wal_crc_beat`` and
+``wal_crc_zero_valid`` / ``wal_crc_zero_chan`` (used from the ingress writer only). In the
+write engine the ingress instance connects ``src_wal_*`` to ``ingr_wr_*`` and ``wal_src_*``
+to ``wr_ingr_*``, with ``src_wal_yield`` tied low; each copy instance connects
+``src_wal_valid`` to its lane's merge output (``cp_wr_valid``, ``cl_wr_valid``),
+``src_wal_beat`` to the lane's beat mapped to ``in_beat_t`` (data, count, last, channel,
+``keep_err`` = 0, ``src_err`` = the beat's ``err``, ``src_err_lane`` = its ``err_lane``),
+``wal_src_ready`` to ``wr_cp_ready`` / ``wr_cl_ready`` and ``src_wal_yield`` /
+``wal_src_bound`` to the merge (its ``wal_src_desc`` is not used). All three take their plan
+ports from ``seq_wr_*``, with ``seq_wr_plan_valid`` and ``seq_wr_desc`` masked to the
+writer's channels (S2MM for the ingress writer; MM2MM with ``QOS.LAT_CLASS`` = 0 for the
+bulk copy writer and 1 for the latency copy writer, from ``regs_all_cfg[c]``), so each
+writer pops, cuts and null-ends only plans of its own channels; the engine ORs the three
+pop and cut vectors (cut tags selected by the cutting writer) into ``wr_seq_*``.
 
 Byte placement
 --------------
@@ -169,9 +174,10 @@ a buffer end) has no engine beat: it only pops the descriptor's CRC_EN flag
 dropped by the ingress port never reach the aligner; a drain of the register's channel
 discards it. The beat and the zero-byte pulse then pass an output register (one cycle), so
 that the engine and the tag logic of the top level start at flops: without it the
-operation's decision (from the ingress beat through the control stage) ran on into the
-top level's tag queue pops, a path across three unit boundaries that the port-budget
-rule did not fit (``make pnr-budgets``, 2,032.4 ps on df3c8db); a drain of the registered
+operation's decision (from the ingress beat through the control stage) would run on into
+the top level's tag queue pops, a path across three unit boundaries that the port budgets
+do not fit (``make pnr-budgets`` on revision ``df3c8db``, without the register: 2,032.4
+ps); a drain of the registered
 beat's channel discards it too, and the channel stays busy while the register holds one of
 its descriptor ends. The copy writers feed no engine (their bytes are fed at the copy
 packers).
@@ -346,11 +352,13 @@ All flops, no RAM. Control (reset): packet, descriptor, plan-in-use, held-beat a
 flags, word, fill lane, plan byte count, held byte count, slot code (4 bits), cut pulses and tags,
 descriptor byte count (48 bits), open slot number and channel, the null arbiter pointer.
 Datapath (enables, no reset): the plan in use (``wr_cmd_t``), the held beat (``in_beat_t``),
-two operation registers, the rotator stages and the residue (``DATA_W`` bits each). In
-chiplet-io 2,570 flop bits per instance after Yosys elaboration of the unit before the slot
-codes (the code adds 3 bits to the context and to each of the two operation registers;
-this version was not elaborated), 2,048 of them the held beat's data, the two rotator stages
-and the residue. The write engine has two instances.
+two operation registers, the rotator stages and the residue (``DATA_W`` bits each); in the
+copy writers the parked context (packet, descriptor and code flags, channel, held beat and
+its byte count) and the second descriptor byte count. On revision ``5b74904`` (the ingress
+writer alone, before the slot codes, the copy writers and the parked context; not
+elaborated since), Yosys elaboration of the unit gave 2,570 flop bits in chiplet-io, 2,048
+of them the held beat's data, the two rotator stages and the residue. The write engine has
+three instances.
 
 Timing
 ------
@@ -408,30 +416,34 @@ Assertions
 What was run
 ------------
 
-This version (slot codes per byte: ``src_err_lane``), both configurations:
+No record on this page covers the latency copy writer or the parked context of the copy
+writers (revision ``e7b712b`` and later); the suite's runs of those revisions are in the
+README (Build and test).
+
+Slot codes per byte (``src_err_lane``), recorded with revision ``5887c67`` (the suite run
+with ``5764c5d``), both configurations, ingress and bulk copy writer:
 
 - The unit bench ``dv/unit/wr_align`` (seeds 1 to 3 of each configuration): 6 of 6 pass. Its
-  copy phases now put the read code's start on a random byte: on half of the coded
-  descriptors at a random lane of the first coded beat (``src_err_lane``), the later beats
-  coded from lane 0, and its reference model gives a slot the code only if it holds a byte
-  from that lane on; each run must see codes starting above lane 0 and slots holding bytes of
-  a coded beat before its code lane (chiplet-io seed 2: 1,102 and 343). With the random
-  stream changed by these draws, chiplet-io seed 2 failed the bench's busy check (channel
-  busy 6 cycles with nothing held): the drained channel's operation waited in stage 1 behind
-  another channel's allocation in stage 2, stalled on that channel's credit, and busy covers
-  stage 1 (see `Busy vector`_); the bench's check now restarts its count in cycles where the
-  buffer shows no free slot or a credit low. With that, 6 of 6 pass.
-- A copy of the RTL with the previous control stage (every placed byte of a coded beat
-  carries the code, ``src_err_lane`` ignored), run with this bench before its busy-check
-  change: 6 of 6 fail with wrong slot codes in the copy phases (255 to 553 errors per run,
-  e.g. chiplet-io seed 2: first a slot with RD_SLAVE where ERR_OK is expected).
+  copy phases put the read code's start on a random byte: on half of the coded descriptors
+  at a random lane of the first coded beat (``src_err_lane``), the later beats coded from
+  lane 0, and its reference model gives a slot the code only if it holds a byte from that
+  lane on; each run must see codes starting above lane 0 and slots holding bytes of a coded
+  beat before its code lane (chiplet-io seed 2: 1,102 and 343). The bench's busy check
+  restarts its count in cycles where the buffer shows no free slot or a credit low (an
+  operation of a drained channel may wait in stage 1 behind another channel's allocation
+  stalled on its credit, and busy covers stage 1, see `Busy vector`_).
+- A copy of the RTL whose control stage gives the code to every placed byte of a coded beat
+  (``src_err_lane`` ignored), run with the bench without the busy-check restart: 6 of 6
+  fail with wrong slot codes in the copy phases (255 to 553 errors per run, e.g. chiplet-io
+  seed 2: first a slot with RD_SLAVE where ERR_OK is expected).
 - Top-level tests with both writers (``mm2mm_*``, ``perf_copy*``, ``lat_class_*``,
   ``mixed3_random``, ``mixed_random``): 63 of 63 pass, ``mm2mm_err_order_tight`` among
-  them. The project's suite once on this version (every unit bench and top-level run of both
+  them. The project's suite once (every unit bench and top-level run of both
   configurations, the S2MM tests with the ingress writer among them): 363 passed, 0 failed.
 - ``make lint``: pass. ``make elab`` (Yosys ``read_slang`` of the whole design): pass.
 
-Before this version (both writers, slot codes, ``COPY``):
+The copy writer before the per-byte slot codes (revision ``fe24242``; the suite run
+recorded with ``8f5d8d1``; both writers, slot codes, ``COPY``):
 
 - Lint of ``ut_wr_eng`` alone (the aligner's two instances inside it) with ``rtl/pkg``,
   ``rtl/common``, ``ut_sched_wrr``, ``ut_sched_arb``, ``ut_sched_wr``, ``rtl/wr/wr.f`` and
@@ -439,7 +451,7 @@ Before this version (both writers, slot codes, ``COPY``):
   both configurations: Verilator ``-Wall`` with ``lint/verilator.vlt`` (and
   ``-Wno-SYNCASYNCNET``, the warning any unit linted alone with its checkers gives on
   ``rst_n``) clean; slang clean. Verible format check of ``rtl/wr`` and ``dv/unit/wr_align``:
-  clean. No Yosys elaboration of the unit alone was run on this version.
+  clean. No Yosys elaboration of the unit alone was run on that revision.
 - On the committed design with the copy path integrated (both instances inside the write
   engine at the top level), both configurations: ``make lint`` (Verilator ``-Wall`` and slang
   on the whole design with the checkers, Verible format, the C driver) and ``make elab``
@@ -477,8 +489,8 @@ Before this version (both writers, slot codes, ``COPY``):
   the copy writer's context not closed by a drain (all six fail: the drained channel stays
   busy and never becomes quiet).
 
-Earlier runs, on the unit before the copy writer and the slot codes (not repeated on this
-version except as the ingress phases above): a private bench (the forerunner of
+Earlier runs, on the unit before the copy writer and the slot codes (revision ``5b74904``;
+not repeated since except as the ingress phases above): a private bench (the forerunner of
 ``dv/unit/wr_align``) on seeds 1 to 20 with 60 phases per channel in both configurations,
 starve phases (packets running out of descriptors, halts, drains and resumes), the
 ``+bad`` source that breaks the one-packet rule (reported by ``a_src_one_packet``), Yosys

@@ -14,13 +14,11 @@ mapping of 3-D and keyhole destinations, the write plan rules of :doc:`seq` and 
 bench's own models, never from the design. The checkers bound to the aligner stay attached.
 
 Runs: ``wr_align`` in chiplet-io and link-bringup on seeds 1 to 3 (``dv/unit/unit.list``),
-``python3 scripts/run_tests.py --only wr_align``. A run simulates about 260,000 cycles
-(250,000 of random traffic) in about 3 s (chiplet-io) or 1 s (link-bringup).
-
-Until the write engine's file lists are part of ``rtl/ut_dma.f``, ``dv/unit/wr_align/files.f``
-lists the aligner's files (``ut_wr_align_pkg``, ``ut_wr_align_ctl``, ``ut_wr_align_dp``,
-``ut_wr_align`` and the checkers ``ut_wr_align_dp_chk``, ``ut_wr_align_chk``) before the
-bench's own; once ``rtl/wr/wr.f`` and ``wr_chk.f`` are in the design lists, these lines go.
+``python3 scripts/run_tests.py --only wr_align``. A run simulates the ingress phases (about
+260,000 cycles, 250,000 of them random traffic) and then the copy phases (120,000 cycles of
+random copy traffic, a directed halt and the throughput case). The aligner comes from the
+design's file lists (``rtl/wr/wr.f`` in ``rtl/ut_dma.f``, its checkers in
+``rtl/ut_dma_chk.f``); ``dv/unit/wr_align/files.f`` lists the bench's own files.
 
 Structure
 ---------
@@ -28,15 +26,20 @@ Structure
 =========================  ==================================================================
 File                       Content
 =========================  ==================================================================
-tb_wr_align.sv             top: the aligner (``SLOT_BASE`` 0, ``SLOTS`` = WBUF_IN_SLOTS),
-                           channel commands, cycle checks of ``wal_busy`` and
-                           ``wal_src_desc``, phases, coverage, result line, watchdog
+tb_wr_align.sv             top: two aligners, the ingress writer (``u_dut``: ``COPY`` 0,
+                           ``SLOT_BASE`` 0, ``SLOTS`` = WBUF_IN_SLOTS) and a copy writer
+                           (``u_cp_dut``: ``COPY`` 1, ``SLOT_BASE`` = WBUF_IN_SLOTS,
+                           ``SLOTS`` = WBUF_CP_SLOTS), one under test at a time, both
+                           with ``src_wal_yield`` tied low; channel commands, cycle
+                           checks of ``wal_busy`` and ``wal_src_desc``, phases, coverage,
+                           result line, watchdog
 tb_wr_align_pkg.sv         shared state; the destination walk (plans and the address of
                            every byte); packet and descriptor generation; the reference
                            model of the slots
 tb_wr_align_seq.sv         plan source: the sequencer's write side at its interface
 tb_wr_align_buf.sv         the writer's share of the write buffer
-tb_wr_align_src.sv         packed-beat source: the ingress port at its interface
+tb_wr_align_src.sv         packed-beat source: the ingress port at its interface, and
+                           the copy packer's beats in the copy phases
 =========================  ==================================================================
 
 Plan source. Per channel, descriptors load into a write context while ``accept`` is high,
@@ -145,18 +148,33 @@ Phases
    credit, slots released 1 to 3 cycles after completion, plans one every two cycles, the
    source never idle: the cycles from the first to the last beat taken must be at most the
    beats + 2 (:doc:`wr`, "Latency and throughput"; :doc:`wr_align`, "Throughput").
+6. Copy phases, on the copy writer (written from the copy path of :doc:`../interfaces`):
+   120,000 cycles of random copy traffic, each packet one descriptor of full beats with the
+   rest in its last beat, last on the descriptor's last byte, offered once its descriptor
+   is loaded and held until taken; in 20 to 60 % of the descriptors a read code (RD_SLAVE
+   or RD_DECODE) from a random beat on, starting at a random lane of that beat on half of
+   them (``src_err_lane``), the later beats coded from lane 0; 16 halts and 16 drains in the
+   middle of descriptors. The model predicts every slot, its ``pre_err`` as the first read
+   code of the bytes placed in it, and reports any null slot of the copy writer. Then a
+   directed halt (a copy descriptor loaded, the halt raised, its beats offered only then: it
+   must end with all its bytes while halted) and the throughput case of phase 5 on the copy
+   writer.
 
 Coverage that must be reached or the run fails: INCR slots beginning at every lane; every
 packet kind; trimmed slots and cuts; empty-TLAST null slots after bytes and without bytes;
 popped and cut halt null slots; drops and drains in a packet; a halt in a packet; keyhole
 slots; descriptor ends with EOP 0 and EOP 1; STREAM_FORMAT from bytes (when partial beats are
-on) and from an empty beat.
+on) and from an empty beat; in the copy phases, slots of each read code, read codes that
+start inside a beat before a slot end, at least two copy descriptors finished while halted,
+and a drop slot of a draining copy channel.
 
 What was run
 ------------
 
-``python3 scripts/run_tests.py --jobs 4 --only wr_align``: seeds 1 to 3 in both
-configurations pass. Seeds 1 to 30 of both configurations were also run by hand with the
+On revision ``5b74904`` (the bench of the ingress writer alone, before the copy phases and
+the busy check's restart in cycles without a free slot or credit): ``python3
+scripts/run_tests.py --jobs 4 --only wr_align``: seeds 1 to 3 in both configurations
+pass. Seeds 1 to 30 of both configurations were also run by hand with the
 same build: 52 of 60 pass; the other 8 (chiplet-io 9, 11, 13, 17, 27, 28; link-bringup 13,
 17) fail one check, that a channel is busy with nothing held for 6 cycles, each time in the
 first cycles of a drain that starts while the aligner holds a beat of the channel that it has
@@ -167,13 +185,20 @@ stays busy until cycle 6310 with no slot open and nothing of it to complete; the
 channel 12 (plan shown, a free slot and credit) are refused from 6305 to 6308. The
 specification discards the bytes of a draining channel held in the aligner and defines busy
 by the open descriptor, open slot and rotator stages, so the bench expects busy to fall
-within a few cycles of the drain. These runs are not in ``dv/unit/unit.list``.
+within a few cycles of the drain. These runs are not in ``dv/unit/unit.list``. The runs of
+the bench with its copy phases are recorded in :doc:`wr_align` (What was run); the suite
+runs it on every ``make test``.
 
 Not covered
 -----------
 
-- The copy-writer instance (``SLOT_BASE`` = WBUF_IN_SLOTS): the bench instantiates the
-  ingress writer's parameters only.
+- The copy writers with the design's parameters: the bench's copy writer has the whole
+  copy share (``SLOTS`` = WBUF_CP_SLOTS); the design's bulk copy writer has
+  ``WBUF_CPB_SLOTS`` and its latency copy writer ``WBUF_CL_SLOTS`` from ``WBUF_CL_BASE``.
+- The copy writer's parked context (two contexts, ``src_wal_yield``, ``wal_src_bound``): the
+  bench's yield is tied low and its copy source offers one packet at a time, so no swap
+  occurs; only top-level runs with fills and copies of different channels in one lane can
+  reach it (whether they do was not measured).
 - Reset in the middle of traffic.
 - A held beat given up for a beat of another channel: the bench's source, like the ingress
   port, never drops the rest of a packet that has begun, so this path of :doc:`wr_align` does
@@ -181,4 +206,5 @@ Not covered
 - ``wal_src_ready`` as a function of flops and ``src_wal_beat.chan`` only (not observable
   from outside without forcing); the readiness rule is checked only through liveness (every
   phase must finish) and the throughput case.
-- No faults were injected into copies of the design to measure the bench's detection.
+- This page records no faults injected into copies of the design; the faults run with the
+  bench's copy phases are in :doc:`wr_align` (What was run).
