@@ -27,9 +27,9 @@ line (a scoreboard, a test check or the cycle watchdog), or when an assertion fa
 error or a wall-clock time-out would not count as a kill; neither happened. A fault whose
 test prints ``RESULT: PASS`` **survived**.
 
-Every copy of the table was taken from one version of ``rtl/`` and ``dv/`` (the RTL of
-commit ea35e9f, before the null close of a drained packet); the few runs on a later version
-are named where they are used. The same version, built
+Every copy of the table was taken from one revision of ``rtl/`` and ``dv/`` (the RTL of
+commit ea35e9f, before the null close of a drained packet); the few runs on a later revision
+are named where they are used. The same revision, built
 unmodified in the same way, passes every test and seed used below (link-bringup: mm2s_4k,
 mm2s_3d, mm2s_doorbell_early, mm2s_early_errors, mm2s_read_errors, mm2s_gather seeds 1 and 2,
 mm2s_keyhole, mm2s_backpressure, mm2s_all_channels, mm2s_unaligned, mm2s_ring_wrap,
@@ -87,9 +87,9 @@ CIO chiplet-io.
      - ``zero_len = (x_len == '0) || (y_count == '0) || (raw_q.z_count == '0);`` -> the
        ``z_count`` term removed
      - mm2s_early_errors, LB, 1
-     - **survived** (missing stimulus, see below); after the test gained a Z_COUNT = 0
-       descriptor: killed, ``RESULT: FAIL`` egress: ch0 packet 7 byte 0 is 0xf6, expected
-       0x31
+     - **survived** (missing stimulus, see below); against mm2s_early_errors with its
+       Z_COUNT = 0 descriptor (recorded with revision 4b9801d): killed, ``RESULT: FAIL``
+       egress: ch0 packet 7 byte 0 is 0xf6, expected 0x31
    * - lbuf-first-beat, C
      - ``rtl/lbuf/ut_lbuf_slots.sv`` (lbuf)
      - ``else if (land_s && (err_q[s] == ERR_OK))`` -> ``else if (land_s && (l_err !=
@@ -131,8 +131,8 @@ CIO chiplet-io.
      - ``for (int l = NUM_PRIO - 1; l >= 0; l--)`` -> ``for (int l = 0; l < NUM_PRIO; l++)``
        (lowest priority level wins)
      - mm2s_all_channels, LB, 1
-     - **survived** (missing stimulus and check, see below); against qos_share (added
-       since): killed in LB and CIO, ``RESULT: FAIL`` priority 2 over 0 gave 0 and 64 ARs
+     - **survived** (missing stimulus and check, see below); against qos_share (recorded
+       with revision 4b9801d): killed in LB and CIO, ``RESULT: FAIL`` priority 2 over 0 gave 0 and 64 ARs
        (CIO: 5 and 80), expected at most a quarter low
    * - pack-gather-tlast, C
      - ``rtl/pack/ut_pack_issue.sv`` (pack)
@@ -239,18 +239,18 @@ CIO chiplet-io.
      - ``dv/sb/ut_egress_sb.svh`` (scoreboard)
      - ``if (off[c] == p.data.size()) begin`` -> ``if (off[c] == p.data.size() - 1) begin``
      - mm2s_gather, LB, 1
-     - killed: ``RESULT: FAIL`` egress: packet 0: TLAST after 93 bytes (the scoreboard now
-       expects TLAST one byte early)
+     - killed: ``RESULT: FAIL`` egress: packet 0: TLAST after 93 bytes (the faulty
+       scoreboard expects TLAST one byte early)
 
 Summary: 30 faults (26 in the RTL: 17 control, 9 datapath; 4 in the bench), 25 killed,
 5 survived (two of them equivalent) against the tests named first. Two survivors were
-killed later by tests added for them (fetch-zero-z by mm2s_early_errors with a Z_COUNT = 0
+killed by tests written for them (recorded with revision 4b9801d) (fetch-zero-z by mm2s_early_errors with a Z_COUNT = 0
 descriptor, sched-prio by qos_share), which leaves the two equivalent faults and
 perf-db-pend (within its target). Seven RTL faults were stopped by an assertion of a
 checker bound to a unit; each of them was also run with those checkers left out of the build
 (``--no-rtl-chk``), to see whether the bench's own checks (scoreboards, port checkers, test
 checks) find the fault as well. Six did, as the outcome column says; ctl-abort-drain did not.
-The unmodified version built without the unit checkers passes the same tests (mm2s_4k,
+The unmodified revision built without the unit checkers passes the same tests (mm2s_4k,
 mm2s_gather, mm2s_backpressure, req_halt_gather, mm2s_drain).
 
 Faults that survived
@@ -261,7 +261,8 @@ Faults that survived
   a burst-limit boundary: the distance to the page is never smaller than the distance to the
   burst boundary, and ``s1_page_first`` is constant 0. The 4 KB split of the read address
   generator is implied by its burst split; the page terms are redundant logic. Not a test
-  gap; a formal equivalence check of the two versions was not run.
+  gap; a formal equivalence check of the design with and without the fault was not run on
+  this page (the coverage page excludes the line for the same reason).
 * **rd-keyhole-lane** (equivalent). The sequencer already word-aligns a keyhole source
   address (the context's address is ``src_addr & WORD_MASK`` and stays fixed), so the low
   address bits reaching the read engine are 0 for every FIXED burst and the ``fixed ? '0``
@@ -272,9 +273,10 @@ Faults that survived
   self-test checks the model's own code for Z_COUNT = 0 with the engine in reset. A design
   that ignores a zero plane count is not caught. Proposed fix (test owner): add a Z_COUNT = 0
   descriptor to mm2s_early_errors, expecting INTERNAL with 0 bytes and no bus access.
-  Done: the test now posts one, and the fault is killed (table above).
-* **sched-prio** (missing stimulus and check, a finding, since closed). Every test of the
-  list of that version opened its channels at priority 0 with weight 1, and no check looked
+  mm2s_early_errors posts one (revision 4b9801d), and the fault is killed there (table
+  above).
+* **sched-prio** (missing stimulus and check, a finding; qos_share closes it). Every test of
+  the list of that revision opened its channels at priority 0 with weight 1, and no check looked
   at the grant order, so reversing the priority order passed. An early draft of qos_share
   (counting ARs per channel under different priorities, weights and credits) expected shares
   that only hold while the scheduler is the limit and failed on the unmodified design. The
@@ -285,31 +287,32 @@ Faults that survived
   abort that does not drain lets the channel's in-flight work finish instead of discarding
   it. Every abort in mm2s_drain, req_drain_early_err, req_rderr_halt and req_halt_gather is
   issued to a channel that has already stopped, so there is nothing to discard. The test that
-  aborts a busy channel is req_abort_lat, which fails on the unmodified version of the table (see
-  below). On a later version of ``rtl/`` and ``dv/``, where req_abort_lat passes in
-  link-bringup with and without the unit checkers, the same fault run against req_abort_lat
-  without the unit checkers is killed: ``RESULT: FAIL`` ch0 packet open at the abort, 0 null
-  closes seen (expected 1). The gap is closed by req_abort_lat once it passes.
+  aborts a busy channel is req_abort_lat, which fails on the unmodified revision of the table
+  (see below). On a later revision of ``rtl/`` and ``dv/`` (recorded with fee2126), where
+  req_abort_lat passes in link-bringup with and without the unit checkers, the same fault
+  run against req_abort_lat without the unit checkers is killed: ``RESULT: FAIL`` ch0
+  packet open at the abort, 0 null closes seen (expected 1). req_abort_lat closes the gap.
 * **perf-db-pend** (within the target). The unmodified design reaches the descriptor AR 3
   cycles after the doorbell strobe; with the one-cycle stall it takes 4, which is the
   specification's target, so perf_doorbell passes as it should. This is slack in the design,
   not a missing check; the target is not tightened from a measured result.
 
-req_abort_lat in the design version of the table
---------------------------------------------------
+req_abort_lat in the revision of the table
+------------------------------------------
 
-In the design version the table was built from (commit ea35e9f), req_abort_lat failed in
-both configurations (seed 1): ``RESULT: FAIL req_abort_lat: egress: TID changed inside a
+In the revision the table was built from (commit ea35e9f), req_abort_lat failed in both
+configurations (seed 1): ``RESULT: FAIL req_abort_lat: egress: TID changed inside a
 packet``. Channel 0 was aborted in the middle of a packet, its open packet got no further
 beat, and the latency-class channel's next packet started with another TID. The
-specification now closes such a packet with one null beat (TKEEP zero, TLAST; see the
-stream port page), the egress port does so, and req_abort_lat passes in both
-configurations in ``make test``. The test was not used for the table.
+specification closes such a packet with one null beat (TKEEP zero, TLAST; see the stream
+port page), the egress port does so, and req_abort_lat (``dv/tests/tests.list``, both
+configurations) is among the runs of ``make test`` that passed on revision 0fd8341
+(README). The test was not used for the table.
 
 What was not run
 ----------------
 
 Each fault was run on one test and one seed, not on the rest of the suite, and in one
-configuration (sched-prio against qos_share, on the later version, in both). The
+configuration (sched-prio against qos_share, recorded with revision 4b9801d, in both). The
 equivalence of the two equivalent survivors rests on the reasoning above, not on a formal
 proof.
