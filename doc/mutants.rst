@@ -9,8 +9,8 @@ drawn at random rather than chosen. Every mutant below is a **deliberate test bu
 applied by ``scripts/mutants.py`` to a **copy** of ``rtl/`` and ``dv/`` under
 ``build/mutants/<id>/``, never to the repository itself, and it is not a switch, parameter or
 define of the product. The faults of :doc:`dv_faults` were chosen by hand; none of them is
-reused here. The table of the earlier revision is not kept: the whole table was drawn anew on
-the current RTL, with the write engine (``wr``) among the units.
+reused here. The table is one draw, made on revision 7a36fd9, with the write engine (``wr``)
+among the units.
 
 Drawing the lines
 -----------------
@@ -42,8 +42,10 @@ No draw was skipped because its half was full: the 15th control line was draw 35
 datapath line draw 36. The kept lines fall on five of the eleven units: regs 9 (the APB front
 end included), wr 7, lbuf 6, fetch 4 and cpl 4; no line of ``ctl``, ``sched``, ``seq``,
 ``rd``, ``pack`` or ``stream`` was drawn. Six lines are in the landing buffer (``ut_lbuf.sv``,
-``ut_lbuf_pool.sv``, ``ut_lbuf_pkt.sv``), which a pending change to the copy order may touch;
-their old texts are whole statements that occur once in their files.
+``ut_lbuf_pool.sv``, ``ut_lbuf_pkt.sv``); their old texts are whole statements that occur
+once in their files. In the ``rtl/`` of the current revision each of the 30 old texts occurs
+exactly once in its file (read with whitespace condensed, not run: the line numbers of the
+table are those of the draw).
 ``dv/mutants/mutants.list`` holds each fault as its old and new text with the line it was
 drawn on.
 
@@ -127,8 +129,8 @@ line are those of the draw; whitespace of the old and new text is shown condense
 entry has been run, in link-bringup (see "What was run and what was not"): 30 of 30, **27
 killed** (two of them by tests written for them after they had survived), **2 proved
 equivalent**, **1 waived**, 0 invalid. No mutant survives without a proof or a waiver, but
-``make mutants`` has not been run as one command since (it would run every mutant again); it
-is not part of CI.
+``make mutants`` has not been run as one command on any revision this page records (it would
+run every mutant again); it is not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -456,8 +458,8 @@ What was run and what was not
   build of cpl-busy-no-coal compiled 377 files, about 8 minutes once the machine's load had
   fallen). It does save a rebuild of the reference from equal sources (measured: one link step
   only).
-* The runs of ``dv/known_issues.list`` fail on the reference copy and are left out by the
-  script; each mutant runs in link-bringup only, on the seed of its list line.
+* The script leaves out the runs listed in ``dv/known_issues.list`` (they fail on the
+  reference copy); each mutant runs in link-bringup only, on the seed of its list line.
 * The survivors, on the ``rtl/`` of revision ``4498bdb`` (each drawn old text still occurs
   once): ``python3 scripts/mutants.py --only
   regs-stall-reads-own,regs-word-slice-short,walk-disc-drain-hit --builds 1 --sims 2
