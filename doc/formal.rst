@@ -8,13 +8,15 @@ SymbiYosys proves the contracts of the small control blocks: the FIFO, the regis
 and the round-robin arbiter of the common cells (see :doc:`units/common`), the
 pulse-and-acknowledge crossing, the channel scheduler and the AW arbiter (see
 :doc:`units/sched`), the landing buffer's slot accounting together with the channel
-scheduler (``ut_lbuf_pool``, see :doc:`units/lbuf`; link-bringup only), the ingress port's
-routing and drop decision (see :doc:`units/stream`) and the write engine's issue counters
-(see :doc:`units/wr`). These proofs are unbounded: PDR
-(``abc pdr``) or k-induction (``smtbmc yices``). The write engine's B tracking and its
-write-buffer credit counters are checked by bounded model checking only (``bmc`` tasks, a
-stated number of cycles from reset): that is not a proof, and the section on the write
-engine says what is missing. Cover tasks show
+scheduler (``ut_lbuf_pool``, see :doc:`units/lbuf`; link-bringup only), the rate
+regulators' level bounds (``ut_sched_rate``, see :doc:`units/sched`), the ingress port's
+routing and drop decision (see :doc:`units/stream`), the write engine's issue counters
+(see :doc:`units/wr`) and the SEC-DED codec of one codeword (see :doc:`units/common`).
+These proofs are unbounded: PDR (``abc pdr``) or k-induction (``smtbmc yices``). The write
+engine's B tracking and its write-buffer credit counters, the rate regulators' window bound
+and the inline CRC32C engine are checked by bounded model checking only (``bmc`` tasks, a
+stated number of cycles from reset): that is not a proof, and their sections say what is
+missing. Cover tasks show
 that the boundary states the properties are about are reached from reset. Each property is
 also written as concurrent SVA in the checker bound to the block, which runs in the Verilator
 tests with assertions on; the tables below name that assertion, or say that the checker has
@@ -310,9 +312,8 @@ reset is covered by ``a_fail_bound_req``), and ``a_fail_bound_req`` its request 
 Covers: ``c_two_transfers`` (a second transfer completes), ``c_ack_with_req`` (``dst_ack``
 in the ``dst_req`` cycle), ``c_fail_waiting`` (a transfer with its request raised fails),
 ``c_done_after_fail`` (a transfer completes after one failed), ``c_req_after_src_reset``
-(the destination serves a request whose source was reset after raising it). The
-k-induction task of the earlier toggle design is gone: its invariants do not hold for the
-level handshake, and none were written for it; the proof is PDR only.
+(the destination serves a request whose source was reset after raising it). The proof is
+PDR only: no k-induction invariants are written for the level handshake.
 
 .. list-table::
    :header-rows: 1
@@ -498,14 +499,13 @@ PDR was tried on chiplet-io and had not finished after about 100 s; it is not a 
 slot totals as sums of the 16 per-channel counts, the chiplet-io induction did not finish in
 10 minutes either; the separate total counters above closed it.
 
-Checker assertions added from the proofs
-----------------------------------------
+Checker assertions from the proofs
+----------------------------------
 
-Three properties proved here were added to the bound checkers as concurrent SVA after the
-proofs: ``ut_reg_slice_chk.a_in_ready_after_out_ready`` (``out_ready |=> in_ready``),
-``ut_cdc_handshake_chk.a_one_in_flight`` (at the source clock, ``(n_start_q - n_done_q) <=
-1``) and ``ut_sched_chk.a_lat_first`` (an eligible latency-class channel makes the next
-grant a latency-class grant). They run in the unit benches and the top-level tests of
+Besides the tables above, two properties proved here are concurrent SVA of the bound
+checkers in the same form: ``ut_reg_slice_chk.a_in_ready_after_out_ready`` (``out_ready |=>
+in_ready``) and ``ut_sched_chk.a_lat_first`` (an eligible latency-class channel makes the
+next grant a latency-class grant). They run in the unit benches and the top-level tests of
 ``make test``.
 
 ut_sched_wr
@@ -538,6 +538,102 @@ Property                      Meaning                                           
 PDR with the fairness property on chiplet-io did not finish in 15 minutes, so chiplet-io
 proves the first three properties by k-induction (with the turn invariants) and
 link-bringup all four by PDR.
+
+ut_sched_rate
+-------------
+
+Harness ``dv/formal/ut_sched_rate/ut_sched_rate_fv.sv``: the rate regulators alone
+(:doc:`units/sched`, section "Rate regulators"), closed by an environment that keeps the
+interface contract and nothing more. The register bank's copies of EN and the depth
+threshold load in any cycle in which a free "stopped" input is high; the bucket is held full
+in the next cycle and while EN is 0; RATE is free in every cycle (live). The read scheduler
+grants a channel that is not S2MM only in a cycle in which its output is high, never in two
+consecutive cycles; the sequencer issues the read command one cycle after the grant with any
+bytes up to BURST_BYTES and any packet end, or drops it. The AW arbiter pops a data slot of
+a channel only while its output is high, null and drop slots of any channel, never one
+channel in consecutive cycles. A STOPPED channel has no burst between its command (or data
+pop) and its pay; the direction and a tracked channel are free constants; reset may come
+again at any time. The fill inputs are tied off: a fill's pay and admission are checked by
+``ut_sched_rate_chk`` in simulation only. E is the bucket's empty room, D the depth (the
+threshold plus BURST_BYTES), in units of 2**-RATE_FRAC bytes. Checker
+``rtl/sched/ut_sched_rate_chk.sv`` holds the bucket properties as concurrent SVA and states
+the window bound as the level bound it follows from.
+
+============================  ================================================  ===========
+Property                      Meaning                                           Tasks
+============================  ================================================  ===========
+``a_no_underflow``            while the bucket is not held full, E stays below  lb_kind,
+                              (D + RATE_DEBT) x 2**RATE_FRAC: the level above   cio_kind,
+                              -RATE_DEBT                                        lb_win_bmc
+``a_pay_held``                the pay of a packet's first burst (every S2MM     lb_kind,
+                              burst) never exceeds the level                    cio_kind,
+                                                                                lb_win_bmc
+``a_pay_floor``               every pay leaves the level above -RATE_DEBT       lb_kind,
+                                                                                cio_kind,
+                                                                                lb_win_bmc
+``a_no_overflow``             the refill sum fits its width before the          lb_kind,
+                              saturation                                        cio_kind,
+                                                                                lb_win_bmc
+``a_pay_fits``                the integer pay add has no carry                  lb_kind,
+                                                                                cio_kind,
+                                                                                lb_win_bmc
+``a_one_pay``                 no read and write pay of one channel in one       lb_kind,
+                              cycle                                             cio_kind,
+                                                                                lb_win_bmc
+``a_window_acct``             tracked channel, any window (restarted at a free  lb_win_bmc
+                              input, at most 1,024 cycles, broken by a hold
+                              full): bytes paid x 2**RATE_FRAC + E at the
+                              window's start <= E of the cycle + the refills
+                              of the window (NUM_CH x the RATE of the cycle
+                              before each refill of the channel)
+``a_window_bound``            bytes paid in the window <= D + RATE_DEBT + the   lb_win_bmc
+                              refills
+``a_window_sizes``            the window sums fit their widths                  lb_win_bmc
+``c_held``, ``c_full``,       a held cycle; a refill that saturates at the      lb_cover,
+``c_pay_all``, ``c_debt``,    depth; a pay of the whole level; a later burst    cio_cover
+``c_regrant``                 of an admitted packet paying into a debt; two
+                              grants of a regulated channel 0 five cycles
+                              apart
+============================  ================================================  ===========
+
+Induction invariants (``lb_kind``, ``cio_kind``): the threshold in range; the harness's
+record of the admitted packets equals the design's, only read channels have one, and the
+registered THR + RATE_DEBT is right while the bucket is not held full; a first burst in
+flight implies E <= THR x 2**RATE_FRAC and a later burst of an admitted packet E < (THR +
+RATE_DEBT) x 2**RATE_FRAC; a high output implies one of the two; bytes in flight at most
+BURST_BYTES; the directions of the grants, commands and pays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 14 12 10
+
+   * - Task
+     - Engine
+     - Depth
+     - Time (s)
+     - Result
+   * - lb_kind, cio_kind
+     - smtbmc yices, k-induction
+     - 6
+     - not recorded
+     - PASS
+   * - lb_win_bmc
+     - smtbmc yices, BMC (bounded, not a proof)
+     - 10
+     - not recorded
+     - PASS
+   * - lb_cover, cio_cover
+     - smtbmc yices, BMC
+     - 24
+     - not recorded
+     - PASS
+
+The results are those of ``make formal`` on revision 0fd8341 (What was run), which gives no
+figure per task. What is not proved: the window properties, which only the bounded task
+checks (10 cycles from reset, link-bringup); the window bound rests on the proved level
+bounds and the update rule. The attempts recorded in :doc:`units/sched` (a k-induction of
+the window properties that did not finish within 10 minutes at depths 2 to 8, PDR on
+link-bringup unfinished after 13 minutes) are not tasks.
 
 ut_lbuf_pool
 ------------
@@ -747,9 +843,9 @@ not close (the free starting state holds words that are not codewords) and the i
 step with a codeword invariant over every entry did not finish in 5 minutes (the solver
 must cancel the encoder's and the decoder's XOR trees). The k-induction tasks ``lb_kind``
 and ``cio_kind`` prove every property of the table below in both configurations, with the
-invariants, on the contract model (6 s and 28 s). The PDR task ``lb_pdr`` (the same
-properties in link-bringup, without the invariants) is no longer a task: it took about 20
-minutes in ``.ci/run`` with the ECC FIFOs, 494 s on the contract model on a loaded machine. The injected and the
+invariants, on the contract model (6 s and 28 s). A PDR task of the same properties in
+link-bringup without the invariants is not a task: it took about 20 minutes in ``.ci/run``
+with the ECC FIFOs, 494 s on the contract model on a loaded machine (earlier revisions). The injected and the
 corrected paths of these queues (``iss_eng_ce``, ``iss_eng_ue``) are in no proof here; the
 directed test ``ecc_wr`` runs them.
 
@@ -1076,7 +1172,8 @@ this stands for every data value rests on the results being affine in the data f
 controls (XOR networks and control-driven selects), an argument from the RTL, not proved.
 Deliberate bugs (script table): the start constant of a later segment taken one byte
 further (found, ``a_crc1``); the start constant of a first segment with ``in_first`` one
-byte short (found, ``a_crc0``). ``python3 scripts/formal.py -j 2 ut_crc32c``:
+byte short (found, ``a_crc0``). ``python3 scripts/formal.py -j 2 ut_crc32c`` on revision
+``d09811c``:
 ``formal: 4 passed, 0 failed`` (bmc 40.0 s, cover 7.0 s, the two bug runs 49.7 s and
 31.6 s).
 
@@ -1090,7 +1187,10 @@ counterexample. A k-induction task must find one within its depth or fail to clo
 induction (status UNKNOWN). Bugs 1 to 33 are those of the blocks above the write engine's
 section (first table); bugs 34 to 59 are the write engine's and the ingress port's (second
 table); bugs 60 and 61 are those of the one-hot read grant and the landing-buffer status
-(third table). The last column of each table is from the runs its text names.
+(third table); bugs 62 to 67 are the rate regulators' (fourth table); bugs 68 and 69 are the
+SEC-DED codec's and 70 and 71 the CRC32C engine's (their sections above). The last column
+of each table is from the runs its text names; every bug was also run, and found, in
+``make formal`` on revision 0fd8341, which gives no figure per bug.
 
 .. list-table::
    :header-rows: 1
@@ -1110,8 +1210,8 @@ table); bugs 60 and 61 are those of the one-hot read grant and the landing-buffe
        d1_kind (counterexample): ``a_track_head``, ``i_track_entry``; d2_kind
        (counterexample): ``a_track_head``, ``i_track_entry``; d3_kind (counterexample):
        ``a_track_head``, ``i_track_entry``; d4_kind (counterexample): ``a_track_head``,
-       ``i_track_entry``; d8_kind (no longer closes): ``a_track_head``, ``i_track_entry``;
-       d16_kind (no longer closes): ``a_track_head``, ``i_track_entry``; d32_kind (no
+       ``i_track_entry``; d8_kind (does not close): ``a_track_head``, ``i_track_entry``;
+       d16_kind (does not close): ``a_track_head``, ``i_track_entry``; d32_kind (no
        longer closes): ``a_track_head``, ``i_track_entry``
    * - 2
      - ut_reg_slice
@@ -1181,80 +1281,80 @@ table); bugs 60 and 61 are those of the one-hot read grant and the landing-buffe
      - ut_sched
      - ``slot_ok[c] = lat_ok[c] || pool_ok[c];`` ->
        ``slot_ok[c] = lat_ok[c] || eg_head_ok;``
-     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (does not close):
+       ``a_elig_exact``; cio_kind (does not close): ``a_elig_exact``
    * - 15
      - ut_sched
      - ``lat_res_ok   = (CMP_W'(lbuf_sched_slots.free_lat) > CMP_W'(n_flight) + CMP_W'(HEAD_RESERVE));`` ->
        ``lat_res_ok   = lat_slot_ok;``
-     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (does not close):
+       ``a_elig_exact``; cio_kind (does not close): ``a_elig_exact``
    * - 16
      - ut_sched
      - ``lend_ok      = (CMP_W'(lbuf_sched_slots.free_lend) > CMP_W'(n_flight));`` ->
        ``lend_ok      = (lbuf_sched_slots.free_lend != '0);``
-     - lb_pdr (counterexample): ``a_grant_eligible``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+     - lb_pdr (counterexample): ``a_grant_eligible``; lb_kind (does not close):
+       ``a_elig_exact``; cio_kind (does not close): ``a_elig_exact``
    * - 17
      - ut_sched
      - ``if (lend) pool_ok[c] = pool_ok[c] || lend_ok;`` ->
        ``if (lend) pool_ok[c] = pool_ok[c] || cp_head_ok;``
-     - lb_pdr (counterexample): ``a_grant_eligible``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+     - lb_pdr (counterexample): ``a_grant_eligible``; lb_kind (does not close):
+       ``a_elig_exact``; cio_kind (does not close): ``a_elig_exact``
    * - 18
      - ut_sched
-     - ``lat_ok[c] = lat_res_ok || (!copy[c] && lbuf_sched_lat_head[c] && lat_slot_ok);`` ->
-       ``lat_ok[c] = lat_res_ok || (lbuf_sched_lat_head[c] && lat_slot_ok);``
-     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+     - ``lat_ok[c] = lat_res_ok || ((copy[c] || lbuf_sched_lat_head[c]) && lat_slot_ok);``
+       -> ``lat_ok[c] = lat_res_ok || lat_slot_ok;``
+     - lb_pdr, lb_kind, cio_kind: found in ``make formal`` on 0fd8341 (no assertion recorded
+       for this text)
    * - 19
      - ut_sched
      - ``lend    = lend && !copy[c];`` ->
        ``lend    = 1'b1;``
-     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (does not close):
+       ``a_elig_exact``; cio_kind (does not close): ``a_elig_exact``
    * - 20
      - ut_sched
      - ``pool_ok[c] = eg_slot_ok || (lbuf_sched_head[c] && eg_head_ok);`` ->
        ``pool_ok[c] = eg_head_ok;``
-     - lb_pdr (counterexample): ``a_grant_eligible``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+     - lb_pdr (counterexample): ``a_grant_eligible``; lb_kind (does not close):
+       ``a_elig_exact``; cio_kind (does not close): ``a_elig_exact``
    * - 21
      - ut_sched
      - ``pool_ok[c] = cp_slot_ok || (lbuf_sched_cp_head[c] && cp_head_ok);`` ->
        ``pool_ok[c] = cp_slot_ok || (lbuf_sched_head[c] && cp_head_ok);``
-     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (does not close):
+       ``a_elig_exact``; cio_kind (does not close): ``a_elig_exact``
    * - 22
      - ut_sched
      - ``copy[c] = (regs_all_cfg[c].dir == DIR_MM2MM);`` ->
        ``copy[c] = 1'b0;``
-     - lb_pdr (counterexample): ``a_alloc_head_reserve``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+     - lb_pdr (counterexample): ``a_alloc_head_reserve``; lb_kind (does not close):
+       ``a_elig_exact``; cio_kind (does not close): ``a_elig_exact``
    * - 23
      - ut_sched
      - ``room_bulk_ok = (CMP_W'(rd_sched_room) > CMP_W'(n_flight) + rd_reserve);`` ->
        ``room_bulk_ok = (CMP_W'(rd_sched_room) > CMP_W'(n_flight));``
-     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (does not close):
+       ``a_elig_exact``; cio_kind (does not close): ``a_elig_exact``
    * - 24
      - ut_sched
      - ``room_ok[c] = room_lat_ok;`` ->
        ``room_ok[c] = room_bulk_ok;``
-     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (does not close):
+       ``a_elig_exact``; cio_kind (does not close): ``a_elig_exact``
    * - 25
      - ut_sched
      - ``rd_reserve = lat_any ? CMP_W'(RD_LAT_RESERVE) : '0;`` ->
        ``rd_reserve = '0;``
-     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (no longer closes):
-       ``a_elig_exact``; cio_kind (no longer closes): ``a_elig_exact``
+     - lb_pdr (counterexample): ``a_elig_exact``; lb_kind (does not close):
+       ``a_elig_exact``; cio_kind (does not close): ``a_elig_exact``
    * - 26
      - ut_lbuf_pool
      - ``f_lend[v]             = PCNT_W'(LBUF_LEND_SLOTS) - held_v[v][POOL_LENT];`` ->
        ``f_lend[v]             = PCNT_W'(LBUF_LEND_SLOTS);``
-     - lb_pdr (counterexample): ``a_unmarked_eg`` (the run of the one-hot grant and the
-       parallel status, see What was run; before it ``a_status`` and ``a_unmarked_eg``)
+     - lb_pdr (counterexample): ``a_unmarked_eg`` (the run recorded with revision 6165bee,
+       What was run; ``a_status`` and ``a_unmarked_eg`` in earlier runs)
    * - 27
      - ut_lbuf_pool
      - ``status_v[v].free_lend = (lend_s[v] < room_eg) ? lend_s[v] : room_eg;`` ->
@@ -1284,22 +1384,21 @@ table); bugs 60 and 61 are those of the one-hot read grant and the landing-buffe
      - ut_sched_wr
      - ``grant_q <= grant_d;`` ->
        ``grant_q <= grant_d.valid ? grant_d : grant_q;``
-     - lb_pdr (counterexample): ``a_grant_requested``; cio_kind (no longer closes):
+     - lb_pdr (counterexample): ``a_grant_requested``; cio_kind (does not close):
        ``a_grant_requested``
    * - 33
      - ut_sched_wr
      - ``if (lat_valid) begin`` ->
        ``if (lat_valid && !lvl_valid[NUM_PRIO-1]) begin``
-     - lb_pdr (counterexample): ``a_lat_first``; cio_kind (no longer closes): ``a_lat_first``
+     - lb_pdr (counterexample): ``a_lat_first``; cio_kind (does not close): ``a_lat_first``
 
 Deliberate test bugs of the write engine and the ingress port (as above: each is applied to
 a copy; a bug marked link-bringup only runs in ``lb_bmc`` alone, as its counterexample needs
 more cycles than the chiplet-io bounded check has: bugs 57 and 58 need the bulk slots of a
 share at the share less its reserve, 6 allocations in chiplet-io, and bug 59 was not caught
-within the 4 cycles of ``cio_bmc``). Bugs 44 and 51 were moved to the counters of the
-merged design (the bulk AW queue's room with the grant in flight, the per-writer credit
-flag) and bug 34 to the re-spaced line; bugs 55 to 59 are on the latency-class AW queue,
-the AW load order and the write buffer's latency reserve. The last column is from the runs
+within the 4 cycles of ``cio_bmc``). Bug 44 is on the bulk AW queue's room with the grant
+in flight, bug 51 on the per-writer credit flag; bugs 55 to 59 are on the latency-class AW
+queue, the AW load order and the write buffer's latency reserve. The last column is from the runs
 of ``python3 scripts/formal.py -j 3 ut_ingress ut_wr_btrack`` and ``python3
 scripts/formal.py -j 3 ut_wr_issue ut_wr_buf`` named in What was run.
 
@@ -1350,31 +1449,31 @@ scripts/formal.py -j 3 ut_wr_issue ut_wr_buf`` named in What was run.
      - ut_wr_issue
      - ``&& ((RES_W'(bt_iss_outst) + RES_W'(grant.valid)) < RES_W'(WR_BURSTS));`` ->
        ``&& (RES_W'(bt_iss_outst) < RES_W'(WR_BURSTS));``
-     - lb_kind (no longer closes): ``a_burst_bound``; cio_kind (no longer closes): ``a_burst_bound``
+     - lb_kind (does not close): ``a_burst_bound``; cio_kind (does not close): ``a_burst_bound``
    * - 42
      - ut_wr_issue
      - ``entry_lat_ok = (RES_W'(bt_iss_free) > RES_W'(grant.valid));`` ->
        ``entry_lat_ok = (bt_iss_free != '0);``
-     - lb_kind (no longer closes): ``a_entry_free``; cio_kind (no longer closes): ``a_entry_free``
+     - lb_kind (does not close): ``a_entry_free``; cio_kind (does not close): ``a_entry_free``
    * - 43
      - ut_wr_issue
      - ``need_bulk = 2'(grant.valid) + (lat_any ? 2'(WR_LAT_RESERVE) : 2'd0);`` ->
        ``need_bulk = 2'(grant.valid);``
-     - lb_kind (no longer closes): ``a_lat_reserve``; cio_kind (no longer closes): ``a_lat_reserve``
+     - lb_kind (does not close): ``a_lat_reserve``; cio_kind (does not close): ``a_lat_reserve``
    * - 44
      - ut_wr_issue
      - ``awb_ok = ((AQ_CNT_W'(awb_level) + AQ_CNT_W'(grant.valid)) < AQ_CNT_W'(AWF_DEPTH));`` ->
        ``awb_ok = (AQ_CNT_W'(awb_level) < AQ_CNT_W'(AWF_DEPTH));``
-     - lb_kind (no longer closes): ``a_awq``; cio_kind (no longer closes): ``a_awq``
+     - lb_kind (does not close): ``a_awq``; cio_kind (does not close): ``a_awq``
    * - 45
      - ut_wr_issue
      - ``wocc_q    <= wocc_q + WOUT_CNT_W'(rd_go) - WOUT_CNT_W'(w_fire);`` ->
        ``wocc_q    <= wocc_q + WOUT_CNT_W'(rd_go);``
-     - lb_kind (no longer closes): ``a_wout``; cio_kind (no longer closes): ``a_wout``
+     - lb_kind (does not close): ``a_wout``; cio_kind (does not close): ``a_wout``
    * - 46
      - ut_wr_btrack
-     - ``fast_code = first_err(acc_q[b_chan], first_err(ent_q[b_idx].pre_err, b_code(mb.resp)));`` ->
-       ``fast_code = first_err(ent_q[b_idx].pre_err, b_code(mb.resp));``
+     - ``fast_code = first_err(acc_q[b_chan],`` -> ``fast_code = first_err(ERR_OK,`` (the
+       channel's accumulated code left out of the fast response)
      - lb_bmc (counterexample): ``a_trk_code``; cio_bmc (counterexample): ``a_trk_code``
    * - 47
      - ut_wr_btrack
@@ -1420,17 +1519,18 @@ scripts/formal.py -j 3 ut_wr_issue ut_wr_buf`` named in What was run.
      - ut_wr_issue
      - ``awl_ok = ((AQ_CNT_W'(awl_level) + AQ_CNT_W'(grant.valid)) < AQ_CNT_W'(AWL_DEPTH));`` ->
        ``awl_ok = (AQ_CNT_W'(awl_level) < AQ_CNT_W'(AWL_DEPTH));``
-     - lb_kind (no longer closes): ``a_awq``; cio_kind (no longer closes): ``a_awq``
+     - lb_kind (does not close): ``a_awq``; cio_kind (does not close): ``a_awq``
    * - 56
      - ut_wr_issue
      - ``end else if (pop_lat_data || !awb_rd_valid) begin`` ->
        ``end else if (!awb_rd_valid) begin``
-     - lb_kind (no longer closes): ``a_lat_aw_load``; cio_kind (no longer closes): ``a_lat_aw_load``
+     - lb_kind (does not close): ``a_lat_aw_load``; cio_kind (does not close): ``a_lat_aw_load``
    * - 57
      - ut_wr_buf (link-bringup only)
-     - ``assign bulk_room[w] = (bulk_held_d[w] < FREE_CNT_W'(SHARE - LAT_RES[w]));`` ->
-       ``assign bulk_room[w] = (bulk_held_d[w] <= FREE_CNT_W'(SHARE - LAT_RES[w]));``
-     - lb_bmc (counterexample): ``a_bulk_bound``, ``a_credit_flag``
+     - ``assign bulk_room[w] = (bulk_held_d[w] < FREE_CNT_W'(PART_N[w] - LAT_RES[w]));`` ->
+       ``assign bulk_room[w] = (bulk_held_d[w] <= FREE_CNT_W'(PART_N[w] - LAT_RES[w]));``
+     - lb_bmc (counterexample): ``a_bulk_bound``, ``a_credit_flag`` (recorded with the part
+       size written ``SHARE``)
    * - 58
      - ut_wr_buf (link-bringup only)
      - ``&& (regs_all_cfg[c].lat_class || bulk_room[w]);`` ->
@@ -1445,8 +1545,7 @@ scripts/formal.py -j 3 ut_wr_issue ut_wr_buf`` named in What was run.
 Deliberate test bugs of the one-hot read grant and of the landing-buffer status taken
 for each outcome of the drain free (as above: each is applied to a copy). The last column
 is from the run of ``python3 scripts/formal.py -j 3 ut_sched ut_lbuf_pool`` named in What
-was run; the texts of bugs 26, 27, 30 and 31 moved to the new lines of ``ut_lbuf_pool.sv``
-in the same change.
+was run; bugs 26, 27, 30 and 31 (first table) are on lines of ``ut_lbuf_pool.sv``.
 
 .. list-table::
    :header-rows: 1
@@ -1460,7 +1559,7 @@ in the same change.
      - ut_sched
      - ``grant_q.chan_1h  <= win_1h;`` ->
        ``grant_q.chan_1h  <= win_1h & {NUM_CH{grant_d.chan[0]}};``
-     - lb_pdr (counterexample): ``a_grant_chan_1h``; lb_kind and cio_kind (no longer
+     - lb_pdr (counterexample): ``a_grant_chan_1h``; lb_kind and cio_kind (do not
        close): ``a_grant_chan_1h``
    * - 61
      - ut_lbuf_pool
@@ -1468,52 +1567,106 @@ in the same change.
        ``status_d = status_v[1+int'(free_pool[2])];``
      - lb_pdr (counterexample): ``a_status``
 
+Deliberate test bugs of the rate regulators (as above: each is applied to a copy of
+``ut_sched_rate.sv`` and runs in the tasks named). The last column is from the run of
+``python3 scripts/formal.py ut_sched_rate`` recorded in :doc:`units/sched` with revision
+0c2e1a3 (bugs 62 to 65 and 67; that record names the invariants of the three inductions
+that do not close together, not per bug); bug 66, the admission by packet's, is found in the
+run recorded there with revision 9e88200, which names no assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 36 26
+
+   * - Bug
+     - Block
+     - Old text -> new text (deliberate test bug, on a copy)
+     - Result
+   * - 62
+     - ut_sched_rate
+     - ``|| cmd_hit[c]`` -> ``|| 1'b0`` (the read side's pre-pay mask taken out)
+     - lb_kind, cio_kind (do not close): ``i_flight_level`` or ``i_ok_level``
+   * - 63
+     - ut_sched_rate
+     - ``|| (wr_rate_ev.pop && (wr_rate_ev.chan == CH_W'(c)))`` -> ``|| 1'b0`` (the write
+       side's pop mask taken out)
+     - lb_kind, cio_kind (do not close): ``i_flight_level`` or ``i_ok_level``
+   * - 64
+     - ut_sched_rate
+     - ``if (e_sum[c][SUM_W-1]) e_d[c] = '0;`` -> ``if (1'b0) e_d[c] = '0;`` (the refill
+       without its saturation)
+     - lb_kind, cio_kind (counterexample): ``a_no_underflow``, ``a_pay_held``
+   * - 65
+     - ut_sched_rate
+     - ``&& (e_q[c][RATE_FRAC-1:0] == '0));`` -> ``);`` (the level compare without the
+       fraction)
+     - lb_kind, cio_kind (do not close): ``i_flight_level`` or ``i_ok_level``
+   * - 66
+     - ut_sched_rate
+     - ``debt_ok[c] = adm_q[c] && (e_q[c][E_W-1-:INT_W] < thr_adm_q[c]);`` -> ``debt_ok[c] =
+       (e_q[c][E_W-1-:INT_W] < thr_adm_q[c]);`` (a debt allowed outside an admitted packet)
+     - lb_kind, cio_kind: found (no assertion recorded)
+   * - 67
+     - ut_sched_rate
+     - ``if (pre_rd_valid && (pre_rd_chan == k_next)) op_pay = INT_W'(pre_rd_bytes);`` ->
+       ``if (1'b0) op_pay = INT_W'(pre_rd_bytes);`` (the refill operand without its own
+       pay)
+     - lb_win_bmc (counterexample): ``a_window_acct``
+
 What was run
 ------------
 
-The release: ``make formal`` (``python3 scripts/formal.py``, 8 tasks at a time from
-``nproc``) as ``.ci/run`` runs it, on a fresh clone of revision ``ebfd15c`` (the final RTL):
-61 tasks (proofs, bounded checks and covers, both configurations where a harness has both)
-and 135 deliberate-bug runs, ``formal: 196 passed, 0 failed``, 237 s wall time on a machine
-with no other work. The per-task times in the sections above and in the paragraphs below
-are from the earlier runs they name.
+Latest: ``make formal`` in ``.ci/run`` on revision ``0fd8341`` (a fresh clone with an empty
+HOME): ``formal: 238 passed, 0 failed``, 1,165 s of formal wall time (README, Build and
+test). The run record gives no figure per task or per bug. By the ``.sby`` files and the
+bug table of ``scripts/formal.py`` of that revision, the script runs 77 tasks (every task
+listed in the sections above) and 161 deliberate-bug runs (bugs 1 to 71 in the tasks each
+names), 238 in all; ``rtl/``, ``dv/formal`` and ``scripts/formal.py`` are the same at the
+current revision. The per-task times in the sections above and in the paragraphs below are
+from the earlier runs they name.
 
-The copy lanes (three writers in the write buffer; the other blocks' RTL unchanged but for
-package constants): ``python3 scripts/formal.py --build <folder> ut_wr_buf`` 4 tasks pass
+Release 1.0: ``make formal`` (``python3 scripts/formal.py``, 8 tasks at a time from
+``nproc``) as ``.ci/run`` runs it, on a fresh clone of revision ``ebfd15c``: 61 tasks
+(proofs, bounded checks and covers, both configurations where a harness has both) and 135
+deliberate-bug runs, ``formal: 196 passed, 0 failed``, 237 s wall time on a machine with no
+other work.
+
+The copy lanes (three writers in the write buffer), recorded with revision ``9f75ddc``: ``python3 scripts/formal.py --build <folder> ut_wr_buf`` 4 tasks pass
 (lb_bmc, cio_bmc, lb_cover, cio_cover) and its 8 deliberate-bug runs each give a
 counterexample (the bug runs on the harness before its cover of three allocations in one
 cycle, unreachable with two channels, was replaced); ``ut_wr_issue`` with its bugs:
 ``formal: 26 passed, 0 failed``; ``ut_sched`` with its bugs: ``formal: 47 passed, 0
 failed``; ``ut_lbuf_pool`` with its bugs: ``formal: 9 passed, 0 failed`` (lb_pdr 170.3 s,
-lb_cover 156.9 s, 7 bug runs each caught). Not run on this version: the other blocks,
+lb_cover 156.9 s, 7 bug runs each caught). Not run on that revision: the other blocks,
 ``make formal`` as a whole.
 
-The one-hot read grant (``seq_grant_t.chan_1h``, ``a_grant_chan_1h`` added to the ut_sched
+The one-hot read grant (``seq_grant_t.chan_1h``, ``a_grant_chan_1h`` in the ut_sched
 harness, ``i_s1_copy`` comparing the valid bit and the channel) and the landing-buffer
-status computed for each outcome of the drain free: ``python3 scripts/formal.py -j 3
+status computed for each outcome of the drain free, recorded with revision ``6165bee``:
+``python3 scripts/formal.py -j 3
 --build <folder> ut_sched ut_lbuf_pool`` gave ``formal: 56 passed, 0 failed`` in 309.5 s
 (7 tasks: ut_lbuf_pool lb_pdr 90.1 s, lb_cover 59.2 s; ut_sched lb_pdr 8.5 s, lb_kind
 1.3 s, cio_kind 10.1 s, lb_cover 17.0 s, cio_cover 7.3 s; 49 deliberate-bug runs, bugs 13
-to 31, 60 and 61, each caught). The run before it, with ``i_s1_copy`` still comparing the
-whole grant structures, failed lb_kind and cio_kind (induction did not close on
-``i_s1_copy``); the harness was corrected, not the design.
+to 31, 60 and 61, each caught).
 
-The latency copy order (this version: four packet orders in the harness, ``room_cp`` the
-fuller copy order's room, two covers added): ``python3 scripts/formal.py --build <folder>
+The latency copy order, recorded with revision ``b0d15aa`` (four packet orders in the
+harness, ``room_cp`` the fuller copy order's room, two more covers): ``python3 scripts/formal.py --build <folder>
 ut_lbuf_pool`` ran lb_pdr (PASS, 634 s), lb_cover (PASS, 429 s, every cover reached) and
 the deliberate bugs 26 to 31 in lb_pdr, each giving a counterexample: ``formal: 8 passed,
 0 failed``, 2,041 s wall time on a loaded machine. ``ut_sched`` and the other blocks were
-not run on this version (their harnesses and RTL are unchanged by it).
+not run on that revision (their harnesses and RTL were those of the run below).
 
-On the version before the latency copy order (the write engine with the per-writer credit flags, the write-buffer
-latency reserve and the latency-class AW queue), the four harnesses of the section on the
+Recorded with revision ``43f16d8`` (the write engine with the per-writer credit flags, the
+write-buffer latency reserve and the latency-class AW queue; before the latency copy
+order), the four harnesses of the section on the
 write engine and the ingress port were run by block, three tasks at a time, on a machine
 that other builds and layout runs loaded (load average about 25 on 8 processors):
 ``python3 scripts/formal.py -j 3 ut_ingress ut_wr_btrack`` gave ``formal: 30 passed, 0
 failed`` (8 tasks, 22 bug runs) in 230 s, and ``python3 scripts/formal.py -j 3 ut_wr_issue
 ut_wr_buf`` gave ``formal: 38 passed, 0 failed`` (9 tasks, 29 bug runs) in 521 s, of which
 ``ut_wr_issue`` lb_pdr alone took 425 s (33 s on the design before the latency-class AW
-queue, on a less loaded machine; it is no longer a task, see the ut_wr_issue section). The
+queue, on a less loaded machine; the current harness has no PDR task, see the ut_wr_issue
+section). The
 task times of the Tasks table and the last column of
 the second bug table are from these two runs. Two of the four, ut_wr_btrack and ut_wr_buf,
 are bounded checks, not proofs (see that section). Then the whole script ran once:
@@ -1522,7 +1675,8 @@ time) ran 61 tasks and 131 deliberate-bug runs: ``formal: 192 passed, 0 failed``
 wall time for the task pool (997 s for the whole script, the task listing included), on the
 same loaded machine; ``ut_wr_issue`` lb_pdr took 149 s there.
 
-The earlier runs of the scheduler and the landing-slot pools on bounded lending: ``python3
+The runs of the scheduler and the landing-slot pools on bounded lending, recorded with
+revision ``52abed1``: ``python3
 scripts/formal.py ut_sched ut_sched_wr`` gave ``formal: 52 passed, 0 failed`` in 614 s.
 
 The checkers that hold these properties as concurrent SVA (``ut_ingress_chk``,
@@ -1531,16 +1685,17 @@ of both configurations with ``scripts/run_tests.py --jobs 2 --only``: ``s2mm_`` 
 ``mixed_random`` 6 of 6 passed, ``lat_class_both`` passed in link-bringup and failed in
 chiplet-io as the known failure listed in ``dv/known_issues.list`` (the latency-class copy's
 AWVALID target of the write side, not one of these checkers: no assertion fired).
-The rest of the suite was not run on this version.
+The rest of the suite was not run on that revision (``43f16d8``).
 
-Earlier runs, before the write-engine and ingress-port harnesses:
+Earlier runs, before the write-engine and ingress-port harnesses (recorded up to revision
+``a1136c1``):
 ``python3 scripts/formal.py -j 3`` ran 42 tasks (ut_fifo 17, ut_rr_arb 11, ut_sched 5,
 ut_sched_wr 4, ut_reg_slice 3, ut_cdc_handshake 2) and 51 deliberate-bug tasks, three at a
 time: ``formal: 93 passed, 0 failed``, 69 s wall time for the whole script; the last column of
 the table above is from this run. That run, the ut_sched property table and task times above
 and the ut_sched and ut_sched_wr rows of the deliberate-bug table predate the landing-slot
 pools, the latency-reserve head rule and the copy path. On the committed design with the copy
-path integrated, the two scheduler harnesses were run again alone:
+path integrated (revision ``3a7210d``), the two scheduler harnesses were run again alone:
 ``python3 scripts/formal.py ut_sched`` gives ``formal: 44 passed, 0 failed`` (the five tasks
 and the 13 deliberate bugs of the script's list for ``ut_sched``, each in lb_pdr, lb_kind and
 cio_kind) and ``python3 scripts/formal.py ut_sched_wr`` gives ``formal: 8 passed, 0 failed``
