@@ -21,8 +21,7 @@ options of the test build plus ``--coverage-line --coverage-user`` and the bench
 modules ``dv/coverage/*.sv`` (bound into the design; only this build compiles them), the
 per-cycle code at ``-O1`` as in the test build and the run-once code at make's default
 ``-O0``. It runs every line of ``dv/tests/tests.list`` and of every ``dv/tests/tests_*.list``
-(the lists ``make test`` runs: read side, write side, copy, copy performance and the coverage
-tests) with its seed and plusargs, merges the data files of each configuration with
+(the top-level lists that ``make test`` runs) with its seed and plusargs, merges the data files of each configuration with
 ``verilator_coverage --write``, writes the lcov file (``--write-info``) and the annotated
 sources (``--annotate``) and prints the report. Results go to ``build/cov/<configuration>/``
 (``--build`` moves them): ``merged.dat``, ``merged.info``, ``annotate/``, ``report.txt``, the
@@ -75,8 +74,10 @@ events that only the design has (they read the same unit signals as that unit's 
 write-buffer and AW-arbiter stages, the write engine's buffer ports and AW load selects by
 hierarchical name, so a renamed signal makes the coverage build fail rather than a bin go
 unsampled).
-The groups of the read side are those of the test plan (section Cover points); the write side
-and the copy path add:
+The groups of the read side are those of the test plan (section Cover points); those of the
+next release's features are in the test plan's sections Fill descriptors (FILL)
+(``cg_fill``, ``cg_fill_err``) and Rate regulators and channel groups (``cg_rate``,
+``cg_grp``, ``cg_grp_map``); the write side and the copy path add:
 
 ================  =========================================================  ====================
 Covergroup        Cover points (bins)                                        Sampled by
@@ -174,7 +175,7 @@ code, not on a proof.
    * - ``rtl/*/*_chk.sv``
      - all
      - Checker modules bound to the units: assertion support logic, not design logic.
-   * - ``ut_fifo.sv``: the three ``if (flush)`` arms
+   * - ``ut_fifo.sv``: the ``if (flush)`` arms
      - all
      - The flush input is tied low at every instance (read engine, write issue,
        landing-buffer banks and packet orders, completion coalescing and writer); the
@@ -203,6 +204,11 @@ code, not on a proof.
    * - ``ut_seq_burst.sv``: clamp of the burst limit
      - chiplet-io
      - The same: the 2-bit limit cannot exceed 3 (link-bringup runs it).
+   * - ``ut_seq_burst.sv``: the page-first burst length (``incr_bytes = to_page``)
+     - all
+     - The burst limit is a power of two of at most BURST_BYTES, which divides 4 KB, so the
+       burst boundary never comes after the 4 KB boundary (read from the RTL; the same
+       reasoning makes fault seq-page-first of :doc:`dv_faults` equivalent).
    * - ``ut_desc_fetch_asm.sv``: the loop over a descriptor word's earlier beats
      - chiplet-io
      - The 128-bit descriptor port carries a whole descriptor word per beat (WORD_BEATS
@@ -212,19 +218,20 @@ code, not on a proof.
      - RD_BURSTS equals the AR queue (4) and the bursts in flight count the queued
        commands, so the burst room is never above the queue room.
    * - ``ut_pack_issue.sv``: the ``acc_full ?`` operands of a read (code, failing lane,
-       fill), copy packer
+       fill), both copy packers (bulk and latency lane)
      - all
      - One descriptor per copy packet: the beat with a copy's last byte leaves with the
        packet end, so the accumulator is never full at a read (read from the RTL).
    * - ``ut_wr_align_ctl.sv``: null-slot arms (``null_sel``, ``null_go``, cut tags),
-       copy writer
+       both copy writers
      - all
      - COPY = 1 makes no null slot: ``null_req`` is constant 0.
-   * - ``ut_wr_align_ctl.sv``: the ``beat_cut``, ``d_null`` and ``d_noop`` arms, copy
-       writer
+   * - ``ut_wr_align_ctl.sv``: the ``beat_cut``, ``d_null`` and ``d_noop`` arms, both
+       copy writers
      - all
-     - A copy is one packet per descriptor with no empty beat: its packed stream never
-       cuts a plan and has no beat without a byte (read from the RTL).
+     - A copy (or fill) is one packet per descriptor with no empty beat: its packed
+       stream, and a fill generator's, never cuts a plan and has no beat without a byte
+       (read from the RTL).
    * - bin ``cg_inflight.cp_bursts.over``
      - all
      - More read bursts in flight than RD_BURSTS would break the read engine's limit:
@@ -241,6 +248,27 @@ code, not on a proof.
 
 Results
 -------
+
+Latest run
+~~~~~~~~~~
+
+``make coverage`` in ``.ci/run`` on revision ``0fd8341`` (a fresh clone with an empty HOME;
+README, Build and test): the script exited 0, **both configurations meet every target**:
+
+==================  ===========  ===========  ===================
+Configuration       Lines        Branches     Covergroup bins hit
+==================  ===========  ===========  ===================
+chiplet-io          99.9 %       96.9 %       870 of 870
+link-bringup        99.9 %       98.7 %       650 of 650
+==================  ===========  ===========  ===================
+
+The run record gives these totals only: no figure per unit, per source point or per bin, no
+list of the lines and arms not covered, no run count or wall time of this step. ``rtl/``,
+``dv/coverage`` (the covergroups and the exclusion list) and ``scripts/coverage.py`` are the
+same at the current revision. The detailed records below are of earlier revisions.
+
+Run on revision 124255f
+~~~~~~~~~~~~~~~~~~~~~~~
 
 Measured by ``make coverage`` (``scripts/coverage.py --jobs 6``) on the tree of revision
 ``124255f`` (version 2.0: the latency copy lane and cut-through reads, the rate regulators,
@@ -274,18 +302,21 @@ Branches per source point (an arm taken in any module copy): chiplet-io 1232/123
 link-bringup 1240/1246 (99.5 %). Covergroup bins hit: chiplet-io 866 of 866, link-bringup
 646 of 646 (two bins excluded in each), with the new groups of the rate regulators, the
 channel groups, the fill descriptors and the latency copy lane (``cg_rate``, ``cg_grp``,
-``cg_grp_map``, ``cg_fill``, ``ut_cov_lcp``). The four stage points of ``cg_lane_pre`` added after
-that run (packers, writers, write buffer, AW arbiter: one bin each) and ``lat_copy_stages``
-were not in it; they were measured on their own (test plan LCP-05). The copy share's latency-reserve bin
-(``cg_wlat.copy_reserve``) is sampled since the copy lanes at an allocation of the latency
-copy writer while every slot of the bulk copy part is held (the reserve is its own part).
-The two lines not covered, the same in both configurations, are not excluded and count
-against the totals: ``rtl/fill/ut_fill_gen.sv`` line 80, the ``FILL_LANE_ALL`` arm of the
-lane select, which no instance of the top level uses (both generators serve one lane), and
-``rtl/regs/ut_reg_chan.sv`` line 581, the carry into the upper half of CNT_RATE_BYTES, which
-needs 4 GiB paid by one channel.
+``cg_grp_map``, ``cg_fill``, ``ut_cov_lcp``). The four stage points of ``cg_lane_pre``
+(packers, writers, write buffer, AW arbiter: one bin each) and ``lat_copy_stages`` were not
+in the design and the lists of that revision; they were measured on their own (test plan
+LCP-05). The copy share's latency-reserve bin (``cg_wlat.copy_reserve``) is sampled at an
+allocation of the latency copy writer while every slot of the bulk copy part is held (the
+reserve is its own part). The two lines not covered, the same in both configurations, are
+not excluded and count against the totals (line numbers of that revision):
+``rtl/fill/ut_fill_gen.sv`` line 80 (line 92 at the current revision), the
+``FILL_LANE_ALL`` arm of the lane select, which no instance of the top level uses (both
+generators serve one lane), and ``rtl/regs/ut_reg_chan.sv`` line 581 (593), the carry into
+the upper half of CNT_RATE_BYTES, which needs 4 GiB paid by one channel. The report's arms
+never taken were not recorded for this run.
 
-The earlier run, on revision ``ebfd15c`` (release 1.0), for comparison:
+Run on revision ebfd15c (release 1.0)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Measured by ``make coverage`` (8 jobs, from ``nproc``) as ``.ci/run`` runs it, on a fresh
 clone of revision ``ebfd15c``: the final RTL of the release (the latency-class copy order,
@@ -318,12 +349,13 @@ wr          580/580 (100.0 %)     319/320 (99.7 %)      580/580 (100.0 %)     31
 Branches per source point (an arm taken in any module copy): chiplet-io 1087/1088 (99.9 %),
 link-bringup 1095/1096 (99.9 %). Covergroup bins hit: chiplet-io 761 of 761 (two bins
 excluded), link-bringup 545 of 545 (two bins excluded), see above. The three
-``cg_inflight`` bins of chiplet-io that an earlier run (revision ``9cc53d2``) missed (30 and 31
-read bursts in flight, 15 channels with read bursts in flight) are hit by ``cov_inflight``,
-which now passes (32 read bursts in flight with MM2S, MM2MM and latency-class traffic).
+``cg_inflight`` bins of chiplet-io that a run on revision ``9cc53d2`` missed (30 and 31
+read bursts in flight, 15 channels with read bursts in flight) are hit in this run by
+``cov_inflight`` (32 read bursts in flight with MM2S, MM2MM and latency-class traffic).
 
-Which tests closed the holes of the write side and the copy path (all in
-``dv/tests/tests_cov.list``, seed 1, both configurations; each is also part of ``make test``):
+The tests written for the holes of the write side and the copy path (``dv/tests/tests_cov.list``,
+seed 1, both configurations; the list also runs ``lat_copy_stages`` on seed 2, test plan
+LCP-05; each is part of ``make test``):
 
 * ``cov_wr_limits``: BURST.MAX_WR_LOG2 = 0 (one-beat write bursts, the data port limited to
   one beat) and 3 (clamped in link-bringup); QOS.WR_CREDITS 1, 2 and 3 on the ingress and the
@@ -353,49 +385,53 @@ Which tests closed the holes of the write side and the copy path (all in
 * ``cov_msi_turn``: MSI writes of one channel waiting behind another channel's record bursts
   (link-bringup's completion writer arm).
 
-Time of the run above (8 jobs, on a machine with no other work): 253 s in all; chiplet-io
+Time of the run on ``ebfd15c`` (8 jobs, on a machine with no other work): 253 s in all; chiplet-io
 built in 155 s (``-j 5``) and link-bringup in 105 s (``-j 3``), the runs done after 231 s,
 merge and reports 22 s. The longest runs were ``cov_inflight`` of chiplet-io (45 to 46 s
 each, seeds 1 to 3), ``lat_class_both`` (25 s) and ``cov_coal_hold`` (19 s) of chiplet-io.
 An earlier run (revision ``9cc53d2``) with 4 jobs on a machine loaded by other work took
 585 s.
 
-Remaining holes
----------------
+Holes in the report of ebfd15c
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Arms never taken in the run above (module copies that missed them), none excluded:
+Arms never taken in the run on ``ebfd15c`` (module copies that missed them), none excluded;
+line numbers of that revision, with the line of the same text at the current revision in
+brackets. The later runs' reports are not recorded arm by arm, so whether each hole is still
+open was not determined; the reasons and stimuli below are read from the current RTL and
+tests.
 
-* ``ut_cpl_chan.sv`` 420 (chiplet-io 13 of 16, link-bringup 1 of 2): a record batch cut at
+* ``ut_cpl_chan.sv`` 420 [679] (chiplet-io 13 of 16, link-bringup 1 of 2): a record batch cut at
   the 4 KB boundary of the completion ring on the channels ``batch_cuts`` does not use (it
   runs channel 0). Reachable; stimulus: ``batch_cuts`` on every channel.
-* ``ut_reg_chan.sv`` 357 (15 of 16; 1 of 2): ERR_LOG cleared by software on the channels
-  other than 0; 468 (chiplet-io 14 of 16): CNT_DROPS on channels other than 0 and 1; 488 (15
-  of 16; 1 of 2): CNT_CHAIN_STALL on channels other than 0. Reachable; stimulus: the ERR_LOG
+* ``ut_reg_chan.sv`` 357 [437] (15 of 16; 1 of 2): ERR_LOG cleared by software on the
+  channels other than 0; 468 [612] (chiplet-io 14 of 16): CNT_DROPS on channels other than
+  0 and 1; 488 [632] (15 of 16; 1 of 2): CNT_CHAIN_STALL on channels other than 0. Reachable; stimulus: the ERR_LOG
   clear of ``error_resume``, the drop of ``s2mm_drop`` and the stall of ``chain_timeout`` on
   every channel.
-* ``ut_cpl_coal.sv`` 167: COAL_COUNT = 0, which the completion writer page says acts as 1. No
-  test: the reference model predicts no interrupt for COAL_COUNT = 0 (it counts only when
-  COAL_COUNT is above 0), against the specification, so a test would fail on the model; the
-  model needs that fix first.
-* ``ut_wr_align_ctl.sv`` 294 ``cond_else`` (ingress writer, both configurations) and, in
-  link-bringup only, 155 and 156 ``cond_then`` (copy writer) and 158 ``cond_then``
-  (ingress writer): the arms of the code-lane logic added with the failing-lane read codes.
+* ``ut_cpl_coal.sv`` 167 [167]: COAL_COUNT = 0, which the completion writer page says acts
+  as 1. No test: the reference model predicts no interrupt for COAL_COUNT = 0 (it counts
+  only when COAL_COUNT is above 0; ``dv/model/ut_model.svh``), against the specification,
+  so a test would fail on the model; the model needs that fix first.
+* ``ut_wr_align_ctl.sv`` 294 [334] ``cond_else`` (ingress writer, both configurations)
+  and, in link-bringup only, 155 and 156 [194, 195] ``cond_then`` (copy writer) and 158
+  [197] ``cond_then`` (ingress writer): the arms of the code-lane logic of the failing-lane
+  read codes.
   Read from the RTL (not proved, not excluded): the copy packer never sets ``keep_err``, so
   155 and 156 cannot take their first operand in the copy writer; the ingress port gives
   ``src_err_lane`` 0, so in the ingress writer ``code_lane`` is 0, 158 cannot take its first
   operand and ``cur_coded`` (294) is always true. They look unreachable in those copies and
   are candidates for exclusion. Chiplet-io counts 155, 156 and 158 as taken in every copy,
   perhaps from their evaluation on the random initial state before reset (see below); that
-  was not checked, and no exclusion is written until it is.
+  was not checked, and no exclusion is written for them.
 
-Excluded arms that the run above counts as taken (an exclusion removes an arm whatever its
+Excluded arms that the run on ``ebfd15c`` counts as taken (an exclusion removes an arm whatever its
 count, so these contradict, or at least do not support, the reason given for them): in the
 copy writer (``u_cp_align.u_ctl``) the ``beat_cut`` arm of ``if (beat_go && beat_cut)``
 once in chiplet-io, and the ``d_null`` operand of the ``beat_op.d_cur`` line 44 times in
 link-bringup. Whether these counts come from evaluations on the random initial state before
 reset (see below) or from a real cut or empty beat in the copy writer was not determined;
-until it is, those two exclusions rest on a reading of the RTL that the data does not
-confirm. The other excluded arms of the copy instances (``acc_full ?`` of the copy
+those two exclusions rest on a reading of the RTL that the data does not confirm. The other excluded arms of the copy instances (``acc_full ?`` of the copy
 packer, the null-slot arms of the copy writer) have a count of 0 where the reason says they
 cannot be taken.
 
@@ -406,7 +442,8 @@ What was not measured
   ``--coverage-fsm``) are not enabled.
 * Continuous assignments without ``?:`` have no coverage point; ``case`` arms are line points,
   not branches, and a ``case`` without a matching arm is not counted.
-* Files with no coverage point in this build: the packages (``rtl/pkg``, ``ut_cpl_pkg``,
+* Files with no coverage point in the run on ``ebfd15c`` (the later records do not list
+  them; the report lists such files): the packages (``rtl/pkg``, ``ut_cpl_pkg``,
   ``ut_lbuf_pkg``, ``ut_pack_pkg``, ``ut_seq_pkg``, ``ut_wr_pkg``, ``ut_wr_align_pkg``);
   ``ut_dma_top.sv``, ``ut_pack.sv``, ``ut_regs.sv``, ``ut_wr_align.sv`` and
   ``ut_reset_sync.sv`` (instances and assignments only); ``ut_clock_gate.sv`` and
@@ -421,6 +458,8 @@ What was not measured
 * The unit benches of ``dv/unit`` are not part of this measurement; nor are the
   ``SYNTHESIS`` forms of the RAM and clock-gate wrappers, which are not compiled in
   simulation.
-* No covergroup samples the channel states, the control commands, the priorities, the latency
-  class or the interrupt paths; their coverage is seen only through the RTL lines and
-  branches above.
+* No covergroup samples the channel states, the control commands, the priorities, the
+  read side's latency class or the interrupt paths (the write side's and the copy lanes'
+  latency-class events have the groups ``cg_wlat``, ``cg_waw_lat``, ``cg_lat_copy``,
+  ``cg_lane_pre`` and ``cg_lane_cut`` above); their coverage is seen only through the RTL
+  lines and branches.
