@@ -30,12 +30,12 @@ not tested        built, and no test or assertion checks it
 ================  ==========================================================================
 
 Notation in the tables below: a test is written ``name`` (seeds). Every top-level test of
-``dv/tests/tests.list``, ``dv/tests/tests_rd.list``, ``dv/tests/tests_wr.list``,
-``dv/tests/tests_cp.list``, ``dv/tests/tests_cpperf.list`` and ``dv/tests/tests_filldv.list``
-runs in both configurations,
-chiplet-io and link-bringup; directed tests run on seed 1, random tests on seeds 1 to 3
+``dv/tests/tests.list`` and of the ``dv/tests/tests_*.list`` files runs in both
+configurations, chiplet-io and link-bringup, except ``stop_cpl_writes`` (link-bringup
+only); directed tests run on seed 1, random tests on the seeds of their list, mostly 1 to 3
 (``mixed3_random``: 1 to 4 in chiplet-io). A performance target is enforced in chiplet-io
-only; link-bringup logs the figure. Assertions are written ``checker.label``; a label of
+only and link-bringup logs the figure, unless the item says otherwise (``lat_class_lb``,
+``lat_copy_preempt`` and ``lat_copy_stages`` enforce theirs in both). Assertions are written ``checker.label``; a label of
 ``ut_dv_axi_chk`` applies to both the data port and the descriptor port instance unless a port
 is named. Cover points are written ``covergroup.coverpoint`` of ``ut_cov``.
 
@@ -164,6 +164,10 @@ line:
   ``ut_reset_sync``, ``ut_cdc_handshake``, ``ut_ram_1p``, ``ut_ram_1r1w``, ``ut_clock_gate``,
   ``ut_byte_rotator``): cycle models of each cell, seeds 1 and 2, built in chiplet-io only (the
   cells do not depend on the configuration). What each checks is in :doc:`units/common_tests`.
+- ``ut_ecc``: the SEC-DED cells (the two RAM wrappers with DEC_REG 0 and 1, the FIFO, the
+  encoder's known answers, ``ut_ecc_inj``, ``ut_ecc_evt``), seeds 1 and 2 in chiplet-io,
+  against models written from the code definition (:doc:`units/common`, SEC-DED ECC;
+  :doc:`units/common_tests`).
 - ``lbuf``: the read engine ``ut_rd_eng`` with the landing buffer ``ut_lbuf``, seeds 1 to 7 in
   chiplet-io and 1 to 5 in link-bringup, with an egress and a copy consumer (each reading in its
   bank phase), MM2S and MM2MM channels (:doc:`units/lbuf`), the copy consumer following both
@@ -515,18 +519,71 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              three): no assertion fires, every burst and
                                              record against the model; an AW wait of at
                                              least 60 cycles required
+``desc_read_error_late``   1      200,000    (``tests_rd.list``) SLVERR on a later descriptor
+                                             of a fetch of PREFETCH (CONT_ON_ERR clear): the
+                                             descriptors before it complete once, no record for
+                                             it, FETCH_IDX at the failing slot, ERR_LOG code
+                                             and slot, ERROR then STOPPED; RUN alone fetches
+                                             again from the failing slot within a bound and the
+                                             rest completes without a doorbell; DECERR on the
+                                             last descriptor of the next fetch, recovery by
+                                             abort
+``batch_cuts``             1      600,000    (``tests_rd.list``) BATCH.SIZE 2 to 7 on a ring of
+                                             32 whose completion ring crosses a 4 KB boundary:
+                                             every record burst against a list computed from
+                                             the specification (cuts at the ring end and the 4
+                                             KB boundary, the last burst by the timeout), each
+                                             burst's timing bounded
+``cpl_write_errors``       1      200,000    (``tests_rd.list``) SLVERR and DECERR on record
+                                             and MSI writes (single records, a batch of four,
+                                             MSI per flagged descriptor): GERR.CPL_WRITE or
+                                             MSI_WRITE, no repeat, CPL_IDX counts them, channel
+                                             RUNNING with nothing in ERR_LOG, the level line
+``qos_levels``             1      600,000    (``tests_rd.list``) one-beat bursts at read
+                                             latency 1: data-port ARs per channel in a window
+                                             for four priority levels, weights 4, 2 and 1 in a
+                                             level, and QOS and CTRL.DIR written while running,
+                                             used only after a stop and a restart
+``stop_cpl_writes``        1      100,000    (``tests.list``, link-bringup only)
+                                             descriptor-port write responses 400 cycles after
+                                             the last W beat, one flagged descriptor with MSI:
+                                             STATUS reads STOPPED 0 while a record or MSI write
+                                             waits for its B, then STOPPED, one MSI, the
+                                             model's record
+``regs_counters_apart``    1      200,000    (``tests_signoff.list``) a partial-chain stall
+                                             without an ownership miss (CNT_CHAIN_STALL 1,
+                                             CNT_OWN_MISS 0), then ownership misses without a
+                                             stall (CNT_OWN_MISS the descriptor reads of the
+                                             channel, CNT_CHAIN_STALL still 1)
+``regs_page_alias``        1      200,000    (``tests_signoff.list``) for every register of the
+                                             global page and of each channel page, the offset
+                                             0x80 above it read and written: PSLVERR, 0, the
+                                             register keeps its value
+``drain_fetch_race``       1      2,000,000  (``tests_signoff.list``) DRAIN 0 to 95 cycles
+                                             after the doorbell of four one-burst descriptors,
+                                             the descriptor port answering after 40 cycles:
+                                             fetches completing in drain cycles (at least one
+                                             round required), each round STOPPED with nothing
+                                             outstanding and no packet open, then an abort and
+                                             the next round
 =========================  =====  =========  ==================================================
 
 The tests from ``desc_interleave`` on are listed in ``dv/tests/tests_rd.list`` (both
-configurations; the random ones, marked 1-3, on seeds 1 to 3).
+configurations; the random ones, marked 1-3, on seeds 1 to 3), except those whose row names
+another list: ``reset_idle_random`` and the rows marked ``tests_fix.list`` are in
+``dv/tests/tests_fix.list``, ``crc_smoke`` in ``dv/tests/tests_crc.list``,
+``stop_cpl_writes`` in ``dv/tests/tests.list`` and the rows marked ``tests_signoff.list``
+in ``dv/tests/tests_signoff.list``.
 
 ``drain_first_beat``, ``desc_rd_err_resume``, ``wr_lat_ahead_s2mm`` (seeds 1 to 3),
 ``perf_egress_phases`` and ``reset_idle_random`` (seeds 1 to 24; chiplet-io also 36 and
 56) are listed in ``dv/tests/tests_fix.list`` (both configurations).
 
-Unit benches: the ten common cells on seeds 1 and 2 (chiplet-io build), ``lbuf`` on seeds 1
-to 7 (chiplet-io) and 1 to 5 (link-bringup), ``wr_align`` on seeds 1 to 3 and ``pack`` on
-seeds 1 to 4 (egress instance) and 11 to 14 (copy instance) in both configurations.
+Unit benches (``dv/unit/unit.list``): the ten common cells and ``ut_ecc`` on seeds 1 and 2
+(chiplet-io build), ``lbuf`` on seeds 1 to 7 (chiplet-io) and 1 to 5 (link-bringup),
+``wr_align`` on seeds 1 to 3, ``crc`` on seeds 1 and 2, and ``pack`` on seeds 1 to 4 (egress
+instance), 11 to 14 (bulk copy lane) and 22, 23, 25, 26 (latency copy lane) in both
+configurations.
 
 The tests of the copy direction (``tests_cp.list``) and of copy performance, three-direction
 traffic and the required cases with copy and S2MM traffic (``tests_cpperf.list``) are listed
@@ -690,8 +747,10 @@ Invariants
       (``burst_limits`` (1-3): every data AR at most the limit and inside its aligned limit
       boundary, the memory model's maximum set to the limit). Write bursts: top level at
       4 KB, the full burst length and limits of 2 and 4 beats (``s2mm_qos``; in link-bringup
-      4 beats is the full length), section Write side (S2MM), WR-01. Not tested: a write
-      limit of one beat (MAX_WR_LOG2 = 0).
+      4 beats is the full length), section Write side (S2MM), WR-01; a write limit of one
+      beat (MAX_WR_LOG2 = 0, the memory model's maximum write burst set to 1, at most one
+      beat in every write burst checked) and MAX_WR_LOG2 = 3 (clamped in link-bringup) in
+      ``cov_wr_limits`` (1), S2MM and MM2MM channels.
 
 ``INV-04``
    :Item: A keyhole burst is FIXED at the word address and packs from lane 0
@@ -1273,14 +1332,21 @@ Formats, ports and configurations
       unmapped group offsets, one map write refused for a RUNNING channel, one packet on a
       channel of each of two groups rung through the group pages' DOORBELL (scoreboards
       against the model), one error event into GERR_LOG with GIRQ_CAUSE and the group line
-      read through GRP_IRQ_STATUS. Rings set up through the group pages, sustained traffic
-      of several groups at once, isolation on every register class and reassignment under
-      traffic are not tested yet.
+      read through GRP_IRQ_STATUS. The tests of ``dv/tests/tests_featdv.list`` go further
+      (section Rate regulators and channel groups, GRP-01 to GRP-07): ``grp_isolation``
+      (group registers, access rules, isolation on the RW and RO classes and the global
+      registers), ``grp_traffic`` (1-3; rings set up, started, rung and polled through the
+      group pages, several groups with MM2S, S2MM and MM2MM traffic at once), ``grp_irq``
+      (GIRQ_CAUSE, GIRQ_CTRL, MSI per channel, the ``irq_grp`` lines compared with
+      GRP_IRQ_STATUS where the bench has them), ``grp_errlog`` (GERR_LOG) and
+      ``grp_reassign`` (map writes refused for a RUNNING and an ERROR channel, taken once
+      STOPPED; ABORT through a sub-page beside another group's traffic).
    :Assertions: ``ut_reg_bank_chk`` (``a_grp_chan_onehot0``, ``a_grp_chan_in_group``,
       ``a_grp_chan_found``, ``a_grp_no_global``, ``a_grp_hdr_onehot0``), ``ut_reg_grp_chk``
       (all).
-   :Status: top level (directed smoke test only); the ``irq_grp`` port level is not checked
-      by a test (read through GRP_IRQ_STATUS, which is the line's flop).
+   :Status: top level (GRP-01 to GRP-07). Not tested: reassignment while a channel is
+      HALTING, DRAINING or ABORTING (GRP-07), a descriptor-read error into GERR_LOG and a
+      same-cycle tie of the two event sources (GRP-06).
 
 Error codes
 -----------
@@ -1474,7 +1540,10 @@ Performance figures
       configurations (one read-engine entry is reserved for the latency class).
       ``lat_class_both`` (1): channel 0 in the latency class while the other channels
       saturate both directions of the data port (chiplet-io: five MM2S, five S2MM and five
-      MM2MM channels, kept topped up; read latency 100, write latency 60); a one-byte
+      MM2MM channels; read latency 100, write latency 60; the test posts more background
+      work before each sample and once in the 200-cycle gap after it, not while it waits
+      for a sample's record: its top-up helper, called there with a period equal to its
+      wait, returns without a top-up); a one-byte
       descriptor per sample, from the last R beat of its fetch to its first data AR, checked
       against 8 in every sample in chiplet-io; a sample counts as saturated when R beats and
       W beats each fill at least 75 % of its cycles (data port) and, in the RTL build, every
@@ -1501,21 +1570,22 @@ Performance figures
       required), and 8 one-burst latency-class S2MM packets, TLAST handshake on the ingress
       port to AWVALID at most 8 cycles; worst and count logged, enforced in chiplet-io.
    :Status: top level in chiplet-io with both directions saturated (``lat_class_both``) and
-      with the read direction saturated (``perf_lat_class``, ``lat_class_lb``). On the release
-      RTL (the suite run of ``0fd8341``, the README's measured results), chiplet-io
+      with the read direction saturated (``perf_lat_class``, ``lat_class_lb``). ``make test``
+      on revision ``0fd8341`` (in ``.ci/run``; the README's measured results), chiplet-io
       ``lat_class_both`` passes: read side worst 4 cycles (10 saturated samples), the first
-      sample after the join 4 cycles, S2MM packets worst 6, latency-class copies worst 15
-      cycles (10 samples, 8 saturated). The runs below are of earlier designs. Figures of
-      the suite run on an earlier committed design, chiplet-io: ``lat_class_both`` worst 5 cycles,
-      10 saturated samples of 16; at each arrival each pool's head-reserve slot and 3 to 4
+      sample after the join 4 cycles, latency-class copies worst 15 cycles (10 samples, 8
+      saturated); S2MM packets worst 6 cycles (8 samples, the README's row of revision
+      544ab7e); ``perf_lat_class`` worst 6 cycles (README, 544ab7e). The records below are of earlier revisions. On
+      revision 8f5d8d1 (the suite run of the integrated copy path), chiplet-io:
+      ``lat_class_both`` worst 5 cycles, 10 saturated samples of 16; at each arrival each pool's head-reserve slot and 3 to 4
       read-engine entries were still free (bulk bursts never take a pool's last slot, and 30
       bulk landing slots cannot fill 31 bulk read-engine entries), so that every read-engine
       entry is taken is not checked; the latency-class AW was granted at the next AW
       boundary after its slot completed (the fifth handshake after AWREADY rose, the four
       before it queued before its slot was complete). ``perf_lat_class`` worst 6 cycles. The
       saturation check of ``perf_lat_class`` accepts half of the reads in flight or R beats
-      in 75 % of the cycles. The run recorded below was made before the read engine
-      reserved an entry for the latency class: the saturation check passed in chiplet-io
+      in 75 % of the cycles. On revision c33a001, before the read engine reserved an entry
+      for the latency class: the saturation check passed in chiplet-io
       through the R beats (85 to 89 % of the cycles) with 12 of the 32 read bursts in flight
       held by the other channels; worst latency 4 cycles. In link-bringup (one other channel,
       RD_BURSTS 4, figure logged only) the samples where the other channel held all 4 reads
@@ -1523,8 +1593,8 @@ Performance figures
       link-bringup, was not run for this plan then (it passes in the suite run on the
       committed design).
 
-      The write-side samples and the join sample, run on a design without the write-side
-      latency class: chiplet-io ``lat_class_both`` failed: the one-burst copies took 158 to
+      The write-side samples and the join sample, recorded with revision d33fdbc, on a
+      design without the write-side latency class: chiplet-io ``lat_class_both`` failed: the one-burst copies took 158 to
       369 cycles from the last R beat to AWVALID (target 16); the S2MM packets took 6 cycles
       each (target 8, met on that design too, so this check does not separate the two
       designs); the read side passed (worst 4
@@ -1534,8 +1604,8 @@ Performance figures
       taken there with every other entry held; link-bringup passes and logged the join
       sample with all 3 held (4 cycles), copies of 15 to 233 cycles and S2MM packets of 6.
 
-      On the design with the write-side latency class (latency-class AW queue served
-      first) and bounded lending, with the AW order check at 1 AW before the latency-class
+      Recorded with revision 5beb1dc, on the design with the write-side latency class
+      (latency-class AW queue served first) and bounded lending, with the AW order check at 1 AW before the latency-class
       AW, before the latency copy lane (``tb_top`` built with the suite's options, seed 1):
       chiplet-io ``lat_class_both`` failed on the latency-class copy samples only (116 to 479
       cycles from the last R beat to AWVALID, target 16); the read side passed (worst 6 cycles, 10 saturated samples,
@@ -1829,7 +1899,7 @@ Negative tests of its Section 5: read error responses (MM-09), each response cod
 first error (MM-15), a packet left open by a halt, an error or a drain (MM-18), a halt between
 acceptance and the stream (TC-01, MM-20), beyond the top and zero length (MM-10), a drain
 while entries without a read wait (TC-02), descriptors while halted or draining (MM-11,
-MM-12), reset during a packet (MM-12), ECC errors (not built).
+MM-12), reset during a packet (MM-12), ECC errors (FEA-34).
 
 Reference transmit-path scenarios
 ---------------------------------
@@ -1921,19 +1991,17 @@ Covergroup         Cover points and crosses                                     
 =================  ===============================================================  ===========
 
 The test runner builds without ``--coverage-user``, so ``make test`` does not measure these
-cover points; ``make coverage`` does (:doc:`coverage`). Its recorded run covers every run of
-the test list, ``chain_length`` included: covergroup bins hit, chiplet-io 388 of 388,
-link-bringup 228 of 228 (one excluded bin each, an illegal count of bursts in flight), so the
-plan's cover points are all hit; RTL lines 99.6 % and 99.7 %, branches 90.4 % and 97.3 %.
-That recorded run predates the write side and the copy path: the write-side covergroups
-(``cg_wburst``, ``cg_wdesc``, ``cg_in_beat``, ``cg_in_drop``, ``cg_in_route``; section Write
-side (S2MM)) are not in its figures, and ``make coverage`` runs ``tests.list`` only, so the
-tests of ``tests_rd.list``, ``tests_wr.list``, ``tests_cp.list`` and ``tests_cpperf.list``
-are not in it either.
-``cp_early`` has no bins for CHAIN_TIMEOUT or
-CHAIN_LENGTH, and no covergroup samples the channel states, the control commands, the
-priorities, the latency class or the interrupt paths. The unit checkers have no cover
-properties.
+cover points; ``make coverage`` does (:doc:`coverage`), over every run of ``tests.list`` and
+of every ``tests_*.list`` in both configurations, with the covergroups of the write side, the
+copy path, the fill descriptors, the rate regulators, the channel groups and the copy lanes
+(their sections here and :doc:`coverage`). ``make coverage`` in ``.ci/run`` on revision
+0fd8341: covergroup bins hit, chiplet-io 870 of 870, link-bringup 650 of 650 (the bins
+excluded in ``dv/coverage/exclusions.list`` left out, each with its reason), RTL lines 99.9 %
+and 99.9 %, branches 96.9 % and 98.7 %: every target met. The first recorded run (revision
+c930095, ``tests.list`` only, before the write side) gave 388 of 388 and 228 of 228.
+``cp_early`` has no bins for CHAIN_TIMEOUT or CHAIN_LENGTH, and no covergroup samples the
+channel states, the control commands, the priorities, the read side's latency class or the
+interrupt paths. The unit checkers have no cover properties.
 
 Sign-off flows
 --------------
@@ -1944,27 +2012,24 @@ Flow                           Status in this release
 lint, test, elab               make targets, run by CI
 coverage (90 % of lines and    ``make coverage`` (``scripts/coverage.py``: builds with
 branches, the cover points)    ``--coverage-line --coverage-user``, every run of
-                               ``tests.list``, exclusions with reasons in
-                               ``dv/coverage/exclusions.list``). Recorded run (:doc:`coverage`),
-                               every run of the test list: lines 99.6 % (chiplet-io) and
-                               99.7 % (link-bringup), branches 90.4 % and 97.3 %, every
-                               covergroup bin hit; the target was met in that run, which
-                               predates the write side and the copy path.
-formal                         ``make formal`` (``scripts/formal.py``): harnesses in
-                               ``dv/formal`` for ``ut_cdc_handshake``, ``ut_fifo``,
-                               ``ut_reg_slice``, ``ut_rr_arb``, ``ut_sched`` and
-                               ``ut_sched_wr``, every proof unbounded, each block also run on
-                               deliberately broken copies. Recorded run of the whole script
-                               (:doc:`formal`): 42 tasks and 51 bug tasks, 93 passed, 0
-                               failed, before the landing-slot pools and the copy path; on the
-                               committed design ``ut_sched`` alone gives 44 passed, 0 failed,
-                               and ``ut_sched_wr`` alone 8 passed, 0 failed; the whole
-                               ``make formal`` was not run again. The bound checkers, which
-                               run in every top-level test, hold the properties as concurrent
-                               SVA where that page names one; the three it lists as proposed
-                               (``a_in_ready_after_out_ready``, ``a_one_in_flight``,
-                               ``a_lat_first``) are now in ``ut_reg_slice_chk``,
-                               ``ut_cdc_handshake_chk`` and ``ut_sched_chk``
+                               ``tests.list`` and ``tests_*.list``, exclusions with reasons
+                               in ``dv/coverage/exclusions.list``), run by CI. ``make
+                               coverage`` in ``.ci/run`` on revision 0fd8341
+                               (:doc:`coverage`): lines 99.9 % (chiplet-io) and 99.9 %
+                               (link-bringup), branches 96.9 % and 98.7 %, bins 870 of 870
+                               and 650 of 650: target met.
+formal                         ``make formal`` (``scripts/formal.py``), run by CI: the
+                               harnesses of ``dv/formal`` (``ut_fifo``, ``ut_reg_slice``,
+                               ``ut_rr_arb``, ``ut_cdc_handshake``, ``ut_sched``,
+                               ``ut_sched_wr``, ``ut_sched_rate``, ``ut_lbuf_pool``,
+                               ``ut_ingress``, ``ut_wr_issue``, ``ut_wr_btrack``,
+                               ``ut_wr_buf``, ``ut_ecc``, ``ut_crc32c``; proofs, bounded
+                               checks and covers, :doc:`formal` says which), each block also
+                               run on deliberately broken copies. ``make formal`` in
+                               ``.ci/run`` on revision 0fd8341: 238 passed, 0 failed (77
+                               tasks and 161 bug runs by the script's table). The bound
+                               checkers, which run in every top-level test, hold the
+                               properties as concurrent SVA where that page names one.
 mutants (30 one-line faults)   ``make mutants`` (``scripts/mutants.py``, list
                                ``dv/mutants/mutants.list``, :doc:`mutants`): 30 lines drawn
                                once with shuf across every unit of revision 7a36fd9 (15
@@ -2015,10 +2080,12 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   the priority order of MM2S and MM2MM channels is the same rule. Strict priority where
   resources bind is shown by ``qos_share`` only.
 - PERF-05: ``lat_class_both`` measures the latency class with both directions saturated
-  (chiplet-io worst 5 cycles); a sample counts as saturated on the landing slots and W
-  beats, not on the read-engine entries: that every read-engine entry is taken is not
-  checked (3 to 4 were free at each arrival: 30 bulk landing slots cannot fill 31 bulk
-  read-engine entries). link-bringup logs it with one other channel.
+  (chiplet-io worst 4 cycles, ``make test`` on revision 0fd8341); a sample counts as
+  saturated on the landing slots and the R and W beats, not on the read-engine entries:
+  that every read-engine entry is taken is not checked, and cannot be in chiplet-io (30
+  bulk landing slots cannot fill 31 bulk read-engine entries; 3 to 4 were free at each
+  arrival on revision 8f5d8d1). The background is not topped up while a sample's record
+  is awaited (PERF-05, Tests). link-bringup logs it with one other channel.
 - Latency-class reserved landing slots: unit only. The head reserve under several bulk
   packets: at top level only in ``perf_copy_stall``, where the test checks that everything
   completes and the checkers check the reservation rule.
@@ -2045,8 +2112,8 @@ Items with no test, or a weaker one than the requirement asks, one line each:
   holds with its credit inside the design). A credit field written 0 (stored as 1):
   ``s2mm_credit_zero`` (read-back, RD_CREDITS 0 on MM2S and WR_CREDITS 0 on S2MM beside a
   default channel; passes in both configurations on revision ``44d7fef``). Not tested: credits changed
-  between transfers. BURST.MAX_WR_LOG2 = 0 (one-beat write bursts) and its clamp: not
-  tested.
+  between transfers. BURST.MAX_WR_LOG2 = 0 (one-beat write bursts) and its clamp run in
+  ``cov_wr_limits`` (INV-03).
 - Out-of-order B across IDs in link-bringup: not checked (its ``mixed_random`` has one
   S2MM channel beside the MM2S one).
 - The latency class beside saturated write traffic: ``lat_class_both`` checks the
@@ -2068,24 +2135,21 @@ Items with no test, or a weaker one than the requirement asks, one line each:
 - No assertion that a chain is released only with its EOP descriptor in the store.
 - Mutants: one of the 30 faults of the table is waived as equivalent by argument, not
   proved (:doc:`mutants`, Survivors).
-- Channel groups (FEA-35): only the directed ``grp_smoke`` (one packet per group rung
-  through a group page's DOORBELL); no test sets rings up through group pages, drives
-  sustained traffic of several groups at once, checks isolation on every register class,
-  reassigns under traffic, reads the group lines at the ``irq_grp`` port, or reaches a group
-  error log tie of the two event sources.
+- Channel groups (FEA-35, GRP-01 to GRP-07): ``grp_smoke`` and the five group tests of
+  ``dv/tests/tests_featdv.list`` (``grp_isolation``, ``grp_traffic``, ``grp_irq``,
+  ``grp_errlog``, ``grp_reassign``). Not tested: reassignment while HALTING, DRAINING or
+  ABORTING, a descriptor-read error into a group error log, a same-cycle tie of the two
+  event sources of a group error log.
 - Channel groups: the physical function's ``irq`` and the group's line both follow a
   channel's IRQ_STATUS and IRQ_EN; no register keeps a group channel's interrupt off the
   physical function's line other than GCTRL.LEVEL_IRQ_EN for every channel.
-- Latency-class copy, read side: no test enforces a bound from a latency-class copy
-  descriptor to its data AR. In link-bringup a latency-class copy waits for a whole bulk copy
-  descriptor to issue its reads (``lat_copy_preempt``: 0 bulk reads after its last R beat in
-  every sample beside a 64 KiB bulk copy; LCP-02); the 16-cycle copy bound (LCP-01) is
-  counted from the last R beat and does not see that wait. chiplet-io shows no such wait in
-  the runs of this plan, with one bulk copy channel; a copy pool held by several bulk copy
-  channels is not tried.
-- The preemption cover points (``cg_lane_pre``, LCP-05) were measured with a coverage build
-  of this module alone and ``lat_copy_stages``, not by ``make coverage``; the packer, writer
-  and write-buffer points show both lanes' beats at the sibling units of the two lanes in
+- Latency-class copy, read side: ``lat_copy_preempt`` enforces 8 cycles from a
+  latency-class copy descriptor's last R beat to its data AR in both configurations beside
+  one 64 KiB bulk copy channel (LCP-02); a copy pool held by several bulk copy channels is
+  not tried.
+- The preemption cover points (``cg_lane_pre``, LCP-05): hit in ``make coverage`` on
+  revision 0fd8341 (no count per bin recorded); the packer, writer and write-buffer points
+  show both lanes' beats at the sibling units of the two lanes in
   one cycle (separate by construction), not a shared resource. No assertion counts end to
   end the bulk bursts a latency-class copy beat waits behind across the stages (LCP-06:
   per-stage properties). The AW-arbiter point is hit once per chiplet-io run of
@@ -2313,10 +2377,11 @@ Tests of the copy direction, listed in ``dv/tests/tests_cp.list`` (both configur
 expected values from the reference model and, for the destinations, from a byte walk of the
 specification's address formula in the test itself. The copy path (copy packer, copy writer)
 is in ``ut_dma_top``, so every test below but the bench self-test ``mm2mm_model`` runs on the
-engine. In the suite run on an earlier committed design every run of ``dv/tests/tests_cp.list``
-passed except ``mm2mm_err_order_tight`` in both configurations (CP-03), which passes on
-the design with per-byte read codes, as does ``mm2mm_err_order_random`` (CP-03);
-``dv/known_issues.list`` lists none of these tests.
+engine. Every run of ``dv/tests/tests_cp.list`` is among the runs of ``make test`` that
+passed on revision 0fd8341 (README), ``mm2mm_err_order_tight`` and
+``mm2mm_err_order_random`` (CP-03) included; ``dv/known_issues.list`` lists none of these
+tests. (In the suite run of revision 8f5d8d1, before the per-byte read codes,
+``mm2mm_err_order_tight`` failed in both configurations.)
 
 Bench parts of the copy direction:
 
@@ -2687,10 +2752,13 @@ Test                   Seeds  Watchdog   Stimulus and checks beyond the scoreboa
    :Status: top level in chiplet-io: 1,024 write beats in 1,067 cycles, 0.959 write
       beats per cycle (target 0.9); logged: 64 KiB + 29 bytes from lane 37 0.959, eight
       fills back to back 0.955; link-bringup, logged: 0.163, 0.163 and 0.161 (2 write
-      bursts in flight). Logged beside it: a one-burst copy on channel 1 posted once a
-      64 KiB fill of channel 0 had its first AW waited 945 cycles from its last R beat to
-      its AW (link-bringup, 16 KiB fill: 12,416 cycles): the one copy lane takes the fill's
-      descriptor whole before the copy's (the merge switches at descriptor boundaries).
+      bursts in flight) (recorded with revision bbf719d). Logged beside it: a one-burst
+      copy on channel 1 posted while a 64 KiB fill of channel 0 writes gets its AW 26 cycles
+      after its last R beat (``perf_fill`` on revision 3a0cdc7, README): the lane's merge
+      interleaves fills and copies of different channels by write burst (:doc:`units/wr`,
+      fill generator and merge). On revision bbf719d, whose merge took the fill's descriptor
+      whole before the copy's, the same wait was 945 cycles (link-bringup, 16 KiB fill:
+      12,416).
 
 ``FL-06``
    :Item: Egress beside a fill: PERF-01's 64 KiB egress at 100-cycle read latency keeps its
@@ -2974,13 +3042,14 @@ the depth bound; ``rate_change`` 4.000, 16.000, 1.000 in its three phases; ``rat
 ``rate_lat_class`` 2.000 and at most 6 cycles from the last descriptor R beat to the data AR
 (link-bringup 4); ``rate_range`` 1 MB/s -0.043 % (link-bringup -0.143 %), full rate 66.3 bytes
 per cycle at the address handshakes (link-bringup 6.400, 80 % of the port). After the posting
-fix of revision dc0e919 (a full ring no longer rings a doorbell per descriptor), ``rate_share``
-was run again in both configurations and passed; in link-bringup the unregulated channel then
-ran from cycle 2,430 (before, from 49,839) and took 6.401 bytes per cycle, 91.4 % of the 7
-left, logged; the regulated channel 1.000 at RATE 1.0.
+On revision dc0e919 (at a full ring the bench waits for records without a doorbell per
+descriptor), ``rate_share`` passed in both
+configurations; in link-bringup the unregulated channel ran from cycle 2,430 and took 6.401
+bytes per cycle, 91.4 % of the 7 left, logged; the regulated channel 1.000 at RATE 1.0.
 
-Not run for this section: ``make coverage`` (the new bins of ``cg_rate``, ``cg_grp`` and
-``cg_grp_map``), ``make lint`` of the whole tree (the bench was verilated in lint mode in
+Not run for this section on those revisions: ``make coverage`` (the bins of ``cg_rate``,
+``cg_grp`` and ``cg_grp_map``; they are among the bins hit by ``make coverage`` on
+revisions 124255f and 0fd8341, :doc:`coverage`), ``make lint`` of the whole tree (the bench was verilated in lint mode in
 both configurations and the files of this section checked with Verible), seeds other than
 those listed.
 
@@ -2996,8 +3065,10 @@ one-burst latency-class copy; :doc:`units/lbuf`, copy lanes and cut-through;
 seed 2 in ``dv/tests/tests_cov.list``). Expected records, write bursts, memory images and guard
 bytes come from the reference model; the copies are also checked by the bench's byte walk.
 The latency-class copy bound (16 cycles from the last R beat of a one-burst copy to its
-AWVALID) is enforced in chiplet-io and logged in link-bringup, as for every performance
-target.
+AWVALID) is enforced in chiplet-io and logged in link-bringup by ``lat_class_both``, as for
+every performance target; ``lat_copy_preempt`` and ``lat_copy_stages`` enforce it in both
+configurations, and ``lat_copy_preempt`` also the 8 cycles from the copy descriptor's last
+R beat to its data AR.
 
 The figures below are of the merge of the design at da05e8d. On the merge of 9f75ddc (the
 packers' registered output-queue pop) the runs were repeated (``scripts/run_tests.py
@@ -3015,7 +3086,10 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              latency-class copy; the bulk copy issuing when it
                                              arrives (port), one read and one write burst of
                                              BURST_BEATS beats, last R beat to AWVALID at most
-                                             16 (8 samples in chiplet-io, 4 in link-bringup)
+                                             16 and the descriptor's last R beat to the data
+                                             AR at most 8, both enforced in both
+                                             configurations (8 samples in chiplet-io, 4 in
+                                             link-bringup)
 ``lat_copy_random``        1-3    2,000,000  four rounds: random bulk copies (1-D, 4 KB
                                              crossings, 3-D) and latency-class copies posted at
                                              random times, read and write error ranges in both
@@ -3043,8 +3117,12 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
       interfaces, copy path, latency of a one-burst latency-class copy)
    :Tests: ``lat_class_both`` (1), write side (PERF-05): every sample enforced in chiplet-io,
       8 saturated samples required; every cycle from the ports.
-   :Status: top level in chiplet-io, on the merge of the latency-class copy lane (revision
-      da05e8d of the design): ``lat_class_both`` passes; the one-burst latency-class copy
+   :Status: top level in chiplet-io. ``make test`` on revision 0fd8341 (in ``.ci/run``;
+      README, measured results): ``lat_class_both`` passes; latency-class copies worst 15
+      cycles (10 samples, 8 saturated), read side worst 4 cycles (10 saturated samples), the
+      first sample after the join 4 cycles. Earlier records: on the merge of the
+      latency-class copy lane (revision da05e8d of the design): ``lat_class_both`` passes;
+      the one-burst latency-class copy
       took 12 to 15 cycles in 11 samples (8 saturated), worst 15 (target 16); read side worst
       6 cycles (10 saturated samples of 17), join sample 6, S2MM packets worst 6, the
       latency-class AW at handshake 2 after AWREADY rose with 37 bulk AWs after it.
@@ -3061,8 +3139,11 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
       holds beside a 64 KiB unaligned bulk copy
    :Tests: ``lat_copy_preempt`` (1); ``lat_copy_stages`` (1, 2) with the bulk lane backed
       up behind WREADY low at every stage (LCP-05).
-   :Status: top level, both configurations, on the merge of da05e8d: ``lat_copy_preempt``
-      passes. chiplet-io: 8 samples of 12 to 15 cycles (worst 15, target 16), the bulk copy
+   :Status: top level, both configurations. README, measured results (``make test``,
+      revision 544ab7e): ``lat_copy_preempt`` worst 15 cycles (8 samples), its descriptor's
+      last R beat to data AR worst 4 cycles (target 8); link-bringup 15 and 4 (4 samples),
+      both enforced. Earlier record, on the merge of da05e8d (before the read-side figure
+      was enforced): ``lat_copy_preempt`` passes. chiplet-io: 8 samples of 12 to 15 cycles (worst 15, target 16), the bulk copy
       issuing when each latency-class copy arrived (14 to 114 of about 129 read bursts
       before its doorbell, 15 to 21 after) and 3 to 9 bulk read bursts after its last R
       beat; its descriptor's last R beat to its data AR 4 or 5 cycles. link-bringup: 4
@@ -3072,8 +3153,7 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
       link-bringup a latency-class copy waits for the whole bulk descriptor to issue (a copy
       pool of 4 slots; the copy mark stays with the bulk descriptor until its last
       allocation, which the specification's copy-pool argument allows: one descriptor of the
-      other lane). Logged, not enforced (the latency targets are chiplet-io's), listed under
-      Gaps. On the design before the lane (4498bdb), with an earlier form of the test (one
+      other lane). Logged there, not enforced. On the design before the lane (4498bdb), with an earlier form of the test (one
       bulk copy for four samples), chiplet-io took 858 and 850 cycles in the first sample of
       each bulk copy.
 
@@ -3123,10 +3203,13 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
    :Tests: ``lat_copy_stages`` (1, 2), written for these bins; ``lat_copy_preempt``,
       ``lat_copy_random``, ``lat_class_both`` for the landing-buffer point and
       ``cg_lane_cut``.
-   :Status: measured with a coverage build of ``tb_top`` (``--coverage-user``, this module
-      the only coverage module) per configuration and the runs of ``lat_copy_stages`` on
-      seeds 1 and 2, the bins read from the coverage data file; not by ``make coverage``
-      (not run). Every bin hit in both configurations and on both seeds. Samples per
+   :Status: ``make coverage`` in ``.ci/run`` on revision 0fd8341 hit every bin not excluded
+      (870 of 870, 650 of 650), so every bin of ``cg_lane_pre`` and ``cg_lane_cut`` (none is
+      excluded); that record gives no count per bin. The counts below are of an earlier
+      measurement (recorded with revision e124169): a coverage build of ``tb_top``
+      (``--coverage-user``, this module the only coverage module) per configuration and the
+      runs of ``lat_copy_stages`` on seeds 1 and 2, the bins read from the coverage data
+      file. Every bin hit in both configurations and on both seeds. Samples per
       point, seed 1 (seed 2): chiplet-io landing-buffer read 211 (211), packers 103 (103),
       writers 48 (48), write buffer 111 (111), AW arbiter 1 (1), ``cg_lane_cut`` 1 to 8 beats
       landed 3 to 54 times each; link-bringup landing-buffer read 117
@@ -3180,15 +3263,26 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
 What was read and what was run
 ------------------------------
 
-This plan was written from the test bodies of ``dv/tests``, the lists ``dv/tests/tests.list``
-(128 top-level runs, 64 per configuration), ``dv/tests/tests_rd.list`` (56 runs),
-``dv/tests/tests_wr.list`` (62 runs), ``dv/tests/tests_cp.list`` (46 runs),
-``dv/tests/tests_cpperf.list`` (29 runs), ``dv/unit/unit.list`` (54 unit runs) and
-``dv/known_issues.list``, the
-bench (``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the bench checkers
-of ``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
+This plan was written from the test bodies of ``dv/tests``, the test lists, the bench
+(``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the bench checkers of
+``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
 and the pages :doc:`coverage`, :doc:`formal` and :doc:`dv_faults`, whose figures are quoted
-here as recorded there and were not run again for this plan.
+here as recorded there. The lists hold 563 top-level runs (``tests.list`` 129: 64 per
+configuration and ``stop_cpl_writes`` in link-bringup; ``tests_fix.list`` 62,
+``tests_wr.list`` 62, ``tests_rd.list`` 56, ``tests_cp.list`` 46, ``tests_featdv.list`` 36,
+``tests_filldv.list`` 36, ``tests_cpperf.list`` 29, ``tests_crcdv.list`` 28,
+``tests_cov.list`` 20, ``tests_eccdv.list`` 12, ``tests_fill.list`` 12,
+``tests_lcpdv.list`` 10, ``tests_ecc_regs.list`` 6, ``tests_signoff.list`` 6,
+``tests_rate.list`` 4, ``tests_crc.list`` 3, ``tests_ecc_rd.list``, ``tests_ecc_wr.list``
+and ``tests_groups.list`` 2 each) and ``dv/unit/unit.list`` 68 unit runs;
+``dv/known_issues.list`` lists none.
+
+Latest run of the suite: ``make test`` in ``.ci/run`` on revision 0fd8341 (a fresh clone
+with an empty HOME; README, Build and test): 631 passed, 0 failed, no known failure, that
+is every run of the lists above. The lists are the same at the current revision; the body
+of ``desc_rd_err_resume`` changed after 0fd8341 (its tighter retry window passes in both
+configurations on bd3bdd4, run alone; README). The records below are of earlier
+revisions.
 
 Run for the fill tests (section Fill descriptors (FILL)), on the design of branch ``fill``
 at a347752 merged into the bench, with ``tb_top`` built once per configuration by
@@ -3203,8 +3297,9 @@ its then-listed known failure, 22 cycles in its first sample), ``mixed3`` 7, ``s
 (the fill bins are not measured), ``make elab`` and ``make formal`` were not run for this
 change.
 
-Run for the bounded lending (the tests ``cov_inflight``, ``qos_levels``, the AW order
-check of ``lat_class_both`` and the ``lbuf`` unit bench), on the design with lending bounded
+Run for the bounded lending (recorded with revision 5beb1dc; the tests ``cov_inflight``,
+``qos_levels``, the AW order check of ``lat_class_both`` and the ``lbuf`` unit bench), on the
+design with lending bounded
 to LBUF_CP_SLOTS - (HEAD_RESERVE + 1), the order-room caps and the write-side latency class,
 both configurations: ``scripts/run_tests.py --only lbuf``: ``lbuf`` 12 of 12,
 ``lbuf_lend_drains`` and ``lbuf_lend_switch`` 4 of 4; ``scripts/run_tests.py --only
@@ -3225,7 +3320,8 @@ latency-class copy samples only, PERF-05), ``perf_egress`` 2 of 2 (chiplet-io 1,
 lint`` and ``make elab`` pass. The rest of the suite was not run for this change.
 
 Run for the two copy orders in the ``lbuf`` unit bench and the latency-class post of
-``cov_inflight``, on the design with the latency copy order (no RTL change), with the
+``cov_inflight`` (recorded with revision 988a7c3), on the design with the latency copy order
+(no RTL change), with the
 suite's build and run options: the ``lbuf`` unit bench built once per configuration and run
 on its listed seeds, 12 of 12 pass (chiplet-io seeds 1 to 7: 49 to 142 latency copy packets
 taken by the copy consumer per run, 27 to 91 copy marks given to a latency copy head, 423 to
@@ -3237,8 +3333,8 @@ MM2S, MM2MM and latency-class traffic on each seed (30 bulk bursts in flight whe
 latency-class channel was posted), link-bringup 4 in every round. The two tests' lines are
 out of ``dv/known_issues.list``. The rest of the suite was not run for this change.
 
-Run on the committed design with the copy path integrated, both configurations: the
-project's suite (``make test``, ``python3 scripts/run_tests.py``, every run of the five
+Run on the committed design with the copy path integrated (revision 8f5d8d1), both
+configurations: the project's suite (``make test``, ``python3 scripts/run_tests.py``, every run of the five
 top-level lists and of ``dv/unit/unit.list``): 361 runs passed, 0 failed, and the 2 known
 failures listed in ``dv/known_issues.list`` (``mm2mm_err_order_tight`` in both
 configurations, CP-03); among them the unit benches ``lbuf`` 12 of 12, ``pack`` 16 of 16 and
@@ -3252,8 +3348,8 @@ per cycle, logged. The statuses of this plan that name no run rest on what the t
 check and on that suite run.
 
 Run of the tests ``mm2mm_err_order_random``, ``lbuf_lend_drains``, ``lbuf_lend_switch``,
-``s2mm_credit_zero`` and the extended ``lat_class_both`` on an earlier design without the
-rules they test (``tb_top`` built once per configuration with the suite's options, each run
+``s2mm_credit_zero`` and the extended ``lat_class_both`` on a design without the rules they
+test (recorded with revision d33fdbc; ``tb_top`` built once per configuration with the suite's options, each run
 with the suite's run options and its listed seed): in both configurations every run of
 ``mm2mm_err_order_random`` (1-3), ``lbuf_lend_drains``, ``lbuf_lend_switch`` and
 ``s2mm_credit_zero`` failed, and ``lat_class_both`` failed in chiplet-io and passed in
@@ -3263,10 +3359,11 @@ PERF-05). With the same builds
 ``perf_copy`` pass in both configurations. The rest of the suite was not run with these
 tests; ``make lint`` and ``make elab`` pass.
 
-The runs below were made earlier, on builds before the copy path was integrated, and are
-kept as records of those versions.
+The runs below were made on builds before the copy path was integrated, and are kept as
+records of those revisions.
 
-Run for the copy section before the copy path was integrated (``tb_top`` built once per
+Run for the copy section before the copy path was integrated (recorded with revision
+8f5d8d1; ``tb_top`` built once per
 configuration from the sources committed then, with the bench files of the copy section on
 top, the suite's build and run options, seed as
 listed): ``mm2mm_model`` passed in both configurations; every other run of
@@ -3279,8 +3376,8 @@ with the same binaries: every run of ``dv/tests/tests_wr.list`` (60 runs) and
 ``mm2s_unaligned``, ``mm2s_keyhole``, ``mm2s_3d``, ``mm2s_read_errors`` and
 ``mm2s_early_errors`` in both configurations on seed 1: 80 passed, 0 failed.
 
-Run for this plan, each test alone with the suite's build and run options (``tb_top`` built
-once per configuration from the sources of then, ``+verilator+seed+1
+Run for this plan, each test alone with the suite's build and run options (recorded with
+revision 4b9801d; ``tb_top`` built once per configuration from the sources of then, ``+verilator+seed+1
 +verilator+rand+reset+2 +UT_SEED=1``), in both configurations on seed 1:
 ``mm2s_drain_open``, ``mm2s_drain_offered``, ``req_halt_gather``, ``req_rderr_halt``,
 ``cpl_batching``, ``irq_coalesce``, ``error_resume``, ``desc_read_error``, ``chain_timeout``,
