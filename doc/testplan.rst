@@ -1490,8 +1490,11 @@ Performance figures
    :Tests: ``perf_egress`` (1): ready sink, read latency 100, span checked in chiplet-io;
       link-bringup moves 8 KiB and logs the span. ``perf_egress_phases`` (1): the same at
       eight doorbell phases (every bank phase twice), span checked in each run.
-   :Status: top level. Suite run on the committed design: chiplet-io 1,024 beats in 1,024
-      cycles; link-bringup, logged, 1,024 beats in 6,820 cycles.
+   :Status: top level. README, measured results: ``perf_egress`` 1,024 beats in 1,024
+      cycles (``make test``, revision 544ab7e); ``perf_egress_phases`` 1,024 beats in 1,024
+      cycles at each of the eight phases (revision 0fd8341). Suite run of revision 8f5d8d1:
+      chiplet-io 1,024 beats in 1,024 cycles; link-bringup, logged, 1,024 beats in 6,820
+      cycles.
 
 ``PERF-02``
    :Item: Unaligned memory-to-memory copy sustains 0.9 read and 0.9 write beats per cycle at
@@ -1506,7 +1509,9 @@ Performance figures
       ``perf_copy_stall`` (1): the same copies while the egress sink holds TREADY low and MM2S
       channels hold the egress pool (checked full when each copy starts and ends), no egress
       beat taken during the copies, the same 0.9 targets. link-bringup logs the figures.
-   :Status: top level in chiplet-io. Figures of the suite run on the committed design:
+   :Status: top level in chiplet-io. Figures of the suite run of revision 8f5d8d1 (the
+      README's measured results, revision 544ab7e, give the same for ``perf_copy`` and
+      ``perf_copy_stall``):
       ``perf_copy`` 0.946 read and 0.947 write beats per cycle (131,101 bytes, lane 5 to 43)
       and 0.932 and 0.932 (98,307 bytes, lane 61 to 2), sixteen descriptors back to back
       0.936 and 0.937; ``perf_copy_stall`` 0.946 and 0.946, 0.931 and 0.931. link-bringup,
@@ -2560,8 +2565,8 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
    :Status: top level: every test of the item passes in both configurations,
       ``mm2mm_err_order_tight`` and ``mm2mm_err_order_random`` (1-3) included. The model's
       code rule is checked by ``mm2mm_model``, which passes in both configurations.
-      ``mm2mm_err_order_random`` (1-3), run on an earlier design that carried read codes per
-      read burst, not per byte, failed on every seed in both configurations with the same
+      ``mm2mm_err_order_random`` (1-3), run on an earlier revision that carried read codes
+      per read burst, not per byte (recorded with d33fdbc), failed on every seed in both configurations with the same
       cause (records RD_SLAVE or RD_DECODE where the model expects WR_SLAVE or WR_DECODE); it
       hit both
       orders on every seed (chiplet-io: 11/5, 10/5, 10/5 read first/write first;
@@ -2602,15 +2607,16 @@ Test                        Seeds  Watchdog   Stimulus and checks beyond the sco
       cycles of its descriptor's last R beat and completes while the sink stalls
    :Tests: ``lbuf_lend_drains`` (1), ``lbuf_lend_switch`` (1), both configurations.
    :Assertions: ``ut_lbuf_pkt_chk.a_fifo_room`` (packet order overflow).
-   :Status: top level, both configurations, on the design with lending bounded to
-      LBUF_CP_SLOTS - (HEAD_RESERVE + 1) and the order-room caps: ``lbuf_lend_drains`` and
+   :Status: top level, both configurations; recorded with revision 5beb1dc, on the design
+      with lending bounded to LBUF_CP_SLOTS - (HEAD_RESERVE + 1) and the order-room caps:
+      ``lbuf_lend_drains`` and
       ``lbuf_lend_switch`` pass (``scripts/run_tests.py --only lbuf``, seed 1 each);
       ``lbuf_lend_switch``: lowest free_copy 2 while egress packets waited behind the
       stalled head (chiplet-io 3,555 stalled cycles, link-bringup 3,035), the switched
       channel's first copy AR 4 cycles after its descriptor's last R beat in both
       configurations (target 16). The unit bench ``lbuf`` checks the bound at the unit
-      (section Unit benches). On an earlier design without the lending bound and the
-      order-room caps both tests failed in both configurations: ``lbuf_lend_switch``:
+      (section Unit benches). On an earlier revision without the lending bound and the
+      order-room caps (recorded with d33fdbc) both tests failed in both configurations: ``lbuf_lend_switch``:
       egress held all copy-pool slots (free_copy 0), the switched
       channel made no copy read and had no record in 20,000 cycles with the sink stalled;
       after the release its copy completed and all data checked. ``lbuf_lend_drains``:
@@ -2786,13 +2792,14 @@ cycles as its top-up period, so ``wait_topup`` waits out its period and never to
 background channels are not topped up while those helpers wait (used by
 ``perf_copy_egress``, ``lat_class_both``, ``req_abort_lat_cp``, ``req_drain_early_err_cp``,
 ``req_halt_gather_cp``, ``req_rderr_halt_cp`` and ``fill_mixed``); ``perf_fill_egress``
-tops up on its own for that reason. The helper is unchanged.
+tops up on its own for that reason. The helper is unchanged; ``lat_class_both`` also calls
+it so (``wait_topup(4, 4)``) while its background warms up before the join (PERF-05).
 
 Not tested for fill: a fill's latency-class figure (latency-class fills run in ``fill_mixed``
 for data and order only), a fill under
 BURST.MAX_WR_LOG2 below the burst length, fills in ``mixed3_random``, fill throughput at other
-write latencies or with data-port stalls, and ``make coverage`` (the fill bins have not been
-measured).
+write latencies or with data-port stalls. The fill bins (``cg_fill``, ``cg_fill_err``) are
+among the bins hit by ``make coverage`` on revision 0fd8341 (:doc:`coverage`).
 
 Rate regulators and channel groups
 ----------------------------------
@@ -3399,5 +3406,4 @@ every test of ``tests_rd.list`` and ``tests_wr.list`` (``s2mm_qos`` included) an
 their bodies check (``dv/known_issues.list`` listed no run then). The ``perf_s2mm`` figures
 quoted here are the recorded ones of the project overview (section "Measured results"), not
 measured again for this plan. Coverage, mutant and fault runs were not made again; of the
-formal harnesses, only the two scheduler ones were run again on the committed design
-(Sign-off flows).
+formal harnesses, only the two scheduler ones were run again then (:doc:`formal`).
