@@ -32,7 +32,8 @@ Layout and conventions
   stated depth from reset (bounded, not a proof). ``cover`` tasks reach every ``c_*`` cover
   from reset by BMC.
   A task prefix names the parameter set: ``d<DEPTH>`` for the FIFO, ``n<N>`` for the
-  arbiter, ``lb`` (link-bringup) and ``cio`` (chiplet-io) for the scheduler.
+  arbiter, ``w<DW>`` for the SEC-DED codec, ``lb`` (link-bringup) and ``cio`` (chiplet-io)
+  for the blocks built from the configuration packages.
 * ``dv/formal/<block>/<block>_fv.sv``: the proof harness. The block's inputs are free
   inputs of the harness; the first cycle is a reset cycle, and reset may come again at any
   time. Reference state (counts of handshakes, a tracked entry, wait counters) is built from
