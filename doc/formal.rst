@@ -122,9 +122,11 @@ the tracked entry's register holds its data.
      - 0.9 to 1.0 each
      - PASS
 
-The design instantiates the FIFO with DEPTH 3, the channel count (2 or 16), the landing
-buffer's slot count (16 or 32) and the completion queue depths (4 to 16). k-induction proves
-DEPTH 1 to 4, 8, 16 and 32, PDR DEPTH 1 to 4 and 8; other depths were not run.
+The design instantiates the FIFO (alone or inside ``ut_fifo_ecc``) with these depths, read
+from the RTL's parameters: chiplet-io 2, 3, 8, 16 and 33 (the landing buffer's packet
+orders, LBUF_SLOTS + 1); link-bringup 1, 2, 3, 4, 8 and 17. k-induction proves DEPTH 1 to
+4, 8, 16 and 32, PDR DEPTH 1 to 4 and 8; depths 17 and 33 and the other depths were not
+run.
 
 ut_reg_slice
 ------------
