@@ -1,23 +1,23 @@
-// ut_desc_fetch_store: prefetch store, chain hold and offers of the descriptor fetcher.
-// The store is one ring of PREFETCH descriptors per channel in a ut_ram_1r1w (address
-// {channel, entry}); per channel head, tail, count and the number of stored EOP
-// descriptors are flops. Kept descriptors are written in cycle 1 unless the bypass offer
-// of that cycle is accepted. Offers: bypass when the channel's store is empty (decided in
-// cycle 0 with seq_fetch_ready, offered from the assembly context in cycle 1), otherwise
-// select (latency class first, round-robin) a ready channel whose head may be released,
-// read the RAM (cycle S), load the output register (S+1, if the channel is still ready)
-// and offer it (S+2); one offer per cycle across channels. Every offer lasts one cycle: an
-// offer not accepted is withdrawn and the descriptor stays in the store. Hold until
-// last-of-chain for MM2S: the head is released only while an EOP descriptor is stored or
-// the chain is broken (CHAIN_LENGTH: the store full of one open chain; CHAIN_TIMEOUT: the
-// partial-chain timer expired); a broken chain's descriptors up to and including its EOP
-// descriptor carry that code. fetch_seq_valid and fetch_seq_desc come from flops.
-// ECC (memory ECC_M_DESC): the RAM word carries SEC-DED check bits (ut_ram_1r1w_ecc),
-// decoded in S+1 before the output register (no added cycle). A poisoned word is offered
-// as a descriptor with the early code ERR_ECC_UNCORR, SOP and EOP set and every field zero
-// but chan, index and phase, which come from flops (the channel of the read, the per-channel
-// ring index and phase of the store head); its acceptance raises the ECC halt of its
-// channel (registered). The EOP bits that the chain hold counts are kept in flops per entry.
+// ut_desc_fetch_store: prefetch store, chain hold and offers of the descriptor fetcher. The store
+// is one ring of PREFETCH descriptors per channel in a ut_ram_1r1w (address {channel, entry}); per
+// channel head, tail, count, the number of stored EOP descriptors and the EOP bit of each entry are
+// flops (the chain hold counts these bits, not a poisoned word's). Kept descriptors are written in
+// cycle 1 unless the bypass offer of that cycle is accepted. Offers: bypass when the channel's
+// store is empty (decided in cycle 0 with seq_fetch_ready, offered from the assembly context in
+// cycle 1), otherwise select (latency class first, round-robin) a ready channel whose head may be
+// released, read the RAM (cycle S), load the output register (S+1, if the channel is still ready)
+// and offer it (S+2); one offer per cycle across channels. Every offer lasts one cycle, from flops:
+// one not accepted is withdrawn and its descriptor stays in the store. Hold until last-of-chain for
+// MM2S: the head is released only while an EOP descriptor is stored or the chain is broken
+// (CHAIN_LENGTH: the store full of one open chain; CHAIN_TIMEOUT: the partial-chain timer expired);
+// a broken chain's descriptors up to and including its EOP descriptor carry that code. A drain or
+// ring reset empties the channel's store and drops the descriptor kept then unless the bypass takes
+// it; the break ends at a ring reset or when its EOP descriptor is accepted or dropped.
+// ECC (memory ECC_M_DESC): the RAM word carries SEC-DED check bits (ut_ram_1r1w_ecc), decoded in
+// S+1 before the output register (no added cycle). A poisoned word is offered as a descriptor with
+// the early code ERR_ECC_UNCORR, SOP and EOP set and every field zero but chan, index and phase,
+// which come from flops (the channel of the read, the per-channel ring index and phase of the store
+// head); its acceptance raises the ECC halt of its channel (registered).
 module ut_desc_fetch_store
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -134,12 +134,18 @@ module ut_desc_fetch_store
     logic               len_full;  // the store is full of that chain
     logic               timer_run;
     logic               expire;
-    logic               eop_taken;  // the EOP descriptor of a broken chain is accepted
+    logic               byp_c;  // the bypass offer of c is accepted
+    logic               keep_eop;  // an EOP descriptor of c is kept in this cycle (cycle 1)
+    logic               eop_taken;  // an EOP descriptor of c is accepted
+    logic               eop_dropped;  // a flush drops an EOP descriptor of c
+    logic               chain_end;  // the chain whose EOP descriptor is consumed ends
 
     always_comb begin
       wr_c = store_wr && (cmp_chan == CH_W'(c));
       pop_c = out_acc && (out_q.chan == CH_W'(c));
-      // the EOP bits from flops: a poisoned entry is offered with EOP set
+      byp_c = byp_acc && (cmp_chan == CH_W'(c));
+      keep_eop = asm_store_cmp_q.valid && (asm_store_cmp_q.kind == CMP_KEEP)
+              && (cmp_chan == CH_W'(c)) && asm_store_desc.eop;
       reset_ring = ctl_all_cmd[c].ring_reset;
       flush = ctl_all_cmd[c].drain || reset_ring;
       mm2s = (regs_all_cfg[c].dir == DIR_MM2S);
@@ -147,8 +153,12 @@ module ut_desc_fetch_store
       len_full = hold_open && (cnt_cq == PF_MAX);
       timer_run = hold_open && chain_on && ctl_all_cmd[c].accept;
       expire = timer_run && tick && (ctimer_q == chain_last);
-      eop_taken = (pop_c && out_teop_q) ||
-                  (byp_acc && (cmp_chan == CH_W'(c)) && asm_store_desc.eop);
+      // the EOP bits from flops: a poisoned entry is offered with EOP set
+      eop_taken = (pop_c && out_teop_q) || (byp_c && asm_store_desc.eop);
+      // A flush consumes every stored descriptor and the one kept in its cycle (store_wr is
+      // off) unless the bypass takes that one; the walker counts all of them as consumed.
+      eop_dropped = flush && ((eop_cq != '0) || (keep_eop && !byp_c));
+      chain_end = eop_taken || eop_dropped;
     end
 
     // ------------------------------------------------ store ring
@@ -170,10 +180,18 @@ module ut_desc_fetch_store
     end
 
     // ------------------------------------------------ broken chain
+    // A break is set only while no EOP descriptor is stored, so the first EOP descriptor
+    // kept from then on is the broken chain's: the break ends when that one is accepted or
+    // dropped by a flush. A flush that drops no EOP descriptor keeps the break: the rest of
+    // the chain is in flight or not yet fetched and is fetched again after the next start.
+    // An end and a new break in one cycle would be of the same chain, so the end wins; they
+    // do not meet: a store full of one open chain has nothing of the channel in flight, the
+    // timer runs only while the channel accepts (never in a drain), and a held chain is
+    // neither offered nor bypassed.
     always_comb begin
       if (reset_ring) begin
         brk_d = BRK_NONE;
-      end else if ((brk_cq != BRK_NONE) && eop_taken) begin
+      end else if (chain_end) begin
         brk_d = BRK_NONE;
       end else if (len_full) begin
         brk_d = BRK_LENGTH;
