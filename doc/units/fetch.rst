@@ -264,9 +264,12 @@ cycle 1 unless the bypass offer of that cycle is accepted.
   16 cycles (0 = off; the first tick falls anywhere in the first 16 cycles), with one
   ``fetch_regs_chain_stall`` pulse. Every descriptor of the broken chain, up to and
   including its EOP descriptor, also when fetched later, is offered with that code in place
-  of its own; the break ends when that EOP descriptor is accepted. A drain keeps the break
-  (the descriptors it drops are fetched again after the next start and still belong to the
-  broken chain); an abort ends it with the ring reset.
+  of its own; the break ends when that EOP descriptor is accepted. A drain that consumes
+  the broken chain's EOP descriptor (stored, or kept in the drain's first cycle and not
+  taken by the bypass) ends the break as its acceptance would; a drain that drops no EOP
+  descriptor of the chain keeps the break (the chain's descriptors still in flight or not
+  yet fetched are fetched again after the next start and still belong to the broken
+  chain); an abort ends it with the ring reset.
 
 SEC-DED ECC of the prefetch store
 ---------------------------------
