@@ -4,6 +4,7 @@ class ut_test_sel_fix;
   static function ut_test_base create(string name, ut_env env);
     ut_test_drain_first_beat   t_drain_first_beat;
     ut_test_desc_rd_err_resume t_desc_rd_err_resume;
+    ut_test_drain_chain_break  t_drain_chain_break;
     ut_test_wr_lat_ahead_s2mm  t_wr_lat_ahead_s2mm;
     ut_test_perf_egress_phases t_perf_egress_phases;
     ut_test_reset_idle_random  t_reset_idle_random;
@@ -14,6 +15,10 @@ class ut_test_sel_fix;
     if (name == "desc_rd_err_resume") begin
       t_desc_rd_err_resume = new(env);
       return t_desc_rd_err_resume;
+    end
+    if (name == "drain_chain_break") begin
+      t_drain_chain_break = new(env);
+      return t_drain_chain_break;
     end
     if (name == "wr_lat_ahead_s2mm") begin
       t_wr_lat_ahead_s2mm = new(env);
