@@ -280,6 +280,11 @@ SEC-DED ECC
 - A poisoned completion transfer entry's record carries DESC_INDEX, PHASE and USER_TAG as
   read (the index limited to the channel's ring, so the record is written inside its
   completion ring, but maybe in the wrong slot).
+- A poisoned completion transfer entry with CRC_EN takes no CRC32C result, while the CRC32C
+  engine still delivers that descriptor's result into the channel's CRC queue, where the
+  next CRC_EN entry of the channel would take it (its record would carry the wrong CRC32C,
+  and the queue's checker ``a_crc_no_overflow`` could fire). Found by reading
+  ``ut_cpl_chan``; no test injects that case.
 - A poisoned write-engine queue entry is fatal (recovery by core reset); two uncorrectable
   B-tracking retires in one cycle halt only the B retire's channel.
 - Registers: an ECC halt without a record (ERR_LOG.NO_INDEX) is not logged in the group's
@@ -325,6 +330,12 @@ Rate regulators
   saturates), so such fills exceed the rate.
 - A regulated channel is granted at most once every five cycles: 80 % of the port in
   link-bringup (6.4 of 8 bytes per cycle), above the port in chiplet-io.
+- A channel's admitted-packet flag (a packet whose first burst was admitted takes its later
+  bursts by the debt rule) is cleared by the packet's last read command and while the
+  channel is STOPPED (the bucket held full). A channel error-halted inside a packet and
+  resumed with RUN goes from ERROR to RUNNING without STOPPED, so its next packet's first
+  burst is admitted by the debt rule: one packet over-admitted, within RATE_DEBT. Found by
+  reading the RTL (``ut_sched_rate``), not run.
 - The formal limits are under Formal above.
 
 Copy lanes and fills
@@ -347,6 +358,12 @@ Copy lanes and fills
   read (the bulk lane's wait is not measured).
 - The latency lane has 2 write-buffer slots (1 in link-bringup), so a long latency-class
   copy is bound by them and the write latency.
+- The bulk copy lane reads a slot once it is ready (its slots show no written-beat count),
+  so it can meet the bank-phase case that the egress packer's read stream avoids: the
+  writes of the slot behind wait in their banks behind its reads, and the lane loses
+  LBUF_BANKS = 4 cycles at the second slot at one bank alignment in four (the Landing
+  buffer page). Performance only; not measured by a test (the copy figures of the
+  measured-results table meet their targets).
 
 Latency class
 ~~~~~~~~~~~~~

@@ -438,6 +438,10 @@ reason; the page and section named hold the figures and details.
   behind bulk traffic when bulk slots are scarce (Release status, Latency class).
 - **Limit** A regulated channel is granted at most once every five cycles: 80 % of the port in
   link-bringup (Release status, Rate regulators).
+- **Limit** A channel resumed from an error-halt inside a regulated packet admits its next
+  packet by the debt rule: one packet over, within RATE_DEBT (Release status, Rate regulators).
+- **Limit** The bulk copy lane reads a slot on ready: 4 cycles lost at its second slot at one
+  bank alignment in four (Release status, Copy lanes and fills).
 - **Limit** A fill and a copy of different channels share their lane's writer by write burst;
   a copy behind a fill of its channel gets no read-ahead (Release status, Copy lanes and fills).
 - **Limit** The copy lanes share the copy bank phase, the latency lane first; the latency lane
@@ -446,6 +450,8 @@ reason; the page and section named hold the figures and details.
   abort; a poisoned write-engine queue entry needs a core reset (Release status, SEC-DED ECC).
 - **Limit** SEC-DED ECC: a poisoned egress beat may mark a later descriptor; a poisoned
   completion entry's record may land in a wrong slot (Release status, SEC-DED ECC).
+- **Defect** SEC-DED ECC: a poisoned CPL_XFER entry with CRC_EN leaves its CRC32C result for
+  the channel's next CRC_EN record (read in the RTL, no test) (Release status, SEC-DED ECC).
 - **Limit** ECC registers: an ECC halt without a record is not in the group's GERR_LOG; no
   capability bit lists the protected memories (Release status, SEC-DED ECC).
 - **Limit** A group page gives its virtual function every register of its channels (QOS,
