@@ -40,9 +40,12 @@ CELL_FILES = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_20102
               "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
               "asap7sc7p5t_SIMPLE_RVT_TT_201020.v"]
 SEQ_FILE = "asap7sc7p5t_SEQ_RVT_TT_220101.v"
-# The RTL packages whose types the bench uses (the netlist is flattened and has none).
-PKG_FILES = ["rtl/pkg/ut_cfg_pkg.sv", "rtl/pkg/ut_pkg.sv", "rtl/pkg/ut_reg_pkg.sv",
-             "rtl/common/ut_ecc_pkg.sv", "rtl/lbuf/ut_lbuf_pkg.sv", "rtl/wr/ut_wr_pkg.sv"]
+# The RTL packages whose types the benches use (the netlist is flattened and has none):
+# tb_xstart those of the top-level ports, tb_top also those of its ECC tests (Icarus, which
+# compiles tb_xstart, does not read the ECC package's packed array parameters).
+PKG_FILES = ["rtl/pkg/ut_cfg_pkg.sv", "rtl/pkg/ut_pkg.sv", "rtl/pkg/ut_reg_pkg.sv"]
+SIM_PKG_FILES = PKG_FILES + ["rtl/common/ut_ecc_pkg.sv", "rtl/lbuf/ut_lbuf_pkg.sv",
+                             "rtl/wr/ut_wr_pkg.sv"]
 DEFINE = "UT_CFG_LINK_BRINGUP"
 BUILD_TIMEOUT_S = 4 * 3600  # each of the two build steps
 RUN_TIMEOUT_S = 1800
@@ -146,7 +149,7 @@ def sim(opt, netlist, build):
     cmd = [os.environ.get("VERILATOR", "verilator")] + vflags + GATE_VFLAGS + [
         "--top-module", "tb_top", "-Mdir", str(obj), "-o", "sim", "-j", str(opt.jobs),
         "-CFLAGS", opt.cflags,
-        f"+define+{DEFINE}", f"+define+{GATE_DEFINE}"] + PKG_FILES + [
+        f"+define+{DEFINE}", f"+define+{GATE_DEFINE}"] + SIM_PKG_FILES + [
         "-f", "dv/dv.f", "dv/gate/ut_dma_top.sv", str(renamed)] + [str(c) for c in cells]
     rc, t_vl = call(tag, cmd, obj / "verilate.log", BUILD_TIMEOUT_S)
     if rc != 0:
