@@ -6,8 +6,7 @@ the requirements' and of the specification's targets, with their figures and cau
 weak checks and the design limits; what is not tested. The project overview gives one
 line per issue in its section Known issues and points here for the details.
 
-The release RTL is ``rtl/`` as at revision ``99ccff2``; revisions ``4647783`` and
-``0fd8341`` have the same ``rtl/``, and no later revision changes it. A target is the
+The release RTL is ``rtl/`` as at revision ``2c64909`` (``dc12d37`` has the same ``rtl/``). A target is the
 requirements' figure unless it is marked as the specification's. Version 2.0 is not signed
 off: the misses below stand.
 
@@ -17,27 +16,17 @@ What was run
 Continuous integration (``.ci/run``, that is ``make lint test elab coverage formal``, on a
 fresh clone with an empty HOME):
 
-- Revision ``0fd8341``: passed in 108 minutes on an 8-core machine shared with a synthesis
-  and three layouts. lint passed; test 631 passed, 0 failed, no known failure; elab passed;
-  coverage: chiplet-io lines 99.9 %, branches 96.9 %, bins 870 of 870, link-bringup 99.9 %,
-  98.7 %, 650 of 650 (target met); formal 238 passed, 0 failed, 1,165 s of formal wall time.
+- Revision ``2c64909`` (the release RTL): passed in 85 minutes on an 8-core machine shared
+  with a chiplet-io synthesis, a gate-level build and up to three layouts. lint passed;
+  test 633 passed, 0 failed, no known failure; elab passed; coverage: chiplet-io lines
+  99.9 %, branches 96.9 %, bins 870 of 870, link-bringup 99.9 %, 98.7 %, 650 of 650 (target
+  met; 2,125 s of coverage wall time); formal 238 passed, 0 failed (429 s of formal wall
+  time).
 - Revision ``4b0f48f`` (569 runs of ``make test``): passed in 25 minutes on an unloaded
   machine.
 - The requirements aim at half an hour for this command. The run of the release RTL took
-  108 minutes on a loaded machine; its time on an unloaded machine is not measured, so the
+  85 minutes on a loaded machine; its time on an unloaded machine is not measured, so the
   aim is not shown met.
-
-Changes after ``0fd8341``, none in ``rtl/``:
-
-- Documents.
-- ``desc_rd_err_resume`` checks the CONT_ON_ERR retry against the interval of the
-  specification: the failing slot read again 3,968 to 4,224 cycles after the error beat,
-  the last record within 2,000 cycles more. It passed in both configurations (seed 1) on
-  ``bd3bdd4``, run by itself, not in a ``make test`` run.
-- ``scripts/gate.py`` (``bce2214``): the netlist build of ``make gate`` reads the RTL
-  packages that the bench's ECC tests use (``ut_ecc_pkg``, ``ut_lbuf_pkg``, ``ut_wr_pkg``).
-  Not run since (see Gate level).
-- The port budget table of the layouts is that of ``be1fe48`` (see Layout).
 
 No test fails: ``dv/known_issues.list`` lists no run.
 
@@ -46,18 +35,13 @@ Outside CI, each by its make target (details under Sign-off flows):
 =====================================  ==============================  =========================
 Target                                 Revision                        Result
 =====================================  ==============================  =========================
-``make synth CONFIG=chiplet-io``       ``87acb3a`` (ECC and CRC32C     misses 500 MHz
-                                       RTL); none finished on the
-                                       release RTL
-``make synth CONFIG=link-bringup``     ``99ccff2``                     meets 500 MHz
-``make pnr-budgets``                   ``be1fe48``                     8 unit ports on paths
+``make synth CONFIG=chiplet-io``       CIOREV                          CIORES
+``make synth CONFIG=link-bringup``     ``dc12d37``                     meets 500 MHz
+``make pnr-budgets``                   ``220bd12``                     6 unit ports on paths
                                                                        over the period
-``make pnr UNIT=<unit>``               ``99ccff2``; ``ut_regs`` on     11 of 18 units laid out,
-                                       ``3c3a0f7``                     6 clean; ``ut_regs``
-                                                                       misses
-``make gate``                          ``10eeed5``; ``99ccff2``        passed; stopped in the
-                                                                       bench build (a fail)
-``make xstart``                        ``99ccff2``                     passed
+``make pnr UNIT=<unit>``               ``7c6e64f``, ``2c64909``        PNRRES
+``make gate``                          ``dc12d37``                     passed (3 tests)
+``make xstart``                        ``dc12d37``                     passed
 ``make mutants``                       drawn on ``7a36fd9``, run on    27 killed, 2 proved
                                        ``ebfd15c`` and ``4498bdb``;    equivalent, 1 waived
                                        not as one command
@@ -127,11 +111,12 @@ ps, total negative slack -5,533,247.6 ps, 22,845 failing endpoints, 30,130 endpo
   9,671 um2, an upper figure (each part alone keeps logic that the top level's constants
   remove).
 
-link-bringup, ``make synth CONFIG=link-bringup`` on ``99ccff2`` (the netlist that ``make
-gate`` and ``make xstart`` use): WC setup worst slack +219.8 ps, 265,180 cells, no macro. Its
-recovery, -26,531.8 ps on the unbuffered reset net before placement, is not a layout
-figure. The count of endpoints under 300 ps was not read for this run; the run of
-``3c3a0f7`` had 684 (Synthesis and timing, Constraint checks, revision ``3c3a0f7``).
+link-bringup, ``make synth CONFIG=link-bringup`` on ``dc12d37`` (the release RTL; the
+netlist that ``make gate`` and ``make xstart`` use, built by them): WC setup worst slack
++213.7 ps, 990 endpoints under 300 ps (no reason written one by one), 262,665 cells, no
+macro, WC removal +63.6 ps; every constraint check passes. Its recovery, -26,531.8 ps on the
+unbuffered reset net before placement (one driver for every reset pin), is not a layout
+figure.
 
 Layout
 ~~~~~~
@@ -175,18 +160,18 @@ with their proposals.
 Gate level
 ~~~~~~~~~~
 
-The link-bringup netlist of ``99ccff2`` (265,180 cells, built by the gate targets):
+The link-bringup netlist of ``dc12d37`` (the release RTL; 262,665 cells, built by the gate
+targets):
 
+- ``make gate GATE_JOBS=2 GATE_TEST="mixed3_random lat_class_both perf_copy_stall"``
+  passes: each of the three tests (seed 1) prints its PASS line on the netlist (runs of 16
+  s, 37 s and 25 s; the bench build 45 minutes, 43 of them Verilator).
 - ``make xstart`` passes: all 17 control outputs known in 425 samples from the reset
-  assertion on (13 of them X or Z before the reset).
-- ``make gate`` has not passed: the Verilator build of its bench stopped on the bench's
-  references to RTL packages that the netlist build did not read (the ECC tests'
-  ``ut_ecc_pkg``, ``ut_lbuf_pkg``, ``ut_wr_pkg``), so no test ran. ``scripts/gate.py`` reads
-  them since ``bce2214``; not run since (the build takes about 25 minutes).
+  assertion on (13 of them X or Z before the reset); 434 of the 504 other output bits
+  (datapath, not checked) are X or Z at the end.
 
-The last netlist that passed ``make gate`` is that of ``10eeed5`` (``mixed3_random`` and
-``lat_class_both``, seed 1; the Synthesis and timing page, Gate-level and X-start). A test
-that reads RTL nets by name (``drain_fetch_race``) stops as not runnable on a netlist.
+A test that reads RTL nets by name (``drain_fetch_race``) stops as not runnable on a
+netlist.
 
 Mutants
 ~~~~~~~

@@ -1542,13 +1542,18 @@ unit layouts see neither), wires between units beyond the reserve, and skew betw
 flops of two units beyond what the reference flop stands for (the assembled design's
 clock tree is not built).
 
-The committed table is that of revision ``be1fe48`` (``make pnr-budgets NUM_CORES=2``;
-the constraints of this page, the reset inputs budgeted; every RTL change of the release
-but the egress packer's read stream): with the reserves the longest path between units is
-2,108.4 ps (through ``ut_wr_eng`` ``wr_seq_plan_pop[1]``), and 8 unit ports are on paths
+The committed table is that of revision ``220bd12`` (``make pnr-budgets NUM_CORES=2``, 18
+minutes, 1.8 GB; the release RTL but the prefetch store's chain-break mend, which changes
+no port of ``ut_desc_fetch_store``): with the reserves the longest path between units is
+2,110.6 ps (through the copy packers' ``pack_egr_beat[26]``), and 6 unit ports are on paths
 longer than the period (the list of ports is in the run's log, not copied here); the
-sizing's report ended with "Unable to repair all setup violations" (169 endpoints). The
-table before it, of revision ``20d9651`` (the same constraints), is described in the rest of
+sizing took the budget synthesis from a worst setup slack of -5,646.3 ps to +32.1 ps, and
+its report ended with "Unable to repair all setup violations" (86 endpoints listed). In it the egress packer's path from ``lbuf_pack_head`` to
+``pack_lbuf_pop_valid`` (through the read-stream gate) has 606 ps; the table before it, of
+revision ``be1fe48`` (every RTL change of the release but that gate and the head's
+``wbeats``), gave it 27 ps, with the longest path 2,108.4 ps (through ``ut_wr_eng``
+``wr_seq_plan_pop[1]``) and 8 unit ports over the period. The
+table before that one, of revision ``20d9651`` (the same constraints), is described in the rest of
 this paragraph and the next. Its sizing took the budget
 synthesis from a worst setup slack of -27,945.9 ps (the recovery of the unbuffered core
 reset, below) to -36.5 ps, with 178 endpoints still failing (``repair_timing`` stopped short

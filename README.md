@@ -10,7 +10,7 @@ the five of the next release: token-bucket rate regulators, channel groups with 
 pages for virtual functions, fill and pattern-write descriptors, SEC-DED ECC with error
 injection, and an inline CRC32C per descriptor (VERSION was not raised for the last two: a
 2.0 driver does not use their registers and record fields). The release RTL is `rtl/` as at
-revision 99ccff2, unchanged since. The specification is in `doc/` (reStructuredText); the
+revision 2c64909. The specification is in `doc/` (reStructuredText); the
 Release status page holds what was run and the details of the known issues. Version 2.0 is
 not signed off while the known issues below hold misses.
 
@@ -175,8 +175,8 @@ make lint test elab coverage formal
 - `make formal`: the SymbiYosys tasks of `dv/formal/` and every deliberate test bug of
   `scripts/formal.py`, each applied to a copy.
 
-On revision 0fd8341 (the release RTL) `.ci/run` on a fresh clone passed every target: test
-631 passed, 0 failed; formal 238 passed, 0 failed; coverage in the sign-off table below.
+On revision 2c64909 (the release RTL) `.ci/run` on a fresh clone passed every target: test
+633 passed, 0 failed; formal 238 passed, 0 failed; coverage in the sign-off table below.
 
 Outside CI, each by its make target: `make mutants` (the one-line faults of
 `dv/mutants/mutants.list`), `make mutants-eqv` (the equivalence proofs of two of them),
@@ -191,92 +191,92 @@ its cell models for `make gate` and `make xstart`).
 
 ## Measured results
 
-chiplet-io, `make test`. Each target below is enforced by its test in chiplet-io, so the
-`make test` run of 0fd8341 (the release RTL) met every one of them. The figures of rows
-marked 0fd8341 were read from that run; each other row gives the figure read on the revision
-named, not read again on the release RTL. Targets: (req.) the requirements' figure, also
-where the test adds a condition; (spec.) the specification's.
+chiplet-io, `make test` in `.ci/run` of revision 2c64909 (the release RTL): each target
+below is enforced by its test in chiplet-io, so that run met every one of them, and every
+figure below was read from its logs (crc_smoke and crc_random check the value and do not
+print it). Targets: (req.) the requirements' figure, also where the test adds a condition;
+(spec.) the specification's.
 
 ```
 Test                Figure                          Target             Measured              Rev.
 ------------------  ------------------------------  -----------------  --------------------  -------
-perf_egress         64 KiB egress, 100-cycle read   1 beat / cycle     1,024 beats in        544ab7e
+perf_egress         64 KiB egress, 100-cycle read   1 beat / cycle     1,024 beats in        2c64909
                     latency                         (req.)             1,024 cycles
-perf_egress_phases  the same at eight doorbell      1 beat / cycle     1,024 beats in        0fd8341
+perf_egress_phases  the same at eight doorbell      1 beat / cycle     1,024 beats in        2c64909
                     phases (all four bank phases),  (req.):            1,024 cycles in each
                     first to last beat              <= beats + 2 in
                                                     each
-perf_doorbell       doorbell strobe to descriptor   <= 4 cycles        3 cycles              544ab7e
+perf_doorbell       doorbell strobe to descriptor   <= 4 cycles        3 cycles              2c64909
                     AR                              (req.)
-perf_fetch_to_data  last descriptor R beat to       <= 4 cycles        4 cycles              544ab7e
+perf_fetch_to_data  last descriptor R beat to       <= 4 cycles        4 cycles              2c64909
                     first data AR                   (req.)
-perf_cpl            last egress beat to record      <= 3 cycles        3 cycles              544ab7e
+perf_cpl            last egress beat to record      <= 3 cycles        3 cycles              2c64909
                     AWVALID, no batching            (req.)
-perf_s2mm           last write response to record   <= 3 cycles        3 cycles              544ab7e
+perf_s2mm           last write response to record   <= 3 cycles        3 cycles              2c64909
                     AWVALID, no batching            (req.)
-perf_lat_class      latency class: last descriptor  <= 8 cycles        worst 6 cycles        544ab7e
+perf_lat_class      latency class: last descriptor  <= 8 cycles        worst 6 cycles        2c64909
                     R beat to data AR, reads        (req., which asks
                     saturated                       both directions)
-lat_class_both      the same, both directions       <= 8 cycles        worst 4 cycles;       0fd8341
+lat_class_both      the same, both directions       <= 8 cycles        worst 4 cycles;       2c64909
                     saturated (MM2S, S2MM, MM2MM    (req.)             first sample after a
                     on 15 channels) [1]                                join 4
-lat_class_both      latency-class one-burst S2MM    <= 8 cycles        worst 6 cycles (8     544ab7e
+lat_class_both      latency-class one-burst S2MM    <= 8 cycles        worst 6 cycles (8     2c64909
                     packet, TLAST to AWVALID, both  (spec.)            samples)
                     directions saturated
-lat_class_both      latency-class one-burst copy,   <= 16 cycles in    worst 15 cycles (10   0fd8341
+lat_class_both      latency-class one-burst copy,   <= 16 cycles in    worst 15 cycles (10   2c64909
                     last R beat to AWVALID, both    every sample       samples, 8
                     directions saturated            (spec.)            saturated)
-lat_copy_preempt    the same beside a 64 KiB        <= 16 cycles in    worst 15 cycles (8    9af1d93
+lat_copy_preempt    the same beside a 64 KiB        <= 16 cycles in    worst 15 cycles (8    2c64909
                     unaligned bulk copy that is     every sample       samples)
                     issuing [2]                     (spec.)
-lat_copy_stages     the same beside an unaligned    <= 16 cycles in    worst 15 cycles (21   1336f79
+lat_copy_stages     the same beside an unaligned    <= 16 cycles in    worst 15 cycles (21   2c64909
                     bulk copy backed up at every    every sample       samples)
                     stage [3]                       (spec.)
-cov_inflight        read bursts in flight           32 (req.)          32 (MM2S, MM2MM and   544ab7e
+cov_inflight        read bursts in flight           32 (req.)          32 (MM2S, MM2MM and   2c64909
                                                                        the latency class);
                                                                        30 with MM2S alone,
                                                                        the lending bound
-perf_copy           unaligned copy, 40-cycle read   >= 0.9 read and    0.946 / 0.947,        544ab7e
+perf_copy           unaligned copy, 40-cycle read   >= 0.9 read and    0.946 / 0.947,        2c64909
                     and write latency, first AR to  0.9 write beats /  0.932 / 0.932
                     last B [4]                      cycle (req.)
-perf_copy_stall     the same, egress sink stalled,  >= 0.9 / 0.9       0.946 / 0.946,        544ab7e
+perf_copy_stall     the same, egress sink stalled,  >= 0.9 / 0.9       0.946 / 0.946,        2c64909
                     egress pool held                (req.)             0.931 / 0.931
-perf_s2mm           S2MM 64 KiB, 100-cycle write    <= beats + 2       1,024 beats in        544ab7e
+perf_s2mm           S2MM 64 KiB, 100-cycle write    <= beats + 2       1,024 beats in        2c64909
                     latency, first to last ingress  (spec.)            1,024 cycles
                     beat
-perf_fill           64 KiB fill, 40-cycle write     >= 0.9 write       0.959; eight fills    544ab7e
+perf_fill           64 KiB fill, 40-cycle write     >= 0.9 write       0.959; eight fills    2c64909
                     latency, first AW to last B     beats / cycle      back to back 0.955
                     [5]                             (spec.)
-perf_fill_egress    64 KiB egress beside fills of   1 beat / cycle     1,024 beats in        544ab7e
+perf_fill_egress    64 KiB egress beside fills of   1 beat / cycle     1,024 beats in        2c64909
                     another channel, first to last  (req.):            1,024 cycles (118
                     beat                            <= beats + 2       fill AWs meanwhile)
-rate_share          three regulated channels,       within 1 %         -0.055 %, -0.034 %,   544ab7e
+rate_share          three regulated channels,       within 1 %         -0.055 %, +0.024 %,   2c64909
                     12.5, 6.25, 3.3 bytes / cycle,  (spec.)            +0.014 %
                     64 KiB each [6]
-rate_change         rate changed while running, 4,  each phase at its  exact in the three    544ab7e
+rate_change         rate changed while running, 4,  each phase at its  exact in the three    2c64909
                     16, 1 bytes / cycle             rate from the      phases
                                                     stated point
                                                     (spec.)
-rate_range          1 MB/s; full rate               within 1 %; the    -0.043 %; at least    544ab7e
+rate_range          1 MB/s; full rate               within 1 %; the    -0.043 %; at least    2c64909
                                                     port (spec.)       99 % of the port
-rate_s2mm           regulated S2MM channel, 8       within 1 %         8.000 bytes / cycle   544ab7e
+rate_s2mm           regulated S2MM channel, 8       within 1 %         8.000 bytes / cycle   2c64909
                     bytes / cycle                   (spec.)
-rate_lat_class      regulated latency-class         within 1 %; data   2.000 bytes / cycle;  544ab7e
+rate_lat_class      regulated latency-class         within 1 %; data   2.000 bytes / cycle;  2c64909
                     channel, 2 bytes / cycle        AR <= 8 cycles     data AR within
                                                     (spec.)            6 cycles
-rate_block          unregulated channel beside a    >= 90 % of the     97.6 %; link-bringup  9af1d93
-                    regulated one's 16-burst        rest of the port   91.5 %
+rate_block          unregulated channel beside a    >= 90 % of the     97.8 %; link-bringup  2c64909
+                    regulated one's 16-burst        rest of the port   92.0 %
                     packets                         (spec.)
-rate_fill,          regulated fills, 8 bytes /      within 1 %         8.0000 and 8.0010     e7b712b
+rate_fill,          regulated fills, 8 bytes /      within 1 %         8.0000 and 8.0010     2c64909
 rate_fill_lane      cycle, beside an unregulated    (spec.)            bytes / cycle
                     copy in their lane [7]
-perf_egress_crc,    perf_egress, perf_copy and      the figures        the same figures      1487f0c
+perf_egress_crc,    perf_egress, perf_copy and      the figures        the same figures      2c64909
 perf_copy_crc,      perf_s2mm with the inline       without it
 perf_s2mm_crc       CRC32C on [8]                   (spec.)
-crc_smoke,          CRC32C of "123456789", each     0xE3069283         0xE3069283 in MM2S,   1487f0c
+crc_smoke,          CRC32C of "123456789", each     0xE3069283         0xE3069283 in MM2S,   2c64909
 crc_random          direction                       (spec.)            MM2MM (both lanes)
                                                                        and S2MM
-lbuf_lend_switch    a channel made MM2MM while the  <= 16 cycles       4 cycles              544ab7e
+lbuf_lend_switch    a channel made MM2MM while the  <= 16 cycles       4 cycles              2c64909
                     sink stalls with lent slots     after its
                     held: its first copy AR         descriptor
                                                     (spec.)
@@ -292,7 +292,7 @@ lbuf_lend_switch    a channel made MM2MM while the  <= 16 cycles       4 cycles 
 - [4] Source lane 5 to destination lane 43, then lane 61 to 2.
 - [5] 64 KiB + 29 bytes from lane 37.
 - [6] MM2S, MM2MM, MM2S; the unregulated channel 101.7 % of the rest; the depth bound held
-  over every window (worst 0.9991 of it).
+  over every window (worst 1.0000 of it).
 - [7] rate_fill behind 64 KiB copies: 8.0000 (-0.000 %), the copy 108.5 % of its share;
   rate_fill_lane with copies of 8 bursts: 8.0010 (+0.013 %), 108.6 %.
 - [8] 1,024 beats in 1,024 cycles; 0.946 / 0.947 and 0.932 / 0.932; 1,024 beats in 1,024
@@ -301,10 +301,10 @@ lbuf_lend_switch    a channel made MM2MM while the  <= 16 cycles       4 cycles 
 In link-bringup the performance tests log their figures; `lat_class_lb` (4 cycles, target
 8), `lat_copy_preempt`, `lat_copy_stages`, `lbuf_lend_switch` and `rate_block` enforce
 theirs there too. Logged, not enforced: 64 KiB egress beside copies on three channels, 1,024
-beats in 1,228 cycles (perf_copy_egress, 544ab7e); sixteen copy descriptors back to back,
-0.936 / 0.937 (perf_copy, 544ab7e); a one-burst copy of a bulk channel posted while a 64 KiB
-fill of another channel writes gets its AW 26 cycles after its last R beat (perf_fill,
-3a0cdc7); link-bringup copy and fill 0.16 beats per cycle (544ab7e).
+beats in 1,228 cycles (perf_copy_egress); sixteen copy descriptors back to back, 0.936 /
+0.937 (perf_copy); a one-burst copy of a bulk channel posted while a 64 KiB fill of another
+channel writes gets its AW 26 cycles after its last R beat (perf_fill); link-bringup copy
+and fill 0.16 beats per cycle (all read from the same run).
 
 ## Sign-off figures
 
@@ -316,28 +316,28 @@ status page.
 ```
 Figure (make target)      chiplet-io                  link-bringup                    Target
 ------------------------  --------------------------  ------------------------------  --------------
-setup WNS, slow corner,   -681.1 ps, 22,845 failing   +219.8 ps (99ccff2, the gate    >= 0 ps (req.)
+setup WNS, slow corner,   -681.1 ps, 22,845 failing   +213.7 ps (dc12d37, the gate    >= 0 ps (req.)
 500 MHz (synth)           endpoints (87acb3a, the     netlist's synthesis; its reset
                           ECC and CRC32C RTL;         recovery, -26,531.8 ps on the
                           +96.2 ps on 974566d); no    unbuffered reset net before
                           chiplet-io synthesis of     placement, is not a figure)
                           the release RTL has
                           finished
-cells, macros (synth)     1,194,203, 55 (87acb3a)     265,180, 0 (99ccff2)
-paths under 300 ps        30,130 endpoints on         not reported for 10eeed5        pipelined or
-before placement (synth)  87acb3a; the failing pairs                                  listed with
+cells, macros (synth)     1,194,203, 55 (87acb3a)     262,665, 0 (dc12d37)
+paths under 300 ps        30,130 endpoints on         990 endpoints (dc12d37),        pipelined or
+before placement (synth)  87acb3a; the failing pairs  without a reason each           listed with
                           listed with causes and                                      reasons
                           proposed fixes, the others                                  (spec.)
                           without a reason each
 RTL lines (coverage,      99.9 %                      99.9 %                          90 % (req.)
-0fd8341)
+2c64909)
 RTL branches (coverage,   96.9 %                      98.7 %                          90 % (req.)
-0fd8341)
+2c64909)
 covergroup bins hit       870 of 870                  650 of 650                      all (req.)
-(coverage, 0fd8341)
+(coverage, 2c64909)
 proofs, bounded checks,   238 passed, 0 failed (both                                  all pass
 covers and bug runs       configurations)                                             (req.)
-(formal, 0fd8341)
+(formal, 2c64909)
 mutants (mutants, drawn                               30 run in link-bringup: 27      a survivor
 on 7a36fd9, run on                                    killed (2 by tests written for  gets a new
 ebfd15c and, the                                      them after they survived), 2    test or an eqy
@@ -366,13 +366,14 @@ layout, unit by unit                                  release RTL with the reset
                                                       ut_xfer_seq, ut_cpl,
                                                       ut_desc_fetch_store, ut_wr_eng
                                                       not laid out on this RTL
-netlist tests,                                        not passed on the netlist of    pass (req.)
-mixed3_random and                                     99ccff2 (its run stopped in
-lat_class_both seed 1                                 the bench build); both passed
-(gate)                                                on the netlist of 10eeed5
+netlist tests,                                        all three pass on the netlist   pass (req.)
+mixed3_random,                                        of dc12d37 (the release RTL;
+lat_class_both and                                    262,665 cells)
+perf_copy_stall seed 1
+(gate)
 netlist from X, control                               17 of 17 known, 0 X or Z in     all known
 outputs known after                                   425 samples from the reset on   (req.)
-reset (xstart)                                        (netlist of 99ccff2)
+reset (xstart)                                        (netlist of dc12d37)
 ```
 
 ## Known issues
@@ -387,13 +388,11 @@ reason; the page and section named hold the figures and details.
   setup and hold, on paths whose port budgets leave too little (Release status, Layout).
 - **Miss (req.)** Layout: 6 of 18 units have no layout on the release RTL, ut_dma_top's own
   cells are in no unit, and the assembled design is not timed (Release status, Layout).
-- **Miss (req.)** `make gate` has not passed on the release netlist (99ccff2): its run stopped
-  in the bench build; the last netlist that passed is 10eeed5's (Release status, Gate level).
 - **Miss (req.)** `make mutants` is not in CI and has not run as one command on the current
   RTL: it builds the bench once per fault (Mutation testing of the RTL, What was run).
 - **Miss (req.)** The two equivalent mutants are proved by SymbiYosys miters, not eqy or mcy:
   they are equivalent only under the neighbouring units' rules (Release status, Mutants).
-- **Miss (req.)** CI aims at half an hour: `.ci/run` of 0fd8341 took 108 minutes on a machine
+- **Miss (req.)** CI aims at half an hour: `.ci/run` of 2c64909 took 85 minutes on a machine
   shared with synthesis and layout runs (Release status, What was run).
 - **Miss (req.)** Egress TDATA does not start at flops: the ECC decoder follows the output
   register (87acb3a, before placement: at least +246.0 ps) (Release status, SEC-DED ECC).
