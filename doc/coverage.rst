@@ -252,8 +252,9 @@ Results
 Latest run
 ~~~~~~~~~~
 
-``make coverage`` in ``.ci/run`` on revision ``0fd8341`` (a fresh clone with an empty HOME;
-README, Build and test): the script exited 0, **both configurations meet every target**:
+``make coverage`` in ``.ci/run`` on revision ``2c64909``, the release RTL (a fresh clone with
+an empty HOME; README, Build and test), as on ``0fd8341`` before it: the script exited 0,
+**both configurations meet every target**:
 
 ==================  ===========  ===========  ===================
 Configuration       Lines        Branches     Covergroup bins hit

@@ -1619,9 +1619,9 @@ run recorded there with revision 9e88200, which names no assertion.
 What was run
 ------------
 
-Latest: ``make formal`` in ``.ci/run`` on revision ``0fd8341`` (a fresh clone with an empty
-HOME): ``formal: 238 passed, 0 failed``, 1,165 s of formal wall time (README, Build and
-test). The run record gives no figure per task or per bug. By the ``.sby`` files and the
+Latest: ``make formal`` in ``.ci/run`` on revision ``2c64909``, the release RTL (a fresh
+clone with an empty HOME): ``formal: 238 passed, 0 failed``, 429 s of formal wall time (on
+``0fd8341`` the same count in 1,165 s on a more loaded machine; README, Build and test). The run record gives no figure per task or per bug. By the ``.sby`` files and the
 bug table of ``scripts/formal.py`` of that revision, the script runs 77 tasks (every task
 listed in the sections above) and 161 deliberate-bug runs (bugs 1 to 71 in the tasks each
 names), 238 in all; ``rtl/``, ``dv/formal`` and ``scripts/formal.py`` are the same at the

@@ -57,10 +57,8 @@ and the revision on which it was read. Every performance test fails when its tar
 missed in chiplet-io; in link-bringup it logs its figures, except ``lat_class_lb``,
 ``lat_copy_preempt``, ``lat_copy_stages``, ``lbuf_lend_switch`` and ``rate_block``, which
 enforce theirs there too (the regulator's bounds of the specification are enforced in both
-configurations). The run of ``make test`` on ``0fd8341`` passed every one of them; the
-figures of ``perf_egress_phases`` and of ``lat_class_both``'s read side and copy samples
-were read from it, the others on the revisions the table names, not again on the release
-RTL.
+configurations). The run of ``make test`` in ``.ci/run`` of ``2c64909`` passed every one of
+them, and every figure of the table was read from its logs.
 
 What the figures do not show:
 
@@ -194,7 +192,7 @@ waived as equivalent by argument (``cpl-egr-hit-in-drain``).
 Formal
 ~~~~~~
 
-``make formal`` on ``0fd8341``: 238 passed, 0 failed, both configurations. The runs recorded
+``make formal`` in ``.ci/run`` of ``2c64909``: 238 passed, 0 failed, both configurations. The runs recorded
 on the Formal proofs of the control blocks page are of earlier revisions. What the proofs do
 not cover:
 
@@ -215,7 +213,7 @@ not cover:
 Coverage
 ~~~~~~~~
 
-``make coverage`` on ``0fd8341``: the figures above. The Results of the Coverage page are of
+``make coverage`` in ``.ci/run`` of ``2c64909``: the figures above. The Results of the Coverage page are of
 an earlier revision. Each configuration has a few excluded lines and branches and two
 excluded bins, each with its reason in ``dv/coverage/exclusions.list``; the unreachable
 ones rest on a reading of the RTL, not a proof.
@@ -414,7 +412,7 @@ in its section Gaps. Beside them:
   flops (FEA-19).
 - Not tested: the clamps of RING_SIZE, DIR and BATCH.SIZE (REG-13); the CTRL command
   precedence (FEA-26); the PROD_COUNT wrap at 2**17 (REG-07).
-- SEC-DED ECC. The tests pass in ``make test`` on ``0fd8341``: ``ecc_random`` (seeds 1 to
+- SEC-DED ECC. The tests pass in ``make test`` of ``2c64909``: ``ecc_random`` (seeds 1 to
   3), ``ecc_fatal``, ``ecc_every`` and ``ecc_saturate`` (``dv/tests/tests_eccdv.list``),
   ``ecc_rd``, ``ecc_regs``, ``ecc_cpl_xfer``, ``ecc_cpl_resp`` and ``ecc_wr`` in both
   configurations, and the ``ut_ecc`` unit bench. Not tested: double errors in data bits of

@@ -3284,12 +3284,10 @@ configuration and ``stop_cpl_writes`` in link-bringup; ``tests_fix.list`` 62,
 and ``tests_groups.list`` 2 each) and ``dv/unit/unit.list`` 68 unit runs;
 ``dv/known_issues.list`` lists none.
 
-Latest run of the suite: ``make test`` in ``.ci/run`` on revision 0fd8341 (a fresh clone
-with an empty HOME; README, Build and test): 631 passed, 0 failed, no known failure, that
-is every run of the lists above. The lists are the same at the current revision; the body
-of ``desc_rd_err_resume`` changed after 0fd8341 (its tighter retry window passes in both
-configurations on bd3bdd4, run alone; README). The records below are of earlier
-revisions.
+Latest run of the suite: ``make test`` in ``.ci/run`` on revision 2c64909, the release RTL
+(a fresh clone with an empty HOME; README, Build and test): 633 passed, 0 failed, no known
+failure, that is every run of the lists above (``drain_chain_break`` in both
+configurations included). The records below are of earlier revisions.
 
 Run for the fill tests (section Fill descriptors (FILL)), on the design of branch ``fill``
 at a347752 merged into the bench, with ``tb_top`` built once per configuration by
