@@ -1621,12 +1621,13 @@ What was run
 
 Latest: ``make formal`` in ``.ci/run`` on revision ``2c64909``, the release RTL (a fresh
 clone with an empty HOME): ``formal: 238 passed, 0 failed``, 429 s of formal wall time (on
-``0fd8341`` the same count in 1,165 s on a more loaded machine; README, Build and test). The run record gives no figure per task or per bug. By the ``.sby`` files and the
-bug table of ``scripts/formal.py`` of that revision, the script runs 77 tasks (every task
-listed in the sections above) and 161 deliberate-bug runs (bugs 1 to 71 in the tasks each
-names), 238 in all; ``rtl/``, ``dv/formal`` and ``scripts/formal.py`` are the same at the
-current revision. The per-task times in the sections above and in the paragraphs below are
-from the earlier runs they name.
+``0fd8341`` the same count in 1,165 s on a more loaded machine; README, Build and test). The
+run record gives no figure per task or per bug. By the ``.sby`` files and the bug table of
+``scripts/formal.py`` of that revision, the script runs 77 tasks (every task listed in the
+sections above) and 161 deliberate-bug runs (bugs 1 to 71 in the tasks each names), 238 in
+all; ``rtl/``, ``dv/formal`` and ``scripts/formal.py`` are the same at the current revision.
+The per-task times in the sections above and in the paragraphs below are from the earlier
+runs they name.
 
 Release 1.0: ``make formal`` (``python3 scripts/formal.py``, 8 tasks at a time from
 ``nproc``) as ``.ci/run`` runs it, on a fresh clone of revision ``ebfd15c``: 61 tasks

@@ -192,9 +192,9 @@ waived as equivalent by argument (``cpl-egr-hit-in-drain``).
 Formal
 ~~~~~~
 
-``make formal`` in ``.ci/run`` of ``2c64909``: 238 passed, 0 failed, both configurations. The runs recorded
-on the Formal proofs of the control blocks page are of earlier revisions. What the proofs do
-not cover:
+``make formal`` in ``.ci/run`` of ``2c64909``: 238 passed, 0 failed, both configurations.
+The runs recorded on the Formal proofs of the control blocks page are of earlier revisions.
+What the proofs do not cover:
 
 - The write engine's AW and W issue (``ut_wr_issue``) is proved by k-induction in both
   configurations on a contract model of its ECC FIFOs (data through, no ECC flags, injection
@@ -213,10 +213,10 @@ not cover:
 Coverage
 ~~~~~~~~
 
-``make coverage`` in ``.ci/run`` of ``2c64909``: the figures above. The Results of the Coverage page are of
-an earlier revision. Each configuration has a few excluded lines and branches and two
-excluded bins, each with its reason in ``dv/coverage/exclusions.list``; the unreachable
-ones rest on a reading of the RTL, not a proof.
+``make coverage`` in ``.ci/run`` of ``2c64909``: the figures above. The Results of the
+Coverage page are of an earlier revision. Each configuration has a few excluded lines and
+branches and two excluded bins, each with its reason in ``dv/coverage/exclusions.list``; the
+unreachable ones rest on a reading of the RTL, not a proof.
 
 The copy-lane preemption cover points (``ut_cov_lcp``, ``cg_lane_pre``), one per stage
 (landing-buffer copy read, packers, writers, write buffer, AW arbiter), are all hit in both
