@@ -6,9 +6,9 @@ the requirements' and of the specification's targets, with their figures and cau
 weak checks and the design limits; what is not tested. The project overview gives one
 line per issue in its section Known issues and points here for the details.
 
-The release RTL is ``rtl/`` as at revision ``2c64909`` (``dc12d37`` has the same ``rtl/``). A target is the
-requirements' figure unless it is marked as the specification's. Version 2.0 is not signed
-off: the misses below stand.
+The release RTL is ``rtl/`` as at revision ``2c64909`` (``dc12d37`` has the same ``rtl/``).
+A target is the requirements' figure unless it is marked as the specification's. Version 2.0
+is not signed off: the misses below stand.
 
 What was run
 ------------
@@ -35,11 +35,12 @@ Outside CI, each by its make target (details under Sign-off flows):
 =====================================  ==============================  =========================
 Target                                 Revision                        Result
 =====================================  ==============================  =========================
-``make synth CONFIG=chiplet-io``       CIOREV                          CIORES
+``make synth CONFIG=chiplet-io``       ``dc12d37``                     misses 500 MHz (-665.4 ps)
 ``make synth CONFIG=link-bringup``     ``dc12d37``                     meets 500 MHz
 ``make pnr-budgets``                   ``220bd12``                     6 unit ports on paths
                                                                        over the period
-``make pnr UNIT=<unit>``               ``7c6e64f``, ``2c64909``        PNRRES
+``make pnr UNIT=<unit>``               ``7c6e64f``, ``2c64909``        14 of 18 units laid out,
+                                                                       6 clean
 ``make gate``                          ``dc12d37``                     passed (3 tests)
 ``make xstart``                        ``dc12d37``                     passed
 ``make mutants``                       drawn on ``7a36fd9``, run on    27 killed, 2 proved
@@ -77,30 +78,27 @@ Sign-off flows
 Synthesis
 ~~~~~~~~~
 
-chiplet-io, ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io`` on ``87acb3a`` (the ECC and
-CRC32C RTL), slow corner before placement (ideal clocks, no wires): worst setup slack -681.1
-ps, total negative slack -5,533,247.6 ps, 22,845 failing endpoints, 30,130 endpoints under
-300 ps; 1,194,203 cells, 55 macros, 183,689.7 um2. The previous revision synthesized,
-``974566d`` (version 2.0 without the ECC and the CRC32C), met the clock (+96.2 ps).
+chiplet-io, ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io`` on ``dc12d37`` (the release
+RTL), slow corner before placement (ideal clocks, no wires): worst setup slack -665.4 ps,
+total negative slack -7,179,844.4 ps, 24,760 failing endpoints, 32,938 endpoints under 300
+ps; 1,206,459 cells, 55 macros, 185,060.6 um2. On ``87acb3a`` (the ECC and CRC32C RTL):
+-681.1 ps, 22,845 failing endpoints; ``974566d`` (version 2.0 without the ECC and the
+CRC32C) met the clock (+96.2 ps).
 
 - The worst path is inside a CRC32C engine's stage 1: a chain of about 45 XOR cells, 51
-  cells in all, where the engine synthesized alone had 20 cells and +819.5 ps.
-- The other failing pairs: the fetcher's offer into the store and the sequencer; the
-  completion response queues' ECC decode before the record select (missing by up to 545.4
-  ps); the ingress control decode into the CRC32C tag queues and engine; the sequencer's
-  write stage 1 and plans into the aligners; the landing buffer status; the W reader's
-  last-beat free into the write buffer's credits; the rate regulator's pay stage; the
-  assembly's byte count; the CRC32C tag queues' pops. The B-tracking ECC halt into the
-  channel controller meets (worst +33.2 ps); the egress TDATA decoder has at least +246.0 ps
-  (not among the 200 worst pairs).
+  cells in all (on ``87acb3a``), where the engine synthesized alone had 20 cells and +819.5
+  ps.
+- The other failing pairs: the fetcher's assembly context into the prefetch store and the
+  sequencer (down to -587.5 ps); the copy packer's output queue into the copy aligner, the
+  CRC32C tags and the sequencer's write plans (-562.8 ps); the completion queues' ECC slot
+  select into the completion writer (-473.8 ps); the sequencer's write plans into the write
+  aligner's CRC32C engine (-455.1 ps); on ``87acb3a`` also the ingress control decode into
+  the CRC32C tag queues, the landing buffer status, the W reader's last-beat free into the
+  write buffer's credits, the rate regulator's pay stage and the assembly's byte count.
 - Pairs whose RTL did not change lost slack too; that general loss is not analysed. The
   pairs from 0 to 300 ps have no reason written one by one.
-- The failing pairs, their causes as read in the RTL and the proposed RTL changes (none
-  made) are on the Synthesis and timing page, section Failing paths, chiplet-io.
-- The RTL changes after ``87acb3a`` (the packers' bank read requests, the fill and copy
-  interleave of the copy writers, the ECC cells' common body, the ingress CRC32C feed's
-  output register) and the release fixes are in no finished chiplet-io synthesis: no
-  synthesis of the release RTL in chiplet-io has finished.
+- The causes as read in the RTL and the proposed RTL changes (none made) are on the
+  Synthesis and timing page, section Failing paths, chiplet-io (of ``87acb3a``).
 - The latency copy lane's area, from a synthesis of its parts as their own tops on
   ``bf3ae55``: ``make synth CONFIG=chiplet-io UNIT=ut_pack PARAMS="COPY 1"`` (its packer)
   42,000 cells, 5,524.8 um2; ``make synth CONFIG=chiplet-io UNIT=ut_wr_align
@@ -126,27 +124,30 @@ of the period and a minimum of 0, and the register crossing's bus paths against 
 destination period; ``make synth`` and ``make pnr`` fail on a failed constraint check (the
 Synthesis and timing page, What was run).
 
-- Port budget table of ``be1fe48`` (every RTL change of the release but the egress packer's
-  read stream): longest path between units 2,108.4 ps, through ``ut_wr_eng``
-  ``wr_seq_plan_pop[1]``; 8 unit ports on paths longer than the period.
-- Laid out on ``99ccff2`` with that table, 11 of the 18 units: every net routed, 0 DRC,
-  recovery and removal clean in all. Clean at both corners (setup, hold, recovery,
-  removal): ``ut_egress``, ``ut_desc_fetch_walk``, ``ut_desc_fetch_ctx``, ``ut_sched``,
-  ``ut_ingress``, ``ut_rd_eng``.
-- WC setup misses on ``99ccff2``: ``ut_lbuf_pkt`` -22.1 ps (a path through the unit,
-  ``pop_lat`` to ``room_eg[1]``); ``ut_chan_ctl`` -2.9 ps (a flop output and its port
-  buffer); ``ut_lbuf_slots`` -29.5 ps (the head registers' outputs); ``ut_pack`` -156.0 ps
-  (BC -59.7 ps) from ``lbuf_pack_head`` to ``pack_lbuf_pop_valid``, a path through the unit
-  whose budgets come from the revision before the read-stream gate; ``ut_pack_COPY_1``
-  -171.8 ps (BC -78.3 ps) on the same path.
-- ``ut_regs``, laid out on ``3c3a0f7`` (the same RTL for this unit, the table of
-  ``20d9651``): WC setup -1.5 ps and hold -13.0 ps (BC 7.1 ps) on two of the write engine's
-  ECC event inputs, whose budgets leave no setup room for the hold repair.
-- No finished layout on the release RTL: ``ut_lbuf_banks``, ``ut_desc_fetch_asm``,
-  ``ut_xfer_seq``, ``ut_cpl``, ``ut_desc_fetch_store``, and ``ut_wr_eng``, which is past
-  40,000 cells and not yet split into its blocks. ``ut_dma_top`` itself holds cells in no
-  layout unit: the rate regulator, the fill generators and merges, the CRC32C tags and
-  ports.
+- Port budget table of ``220bd12`` (the release RTL but the prefetch store's chain-break
+  mend, which changes no port): longest path between units 2,110.6 ps, through the copy
+  packers' ``pack_egr_beat[26]``; 6 unit ports on paths longer than the period.
+- Laid out with that table (revisions ``7c6e64f`` and ``2c64909``), 14 of the 18 units:
+  every net routed, 0 DRC in all. Clean at both corners (setup, hold, recovery, removal):
+  ``ut_chan_ctl``, ``ut_sched``, ``ut_desc_fetch_ctx``, ``ut_egress``, ``ut_rd_eng``,
+  ``ut_desc_fetch_walk``.
+- Misses: WC setup ``ut_ingress`` -4.7 ps (a path through the unit), ``ut_pack`` -23.5 ps (a
+  path through the unit), ``ut_pack_COPY_1`` -62.9 ps (the output queue's read pointer to
+  ``pack_egr_beat``, on a path between units longer than the period), ``ut_lbuf_slots``
+  -29.5 ps (the head registers' outputs), ``ut_desc_fetch_asm`` -35.8 ps (a path through the
+  unit), ``ut_desc_fetch_store`` -201.6 ps and BC -152.1 ps (the bypass offer through the
+  unit, whose inputs have no timed budget: a window below zero); hold ``ut_regs`` -19.2 ps
+  WC, -11.8 ps BC (two of the write engine's ECC event inputs, *t* 0.97, no setup room for
+  the hold repair); removal ``ut_lbuf_pkt`` -5.6 ps WC, -5.1 ps BC (its reset input into
+  the packet-order FIFO pointers).
+- This is the second layout of the release: with the table of ``be1fe48`` on ``99ccff2``
+  (the same RTL but the store's mend) 11 units were laid out, 6 clean, and ``ut_pack`` missed
+  by -156.0 ps, ``ut_pack_COPY_1`` by -171.8 ps (budgets from before the read-stream gate).
+- Not laid out: ``ut_lbuf_banks`` (its router stopped twice by the machine's memory, at about
+  7 GB, beside other runs), ``ut_xfer_seq`` (stopped for memory), ``ut_cpl`` (not finished),
+  and ``ut_wr_eng``, which is past 40,000 cells and not split into its blocks.
+  ``ut_dma_top`` itself holds cells in no layout unit: the rate regulator, the fill
+  generators and merges, the CRC32C tags and ports.
 - The reset budget is tight: the budget synthesis drives every unit's reset pin from one
   unbuffered cell, so the rule gives ``rst_n`` *t* = 0.9313 in five units (137 ps for the
   unit's reset tree and recovery); those laid out pass.

@@ -111,6 +111,41 @@ the bank's address decode), +9,822.9 ps from ``clk`` to ``pclk``. ``ut_regs`` al
 synthesis: removal -42.8 ps on its 2,233 reset pins (the reset input at the clock edge, no
 buffer yet), not a layout figure; after layout it is +34.8 ps (below).
 
+Run on revision ``dc12d37`` (the release RTL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+chiplet-io: ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io NUM_CORES=2`` on revision
+``dc12d37`` (the RTL of ``2c64909``), on a machine shared with layouts, a gate-level build
+and a CI run: Yosys 2 hours 0 minutes (ABC's mapping 89 minutes of it), 5.34 GB peak. Slow
+corner before placement (ideal clocks, no wires): **WC setup worst slack -665.4 ps**, total
+negative slack -7,179,844.4 ps, 24,760 failing endpoints, 32,938 endpoints under 300 ps;
+1,206,459 cells (55 macros), 185,060.6 um2. WC recovery -145,017.4 ps on the core reset net
+(one unbuffered driver for its 24,098 reset pins before placement, not a layout figure), WC
+removal +63.6 ps. The constraint checks (port hold budget, reset release timed, the
+crossing bounded from ``pclk`` to ``clk``, worst +1,406.1 ps) pass. The 200 worst pairs
+fall in the classes that the run of ``87acb3a`` below analyses, with their proposed RTL
+changes (none made):
+
+- a CRC32C engine's stage 1 (``g_crc[0].u_crc_port.u_crc32c`` ``data_q0`` to ``q_all``):
+  -665.4 ps (-681.1 ps on ``87acb3a``);
+- the fetcher's assembly context (``u_fetch.u_asm.cmp_ctx``) into the prefetch store's RAM
+  write data, the sequencer's context views and the scheduler's grant: down to -587.5 ps;
+- the copy packer's output-queue read pointer (``u_pack_cp.u_outq.rd_ptr_q``) into the copy
+  aligner's plan count, the CRC32C tag table and the sequencer's write plans: down to
+  -562.8 ps (the same pair misses in the layout of ``ut_pack_COPY_1``, Layout, Results);
+- the completion queues' ECC slot select (``u_cpl.g_chan[*].u_chan.chan_ecc_slot``) into
+  the completion writer and the transfer RAM's read address: down to -473.8 ps;
+- the sequencer's write plans into the write aligner's CRC32C engine: down to -455.1 ps.
+
+The report of this run finished its check of the crossing from ``clk`` to ``pclk`` after
+these figures were read; ``make synth`` fails on a failed check, and its exit status is
+recorded with the run (Release status).
+
+link-bringup: the netlist of ``make gate`` and ``make xstart`` (the Yosys step of ``make
+synth CONFIG=link-bringup`` on ``dc12d37``, 14 minutes, 2.31 GB): 262,665 cells, no macro,
+WC setup worst slack +213.7 ps (990 endpoints under 300 ps), WC recovery -26,531.8 ps on
+the unbuffered core reset net, WC removal +63.6 ps; every constraint check passes.
+
 Run on revision ``87acb3a`` (the ECC and CRC32C RTL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1756,132 +1791,122 @@ are false paths.
 Results
 ~~~~~~~
 
-On the release RTL (the egress drain close, the fetcher's read-error retry, the egress
-packer's read stream; the RTL of ``0fd8341``), the constraints of this page and the port
-budget table of ``be1fe48`` (``make pnr-budgets NUM_CORES=2``: that revision has every RTL
-change of the release but the egress packer's read stream in ``ut_pack_issue`` and the
-head's ``wbeats`` of ``ut_lbuf_slots``; longest path between units 2,108.4 ps through
-``u_wr`` ``wr_seq_plan_pop[1]``, 8 unit ports on paths over the period): ``make pnr
-UNIT=<unit> NUM_CORES=2`` on revision ``99ccff2`` (that RTL with that table), at most three
-layouts at a time beside a chiplet-io synthesis and test runs on a shared machine; the
-tables are the output of ``python3 scripts/pnr_table.py`` with the units named:
+On the release RTL, the constraints of this page and the committed port budget table (that
+of ``220bd12``, Port budgets above): ``make pnr UNIT=<unit> NUM_CORES=2`` on revision
+``7c6e64f`` (the release RTL but the prefetch store's chain-break mend, which lies inside
+``ut_desc_fetch_store`` alone) or ``2c64909`` (the release RTL; ``ut_desc_fetch_store`` was
+laid out on it), up to three layouts at a time beside a chiplet-io synthesis, a gate-level
+build and a CI run on a shared 8-core machine, so the run times are upper figures. The
+tables are the output of ``python3 scripts/pnr_table.py`` with the units named (worst slack
+/ total negative slack in ps; for recovery and removal the number of timed endpoints):
 
-======================  =============  ==============  ==========  ===  ======  ========  ======  ===========
-Unit                    Cells (synth)  Cells (layout)  Area (um2)  DRC  Routed  Run time  Memory  Revision
-======================  =============  ==============  ==========  ===  ======  ========  ======  ===========
-``ut_egress``           1,955          2,077           284.4       0    yes     12 min    1.6 GB  ``99ccff2``
-``ut_desc_fetch_walk``  2,461          2,880           356.8       0    yes     16 min    1.7 GB  ``99ccff2``
-``ut_lbuf_pkt``         1,796          2,007           251.2       0    yes     12 min    1.5 GB  ``99ccff2``
-``ut_lbuf_slots``       10,132         10,372          1,267.8     0    yes     54 min    3.6 GB  ``99ccff2``
-``ut_pack``             7,069          7,076           1,027.8     0    yes     34 min    2.9 GB  ``99ccff2``
-``ut_pack_COPY_1``      7,097          7,184           1,036.1     0    yes     30 min    2.9 GB  ``99ccff2``
-``ut_chan_ctl``         228            323             34.5        0    yes     5 min     1.2 GB  ``99ccff2``
-``ut_desc_fetch_ctx``   40             66              8.0         0    yes     3 min     0.9 GB  ``99ccff2``
-``ut_sched``            604            703             78.8        0    yes     6 min     1.2 GB  ``99ccff2``
-``ut_ingress``          1,840          1,974           276.5       0    yes     13 min    1.7 GB  ``99ccff2``
-``ut_rd_eng``           2,663          3,019           409.7       0    yes     17 min    1.8 GB  ``99ccff2``
-======================  =============  ==============  ==========  ===  ======  ========  ======  ===========
+=======================  =============  ==============  ==========  ===  ======  ========  ======  ===========
+Unit                     Cells (synth)  Cells (layout)  Area (um2)  DRC  Routed  Run time  Memory  Revision
+=======================  =============  ==============  ==========  ===  ======  ========  ======  ===========
+``ut_chan_ctl``          228            323             34.5        0    yes     3 min     1.2 GB  ``7c6e64f``
+``ut_sched``             604            703             78.8        0    yes     4 min     1.2 GB  ``2c64909``
+``ut_desc_fetch_ctx``    40             66              8.0         0    yes     2 min     0.9 GB  ``2c64909``
+``ut_egress``            1,955          2,080           283.9       0    yes     9 min     1.6 GB  ``2c64909``
+``ut_rd_eng``            2,663          3,013           408.8       0    yes     13 min    1.8 GB  ``2c64909``
+``ut_desc_fetch_walk``   2,461          2,880           356.8       0    yes     9 min     1.7 GB  ``2c64909``
+``ut_ingress``           1,840          1,977           276.8       0    yes     10 min    1.6 GB  ``2c64909``
+``ut_lbuf_pkt``          1,796          1,978           248.8       0    yes     6 min     1.5 GB  ``7c6e64f``
+``ut_pack``              7,069          7,076           1,026.4     0    yes     25 min    3.3 GB  ``7c6e64f``
+``ut_pack_COPY_1``       7,097          7,160           1,036.2     0    yes     23 min    2.8 GB  ``7c6e64f``
+``ut_lbuf_slots``        10,132         10,403          1,269.3     0    yes     29 min    3.6 GB  ``7c6e64f``
+``ut_regs``              16,736         20,002          2,602.1     0    yes     59 min    6.0 GB  ``7c6e64f``
+``ut_desc_fetch_store``  21,729         22,112          3,166.4     0    yes     67 min    7.1 GB  ``2c64909``
+``ut_desc_fetch_asm``    26,423         25,991          3,334.6     0    yes     58 min    7.3 GB  ``7c6e64f``
+=======================  =============  ==============  ==========  ===  ======  ========  ======  ===========
 
-======================  ===============  =============  ===========  ===========
-Unit                    WC setup         BC setup       WC hold      BC hold
-======================  ===============  =============  ===========  ===========
-``ut_egress``           +98.4 / 0.0      +171.5 / 0.0   +38.7 / 0.0  +17.4 / 0.0
-``ut_desc_fetch_walk``  +107.4 / 0.0     +172.4 / 0.0   +41.2 / 0.0  +19.6 / 0.0
-``ut_lbuf_pkt``         -22.1 / -22.1    +94.0 / 0.0    +68.6 / 0.0  +32.2 / 0.0
-``ut_lbuf_slots``       -29.5 / -538.9   +42.1 / 0.0    +17.7 / 0.0  +9.2 / 0.0
-``ut_pack``             -156.0 / -286.2  -59.7 / -59.7  +17.7 / 0.0  +9.2 / 0.0
-``ut_pack_COPY_1``      -171.8 / -359.5  -78.3 / -78.3  +17.8 / 0.0  +9.2 / 0.0
-``ut_chan_ctl``         -2.9 / -3.1      +69.8 / 0.0    +52.4 / 0.0  +24.4 / 0.0
-``ut_desc_fetch_ctx``   +26.9 / 0.0      +101.3 / 0.0   +35.4 / 0.0  +19.6 / 0.0
-``ut_sched``            +57.3 / 0.0      +129.4 / 0.0   +62.3 / 0.0  +28.3 / 0.0
-``ut_ingress``          +29.0 / 0.0      +106.1 / 0.0   +46.9 / 0.0  +20.0 / 0.0
-``ut_rd_eng``           +18.2 / 0.0      +32.0 / 0.0    +15.2 / 0.0  +8.1 / 0.0
-======================  ===============  =============  ===========  ===========
+=======================  ===============  ===============  =============  =============
+Unit                     WC setup         BC setup         WC hold        BC hold
+=======================  ===============  ===============  =============  =============
+``ut_chan_ctl``          +7.4 / 0.0       +82.2 / 0.0      +52.4 / 0.0    +24.4 / 0.0
+``ut_sched``             +75.0 / 0.0      +147.0 / 0.0     +61.7 / 0.0    +27.7 / 0.0
+``ut_desc_fetch_ctx``    +26.9 / 0.0      +101.3 / 0.0     +35.4 / 0.0    +19.6 / 0.0
+``ut_egress``            +97.6 / 0.0      +171.0 / 0.0     +41.2 / 0.0    +19.2 / 0.0
+``ut_rd_eng``            +13.0 / 0.0      +28.8 / 0.0      +15.2 / 0.0    +8.1 / 0.0
+``ut_desc_fetch_walk``   +107.4 / 0.0     +172.4 / 0.0     +41.2 / 0.0    +19.6 / 0.0
+``ut_ingress``           -4.7 / -4.7      +67.9 / 0.0      +47.3 / 0.0    +19.3 / 0.0
+``ut_lbuf_pkt``          +17.9 / 0.0      +100.7 / 0.0     +64.6 / 0.0    +28.9 / 0.0
+``ut_pack``              -23.5 / -38.8    +52.8 / 0.0      +17.7 / 0.0    +9.2 / 0.0
+``ut_pack_COPY_1``       -62.9 / -161.4   +35.0 / 0.0      +17.7 / 0.0    +9.2 / 0.0
+``ut_lbuf_slots``        -29.5 / -776.4   +41.5 / 0.0      +17.6 / 0.0    +9.2 / 0.0
+``ut_regs``              +1.6 / 0.0       +28.9 / 0.0      -19.2 / -36.3  -11.8 / -21.5
+``ut_desc_fetch_store``  -201.6 / -571.9  -152.1 / -152.1  +38.8 / 0.0    +13.9 / 0.0
+``ut_desc_fetch_asm``    -35.8 / -82.9    +98.6 / 0.0      +60.4 / 0.0    +25.5 / 0.0
+=======================  ===============  ===============  =============  =============
 
-======================  ==================  ==================  =================  =================
-Unit                    WC recovery         BC recovery         WC removal         BC removal
-======================  ==================  ==================  =================  =================
-``ut_egress``           +57.2 / 0.0 (11)    +100.4 / 0.0 (11)   +42.0 / 0.0 (11)   +19.0 / 0.0 (11)
-``ut_desc_fetch_walk``  +265.0 / 0.0 (167)  +366.7 / 0.0 (167)  +36.8 / 0.0 (167)  +20.1 / 0.0 (167)
-``ut_lbuf_pkt``         +32.4 / 0.0 (159)   +88.7 / 0.0 (159)   +33.7 / 0.0 (159)  +13.6 / 0.0 (159)
-``ut_lbuf_slots``       +238.4 / 0.0 (455)  +346.4 / 0.0 (455)  +40.1 / 0.0 (455)  +25.0 / 0.0 (455)
-``ut_pack``             +222.5 / 0.0 (80)   +348.2 / 0.0 (80)   +47.7 / 0.0 (80)   +22.7 / 0.0 (80)
-``ut_pack_COPY_1``      +229.7 / 0.0 (84)   +351.9 / 0.0 (84)   +55.1 / 0.0 (84)   +25.8 / 0.0 (84)
-``ut_chan_ctl``         +81.0 / 0.0 (22)    +114.5 / 0.0 (22)   +10.1 / 0.0 (22)   +1.7 / 0.0 (22)
-``ut_desc_fetch_ctx``   +55.0 / 0.0 (7)     +96.2 / 0.0 (7)     +57.3 / 0.0 (7)    +25.8 / 0.0 (7)
-``ut_sched``            +304.0 / 0.0 (39)   +392.0 / 0.0 (39)   +38.0 / 0.0 (39)   +18.8 / 0.0 (39)
-``ut_ingress``          +306.4 / 0.0 (17)   +397.2 / 0.0 (17)   +33.9 / 0.0 (17)   +19.1 / 0.0 (17)
-``ut_rd_eng``           +285.9 / 0.0 (68)   +387.5 / 0.0 (68)   +53.4 / 0.0 (68)   +27.6 / 0.0 (68)
-======================  ==================  ==================  =================  =================
+=======================  ====================  ====================  ===================  ===================
+Unit                     WC recovery           BC recovery           WC removal           BC removal
+=======================  ====================  ====================  ===================  ===================
+``ut_chan_ctl``          +81.0 / 0.0 (22)      +114.5 / 0.0 (22)     +10.1 / 0.0 (22)     +1.7 / 0.0 (22)
+``ut_sched``             +301.6 / 0.0 (39)     +391.5 / 0.0 (39)     +38.7 / 0.0 (39)     +19.5 / 0.0 (39)
+``ut_desc_fetch_ctx``    +55.0 / 0.0 (7)       +96.2 / 0.0 (7)       +57.3 / 0.0 (7)      +25.8 / 0.0 (7)
+``ut_egress``            +59.7 / 0.0 (11)      +101.7 / 0.0 (11)     +38.5 / 0.0 (11)     +17.1 / 0.0 (11)
+``ut_rd_eng``            +285.2 / 0.0 (68)     +386.9 / 0.0 (68)     +48.8 / 0.0 (68)     +25.0 / 0.0 (68)
+``ut_desc_fetch_walk``   +265.0 / 0.0 (167)    +366.7 / 0.0 (167)    +36.8 / 0.0 (167)    +20.1 / 0.0 (167)
+``ut_ingress``           +302.0 / 0.0 (17)     +396.8 / 0.0 (17)     +43.8 / 0.0 (17)     +20.8 / 0.0 (17)
+``ut_lbuf_pkt``          +37.3 / 0.0 (159)     +82.0 / 0.0 (159)     -5.6 / -12.9 (159)   -5.1 / -8.1 (159)
+``ut_pack``              +268.9 / 0.0 (80)     +371.9 / 0.0 (80)     +38.3 / 0.0 (80)     +17.3 / 0.0 (80)
+``ut_pack_COPY_1``       +233.1 / 0.0 (84)     +358.0 / 0.0 (84)     +41.6 / 0.0 (84)     +18.3 / 0.0 (84)
+``ut_lbuf_slots``        +216.1 / 0.0 (455)    +344.3 / 0.0 (455)    +44.3 / 0.0 (455)    +23.0 / 0.0 (455)
+``ut_regs``              +120.9 / 0.0 (2,233)  +273.9 / 0.0 (2,233)  +49.2 / 0.0 (2,233)  +27.7 / 0.0 (2,233)
+``ut_desc_fetch_store``  +242.1 / 0.0 (102)    +369.2 / 0.0 (102)    +62.1 / 0.0 (102)    +31.6 / 0.0 (102)
+``ut_desc_fetch_asm``    +39.9 / 0.0 (14)      +76.3 / 0.0 (14)      +47.3 / 0.0 (14)     +26.4 / 0.0 (14)
+=======================  ====================  ====================  ===================  ===================
 
 - Clean (every net routed, 0 DRC, no negative slack of setup, hold, recovery or removal at
-  either corner, every constraint check passing): ``ut_egress``, ``ut_desc_fetch_walk``,
-  ``ut_desc_fetch_ctx``, ``ut_sched``, ``ut_ingress``, ``ut_rd_eng``.
-- ``ut_lbuf_pkt``: WC setup -22.1 ps on one endpoint, ``pop_lat`` to ``room_eg[1]`` (a path
-  through the unit, input to output, 12 cells deep); clean on the table of ``87acb3a``.
-- ``ut_chan_ctl``: WC setup -2.9 ps on ``ctl_all_cmd[2]`` (a flop output to its port, the
-  output port buffer over the budget); +6.6 ps on the table of ``87acb3a``.
-- ``ut_lbuf_slots``: WC setup -29.5 ps, 40 failing endpoints, all flop outputs of the head
-  registers to the ``head`` port (the same cause as on the table of ``87acb3a``, -29.2 ps).
-- ``ut_pack`` (the egress packer, whose read stream gate is new in this RTL): WC setup
-  -156.0 ps and BC setup -59.7 ps, from the input ``lbuf_pack_head[15]`` to the output
-  ``pack_lbuf_pop_valid``, a path through the unit whose two budgets the table gives from a
-  revision without the gate.
-- ``ut_pack_COPY_1`` (the copy packers, one layout for both): WC setup -171.8 ps and BC
-  -78.3 ps on the same path, ``lbuf_pack_head[15]`` to ``pack_lbuf_pop_valid``, and up to
-  -73.4 ps into ``pack_lbuf_chan`` (the merge of its two instances' budgets, as before).
-- Recovery and removal are clean in every unit laid out: the worst recovery is
-  ``ut_lbuf_pkt`` WC +32.4 ps, the worst removal ``ut_chan_ctl`` BC +1.7 ps.
-- ``ut_regs`` is laid out on ``3c3a0f7`` (below): its RTL is that of the release (only its
-  header comment changed since), its table that of ``20d9651``.
-- Not laid out on this RTL: ``ut_lbuf_banks`` and ``ut_desc_fetch_asm`` (in detailed routing
-  when these results were written), ``ut_xfer_seq`` (started, stopped for the machine's
-  memory), ``ut_cpl``,
-  ``ut_desc_fetch_store`` and ``ut_wr_eng`` (not started: the time of the run, and
-  ``ut_wr_eng`` past 40,000 cells, not split).
-
-On the constraints of this page and the port budget table of ``20d9651`` (the reset inputs
-budgeted and timed, the crossing bounded): ``make pnr UNIT=<unit> NUM_CORES=2`` on revision
-``3c3a0f7``, one layout at a time; the tables are the output of ``python3
-scripts/pnr_table.py ut_desc_fetch_ctx ut_regs`` (worst slack / total negative slack in ps,
-and for recovery and removal the number of timed endpoints):
-
-=====================  =============  ==============  ==========  ===  ======  ========  ======  ===========
-Unit                   Cells (synth)  Cells (layout)  Area (um2)  DRC  Routed  Run time  Memory  Revision
-=====================  =============  ==============  ==========  ===  ======  ========  ======  ===========
-``ut_desc_fetch_ctx``  40             66              8.0         0    yes     3 min     0.9 GB  ``3c3a0f7``
-``ut_regs``            16,736         19,887          2,595.4     0    yes     101 min   6.0 GB  ``3c3a0f7``
-=====================  =============  ==============  ==========  ===  ======  ========  ======  ===========
-
-=====================  ===========  ============  =============  ============
-Unit                   WC setup     BC setup      WC hold        BC hold
-=====================  ===========  ============  =============  ============
-``ut_desc_fetch_ctx``  +26.9 / 0.0  +101.3 / 0.0  +35.4 / 0.0    +19.6 / 0.0
-``ut_regs``            -1.5 / -1.5  +27.1 / 0.0   -13.0 / -25.9  -7.1 / -14.2
-=====================  ===========  ============  =============  ============
-
-=====================  ====================  ====================  ===================  ===================
-Unit                   WC recovery           BC recovery           WC removal           BC removal
-=====================  ====================  ====================  ===================  ===================
-``ut_desc_fetch_ctx``  +55.0 / 0.0 (7)       +96.2 / 0.0 (7)       +57.3 / 0.0 (7)      +25.8 / 0.0 (7)
-``ut_regs``            +103.3 / 0.0 (2,233)  +271.8 / 0.0 (2,233)  +34.8 / 0.0 (2,233)  +19.6 / 0.0 (2,233)
-=====================  ====================  ====================  ===================  ===================
-
-- ``ut_desc_fetch_ctx``: clean. Its ``rst_n`` has *t* = 0.9313 (input delay 1,862.6 ps);
-  the worst recovery path is the input, three hold buffers that the flow's hold repair put
-  on it for removal, and a fanout of 7 (+55.0 ps WC).
-- ``ut_regs``: every net routed, 0 DRC, recovery and removal clean at both corners (worst
-  recovery from ``rst_n``, *t* 0.7634, into ``u_bank.u_grp.log_index_q[19]``; worst removal
-  from ``rst_n`` at WC and from ``presetn`` into the acknowledge synchronizer at BC), every
-  constraint check passing, the crossing at +1,449.6 ps (``pclk`` to ``clk``) and +9,801.2
-  ps (``clk`` to ``pclk``) against its bound. It fails ``make pnr`` on one pair of inputs:
-  ``all_regs_ecc_evt[204]`` and ``[205]`` (the write engine's ECC events, *t* 0.9700 and
-  0.9687: the write engine's logic before its output takes most of the period) through one
-  input buffer into ``u_bank.u_ecc.ev_halt_chan_s1[7]`` and ``ev_halt_s1[7]``: WC setup
-  -1.5 ps, and WC hold -13.0 ps (BC -7.1 ps) against the minimum input delay of 0 from the
-  reference flop, whose clock arrives 8.5 ps before the capturing flop's. The hold repair
-  cannot add delay on a path without setup slack. The budgets of these two pins are those
-  of the earlier table as well (0.9688); ``ut_regs`` had not been laid out before.
+  either corner, every constraint check passing): ``ut_chan_ctl``, ``ut_sched``,
+  ``ut_desc_fetch_ctx``, ``ut_egress``, ``ut_rd_eng``, ``ut_desc_fetch_walk``.
+- Every unit laid out has every net routed and 0 DRC; the misses below are slack misses.
+- ``ut_ingress``: WC setup -4.7 ps on one endpoint, ``wr_ingr_desc[1]`` (*t* 0.40) to
+  ``ingr_wr_valid`` (*t* 0.47), a path through the unit 6 cells deep (+29.0 ps on the table
+  of ``be1fe48``).
+- ``ut_lbuf_pkt``: setup and hold met (WC setup +17.9 ps; -22.1 ps on the table of
+  ``be1fe48``), but WC removal -5.6 ps and BC removal -5.1 ps on 6 endpoints: ``rst_n``
+  (minimum input delay 0) through its input buffer (fanout 29) into the packet-order FIFO
+  pointers, against a capturing clock 8.7 ps later than the reference flop's and a library
+  removal time of 44.1 ps. The flow's hold repair does not repair these removal paths (the
+  layout on the table of ``be1fe48`` had removal +33.7 ps with the same RTL).
+- ``ut_pack`` (the egress packer): WC setup -23.5 ps on 2 endpoints, from the input
+  ``seq_pack_idle[1]`` (*t* 0.16) to the output ``pack_lbuf_pkt_pop``, a path through the
+  unit 8 cells deep. On the table of ``be1fe48``, which predates the read-stream gate, it
+  missed by -156.0 ps on ``lbuf_pack_head`` to ``pack_lbuf_pop_valid``; that path meets now.
+- ``ut_pack_COPY_1`` (the copy packers, one layout for both): WC setup -62.9 ps on 3
+  endpoints, from the output queue's read pointer ``u_outq.rd_ptr_q[1]`` to
+  ``pack_egr_beat[26]`` and ``pack_egr_valid`` (-50.2 ps), and ``lbuf_pack_rd_bank[0]`` to
+  ``pack_lbuf_pop_valid`` (-48.4 ps); -171.8 ps on the table of ``be1fe48``.
+  ``pack_egr_beat[26]`` is on the longest path between units (2,110.6 ps with the reserves,
+  over the period), so no split of the budgets meets it: it needs an RTL change (the same
+  pair misses in the chiplet-io synthesis, from ``u_pack_cp.u_outq.rd_ptr_q`` into the copy
+  aligner's plan count, -562.8 ps).
+- ``ut_lbuf_slots``: WC setup -29.5 ps, 46 failing endpoints, the head registers' flop
+  outputs to the ``head`` port (the same on the tables of ``be1fe48`` and ``87acb3a``): the
+  output budget leaves less than the flop, its output buffer and the wire to the pin.
+- ``ut_regs``: WC setup +1.6 ps, but WC hold -19.2 ps and BC hold -11.8 ps on
+  ``all_regs_ecc_evt[204]`` and ``[205]`` (the write engine's ECC halt events, *t* 0.9703:
+  the write engine's logic before its output takes most of the period) through one input
+  buffer into ``u_bank.u_ecc.ev_halt_chan_s1[7]`` and ``ev_halt_s1[7]``: the hold repair
+  cannot add delay where the setup slack is 1.6 ps (on the table of ``20d9651``: -1.5 ps
+  setup, -13.0 ps hold). Recovery and removal clean (2,233 timed endpoints), the crossing
+  within its bound.
+- ``ut_desc_fetch_store``: WC setup -201.6 ps (BC -152.1 ps) on 30 endpoints, from
+  ``asm_store_desc`` to ``fetch_seq_desc`` (the bypass offer, a path through the unit 5
+  cells deep): those input bits have no timed path across the boundary in the budget
+  synthesis, so the table gives them the top level's port delay (*t* 0.30), while their
+  outputs are timed (*t* 0.25): a window below zero, which no layout meets. First layout
+  of this unit (its router was stopped by the machine's memory twice before).
+- ``ut_desc_fetch_asm``: WC setup -35.8 ps on 3 endpoints, from ``regs_all_cfg[313]``
+  (*t* 0.12) to ``asm_desc[0]``, a path through the unit 9 cells deep. First layout of this
+  unit.
+- Not laid out: ``ut_lbuf_banks`` (its router was stopped by the machine's memory twice, at
+  about 7 GB, beside other runs), ``ut_xfer_seq`` (stopped for memory; laid out on
+  ``52db2da``, below), ``ut_cpl`` (not finished when these results were written) and
+  ``ut_wr_eng`` (past 40,000 cells, not split into its blocks; not started).
+  ``ut_dma_top``'s own cells are in no layout unit, and the assembled design is not timed
+  after layout.
 
 The layouts below were run on the constraints before this page's (a unit's reset input a
 false path, so no recovery or removal check was timed in them, and the crossing untimed).

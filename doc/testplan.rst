@@ -501,6 +501,15 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              from B's data beats); B's data beats, then one
                                              null beat with TID B, no beat of A; STOPPED, no
                                              record, no read outstanding
+``drain_chain_break``      1      400,000    (``tests_fix.list``) a chain broken by
+                                             CHAIN_TIMEOUT (and one by CHAIN_LENGTH, and one
+                                             drained from ERROR) whose EOP descriptor is in
+                                             the prefetch store when the channel is drained:
+                                             after RUN the next packet completes OK with all
+                                             its bytes on the egress stream; the control
+                                             case drains before the EOP descriptor is
+                                             fetched, and that one completes with
+                                             CHAIN_TIMEOUT
 ``desc_rd_err_resume``     1      400,000    (``tests_fix.list``) SLVERR, then DECERR, on
                                              slot 1 of four posted descriptors with one
                                              doorbell: CONT_ON_ERR 0: ERROR, STOPPED, ERR_LOG
@@ -575,8 +584,8 @@ another list: ``reset_idle_random`` and the rows marked ``tests_fix.list`` are i
 ``stop_cpl_writes`` in ``dv/tests/tests.list`` and the rows marked ``tests_signoff.list``
 in ``dv/tests/tests_signoff.list``.
 
-``drain_first_beat``, ``desc_rd_err_resume``, ``wr_lat_ahead_s2mm`` (seeds 1 to 3),
-``perf_egress_phases`` and ``reset_idle_random`` (seeds 1 to 24; chiplet-io also 36 and
+``drain_first_beat``, ``drain_chain_break``, ``desc_rd_err_resume``, ``wr_lat_ahead_s2mm``
+(seeds 1 to 3), ``perf_egress_phases`` and ``reset_idle_random`` (seeds 1 to 24; chiplet-io also 36 and
 56) are listed in ``dv/tests/tests_fix.list`` (both configurations).
 
 Unit benches (``dv/unit/unit.list``): the ten common cells and ``ut_ecc`` on seeds 1 and 2
@@ -988,8 +997,11 @@ Descriptor fetcher
       other test writes CHAIN_TIMEOUT = 0 (timeout off). The expected records are the
       model's with the code and the byte count replaced by the test.
    :Status: top level for one held chain of two descriptors with CONT_ON_ERR set, and for
-      error-halt on CHAIN_TIMEOUT (``err_halt_codes`` (1)). Not tested: a timeout while other
-      channels fetch.
+      error-halt on CHAIN_TIMEOUT (``err_halt_codes`` (1)). A drain that consumes a broken
+      chain's EOP descriptor ends the break, one that drops none keeps it:
+      ``drain_chain_break`` (1), CHAIN_TIMEOUT, CHAIN_LENGTH and a drain from ERROR, with
+      the checker assertions ``a_flush_eop_ends_break`` and ``a_drain_keeps_break`` of
+      ``ut_desc_fetch_store_chk``. Not tested: a timeout while other channels fetch.
 
 ``FEA-09``
    :Item: Chain longer than the prefetch depth completes with CHAIN_LENGTH

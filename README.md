@@ -316,19 +316,18 @@ status page.
 ```
 Figure (make target)      chiplet-io                  link-bringup                    Target
 ------------------------  --------------------------  ------------------------------  --------------
-setup WNS, slow corner,   -681.1 ps, 22,845 failing   +213.7 ps (dc12d37, the gate    >= 0 ps (req.)
-500 MHz (synth)           endpoints (87acb3a, the     netlist's synthesis; its reset
-                          ECC and CRC32C RTL;         recovery, -26,531.8 ps on the
-                          +96.2 ps on 974566d); no    unbuffered reset net before
-                          chiplet-io synthesis of     placement, is not a figure)
-                          the release RTL has
-                          finished
-cells, macros (synth)     1,194,203, 55 (87acb3a)     262,665, 0 (dc12d37)
-paths under 300 ps        30,130 endpoints on         990 endpoints (dc12d37),        pipelined or
-before placement (synth)  87acb3a; the failing pairs  without a reason each           listed with
-                          listed with causes and                                      reasons
-                          proposed fixes, the others                                  (spec.)
-                          without a reason each
+setup WNS, slow corner,   -665.4 ps, 24,760 failing   +213.7 ps (dc12d37, the gate    >= 0 ps (req.)
+500 MHz (synth)           endpoints (dc12d37, the     netlist's synthesis; its reset
+                          release RTL; -681.1 ps on   recovery, -26,531.8 ps on the
+                          87acb3a, +96.2 ps on        unbuffered reset net before
+                          974566d)                    placement, is not a figure)
+cells, macros (synth)     1,206,459, 55 (dc12d37)     262,665, 0 (dc12d37)
+paths under 300 ps        32,938 endpoints on         990 endpoints (dc12d37),        pipelined or
+before placement (synth)  dc12d37; the failing pairs  without a reason each           listed with
+                          of 87acb3a listed with                                      reasons
+                          causes and proposed fixes,                                  (spec.)
+                          the others without a reason
+                          each
 RTL lines (coverage,      99.9 %                      99.9 %                          90 % (req.)
 2c64909)
 RTL branches (coverage,   96.9 %                      98.7 %                          90 % (req.)
@@ -344,28 +343,23 @@ ebfd15c and, the                                      them after they survived),
 survivors, on 4498bdb;                                proved equivalent by miters     or mcy proof;
 mutants-eqv)                                          (SymbiYosys, not eqy or mcy),   at most 2
                                                       1 waived                        waived (req.)
-layout, unit by unit                                  release RTL with the reset      18 clean
-(pnr)                                                 inputs and the crossing timed   (req.)
-                                                      (99ccff2, port budgets of
-                                                      be1fe48): 11 of 18 units laid
-                                                      out, all routed with 0 DRC and
-                                                      recovery and removal clean, 6
-                                                      clean (ut_egress,
-                                                      ut_desc_fetch_walk,
-                                                      ut_desc_fetch_ctx, ut_sched,
-                                                      ut_ingress, ut_rd_eng); WC
-                                                      setup misses: ut_lbuf_pkt
-                                                      -22.1 ps, ut_chan_ctl -2.9 ps,
+layout, unit by unit                                  release RTL (7c6e64f, 2c64909;  18 clean
+(pnr)                                                 port budgets of 220bd12): 14 of (req.)
+                                                      18 units laid out, all routed
+                                                      with 0 DRC; 6 clean (ut_chan_ctl,
+                                                      ut_sched, ut_desc_fetch_ctx,
+                                                      ut_egress, ut_rd_eng,
+                                                      ut_desc_fetch_walk); WC setup
+                                                      misses: ut_ingress -4.7 ps,
+                                                      ut_pack -23.5 ps,
+                                                      ut_pack_COPY_1 -62.9 ps,
                                                       ut_lbuf_slots -29.5 ps,
-                                                      ut_pack -156.0 ps,
-                                                      ut_pack_COPY_1 -171.8 ps;
-                                                      ut_regs (3c3a0f7, budgets of
-                                                      20d9651) -1.5 ps setup,
-                                                      -13.0 ps hold; ut_lbuf_banks,
-                                                      ut_desc_fetch_asm,
-                                                      ut_xfer_seq, ut_cpl,
-                                                      ut_desc_fetch_store, ut_wr_eng
-                                                      not laid out on this RTL
+                                                      ut_desc_fetch_asm -35.8 ps,
+                                                      ut_desc_fetch_store -201.6 ps;
+                                                      hold: ut_regs -19.2 ps;
+                                                      removal: ut_lbuf_pkt -5.6 ps;
+                                                      ut_lbuf_banks, ut_xfer_seq,
+                                                      ut_cpl, ut_wr_eng not laid out
 netlist tests,                                        all three pass on the netlist   pass (req.)
 mixed3_random,                                        of dc12d37 (the release RTL;
 lat_class_both and                                    262,665 cells)
@@ -381,13 +375,16 @@ reset (xstart)                                        (netlist of dc12d37)
 No test fails: `dv/known_issues.list` is empty. Each line gives the miss or weakness and its
 reason; the page and section named hold the figures and details.
 
-- **Miss (req.)** chiplet-io misses 500 MHz after synthesis (sign-off table, 87acb3a): a
-  CRC32C engine's stage 1 and other deep pairs; no run of the release RTL has finished
-  (Release status, Synthesis).
-- **Miss (req.)** Layout: five units laid out on 99ccff2 miss WC setup, and ut_regs (3c3a0f7)
-  setup and hold, on paths whose port budgets leave too little (Release status, Layout).
-- **Miss (req.)** Layout: 6 of 18 units have no layout on the release RTL, ut_dma_top's own
-  cells are in no unit, and the assembled design is not timed (Release status, Layout).
+- **Miss (req.)** chiplet-io misses 500 MHz after synthesis by 665.4 ps (dc12d37): a CRC32C
+  engine's stage 1 and other deep pairs, RTL changes proposed, none made (Release status,
+  Synthesis).
+- **Miss (req.)** Layout, second attempt: 8 of the 14 units laid out miss setup, hold or
+  removal by 4.7 to 201.6 ps, on paths whose port budgets leave too little; ut_pack_COPY_1
+  and ut_regs need RTL changes (a path longer than the period) (Release status, Layout).
+- **Miss (req.)** Layout: ut_lbuf_banks, ut_xfer_seq (stopped by the machine's memory),
+  ut_cpl and ut_wr_eng (past 40,000 cells, not split) have no layout of the release RTL;
+  ut_dma_top's own cells are in no unit; the assembled design is not timed (Release
+  status, Layout).
 - **Miss (req.)** `make mutants` is not in CI and has not run as one command on the current
   RTL: it builds the bench once per fault (Mutation testing of the RTL, What was run).
 - **Miss (req.)** The two equivalent mutants are proved by SymbiYosys miters, not eqy or mcy:
