@@ -81,7 +81,9 @@ Synthesis
 chiplet-io, ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io`` on ``dc12d37`` (the release
 RTL), slow corner before placement (ideal clocks, no wires): worst setup slack -665.4 ps,
 total negative slack -7,179,844.4 ps, 24,760 failing endpoints, 32,938 endpoints under 300
-ps; 1,206,459 cells, 55 macros, 185,060.6 um2. On ``87acb3a`` (the ECC and CRC32C RTL):
+ps; 1,206,459 cells, 55 macros, 185,060.6 um2 (the report's last check, the crossing from
+``clk`` to ``pclk``, had not ended when this was written: not passed for this run). On
+``87acb3a`` (the ECC and CRC32C RTL):
 -681.1 ps, 22,845 failing endpoints; ``974566d`` (version 2.0 without the ECC and the
 CRC32C) met the clock (+96.2 ps).
 
@@ -327,8 +329,9 @@ Copy lanes and fills
 
 - The merge's turn lies on the path from the sources' flops through the beat multiplexer to
   the copy writer's ready (a turn in the cycle it is decided), and the swap and the
-  yield-held beat each cost one cycle per turn. That path is in no chiplet-io synthesis (the
-  link-bringup ones of ``3c3a0f7`` and ``99ccff2`` have it and meet the clock). The unit
+  yield-held beat each cost one cycle per turn. In the chiplet-io synthesis of ``dc12d37``
+  the copy packers' output queue into the copy aligners misses by up to 562.8 ps, a path
+  through the merge (not analysed cell by cell); the link-bringup synthesis meets it. The unit
   bench of the aligner drives one source and never makes the writer swap: the swap is
   exercised by the top-level tests only.
 - A fill and a copy of different channels in one copy lane share its writer input by write

@@ -121,8 +121,11 @@ corner before placement (ideal clocks, no wires): **WC setup worst slack -665.4 
 negative slack -7,179,844.4 ps, 24,760 failing endpoints, 32,938 endpoints under 300 ps;
 1,206,459 cells (55 macros), 185,060.6 um2. WC recovery -145,017.4 ps on the core reset net
 (one unbuffered driver for its 24,098 reset pins before placement, not a layout figure), WC
-removal +63.6 ps. The constraint checks (port hold budget, reset release timed, the
-crossing bounded from ``pclk`` to ``clk``, worst +1,406.1 ps) pass. The 200 worst pairs
+removal +63.6 ps. The constraint checks of the report that ended (port hold budget, reset
+release timed, the crossing bounded from ``pclk`` to ``clk``, worst +1,406.1 ps) pass; its
+last check, the crossing from ``clk`` to ``pclk``, had been running for 20 minutes when
+these figures were written, so this ``make synth`` has no exit status: that check is not
+passed for this run. The 200 worst pairs
 fall in the classes that the run of ``87acb3a`` below analyses, with their proposed RTL
 changes (none made):
 
@@ -136,10 +139,6 @@ changes (none made):
 - the completion queues' ECC slot select (``u_cpl.g_chan[*].u_chan.chan_ecc_slot``) into
   the completion writer and the transfer RAM's read address: down to -473.8 ps;
 - the sequencer's write plans into the write aligner's CRC32C engine: down to -455.1 ps.
-
-The report of this run finished its check of the crossing from ``clk`` to ``pclk`` after
-these figures were read; ``make synth`` fails on a failed check, and its exit status is
-recorded with the run (Release status).
 
 link-bringup: the netlist of ``make gate`` and ``make xstart`` (the Yosys step of ``make
 synth CONFIG=link-bringup`` on ``dc12d37``, 14 minutes, 2.31 GB): 262,665 cells, no macro,

@@ -376,8 +376,8 @@ No test fails: `dv/known_issues.list` is empty. Each line gives the miss or weak
 reason; the page and section named hold the figures and details.
 
 - **Miss (req.)** chiplet-io misses 500 MHz after synthesis by 665.4 ps (dc12d37): a CRC32C
-  engine's stage 1 and other deep pairs, RTL changes proposed, none made (Release status,
-  Synthesis).
+  engine's stage 1 and other deep pairs, RTL changes proposed, none made; the report's
+  clk-to-pclk crossing check had not ended (Release status, Synthesis).
 - **Miss (req.)** Layout, second attempt: 8 of the 14 units laid out miss setup, hold or
   removal by 4.7 to 201.6 ps, on paths whose port budgets leave too little; ut_pack_COPY_1
   and ut_regs need RTL changes (a path longer than the period) (Release status, Layout).
@@ -409,8 +409,8 @@ reason; the page and section named hold the figures and details.
   not a proof; the harness ties the fill inputs off (Release status, Formal).
 - **Weak check** `ut_wr_issue` is proved on a contract model of its ECC FIFOs; B tracking and
   write-buffer credits have bounded checks only (Release status, Formal).
-- **Weak check** The fill/copy merge's turn path is in no chiplet-io synthesis; no unit bench
-  makes the copy writer swap (Release status, Copy lanes and fills).
+- **Weak check** No unit bench makes the copy writer swap between a fill and a copy; the path
+  through the merge misses in chiplet-io (Release status, Copy lanes and fills).
 - **Weak check** The latency reserve's head rule for the egress latency order is reasoned and
   run, not proved for the whole design (Release status, Latency class).
 - **Weak check** A latency-class copy beat's wait behind bulk bursts is asserted per stage,
