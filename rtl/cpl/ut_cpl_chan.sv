@@ -1,20 +1,20 @@
 // ut_cpl_chan: transfer, response and CRC32C queues of one channel of the completion writer.
-// Transfer entries are written to the shared queue RAM (ut_cpl); the two oldest are held in
-// head flops, refilled from the RAM (one-cycle read) or loaded directly from an arriving
-// entry, so one record per cycle can leave. Responses and the CRC32C results of CRC_EN
-// entries go to flop queues of equal depth and pair with the waiting entries in order. The
-// head record is formed from flops and from the response and CRC arriving in this cycle
-// (bypass): a response visible in cycle 1 makes the head complete in cycle 1 if its CRC
-// is queued or arrives in cycle 1 too. An S2MM CRC_EN entry whose response has 0 bytes
-// takes no result: its CRC32C is that of no bytes, 0. With batching on, the request is raised when enough records
-// are complete (a registered, conservative count), at a ring-end or 4 KB limit, or after
-// the batch timeout. Handshakes: pop (the writer takes the head record) has no ready;
-// room and the RAM ports follow the interfaces specification. SEC-DED ECC: each response
-// queue slot stores check bits beside its code and write-side flag and beside its BYTES and
-// EOP; the head's response is decoded in the record cycle (combinational, no added cycle),
-// an uncorrectable one gives the record ECC_UNCORR; errors are reported at the pop. A
-// transfer entry that the queue RAM read as poisoned arrives with the early code
-// ECC_UNCORR, and the record keeps it (the needs-response flag stays the queue's own).
+// Transfer entries are written to the shared queue RAM (ut_cpl); the two oldest are held in head
+// flops, refilled from the RAM (one-cycle read) or loaded directly from an arriving entry, so one
+// record per cycle can leave. Responses and the CRC32C results of CRC_EN entries go to flop queues
+// of equal depth and pair with the waiting entries in order. The head record is formed from flops
+// and from the response and CRC arriving in this cycle (bypass): a response visible in cycle 1
+// makes the head complete in cycle 1 if its CRC is queued or arrives in cycle 1 too. An S2MM CRC_EN
+// entry whose response has 0 bytes takes no result: its CRC32C is that of no bytes, 0. With
+// batching on, the request is raised when enough records are complete (a registered, conservative
+// count), at a ring-end or 4 KB limit, or after the batch timeout. Handshakes: pop (the writer
+// takes the head record) has no ready; room and the RAM ports follow the interfaces specification.
+// SEC-DED ECC: each response queue slot stores check bits beside its code and write-side flag and
+// beside its BYTES and EOP; the head's response is decoded in the record cycle (combinational, no
+// added cycle), an uncorrectable one gives the record ECC_UNCORR; errors are reported at the pop. A
+// transfer entry that the queue RAM read as poisoned arrives with the early code ECC_UNCORR, and
+// the record keeps it (the needs-response and needs-CRC32C flags stay the queue's own: the entry
+// still takes its response and its result).
 module ut_cpl_chan
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -115,7 +115,11 @@ module ut_cpl_chan
   logic       [     PW-1:0]              rd_ptr_q;  // head entry
   logic       [     PW-1:0]              ld_ptr_q;  // next entry not yet in flops or in flight
   logic       [     HW-1:0]              hcnt_q;  // entries in the head flops
+  // The stored CRC_EN of the head (h0_q.crc_en) is read only by ut_cpl_chan_chk (a_crc_flag):
+  // the queue's own flag (cneed_q) decides whether the head takes a CRC32C result.
+  // verilator lint_off UNUSEDSIGNAL
   cpl_entry_t                            h0_q;  // head entry
+  // verilator lint_on UNUSEDSIGNAL
   cpl_entry_t                            h1_q;  // entry after the head
   logic       [  DEPTH-1:0]              need_q;  // entry waits for a response, head first
   logic       [     SW-1:0]              rq_wr_q;
@@ -236,7 +240,8 @@ module ut_cpl_chan
   logic               rsp_eop;
   logic               head_cmpl;
   logic               head_ready;  // head complete from flops alone
-  logic               h0_crc;  // the head takes a CRC32C (CRC_EN, no early code)
+  logic               h0_ctake;  // the head takes a CRC32C result (the queue's own flag)
+  logic               h0_crc;  // its record carries the CRC32C (not poisoned)
   logic               h0_crc_zero;  // its response has 0 bytes (S2MM): CRC32C 0, no result
   logic               cq_any;
   logic [  CRC_W-1:0] head_crc;  // its result: the oldest queued one, else the arriving one
@@ -252,8 +257,11 @@ module ut_cpl_chan
   logic               rq_wr;
   logic [BYTES_W-1:0] rq_bytes;
   logic               rq_eop;
-  // A poisoned entry's CRC_EN is not trusted: its record waits for no CRC32C.
-  assign h0_crc    = h0_need && !h0_poison && h0_q.crc_en;
+  // Whether the head takes a CRC32C result is the queue's own flag (set from the
+  // sequencer's entry at the push), so a poisoned entry still takes the result that the
+  // engine delivers for its bytes; its record does not carry it (CRC_EN is not trusted).
+  assign h0_ctake  = cneed_q[0];
+  assign h0_crc    = h0_ctake && !h0_poison;
   assign cq_any    = (cq_cnt_q != '0);
 
   assign h0_valid  = (hcnt_q != '0);
@@ -279,20 +287,20 @@ module ut_cpl_chan
   end
 
   // The zero-byte test reads the head's response (queued, or arriving when none is).
-  assign h0_crc_zero    = rsp_wr && (rsp_bytes == '0);
-  assign head_crc       = cq_any ? cq_crc_q[cq_rd_q] : in_crc[0];
-  assign rec_crc        = h0_crc_zero ? '0 : head_crc;
-  assign crc_ok         = !h0_crc || h0_crc_zero || cq_any || in_crc_v[0];
-  assign crc_bad        = h0_q.crc_cmp && (rec_crc != h0_q.crc_expect);
-  assign head_cmpl      = h0_valid && (!h0_need || ((rq_any || (in_cnt != '0)) && crc_ok));
-  assign head_ready     = h0_valid && (!h0_need || (rq_any && (!h0_crc || h0_crc_zero || cq_any)));
-  assign chan_wrt_irq   = h0_q.irq;
+  assign h0_crc_zero = rsp_wr && (rsp_bytes == '0);
+  assign head_crc = cq_any ? cq_crc_q[cq_rd_q] : in_crc[0];
+  assign rec_crc = h0_crc_zero ? '0 : head_crc;
+  assign crc_ok = !h0_ctake || h0_crc_zero || cq_any || in_crc_v[0];
+  assign crc_bad = h0_q.crc_cmp && (rec_crc != h0_q.crc_expect);
+  assign head_cmpl = h0_valid && (!h0_need || ((rq_any || (in_cnt != '0)) && crc_ok));
+  assign head_ready = h0_valid && (!h0_need || (rq_any && (!h0_ctake || h0_crc_zero || cq_any)));
+  assign chan_wrt_irq = h0_q.irq;
   // The record address and the error log take the slot (with CRC_VALID bits 95:64 hold
   // the CRC32C instead).
   assign chan_wrt_index = h0_q.index;
 
   // Every other code takes precedence over CRC_MISMATCH.
-  assign rsp_err        = err_e'(rsp_code);
+  assign rsp_err = err_e'(rsp_code);
 
   always_comb begin
     chan_wrt_rec            = '0;
@@ -594,7 +602,7 @@ module ut_cpl_chan
   logic [SW-1:0] cq_rd_d;
   logic [CW-1:0] cq_cnt_d;
 
-  assign crc_pop  = pop && h0_crc && !h0_crc_zero;
+  assign crc_pop  = pop && h0_ctake && !h0_crc_zero;
   assign cq_wr_d  = cq_wr_q + SW'(in_crc_n);
   assign cq_rd_d  = cq_rd_q + SW'(crc_pop);
   assign cq_cnt_d = cq_cnt_q + in_crc_n - CW'(crc_pop);
@@ -710,7 +718,7 @@ module ut_cpl_chan
   assign want      = (batch_max < limit_est) ? batch_max : limit_est;
   // A complete head of 0 bytes with CRC_EN, which the count leaves out, goes alone.
   assign batch_cnt = (cmpl_est < want) ? cmpl_est : want;
-  assign zero_head = (batch_cnt == '0) && (want != '0) && head_ready && h0_crc && h0_crc_zero;
+  assign zero_head = (batch_cnt == '0) && (want != '0) && head_ready && h0_ctake && h0_crc_zero;
   assign batch_n   = zero_head ? BATCH_ONE : batch_cnt;
   assign batch_on  = (batch_max > BATCH_ONE);
   assign expired   = (btmr_q >= batch_timeout);

@@ -2,7 +2,8 @@
 // Room is honoured; the response queue never overflows and never takes a response with no
 // waiting entry; the head flops hold the oldest entries and never overflow; a pop takes a
 // complete head (from flops during a batch); the CRC32C queue likewise never overflows and
-// takes results from one source at a time. Bound to every ut_cpl_chan instance.
+// takes results from one source at a time; the head's stored CRC_EN agrees with the queue's
+// own flag unless poisoned. Bound to every ut_cpl_chan instance.
 module ut_cpl_chan_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -28,7 +29,11 @@ module ut_cpl_chan_chk
     input logic [   CPL_DEPTH-1:0] cneed_q,
     input logic [   CPL_CNT_W-1:0] cq_cnt_q,
     input logic [   CPL_CNT_W-1:0] in_crc_n,
-    input logic [CPL_CRC_SRCS-1:0] crc_src_hit
+    input logic [CPL_CRC_SRCS-1:0] crc_src_hit,
+    input logic                    h0_valid,
+    input logic                    h0_need,
+    input logic                    h0_poison,
+    input logic                    h0_crc_en
 );
 
   localparam int CW = CPL_CNT_W;
@@ -104,6 +109,13 @@ module ut_cpl_chan_chk
     (in_crc_n != '0) |-> ((cq_cnt_q + in_crc_n) <= cwaiting))
   else $error("ut_cpl_chan: CRC32C result with no CRC_EN entry waiting");
 
+  // The head's stored CRC_EN agrees with the queue's own flag unless the entry is poisoned
+  // (then only the queue's flag is trusted); an entry with an early code takes no result.
+  a_crc_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    h0_valid |-> (cneed_q[0] == (h0_need && (h0_poison ? cneed_q[0] : h0_crc_en))))
+  else $error("ut_cpl_chan: stored CRC_EN of the head differs from the queue's flag");
+
   a_crc_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(crc_src_hit))
   else $error("ut_cpl_chan: CRC32C results of one channel from two sources in a cycle");
@@ -131,5 +143,9 @@ bind ut_cpl_chan ut_cpl_chan_chk u_chan_chk (
     .cneed_q         (cneed_q),
     .cq_cnt_q        (cq_cnt_q),
     .in_crc_n        (in_crc_n),
-    .crc_src_hit     (crc_src_hit)
+    .crc_src_hit     (crc_src_hit),
+    .h0_valid        (h0_valid),
+    .h0_need         (h0_need),
+    .h0_poison       (h0_poison),
+    .h0_crc_en       (h0_q.crc_en)
 );
