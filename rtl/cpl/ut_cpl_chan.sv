@@ -93,10 +93,13 @@ module ut_cpl_chan
   localparam logic [BW-1:0] BATCH_CAP = BW'(CPL_MAX_BATCH);
   localparam logic [BW-1:0] BATCH_ONE = BW'(1);
   localparam int RING_W = IDX_W + 1;
-  // Response queue entry: two codewords, {write-side flag, code} and {EOP, BYTES}. Stored
-  // word (injection positions): data bits code [3:0], write-side flag [4], BYTES, EOP,
-  // then the check bits of the first codeword, then those of the second.
-  localparam int RQ_CDW = 1 + ERR_W;
+  // Response queue entry: two codewords, {zero-byte flag, write-side flag, code} and
+  // {EOP, BYTES}. Stored word (injection positions): data bits code [3:0], write-side flag
+  // [4], zero-byte flag [5], BYTES, EOP, then the check bits of the first codeword, then
+  // those of the second. The zero-byte flag (a write-side response of 0 bytes) repeats what
+  // BYTES says in the other codeword, so that a response poisoned in either codeword still
+  // tells whether its CRC_EN entry takes a CRC32C result.
+  localparam int RQ_CDW = 2 + ERR_W;
   localparam int RQ_BDW = 1 + BYTES_W;
   localparam int RQ_CCW = ut_ecc_pkg::ecc_check_w(RQ_CDW);
   localparam int RQ_BCW = ut_ecc_pkg::ecc_check_w(RQ_BDW);
@@ -127,6 +130,7 @@ module ut_cpl_chan
   logic       [     CW-1:0]              rq_cnt_q;
   logic       [  DEPTH-1:0][  ERR_W-1:0] rq_code_q;
   logic       [  DEPTH-1:0]              rq_wr_rsp_q;  // write-side response: bytes and eop below
+  logic       [  DEPTH-1:0]              rq_zero_q;  // write-side response of 0 bytes
   logic       [  DEPTH-1:0][BYTES_W-1:0] rq_bytes_q;
   logic       [  DEPTH-1:0]              rq_eop_q;
   logic       [  DEPTH-1:0][ RQ_CCW-1:0] rq_cchk_q;  // check bits of {write-side, code}
@@ -251,10 +255,16 @@ module ut_cpl_chan
   err_e               rsp_err;
 
   logic               h0_poison;
+  logic               c_ce;  // corrected, uncorrectable error: {zero, side, code} codeword
+  logic               c_ue;
+  logic               b_ce;  // ... {EOP, BYTES} codeword
+  logic               b_ue;
   logic               rq_ce;  // the queued head response had a corrected error
   logic               rq_ue;  // ... an uncorrectable one
   logic [  ERR_W-1:0] rq_code;
   logic               rq_wr;
+  logic               rq_zero;
+  logic               rsp_zero;  // the head's response is of 0 bytes (as far as trusted)
   logic [BYTES_W-1:0] rq_bytes;
   logic               rq_eop;
   // Whether the head takes a CRC32C result is the queue's own flag (set from the
@@ -286,8 +296,12 @@ module ut_cpl_chan
     end
   end
 
-  // The zero-byte test reads the head's response (queued, or arriving when none is).
-  assign h0_crc_zero = rsp_wr && (rsp_bytes == '0);
+  // The zero-byte test reads the head's response (queued, or arriving when none is): the
+  // side is the channel's direction (responses come from that side only), the zero-byte
+  // flag is taken from the codeword that is not poisoned (an injection makes at most one of
+  // the two uncorrectable), so it never rests on bits the decoder does not trust.
+  assign rsp_zero = rq_any ? (c_ue ? (rq_bytes == '0) : rq_zero) : (wr_cpl_rsp.bytes == '0);
+  assign h0_crc_zero = (cfg_dir != DIR_MM2S) && rsp_zero;
   assign head_crc = cq_any ? cq_crc_q[cq_rd_q] : in_crc[0];
   assign rec_crc = h0_crc_zero ? '0 : head_crc;
   assign crc_ok = !h0_ctake || h0_crc_zero || cq_any || in_crc_v[0];
@@ -446,18 +460,21 @@ module ut_cpl_chan
 
   assign rsp_pop = pop && h0_need;
 
-  // Check bits: one encoder of {write-side flag, code} per response position, one of
-  // {EOP, BYTES} for the write-side response (one per cycle).
+  // Check bits: one encoder of {zero-byte flag, write-side flag, code} per response
+  // position, one of {EOP, BYTES} for the write-side response (one per cycle, position 0).
+  logic                            wr_zero;
   logic [PREFETCH-1:0][ ERR_W-1:0] pos_code;
   logic [PREFETCH-1:0][RQ_CCW-1:0] pos_cchk;
   logic [  RQ_BCW-1:0]             wb_chk;
+
+  assign wr_zero = wr_hit && (wr_cpl_rsp.bytes == '0);
 
   for (genvar i = 0; i < PREFETCH; i++) begin : g_rq_enc
     assign pos_code[i] = egr_hit ? egr_cpl_rsp.errs[i] : wr_cpl_rsp.err;
     ut_ecc_enc #(
         .DW(RQ_CDW)
     ) u_enc (
-        .data ({wr_hit, pos_code[i]}),
+        .data ({wr_zero, wr_hit, pos_code[i]}),
         .check(pos_cchk[i])
     );
   end
@@ -513,6 +530,7 @@ module ut_cpl_chan
       if (code_en[s]) begin
         rq_code_q[s]   <= code_d[s] ^ flip[ERR_W-1:0];
         rq_wr_rsp_q[s] <= wr_hit ^ flip[ERR_W];
+        rq_zero_q[s]   <= wr_zero ^ flip[ERR_W+1];
         rq_cchk_q[s]   <= cchk_d[s] ^ flip[RQ_DW+:RQ_CCW];
       end
     end
@@ -528,10 +546,6 @@ module ut_cpl_chan
 
   // Decode of the head response (the oldest queued), in the record cycle. The {EOP, BYTES}
   // codeword counts only for a write-side response (the only one that writes it).
-  logic c_ce;
-  logic c_ue;
-  logic b_ce;
-  logic b_ue;
 
   // The decoders' valid outputs equal rq_any (no register stage).
   // verilator lint_off UNUSEDSIGNAL
@@ -546,10 +560,10 @@ module ut_cpl_chan
       .clk      (clk),
       .rst_n    (rst_n),
       .valid    (rq_any),
-      .data     ({rq_wr_rsp_q[rq_rd_q], rq_code_q[rq_rd_q]}),
+      .data     ({rq_zero_q[rq_rd_q], rq_wr_rsp_q[rq_rd_q], rq_code_q[rq_rd_q]}),
       .check    (rq_cchk_q[rq_rd_q]),
       .valid_out(c_valid),
-      .data_out ({rq_wr, rq_code}),
+      .data_out ({rq_zero, rq_wr, rq_code}),
       .ce       (c_ce),
       .ue       (c_ue)
   );
@@ -687,6 +701,7 @@ module ut_cpl_chan
     if ((page_rest < RW'(CPL_MAX_BATCH - 1)) && ((BW'(page_rest) + BATCH_ONE) < limit_d)) begin
       limit_d = BW'(page_rest) + BATCH_ONE;
     end
+    if (h0_poison) limit_d = BATCH_ONE;
     if (!h0_valid) limit_d = '0;
   end
 
@@ -713,15 +728,18 @@ module ut_cpl_chan
   logic          expired;
   logic          batch_req;
 
-  assign cmpl_est  = (cmpl_cnt_q > CW'(pop_q)) ? BW'(cmpl_cnt_q - CW'(pop_q)) : '0;
+  assign cmpl_est = (cmpl_cnt_q > CW'(pop_q)) ? BW'(cmpl_cnt_q - CW'(pop_q)) : '0;
   assign limit_est = (limit_q > BW'(pop_q)) ? (limit_q - BW'(pop_q)) : '0;
-  assign want      = (batch_max < limit_est) ? batch_max : limit_est;
+  // A poisoned head goes alone (its index, the burst's address, is not trusted; the limit of
+  // the record after it comes from that record's own index, a cycle after the pop).
+  assign want      = h0_poison ? ((limit_est != '0) ? BATCH_ONE : '0)
+                   : ((batch_max < limit_est) ? batch_max : limit_est);
   // A complete head of 0 bytes with CRC_EN, which the count leaves out, goes alone.
   assign batch_cnt = (cmpl_est < want) ? cmpl_est : want;
   assign zero_head = (batch_cnt == '0) && (want != '0) && head_ready && h0_ctake && h0_crc_zero;
-  assign batch_n   = zero_head ? BATCH_ONE : batch_cnt;
-  assign batch_on  = (batch_max > BATCH_ONE);
-  assign expired   = (btmr_q >= batch_timeout);
+  assign batch_n = zero_head ? BATCH_ONE : batch_cnt;
+  assign batch_on = (batch_max > BATCH_ONE);
+  assign expired = (btmr_q >= batch_timeout);
   assign batch_req = (batch_n != '0) && ((cmpl_est >= want) || expired || zero_head);
 
   // Batch timer: cycles the head record has been complete, restarted with each burst.

@@ -3,7 +3,8 @@
 // waiting entry; the head flops hold the oldest entries and never overflow; a pop takes a
 // complete head (from flops during a batch); the CRC32C queue likewise never overflows and
 // takes results from one source at a time; the head's stored CRC_EN agrees with the queue's
-// own flag unless poisoned. Bound to every ut_cpl_chan instance.
+// own flag unless poisoned; a poisoned head's record goes alone. Bound to every ut_cpl_chan
+// instance.
 module ut_cpl_chan_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -33,7 +34,9 @@ module ut_cpl_chan_chk
     input logic                    h0_valid,
     input logic                    h0_need,
     input logic                    h0_poison,
-    input logic                    h0_crc_en
+    input logic                    h0_crc_en,
+    input logic                    chan_wrt_req,
+    input logic [ CPL_BATCH_W-1:0] chan_wrt_n
 );
 
   localparam int CW = CPL_CNT_W;
@@ -116,6 +119,12 @@ module ut_cpl_chan_chk
     h0_valid |-> (cneed_q[0] == (h0_need && (h0_poison ? cneed_q[0] : h0_crc_en))))
   else $error("ut_cpl_chan: stored CRC_EN of the head differs from the queue's flag");
 
+  // A poisoned head's record goes alone: its index (the burst's address) is not trusted.
+  a_poison_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (chan_wrt_req && h0_poison) |-> (chan_wrt_n == CPL_BATCH_W'(1)))
+  else $error("ut_cpl_chan: poisoned head record offered in a burst of several");
+
   a_crc_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(crc_src_hit))
   else $error("ut_cpl_chan: CRC32C results of one channel from two sources in a cycle");
@@ -147,5 +156,7 @@ bind ut_cpl_chan ut_cpl_chan_chk u_chan_chk (
     .h0_valid        (h0_valid),
     .h0_need         (h0_need),
     .h0_poison       (h0_poison),
-    .h0_crc_en       (h0_q.crc_en)
+    .h0_crc_en       (h0_q.crc_en),
+    .chan_wrt_req    (chan_wrt_req),
+    .chan_wrt_n      (chan_wrt_n)
 );
