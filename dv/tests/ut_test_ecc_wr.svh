@@ -182,9 +182,9 @@ class ut_test_ecc_wr extends ut_test_fill_base;
 
   // ------------------------------------------------------------ S2MM (WBUF_IN, INGR, WR)
   // One aligned S2MM descriptor of two bursts, its packet sent; poisoned: the expected
-  // bytes and code of a double data error.
+  // bytes and code of a double data error; uncorr: ECC_UNCORR with the bytes as sent.
   task s2mm_one(input longint unsigned a, input bit poisoned, input ut_rng rng,
-                output ut_exp_desc e, input string what);
+                output ut_exp_desc e, input string what, input bit uncorr = 1'b0);
     longint unsigned bb;
     int              n0;
     bb = 64'(BURST_BYTES);
@@ -192,6 +192,7 @@ class ut_test_ecc_wr extends ut_test_fill_base;
     post_rx(cs, a, 2 * bb, e);
     void'(send_bytes(cs, int'(2 * bb), rng));
     if (poisoned) poison_expect(e, what);
+    if (uncorr) e.err = ERR_ECC_UNCORR;
     env.sw.ring(cs);
     expect_records(cs, n0 + 1);
   endtask
@@ -248,13 +249,14 @@ class ut_test_ecc_wr extends ut_test_fill_base;
     // WR: B-tracking entries, every write while armed, two check bits of the entry's code
     // (positions past the W queue's word, which is the only queue written here, as the
     // data port never stalls): each of the descriptor's two bursts halts the channel (an
-    // ECC halt, ERR_LOG without index); the record is intact
+    // ECC halt, ERR_LOG without index); the record comes with its bytes as sent and
+    // ECC_UNCORR (its entries are uncorrectable), and ERR_LOG then names its index
     env.sw.wr(ecc_reg(ECC_M_WR, ECC_ERR_ADDR), 32'h8000_0000);
     arm_every(ECC_M_WR, BT_DW, BT_DW + 1);
-    s2mm_one(a + 64'hA_0000, 1'b0, rng, e, "WR B-tracking check bits");
+    s2mm_one(a + 64'hA_0000, 1'b0, rng, e, "WR B-tracking check bits", 1'b1);
     env.sw.wr(ecc_reg(ECC_M_WR, ECC_INJ), 32'h0);
     expect_mem(ECC_M_WR, 1, 3, 1'b1, 1'b1, -1, "WR B-tracking check bits");
-    expect_ecc_halt_resume(cs, "WR B-tracking check bits");
+    expect_halt_resume(cs, e, "WR B-tracking check bits");
     expect_fatal(1'b0, "WR B-tracking check bits");
     s2mm_one(a + 64'hB_0000, 1'b0, rng, e, "after the ECC halt");
   endtask

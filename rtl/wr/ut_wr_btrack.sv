@@ -14,9 +14,10 @@
 // with an uncorrectable ECC error; the mark always precedes the burst's B) answers
 // ECC_UNCORR in place of its B code: pre_err, then ECC_UNCORR, then the B code.
 // ECC (memory WR, instance 4): each entry's fields are stored with check bits, encoded at
-// the push and decoded per entry (in parallel with the head look-up, so no added stage on
-// the B-to-response path); a retire is the entry's read: a corrected entry is counted, an
-// uncorrectable one halts the channel of the list that holds it.
+// the push and decoded per entry (beside the head look-up: no added stage on the B-to-
+// response path). A retire is the entry's read: a corrected entry is counted; an
+// uncorrectable one halts its list's channel and answers ECC_UNCORR, and its end flag and
+// the zero-ness of its BYTES come from flops outside the code, set at the push.
 module ut_wr_btrack
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -78,6 +79,8 @@ module ut_wr_btrack
   wr_bt_entry_t [BT_ENTRIES-1:0]               ent_d;  // decoded (corrected) fields
   logic         [BT_ENTRIES-1:0]               ent_ce;
   logic         [BT_ENTRIES-1:0]               ent_ue;
+  err_e         [BT_ENTRIES-1:0]               ent_pre_err_ecc;  // pre_err, or ECC_UNCORR
+  logic         [BT_ENTRIES-1:0][ BYTES_W-1:0] ent_bytes;  // BYTES of the response
   // The decoders are combinational (no valid used).
   // verilator lint_off UNUSEDSIGNAL
   logic         [BT_ENTRIES-1:0]               unused_dec_valid;
@@ -85,6 +88,8 @@ module ut_wr_btrack
   logic         [BT_ENTRIES-1:0]               ans_q;  // answered (B received, or null)
   logic         [BT_ENTRIES-1:0][         1:0] bresp_q;  // B response of an answered entry
   logic         [BT_ENTRIES-1:0]               ecc_q;  // the burst's data was poisoned
+  logic         [BT_ENTRIES-1:0]               end_q;  // ends its descriptor (trusted)
+  logic         [BT_ENTRIES-1:0]               zero_q;  // of a 0-byte descriptor (trusted)
   logic         [BT_ENTRIES-1:0][    BT_W-1:0] rnext_q;  // retire-order successor
   logic         [BT_ENTRIES-1:0][    BT_W-1:0] dnext_q;  // B-order successor
 
@@ -155,7 +160,7 @@ module ut_wr_btrack
     mark = b_fire && hd_ans_q[b_chan];
     fast_rsp = fast && hd_end_q[b_chan];
     fast_code = first_err(acc_q[b_chan],
-                          first_err(ent_d[b_idx].pre_err, burst_code(ecc_q[b_idx], mb.resp)));
+                          first_err(ent_pre_err_ecc[b_idx], burst_code(ecc_q[b_idx], mb.resp)));
   end
 
   // ---------------------------------------------------------------- later retires
@@ -189,7 +194,7 @@ module ut_wr_btrack
     slow_go = s_valid && !(hd_end_q[s_chan] && fast_rsp);
     s_rsp = slow_go && hd_end_q[s_chan];
     s_code = first_err(acc_q[s_chan],
-                       first_err(ent_d[s_idx].pre_err, burst_code(ecc_q[s_idx], bresp_q[s_idx])));
+                       first_err(ent_pre_err_ecc[s_idx], burst_code(ecc_q[s_idx], bresp_q[s_idx])));
   end
 
   // ---------------------------------------------------------------- response register
@@ -203,7 +208,7 @@ module ut_wr_btrack
     rsp_chan    = fast_rsp ? b_chan : s_chan;
     rsp_idx     = fast_rsp ? b_idx : s_idx;
     rsp_d.chan  = rsp_chan;
-    rsp_d.bytes = ent_d[rsp_idx].desc_bytes;
+    rsp_d.bytes = ent_bytes[rsp_idx];
     rsp_d.eop   = ent_d[rsp_idx].desc_eop;
     rsp_d.err   = fast_rsp ? fast_code : s_code;
   end
@@ -284,7 +289,7 @@ module ut_wr_btrack
       end else if (rm) begin
         rhead_d  = rm_next;
         hd_ans_d = ans_q[rm_next] || (mark && (b_idx == rm_next));
-        hd_end_d = ent_d[rm_next].desc_end;
+        hd_end_d = end_q[rm_next];
       end
     end
 
@@ -375,8 +380,8 @@ module ut_wr_btrack
 
   // Retires are the reads of an entry: the B retire (b_idx) and the later retire (s_idx).
   // An uncorrectable entry is of the channel whose list holds it: that channel halts (its
-  // record's bytes, EOP and code, and whether the entry ends a descriptor, are not
-  // trusted). The B retire's channel is reported when both retire such an entry.
+  // record's bytes and EOP are as read, its code ECC_UNCORR). The B retire's channel is
+  // reported when both retire such an entry.
   assign bt_eng_ce        = {slow_go && ent_ce[s_idx], fast && ent_ce[b_idx]};
   assign bt_eng_ue        = {slow_go && ent_ue[s_idx], fast && ent_ue[b_idx]};
   assign bt_eng_addr      = {s_idx, b_idx};
@@ -417,6 +422,26 @@ module ut_wr_btrack
       end
     end
 
+    // Trusted copies of what decides the responses (their count and the completion
+    // writer's CRC32C take from BYTES == 0), written at the push beside the coded word.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        end_q[e]  <= 1'b0;
+        zero_q[e] <= 1'b0;
+      end else if (push_e) begin
+        end_q[e]  <= iss_bt_push.desc_end;
+        zero_q[e] <= (iss_bt_push.desc_bytes == '0);
+      end
+    end
+
+    // An uncorrectable entry's code is ECC_UNCORR (its pre-code is not trusted, and the
+    // code wins over the B code). Its BYTES are as read but keep the trusted zero-ness: 0
+    // for a 0-byte descriptor, bit 0 set when a non-zero count reads 0. For every other
+    // entry both are the stored fields unchanged.
+    assign ent_pre_err_ecc[e] = ent_ue[e] ? ERR_ECC_UNCORR : ent_d[e].pre_err;
+    assign ent_bytes[e] = zero_q[e] ? '0 :
+        (ent_d[e].desc_bytes | BYTES_W'(ent_d[e].desc_bytes == '0));
+
     // Datapath fields: read only while the entry is in a list.
     always_ff @(posedge clk) begin
       if (push_e) begin
@@ -451,17 +476,18 @@ module ut_wr_btrack
     end
   end
 
-  // Null flags of the entries, for the checker.
-  logic [BT_ENTRIES-1:0] ent_null_chk;
+  // The null and end flags of the coded word are not read: a retire takes them from flops
+  // set at the push (ans_q, end_q), which a poisoned word cannot change.
+  logic [BT_ENTRIES-1:0] ent_flags_unread;
 
-  for (genvar e = 0; e < BT_ENTRIES; e++) begin : g_null_chk
-    assign ent_null_chk[e] = ent_d[e].null_slot;
+  for (genvar e = 0; e < BT_ENTRIES; e++) begin : g_flags_unread
+    assign ent_flags_unread[e] = ent_d[e].null_slot ^ ent_d[e].desc_end;
   end
 
-  // The grant vector, free flag and null flags are read by the checker only.
+  // The grant vector and free flag are read by the checker only.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_status;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_status = ^{s_grant, free_avail, ent_null_chk};
+  assign unused_status = ^{s_grant, free_avail, ent_flags_unread};
 
 endmodule

@@ -6,7 +6,9 @@
 // (responses never above the ends taken, counted here per channel and cleared by drain),
 // none for a channel that drained in the retire cycle. A poison mark only for a data
 // entry in a B order whose B has not come (nor comes in the same cycle); a poisoned
-// burst's code is ECC_UNCORR in place of its B code.
+// burst's code is ECC_UNCORR in place of its B code. An entry pushed with a double-bit
+// injection (uncorrectable) answers ECC_UNCORR in place of its code; a response it ends
+// still comes in order, with BYTES zero exactly when the pushed count is, EOP unchecked.
 module ut_wr_btrack_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -44,7 +46,10 @@ module ut_wr_btrack_chk
     input logic                                     iss_bt_ecc_valid,
     input logic      [      BT_W-1:0]               iss_bt_ecc_idx,
     input logic      [BT_ENTRIES-1:0]               ans_q,
-    input logic      [BT_ENTRIES-1:0]               ent_null
+    input logic      [      BT_W-1:0]               push_idx,
+    // injection into the push (memory WR, instance 4)
+    input logic                                     eng_bt_wr_inj,
+    input ecc_inj_t                                 regs_bt_inj
 );
 
   logic [CH_W-1:0] b_chan;
@@ -138,28 +143,33 @@ module ut_wr_btrack_chk
   // ---------------------------------------------------------------- response order model
   // The properties of the formal proof (dv/formal/ut_wr_btrack), on a reference model of
   // the channel orders: per channel, the entries pushed (null, descriptor end, EOP, bytes,
-  // pre-code) and the codes of the B handshakes of its ID, which answer the channel's data
-  // bursts in push order. After each cycle the model forms, per channel, the response its
-  // oldest descriptor must give: ready once its end is pushed and each of its data bursts
-  // has its B, with the end's bytes and EOP and the first failing code in burst order
-  // (pre-code, else the B code). A response pops that descriptor. A drain discards the
-  // channel's model state (no response; the drain ends only when the channel is idle).
-  // Checked: every response is the channel's oldest descriptor, ready, with its fields;
-  // with no push and no B for BT_ENTRIES + 2 cycles and no data burst awaiting B, every
-  // entry is free, no burst is counted and no channel is busy (no response lost).
+  // pre-code, uncorrectable by injection) and the codes of the B handshakes of its ID, which
+  // answer the channel's data bursts in push order. After each cycle the model forms, per
+  // channel, the response its oldest descriptor must give: ready once its end is pushed and
+  // each of its data bursts has its B, with the end's bytes and EOP and the first failing
+  // code in burst order (pre-code, else the B code; ECC_UNCORR for an uncorrectable entry).
+  // A response pops that descriptor. A drain discards the channel's model state (no
+  // response; the drain ends only when the channel is idle). Checked: every response is the
+  // channel's oldest descriptor, ready, with its fields (when its end entry is
+  // uncorrectable: the zero-ness of BYTES only); with no push and no B for BT_ENTRIES + 2
+  // cycles and no data burst awaiting B, every entry is free, no burst is counted and no
+  // channel is busy (no response lost).
   typedef struct packed {
     logic               null_slot;
     logic               desc_end;
     logic               desc_eop;
     logic [BYTES_W-1:0] desc_bytes;
     err_e               pre_err;
+    logic               ue;          // stored with a double-bit injection
   } om_ent_t;
 
   localparam int OM_QUIET = BT_ENTRIES + 2;
 
   // Poison marks per entry, set by the W reader, taken by the entry's B (the entry of a B
-  // is the head of its channel's B order).
+  // is the head of its channel's B order). Null flags per entry, from the push (never from
+  // the entry's stored word, which an injection may have made uncorrectable).
   logic [BT_ENTRIES-1:0] om_poison_q;
+  logic [BT_ENTRIES-1:0] om_null_q;
   logic [      BT_W-1:0] om_b_idx;
 
   assign om_b_idx = dhead_q[b_chan];
@@ -167,23 +177,42 @@ module ut_wr_btrack_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       om_poison_q <= '0;
+      om_null_q   <= '0;
     end else begin
       if (b_fire) om_poison_q[om_b_idx] <= 1'b0;
       if (iss_bt_ecc_valid) om_poison_q[iss_bt_ecc_idx] <= 1'b1;
+      if (iss_bt_push_valid) om_null_q[push_idx] <= push_null;
     end
   end
 
   a_poison_before_b :
   assert property (@(posedge clk) disable iff (!rst_n)
-    iss_bt_ecc_valid |-> !ans_q[iss_bt_ecc_idx] && !ent_null[iss_bt_ecc_idx]
+    iss_bt_ecc_valid |-> !ans_q[iss_bt_ecc_idx] && !om_null_q[iss_bt_ecc_idx]
                          && !(b_fire && (om_b_idx == iss_bt_ecc_idx)))
   else $error("ut_wr_btrack: poison mark for an answered, null or answering entry");
+
+  // Injection into this cycle's push: the stored word {check, fields} has its inverted
+  // positions below ENT_TW; the fields form one codeword (ENT_W <= 64), so two inverted
+  // positions make it uncorrectable (SEC-DED), one is corrected.
+  localparam int ENT_W = $bits(wr_bt_entry_t);
+  localparam int ENT_TW = ENT_W + ut_ecc_pkg::ecc_check_w(ENT_W);
+
+  if (ENT_W > ut_ecc_pkg::ECC_CW_DATA) begin : g_chk_one_codeword
+    $fatal(1, "ut_wr_btrack_chk: the entry is taken as one codeword");
+  end
+
+  logic [ENT_TW-1:0] push_inj_mask;
+  logic              push_ue;
+
+  assign push_inj_mask = ENT_TW'(ut_ecc_pkg::ecc_flip_mask(eng_bt_wr_inj, regs_bt_inj));
+  assign push_ue       = ($countones(push_inj_mask) == 2);
 
   om_ent_t om_ent_q[NUM_CH][$];
   err_e om_bcode_q[NUM_CH][$];  // codes of the B handshakes, in order
   logic [NUM_CH-1:0] om_ready_q;
   logic [NUM_CH-1:0][BYTES_W-1:0] om_bytes_q;
   logic [NUM_CH-1:0] om_eop_q;
+  logic [NUM_CH-1:0] om_ue_q;  // the end entry is uncorrectable
   err_e [NUM_CH-1:0] om_code_q;
   int om_quiet_q;
   int om_dout_q;  // data bursts awaiting B
@@ -218,7 +247,7 @@ module ut_wr_btrack_chk
       if (iss_bt_push_valid) begin
         om_ent_q[int'(push_chan)].push_back('{null_slot: push_null, desc_end: push_end,
                                             desc_eop: push_eop, desc_bytes: push_bytes,
-                                            pre_err: push_pre});
+                                            pre_err: push_pre, ue: push_ue});
       end
       if (mb_valid && wr_mb_ready && (int'(b_chan) < NUM_CH)) begin
         om_bcode_q[int'(b_chan)].push_back(om_poison_q[om_b_idx] ? ERR_ECC_UNCORR : b_code(mb_resp
@@ -240,6 +269,7 @@ module ut_wr_btrack_chk
         code  = ERR_OK;
         om_bytes_q[c] <= '0;
         om_eop_q[c]   <= 1'b0;
+        om_ue_q[c]    <= 1'b0;
         for (int i = 0; i < om_ent_q[c].size(); i++) begin
           err_e ec;
           ec = om_ent_q[c][i].pre_err;
@@ -247,11 +277,13 @@ module ut_wr_btrack_chk
             if (nd < om_bcode_q[c].size()) ec = first_err(ec, om_bcode_q[c][nd]);
             nd++;
           end
+          if (om_ent_q[c][i].ue) ec = ERR_ECC_UNCORR;
           code = first_err(code, ec);
           if (om_ent_q[c][i].desc_end) begin
             ready = (nd <= om_bcode_q[c].size());
             om_bytes_q[c] <= om_ent_q[c][i].desc_bytes;
             om_eop_q[c]   <= om_ent_q[c][i].desc_eop;
+            om_ue_q[c]    <= om_ent_q[c][i].ue;
             break;
           end
         end
@@ -267,9 +299,19 @@ module ut_wr_btrack_chk
 
   a_rsp_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_cpl_rsp_valid |-> om_ready_q[rsp_chan] && (rsp_bytes == om_bytes_q[rsp_chan])
-                         && (rsp_eop == om_eop_q[rsp_chan]))
+    (wr_cpl_rsp_valid && !om_ue_q[rsp_chan]) |->
+      om_ready_q[rsp_chan] && (rsp_bytes == om_bytes_q[rsp_chan])
+      && (rsp_eop == om_eop_q[rsp_chan]))
   else $error("ut_wr_btrack: response not the oldest descriptor of its channel after its Bs");
+
+  // An uncorrectable end entry: its response still comes in order (one per end, the end
+  // flag being trusted), and BYTES is zero exactly when the pushed count is (the completion
+  // writer's CRC32C take depends on it); bytes and EOP are otherwise as read.
+  a_rsp_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wr_cpl_rsp_valid && om_ue_q[rsp_chan]) |->
+      om_ready_q[rsp_chan] && ((rsp_bytes == '0) == (om_bytes_q[rsp_chan] == '0)))
+  else $error("ut_wr_btrack: uncorrectable end's response out of order or BYTES zero-ness");
 
   a_rsp_first_code :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -316,5 +358,7 @@ bind ut_wr_btrack ut_wr_btrack_chk u_wr_btrack_chk (
     .iss_bt_ecc_valid (iss_bt_ecc_valid),
     .iss_bt_ecc_idx   (iss_bt_ecc_idx),
     .ans_q            (ans_q),
-    .ent_null         (ent_null_chk)
+    .push_idx         (bt_iss_push_idx),
+    .eng_bt_wr_inj    (eng_bt_wr_inj),
+    .regs_bt_inj      (regs_bt_inj)
 );
