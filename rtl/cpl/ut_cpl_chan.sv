@@ -7,14 +7,14 @@
 // makes the head complete in cycle 1 if its CRC is queued or arrives in cycle 1 too. An S2MM CRC_EN
 // entry whose response has 0 bytes takes no result: its CRC32C is that of no bytes, 0. With
 // batching on, the request is raised when enough records are complete (a registered, conservative
-// count), at a ring-end or 4 KB limit, or after the batch timeout. Handshakes: pop (the writer
-// takes the head record) has no ready; room and the RAM ports follow the interfaces specification.
-// SEC-DED ECC: each response queue slot stores check bits beside its code and write-side flag and
-// beside its BYTES and EOP; the head's response is decoded in the record cycle (combinational, no
-// added cycle), an uncorrectable one gives the record ECC_UNCORR; errors are reported at the pop. A
-// transfer entry that the queue RAM read as poisoned arrives with the early code ECC_UNCORR, and
-// the record keeps it (the needs-response and needs-CRC32C flags stay the queue's own: the entry
-// still takes its response and its result).
+// count), at a ring-end or 4 KB limit, or after the batch timeout; a poisoned head goes alone.
+// Handshakes: pop (the writer takes the head record) has no ready; room and the RAM ports follow
+// the interfaces specification. SEC-DED ECC: each response slot stores check bits beside {zero-byte
+// flag, write-side flag, code} and beside {EOP, BYTES}; the head's response is decoded in the
+// record cycle (combinational), an uncorrectable one gives the record ECC_UNCORR; errors are
+// reported at the pop. A transfer entry that the queue RAM read as poisoned arrives with the early
+// code ECC_UNCORR and the record keeps it; the needs-response and needs-CRC32C flags are the
+// queue's own, so the entry still takes its response and its result.
 module ut_cpl_chan
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -133,7 +133,7 @@ module ut_cpl_chan
   logic       [  DEPTH-1:0]              rq_zero_q;  // write-side response of 0 bytes
   logic       [  DEPTH-1:0][BYTES_W-1:0] rq_bytes_q;
   logic       [  DEPTH-1:0]              rq_eop_q;
-  logic       [  DEPTH-1:0][ RQ_CCW-1:0] rq_cchk_q;  // check bits of {write-side, code}
+  logic       [  DEPTH-1:0][ RQ_CCW-1:0] rq_cchk_q;  // check bits of {zero, write-side, code}
   logic       [  DEPTH-1:0][ RQ_BCW-1:0] rq_bchk_q;  // check bits of {EOP, BYTES}
   logic       [  DEPTH-1:0]              cneed_q;  // entry waits for a CRC32C, head first
   logic       [     SW-1:0]              cq_wr_q;
@@ -246,7 +246,7 @@ module ut_cpl_chan
   logic               head_ready;  // head complete from flops alone
   logic               h0_ctake;  // the head takes a CRC32C result (the queue's own flag)
   logic               h0_crc;  // its record carries the CRC32C (not poisoned)
-  logic               h0_crc_zero;  // its response has 0 bytes (S2MM): CRC32C 0, no result
+  logic               h0_crc_zero;  // a write-side response of 0 bytes: CRC32C 0, no result
   logic               cq_any;
   logic [  CRC_W-1:0] head_crc;  // its result: the oldest queued one, else the arriving one
   logic [  CRC_W-1:0] rec_crc;
@@ -262,8 +262,11 @@ module ut_cpl_chan
   logic               rq_ce;  // the queued head response had a corrected error
   logic               rq_ue;  // ... an uncorrectable one
   logic [  ERR_W-1:0] rq_code;
-  logic               rq_wr;
+  // verilator lint_off UNUSEDSIGNAL
+  logic               rq_wr;  // as stored: read only by ut_cpl_chan_chk (a_rq_side)
+  // verilator lint_on UNUSEDSIGNAL
   logic               rq_zero;
+  logic               side_wr;  // the channel's responses come from the write side
   logic               rsp_zero;  // the head's response is of 0 bytes (as far as trusted)
   logic [BYTES_W-1:0] rq_bytes;
   logic               rq_eop;
@@ -281,11 +284,15 @@ module ut_cpl_chan
   assign h0_poison = (h0_q.early_err == ERR_ECC_UNCORR);
   assign rq_any    = (rq_cnt_q != '0);
 
-  // Response of the head: the oldest queued one (decoded), else the one arriving now.
+  // Response of the head: the oldest queued one (decoded), else the one arriving now. The side
+  // of a queued response is the channel's direction, never the stored flag (which a poisoned
+  // first codeword does not give).
+  assign side_wr   = (cfg_dir != DIR_MM2S);
+
   always_comb begin
     if (rq_any) begin
       rsp_code  = rq_ue ? ERR_ECC_UNCORR : rq_code;
-      rsp_wr    = rq_wr;
+      rsp_wr    = side_wr;
       rsp_bytes = rq_bytes;
       rsp_eop   = rq_eop;
     end else begin
@@ -301,7 +308,7 @@ module ut_cpl_chan
   // flag is taken from the codeword that is not poisoned (an injection makes at most one of
   // the two uncorrectable), so it never rests on bits the decoder does not trust.
   assign rsp_zero = rq_any ? (c_ue ? (rq_bytes == '0) : rq_zero) : (wr_cpl_rsp.bytes == '0);
-  assign h0_crc_zero = (cfg_dir != DIR_MM2S) && rsp_zero;
+  assign h0_crc_zero = side_wr && rsp_zero;
   assign head_crc = cq_any ? cq_crc_q[cq_rd_q] : in_crc[0];
   assign rec_crc = h0_crc_zero ? '0 : head_crc;
   assign crc_ok = !h0_ctake || h0_crc_zero || cq_any || in_crc_v[0];
@@ -545,9 +552,9 @@ module ut_cpl_chan
   end
 
   // Decode of the head response (the oldest queued), in the record cycle. The {EOP, BYTES}
-  // codeword counts only for a write-side response (the only one that writes it).
-
-  // The decoders' valid outputs equal rq_any (no register stage).
+  // codeword is decoded only on a channel whose responses come from the write side (the only
+  // ones that write it), so flops never written are never decoded or counted.
+  // The decoders' valid outputs equal their valid inputs (no register stage).
   // verilator lint_off UNUSEDSIGNAL
   logic c_valid;
   logic b_valid;
@@ -574,7 +581,7 @@ module ut_cpl_chan
   ) u_dec_bytes (
       .clk      (clk),
       .rst_n    (rst_n),
-      .valid    (rq_any && rq_wr),
+      .valid    (rq_any && side_wr),
       .data     ({rq_eop_q[rq_rd_q], rq_bytes_q[rq_rd_q]}),
       .check    (rq_bchk_q[rq_rd_q]),
       .valid_out(b_valid),

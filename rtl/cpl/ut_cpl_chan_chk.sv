@@ -3,8 +3,9 @@
 // waiting entry; the head flops hold the oldest entries and never overflow; a pop takes a
 // complete head (from flops during a batch); the CRC32C queue likewise never overflows and
 // takes results from one source at a time; the head's stored CRC_EN agrees with the queue's
-// own flag unless poisoned; a poisoned head's record goes alone. Bound to every ut_cpl_chan
-// instance.
+// own flag unless poisoned; a poisoned head's record goes alone; a queued response's stored
+// side flag agrees with the channel's direction unless its codeword is poisoned. Bound to every
+// ut_cpl_chan instance.
 module ut_cpl_chan_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;
@@ -35,6 +36,10 @@ module ut_cpl_chan_chk
     input logic                    h0_need,
     input logic                    h0_poison,
     input logic                    h0_crc_en,
+    input logic                    rq_any,
+    input logic                    rq_wr,
+    input logic                    c_ue,
+    input logic                    side_wr,
     input logic                    chan_wrt_req,
     input logic [ CPL_BATCH_W-1:0] chan_wrt_n
 );
@@ -125,6 +130,12 @@ module ut_cpl_chan_chk
     (chan_wrt_req && h0_poison) |-> (chan_wrt_n == CPL_BATCH_W'(1)))
   else $error("ut_cpl_chan: poisoned head record offered in a burst of several");
 
+  // The stored side flag of the head response is the channel's side (the record takes the
+  // side from the direction, so a poisoned flag decides nothing).
+  a_rq_side :
+  assert property (@(posedge clk) disable iff (!rst_n) (rq_any && !c_ue) |-> (rq_wr == side_wr))
+  else $error("ut_cpl_chan: queued response from the other side of the channel's direction");
+
   a_crc_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(crc_src_hit))
   else $error("ut_cpl_chan: CRC32C results of one channel from two sources in a cycle");
@@ -157,6 +168,10 @@ bind ut_cpl_chan ut_cpl_chan_chk u_chan_chk (
     .h0_need         (h0_need),
     .h0_poison       (h0_poison),
     .h0_crc_en       (h0_q.crc_en),
+    .rq_any          (rq_any),
+    .rq_wr           (rq_wr),
+    .c_ue            (c_ue),
+    .side_wr         (side_wr),
     .chan_wrt_req    (chan_wrt_req),
     .chan_wrt_n      (chan_wrt_n)
 );

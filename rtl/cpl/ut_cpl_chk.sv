@@ -1,8 +1,8 @@
 // ut_cpl_chk: unit-level assertions of the completion writer (ut_cpl).
 // Records of each channel are issued in ring index order (restarting after a drain or a
 // ring reset; a record with ECC_UNCORR, whose index may be the poisoned entry's as read, is
-// not checked and takes the next slot of the order); a B response comes only while a write is outstanding; the RAM read port
-// serves only the popped channel.
+// not checked and takes the next slot of the order); a B response comes only while a write
+// is outstanding; the RAM read port serves only the popped channel.
 module ut_cpl_chk
   import ut_cfg_pkg::*;
   import ut_pkg::*;

@@ -380,8 +380,8 @@ module ut_wr_btrack
 
   // Retires are the reads of an entry: the B retire (b_idx) and the later retire (s_idx).
   // An uncorrectable entry is of the channel whose list holds it: that channel halts (its
-  // record's bytes and EOP are as read, its code ECC_UNCORR). The B retire's channel is
-  // reported when both retire such an entry.
+  // response's EOP and bytes are as read except the zero-ness of the bytes, its code merged
+  // with ECC_UNCORR). The B retire's channel is reported when both retire such an entry.
   assign bt_eng_ce        = {slow_go && ent_ce[s_idx], fast && ent_ce[b_idx]};
   assign bt_eng_ue        = {slow_go && ent_ue[s_idx], fast && ent_ue[b_idx]};
   assign bt_eng_addr      = {s_idx, b_idx};
