@@ -1,14 +1,15 @@
 // ut_test_ecc_base: common frame of the SEC-DED ECC tests (Registers, "SEC-DED ECC"). The
 // register addresses of memory m's block, the field values of ECC_INJ, and the stored-word
 // layout of the completion writer's two memories as its unit page gives them (transfer
-// entry: early code [3:0], IRQ [4], EOP [5], BYTES, USER_TAG, PHASE, DESC_INDEX; response:
-// code [3:0], write-side flag [4], BYTES, EOP; check bits above the data bits).
+// entry: early code [3:0], CRC_EXPECT, CRC_CMP, CRC_EN, IRQ, EOP, BYTES, USER_TAG, PHASE,
+// DESC_INDEX; response: code [3:0], write-side flag [4], zero-byte flag [5], BYTES, EOP;
+// check bits above the data bits).
 virtual class ut_test_ecc_base extends ut_test_grp_base;
   // Completion transfer entry: data bits and the position of BYTES bit 0.
-  localparam int XFER_DW = 4 + 1 + 1 + BYTES_W + 32 + 1 + IDX_W;
-  localparam int XFER_BYTES_LSB = 6;
-  // Completion response queue entry: code, write-side flag, BYTES, EOP.
-  localparam int RESP_DW = 4 + 1 + BYTES_W + 1;
+  localparam int XFER_BYTES_LSB = 4 + 32 + 1 + 1 + 1 + 1;
+  localparam int XFER_DW = XFER_BYTES_LSB + BYTES_W + 32 + 1 + IDX_W;
+  // Completion response queue entry: code, write-side flag, zero-byte flag, BYTES, EOP.
+  localparam int RESP_DW = 4 + 1 + 1 + BYTES_W + 1;
   // The completion queues' error address: {channel, slot}.
   localparam int CPL_SLOT_BITS = $clog2(CPL_DEPTH);
 

@@ -8,6 +8,9 @@ class ut_test_sel_fix;
     ut_test_wr_lat_ahead_s2mm  t_wr_lat_ahead_s2mm;
     ut_test_perf_egress_phases t_perf_egress_phases;
     ut_test_reset_idle_random  t_reset_idle_random;
+    ut_test_ecc_cpl_crc        t_ecc_cpl_crc;
+    ut_test_ecc_cpl_poison     t_ecc_cpl_poison;
+    ut_test_ecc_wr_poison      t_ecc_wr_poison;
     if (name == "drain_first_beat") begin
       t_drain_first_beat = new(env);
       return t_drain_first_beat;
@@ -31,6 +34,18 @@ class ut_test_sel_fix;
     if (name == "reset_idle_random") begin
       t_reset_idle_random = new(env);
       return t_reset_idle_random;
+    end
+    if (name == "ecc_cpl_crc") begin
+      t_ecc_cpl_crc = new(env);
+      return t_ecc_cpl_crc;
+    end
+    if (name == "ecc_cpl_poison") begin
+      t_ecc_cpl_poison = new(env);
+      return t_ecc_cpl_poison;
+    end
+    if (name == "ecc_wr_poison") begin
+      t_ecc_wr_poison = new(env);
+      return t_ecc_wr_poison;
     end
     return null;
   endfunction

@@ -5,3 +5,6 @@
 `include "ut_test_wr_lat_ahead_s2mm.svh"
 `include "ut_test_perf_egress_phases.svh"
 `include "ut_test_reset_idle_random.svh"
+`include "ut_test_ecc_cpl_crc.svh"
+`include "ut_test_ecc_cpl_poison.svh"
+`include "ut_test_ecc_wr_poison.svh"
