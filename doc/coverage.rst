@@ -402,7 +402,7 @@ brackets. The later runs' reports are not recorded arm by arm, so whether each h
 open was not determined; the reasons and stimuli below are read from the current RTL and
 tests.
 
-* ``ut_cpl_chan.sv`` 420 [679] (chiplet-io 13 of 16, link-bringup 1 of 2): a record batch cut at
+* ``ut_cpl_chan.sv`` 420 [708] (chiplet-io 13 of 16, link-bringup 1 of 2): a record batch cut at
   the 4 KB boundary of the completion ring on the channels ``batch_cuts`` does not use (it
   runs channel 0). Reachable; stimulus: ``batch_cuts`` on every channel.
 * ``ut_reg_chan.sv`` 357 [437] (15 of 16; 1 of 2): ERR_LOG cleared by software on the

@@ -271,7 +271,8 @@ packer's output and one at the ingress aligner's input (:doc:`units/crc`).
 - The record of a CRC_EN descriptor that moved its bytes has CRC_VALID = 1 and the CRC32C in
   bits 95:64, also when it completes with a read, write or stream code (the CRC is then of
   the bytes as they were delivered). A descriptor that completes with an early code (no
-  bus access) has CRC_VALID = 0 and its DESC_INDEX.
+  bus access) has CRC_VALID = 0 and its DESC_INDEX, and so does one whose completion entry
+  was read poisoned (ERR = ECC_UNCORR; :doc:`units/cpl`, SEC-DED ECC).
 - With CRC_CMP, a CRC that differs from CRC_EXPECT completes the descriptor with
   CRC_MISMATCH, unless it completes with another code, which then stands (every other code
   takes precedence over CRC_MISMATCH); CRC_MISMATCH error-halts the channel like any code.

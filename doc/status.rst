@@ -6,7 +6,9 @@ the requirements' and of the specification's targets, with their figures and cau
 weak checks and the design limits; what is not tested. The project overview gives one
 line per issue in its section Known issues and points here for the details.
 
-The release RTL is ``rtl/`` as at revision ``2c64909`` (``dc12d37`` has the same ``rtl/``).
+The release RTL is ``rtl/`` as at revision ``fde955d``; it differs from ``2c64909`` (and
+``dc12d37``, which has the same ``rtl/``) in the completion writer and the write engine's B
+tracking only (their handling of poisoned entries).
 A target is the requirements' figure unless it is marked as the specification's. Version 2.0
 is not signed off: the misses below stand.
 
@@ -265,14 +267,25 @@ SEC-DED ECC
   channel's packet until then.
 - A poisoned completion transfer entry's record carries DESC_INDEX, PHASE and USER_TAG as
   read (the index limited to the channel's ring, so the record is written inside its
-  completion ring, but maybe in the wrong slot).
-- A poisoned completion transfer entry with CRC_EN takes no CRC32C result, while the CRC32C
-  engine still delivers that descriptor's result into the channel's CRC queue, where the
-  next CRC_EN entry of the channel would take it (its record would carry the wrong CRC32C,
-  and the queue's checker ``a_crc_no_overflow`` could fire). Found by reading
-  ``ut_cpl_chan``; no test injects that case.
-- A poisoned write-engine queue entry is fatal (recovery by core reset); two uncorrectable
-  B-tracking retires in one cycle halt only the B retire's channel.
+  completion ring, but maybe in the wrong slot), BYTES as read on an MM2S channel (the
+  channel's CNT_BYTES adds it) and EOP as read except on an S2MM channel.
+- A poisoned completion transfer entry's IRQ flag is used as read: a flipped flag adds or
+  drops one IRQ-flagged completion in the channel's coalescing count (with COAL_COUNT above
+  1 every later interrupt comes one completion early or late, until the count fires or the
+  ring is reset; with COAL_COUNT 1 one interrupt is lost or added). Found by reading
+  ``ut_cpl_chan`` and ``ut_cpl_coal``; no test injects that case. A mend would keep a
+  trusted IRQ flag per entry beside the needs-response flags.
+- A poisoned write-engine queue entry is fatal (recovery by core reset). Of two
+  uncorrectable B-tracking retires in one cycle only the B retire's channel gets the ECC
+  halt at once; the other's channel error-halts when its record (ECC_UNCORR) is written,
+  except when an earlier burst of that descriptor had already failed: the record then
+  carries the earlier code and, with CONT_ON_ERR = 1, that channel is not halted (read in
+  ``ut_wr_btrack``; no test makes two such retires meet). A mend would hold the later
+  retire's halt for a cycle.
+- A poisoned B-tracking entry of a channel that drains or aborts still raises its ECC halt:
+  no state changes, but ERR_LOG, when not VALID, logs ECC_UNCORR with NO_INDEX for a
+  descriptor the drain discards (as every error event while draining does); the completion
+  writer and the read engine raise no halt for a draining channel.
 - Registers: an ECC halt without a record (ERR_LOG.NO_INDEX) is not logged in the group's
   GERR_LOG; no capability bit tells software which memories are protected.
 - Timing: the decoders sit in the existing read cycles (no added stage); in the chiplet-io
@@ -422,7 +435,7 @@ in its section Gaps. Beside them:
   configurations, and the ``ut_ecc`` unit bench. Not tested: double errors in data bits of
   a fatal control word (the W queue entry, the ingress control word: the engine's state may
   then be inconsistent; ``ecc_fatal`` uses check bits); the AW queues and the W FIFO;
-  EVERY = 1 on DESC, RD, WR, WBUF_CP and the completion queues; the saturation of UE_CNT
+  EVERY = 1 on DESC, RD, WBUF_CP and the completion queues; the saturation of UE_CNT
   (65,535 double errors would need as many error-halt recoveries). ``ecc_random`` bounds
   ECC_CE_CNT of CPL_XFER and CPL_RESP from above only (an injected entry or response that
   goes straight into the head is written and never read back), so those two are counted

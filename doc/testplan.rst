@@ -510,6 +510,36 @@ Test                       Seeds  Watchdog   Stimulus and checks beyond the scor
                                              case drains before the EOP descriptor is
                                              fetched, and that one completes with
                                              CHAIN_TIMEOUT
+``ecc_cpl_crc``            1      600,000    (``tests_fix.list``) a double error in the
+                                             completion transfer entry of a CRC_EN
+                                             descriptor (CPL_XFER, early code bits; once the
+                                             stored CRC_EN with an early code bit), in MM2S,
+                                             S2MM, bulk and latency-class MM2MM: the poisoned
+                                             record ECC_UNCORR with CRC_VALID 0, the ECC
+                                             halt, every other record with the CRC32C of its
+                                             own bytes (the test's bit-serial CRC32C; the
+                                             next with CRC_CMP), recovery by RUN
+``ecc_cpl_poison``         1      900,000    (``tests_fix.list``) double errors in the
+                                             completion queues that must not move later
+                                             records: a CPL_RESP BYTES read as 0 for 3 bytes,
+                                             read as 3 for a 0-byte S2MM end, and a poisoned
+                                             first codeword (each record with its own
+                                             CRC32C, no hang, STOPPED after RUN = 0); a
+                                             CPL_XFER DESC_INDEX at the start of a batch on a
+                                             completion ring that ends at 4 KB: the poisoned
+                                             record alone, every write inside the ring and
+                                             its 4 KB page, the others at their own slots
+``ecc_wr_poison``          1      400,000    (``tests_fix.list``) double errors in the
+                                             write engine's B-tracking entry of an S2MM
+                                             CRC_EN descriptor: a zero-byte null end whose
+                                             BYTES reads 3, a null end with bytes whose
+                                             BYTES reads 0, a data entry's end flag set
+                                             (EVERY = 1): each record at its own slot, the
+                                             poisoned one ECC_UNCORR with BYTES, EOP and
+                                             CRC32C as the Write engine page gives them
+                                             (from the pushed values and the flip), the next
+                                             with its own CRC32C, ERROR, ERR_LOG with the
+                                             index, UE_CNT(WR) 1, recovery by RUN
 ``desc_rd_err_resume``     1      400,000    (``tests_fix.list``) SLVERR, then DECERR, on
                                              slot 1 of four posted descriptors with one
                                              doorbell: CONT_ON_ERR 0: ERROR, STOPPED, ERR_LOG
@@ -585,8 +615,9 @@ another list: ``reset_idle_random`` and the rows marked ``tests_fix.list`` are i
 in ``dv/tests/tests_signoff.list``.
 
 ``drain_first_beat``, ``drain_chain_break``, ``desc_rd_err_resume``, ``wr_lat_ahead_s2mm``
-(seeds 1 to 3), ``perf_egress_phases`` and ``reset_idle_random`` (seeds 1 to 24; chiplet-io also 36 and
-56) are listed in ``dv/tests/tests_fix.list`` (both configurations).
+(seeds 1 to 3), ``perf_egress_phases``, ``reset_idle_random`` (seeds 1 to 24; chiplet-io
+also 36 and 56), ``ecc_cpl_crc``, ``ecc_cpl_poison`` and ``ecc_wr_poison`` are listed in
+``dv/tests/tests_fix.list`` (both configurations).
 
 Unit benches (``dv/unit/unit.list``): the ten common cells and ``ut_ecc`` on seeds 1 and 2
 (chiplet-io build), ``lbuf`` on seeds 1 to 7 (chiplet-io) and 1 to 5 (link-bringup),
@@ -1298,7 +1329,10 @@ Formats, ports and configurations
    :Tests: ``ut_ecc`` unit bench (1, 2: every single-bit position and random double pairs of
       the RAM wrappers and the FIFO at five widths, the injection and event cells);
       ``ecc_regs`` (1) (reset values, access rules, ARM, no reach from group pages);
-      ``ecc_cpl_xfer``, ``ecc_cpl_resp`` (1) (completion queues); ``ecc_rd`` (1) (landing
+      ``ecc_cpl_xfer``, ``ecc_cpl_resp`` (1) (completion queues); ``ecc_cpl_crc``,
+      ``ecc_cpl_poison`` (1) (poisoned completion entries of CRC_EN descriptors and of
+      batches: each other record with its own CRC32C and slot); ``ecc_wr_poison`` (1)
+      (poisoned B-tracking entries: the records after them not shifted); ``ecc_rd`` (1) (landing
       buffer, descriptor store, AR FIFO, egress stage under MM2S and MM2MM traffic); ``ecc_wr``
       (1) (write buffer shares, write-engine queues, B tracking, ingress registers under S2MM,
       MM2MM and fill traffic); ``ecc_random`` (1-3) (single errors under traffic in every
@@ -1319,7 +1353,7 @@ Formats, ports and configurations
       from above only; ``ecc_cpl_xfer`` and ``ecc_cpl_resp`` count them exactly with
       batched records); double errors in data bits of a fatal control word (the engine's
       state may then be inconsistent); the W FIFO and AW queues (written only under a
-      stalled data port); EVERY = 1 on DESC, RD, WR, WBUF_CP and the completion queues;
+      stalled data port); EVERY = 1 on DESC, RD, WBUF_CP and the completion queues;
       the saturation of UE_CNT.
 
 ``FEA-36``
@@ -1853,7 +1887,8 @@ byte is accepted, and the mapped check follows this engine's rule.
 ``MM-13``
    :Item: test_ecc (TC-MM-13)
    :Tests: ``ecc_rd`` (1), ``ecc_wr`` (1), ``ecc_random`` (1-3), ``ecc_fatal``,
-      ``ecc_every``, ``ecc_saturate`` (1) (FEA-34).
+      ``ecc_every``, ``ecc_saturate``, ``ecc_cpl_crc``, ``ecc_cpl_poison``,
+      ``ecc_wr_poison`` (1) (FEA-34).
    :Status: top level (statuses of the runs: README, known issues).
 
 ``MM-14``
@@ -3286,8 +3321,8 @@ This plan was written from the test bodies of ``dv/tests``, the test lists, the 
 (``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the bench checkers of
 ``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
 and the pages :doc:`coverage`, :doc:`formal` and :doc:`dv_faults`, whose figures are quoted
-here as recorded there. The lists hold 563 top-level runs (``tests.list`` 129: 64 per
-configuration and ``stop_cpl_writes`` in link-bringup; ``tests_fix.list`` 62,
+here as recorded there. The lists hold 569 top-level runs (``tests.list`` 129: 64 per
+configuration and ``stop_cpl_writes`` in link-bringup; ``tests_fix.list`` 68,
 ``tests_wr.list`` 62, ``tests_rd.list`` 56, ``tests_cp.list`` 46, ``tests_featdv.list`` 36,
 ``tests_filldv.list`` 36, ``tests_cpperf.list`` 29, ``tests_crcdv.list`` 28,
 ``tests_cov.list`` 20, ``tests_eccdv.list`` 12, ``tests_fill.list`` 12,

@@ -107,10 +107,15 @@ flops are occupied when it arrives; an entry that goes straight into the head fl
 bypass) is never read back, so an error injected into its RAM copy never shows.
 
 **Response queues.** Per channel, each of the ``CPL_DEPTH`` response slots stores two
-codewords in its flops: {write-side flag, code} with 5 check bits and {EOP, BYTES} (written
-by write-side responses only) with 7. Stored word for ECC_INJ, 66 bits: data bits code
-[3:0], write-side flag [4], BYTES [52:5], EOP [53]; check bits of the first codeword
-[58:54], of the second [65:59]. The encoders sit at the slot writes (one per response
+codewords in its flops: {zero-byte flag, write-side flag, code} with 5 check bits and
+{EOP, BYTES} (written by write-side responses only) with 7. Stored word for ECC_INJ, 67
+bits: data bits code [3:0], write-side flag [4], zero-byte flag [5], BYTES [53:6], EOP
+[54]; check bits of the first codeword [59:55], of the second [66:60]. The zero-byte flag
+(a write-side response of 0 bytes) repeats in the first codeword what BYTES says in the
+second: one injection makes at most one codeword uncorrectable, so whether the response's
+CRC_EN entry takes a CRC32C result (section Inline CRC32C) is always read from a codeword
+that decoded (the flag, or BYTES when the first codeword is the poisoned one), and the side
+from the channel's direction. The encoders sit at the slot writes (one per response
 position of an egress response, one for the write-side byte count), the two decoders after
 the read multiplexer of the head response, in the record cycle, and only a queued response
 is decoded (a response taken by the head in its arrival cycle is not stored first). The
@@ -141,19 +146,28 @@ DESC_INDEX      the entry as read, limited to the   the entry (trusted)
                 channel's ring size (not trusted)
 PHASE,          the entry as read (not trusted)     the entry (trusted)
 USER_TAG
-BYTES           the write-side response when there  the response as read when the
-                is one (trusted), else the entry    write-side flag as read is 1 (not
-                as read (not trusted)               trusted), else the entry
+BYTES           the write-side response when there  the write-side response as read (not
+                is one (trusted), else the entry    trusted when its codeword is the
+                as read (not trusted)               poisoned one), else the entry
 EOP             as BYTES (S2MM), else the entry     as BYTES (S2MM), else the entry
                 as read (not trusted)
+IRQ             the entry as read (not trusted):    the entry (trusted)
+                the coalescing count and the MSI
+                follow it
+CRC_VALID,      CRC_VALID = 0, DESC_INDEX           CRC_VALID = 1 and the CRC32C with
+bits 95:64                                          CRC_EN (trusted: the result pairs by
+                                                    the queue's flags)
 record address  completion base + 16 x DESC_INDEX   trusted
-                above: inside the channel's
+                above when the entry is the head
+                of its burst: inside the channel's
                 completion ring, the slot not
-                trusted
+                trusted; else its slot in the
+                burst of a trusted head
 ==============  ==================================  ====================================
 
 A poisoned transfer entry lands in the head flops with its early code replaced by
-ECC_UNCORR (the marker of the poison: no sequencer code has that value) and its index
+ECC_UNCORR (the marker of the poison; the sequencer passes that code on only for a
+descriptor whose fetch was poisoned, whose record is then handled alike) and its index
 masked with the channel's ring size; the entry's need for a response is taken from the
 queue's own needs-response flags (``need_q``, set from the sequencer's entry at the push,
 never from the RAM), so a poisoned entry still pairs with its response and the response
@@ -161,8 +175,17 @@ queue stays aligned for the records that follow. The record's error event
 (``cpl_all_err``) then carries ECC_UNCORR and DESC_INDEX as in the table, so the channel's
 ERR_LOG, which first logged the ECC halt without an index, names that index (trusted for a
 poisoned response, not trusted for a poisoned transfer entry). A poisoned transfer entry's
-CRC_EN is not trusted either: its record has CRC_VALID = 0 and takes no CRC32C result from
-the channel's CRC32C queue.
+CRC_EN is not trusted either: its record has CRC_VALID = 0. Whether it takes a CRC32C
+result is the queue's own needs-CRC32C flag (``cneed_q``, section Inline CRC32C): the
+poisoned entry waits for the result that the engine still delivers for its bytes and pops
+it with its record, which drops the value, so the channel's CRC32C queue stays aligned for
+the records that follow. The side of a queued response (which decides BYTES, EOP and
+whether its second codeword is decoded) is the channel's direction, never the stored
+write-side flag, so a poisoned first codeword never makes the unit decode flops that no
+response wrote. With batching on, a
+poisoned head is requested alone (``want`` of one), and the record after it waits one cycle
+for the ring-end and 4 KB limit of its own index, so a poisoned index never moves the
+records of a burst after it (the burst address is that of its first record).
 
 Inline CRC32C
 -------------
@@ -177,16 +200,18 @@ and go into the channel's CRC32C queue: ``CPL_DEPTH`` results of 32 bits in flop
 at the write pointer plus the result's index, with a count. Every result pairs with the
 oldest CRC_EN entry without one, so the queue cannot overflow.
 
-* A CRC_EN entry without an early code needs its result as it needs its response: the
+* A CRC_EN entry without an early code from the sequencer needs its result as it needs its
+  response (a flag per entry, ``cneed_q``, set at the push from the sequencer's entry,
+  never from the RAM, so also for an entry that the RAM read as poisoned): the
   head record is complete when its response is there (queued or arriving) and its result
   is there (queued, or arriving in the same cycle: bypass into the record, as for the
-  response). The complete count of batching counts the results in the same way (a flag
-  per entry that waits for one).
+  response). The complete count of batching counts the results in the same way (by the
+  same flags).
 * The record then has CRC_VALID = 1 and the CRC32C in bits 95:64 in place of DESC_INDEX.
   With CRC_CMP a result that differs from CRC_EXPECT gives CRC_MISMATCH when the response's
-  code is OK; every other code stands. A record with an early code has CRC_VALID = 0 and its
-  DESC_INDEX; such an entry takes no result (its descriptor moved nothing, the engines
-  never see it).
+  code is OK; every other code stands. A record with an early code from the sequencer has
+  CRC_VALID = 0 and its DESC_INDEX; such an entry takes no result (its descriptor moved
+  nothing, the engines never see it).
 * An S2MM CRC_EN descriptor whose write response has 0 bytes (a null end: a halt null
   slot, or an ingress packet's empty last beat right after a buffer end) has no result:
   its CRC32C is that of no bytes, 0, and nothing is popped. The complete count leaves such
@@ -272,9 +297,10 @@ transfer queue RAM             ``NUM_CH x CPL_DEPTH`` entries of 137 bits (index
                                channel that is not draining is written; one read per cycle.
 head flops, per channel        two entries (the oldest and the next) and their count; pointers
                                (write, read, load) with wrap bit
-response queue, per channel    ``CPL_DEPTH`` entries in flops: code and write-side flag with
-                               5 check bits, and BYTES and EOP of write-side responses with 7
-                               check bits; up to ``PREFETCH`` codes are written per cycle
+response queue, per channel    ``CPL_DEPTH`` entries in flops: code, write-side flag and
+                               zero-byte flag with 5 check bits, and BYTES and EOP of
+                               write-side responses with 7 check bits; up to ``PREFETCH``
+                               codes are written per cycle
 CRC32C queue, per channel      ``CPL_DEPTH`` results of 32 bits in flops, write and read
                                pointers and a count; up to ``PREFETCH`` results written per
                                cycle
@@ -300,15 +326,16 @@ queues; not counted since): Yosys (read_slang, proc, flatten) counted 1,752 rese
 12,992 datapath flops in chiplet-io, of which the write-side byte counts of the response
 queues take 16 x 8 x 48 = 6,144; in link-bringup 239 and 2,470, with the 8 x 103 queue RAM
 as an inferred memory. Counted from the RTL, not by a tool: the response queues' check bits
-add 16 x 8 x 12 = 1,536 datapath flops in chiplet-io and the CRC32C queues 16 x 8 x 32 =
-4,096.
+add 16 x 8 x 12 = 1,536 datapath flops in chiplet-io, their zero-byte flags 16 x 8 = 128,
+and the CRC32C queues 16 x 8 x 32 = 4,096.
 
 Flow control
 ------------
 
 The sequencer accepts a descriptor of channel c only with ``cpl_seq_room[c]``, so the
 transfer queue never overflows. Every response pairs with the oldest entries of its channel
-that wait for one (entries with an early code take none), so the response queue of equal
+that wait for one (entries with an early code from the sequencer take none), so the
+response queue of equal
 depth never overflows and has no ready. The head registers are refilled from the queue RAM
 with the pop of the channel (a read in the pop cycle, data in the next), or loaded directly
 from the arriving entry when every older entry is already in the head registers; so the RAM
@@ -370,12 +397,16 @@ Bound checker modules (``rtl/cpl/cpl_chk.f``): ``ut_cpl_chan_chk`` (room honoure
 queue never above the waiting entries and never taking a response with no waiting entry,
 head registers filled and never overflowing, load pointer consistent, pops only of complete
 records, batch records complete from flops; CRC32C results never more than the CRC_EN
-entries waiting for one, and from one engine per channel and cycle), ``ut_cpl_writer_chk`` (AW and W valid held
-with a stable payload, W never dropping inside a burst, W beats per AWLEN, queue writes
-only with room, one-hot pops and MSI takes), ``ut_cpl_coal_chk`` (tracking and B queues
+entries waiting for one, and from one engine per channel and cycle; the head's stored
+CRC_EN equal to the queue's flag unless poisoned, ``a_crc_flag``; a poisoned head's record
+alone, ``a_poison_alone``; a queued response's stored side flag equal to the channel's
+direction unless its codeword is poisoned, ``a_rq_side``), ``ut_cpl_writer_chk`` (AW and
+W valid held with a stable payload, W never dropping inside a burst, W beats per AWLEN,
+queue writes only with room, one-hot pops and MSI takes), ``ut_cpl_coal_chk`` (tracking and B queues
 never overflowing, B only with an issued ID, BREADY high after reset, MSI taken only when
-pending) and ``ut_cpl_chk`` (records of each channel in ring index order, B only with a
-write outstanding, RAM reads only for the popped channel).
+pending) and ``ut_cpl_chk`` (records of each channel in ring index order, a record with
+ECC_UNCORR not checked and taking the next slot of the order; B only with a write
+outstanding, RAM reads only for the popped channel).
 
 Verification status
 -------------------
@@ -420,10 +451,10 @@ expected 10) and the uncorrectable queued response passed with its code as read
 ``perf_cpl`` (last egress beat to record AWVALID, worst 3 cycles, budget 3) and ``perf_s2mm``
 (last B to record AWVALID, worst 3 cycles) passed in chiplet-io, and ``cpl_batching``,
 ``cpl_write_errors``, ``irq_coalesce``, ``stop_cpl_writes`` (link-bringup) and the other
-tests listed in :doc:`regs` passed in both configurations. Not tested: a poisoned write-side
-response (BYTES, EOP codeword), a poisoned entry during a drain, several channels' errors in
-one cycle; the widened RAM and the decoders in the record cycle were not synthesized, so the
-timing of the record path with ECC is not known.
+tests listed in :doc:`regs` passed in both configurations. Not tested then: a poisoned
+write-side response (BYTES, EOP codeword), now in ``ecc_cpl_poison`` (:doc:`../testplan`);
+a poisoned entry during a drain, several channels' errors in one cycle. The record path
+with ECC is timed in the synthesis of the whole design (:doc:`../synthesis`).
 
 Not in this release
 -------------------

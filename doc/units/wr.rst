@@ -764,11 +764,13 @@ given for a channel while it drains; its B handshakes still retire its entries.
 Microarchitecture. ``BT_ENTRIES`` = WR_BURSTS + 4 entries (20 in chiplet-io, 6 in
 link-bringup; the four beyond WR_BURSTS are for null entries, which leave one cycle after
 reaching the head) are taken at the pop from a free list (``ut_wr_free``). Each entry holds
-null, ``desc_end``, ``desc_eop``, ``desc_bytes``, ``pre_err``, an answered flag and the B
-response. Each channel keeps two lists over next pointers in flops: the retire order (every
-entry, pop order) and the B order (data entries without their B), with head, tail and count,
-and per channel two head flags in flops: the retire head is answered, the retire head ends a
-descriptor, and the first failing code of the open descriptor.
+null, ``desc_end``, ``desc_eop``, ``desc_bytes``, ``pre_err`` (the coded word, section
+SEC-DED ECC), and in flops beside it the end and zero-byte flags of the push, an answered
+flag, the B response and the poison mark. Each channel keeps two lists over next pointers
+in flops: the retire order (every entry, pop order) and the B order (data entries without
+their B), with head, tail and count, and per channel two head flags in flops: the retire
+head is answered, the retire head ends a descriptor, and the first failing code of the
+open descriptor.
 
 - A B of channel ``c`` takes the head of ``c``'s B order. When the retire head of ``c`` is
   not answered, it is that entry (every older entry is retired), so it retires in the B
@@ -922,7 +924,8 @@ AW queues                      AW register; bulk queue, a 3-entry ``ut_fifo`` of
 W queue                        ``WBUF_SLOTS`` entries (16 x 19 bits; 8 x 11), ``ut_fifo``
 W output                       read stage (WSTRB, WLAST), W register and a 2-entry ``ut_fifo``
                                (577 bits; 73 bits), reads-in-flight count
-B-tracking entries             20 x (55 bits of fields, answered flag, B response, two
+B-tracking entries             20 x (55 bits of fields and 7 check bits, end and zero-byte
+                               flags, answered flag, B response, poison mark, two
                                successors); 6 entries in link-bringup
 B-tracking lists, per channel  retire order and B order (head, tail, count), two head flags,
                                first failing code
@@ -1050,24 +1053,42 @@ every channel): recovery is by core reset only.
 Poisoned B-tracking entries (``WR``, instance 4). The entry's channel is known from outside
 the word: it is the channel whose retire order holds it (the B's ID, or the later retire's
 arbiter grant). An uncorrectable entry raises ``ecc_evt_t.halt`` with ``halt_chan`` = that
-channel (an ECC halt: the channel error-halts, ERR_LOG with NO_INDEX); the entry retires as
-read: its fields (the descriptor end flag, bytes, EOP, ``pre_err``) are not trusted, so the
-channel's record for it may carry wrong bytes or code, may come at the wrong entry, or may be
-missing; the B handshakes still retire every entry and other channels are not affected (their
-lists, codes and responses do not depend on the entry). Software aborts the channel (drain
-and ring reset) to recover without a core reset when a record is missing. Two uncorrectable
-retires in one cycle report the B retire's channel only (the later retire's is counted, not
-halted). The entry's B response, its answered flag, its poison mark and the list pointers
-are flops outside the code (they are written at the B, not at the push).
+channel (an ECC halt: the channel error-halts, ERR_LOG with NO_INDEX) and retires with the
+code ECC_UNCORR in place of its own (its ``pre_err`` is not trusted; ECC_UNCORR also stands
+in place of its poison mark and B code). The code is merged into the descriptor's first
+failing code as any burst's is: the descriptor's record carries ECC_UNCORR unless an
+earlier burst of the descriptor failed, and its error event then names the descriptor's
+index in ERR_LOG (:doc:`../registers`, SEC-DED ECC). What pairs the responses with the
+completion writer never comes from the coded word: whether the entry ends its descriptor
+(which entry gives the response, and so how many responses the channel gives) and whether
+the descriptor has 0 bytes are flops beside the word, set at the push, as are the entry's
+answered flag (set at the push for a null entry), its B response, its poison mark and the
+list pointers. A poisoned entry's descriptor therefore gives exactly one response, in its
+place in the channel's order; the records after it and other channels are not affected.
+The response of a poisoned end entry has EOP and BYTES as read, except that BYTES keeps the
+zero-ness of the pushed count: 0 for a 0-byte descriptor, bit 0 set when a non-zero count
+reads 0. The completion writer takes a CRC32C result for an S2MM CRC_EN descriptor only when
+BYTES is not 0 (:doc:`cpl`, Inline CRC32C), so a poisoned entry neither takes the next
+descriptor's result nor waits for one that never comes. Recovery is that of every
+error-halt (:doc:`../registers`, SEC-DED ECC).
+An uncorrectable entry of a channel that drains or aborts still raises the ECC halt: the
+channel's state does not change, but the register bank logs ECC_UNCORR with NO_INDEX in
+ERR_LOG when VALID is 0 (as for every error event in DRAINING or ABORTING,
+:doc:`ctl`). Two uncorrectable retires in one cycle report the B retire's channel only:
+the later retire's is counted and its code merged into its descriptor's, so its channel
+error-halts when that record (ECC_UNCORR) is written; when an earlier burst of that
+descriptor already failed, the record carries the earlier code, and with CONT_ON_ERR = 1
+that channel is not halted. The null and end flags stay in the stored word (the ECC_INJ
+positions are unchanged), but no retire reads them.
 
 Not protected, and why:
 
 - The write buffer's per-slot flops (metadata ``wslot_meta_t``, successor pointers,
   channel and class bits, free lists of ``ut_wr_free``), the per-channel list heads and
-  counts, the B tracking's list pointers and per-entry B state, the AW register, the W
-  register and the response register: control flops and pipeline registers, not RAMs or
-  queues of payload; the aligners' rotator and residue registers (:doc:`wr_align`) are
-  pipeline stages of one beat.
+  counts, the B tracking's list pointers, per-entry B state and its end and zero-byte
+  flags, the AW register, the W register and the response register: control flops and
+  pipeline registers, not RAMs or queues of payload; the aligners' rotator and residue
+  registers (:doc:`wr_align`) are pipeline stages of one beat.
 
 Latency and timing. No figure changes: the RAM decode sits in the W read-data cycle
 (RAM output, eight 72-bit codeword decoders in chiplet-io: a syndrome XOR tree of about 28
@@ -1100,7 +1121,9 @@ flip of the expected bytes), ECC_UNCORR in the record, ERROR whatever CONT_ON_ER
 ERR_LOG with the index, and a resume by RUN = 1 without a core reset; ECC_UNCORR wins over
 SLVERR on the same burst; two check bits of a W queue entry or of the ingress control word
 set GERR.ECC_FATAL; two check bits of the B-tracking entries (injection into every write)
-give an ECC halt (ERR_LOG NO_INDEX) and a resume. On the design with the real ECC cells
+give the descriptor's record with ECC_UNCORR, the error-halt with ERR_LOG naming its index,
+and a resume; ``ecc_wr_poison`` poisons B-tracking entries of S2MM CRC_EN descriptors
+(:doc:`../testplan`). On the design with the real ECC cells
 and registers: ``ecc_wr`` passed in chiplet-io too; link-bringup, the ``s2mm``, ``mm2mm``,
 ``perf_``, ``lat_``, ``fill``, ``cov_``, ``mixed``, ``req_``, ``copy`` and ``ecc`` runs of
 the lists: 127 passed, 0 failed; chiplet-io ``perf_s2mm`` (1,024 beats in 1,024 cycles,
@@ -1150,7 +1173,12 @@ Bound checker modules (``rtl/wr/wr_chk.f``), besides the aligner's:
   with a data burst in its B order; a B that retires at once answers the retire head; data
   bursts before B never above WR_BURSTS; pushes only with a free entry; lists and free list
   add up; responses never above the descriptor ends taken per channel; no response of a
-  channel that drained in the retire cycle.
+  channel that drained in the retire cycle; the poison mark only on a data entry waiting for
+  its B; against the checker's own order model, each response in order with the pushed
+  bytes and EOP (``a_rsp_order``), or, for an end entry that the checker's own injection
+  model makes uncorrectable, in order with BYTES zero exactly when the pushed count is
+  (``a_rsp_poison``), and every response's code the descriptor's first failing code
+  (``a_rsp_first_code``).
 - ``ut_wr_eng_chk``: counted from the port handshakes, a B only for an ID with a burst whose
   AW was taken, AW handshakes less B handshakes never above WR_BURSTS, AWID a channel,
   BREADY high after reset; the two aligners never pop or cut plans of one channel in one

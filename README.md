@@ -10,7 +10,7 @@ the five of the next release: token-bucket rate regulators, channel groups with 
 pages for virtual functions, fill and pattern-write descriptors, SEC-DED ECC with error
 injection, and an inline CRC32C per descriptor (VERSION was not raised for the last two: a
 2.0 driver does not use their registers and record fields). The release RTL is `rtl/` as at
-revision 2c64909. The specification is in `doc/` (reStructuredText); the
+revision fde955d. The specification is in `doc/` (reStructuredText); the
 Release status page holds what was run and the details of the known issues. Version 2.0 is
 not signed off while the known issues below hold misses.
 
@@ -118,7 +118,7 @@ tested*; the Test plan page gives the tests of each.
   an uncorrected counter, the last error address and an injection control (one or two bits,
   next write or every write) (Registers page, SEC-DED ECC; Common cells page, SEC-DED ECC).
   *Not tested*: double errors in data bits of a fatal control word, the AW queues and the W
-  FIFO, EVERY = 1 on DESC, RD, WR, WBUF_CP and the completion queues, the saturation of
+  FIFO, EVERY = 1 on DESC, RD, WBUF_CP and the completion queues, the saturation of
   UE_CNT.
 - Inline CRC32C per descriptor (CRC_EN, CRC_CMP, CRC_EXPECT): 64 bytes per cycle, one engine
   at the egress packer's output, one at each copy packer's output and one at the ingress
@@ -445,9 +445,12 @@ reason; the page and section named hold the figures and details.
 - **Limit** SEC-DED ECC: a poisoned AR FIFO entry stops its channel's reads until a drain or
   abort; a poisoned write-engine queue entry needs a core reset (Release status, SEC-DED ECC).
 - **Limit** SEC-DED ECC: a poisoned egress beat may mark a later descriptor; a poisoned
-  completion entry's record may land in a wrong slot (Release status, SEC-DED ECC).
-- **Defect** SEC-DED ECC: a poisoned CPL_XFER entry with CRC_EN leaves its CRC32C result for
-  the channel's next CRC_EN record (read in the RTL, no test) (Release status, SEC-DED ECC).
+  completion transfer entry's record may land in a wrong slot of its ring, and its IRQ flag
+  and MM2S BYTES, used as read, may shift the interrupt coalescing count by one and CNT_BYTES
+  (Release status, SEC-DED ECC).
+- **Limit** SEC-DED ECC: two uncorrectable B-tracking retires in one cycle may leave the
+  later one's channel running when its descriptor had already failed; a draining channel's
+  poisoned entry logs ERR_LOG (Release status, SEC-DED ECC).
 - **Limit** ECC registers: an ECC halt without a record is not in the group's GERR_LOG; no
   capability bit lists the protected memories (Release status, SEC-DED ECC).
 - **Limit** A group page gives its virtual function every register of its channels (QOS,
