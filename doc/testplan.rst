@@ -3321,8 +3321,8 @@ This plan was written from the test bodies of ``dv/tests``, the test lists, the 
 (``dv/tb``, ``dv/agents``, ``dv/model``, ``dv/sb``, ``dv/coverage``), the bench checkers of
 ``dv/assertions``, the unit checkers ``rtl/*/*_chk.sv``, the unit benches of ``dv/unit``,
 and the pages :doc:`coverage`, :doc:`formal` and :doc:`dv_faults`, whose figures are quoted
-here as recorded there. The lists hold 569 top-level runs (``tests.list`` 129: 64 per
-configuration and ``stop_cpl_writes`` in link-bringup; ``tests_fix.list`` 68,
+here as recorded there. The lists hold 571 top-level runs (``tests.list`` 129: 64 per
+configuration and ``stop_cpl_writes`` in link-bringup; ``tests_fix.list`` 70,
 ``tests_wr.list`` 62, ``tests_rd.list`` 56, ``tests_cp.list`` 46, ``tests_featdv.list`` 36,
 ``tests_filldv.list`` 36, ``tests_cpperf.list`` 29, ``tests_crcdv.list`` 28,
 ``tests_cov.list`` 20, ``tests_eccdv.list`` 12, ``tests_fill.list`` 12,
