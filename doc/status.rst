@@ -38,13 +38,13 @@ Outside CI, each by its make target (details under Sign-off flows):
 Target                                 Revision                        Result
 =====================================  ==============================  =========================
 ``make synth CONFIG=chiplet-io``       ``dc12d37``                     misses 500 MHz (-665.4 ps)
-``make synth CONFIG=link-bringup``     ``dc12d37``                     meets 500 MHz
+``make synth CONFIG=link-bringup``     ``fde955d``                     meets 500 MHz
 ``make pnr-budgets``                   ``220bd12``                     6 unit ports on paths
                                                                        over the period
-``make pnr UNIT=<unit>``               ``7c6e64f``, ``2c64909``        14 of 18 units laid out,
-                                                                       6 clean
-``make gate``                          ``dc12d37``                     passed (3 tests)
-``make xstart``                        ``dc12d37``                     passed
+``make pnr UNIT=<unit>``               ``7c6e64f``, ``2c64909``,       15 of 18 units laid out,
+                                       ``fde955d``                     7 clean
+``make gate``                          ``fde955d``                     passed (3 tests)
+``make xstart``                        ``fde955d``                     passed
 ``make mutants``                       drawn on ``7a36fd9``, run on    27 killed, 2 proved
                                        ``ebfd15c`` and ``4498bdb``;    equivalent, 1 waived
                                        not as one command
@@ -111,12 +111,12 @@ CRC32C) met the clock (+96.2 ps).
   9,671 um2, an upper figure (each part alone keeps logic that the top level's constants
   remove).
 
-link-bringup, ``make synth CONFIG=link-bringup`` on ``dc12d37`` (the release RTL; the
+link-bringup, ``make synth CONFIG=link-bringup`` on ``fde955d`` (the release RTL; the
 netlist that ``make gate`` and ``make xstart`` use, built by them): WC setup worst slack
-+213.7 ps, 990 endpoints under 300 ps (no reason written one by one), 262,665 cells, no
-macro, WC removal +63.6 ps; every constraint check passes. Its recovery, -26,531.8 ps on the
-unbuffered reset net before placement (one driver for every reset pin), is not a layout
-figure.
++204.3 ps, 663 endpoints under 300 ps (no reason written one by one), 265,181 cells, no
+macro, WC removal +63.6 ps; every constraint check passes (+213.7 ps on ``dc12d37``). Its
+recovery, -26,604.3 ps on the unbuffered reset net before placement (one driver for every
+reset pin), is not a layout figure.
 
 Layout
 ~~~~~~
@@ -131,10 +131,11 @@ Synthesis and timing page, What was run).
 - Port budget table of ``220bd12`` (the release RTL but the prefetch store's chain-break
   mend, which changes no port): longest path between units 2,110.6 ps, through the copy
   packers' ``pack_egr_beat[26]``; 6 unit ports on paths longer than the period.
-- Laid out with that table (revisions ``7c6e64f`` and ``2c64909``), 14 of the 18 units:
-  every net routed, 0 DRC in all. Clean at both corners (setup, hold, recovery, removal):
-  ``ut_chan_ctl``, ``ut_sched``, ``ut_desc_fetch_ctx``, ``ut_egress``, ``ut_rd_eng``,
-  ``ut_desc_fetch_walk``.
+- Laid out with that table (revisions ``7c6e64f`` and ``2c64909``, whose RTL of these units
+  is the release's, and ``fde955d`` for ``ut_cpl``), 15 of the 18 units: every net routed,
+  0 DRC in all. Clean at both corners (setup, hold, recovery, removal): ``ut_chan_ctl``,
+  ``ut_sched``, ``ut_desc_fetch_ctx``, ``ut_egress``, ``ut_rd_eng``, ``ut_desc_fetch_walk``
+  and ``ut_cpl`` (WC setup +29.8 ps, 30,706 cells, 159 minutes, 9.5 GB).
 - Misses: WC setup ``ut_ingress`` -4.7 ps (a path through the unit), ``ut_pack`` -23.5 ps (a
   path through the unit), ``ut_pack_COPY_1`` -62.9 ps (the output queue's read pointer to
   ``pack_egr_beat``, on a path between units longer than the period), ``ut_lbuf_slots``
@@ -148,8 +149,8 @@ Synthesis and timing page, What was run).
   (the same RTL but the store's mend) 11 units were laid out, 6 clean, and ``ut_pack`` missed
   by -156.0 ps, ``ut_pack_COPY_1`` by -171.8 ps (budgets from before the read-stream gate).
 - Not laid out: ``ut_lbuf_banks`` (its router stopped twice by the machine's memory, at about
-  7 GB, beside other runs), ``ut_xfer_seq`` (stopped for memory), ``ut_cpl`` (not finished),
-  and ``ut_wr_eng``, which is past 40,000 cells and not split into its blocks.
+  7 GB, beside other runs), ``ut_xfer_seq`` (stopped for memory), and ``ut_wr_eng``, which
+  is past 40,000 cells and not split into its blocks.
   ``ut_dma_top`` itself holds cells in no layout unit: the rate regulator, the fill
   generators and merges, the CRC32C tags and ports.
 - The reset budget is tight: the budget synthesis drives every unit's reset pin from one
@@ -163,12 +164,12 @@ with their proposals.
 Gate level
 ~~~~~~~~~~
 
-The link-bringup netlist of ``dc12d37`` (the release RTL; 262,665 cells, built by the gate
-targets):
+The link-bringup netlist of ``fde955d`` (the release RTL; 265,181 cells, built by the gate
+targets), on a machine shared with a chiplet-io synthesis and a layout:
 
 - ``make gate GATE_JOBS=2 GATE_TEST="mixed3_random lat_class_both perf_copy_stall"``
-  passes: each of the three tests (seed 1) prints its PASS line on the netlist (runs of 16
-  s, 37 s and 25 s; the bench build 45 minutes, 43 of them Verilator).
+  passes: each of the three tests (seed 1) prints its PASS line on the netlist (runs of 53
+  s, 190 s and 91 s; the bench build 51 minutes, 48 of them Verilator).
 - ``make xstart`` passes: all 17 control outputs known in 425 samples from the reset
   assertion on (13 of them X or Z before the reset); 434 of the 504 other output bits
   (datapath, not checked) are X or Z at the end.

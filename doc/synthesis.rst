@@ -111,8 +111,34 @@ the bank's address decode), +9,822.9 ps from ``clk`` to ``pclk``. ``ut_regs`` al
 synthesis: removal -42.8 ps on its 2,233 reset pins (the reset input at the clock edge, no
 buffer yet), not a layout figure; after layout it is +34.8 ps (below).
 
-Run on revision ``dc12d37`` (the release RTL)
+Run on revision ``fde955d`` (the release RTL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL of ``dc12d37`` with the completion writer's and the B tracking's handling of
+poisoned entries mended (their CRC32C take, zero-byte and end flags from trusted flops, a
+poisoned completion head alone in its burst, a queued response's side from the channel's
+direction).
+
+chiplet-io: ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io NUM_CORES=2`` on ``fde955d``
+had not ended when this was written; the latest chiplet-io figures are those of
+``dc12d37`` below.
+
+link-bringup: the netlist of ``make gate`` and ``make xstart`` (the Yosys step of ``make
+synth CONFIG=link-bringup`` on ``fde955d``, built by ``make gate GATE_JOBS=2``, 16 minutes,
+2.28 GB peak, on a machine shared with a chiplet-io synthesis and a layout): 265,181 cells,
+no macro, 36,700.2 um2, **WC setup worst slack +204.3 ps**, 0 failing endpoints, 663
+endpoints under 300 ps (no reason written one by one), WC removal +63.6 ps; every
+constraint check passes (port hold budget; reset release, 4,649 of 4,649 pins timed; the
+crossing, +1,568.4 ps from ``pclk`` to ``clk`` and +9,822.9 ps from ``clk`` to ``pclk``).
+Its recovery, -26,604.3 ps on the unbuffered core reset net before placement, is not a
+layout figure. The worst paths start at a completion channel's response read pointer
+(``u_cpl.g_chan[1].u_chan.chan_ecc_slot``) and end in the head entry, the record and the
+queue counts of the channels (36 levels, +204.3 to +278.6 ps); then the ingress beat
+register into the write aligner's CRC32C engine (+259.2 ps) and the fetcher's R data into
+the assembly (+281.8 ps).
+
+Run on revision ``dc12d37``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 chiplet-io: ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io NUM_CORES=2`` on revision
 ``dc12d37`` (the RTL of ``2c64909``), on a machine shared with layouts, a gate-level build
@@ -1792,9 +1818,10 @@ Results
 
 On the release RTL, the constraints of this page and the committed port budget table (that
 of ``220bd12``, Port budgets above): ``make pnr UNIT=<unit> NUM_CORES=2`` on revision
-``7c6e64f`` (the release RTL but the prefetch store's chain-break mend, which lies inside
-``ut_desc_fetch_store`` alone) or ``2c64909`` (the release RTL; ``ut_desc_fetch_store`` was
-laid out on it), up to three layouts at a time beside a chiplet-io synthesis, a gate-level
+``7c6e64f`` (the RTL of these units but the prefetch store's chain-break mend, which lies
+inside ``ut_desc_fetch_store`` alone), ``2c64909`` (``ut_desc_fetch_store`` was laid out on
+it; the release RTL ``fde955d`` differs from it only in ``ut_cpl`` and ``ut_wr_eng``) or
+``fde955d`` (``ut_cpl``), up to three layouts at a time beside a chiplet-io synthesis, a gate-level
 build and a CI run on a shared 8-core machine, so the run times are upper figures. The
 tables are the output of ``python3 scripts/pnr_table.py`` with the units named (worst slack
 / total negative slack in ps; for recovery and removal the number of timed endpoints):
@@ -1816,6 +1843,7 @@ Unit                     Cells (synth)  Cells (layout)  Area (um2)  DRC  Routed 
 ``ut_regs``              16,736         20,002          2,602.1     0    yes     59 min    6.0 GB  ``7c6e64f``
 ``ut_desc_fetch_store``  21,729         22,112          3,166.4     0    yes     67 min    7.1 GB  ``2c64909``
 ``ut_desc_fetch_asm``    26,423         25,991          3,334.6     0    yes     58 min    7.3 GB  ``7c6e64f``
+``ut_cpl``               30,637         30,706          4,352.9     0    yes     159 min   9.5 GB  ``fde955d``
 =======================  =============  ==============  ==========  ===  ======  ========  ======  ===========
 
 =======================  ===============  ===============  =============  =============
@@ -1835,6 +1863,7 @@ Unit                     WC setup         BC setup         WC hold        BC hol
 ``ut_regs``              +1.6 / 0.0       +28.9 / 0.0      -19.2 / -36.3  -11.8 / -21.5
 ``ut_desc_fetch_store``  -201.6 / -571.9  -152.1 / -152.1  +38.8 / 0.0    +13.9 / 0.0
 ``ut_desc_fetch_asm``    -35.8 / -82.9    +98.6 / 0.0      +60.4 / 0.0    +25.5 / 0.0
+``ut_cpl``               +29.8 / 0.0      +147.6 / 0.0     +39.4 / 0.0    +17.9 / 0.0
 =======================  ===============  ===============  =============  =============
 
 =======================  ====================  ====================  ===================  ===================
@@ -1854,11 +1883,18 @@ Unit                     WC recovery           BC recovery           WC removal 
 ``ut_regs``              +120.9 / 0.0 (2,233)  +273.9 / 0.0 (2,233)  +49.2 / 0.0 (2,233)  +27.7 / 0.0 (2,233)
 ``ut_desc_fetch_store``  +242.1 / 0.0 (102)    +369.2 / 0.0 (102)    +62.1 / 0.0 (102)    +31.6 / 0.0 (102)
 ``ut_desc_fetch_asm``    +39.9 / 0.0 (14)      +76.3 / 0.0 (14)      +47.3 / 0.0 (14)     +26.4 / 0.0 (14)
+``ut_cpl``               +233.1 / 0.0 (287)    +335.9 / 0.0 (287)    +56.5 / 0.0 (287)    +33.1 / 0.0 (287)
 =======================  ====================  ====================  ===================  ===================
 
 - Clean (every net routed, 0 DRC, no negative slack of setup, hold, recovery or removal at
   either corner, every constraint check passing): ``ut_chan_ctl``, ``ut_sched``,
-  ``ut_desc_fetch_ctx``, ``ut_egress``, ``ut_rd_eng``, ``ut_desc_fetch_walk``.
+  ``ut_desc_fetch_ctx``, ``ut_egress``, ``ut_rd_eng``, ``ut_desc_fetch_walk``, ``ut_cpl``.
+- ``ut_cpl`` (the completion writer, the release RTL of ``fde955d``, alone on the machine
+  but for a chiplet-io synthesis, a gate-level build and a CI run): WC setup +29.8 ps, its
+  worst paths from the input ``regs_all_cfg[314]`` into the writer's first stage, the
+  transfer RAM's read data and the head entries (15 to 19 cells deep), 1,020 endpoints
+  under 300 ps; first layout of this unit on the budget table of ``220bd12`` (on ``87acb3a``'s
+  table +83.4 ps, below).
 - Every unit laid out has every net routed and 0 DRC; the misses below are slack misses.
 - ``ut_ingress``: WC setup -4.7 ps on one endpoint, ``wr_ingr_desc[1]`` (*t* 0.40) to
   ``ingr_wr_valid`` (*t* 0.47), a path through the unit 6 cells deep (+29.0 ps on the table
@@ -1902,8 +1938,8 @@ Unit                     WC recovery           BC recovery           WC removal 
   unit.
 - Not laid out: ``ut_lbuf_banks`` (its router was stopped by the machine's memory twice, at
   about 7 GB, beside other runs), ``ut_xfer_seq`` (stopped for memory; laid out on
-  ``52db2da``, below), ``ut_cpl`` (not finished when these results were written) and
-  ``ut_wr_eng`` (past 40,000 cells, not split into its blocks; not started).
+  ``52db2da``, below) and ``ut_wr_eng`` (past 40,000 cells, not split into its blocks; not
+  started).
   ``ut_dma_top``'s own cells are in no layout unit, and the assembled design is not timed
   after layout.
 
@@ -2246,8 +2282,8 @@ constraints, at the time of this page:
   estimate had -27.3 ps at WC setup, from the input ``seq_wr_desc[1]`` to the output
   ``wr_ingr_desc[1]``.
 - not run: ``ut_lbuf_banks`` (30,616 cells in the budget synthesis), ``ut_regs``
-  (16,601; laid out since on ``3c3a0f7``, above), ``ut_cpl`` (29,700) and ``ut_desc_fetch_asm`` (26,398, never laid
-  out to the end): the units past about 15,000 cells need 5 to 7 GB in detailed routing,
+  (16,601; laid out since on ``3c3a0f7``, above), ``ut_cpl`` (29,700; laid out since on
+  ``fde955d``, above) and ``ut_desc_fetch_asm`` (26,398, never laid out to the end): the units past about 15,000 cells need 5 to 7 GB in detailed routing,
   more than the shared machine kept free (two of the runs above were killed for it).
 - not in any layout unit: the logic of ``ut_dma_top`` itself (44,203 cells in the budget
   synthesis: the rate regulator, the fill generators and merges, the CRC32C tags and

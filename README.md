@@ -343,13 +343,14 @@ ebfd15c and, the                                      them after they survived),
 survivors, on 4498bdb;                                proved equivalent by miters     or mcy proof;
 mutants-eqv)                                          (SymbiYosys, not eqy or mcy),   at most 2
                                                       1 waived                        waived (req.)
-layout, unit by unit                                  release RTL (7c6e64f, 2c64909;  18 clean
-(pnr)                                                 port budgets of 220bd12): 14 of (req.)
-                                                      18 units laid out, all routed
-                                                      with 0 DRC; 6 clean (ut_chan_ctl,
-                                                      ut_sched, ut_desc_fetch_ctx,
-                                                      ut_egress, ut_rd_eng,
-                                                      ut_desc_fetch_walk); WC setup
+layout, unit by unit                                  release RTL (7c6e64f, 2c64909,  18 clean
+(pnr)                                                 fde955d; port budgets of        (req.)
+                                                      220bd12): 15 of 18 units laid
+                                                      out, all routed with 0 DRC; 7
+                                                      clean (ut_chan_ctl, ut_sched,
+                                                      ut_desc_fetch_ctx, ut_egress,
+                                                      ut_rd_eng, ut_desc_fetch_walk,
+                                                      ut_cpl +29.8 ps); WC setup
                                                       misses: ut_ingress -4.7 ps,
                                                       ut_pack -23.5 ps,
                                                       ut_pack_COPY_1 -62.9 ps,
@@ -359,15 +360,15 @@ layout, unit by unit                                  release RTL (7c6e64f, 2c64
                                                       hold: ut_regs -19.2 ps;
                                                       removal: ut_lbuf_pkt -5.6 ps;
                                                       ut_lbuf_banks, ut_xfer_seq,
-                                                      ut_cpl, ut_wr_eng not laid out
+                                                      ut_wr_eng not laid out
 netlist tests,                                        all three pass on the netlist   pass (req.)
-mixed3_random,                                        of dc12d37 (the release RTL;
-lat_class_both and                                    262,665 cells)
+mixed3_random,                                        of fde955d (the release RTL;
+lat_class_both and                                    265,181 cells)
 perf_copy_stall seed 1
 (gate)
 netlist from X, control                               17 of 17 known, 0 X or Z in     all known
 outputs known after                                   425 samples from the reset on   (req.)
-reset (xstart)                                        (netlist of dc12d37)
+reset (xstart)                                        (netlist of fde955d)
 ```
 
 ## Known issues
@@ -378,11 +379,11 @@ reason; the page and section named hold the figures and details.
 - **Miss (req.)** chiplet-io misses 500 MHz after synthesis by 665.4 ps (dc12d37): a CRC32C
   engine's stage 1 and other deep pairs, RTL changes proposed, none made; the report's
   clk-to-pclk crossing check had not ended (Release status, Synthesis).
-- **Miss (req.)** Layout, second attempt: 8 of the 14 units laid out miss setup, hold or
+- **Miss (req.)** Layout, second attempt: 8 of the 15 units laid out miss setup, hold or
   removal by 4.7 to 201.6 ps, on paths whose port budgets leave too little; ut_pack_COPY_1
   and ut_regs need RTL changes (a path longer than the period) (Release status, Layout).
-- **Miss (req.)** Layout: ut_lbuf_banks, ut_xfer_seq (stopped by the machine's memory),
-  ut_cpl and ut_wr_eng (past 40,000 cells, not split) have no layout of the release RTL;
+- **Miss (req.)** Layout: ut_lbuf_banks, ut_xfer_seq (stopped by the machine's memory)
+  and ut_wr_eng (past 40,000 cells, not split) have no layout of the release RTL;
   ut_dma_top's own cells are in no unit; the assembled design is not timed (Release
   status, Layout).
 - **Miss (req.)** `make mutants` is not in CI and has not run as one command on the current
