@@ -252,21 +252,23 @@ Results
 Latest run
 ~~~~~~~~~~
 
-``make coverage`` in ``.ci/run`` on revision ``2c64909``, the release RTL (a fresh clone with
-an empty HOME; README, Build and test), as on ``0fd8341`` before it: the script exited 0,
-**both configurations meet every target**:
+``make coverage`` in ``.ci/run`` on revision ``16f78c3``, the release RTL of ``fde955d`` (a
+fresh clone with an empty HOME; README, Build and test), as on ``2c64909`` and ``0fd8341``
+before it: the script exited 0, **both configurations meet every target**:
 
 ==================  ===========  ===========  ===================
 Configuration       Lines        Branches     Covergroup bins hit
 ==================  ===========  ===========  ===================
-chiplet-io          99.9 %       96.9 %       870 of 870
-link-bringup        99.9 %       98.7 %       650 of 650
+chiplet-io          99.9 %       97.0 %       870 of 870
+link-bringup        99.9 %       98.8 %       650 of 650
 ==================  ===========  ===========  ===================
 
-The run record gives these totals only: no figure per unit, per source point or per bin, no
-list of the lines and arms not covered, no run count or wall time of this step. ``rtl/``,
-``dv/coverage`` (the covergroups and the exclusion list) and ``scripts/coverage.py`` are the
-same at the current revision. The detailed records below are of earlier revisions.
+571 runs with 3 jobs, 3,015 s of wall time (builds 1,569 s, merge and report 107 s) on a
+machine shared with a synthesis and a layout, with a pause of about 12 minutes; on
+``2c64909`` 96.9 % and 98.7 % of the branches. This page records these totals only: the
+run's per-unit figures and its lists of lines and arms not covered were not copied here.
+``rtl/``, ``dv/coverage`` (the covergroups and the exclusion list) and
+``scripts/coverage.py`` are the same at the current revision. The detailed records below are of earlier revisions.
 
 Run on revision 124255f
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -309,6 +309,23 @@ port page), the egress port does so, and req_abort_lat (``dv/tests/tests.list``,
 configurations) is among the runs of ``make test`` that passed on revision 0fd8341
 (README). The test was not used for the table.
 
+A fault against the completion writer's CRC32C pairing
+------------------------------------------------------
+
+A deliberate test bug on a copy of revision ``b95fa3d`` (RTL of ``fde955d``), built and run
+with ``scripts/run_tests.py --jobs 1 --only ecc_cpl_crc`` (both configurations, seed 1, unit
+checkers bound), not with ``scripts/plant_fault.py``:
+
+* **cpl-crc-ram-flag** (C), ``rtl/cpl/ut_cpl_chan.sv``: ``assign h0_ctake  = cneed_q[0];``
+  -> ``assign h0_ctake  = h0_need && h0_q.crc_en;`` (the head's need of a CRC32C result read
+  from the queue RAM's CRC_EN, as read). Killed in both configurations: the five cases whose
+  double errors leave CRC_EN intact passed, and in the case that reads CRC_EN as 0 (MM2S
+  batched) assertion ``a_crc_no_overflow`` of ``ut_cpl_chan_chk`` failed.
+
+On revision ``c3de77c``, before the mend of that pairing, ``ecc_cpl_crc`` (its five cases
+then) failed in both configurations: the record after the poisoned one carried the poisoned
+descriptor's CRC32C (``cpl: ch0 index 3 record differs``), then ``a_crc_has_entry`` failed.
+
 What was not run
 ----------------
 

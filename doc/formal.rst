@@ -1619,11 +1619,12 @@ run recorded there with revision 9e88200, which names no assertion.
 What was run
 ------------
 
-Latest: ``make formal`` in ``.ci/run`` on revision ``2c64909``, the release RTL (a fresh
-clone with an empty HOME): ``formal: 238 passed, 0 failed``, 429 s of formal wall time (on
-``0fd8341`` the same count in 1,165 s on a more loaded machine; README, Build and test). The
-run record gives no figure per task or per bug. By the ``.sby`` files and the bug table of
-``scripts/formal.py`` of that revision, the script runs 77 tasks (every task listed in the
+Latest: ``make formal`` in ``.ci/run`` on revision ``16f78c3``, the release RTL of
+``fde955d`` (a fresh clone with an empty HOME): ``formal: 238 passed, 0 failed``, 820 s of
+formal wall time on 3 cores of a loaded machine (on ``2c64909``, before the mends of
+poisoned completion and B-tracking entries, the same count in 429 s; README, Build and
+test). The run record gives no figure per task or per bug. By the ``.sby`` files and the
+bug table of ``scripts/formal.py``, the script runs 77 tasks (every task listed in the
 sections above) and 161 deliberate-bug runs (bugs 1 to 71 in the tasks each names), 238 in
 all; ``rtl/``, ``dv/formal`` and ``scripts/formal.py`` are the same at the current revision.
 The per-task times in the sections above and in the paragraphs below are from the earlier

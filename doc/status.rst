@@ -18,17 +18,21 @@ What was run
 Continuous integration (``.ci/run``, that is ``make lint test elab coverage formal``, on a
 fresh clone with an empty HOME):
 
-- Revision ``2c64909`` (the release RTL): passed in 85 minutes on an 8-core machine shared
-  with a chiplet-io synthesis, a gate-level build and up to three layouts. lint passed;
-  test 633 passed, 0 failed, no known failure; elab passed; coverage: chiplet-io lines
-  99.9 %, branches 96.9 %, bins 870 of 870, link-bringup 99.9 %, 98.7 %, 650 of 650 (target
-  met; 2,125 s of coverage wall time); formal 238 passed, 0 failed (429 s of formal wall
-  time).
+- Revision ``16f78c3`` (the release RTL of ``fde955d`` with its tests and pages): passed in
+  104 minutes, held to 3 of the 8 cores (``taskset``) beside a chiplet-io synthesis, a
+  layout and a gate-level build, its coverage stage paused for about 12 minutes while the
+  layout's router needed the memory. lint passed; test 639 passed, 0 failed, no known
+  failure; elab passed; coverage: chiplet-io lines 99.9 %, branches 97.0 %, bins 870 of
+  870, link-bringup 99.9 %, 98.8 %, 650 of 650 (target met; 3,015 s of coverage wall time
+  with 3 jobs); formal 238 passed, 0 failed (820 s of formal wall time).
+- Revision ``2c64909`` (the RTL before the mends of poisoned completion and B-tracking
+  entries): passed in 85 minutes on an 8-core machine shared with other runs; test 633
+  passed.
 - Revision ``4b0f48f`` (569 runs of ``make test``): passed in 25 minutes on an unloaded
   machine.
 - The requirements aim at half an hour for this command. The run of the release RTL took
-  85 minutes on a loaded machine; its time on an unloaded machine is not measured, so the
-  aim is not shown met.
+  104 minutes on three cores of a loaded machine; its time on an unloaded machine is not
+  measured, so the aim is not shown met.
 
 No test fails: ``dv/known_issues.list`` lists no run.
 
@@ -37,7 +41,7 @@ Outside CI, each by its make target (details under Sign-off flows):
 =====================================  ==============================  =========================
 Target                                 Revision                        Result
 =====================================  ==============================  =========================
-``make synth CONFIG=chiplet-io``       ``dc12d37``                     misses 500 MHz (-665.4 ps)
+``make synth CONFIG=chiplet-io``       ``fde955d``                     misses 500 MHz (-642.9 ps)
 ``make synth CONFIG=link-bringup``     ``fde955d``                     meets 500 MHz
 ``make pnr-budgets``                   ``220bd12``                     6 unit ports on paths
                                                                        over the period
@@ -60,7 +64,7 @@ and the revision on which it was read. Every performance test fails when its tar
 missed in chiplet-io; in link-bringup it logs its figures, except ``lat_class_lb``,
 ``lat_copy_preempt``, ``lat_copy_stages``, ``lbuf_lend_switch`` and ``rate_block``, which
 enforce theirs there too (the regulator's bounds of the specification are enforced in both
-configurations). The run of ``make test`` in ``.ci/run`` of ``2c64909`` passed every one of
+configurations). The run of ``make test`` in ``.ci/run`` of ``16f78c3`` passed every one of
 them, and every figure of the table was read from its logs.
 
 What the figures do not show:
@@ -80,23 +84,25 @@ Sign-off flows
 Synthesis
 ~~~~~~~~~
 
-chiplet-io, ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io`` on ``dc12d37`` (the release
-RTL), slow corner before placement (ideal clocks, no wires): worst setup slack -665.4 ps,
-total negative slack -7,179,844.4 ps, 24,760 failing endpoints, 32,938 endpoints under 300
-ps; 1,206,459 cells, 55 macros, 185,060.6 um2 (the report's last check, the crossing from
-``clk`` to ``pclk``, had not ended when this was written: not passed for this run). On
-``87acb3a`` (the ECC and CRC32C RTL):
--681.1 ps, 22,845 failing endpoints; ``974566d`` (version 2.0 without the ECC and the
-CRC32C) met the clock (+96.2 ps).
+chiplet-io, ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io`` on ``fde955d`` (the release
+RTL), slow corner before placement (ideal clocks, no wires): worst setup slack -642.9 ps,
+total negative slack -7,271,212.0 ps, 24,987 failing endpoints, 33,331 endpoints under 300
+ps; 1,205,649 cells, 55 macros, 185,119.6 um2; the report's last check, the crossing from ``clk`` to ``pclk``,
+had not ended when this was written: not passed for this run (the other checks pass). On ``dc12d37`` (the RTL
+before the mends of the poisoned completion and B-tracking entries): -665.4 ps, 24,760
+failing endpoints; on ``87acb3a`` (the ECC and CRC32C RTL): -681.1 ps, 22,845 failing
+endpoints; ``974566d`` (version 2.0 without the ECC and the CRC32C) met the clock (+96.2
+ps).
 
 - The worst path is inside a CRC32C engine's stage 1: a chain of about 45 XOR cells, 51
   cells in all (on ``87acb3a``), where the engine synthesized alone had 20 cells and +819.5
   ps.
-- The other failing pairs: the fetcher's assembly context into the prefetch store and the
-  sequencer (down to -587.5 ps); the copy packer's output queue into the copy aligner, the
-  CRC32C tags and the sequencer's write plans (-562.8 ps); the completion queues' ECC slot
-  select into the completion writer (-473.8 ps); the sequencer's write plans into the write
-  aligner's CRC32C engine (-455.1 ps); on ``87acb3a`` also the ingress control decode into
+- The other failing pairs (``fde955d``): the fetcher's assembly context into the prefetch
+  store and the sequencer (down to -590.3 ps); the completion queues' ECC slot select into
+  the completion writer (-561.6 ps); the copy packers' output queues into the copy
+  aligners, the CRC32C tags and the sequencer's write plans (-505.3 ps); the sequencer's
+  write plans into the write aligner's CRC32C engine (-385.4 ps); the B tracking's later
+  retire into its head flags (-45.8 ps); on ``87acb3a`` also the ingress control decode into
   the CRC32C tag queues, the landing buffer status, the W reader's last-beat free into the
   write buffer's credits, the rate regulator's pay stage and the assembly's byte count.
 - Pairs whose RTL did not change lost slack too; that general loss is not analysed. The
@@ -193,12 +199,16 @@ waived as equivalent by argument (``cpl-egr-hit-in-drain``).
   unit's boundary.
 - ``make mutants`` has not been run as one command on the current RTL, whose changes moved
   some of the drawn lines, and is not in CI: it builds the bench once per fault (about 8
-  minutes measured for one build on an unloaded machine).
+  minutes measured for one build on an unloaded machine). Two of the list's old texts no
+  longer occur as written in the current RTL (``fast_rsp  = fast && hd_end_q[b_chan];`` of
+  ``ut_wr_btrack``, ``push_entry.user_tag  = seq_cpl_xfer.user_tag;`` of ``ut_cpl_chan``:
+  their spacing changed since ``4498bdb``), so the script would report those two as invalid
+  on it (checked by searching the RTL, not by a run).
 
 Formal
 ~~~~~~
 
-``make formal`` in ``.ci/run`` of ``2c64909``: 238 passed, 0 failed, both configurations.
+``make formal`` in ``.ci/run`` of ``16f78c3``: 238 passed, 0 failed, both configurations.
 The runs recorded on the Formal proofs of the control blocks page are of earlier revisions.
 What the proofs do not cover:
 
@@ -219,7 +229,7 @@ What the proofs do not cover:
 Coverage
 ~~~~~~~~
 
-``make coverage`` in ``.ci/run`` of ``2c64909``: the figures above. The Results of the
+``make coverage`` in ``.ci/run`` of ``16f78c3``: the figures above. The Results of the
 Coverage page are of an earlier revision. Each configuration has a few excluded lines and
 branches and two excluded bins, each with its reason in ``dv/coverage/exclusions.list``; the
 unreachable ones rest on a reading of the RTL, not a proof.
@@ -289,11 +299,15 @@ SEC-DED ECC
   writer and the read engine raise no halt for a draining channel.
 - Registers: an ECC halt without a record (ERR_LOG.NO_INDEX) is not logged in the group's
   GERR_LOG; no capability bit tells software which memories are protected.
-- Timing: the decoders sit in the existing read cycles (no added stage); in the chiplet-io
-  synthesis of ``87acb3a`` the response queues' decoders in the record cycle miss by up to
-  545.4 ps, the ingress beat register's control decode misses on its way into the CRC32C
-  tag queues and engine, and the W reader's last-beat free into the write buffer's credits
-  misses; the B-tracking ECC halt into the channel controller meets (+33.2 ps).
+- Timing: the decoders sit in the existing read cycles (no added stage). In the chiplet-io
+  synthesis of ``fde955d`` the response queues' decoders in the record cycle miss by up to
+  561.6 ps (-473.8 ps on ``dc12d37``: the mended zero-byte test waits for the first
+  codeword's uncorrectable flag), and the B tracking's later retire into its head flags
+  misses by up to 45.8 ps (+67.6 ps on ``87acb3a``: the mended ECC_UNCORR and end-flag
+  selects); in that of ``87acb3a`` the ingress beat register's control decode missed on
+  its way into the CRC32C tag queues and engine, and the W reader's last-beat free into the
+  write buffer's credits missed. Proposals: the Synthesis and timing page, run of
+  ``fde955d``.
 
 Inline CRC32C
 ~~~~~~~~~~~~~
@@ -430,10 +444,11 @@ in its section Gaps. Beside them:
   flops (FEA-19).
 - Not tested: the clamps of RING_SIZE, DIR and BATCH.SIZE (REG-13); the CTRL command
   precedence (FEA-26); the PROD_COUNT wrap at 2**17 (REG-07).
-- SEC-DED ECC. The tests pass in ``make test`` of ``2c64909``: ``ecc_random`` (seeds 1 to
+- SEC-DED ECC. The tests pass in ``make test`` of ``16f78c3``: ``ecc_random`` (seeds 1 to
   3), ``ecc_fatal``, ``ecc_every`` and ``ecc_saturate`` (``dv/tests/tests_eccdv.list``),
-  ``ecc_rd``, ``ecc_regs``, ``ecc_cpl_xfer``, ``ecc_cpl_resp`` and ``ecc_wr`` in both
-  configurations, and the ``ut_ecc`` unit bench. Not tested: double errors in data bits of
+  ``ecc_rd``, ``ecc_regs``, ``ecc_cpl_xfer``, ``ecc_cpl_resp``, ``ecc_wr``,
+  ``ecc_cpl_crc``, ``ecc_cpl_poison`` and ``ecc_wr_poison`` in both configurations, and the
+  ``ut_ecc`` unit bench. Not tested: double errors in data bits of
   a fatal control word (the W queue entry, the ingress control word: the engine's state may
   then be inconsistent; ``ecc_fatal`` uses check bits); the AW queues and the W FIFO;
   EVERY = 1 on DESC, RD, WBUF_CP and the completion queues; the saturation of UE_CNT

@@ -119,9 +119,46 @@ poisoned entries mended (their CRC32C take, zero-byte and end flags from trusted
 poisoned completion head alone in its burst, a queued response's side from the channel's
 direction).
 
-chiplet-io: ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io NUM_CORES=2`` on ``fde955d``
-had not ended when this was written; the latest chiplet-io figures are those of
-``dc12d37`` below.
+chiplet-io: ``SYN_PATH_ROWS=200 make synth CONFIG=chiplet-io NUM_CORES=2`` on ``fde955d``,
+on a machine shared with a layout, a gate-level build and a CI run: Yosys 2 hours 59
+minutes, 5.32 GB peak. Slow corner before placement (ideal clocks, no wires): **WC setup
+worst slack -642.9 ps**, total negative slack -7,271,212.0 ps, 24,987 failing endpoints,
+33,331 endpoints under 300 ps; 1,205,649 cells (55 macros), 185,119.6 um2. WC recovery
+-145,258.9 ps on the unbuffered core reset net (24,130 of its 24,150 pins; not a layout
+figure), WC removal +63.6 ps. The constraint checks of the report that ended pass (port hold
+budget, 1,327 inputs and 1,674 outputs; reset release, 24,138 of 24,138 pins timed; the
+crossing bounded from ``pclk`` to ``clk``, 127 flop inputs, worst +1,446.1 ps); its last
+check, the crossing from ``clk`` to ``pclk`` (a fanout walk from every ``clk`` flop), had
+been running for 20 minutes when these figures were written, as on ``dc12d37``, so this
+``make synth`` has no exit status here: that check is not passed for this run. Of the 200 worst pairs 130 fail; by class, against
+``dc12d37`` (the same RTL outside the two mended units):
+
+- a CRC32C engine's stage 1 (``g_crc[0].u_crc_port.u_crc32c`` ``data_q0`` to ``q_all``):
+  -642.9 ps (-665.4 ps on ``dc12d37``);
+- the completion queues' ECC slot select (``u_cpl.g_chan[*].u_chan.chan_ecc_slot``, the
+  response read pointer) into the completion writer's first stage, the transfer RAM's read
+  address and error address and the channels' head and count registers: down to -561.6 ps
+  (-473.8 ps on ``dc12d37``), 39 of the 200 pairs. The mend puts the first codeword's
+  uncorrectable flag (``c_ue``) in series with the zero-byte test that completes a CRC_EN
+  head (``rsp_zero``), about 88 ps more on this path;
+- the fetcher's assembly context (``u_fetch.u_asm.cmp_ctx``) into the prefetch store's RAM
+  write data, the sequencer and the scheduler: down to -590.3 ps (-587.5 ps);
+- the copy packers' output-queue read pointers into the copy aligners' plan counts, the
+  CRC32C tag table and the engines' in-flight tags: down to -505.3 ps (-562.8 ps);
+- the sequencer's write plans into the write aligner's CRC32C engine: down to -385.4 ps
+  (-455.1 ps);
+- new against ``87acb3a``'s pairs: the B tracking's later retire (``u_wr.u_btrack.rcnt_q``)
+  into the retire-head flags and the open descriptor's code (``hd_ans_q``, ``acc_q``,
+  ``hd_end_q``): -45.8 ps, -29.9 ps, -23.2 ps, where ``87acb3a`` had +67.6 ps, +59.7 ps and
+  +79.2 ps from the retire arbiter's pointer to the same registers. The mend's per-entry
+  select of ECC_UNCORR on the decoder's uncorrectable flag and of the trusted end flag lies
+  on this path.
+
+Proposed, not made (each would need a new synthesis and layout of its unit): a cheaper
+uncorrectable flag for the two decoders of these paths (for the 55-bit B-tracking word, the
+syndrome's parity and two column compares in place of the compare with every column), and
+in the completion writer a zero-byte test that does not wait for the first codeword's
+uncorrectable flag, for example from a head response decoded one cycle ahead into flops.
 
 link-bringup: the netlist of ``make gate`` and ``make xstart`` (the Yosys step of ``make
 synth CONFIG=link-bringup`` on ``fde955d``, built by ``make gate GATE_JOBS=2``, 16 minutes,

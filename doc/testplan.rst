@@ -3331,10 +3331,10 @@ configuration and ``stop_cpl_writes`` in link-bringup; ``tests_fix.list`` 70,
 and ``tests_groups.list`` 2 each) and ``dv/unit/unit.list`` 68 unit runs;
 ``dv/known_issues.list`` lists none.
 
-Latest run of the suite: ``make test`` in ``.ci/run`` on revision 2c64909, the release RTL
-(a fresh clone with an empty HOME; README, Build and test): 633 passed, 0 failed, no known
-failure, that is every run of the lists above (``drain_chain_break`` in both
-configurations included). The records below are of earlier revisions.
+Latest run of the suite: ``make test`` in ``.ci/run`` on revision 16f78c3, the release RTL
+of fde955d (a fresh clone with an empty HOME; README, Build and test): 639 passed, 0
+failed, no known failure, that is every run of the lists above and of ``dv/unit/unit.list``.
+The records below are of earlier revisions.
 
 Run for the fill tests (section Fill descriptors (FILL)), on the design of branch ``fill``
 at a347752 merged into the bench, with ``tb_top`` built once per configuration by

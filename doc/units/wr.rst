@@ -1102,9 +1102,11 @@ before the W register. The B-tracking table has one decoder per entry (20 of 62 
 chiplet-io), so the corrected fields wait at the inputs of the entry multiplexers while
 BID selects the channel's head: the path from BID to the response register (the response
 visible in the cycle after the B, the 3-cycle record figure of ``perf_s2mm``) keeps its
-multiplexers and gains no decoder in series; the decoders' own depth (about ten levels)
-runs from the entry flops in parallel with the BID look-up. None of these paths was
-synthesized with the decoders; they are the paths to watch in ``make synth``.
+multiplexers and gains no decoder in series; the decoders' own depth (about ten levels,
+and about four more for the uncorrectable flag and the selects of ECC_UNCORR and of the
+zero-ness of BYTES that follow it) runs from the entry flops in parallel with the BID
+look-up. In the chiplet-io synthesis of ``fde955d`` the later retire's path into the
+retire-head flags misses by 45.8 ps (:doc:`../synthesis`, run of ``fde955d``).
 
 ECC, what was run. ``make lint`` passed with the ECC library and the ECC register block.
 Formal: ``ut_wr_btrack`` (four tasks, five deliberate bugs each a counterexample),

@@ -175,8 +175,9 @@ make lint test elab coverage formal
 - `make formal`: the SymbiYosys tasks of `dv/formal/` and every deliberate test bug of
   `scripts/formal.py`, each applied to a copy.
 
-On revision 2c64909 (the release RTL) `.ci/run` on a fresh clone passed every target: test
-633 passed, 0 failed; formal 238 passed, 0 failed; coverage in the sign-off table below.
+On revision 16f78c3 (the release RTL of fde955d with its tests and pages) `.ci/run` on a
+fresh clone with an empty HOME passed every target: test 639 passed, 0 failed; formal 238
+passed, 0 failed; coverage in the sign-off table below.
 
 Outside CI, each by its make target: `make mutants` (the one-line faults of
 `dv/mutants/mutants.list`), `make mutants-eqv` (the equivalence proofs of two of them),
@@ -191,7 +192,7 @@ its cell models for `make gate` and `make xstart`).
 
 ## Measured results
 
-chiplet-io, `make test` in `.ci/run` of revision 2c64909 (the release RTL): each target
+chiplet-io, `make test` in `.ci/run` of revision 16f78c3 (the release RTL): each target
 below is enforced by its test in chiplet-io, so that run met every one of them, and every
 figure below was read from its logs (crc_smoke and crc_random check the value and do not
 print it). Targets: (req.) the requirements' figure, also where the test adds a condition;
@@ -200,83 +201,83 @@ print it). Targets: (req.) the requirements' figure, also where the test adds a 
 ```
 Test                Figure                          Target             Measured              Rev.
 ------------------  ------------------------------  -----------------  --------------------  -------
-perf_egress         64 KiB egress, 100-cycle read   1 beat / cycle     1,024 beats in        2c64909
+perf_egress         64 KiB egress, 100-cycle read   1 beat / cycle     1,024 beats in        16f78c3
                     latency                         (req.)             1,024 cycles
-perf_egress_phases  the same at eight doorbell      1 beat / cycle     1,024 beats in        2c64909
+perf_egress_phases  the same at eight doorbell      1 beat / cycle     1,024 beats in        16f78c3
                     phases (all four bank phases),  (req.):            1,024 cycles in each
                     first to last beat              <= beats + 2 in
                                                     each
-perf_doorbell       doorbell strobe to descriptor   <= 4 cycles        3 cycles              2c64909
+perf_doorbell       doorbell strobe to descriptor   <= 4 cycles        3 cycles              16f78c3
                     AR                              (req.)
-perf_fetch_to_data  last descriptor R beat to       <= 4 cycles        4 cycles              2c64909
+perf_fetch_to_data  last descriptor R beat to       <= 4 cycles        4 cycles              16f78c3
                     first data AR                   (req.)
-perf_cpl            last egress beat to record      <= 3 cycles        3 cycles              2c64909
+perf_cpl            last egress beat to record      <= 3 cycles        3 cycles              16f78c3
                     AWVALID, no batching            (req.)
-perf_s2mm           last write response to record   <= 3 cycles        3 cycles              2c64909
+perf_s2mm           last write response to record   <= 3 cycles        3 cycles              16f78c3
                     AWVALID, no batching            (req.)
-perf_lat_class      latency class: last descriptor  <= 8 cycles        worst 6 cycles        2c64909
+perf_lat_class      latency class: last descriptor  <= 8 cycles        worst 6 cycles        16f78c3
                     R beat to data AR, reads        (req., which asks
                     saturated                       both directions)
-lat_class_both      the same, both directions       <= 8 cycles        worst 4 cycles;       2c64909
+lat_class_both      the same, both directions       <= 8 cycles        worst 4 cycles;       16f78c3
                     saturated (MM2S, S2MM, MM2MM    (req.)             first sample after a
                     on 15 channels) [1]                                join 4
-lat_class_both      latency-class one-burst S2MM    <= 8 cycles        worst 6 cycles (8     2c64909
+lat_class_both      latency-class one-burst S2MM    <= 8 cycles        worst 6 cycles (8     16f78c3
                     packet, TLAST to AWVALID, both  (spec.)            samples)
                     directions saturated
-lat_class_both      latency-class one-burst copy,   <= 16 cycles in    worst 15 cycles (10   2c64909
+lat_class_both      latency-class one-burst copy,   <= 16 cycles in    worst 15 cycles (10   16f78c3
                     last R beat to AWVALID, both    every sample       samples, 8
                     directions saturated            (spec.)            saturated)
-lat_copy_preempt    the same beside a 64 KiB        <= 16 cycles in    worst 15 cycles (8    2c64909
+lat_copy_preempt    the same beside a 64 KiB        <= 16 cycles in    worst 15 cycles (8    16f78c3
                     unaligned bulk copy that is     every sample       samples)
                     issuing [2]                     (spec.)
-lat_copy_stages     the same beside an unaligned    <= 16 cycles in    worst 15 cycles (21   2c64909
+lat_copy_stages     the same beside an unaligned    <= 16 cycles in    worst 15 cycles (21   16f78c3
                     bulk copy backed up at every    every sample       samples)
                     stage [3]                       (spec.)
-cov_inflight        read bursts in flight           32 (req.)          32 (MM2S, MM2MM and   2c64909
+cov_inflight        read bursts in flight           32 (req.)          32 (MM2S, MM2MM and   16f78c3
                                                                        the latency class);
                                                                        30 with MM2S alone,
                                                                        the lending bound
-perf_copy           unaligned copy, 40-cycle read   >= 0.9 read and    0.946 / 0.947,        2c64909
+perf_copy           unaligned copy, 40-cycle read   >= 0.9 read and    0.946 / 0.947,        16f78c3
                     and write latency, first AR to  0.9 write beats /  0.932 / 0.932
                     last B [4]                      cycle (req.)
-perf_copy_stall     the same, egress sink stalled,  >= 0.9 / 0.9       0.946 / 0.946,        2c64909
+perf_copy_stall     the same, egress sink stalled,  >= 0.9 / 0.9       0.946 / 0.946,        16f78c3
                     egress pool held                (req.)             0.931 / 0.931
-perf_s2mm           S2MM 64 KiB, 100-cycle write    <= beats + 2       1,024 beats in        2c64909
+perf_s2mm           S2MM 64 KiB, 100-cycle write    <= beats + 2       1,024 beats in        16f78c3
                     latency, first to last ingress  (spec.)            1,024 cycles
                     beat
-perf_fill           64 KiB fill, 40-cycle write     >= 0.9 write       0.959; eight fills    2c64909
+perf_fill           64 KiB fill, 40-cycle write     >= 0.9 write       0.959; eight fills    16f78c3
                     latency, first AW to last B     beats / cycle      back to back 0.955
                     [5]                             (spec.)
-perf_fill_egress    64 KiB egress beside fills of   1 beat / cycle     1,024 beats in        2c64909
+perf_fill_egress    64 KiB egress beside fills of   1 beat / cycle     1,024 beats in        16f78c3
                     another channel, first to last  (req.):            1,024 cycles (118
                     beat                            <= beats + 2       fill AWs meanwhile)
-rate_share          three regulated channels,       within 1 %         -0.055 %, +0.024 %,   2c64909
+rate_share          three regulated channels,       within 1 %         -0.055 %, +0.024 %,   16f78c3
                     12.5, 6.25, 3.3 bytes / cycle,  (spec.)            +0.014 %
                     64 KiB each [6]
-rate_change         rate changed while running, 4,  each phase at its  exact in the three    2c64909
+rate_change         rate changed while running, 4,  each phase at its  exact in the three    16f78c3
                     16, 1 bytes / cycle             rate from the      phases
                                                     stated point
                                                     (spec.)
-rate_range          1 MB/s; full rate               within 1 %; the    -0.043 %; at least    2c64909
+rate_range          1 MB/s; full rate               within 1 %; the    -0.043 %; at least    16f78c3
                                                     port (spec.)       99 % of the port
-rate_s2mm           regulated S2MM channel, 8       within 1 %         8.000 bytes / cycle   2c64909
+rate_s2mm           regulated S2MM channel, 8       within 1 %         8.000 bytes / cycle   16f78c3
                     bytes / cycle                   (spec.)
-rate_lat_class      regulated latency-class         within 1 %; data   2.000 bytes / cycle;  2c64909
+rate_lat_class      regulated latency-class         within 1 %; data   2.000 bytes / cycle;  16f78c3
                     channel, 2 bytes / cycle        AR <= 8 cycles     data AR within
                                                     (spec.)            6 cycles
-rate_block          unregulated channel beside a    >= 90 % of the     97.8 %; link-bringup  2c64909
+rate_block          unregulated channel beside a    >= 90 % of the     97.8 %; link-bringup  16f78c3
                     regulated one's 16-burst        rest of the port   92.0 %
                     packets                         (spec.)
-rate_fill,          regulated fills, 8 bytes /      within 1 %         8.0000 and 8.0010     2c64909
+rate_fill,          regulated fills, 8 bytes /      within 1 %         8.0000 and 8.0010     16f78c3
 rate_fill_lane      cycle, beside an unregulated    (spec.)            bytes / cycle
                     copy in their lane [7]
-perf_egress_crc,    perf_egress, perf_copy and      the figures        the same figures      2c64909
+perf_egress_crc,    perf_egress, perf_copy and      the figures        the same figures      16f78c3
 perf_copy_crc,      perf_s2mm with the inline       without it
 perf_s2mm_crc       CRC32C on [8]                   (spec.)
-crc_smoke,          CRC32C of "123456789", each     0xE3069283         0xE3069283 in MM2S,   2c64909
+crc_smoke,          CRC32C of "123456789", each     0xE3069283         0xE3069283 in MM2S,   16f78c3
 crc_random          direction                       (spec.)            MM2MM (both lanes)
                                                                        and S2MM
-lbuf_lend_switch    a channel made MM2MM while the  <= 16 cycles       4 cycles              2c64909
+lbuf_lend_switch    a channel made MM2MM while the  <= 16 cycles       4 cycles              16f78c3
                     sink stalls with lent slots     after its
                     held: its first copy AR         descriptor
                                                     (spec.)
@@ -316,27 +317,28 @@ status page.
 ```
 Figure (make target)      chiplet-io                  link-bringup                    Target
 ------------------------  --------------------------  ------------------------------  --------------
-setup WNS, slow corner,   -665.4 ps, 24,760 failing   +213.7 ps (dc12d37, the gate    >= 0 ps (req.)
-500 MHz (synth)           endpoints (dc12d37, the     netlist's synthesis; its reset
-                          release RTL; -681.1 ps on   recovery, -26,531.8 ps on the
-                          87acb3a, +96.2 ps on        unbuffered reset net before
-                          974566d)                    placement, is not a figure)
-cells, macros (synth)     1,206,459, 55 (dc12d37)     262,665, 0 (dc12d37)
-paths under 300 ps        32,938 endpoints on         990 endpoints (dc12d37),        pipelined or
-before placement (synth)  dc12d37; the failing pairs  without a reason each           listed with
-                          of 87acb3a listed with                                      reasons
-                          causes and proposed fixes,                                  (spec.)
-                          the others without a reason
-                          each
+setup WNS, slow corner,   -642.9 ps, 24,987 failing   +204.3 ps (fde955d, the gate    >= 0 ps (req.)
+500 MHz (synth)           endpoints (fde955d, the     netlist's synthesis; its reset
+                          release RTL; -665.4 ps on   recovery, -26,604.3 ps on the
+                          dc12d37, -681.1 ps on       unbuffered reset net before
+                          87acb3a, +96.2 ps on        placement, is not a figure)
+                          974566d)
+cells, macros (synth)     1,205,649, 55 (fde955d)     265,181, 0 (fde955d)
+paths under 300 ps        33,331 endpoints on         663 endpoints (fde955d),        pipelined or
+before placement (synth)  fde955d; the failing pairs  without a reason each           listed with
+                          of 87acb3a and fde955d                                      reasons
+                          listed with causes and                                      (spec.)
+                          proposed fixes, the others
+                          without a reason each
 RTL lines (coverage,      99.9 %                      99.9 %                          90 % (req.)
-2c64909)
-RTL branches (coverage,   96.9 %                      98.7 %                          90 % (req.)
-2c64909)
+16f78c3)
+RTL branches (coverage,   97.0 %                      98.8 %                          90 % (req.)
+16f78c3)
 covergroup bins hit       870 of 870                  650 of 650                      all (req.)
-(coverage, 2c64909)
+(coverage, 16f78c3)
 proofs, bounded checks,   238 passed, 0 failed (both                                  all pass
 covers and bug runs       configurations)                                             (req.)
-(formal, 2c64909)
+(formal, 16f78c3)
 mutants (mutants, drawn                               30 run in link-bringup: 27      a survivor
 on 7a36fd9, run on                                    killed (2 by tests written for  gets a new
 ebfd15c and, the                                      them after they survived), 2    test or an eqy
@@ -376,9 +378,11 @@ reset (xstart)                                        (netlist of fde955d)
 No test fails: `dv/known_issues.list` is empty. Each line gives the miss or weakness and its
 reason; the page and section named hold the figures and details.
 
-- **Miss (req.)** chiplet-io misses 500 MHz after synthesis by 665.4 ps (dc12d37): a CRC32C
-  engine's stage 1 and other deep pairs, RTL changes proposed, none made; the report's
-  clk-to-pclk crossing check had not ended (Release status, Synthesis).
+- **Miss (req.)** chiplet-io misses 500 MHz after synthesis by 642.9 ps (fde955d): a CRC32C
+  engine's stage 1 and other deep pairs, among them the completion writer's record path and
+  the B tracking's retire, both deeper by the mends of poisoned entries; RTL changes
+  proposed, none made; the report's clk-to-pclk crossing check had not ended (Release
+  status, Synthesis).
 - **Miss (req.)** Layout, second attempt: 8 of the 15 units laid out miss setup, hold or
   removal by 4.7 to 201.6 ps, on paths whose port budgets leave too little; ut_pack_COPY_1
   and ut_regs need RTL changes (a path longer than the period) (Release status, Layout).
@@ -390,8 +394,8 @@ reason; the page and section named hold the figures and details.
   RTL: it builds the bench once per fault (Mutation testing of the RTL, What was run).
 - **Miss (req.)** The two equivalent mutants are proved by SymbiYosys miters, not eqy or mcy:
   they are equivalent only under the neighbouring units' rules (Release status, Mutants).
-- **Miss (req.)** CI aims at half an hour: `.ci/run` of 2c64909 took 85 minutes on a machine
-  shared with synthesis and layout runs (Release status, What was run).
+- **Miss (req.)** CI aims at half an hour: `.ci/run` of 16f78c3 took 104 minutes on three
+  cores of a machine shared with synthesis and layout runs (Release status, What was run).
 - **Miss (req.)** Egress TDATA does not start at flops: the ECC decoder follows the output
   register (87acb3a, before placement: at least +246.0 ps) (Release status, SEC-DED ECC).
 - **Miss (req.)** A CRC_EN egress descriptor's record waits for its CRC32C up to 7 cycles after
