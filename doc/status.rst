@@ -217,7 +217,10 @@ What the proofs do not cover:
   low; the codec's clean case is proved at each of their codeword widths), not on the ECC
   FIFOs themselves: a codeword invariant over every entry did not close in 5 minutes. The
   injected and corrected paths of those queues are in no proof.
-- The write engine's B tracking and write-buffer credit counters are bounded checks only.
+- The write engine's B tracking and write-buffer credit counters are bounded checks only;
+  the B tracking's harness ties its ECC injection and poison-mark inputs to 0, so its
+  handling of poisoned entries is checked in simulation only (``ut_wr_btrack_chk``,
+  ``ecc_wr``, ``ecc_wr_poison``).
 - The landing-slot pool proof (``ut_lbuf_pool``) runs in link-bringup only and assumes that
   a head mark is stable between a grant's decision and its allocation.
 - The W order equal to the AW presentation order is asserted in simulation only.
