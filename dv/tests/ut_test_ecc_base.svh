@@ -34,6 +34,41 @@ virtual class ut_test_ecc_base extends ut_test_grp_base;
            32'((c << CPL_SLOT_BITS) | (s % CPL_DEPTH));
   endfunction
 
+  // The record at ring slot s of channel c's completion ring, as the memory holds it.
+  function ut_cpl_rec cpl_rec_at(int c, int s);
+    ut_cpl_rec       r;
+    byte unsigned    b [16];
+    longint unsigned a;
+    a = env.sw.cpl_base[c] + 64'(16 * s);
+    for (int i = 0; i < 16; i++) b[i] = env.mem.read_byte(a + 64'(i));
+    r = new();
+    r.from_bytes(b);
+    return r;
+  endfunction
+
+  // Wait up to 20,000 cycles until descriptors k0..k1 of ex have all their write responses.
+  task wait_written(ut_exp_desc ex[$], int k0, int k1, string what);
+    longint unsigned t0;
+    bit              ok;
+    t0 = env.now();
+    forever begin
+      ok = 1'b1;
+      for (int k = k0; k <= k1; k++) if (!ex[k].wr_done) ok = 1'b0;
+      if (ok || env.now() - t0 > 20000) break;
+      env.wait_cycles(1);
+    end
+    void'(ut_dv_report::check(
+        ok, $sformatf("%s: %s: descriptors %0d to %0d not written", name, what, k0, k1)
+    ));
+  endtask
+
+  // The name of an error code.
+  static function string code_name(bit [3:0] v);
+    err_e e;
+    e = err_e'(v);
+    return e.name();
+  endfunction
+
   // Clear every ECC counter, error address and status bit.
   task ecc_clear_all();
     for (int m = 0; m < ECC_MEMS; m++) begin

@@ -83,24 +83,6 @@ class ut_test_ecc_cpl_crc extends ut_test_ecc_base;
     return a;
   endfunction
 
-  static function string code_name(bit [3:0] v);
-    err_e e;
-    e = err_e'(v);
-    return e.name();
-  endfunction
-
-  // The record at ring slot s of channel c's completion ring, as the memory holds it.
-  local function ut_cpl_rec rec_at(int c, int s);
-    ut_cpl_rec       r;
-    byte unsigned    b [16];
-    longint unsigned a;
-    a = env.sw.cpl_base[c] + 64'(16 * s);
-    for (int i = 0; i < 16; i++) b[i] = env.mem.read_byte(a + 64'(i));
-    r = new();
-    r.from_bytes(b);
-    return r;
-  endfunction
-
   // Post one CRC_EN descriptor on channel c of direction dir: the test writes its source
   // bytes (MM2S, MM2MM) or makes its packet (S2MM: returned in p, sent by the caller) and
   // computes their CRC32C; with cmp, CRC_CMP and CRC_EXPECT = that CRC32C.
@@ -190,7 +172,7 @@ class ut_test_ecc_cpl_crc extends ut_test_ecc_base;
     string      d;
     e = ex[k];
     pois = (k == Poison);
-    r = rec_at(c, e.index);
+    r = cpl_rec_at(c, e.index);
     d = r.diff(e.rec());
     ok = e.recorded && r.phase == e.phase && r.eop && r.bytes == nb[k] &&
         r.user_tag == e.d.user_tag && r.rsvd == '0 &&
@@ -233,22 +215,6 @@ class ut_test_ecc_cpl_crc extends ut_test_ecc_base;
             d)
     ));
   endfunction
-
-  // Wait until the write-side descriptors k0..k1 have all their write responses.
-  local task wait_written(int k0, int k1, string what);
-    longint unsigned t0;
-    bit              ok;
-    t0 = env.now();
-    forever begin
-      ok = 1'b1;
-      for (int k = k0; k <= k1; k++) if (!ex[k].wr_done) ok = 1'b0;
-      if (ok || env.now() - t0 > 20000) break;
-      env.wait_cycles(1);
-    end
-    void'(ut_dv_report::check(
-        ok, $sformatf("%s: %s: descriptors %0d to %0d not written", name, what, k0, k1)
-    ));
-  endtask
 
   // Wait until the egress sink has taken every byte of the MM2S descriptors k0..k1.
   local task wait_sent(int k0, int k1, string what);
@@ -304,7 +270,7 @@ class ut_test_ecc_cpl_crc extends ut_test_ecc_base;
     foreach (pk[i]) send_pkt(pk[i]);
     pk.delete();
     env.wait_cycles(300);
-    if (dir != DIR_MM2S) wait_written(0, 1, what);
+    if (dir != DIR_MM2S) wait_written(ex, 0, 1, what);
     else if (batched) wait_sent(0, 1, what);
     void'(ut_dv_report::check(
         !ex[0].recorded && !ex[1].recorded,

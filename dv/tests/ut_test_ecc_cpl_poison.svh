@@ -88,23 +88,6 @@ class ut_test_ecc_cpl_poison extends ut_test_ecc_base;
     return a;
   endfunction
 
-  static function string code_name(bit [3:0] v);
-    err_e e;
-    e = err_e'(v);
-    return e.name();
-  endfunction
-
-  local function ut_cpl_rec rec_at(int s);
-    ut_cpl_rec       r;
-    byte unsigned    b [16];
-    longint unsigned a;
-    a = env.sw.cpl_base[Ch] + 64'(16 * s);
-    for (int i = 0; i < 16; i++) b[i] = env.mem.read_byte(a + 64'(i));
-    r = new();
-    r.from_bytes(b);
-    return r;
-  endfunction
-
   local function void clear_case();
     ex.delete();
     x_err.delete();
@@ -173,7 +156,7 @@ class ut_test_ecc_cpl_poison extends ut_test_ecc_base;
     ut_cpl_rec  r;
     bit         ok;
     e = ex[k];
-    r = rec_at(x_slot[k]);
+    r = cpl_rec_at(Ch, x_slot[k]);
     ok = e.recorded && r.phase == e.phase && r.eop == x_eop[k] && r.bytes == x_bytes[k] &&
         r.user_tag == e.d.user_tag && r.rsvd == '0 && r.err == 4'(x_err[k]) &&
         r.crc_valid == x_crcv[k] && (x_crcv[k] ? (r.crc == x_val[k]) :
@@ -215,22 +198,6 @@ class ut_test_ecc_cpl_poison extends ut_test_ecc_base;
             x_val[k])
     ));
   endfunction
-
-  // Wait until the S2MM descriptors k0..k1 have all their write responses.
-  local task wait_written(int k0, int k1, string what);
-    longint unsigned t0;
-    bit              ok;
-    t0 = env.now();
-    forever begin
-      ok = 1'b1;
-      for (int k = k0; k <= k1; k++) if (!ex[k].wr_done) ok = 1'b0;
-      if (ok || env.now() - t0 > 20000) break;
-      env.wait_cycles(1);
-    end
-    void'(ut_dv_report::check(
-        ok, $sformatf("%s: %s: descriptors %0d to %0d not written", name, what, k0, k1)
-    ));
-  endtask
 
   // Wait until channel Ch has issued n data-port read bursts (descriptors accepted).
   local task wait_reads(int n, int timeout, string what);
@@ -349,7 +316,7 @@ class ut_test_ecc_cpl_poison extends ut_test_ecc_base;
     env.sw.ring(Ch);
     foreach (pk[i]) send_pkt(pk[i]);
     pk.delete();
-    wait_written(0, 1, what);
+    wait_written(ex, 0, 1, what);
     env.wait_cycles(20);
     void'(ut_dv_report::check(
         !ex[0].recorded && !ex[1].recorded,
@@ -405,7 +372,7 @@ class ut_test_ecc_cpl_poison extends ut_test_ecc_base;
       check_model(1, ERR_OK, x_bytes[1], 1'b1, what);
       check_model(2, ERR_OK, 64'(n), 1'b0, what);
       check_model(3, ERR_ECC_UNCORR, 0, 1'b1, what);
-      wait_written(2, 2, what);
+      wait_written(ex, 2, 2, what);
       env.wait_cycles(50);
       void'(ut_dv_report::check(
           !ex[0].recorded && !ex[3].recorded && env.src.current() == p,

@@ -100,24 +100,6 @@ class ut_test_ecc_wr_poison extends ut_test_ecc_base;
     return ut_crc32c_ref::crc(b);
   endfunction
 
-  // The record at ring slot s of the channel, as the memory holds it.
-  local function ut_cpl_rec rec_at(int s);
-    ut_cpl_rec       r;
-    byte unsigned    b [16];
-    longint unsigned a;
-    a = env.sw.cpl_base[Chan] + 64'(16 * s);
-    for (int i = 0; i < 16; i++) b[i] = env.mem.read_byte(a + 64'(i));
-    r = new();
-    r.from_bytes(b);
-    return r;
-  endfunction
-
-  static function string code_name(bit [3:0] v);
-    err_e e;
-    e = err_e'(v);
-    return e.name();
-  endfunction
-
   // The model's expectation of an intact descriptor agrees with the test's own reading.
   local function void check_model(ut_exp_desc e, longint unsigned n, bit [31:0] crc, string what);
     void'(ut_dv_report::check(
@@ -143,7 +125,7 @@ class ut_test_ecc_wr_poison extends ut_test_ecc_base;
   // The record of an intact descriptor: OK, n bytes, EOP, CRC_VALID and its own CRC32C.
   local function void check_good(ut_exp_desc e, longint unsigned n, bit [31:0] crc, string what);
     ut_cpl_rec r;
-    r = rec_at(e.index);
+    r = cpl_rec_at(Chan, e.index);
     ut_dv_report::info($sformatf("%s: %s: slot %0d %s", name, what, e.index, r.sprint()));
     void'(ut_dv_report::check(
         e.recorded && r.phase == e.phase && r.bytes == n && r.eop && r.err == 4'(ERR_OK) &&
@@ -209,7 +191,7 @@ class ut_test_ecc_wr_poison extends ut_test_ecc_base;
   local function void check_poisoned(ut_exp_desc e, longint unsigned n, bit eop, bit [31:0] crc,
                                      string what);
     ut_cpl_rec r;
-    r = rec_at(e.index);
+    r = cpl_rec_at(Chan, e.index);
     ut_dv_report::info($sformatf(
                        "%s: %s: poisoned slot %0d %s code %s CRC_VALID %0d 0x%08h",
                        name,
