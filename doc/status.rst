@@ -25,14 +25,18 @@ fresh clone with an empty HOME):
   failure; elab passed; coverage: chiplet-io lines 99.9 %, branches 97.0 %, bins 870 of
   870, link-bringup 99.9 %, 98.8 %, 650 of 650 (target met; 3,015 s of coverage wall time
   with 3 jobs); formal 238 passed, 0 failed (820 s of formal wall time).
+- Revision ``4e473b3`` (the same RTL; the three new ECC tests call shared helpers of
+  ``ut_test_ecc_base``): passed in 55 minutes on 6 of the 8 cores beside a chiplet-io
+  synthesis; test 639 passed, 0 failed; coverage the same figures (1,162 s with 6 jobs);
+  formal 238 passed, 0 failed (394 s).
 - Revision ``2c64909`` (the RTL before the mends of poisoned completion and B-tracking
   entries): passed in 85 minutes on an 8-core machine shared with other runs; test 633
   passed.
 - Revision ``4b0f48f`` (569 runs of ``make test``): passed in 25 minutes on an unloaded
   machine.
-- The requirements aim at half an hour for this command. The run of the release RTL took
-  104 minutes on three cores of a loaded machine; its time on an unloaded machine is not
-  measured, so the aim is not shown met.
+- The requirements aim at half an hour for this command. The runs of the release RTL took
+  104 and 55 minutes on 3 and 6 cores of a loaded machine; its time on an unloaded machine
+  is not measured, so the aim is not shown met.
 
 No test fails: ``dv/known_issues.list`` lists no run.
 

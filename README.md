@@ -177,7 +177,9 @@ make lint test elab coverage formal
 
 On revision 16f78c3 (the release RTL of fde955d with its tests and pages) `.ci/run` on a
 fresh clone with an empty HOME passed every target: test 639 passed, 0 failed; formal 238
-passed, 0 failed; coverage in the sign-off table below.
+passed, 0 failed; coverage in the sign-off table below. On 4e473b3 (the same RTL; three ECC
+tests call shared helpers of their base) it passed again with the same counts and coverage
+figures.
 
 Outside CI, each by its make target: `make mutants` (the one-line faults of
 `dv/mutants/mutants.list`), `make mutants-eqv` (the equivalence proofs of two of them),
@@ -394,8 +396,8 @@ reason; the page and section named hold the figures and details.
   RTL: it builds the bench once per fault (Mutation testing of the RTL, What was run).
 - **Miss (req.)** The two equivalent mutants are proved by SymbiYosys miters, not eqy or mcy:
   they are equivalent only under the neighbouring units' rules (Release status, Mutants).
-- **Miss (req.)** CI aims at half an hour: `.ci/run` of 16f78c3 took 104 minutes on three
-  cores of a machine shared with synthesis and layout runs (Release status, What was run).
+- **Miss (req.)** CI aims at half an hour: `.ci/run` of 4e473b3 took 55 minutes on six
+  cores of a machine shared with a synthesis run (Release status, What was run).
 - **Miss (req.)** Egress TDATA does not start at flops: the ECC decoder follows the output
   register (87acb3a, before placement: at least +246.0 ps) (Release status, SEC-DED ECC).
 - **Miss (req.)** A CRC_EN egress descriptor's record waits for its CRC32C up to 7 cycles after
